@@ -1,0 +1,441 @@
+Pamplona-VLC interface specification
+=====================================
+
+Pamplona-VLC receives DCO-OFDM frames (ACO-OFDM frames in the ACO build) from a
+12-bit photodiode ADC and delivers signed 8-bit LLRs on one AXI4-Stream and one
+report per frame on a second. This document specifies what is seen at the
+ports and registers. The arithmetic inside each unit, to the bit, is in the
+datapath specification (``doc/datapath.rst``). Where the two are read
+together, this document fixes the stream formats and the datapath document
+fixes the values carried in them.
+
+Clock, reset and builds
+-----------------------
+
+Every port is synchronous to ``clk`` (533.33 MHz, one ADC sample per clock).
+``rst_n`` is a synchronous active-low reset of the whole block. The build is
+chosen by the top-level parameter ``ACO_BUILD`` (0 for DCO-OFDM, 1 for
+ACO-OFDM) and can be read in the ``BUILD`` register.
+
+While ``rst_n`` is low and in the first clock after it rises, every output is
+idle (``m_llr_tvalid``, ``m_rpt_tvalid``, ``m_gain_apply`` and ``irq`` low,
+``s_apb_pready`` low) and no transfer is accepted: an ADC sample presented in
+those clocks is ignored, and an APB access is held with ``pready`` low. From
+the second clock after release every port operates normally. The block has a
+single clock domain, so no reset of one domain alone exists.
+
+The soft reset (``CTRL.SOFT_RESET``) and clearing ``CTRL.ENABLE`` flush the
+receive datapath. Registers, the LUT, the loading tables and the TIA gain
+table keep their contents. An open LLR frame and an open report each end with
+an abort beat carrying ``tlast``. A beat already presented with ``tvalid`` is
+held until it is taken, also through a soft reset. A pending commit is applied
+to every unit while the datapath is empty and ``COMMIT_PENDING`` clears. The
+flush takes 4 clocks, in which the ADC port keeps accepting samples (they are
+discarded) and the APB port keeps operating.
+
+Ports
+-----
+
+===================  =====  ===  ==========================================================
+Port                 Width  Dir  Description
+===================  =====  ===  ==========================================================
+``clk``              1      in   clock, 533.33 MHz
+``rst_n``            1      in   synchronous reset, active low
+``s_adc_data``       12     in   ADC sample, offset binary (2048 is mid-scale)
+``s_adc_valid``      1      in   sample valid; the port cannot stall
+``m_gain_code``      6      out  TIA gain code; reset value is ``AGC_CTRL.MANUAL_CODE`` (0)
+``m_gain_apply``     1      out  one-clock strobe when ``m_gain_code`` changes
+``timebase``         64     in   chip timebase, sampled in the clock an ADC sample is taken
+``s_apb_*``          \-     \-   APB4 slave: ``psel``, ``penable``, ``pwrite``,
+                                 ``paddr[15:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``,
+                                 ``pprot[2:0]``, ``prdata[31:0]``, ``pready``, ``pslverr``
+``m_llr_tdata``      64     out  eight LLRs, LLR *i* in bits 8i+7:8i
+``m_llr_tkeep``      8      out  valid LLR bytes
+``m_llr_tuser``      16     out  beat markers, see LLR stream
+``m_llr_tlast``      1      out  last beat of a frame
+``m_llr_tvalid``     1      out  AXI4-Stream valid
+``m_llr_tready``     1      in   AXI4-Stream ready
+``m_rpt_tdata``      64     out  report beat
+``m_rpt_tuser``      1      out  abort marker
+``m_rpt_tlast``      1      out  last beat of a report
+``m_rpt_tvalid``     1      out  AXI4-Stream valid
+``m_rpt_tready``     1      in   AXI4-Stream ready
+``irq``              1      out  OR of the enabled sticky status bits, registered
+===================  =====  ===  ==========================================================
+
+``pprot`` is accepted and ignored. ``pstrb`` is honoured on register writes
+(byte lanes with a zero strobe keep their value). RAM windows take whole
+words, and a window write with ``pstrb`` other than ``4'hF`` gets
+``PSLVERR`` and changes nothing.
+
+Frame format
+------------
+
+The transmitter sends, in order:
+
+==================  ==================  ==================================================
+Part                Raw samples         Content
+==================  ==================  ==================================================
+Guard               at least 4352       LED at bias (DCO), dark (ACO), no modulation
+Short preamble      1088                64-sample CP and two identical 512-sample halves
+Long training 1     1088                64-sample CP and a 1024-sample body
+Long training 2     1088                the same symbol again
+Header              2176                1152-sample cyclic extension, 1024-sample body
+Data 0 to N-1       N x 1088            64-sample CP and a 1024-sample body each
+==================  ==================  ==================================================
+
+N runs from 1 to 2000. Let B be the raw sample index of the first sample of
+the long training 1 body. The short preamble starts at B - 1152, the training
+2 body at B + 1088, the header body at B + 3264, and the body of data symbol
+*n* at B + 4352 + 1088n. The frame ends after sample B + 4352 + 1088N - 65.
+A CP or cyclic extension is a copy of the end of the body that follows it.
+
+Each body is the real inverse DFT of a Hermitian spectrum::
+
+    x[t] = A * sum_{k=0}^{1023} X[k] exp(j 2 pi k t / 1024),   X[1024-k] = conj(X[k])
+
+with X[0] = X[512] = 0. The scale A and the DCO bias are the transmitter's
+choice. Only k = 1 to 511 are specified below.
+
+Active subcarriers are k = 1 to 511 in the DCO build and the odd k in the ACO
+build. Pilots are the 16 subcarriers k = 17 + 32m (m = 0 to 15), which are odd
+and therefore active in both builds. Data subcarriers are the active ones
+that are not pilots: 495 in the DCO build and 240 in the ACO build. In the
+ACO build the transmitter clips the time signal at zero and adds no bias.
+
+PN generator
+~~~~~~~~~~~~
+
+Every fixed BPSK sequence comes from one 9-bit LFSR: state s[8:0], output bit
+s[8], next state {s[7:0], s[8] ^ s[4]}. A bit b maps to the BPSK value
+1 - 2b. The sequence with seed S is the output bits from the seeded state on.
+
+================  ======  ===================================================
+Sequence          Seed    Use
+================  ======  ===================================================
+Short preamble    0x1FF   bit m on k = 4m + 2, m = 0 to 127
+Training          0x0B5   bit j on the j-th active subcarrier in ascending k
+Pilots            0x155   bit 16s + m on pilot m of symbol s (header s = 0,
+                          data symbol n has s = n + 1); the sequence repeats
+                          every 511 bits
+================  ======  ===================================================
+
+The short preamble uses k = 2 mod 4 in both builds, so its two halves repeat
+at lag 512 and each 256-sample quarter is the negation of the one before.
+Both training symbols carry the same values.
+
+Header
+~~~~~~
+
+The header is 64 bits, h[63] sent first:
+
+=========  =====  ===================================================
+Bits       Name   Meaning
+=========  =====  ===================================================
+63:60      VER    header version, must be 1
+59:56      MOD    0 selects a loading table; 1 to 10 load every data
+                  subcarrier with that many bits; 11 to 15 are errors
+55:54      TABLE  loading table index, used when MOD is 0
+53:43      NSYM   number of data symbols N, 1 to 2000
+42:27      SEQ    frame sequence number, passed through
+26:16      RSVD   reserved, sent as zero, ignored by the receiver
+15:0       CRC    CRC-16/CCITT of bits 63:16
+=========  =====  ===================================================
+
+The CRC has polynomial 0x1021, initial value 0xFFFF, no reflection and no
+final XOR, and is computed over bits 63 down to 16, most significant first.
+A header with VER other than 1, MOD above 10 or NSYM outside 1 to 2000 is a
+field error even when its CRC passes.
+
+In the header symbol the j-th data subcarrier (ascending k, j from 0)
+carries bit h[63 - (j mod 64)] as BPSK (bit 0 sends +1) for j below 64C,
+where C is 7 in the DCO build and 3 in the ACO build. The remaining data
+subcarriers are zero. The pilots carry the pilot sequence for s = 0.
+
+Data symbols and bit loading
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A data subcarrier with b bits (1 to 10) carries rectangular Gray QAM with
+bI = ceil(b/2) bits on I and bQ = floor(b/2) bits on Q. On an axis with
+M = 2^m levels, bits u (the axis bits read as an integer, first bit most
+significant) select level index i, where u = i ^ (i >> 1), and amplitude
+(2i - M + 1) / sqrt(E), with E = ((2^(2bI) - 1) + (2^(2bQ) - 1)) / 3. An
+axis with no bits is zero. BPSK (b = 1) is therefore +1 or -1 on I.
+
+With MOD from 1 to 10 every data subcarrier carries MOD bits. With MOD 0,
+subcarrier k carries the number of bits in entry k of loading table TABLE
+(bank selected by ``TABLE_BANK`` for the frame's epoch). An entry of 0 leaves
+the subcarrier empty. Entries of pilots and inactive subcarriers are
+ignored. The bits of a symbol are taken in ascending k, and for each
+subcarrier first the I bits then the Q bits, each axis most significant bit
+first.
+
+LLR stream
+----------
+
+LLRs are signed 8-bit values from -127 to 127 (the value -128 is never sent),
+positive for a bit that is more likely 0. They leave in the order of the
+data bits above, eight to a beat, LLR 0 of a beat in bits 7:0. Every symbol
+starts a new beat, and ``tkeep`` marks the valid low bytes of its last beat.
+
+================  ===============================================================
+``tuser`` bit     Meaning
+================  ===============================================================
+0 HEADER          header beat
+1 SOS             first beat of a data symbol
+2 EOS             last beat of a data symbol
+3 ABORT           abort beat
+14:4 SYMBOL       data symbol number n (0 in header and abort beats)
+15                reserved, 0
+================  ===============================================================
+
+Each frame whose header passed starts with one header beat: ``tdata`` holds
+the 64 header bits as received (h[63] in bit 63), ``tkeep`` is 8'hFF. Then the
+data symbols follow in order. ``tlast`` marks the EOS beat of symbol N - 1. A
+symbol with no data bits (a loading table of zeros) is sent as one beat with
+``tkeep`` 8'h00 and both SOS and EOS set. A frame whose header failed sends
+nothing on this stream.
+
+Beats of a symbol leave as soon as they are ready, except its EOS beat. The
+EOS beat of every data symbol is presented with ``tvalid`` exactly ``L_FIX``
+clocks after the clock in which the ADC port accepted the last raw sample
+used by that symbol, when samples arrive in every clock and the stream is not
+stalled. ``L_FIX`` is given in the ``BUILD`` register and the README and is
+the same for every loading, build and sampling-clock offset. The last raw
+sample used by data symbol n has index B + 4352 + 1088n + 1023 - BACKOFF +
+D_n + 4, where D_n is the net count of slips minus inserts executed before
+that symbol's body, and 4 is the interpolator look-ahead.
+
+The buffer behind the stream holds one symbol of the largest loading (640
+beats). When a beat has to be written while the buffer is full, the rest of
+the frame is discarded, and one abort beat (``tdata`` zero, ``tkeep`` 8'h00,
+ABORT and ``tlast`` set) ends it. A slot is always kept for that beat. The
+receiver searches for the next preamble at once. A soft reset or disable in
+the middle of a frame that has sent its header beat ends it the same way.
+
+Report stream
+-------------
+
+Every frame that passed training validation produces one report of 134 beats
+of 64 bits. ``tlast`` marks beat 133. Fields are little-endian within the
+beat.
+
+====  =============  ===========================================================
+Beat  Bits           Field
+====  =============  ===========================================================
+0     15:0           status (table below)
+0     31:16          reserved, 0
+0     63:32          frame count since reset, counting every validated frame
+1     63:0           timebase captured for raw sample B
+2     15:0           fine offset, signed, in 1/64 sample (frame start is
+                     B + fine / 64 samples)
+2     47:16          B, raw sample index (ADC samples accepted since reset)
+2     53:48          gain code in force for the frame
+2     63:54          reserved, 0
+3     63:0           header bits as received
+4     15:0           ambient estimate (datapath specification, AFE section)
+4     31:16          saturated samples in the frame
+4     47:32          slips executed in the frame
+4     63:48          inserts executed in the frame
+5     31:0           SCO rate at the end of the frame, signed, 2^-30 samples per
+                     sample
+5     47:32          mean EVM over data subcarriers, signed, quarter dB
+5     63:48          mean SNR over data subcarriers, signed, quarter dB
+6+j   16i+7:16i      SNR of subcarrier 4j + i, unsigned, quarter dB
+6+j   16i+15:16i+8   EVM of subcarrier 4j + i, as -4 x EVM in dB, unsigned
+====  =============  ===========================================================
+
+Subcarrier 0 and inactive subcarriers report zero.
+
+======  ==========  ============================================================
+Bit     Name        Meaning
+======  ==========  ============================================================
+0       HDR_OK      header CRC and fields passed
+1       CRC_ERR     header CRC failed
+2       FIELD_ERR   header CRC passed and a field is out of range
+3       LLR_DROP    the LLR buffer overflowed and the frame was dropped
+4       ABORTED     soft reset or disable ended the frame
+5       NO_STATS    no statistics bank was free; SNR and EVM fields are zero
+======  ==========  ============================================================
+
+A report that is open when a soft reset or disable arrives ends at once with
+an abort beat: ``tdata`` zero, ``tuser`` 1 and ``tlast`` set. When a report
+is ready and the previous one is still waiting to start, the newer report is
+discarded and counted in ``CNT_RPT_DROP``. The LLR stream is never affected
+by the report stream.
+
+Registers
+---------
+
+All registers are 32 bits wide at word addresses. Register accesses complete
+with zero wait states. RAM window accesses complete with one wait state.
+``PSLVERR`` is returned for an unmapped address, a write to a read-only
+register, a write to a shadowed register or an inactive bank while
+``COMMIT_PENDING`` is set, a ``COMMIT`` request while ``COMMIT_PENDING`` is
+set, and a window write with a partial strobe or a loading-table entry above
+10. An access that gets ``PSLVERR`` changes nothing, and a read that gets it
+returns zero.
+
+Access types: RO read-only, RW read-write, W1C write one to clear, W1S write
+one to start (reads zero), SH shadowed read-write.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+=======  ================  ====  ==========  ================================================
+Offset   Register          Type  Reset       Fields
+=======  ================  ====  ==========  ================================================
+0x000    ID                RO    0x50564C01  block identifier
+0x004    BUILD             RO    \-          [0] ACO_BUILD, [31:16] L_FIX in clocks
+0x008    CTRL              RW    0           [0] ENABLE, [1] SOFT_RESET (W1S),
+                                             [2] COMMIT (W1S)
+0x00C    STATUS            RO    0           [0] COMMIT_PENDING, [1] EPOCH, [2] FRAME_ACTIVE
+0x010    IRQ_STATUS        W1C   0           sticky events, below
+0x014    IRQ_ENABLE        RW    0           one enable per IRQ_STATUS bit
+0x020    CNT_FRAMES        RO    0           frames whose header passed
+0x024    CNT_HDR_ERR       RO    0           frames whose header failed
+0x028    CNT_LLR_DROP      RO    0           frames dropped on LLR overflow
+0x02C    CNT_RPT_DROP      RO    0           reports discarded
+0x030    CNT_FALSE         RO    0           trigger windows without a training pair
+0x034    CNT_REJECT        RO    0           candidates rejected for a configuration or
+                                             gain change during their preamble or training
+0x038    CNT_NO_STATS      RO    0           frames with no free statistics bank
+0x03C    SAT_TOTAL         RO    0           saturated samples since reset
+0x040    SAT_FRAME         RO    0           saturated samples in the last frame
+0x044    SLIPS             RO    0           slips since reset
+0x048    INSERTS           RO    0           inserts since reset
+0x04C    GAIN_NOW          RO    0           gain code on ``m_gain_code``
+0x050    BACKGROUND        RO    0           last guard background, AFE units
+0x054    AMBIENT           RO    0           last ambient estimate
+0x058    SCO_RATE          RO    0           loop rate, 2^-30 samples per sample
+0x05C    FINE_OFFSET       RO    0           last fine offset, 1/64 sample
+0x060    STAMP_LO          RO    0           last frame timestamp, bits 31:0
+0x064    STAMP_HI          RO    0           last frame timestamp, bits 63:32
+=======  ================  ====  ==========  ================================================
+
+Counters are 32 bits, saturate at their maximum and are cleared by ``rst_n``
+only. ``FRAME_ACTIVE`` is set while a frame is in flight anywhere in the
+datapath.
+
+=====  ============  ====================================================
+Bit    Name          Set when
+=====  ============  ====================================================
+0      FRAME_DONE    a report is produced (or discarded) for a frame
+1      HDR_ERR       a header fails
+2      LLR_DROP      a frame is dropped on LLR overflow
+3      RPT_DROP      a report is discarded
+4      FALSE_ALARM   a trigger window closes without a training pair
+5      COMMIT_DONE   ``COMMIT_PENDING`` clears
+6      REJECT        a candidate is rejected
+7      NO_STATS      a frame finds no free statistics bank
+=====  ============  ====================================================
+
+Shadowed configuration
+~~~~~~~~~~~~~~~~~~~~~~
+
+Software writes the shadow copies below and then sets ``CTRL.COMMIT``. A
+read returns the shadow copy. The committed configuration changes only at
+a commit, and each unit uses the configuration of the epoch that the data
+it processes carry.
+
+=======  ============  ==========  ==========================================================
+Offset   Register      Reset       Fields
+=======  ============  ==========  ==========================================================
+0x100    ADC_OFFSET    0           [11:0] signed offset removed after mid-scale
+0x104    GAIN_TIMING   0x00002010  [7:0] GAIN_DELAY samples, [15:8] SETTLE samples
+0x108    AGC_CTRL      0           [0] AGC_EN, [13:8] MANUAL_CODE
+0x10C    AGC_TARGET    0x00000800  [15:0] target RMS in AFE units
+0x110    AGC_LIMITS    0x00103F00  [5:0] MIN_CODE, [13:8] MAX_CODE, [31:16] SAT_LIMIT
+0x114    DET_THRESH    0x40008000  [15:0] trigger level, [31:16] release level, both
+                                   unsigned Q0.16 on P^2 / R^2
+0x118    XCORR_THRESH  0x00004000  [15:0] peak level, unsigned Q0.16
+0x11C    LUT_CTRL      0           [0] LUT_EN, [1] LUT_BANK
+0x120    LUT_BIAS      0x00008000  [15:0] LUT index of the bias point, unsigned Q10.6
+0x124    FINE_REF      0x00000800  [15:0] reference RMS of the short preamble, AFE units
+0x128    BACKOFF       0x00000008  [5:0] body start before the nominal CP end, samples
+0x12C    SCO_GAINS     0x00400400  [15:0] KP, [31:16] KI (datapath specification)
+0x130    CHEST_CTRL    0x00000002  [2:0] smoothing half-width, [8] CAL_EN
+0x134    CLIP_LEVELS   0x7FFF8000  [15:0] lower rail, [31:16] upper rail, signed
+0x138    BIAS          0           [15:0] bias level, signed, LUT output units
+0x13C    LLR_SCALE     0x00000100  [15:0] global LLR scale, unsigned Q8.8
+0x140    TABLE_BANK    0           [0] loading-table bank
+0x144    EQ_CTRL       0x00000002  [0] MMSE_EN, [1] SCO_EN
+=======  ============  ==========  ==========================================================
+
+Windows
+~~~~~~~
+
+=============  ==========  ===========================================================
+Offset         Type        Content
+=============  ==========  ===========================================================
+0x200-0x2FC    SH          TIA gain table, entry g at 0x200 + 4g, [15:0] unsigned Q2.14
+                           inverse gain for code g; reset value 0x4000 (unity)
+0x4000-0x4FFC  RAM         LED LUT entry i at 0x4000 + 4i in the bank that
+                           ``LUT_BANK`` of the committed configuration does not select
+0x8000-0x83FC  RAM         loading tables, word w at 0x8000 + 4w in the bank that
+                           ``TABLE_BANK`` of the committed configuration does not select
+=============  ==========  ===========================================================
+
+A LUT entry holds [15:0] the value at index i and [31:16] the slope to the
+next entry, both signed. Loading-table word w holds entries 8(w mod 64) to
+8(w mod 64) + 7 of table w / 64, entry 8(w mod 64) + e in bits 4e+3:4e. RAM
+contents are not reset.
+
+To change banks, software writes the inactive bank, then writes the bank
+select register with the other value and commits. A commit that does not
+change ``LUT_BANK`` or ``TABLE_BANK`` leaves that memory in use as it was,
+and every other setting keeps its value.
+
+Commit
+------
+
+``CTRL.COMMIT`` sets ``COMMIT_PENDING``. The commit is taken at the first ADC
+sample accepted while the receiver is in a gap: no frame or candidate is in
+flight at the AFE input, or the frame in flight has a decoded header and its
+last sample has passed the AFE input. While the receiver is disabled the
+commit is taken at once. The taken sample and every later sample carry the
+new epoch (``STATUS.EPOCH`` toggles). ``COMMIT_PENDING`` clears when the
+tagged sample has left the sample buffer and every frame that began before
+the commit has ended at both output streams, so a commit on an idle link
+clears within 2100 clocks of being taken. Detection rejects and counts a
+candidate whose short preamble began before the tagged sample.
+
+Requests that meet
+------------------
+
+=====================================  ===============================================
+Case                                   Outcome
+=====================================  ===============================================
+APB write to a shadowed register in    the write lands first and is committed
+the clock the commit is taken
+COMMIT while COMMIT_PENDING            ``PSLVERR``, nothing changes
+LUT or table write while the commit    ``PSLVERR`` while pending, otherwise the write
+that swaps banks is pending            goes to the inactive bank
+Soft reset while a commit is pending   the commit is applied to every unit during the
+                                       flush and ``COMMIT_PENDING`` clears
+Soft reset and COMMIT in one write     soft reset first, then the commit is taken
+                                       at once
+Soft reset while a beat is presented   the beat is held until taken, then the abort
+                                       beat follows
+RAM window read and write              one access at a time on APB, so no conflict
+Counter increment and read             the read returns the value before the increment
+=====================================  ===============================================
+
+Gain control
+------------
+
+A new gain code is driven on ``m_gain_code`` together with a one-clock
+``m_gain_apply`` strobe. The AFE switches its compensation to the new table
+entry exactly ``GAIN_DELAY`` samples after the strobe: the sample accepted
+``GAIN_DELAY`` samples after the strobe clock is the first to use it. The
+saturation count and the background measurement ignore the following
+``SETTLE`` samples. A code change is issued only in a gap as defined for the
+commit. A candidate whose short preamble or training symbols overlap a gain
+change or its settling is rejected and counted in ``CNT_REJECT``.
+
+Latency
+-------
+
+``L_FIX`` is the latency from the ADC acceptance of the last raw sample used
+by a data symbol to the presentation of that symbol's EOS beat. It is 3600
+clocks in both builds.

@@ -1,0 +1,106 @@
+#!/usr/bin/env python3
+"""Run the tests of dv/tests.list and print one line a test and a summary."""
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TIMEOUT_S = 900
+
+
+def read_list(path):
+    tests = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if len(words) < 4:
+                sys.exit(f"{path}:{number}: needs name, top, seed and sources")
+            tests.append({"name": words[0], "top": words[1], "seed": words[2], "sources": words[3:]})
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def resolve(word):
+    if word.startswith(("+", "-")) or "=" in word:
+        return word
+    return os.path.join(ROOT, word)
+
+
+def run(test):
+    workdir = os.path.join(ROOT, "build", "test", test["name"])
+    os.makedirs(workdir, exist_ok=True)
+    args = []
+    for word in test["sources"]:
+        if word == "-f":
+            args.append(word)
+        else:
+            args.append(resolve(word))
+    command = [os.path.join(ROOT, "tools", "sim.sh"), test["top"], test["seed"]] + args
+    start = time.time()
+    try:
+        result = subprocess.run(command, cwd=workdir, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, timeout=TIMEOUT_S, text=True)
+        output, code = result.stdout, result.returncode
+    except subprocess.TimeoutExpired as error:
+        output, code = (error.stdout or "") + "\nwall-clock time-out\n", 124
+    with open(os.path.join(workdir, "log"), "w") as handle:
+        handle.write(output)
+    # A test passes only on exit 0 and its own closing TEST PASSED line.
+    passed = code == 0 and re.search(r"^TEST PASSED", output, re.M) is not None
+    return test["name"], passed, time.time() - start, output
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
+    parser.add_argument("--filter", default="")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    options = parser.parse_args()
+
+    tests = [t for t in read_list(options.list) if re.search(options.filter, t["name"])]
+    known = read_known(os.path.join(ROOT, "dv", "known_issues.list"))
+    if not tests:
+        print("no test matches")
+        print("0 passed, 1 failed")
+        return 1
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for name, ok, seconds, output in pool.map(run, tests):
+            if ok:
+                passed += 1
+                note = " (listed as a known issue, now passing)" if name in known else ""
+                print(f"PASS {name} {seconds:.0f}s{note}", flush=True)
+            elif name in known:
+                known_failed += 1
+                print(f"KNOWN {name} {seconds:.0f}s: {known[name]}", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL {name} {seconds:.0f}s, log in build/test/{name}/log", flush=True)
+                for line in output.splitlines()[-15:]:
+                    print(f"    {line}")
+    print(f"{known_failed} known-issue tests failed as listed")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,23 @@
++incdir+.
+pvl_ram_1p.v
+pvl_ram_1r1w.v
+pvl_sync_fifo.v
+pvl_recip.v
+pvl_cordic.v
+pvl_sincos.v
+pvl_regs.v
+pvl_afe_front.v
+pvl_sample_buffer.v
+pvl_led_lut.v
+pvl_detect.v
+pvl_resampler.v
+pvl_sco.v
+pvl_dc_bias.v
+pvl_fft.v
+pvl_chest.v
+pvl_equalizer.v
+pvl_demapper.v
+pvl_llr_out.v
+pvl_seq.v
+pvl_stats_report.v
+pvl_top.v
