@@ -176,4 +176,11 @@
 `define PVL_ID_VALUE          32'h50564C01
 `define PVL_L_FIX             3600
 
+// Pipeline latencies in clocks
+`define PVL_LAT_AFE           4
+`define PVL_LAT_BUF           2
+`define PVL_LAT_LUT           6
+`define PVL_RECIP_LAT         6
+`define PVL_CORDIC_LAT        18
+
 `endif
