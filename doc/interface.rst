@@ -30,8 +30,8 @@ table keep their contents. An open LLR frame and an open report each end with
 an abort beat carrying ``tlast``. A beat already presented with ``tvalid`` is
 held until it is taken, also through a soft reset. A pending commit is applied
 to every unit while the datapath is empty and ``COMMIT_PENDING`` clears. The
-flush takes 4 clocks, in which the ADC port keeps accepting samples (they are
-discarded) and the APB port keeps operating.
+flush acts in the clock after the APB write that requests it. The ADC port
+keeps accepting samples and the APB port keeps operating throughout.
 
 Ports
 -----
