@@ -10,6 +10,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TIMEOUT_S = 900
+BUILD_CHECK = False
 
 
 def read_list(path):
@@ -44,6 +45,14 @@ def resolve(word):
     return os.path.join(ROOT, word)
 
 
+def build_check(test, workdir):
+    """Elaborate the test without running it, so a broken build is told apart from a failure."""
+    args = [word if word.startswith(("+", "-")) or "=" in word else resolve(word) for word in test["sources"]]
+    command = [os.path.join(ROOT, "tools", "sim.sh"), test["top"], test["seed"], "--lint-only"] + args
+    result = subprocess.run(command, cwd=workdir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    return result.returncode == 0
+
+
 def run(test):
     workdir = os.path.join(ROOT, "build", "test", test["name"])
     os.makedirs(workdir, exist_ok=True)
@@ -53,6 +62,8 @@ def run(test):
             args.append(word)
         else:
             args.append(resolve(word))
+    if BUILD_CHECK and not build_check(test, workdir):
+        return test["name"], False, 0.0, "BUILD FAILED\n"
     command = [os.path.join(ROOT, "tools", "sim.sh"), test["top"], test["seed"]] + args
     start = time.time()
     try:
@@ -69,11 +80,18 @@ def run(test):
 
 
 def main():
+    global ROOT, BUILD_CHECK
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--filter", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--root", default=ROOT, help="repository copy to test, for mutants")
+    parser.add_argument("--build-check", action="store_true", help="elaborate each test before running it")
     options = parser.parse_args()
+    ROOT = os.path.abspath(options.root)
+    BUILD_CHECK = options.build_check
+    if options.list.startswith(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))):
+        options.list = os.path.join(ROOT, "dv", "tests.list")
 
     tests = [t for t in read_list(options.list) if re.search(options.filter, t["name"])]
     known = read_known(os.path.join(ROOT, "dv", "known_issues.list"))
@@ -95,6 +113,8 @@ def main():
             else:
                 failed += 1
                 print(f"FAIL {name} {seconds:.0f}s, log in build/test/{name}/log", flush=True)
+                if output.startswith("BUILD FAILED"):
+                    print("BUILD FAILED")
                 for line in output.splitlines()[-15:]:
                     print(f"    {line}")
     print(f"{known_failed} known-issue tests failed as listed")

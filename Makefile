@@ -1,0 +1,44 @@
+# Pamplona-VLC build and checks
+
+BUILDS      := 0 1
+TOP         := pvl_top
+RTL_LIST    := rtl/pvl.f
+MACRO_LIST  := dv/ram_models.f
+JOBS        ?= $(shell nproc)
+
+# Lint, test and elaboration checks, run by continuous integration
+.PHONY: all ci tools-check lint lint-verilator lint-slang test elab mutants mutants-draw clean
+
+all: ci
+
+ci: tools-check lint test elab mutants
+
+include tools/tools.mk
+
+# Lint both builds with Verilator and slang
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for build in $(BUILDS); do \
+	  echo "lint: verilator ACO_BUILD=$$build"; \
+	  verilator --lint-only -Wall -Irtl lint/verilator.vlt -F $(RTL_LIST) -F $(MACRO_LIST) \
+	    --top-module $(TOP) -GACO_BUILD=$$build || exit 1; \
+	done
+
+lint-slang:
+	@for build in $(BUILDS); do \
+	  echo "lint: slang ACO_BUILD=$$build"; \
+	  slang --quiet -Irtl -F $(RTL_LIST) -F $(MACRO_LIST) --top $(TOP) -G ACO_BUILD=$$build \
+	    -Wextra -Werror=implicit-net-port || exit 1; \
+	done
+
+# Run the unit and top-level tests
+test:
+	python3 dv/run_tests.py --jobs $(JOBS)
+
+# Apply the mutant table to copies of the RTL and run each against its test
+mutants:
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+
+clean:
+	rm -rf build

@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Draw RTL lines for the mutant table with shuf and append one row per line.
+
+The table (mutants.tsv) lists deliberate test bugs. Each row is applied to a
+copy of the RTL by run_mutants.py, never to the product. Rows are only ever
+appended: a new draw numbers its rows after the last one.
+"""
+import argparse
+import os
+import re
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+TABLE = os.path.join(HERE, "mutants.tsv")
+HEADER = "id\tunit\tkind\tfile\tline\told\tnew\ttest\tstatus\n"
+
+# Fault operators, tried in this order on a drawn line; the first that applies is used
+OPERATORS = [
+    ("==", "!="), ("!=", "=="), ("<=", "<"), (">=", ">"), (" < ", " <= "), (" > ", " >= "),
+    ("&&", "||"), ("||", "&&"), ("1'b1", "1'b0"), ("1'b0", "1'b1"),
+    (">>>", ">>"), (" + ", " - "), (" - ", " + "), (" & ", " | "), (" | ", " & "),
+    ("~", ""), ("!", ""),
+]
+
+CONTROL = re.compile(r"\b(if|case)\b|==|!=|&&|\|\||_state|valid|ready|first|last|count|pending|busy|abort")
+SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|parameter\b|localparam\b|wire\b|reg\b|integer\b|genvar\b|\.|\)|;|begin\b|end\b|else\b\s*$)")
+
+
+def unit_of(path):
+    name = os.path.basename(path)[:-2]
+    return name[len("pvl_"):] if name.startswith("pvl_") else name
+
+
+def candidates(files):
+    control, data = [], []
+    for path in files:
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, 1):
+                body = text.split("//", 1)[0].rstrip()
+                if not body.strip() or SKIP.match(body) or "=" not in body and "?" not in body:
+                    continue
+                if not any(old in body for old, _ in OPERATORS):
+                    continue
+                entry = f"{path}:{number}"
+                (control if CONTROL.search(body) else data).append(entry)
+    return control, data
+
+
+def shuf(entries, count, seed):
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True).stdout
+    with open(os.path.join(ROOT, "build", "shuf_source"), "wb") as handle:
+        handle.write(source)
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={os.path.join(ROOT, 'build', 'shuf_source')}"],
+                            input="\n".join(entries) + "\n", capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def mutate(text):
+    for old, new in OPERATORS:
+        if old in text:
+            return old, new
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="pamplona")
+    parser.add_argument("--tests", default=os.path.join(HERE, "unit_tests.tsv"))
+    options = parser.parse_args()
+
+    unit_tests = {}
+    with open(options.tests) as handle:
+        for line in handle:
+            if line.strip() and not line.startswith("#"):
+                unit, test = line.split()[:2]
+                unit_tests[unit] = test
+    files = sorted(f"rtl/{name}" for name in os.listdir(os.path.join(ROOT, "rtl"))
+                   if name.endswith(".v") and name != "pvl_top.v")
+    os.makedirs(os.path.join(ROOT, "build"), exist_ok=True)
+    control, data = candidates(files)
+    drawn = [(e, "control") for e in shuf(control, options.count // 2, options.seed)]
+    drawn += [(e, "data") for e in shuf(data, options.count - options.count // 2, options.seed)]
+
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            rows = [l for l in handle.read().splitlines()[1:] if l.strip()]
+    next_id = len(rows) + 1
+    with open(TABLE, "a" if rows else "w") as handle:
+        if not rows:
+            handle.write(HEADER)
+        for entry, kind in drawn:
+            path, number = entry.rsplit(":", 1)
+            with open(os.path.join(ROOT, path)) as source:
+                text = source.read().splitlines()[int(number) - 1]
+            old, new = mutate(text.split("//", 1)[0])
+            position = text.index(old)
+            mutated = text[:position] + new + text[position + len(old):]
+            unit = unit_of(path)
+            test = unit_tests.get(unit, "")
+            if not test:
+                sys.exit(f"no unit test named for {unit} in {options.tests}")
+            handle.write(f"M{next_id:02d}\t{unit}\t{kind}\t{path}\t{number}\t{text.strip()}\t{mutated.strip()}\t{test}\tdrawn\n")
+            print(f"M{next_id:02d} {path}:{number} {kind}: {old!r} -> {new!r}")
+            next_id += 1
+
+
+if __name__ == "__main__":
+    main()
