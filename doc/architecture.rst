@@ -1,0 +1,136 @@
+Pamplona-VLC architecture
+=========================
+
+Pamplona-VLC turns the samples of a 12-bit photodiode ADC into signed 8-bit
+LLRs for an LDPC decoder outside the block, and into one report per frame for
+the transmitter's bit loader. One clock, ``clk`` at 533.33 MHz, runs the
+whole block and equals the ADC sample rate. The APB port runs on the same
+clock, and ``rst_n`` resets every register synchronously.
+
+The datapath has two halves. The sample domain takes one real sample in every
+clock and never stalls, because the ADC cannot be stalled. The frequency
+domain handles four subcarriers in every five clocks during about 720 of the
+1088 clocks of a symbol. Back-pressure is absorbed in exactly one place, the
+LLR output buffer.
+
+Block diagram
+-------------
+
+::
+
+   ADC -> afe_front -+-> sample_buffer -> led_lut -> resampler -> dc_bias -> fft -> chest -> equalizer -> demapper -> llr_out -> LLR stream
+                     |                                  ^                            |                       |
+                     +-> detect ------> seq ------------+----------------------------+--> sco               +--> stats_report -> report stream
+   TIA gain <- afe_front (AGC)          regs (APB) configures every unit
+
+Units
+-----
+
+=================  ===================  ============================================================
+Unit               Module               Function
+=================  ===================  ============================================================
+AFE front          ``pvl_afe_front``    offset removal, saturation counts, TIA gain compensation,
+                                        AGC and gain-code schedule, guard and per-symbol background,
+                                        fine gain, configuration epoch switch
+Sample buffer      ``pvl_sample_buffer`` fixed 2048-sample delay in SRAM
+LED post-distortion ``pvl_led_lut``     background removal, fine gain, two-bank piecewise-linear LUT
+Detection          ``pvl_detect``       delayed autocorrelation, training cross-correlation, pair
+                                        acceptance, timebase capture
+Sequencer          ``pvl_seq``          frame state and schedule, header decode, frame records,
+                                        gap and commit-drain rules
+Resampler          ``pvl_resampler``    CP removal, slips and inserts, Farrow drift interpolator
+SCO loop           ``pvl_sco``          proportional-integral loop on the pilot timing error
+DC-bias removal    ``pvl_dc_bias``      exact per-body mean and variance, mean subtraction
+FFT                ``pvl_fft``          512-point complex SDF pipeline, reorder buffer, real split
+Channel estimation ``pvl_chest``        training stashes, second pass, smoothing, pilots, fine offset
+Equalizer          ``pvl_equalizer``    common gain, slope and bulk fraction, zero-forcing weight,
+                                        effective SNR
+Demapper           ``pvl_demapper``     max-log LLRs for 1 to 10 bits, loading tables
+LLR output         ``pvl_llr_out``      beat packing, one-symbol buffer, fixed-latency release, drops
+Statistics         ``pvl_stats_report`` error energy banks and the report stream
+Register file      ``pvl_regs``         APB4 slave, shadow registers, commit, windows, interrupts
+=================  ===================  ============================================================
+
+Shared pieces are ``pvl_ram_1p`` and ``pvl_ram_1r1w`` (RAM wrappers that map
+arrays over 4,096 bits to the ASAP7 macros), ``pvl_sync_fifo``,
+``pvl_recip`` (table seed and one Newton step), ``pvl_cordic`` (pipelined
+vectoring) and ``pvl_sincos`` (quarter-wave table).
+
+Streams and tags
+----------------
+
+Units exchange valid-qualified streams with sideband tags, and no stream has
+a ready signal up to the LLR buffer. Sample-domain links carry the sample,
+its raw index (the count of ADC samples accepted since reset) and the
+configuration epoch. From the resampler on, every sample or bin carries the
+symbol tag of ``rtl/pvl_defs.vh``: epoch, frame identifier, symbol type,
+data symbol number, the body's bulk timing fraction and the clock at which
+the symbol's last LLR beat is released.
+
+The sequencer schedules every symbol by raw index from the integer boundary
+B that detection reports, the index of the first sample of the first
+training body. The resampler emits the bodies of the two training symbols,
+the header and the data symbols, keeps emitting data symbols until the header
+gives their count, and ends each frame with one flush symbol of zeros that
+pushes the last symbol through the FFT at the normal rate. Data symbols past
+the header's count are dropped at the demapper.
+
+Configuration epochs
+--------------------
+
+Software writes shadow registers and the inactive banks of the LUT and the
+loading tables, and then requests a commit. The commit is taken at an ADC
+sample in a gap between frames. The register file then holds two complete
+configurations, the new one and the one before it, and toggles a one-bit
+epoch. Every sample from the taken one on carries the new epoch, and every
+unit uses the configuration of the epoch that its data carry. A swap can
+therefore never land inside a frame at any unit, and no unit holds a copy of
+its own. ``COMMIT_PENDING`` stays set until the tagged sample has left the
+sample buffer and every frame that began before it has left both output
+streams, so it clears in bounded time also on a dark link. A second commit
+is refused while the first is pending, which keeps the older configuration
+valid for as long as any data of its epoch are in flight. The LUT and the
+loading tables have their own bank-select fields, so a commit swaps a bank
+only when software asks for it.
+
+Timing of a frame
+-----------------
+
+Detection accepts a candidate about 2,400 raw samples after the short
+preamble starts, before the first training symbol leaves the 2048-sample
+buffer. The header slot of 2,176 samples gives the channel estimator time for
+its second pass and the SCO loop time for its initial rate before the first
+data symbol. The header is decoded long before the first data symbol reaches
+the demapper. The minimum guard of 4,352 samples lets the AGC change gain
+between back-to-back frames once the header has given the first frame's end.
+
+Every data symbol's last LLR beat is presented exactly ``L_FIX`` clocks after
+the ADC accepted the last raw sample that the symbol used. The release time
+travels in the symbol tag, so the latency is the same for every loading,
+build and sampling-clock offset.
+
+Memories
+--------
+
+================  ===================  ===========================================
+Memory            Size                 Use
+================  ===================  ===========================================
+Sample buffer     2048 x 17            one write and one read per clock
+Detection delay   2 x 512 x 8          delayed autocorrelation
+LED LUT           2 x 1024 x 32        datapath reads one bank, APB the other
+FFT delay lines   256 and 128 stages   SDF feedback
+Reorder buffer    2 x 512 x 36         one symbol written while one is read
+Channel           512 x 32, 512 x 16   H and noise, written in the second pass
+Training stash    2 x 512 x 36         both training symbols
+Loading tables    2 x 256 x 32         datapath reads one bank, APB the other
+LLR buffer        640 beats            one symbol of 1024-QAM with header and abort
+Statistics        2 x 512 x 32         read-modify-write per clock
+================  ===================  ===========================================
+
+Builds
+------
+
+The DCO build uses subcarriers 1 to 511. The ACO build, chosen with
+``ACO_BUILD = 1``, uses the odd subcarriers only, with the signal clipped at
+zero and no bias, and drops the even bins, where the clipping noise falls.
+Both builds share every module and differ only through the parameter.
