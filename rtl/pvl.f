@@ -13,6 +13,12 @@ pvl_detect.v
 pvl_resampler.v
 pvl_sco.v
 pvl_dc_bias.v
+pvl_fft_cos_table.v
+pvl_fft_twiddle.v
+pvl_fft_stage.v
+pvl_fft_rotate.v
+pvl_fft_schedule.v
+pvl_fft_split.v
 pvl_fft.v
 pvl_chest.v
 pvl_equalizer.v

@@ -1,0 +1,667 @@
+// Real-input FFT
+`include "pvl_defs.vh"
+
+module pvl_fft (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     flush,
+    input  wire                     s_valid,
+    input  wire [`PVL_SAMPLE_W-1:0] s_sample,
+    input  wire                     s_first,
+    // The body length comes from the sample count, so s_last is only checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                     s_last,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [  `PVL_STAG_W-1:0] s_tag,
+    output reg                      m_valid,
+    output reg  [     `PVL_K_W-1:0] m_k,
+    output reg  [   `PVL_BIN_W-1:0] m_re,
+    output reg  [   `PVL_BIN_W-1:0] m_im,
+    output reg                      m_pilot,
+    output reg                      m_first,
+    output reg                      m_last,
+    output reg  [  `PVL_STAG_W-1:0] m_tag
+);
+
+  localparam SAMPLE_W = `PVL_SAMPLE_W;
+  localparam TAG_W = `PVL_STAG_W;
+  localparam K_W = `PVL_K_W;
+  localparam POS_W = 9;
+  localparam STORE_W = 18;
+  localparam WORD_W = 2 * STORE_W;
+  localparam BUFFER_DEPTH = 1024;
+  localparam TAGS = 4;
+  localparam TAG_PTR_W = 2;
+  localparam SIDE_W = K_W + 3;
+  localparam [POS_W-1:0] POS_LAST = 9'd511;
+  localparam [STORE_W-1:0] STORE_MAX = 18'h1FFFF;
+  localparam [STORE_W-1:0] STORE_MIN = 18'h20000;
+  localparam [`PVL_BIN_W-1:0] BIN_MAX = 16'h7FFF;
+  localparam [`PVL_BIN_W-1:0] BIN_MIN = 16'h8000;
+
+  // Input register
+  reg                 in_valid_reg;
+  reg  [SAMPLE_W-1:0] in_sample_reg;
+  reg                 in_first_reg;
+  reg  [   TAG_W-1:0] in_tag_reg;
+  reg  [         9:0] in_count_reg;
+  wire [         9:0] in_index;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_sample_reg <= s_sample;
+    in_first_reg  <= s_first;
+    in_tag_reg    <= s_tag;
+  end
+
+  // Count samples within the body, restarting on the first
+  assign in_index = in_first_reg ? 10'd0 : in_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      in_count_reg <= 10'd0;
+    end else if (in_valid_reg) begin
+      in_count_reg <= in_index + 10'd1;
+    end
+  end
+
+  // Pair even and odd samples
+  reg [SAMPLE_W-1:0] even_reg;
+  reg                pair_valid_reg;
+  reg [   POS_W-1:0] pair_pos_reg;
+  reg [SAMPLE_W-1:0] pair_re_reg;
+  reg [SAMPLE_W-1:0] pair_im_reg;
+
+  always @(posedge clk) begin
+    if (in_valid_reg && !in_index[0]) begin
+      even_reg <= in_sample_reg;
+    end
+    pair_pos_reg <= in_index[9:1];
+    pair_re_reg  <= even_reg;
+    pair_im_reg  <= in_sample_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pair_valid_reg <= 1'b0;
+    end else begin
+      pair_valid_reg <= in_valid_reg && in_index[0];
+    end
+  end
+
+  // Tags of symbols in the pipeline
+  reg  [    TAG_W-1:0] tag_queue_reg [0:TAGS-1];
+  reg  [TAG_PTR_W-1:0] tag_write_reg;
+  reg  [TAG_PTR_W-1:0] tag_read_reg;
+  reg  [  TAG_PTR_W:0] tag_count_reg;
+  wire                 tag_push;
+  wire                 tag_pop;
+  wire [    TAG_W-1:0] tag_head;
+
+  assign tag_push = in_valid_reg && in_first_reg;
+  assign tag_head = tag_queue_reg[tag_read_reg];
+
+  always @(posedge clk) begin
+    if (tag_push) begin
+      tag_queue_reg[tag_write_reg] <= in_tag_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      tag_write_reg <= {TAG_PTR_W{1'b0}};
+      tag_read_reg  <= {TAG_PTR_W{1'b0}};
+      tag_count_reg <= {(TAG_PTR_W + 1) {1'b0}};
+    end else begin
+      if (tag_push) begin
+        tag_write_reg <= tag_write_reg + {{(TAG_PTR_W - 1) {1'b0}}, 1'b1};
+      end
+      if (tag_pop) begin
+        tag_read_reg <= tag_read_reg + {{(TAG_PTR_W - 1) {1'b0}}, 1'b1};
+      end
+      case ({
+        tag_push, tag_pop
+      })
+        2'b10:   tag_count_reg <= tag_count_reg + {{TAG_PTR_W{1'b0}}, 1'b1};
+        2'b01:   tag_count_reg <= tag_count_reg - {{TAG_PTR_W{1'b0}}, 1'b1};
+        default: tag_count_reg <= tag_count_reg;
+      endcase
+    end
+  end
+
+  // Complex pipeline
+  wire             st1_valid;
+  wire [POS_W-1:0] st1_pos;
+  wire [     17:0] st1_re;
+  wire [     17:0] st1_im;
+  wire             st2_valid;
+  wire [POS_W-1:0] st2_pos;
+  wire [     18:0] st2_re;
+  wire [     18:0] st2_im;
+  wire             rot2_valid;
+  wire [POS_W-1:0] rot2_pos;
+  wire [     18:0] rot2_re;
+  wire [     18:0] rot2_im;
+  wire             st3_valid;
+  wire [POS_W-1:0] st3_pos;
+  wire [     19:0] st3_re;
+  wire [     19:0] st3_im;
+  wire             st4_valid;
+  wire [POS_W-1:0] st4_pos;
+  wire [     20:0] st4_re;
+  wire [     20:0] st4_im;
+  wire             rot4_valid;
+  wire [POS_W-1:0] rot4_pos;
+  wire [     20:0] rot4_re;
+  wire [     20:0] rot4_im;
+  wire             st5_valid;
+  wire [POS_W-1:0] st5_pos;
+  wire [     20:0] st5_re;
+  wire [     20:0] st5_im;
+  wire             st6_valid;
+  wire [POS_W-1:0] st6_pos;
+  wire [     20:0] st6_re;
+  wire [     20:0] st6_im;
+  wire             rot6_valid;
+  wire [POS_W-1:0] rot6_pos;
+  wire [     20:0] rot6_re;
+  wire [     20:0] rot6_im;
+  wire             st7_valid;
+  wire [POS_W-1:0] st7_pos;
+  wire [     20:0] st7_re;
+  wire [     20:0] st7_im;
+  wire             st8_valid;
+  wire [POS_W-1:0] st8_pos;
+  wire [     20:0] st8_re;
+  wire [     20:0] st8_im;
+  wire             rot8_valid;
+  wire [POS_W-1:0] rot8_pos;
+  wire [     20:0] rot8_re;
+  wire [     20:0] rot8_im;
+  wire             st9_valid;
+  wire [POS_W-1:0] st9_pos;
+  wire [     20:0] st9_re;
+  wire [     20:0] st9_im;
+
+  pvl_fft_stage #(
+      .HALF  (256),
+      .IN_W  (16),
+      .OUT_W (18),
+      .SCALE (0),
+      .ROTATE(0)
+  ) u_stage1 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(pair_valid_reg),
+      .s_pos  (pair_pos_reg),
+      .s_re   (pair_re_reg),
+      .s_im   (pair_im_reg),
+      .m_valid(st1_valid),
+      .m_pos  (st1_pos),
+      .m_re   (st1_re),
+      .m_im   (st1_im)
+  );
+
+  pvl_fft_stage #(
+      .HALF  (128),
+      .IN_W  (18),
+      .OUT_W (19),
+      .SCALE (0),
+      .ROTATE(1)
+  ) u_stage2 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(st1_valid),
+      .s_pos  (st1_pos),
+      .s_re   (st1_re),
+      .s_im   (st1_im),
+      .m_valid(st2_valid),
+      .m_pos  (st2_pos),
+      .m_re   (st2_re),
+      .m_im   (st2_im)
+  );
+
+  pvl_fft_rotate #(
+      .HALF (128),
+      .WIDTH(19)
+  ) u_rotate2 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(st2_valid),
+      .s_pos  (st2_pos),
+      .s_re   (st2_re),
+      .s_im   (st2_im),
+      .m_valid(rot2_valid),
+      .m_pos  (rot2_pos),
+      .m_re   (rot2_re),
+      .m_im   (rot2_im)
+  );
+
+  pvl_fft_stage #(
+      .HALF  (64),
+      .IN_W  (19),
+      .OUT_W (20),
+      .SCALE (0),
+      .ROTATE(0)
+  ) u_stage3 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(rot2_valid),
+      .s_pos  (rot2_pos),
+      .s_re   (rot2_re),
+      .s_im   (rot2_im),
+      .m_valid(st3_valid),
+      .m_pos  (st3_pos),
+      .m_re   (st3_re),
+      .m_im   (st3_im)
+  );
+
+  pvl_fft_stage #(
+      .HALF  (32),
+      .IN_W  (20),
+      .OUT_W (21),
+      .SCALE (0),
+      .ROTATE(1)
+  ) u_stage4 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(st3_valid),
+      .s_pos  (st3_pos),
+      .s_re   (st3_re),
+      .s_im   (st3_im),
+      .m_valid(st4_valid),
+      .m_pos  (st4_pos),
+      .m_re   (st4_re),
+      .m_im   (st4_im)
+  );
+
+  pvl_fft_rotate #(
+      .HALF (32),
+      .WIDTH(21)
+  ) u_rotate4 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(st4_valid),
+      .s_pos  (st4_pos),
+      .s_re   (st4_re),
+      .s_im   (st4_im),
+      .m_valid(rot4_valid),
+      .m_pos  (rot4_pos),
+      .m_re   (rot4_re),
+      .m_im   (rot4_im)
+  );
+
+  pvl_fft_stage #(
+      .HALF  (16),
+      .IN_W  (21),
+      .OUT_W (21),
+      .SCALE (1),
+      .ROTATE(0)
+  ) u_stage5 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(rot4_valid),
+      .s_pos  (rot4_pos),
+      .s_re   (rot4_re),
+      .s_im   (rot4_im),
+      .m_valid(st5_valid),
+      .m_pos  (st5_pos),
+      .m_re   (st5_re),
+      .m_im   (st5_im)
+  );
+
+  pvl_fft_stage #(
+      .HALF  (8),
+      .IN_W  (21),
+      .OUT_W (21),
+      .SCALE (1),
+      .ROTATE(1)
+  ) u_stage6 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(st5_valid),
+      .s_pos  (st5_pos),
+      .s_re   (st5_re),
+      .s_im   (st5_im),
+      .m_valid(st6_valid),
+      .m_pos  (st6_pos),
+      .m_re   (st6_re),
+      .m_im   (st6_im)
+  );
+
+  pvl_fft_rotate #(
+      .HALF (8),
+      .WIDTH(21)
+  ) u_rotate6 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(st6_valid),
+      .s_pos  (st6_pos),
+      .s_re   (st6_re),
+      .s_im   (st6_im),
+      .m_valid(rot6_valid),
+      .m_pos  (rot6_pos),
+      .m_re   (rot6_re),
+      .m_im   (rot6_im)
+  );
+
+  pvl_fft_stage #(
+      .HALF  (4),
+      .IN_W  (21),
+      .OUT_W (21),
+      .SCALE (1),
+      .ROTATE(0)
+  ) u_stage7 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(rot6_valid),
+      .s_pos  (rot6_pos),
+      .s_re   (rot6_re),
+      .s_im   (rot6_im),
+      .m_valid(st7_valid),
+      .m_pos  (st7_pos),
+      .m_re   (st7_re),
+      .m_im   (st7_im)
+  );
+
+  pvl_fft_stage #(
+      .HALF  (2),
+      .IN_W  (21),
+      .OUT_W (21),
+      .SCALE (1),
+      .ROTATE(1)
+  ) u_stage8 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(st7_valid),
+      .s_pos  (st7_pos),
+      .s_re   (st7_re),
+      .s_im   (st7_im),
+      .m_valid(st8_valid),
+      .m_pos  (st8_pos),
+      .m_re   (st8_re),
+      .m_im   (st8_im)
+  );
+
+  pvl_fft_rotate #(
+      .HALF (2),
+      .WIDTH(21)
+  ) u_rotate8 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(st8_valid),
+      .s_pos  (st8_pos),
+      .s_re   (st8_re),
+      .s_im   (st8_im),
+      .m_valid(rot8_valid),
+      .m_pos  (rot8_pos),
+      .m_re   (rot8_re),
+      .m_im   (rot8_im)
+  );
+
+  pvl_fft_stage #(
+      .HALF  (1),
+      .IN_W  (21),
+      .OUT_W (21),
+      .SCALE (1),
+      .ROTATE(0)
+  ) u_stage9 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(rot8_valid),
+      .s_pos  (rot8_pos),
+      .s_re   (rot8_re),
+      .s_im   (rot8_im),
+      .m_valid(st9_valid),
+      .m_pos  (st9_pos),
+      .m_re   (st9_re),
+      .m_im   (st9_im)
+  );
+
+  // Saturate to the stored width
+  function [STORE_W-1:0] store_saturate;
+    input [20:0] value;
+    begin
+      if (!value[20] && (|value[19:17])) begin
+        store_saturate = STORE_MAX;
+      end else if (value[20] && !(&value[19:17])) begin
+        store_saturate = STORE_MIN;
+      end else begin
+        store_saturate = value[STORE_W-1:0];
+      end
+    end
+  endfunction
+
+  reg              store_valid_reg;
+  reg [ POS_W-1:0] store_pos_reg;
+  reg [WORD_W-1:0] store_word_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      store_valid_reg <= 1'b0;
+    end else begin
+      store_valid_reg <= st9_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    store_pos_reg  <= st9_pos;
+    store_word_reg <= {store_saturate(st9_re), store_saturate(st9_im)};
+  end
+
+  // Bank of each output block
+  reg              bank_reg;
+  reg              primed_reg;
+  wire             store_bank;
+  wire             block_start;
+  wire             block_end;
+  wire [POS_W-1:0] store_addr;
+
+  assign block_start = store_valid_reg && (store_pos_reg == {POS_W{1'b0}});
+  assign block_end   = store_valid_reg && (store_pos_reg == POS_LAST) && primed_reg;
+  assign store_bank  = block_start ? !bank_reg : bank_reg;
+
+  genvar b;
+  generate
+    for (b = 0; b < POS_W; b = b + 1) begin : g_reverse
+      assign store_addr[b] = store_pos_reg[POS_W-1-b];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      bank_reg   <= 1'b1;
+      primed_reg <= 1'b0;
+    end else if (block_start) begin
+      bank_reg   <= !bank_reg;
+      primed_reg <= 1'b1;
+    end
+  end
+
+  // Start a pass for every symbol that has bins
+  wire [`PVL_TYPE_W-1:0] head_type;
+  wire                   head_has_bins;
+  reg                    start_reg;
+  reg                    read_bank_reg;
+  reg  [      TAG_W-1:0] pass_tag_reg;
+  wire                   busy;
+
+  assign tag_pop = block_end && (tag_count_reg != {(TAG_PTR_W + 1) {1'b0}});
+  assign head_type = tag_head[`PVL_STAG_TYPE];
+  assign head_has_bins = (head_type == `PVL_TYPE_TRAIN1) || (head_type == `PVL_TYPE_TRAIN2)
+      || (head_type == `PVL_TYPE_HEADER) || (head_type == `PVL_TYPE_DATA);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      start_reg <= 1'b0;
+    end else begin
+      start_reg <= tag_pop && head_has_bins && !busy;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tag_pop && head_has_bins && !busy) begin
+      read_bank_reg <= store_bank;
+      pass_tag_reg  <= tag_head;
+    end
+  end
+
+  wire           read_valid;
+  wire [K_W-1:0] read_k;
+  wire           read_pilot;
+  wire           read_first;
+  wire           read_last;
+
+  pvl_fft_schedule u_schedule (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .start     (start_reg),
+      .read_valid(read_valid),
+      .read_k    (read_k),
+      .read_pilot(read_pilot),
+      .read_first(read_first),
+      .read_last (read_last),
+      .busy      (busy)
+  );
+
+  // Reorder buffer, one copy for each of the pair reads
+  wire [WORD_W-1:0] upper_word;
+  wire [WORD_W-1:0] mirror_word;
+  wire [   K_W-1:0] mirror_k;
+
+  assign mirror_k = {K_W{1'b0}} - read_k;
+
+  pvl_ram_1r1w #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_buffer_upper (
+      .clk    (clk),
+      .wr_en  (store_valid_reg),
+      .wr_addr({store_bank, store_addr}),
+      .wr_data(store_word_reg),
+      .rd_en  (read_valid),
+      .rd_addr({read_bank_reg, read_k}),
+      .rd_data(upper_word)
+  );
+
+  pvl_ram_1r1w #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_buffer_mirror (
+      .clk    (clk),
+      .wr_en  (store_valid_reg),
+      .wr_addr({store_bank, store_addr}),
+      .wr_data(store_word_reg),
+      .rd_en  (read_valid),
+      .rd_addr({read_bank_reg, mirror_k}),
+      .rd_data(mirror_word)
+  );
+
+  // Register the read pair
+  reg              pair_read1_reg;
+  reg              pair_read2_reg;
+  reg [SIDE_W-1:0] side1_reg;
+  reg [SIDE_W-1:0] side2_reg;
+  reg [WORD_W-1:0] upper_reg;
+  reg [WORD_W-1:0] mirror_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pair_read1_reg <= 1'b0;
+      pair_read2_reg <= 1'b0;
+    end else begin
+      pair_read1_reg <= read_valid;
+      pair_read2_reg <= pair_read1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    side1_reg  <= {read_k, read_pilot, read_first, read_last};
+    side2_reg  <= side1_reg;
+    upper_reg  <= upper_word;
+    mirror_reg <= mirror_word;
+  end
+
+  // Split into real-input bins
+  wire              split_valid;
+  wire [      20:0] split_re;
+  wire [      20:0] split_im;
+  wire [SIDE_W-1:0] split_side;
+
+  pvl_fft_split #(
+      .SIDE_W(SIDE_W)
+  ) u_split (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(pair_read2_reg),
+      .s_k    (side2_reg[SIDE_W-1:3]),
+      .s_a_re (upper_reg[WORD_W-1:STORE_W]),
+      .s_a_im (upper_reg[STORE_W-1:0]),
+      .s_b_re (mirror_reg[WORD_W-1:STORE_W]),
+      .s_b_im (mirror_reg[STORE_W-1:0]),
+      .s_side (side2_reg),
+      .m_valid(split_valid),
+      .m_re   (split_re),
+      .m_im   (split_im),
+      .m_side (split_side)
+  );
+
+  // Saturate to the bin width
+  function [`PVL_BIN_W-1:0] bin_saturate;
+    input [20:0] value;
+    begin
+      if (!value[20] && (|value[19:15])) begin
+        bin_saturate = BIN_MAX;
+      end else if (value[20] && !(&value[19:15])) begin
+        bin_saturate = BIN_MIN;
+      end else begin
+        bin_saturate = value[`PVL_BIN_W-1:0];
+      end
+    end
+  endfunction
+
+  // Output register
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      m_valid <= 1'b0;
+      m_pilot <= 1'b0;
+      m_first <= 1'b0;
+      m_last  <= 1'b0;
+    end else begin
+      m_valid <= split_valid;
+      m_pilot <= split_valid && split_side[2];
+      m_first <= split_valid && split_side[1];
+      m_last  <= split_valid && split_side[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    m_k   <= split_side[SIDE_W-1:3];
+    m_re  <= bin_saturate(split_re);
+    m_im  <= bin_saturate(split_im);
+    m_tag <= pass_tag_reg;
+  end
+
+endmodule

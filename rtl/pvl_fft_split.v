@@ -1,0 +1,173 @@
+// FFT real-input split stage
+module pvl_fft_split #(
+    parameter SIDE_W = 12
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              flush,
+    input  wire              s_valid,
+    input  wire [       8:0] s_k,
+    input  wire [      17:0] s_a_re,
+    input  wire [      17:0] s_a_im,
+    input  wire [      17:0] s_b_re,
+    input  wire [      17:0] s_b_im,
+    input  wire [SIDE_W-1:0] s_side,
+    output reg               m_valid,
+    output reg  [      20:0] m_re,
+    output reg  [      20:0] m_im,
+    output reg  [SIDE_W-1:0] m_side
+);
+
+  localparam PAIR_W = 19;
+  localparam PRODUCT_W = 35;
+  localparam TERM_W = 23;
+  localparam TURN_W = 24;
+  localparam OUT_SUM_W = 24;
+  localparam DEPTH = 5;
+
+  // Valid and sideband pipeline
+  reg [DEPTH-1:0] valid_pipe_reg;
+  reg [SIDE_W-1:0] side_pipe_reg[0:DEPTH-1];
+  integer i;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_pipe_reg <= {DEPTH{1'b0}};
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[DEPTH-2:0], s_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    side_pipe_reg[0] <= s_side;
+    for (i = 1; i < DEPTH; i = i + 1) begin
+      side_pipe_reg[i] <= side_pipe_reg[i-1];
+    end
+  end
+
+  // Twiddle of bin k
+  wire [15:0] cos_value;
+  wire [15:0] sin_value;
+
+  pvl_fft_twiddle u_twiddle (
+      .clk      (clk),
+      .index    ({1'b0, s_k}),
+      .cos_value(cos_value),
+      .sin_value(sin_value)
+  );
+
+  // Sum and difference of the pair
+  reg  [PAIR_W-1:0] sum_re1_reg;
+  reg  [PAIR_W-1:0] sum_im1_reg;
+  reg  [PAIR_W-1:0] diff_re1_reg;
+  reg  [PAIR_W-1:0] diff_im1_reg;
+  reg  [PAIR_W-1:0] sum_re2_reg;
+  reg  [PAIR_W-1:0] sum_im2_reg;
+  reg  [PAIR_W-1:0] diff_re2_reg;
+  reg  [PAIR_W-1:0] diff_im2_reg;
+
+  wire [PAIR_W-1:0] a_re;
+  wire [PAIR_W-1:0] a_im;
+  wire [PAIR_W-1:0] b_re;
+  wire [PAIR_W-1:0] b_im;
+
+  assign a_re = {s_a_re[17], s_a_re};
+  assign a_im = {s_a_im[17], s_a_im};
+  assign b_re = {s_b_re[17], s_b_re};
+  assign b_im = {s_b_im[17], s_b_im};
+
+  always @(posedge clk) begin
+    sum_re1_reg  <= a_re + b_re;
+    sum_im1_reg  <= a_im - b_im;
+    diff_re1_reg <= a_re - b_re;
+    diff_im1_reg <= a_im + b_im;
+    sum_re2_reg  <= sum_re1_reg;
+    sum_im2_reg  <= sum_im1_reg;
+    diff_re2_reg <= diff_re1_reg;
+    diff_im2_reg <= diff_im1_reg;
+  end
+
+  // Products, two stages
+  reg [PRODUCT_W-1:0] re_cos3_reg;
+  reg [PRODUCT_W-1:0] im_sin3_reg;
+  reg [PRODUCT_W-1:0] im_cos3_reg;
+  reg [PRODUCT_W-1:0] re_sin3_reg;
+  reg [PRODUCT_W-1:0] re_cos4_reg;
+  reg [PRODUCT_W-1:0] im_sin4_reg;
+  reg [PRODUCT_W-1:0] im_cos4_reg;
+  reg [PRODUCT_W-1:0] re_sin4_reg;
+  reg [   PAIR_W-1:0] sum_re3_reg;
+  reg [   PAIR_W-1:0] sum_im3_reg;
+  reg [   PAIR_W-1:0] sum_re4_reg;
+  reg [   PAIR_W-1:0] sum_im4_reg;
+  reg [   PAIR_W-1:0] sum_re5_reg;
+  reg [   PAIR_W-1:0] sum_im5_reg;
+
+  always @(posedge clk) begin
+    re_cos3_reg <= $signed(diff_re2_reg) * $signed(cos_value);
+    im_sin3_reg <= $signed(diff_im2_reg) * $signed(sin_value);
+    im_cos3_reg <= $signed(diff_im2_reg) * $signed(cos_value);
+    re_sin3_reg <= $signed(diff_re2_reg) * $signed(sin_value);
+    re_cos4_reg <= re_cos3_reg;
+    im_sin4_reg <= im_sin3_reg;
+    im_cos4_reg <= im_cos3_reg;
+    re_sin4_reg <= re_sin3_reg;
+    sum_re3_reg <= sum_re2_reg;
+    sum_im3_reg <= sum_im2_reg;
+    sum_re4_reg <= sum_re3_reg;
+    sum_im4_reg <= sum_im3_reg;
+    sum_re5_reg <= sum_re4_reg;
+    sum_im5_reg <= sum_im4_reg;
+  end
+
+  // Rotated difference at two fraction bits
+  reg  [TURN_W-1:0] turn_re5_reg;
+  reg  [TURN_W-1:0] turn_im5_reg;
+  wire [TURN_W-1:0] re_cos_term;
+  wire [TURN_W-1:0] im_sin_term;
+  wire [TURN_W-1:0] im_cos_term;
+  wire [TURN_W-1:0] re_sin_term;
+
+  assign re_cos_term = {re_cos4_reg[PRODUCT_W-1], re_cos4_reg[TERM_W+11:12]};
+  assign im_sin_term = {im_sin4_reg[PRODUCT_W-1], im_sin4_reg[TERM_W+11:12]};
+  assign im_cos_term = {im_cos4_reg[PRODUCT_W-1], im_cos4_reg[TERM_W+11:12]};
+  assign re_sin_term = {re_sin4_reg[PRODUCT_W-1], re_sin4_reg[TERM_W+11:12]};
+
+  always @(posedge clk) begin
+    turn_re5_reg <= re_cos_term + im_sin_term;
+    turn_im5_reg <= im_cos_term - re_sin_term;
+  end
+
+  // Combine, round and saturate
+  // Bits 2:0 are shifted out by the rounding
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OUT_SUM_W-1:0] out_re;
+  wire [OUT_SUM_W-1:0] out_im;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [OUT_SUM_W-1:0] four_sum_re;
+  wire [OUT_SUM_W-1:0] four_sum_im;
+  wire [OUT_SUM_W-4:0] shifted_re;
+  wire [OUT_SUM_W-4:0] shifted_im;
+
+  assign four_sum_re = {{(OUT_SUM_W - PAIR_W - 2) {sum_re5_reg[PAIR_W-1]}}, sum_re5_reg, 2'b00};
+  assign four_sum_im = {{(OUT_SUM_W - PAIR_W - 2) {sum_im5_reg[PAIR_W-1]}}, sum_im5_reg, 2'b00};
+  assign out_re = four_sum_re + turn_im5_reg + {{(OUT_SUM_W - 3) {1'b0}}, 3'd4};
+  assign out_im = four_sum_im - turn_re5_reg + {{(OUT_SUM_W - 3) {1'b0}}, 3'd4};
+  assign shifted_re = out_re[OUT_SUM_W-1:3];
+  assign shifted_im = out_im[OUT_SUM_W-1:3];
+
+  always @(posedge clk) begin
+    m_re   <= shifted_re;
+    m_im   <= shifted_im;
+    m_side <= side_pipe_reg[DEPTH-1];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      m_valid <= 1'b0;
+    end else begin
+      m_valid <= valid_pipe_reg[DEPTH-1];
+    end
+  end
+
+endmodule

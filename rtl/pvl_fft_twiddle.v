@@ -1,0 +1,62 @@
+// FFT twiddle lookup
+module pvl_fft_twiddle (
+    input  wire        clk,
+    input  wire [ 9:0] index,
+    output reg  [15:0] cos_value,
+    output reg  [15:0] sin_value
+);
+
+  localparam [9:0] QUARTER = 10'd256;
+
+  wire [ 8:0] near_index;
+  wire [ 8:0] far_index;
+  wire [14:0] near_value;
+  wire [14:0] far_value;
+
+  reg  [ 1:0] quadrant_reg;
+  reg  [15:0] near_reg;
+  reg  [15:0] far_reg;
+
+  assign near_index = {1'b0, index[7:0]};
+  assign far_index  = QUARTER[8:0] - near_index;
+
+  pvl_fft_cos_table u_near (
+      .index(near_index),
+      .value(near_value)
+  );
+
+  pvl_fft_cos_table u_far (
+      .index(far_index),
+      .value(far_value)
+  );
+
+  // Look up both quarter-wave entries
+  always @(posedge clk) begin
+    quadrant_reg <= index[9:8];
+    near_reg     <= {1'b0, near_value};
+    far_reg      <= {1'b0, far_value};
+  end
+
+  // Fold the quadrant into signs
+  always @(posedge clk) begin
+    case (quadrant_reg)
+      2'd0: begin
+        cos_value <= near_reg;
+        sin_value <= far_reg;
+      end
+      2'd1: begin
+        cos_value <= -far_reg;
+        sin_value <= near_reg;
+      end
+      2'd2: begin
+        cos_value <= -near_reg;
+        sin_value <= -far_reg;
+      end
+      default: begin
+        cos_value <= far_reg;
+        sin_value <= -near_reg;
+      end
+    endcase
+  end
+
+endmodule
