@@ -24,6 +24,12 @@ pvl_chest.v
 pvl_equalizer.v
 pvl_demapper.v
 pvl_llr_out.v
+pvl_hdr_decode.v
+pvl_seq_gap.v
 pvl_seq.v
+pvl_stats_log.v
+pvl_stats_qdb.v
+pvl_stats_mean.v
+pvl_stats_bank.v
 pvl_stats_report.v
 pvl_top.v

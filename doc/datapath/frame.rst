@@ -1,0 +1,253 @@
+Frame sequencer
+---------------
+
+The sequencer (``pvl_seq``) keeps one record per frame in a table of four
+entries indexed by ``frame_id``. At most two records are in use at a time.
+Clock numbers below count from the clock in which the named input is
+presented (clock t).
+
+Candidates
+~~~~~~~~~~
+
+A candidate presented on ``cand_valid`` in clock t is checked against the
+span limit that holds in clock t and against the table in clock t + 2. It is
+accepted when all of these hold in clock t + 2:
+
+* ``rx_enable`` is high and no ``flush`` came in clocks t to t + 2,
+* fewer than two records are in use,
+* no span limit is set, or ``cand_boundary - limit`` taken as a signed 32-bit
+  value is zero or more.
+
+An accepted candidate gives ``frame_start`` in clock t + 3 with
+``frame_boundary = cand_boundary`` and ``frame_id`` one above the previous one
+(modulo 4, starting at 0 after reset). A rejected candidate leaves no trace.
+
+The span limit belongs to the newest accepted frame. It is set to B + 4288
+(the end of the header body) when the frame is accepted and moved to the
+frame's ``frame_end_index`` when its header passes. A failed header leaves it
+at B + 4288. It is cleared by ``flush`` and by an ``ev_llr_drop`` that ends
+the newest frame.
+
+Header decoding
+~~~~~~~~~~~~~~~
+
+Header LLRs are taken while a record waits for its header. They belong to
+the oldest such record. Sixty-four signed sums S[i] start at zero and add
+``hdr_llr`` at ``hdr_llr_index`` = i without saturation. They are 11 bits
+wide in the DCO build and 10 bits in the ACO build, which holds the C copies
+of -127 to 127 exactly. After ``hdr_llr_last`` the decided header is
+h[63 - i] = 1 when S[i] < 0, else 0, and every S[i] returns to zero.
+
+The CRC register starts at 0xFFFF. For each bit b of h[63] down to h[16],
+f = crc[15] ^ b, crc = (crc << 1) mod 2^16, and crc ^= 0x1021 when f is 1. The
+checks are:
+
+===========  ==================================================
+Check        Passes when
+===========  ==================================================
+CRC          crc equals h[15:0]
+VER          h[63:60] = 1
+MOD          h[59:56] <= 10
+NSYM         1 <= h[53:43] <= 2000
+===========  ==================================================
+
+``hdr_done`` pulses in clock t + 4, where t is the clock of
+``hdr_llr_last``, with ``hdr_bits`` = h and ``hdr_ok`` high when every check
+passes. ``ev_frame_ok`` or ``ev_hdr_err`` pulses in the same clock.
+``frame_end`` pulses three clocks after ``hdr_done`` with
+
+* ``frame_end_index`` = B + 4352 + 1088 N - 64 (N = h[53:43]) for a good header,
+* ``frame_end_index`` = B + 4288 for a failed one,
+
+both modulo 2^32 and both the index of the first raw sample after the part
+of the frame that was received.
+
+Frame end and record
+~~~~~~~~~~~~~~~~~~~~
+
+A record is open from ``frame_start`` until it ends. A frame finishes in
+clock t when one of these happens:
+
+* ``dm_valid`` and ``dm_last`` with a DATA tag whose frame is this record
+  and whose symbol number is N - 1,
+* its header fails (t is the clock of ``hdr_done``).
+
+A finished record stays open for 32 more clocks, so that a late
+``ev_llr_drop`` or ``fine_valid`` still reaches it, and then ends. A record
+ends at once on
+
+* ``ev_llr_drop`` in clock t, which applies to the oldest open record whose
+  header passed. ``rs_stop`` pulses in clock t + 1 whether or not such a
+  record exists.
+* ``flush`` in clock t, which ends every open record.
+
+Ended records give one ``fr_valid`` a clock, oldest first. A frame finished
+in clock t reports in clock t + 34, a dropped or flushed one in clock t + 2
+(t + 3 for the second of two flushed frames). The record is free again in
+the clock of its ``fr_valid``.
+
+``fine_valid`` applies to the oldest open record that has not yet taken a
+fine offset, and is ignored when there is none. ``fr_fine`` is zero when no
+fine offset came.
+
+=============  =========================================================
+Output         Value at ``fr_valid``
+=============  =========================================================
+fr_status      status bits of the interface specification, bits 15:6
+               zero, NO_STATS never set here
+fr_timestamp   ``cand_timestamp`` of the accepted candidate
+fr_boundary    ``cand_boundary`` (B)
+fr_fine        the frame's fine offset, or zero
+fr_header      h as decided, or zero when the header was never decoded
+=============  =========================================================
+
+==========================================  ============================
+Frame end                                   fr_status
+==========================================  ============================
+last data symbol at the demapper            HDR_OK
+CRC failed                                  CRC_ERR
+CRC passed, field out of range              FIELD_ERR
+``ev_llr_drop``                             HDR_OK, LLR_DROP
+``flush`` before the header was decoded     ABORTED
+``flush`` after a good header               HDR_OK, ABORTED
+==========================================  ============================
+
+Flushed frames therefore get their own reports, which the report generator
+builds and sends after the flush like any other.
+
+Gap and commit drain
+~~~~~~~~~~~~~~~~~~~~
+
+A frame is in flight at the ADC input from ``frame_start`` until its header
+fails, it is dropped or flushed, or an ``afe_valid`` sample carries an
+``afe_index`` at or beyond its ``frame_end_index`` (signed 32-bit
+difference). ``gap_open`` is high in clock t + 1 when, in clock t,
+``rx_enable`` is low, or ``det_busy`` is low, no candidate is being checked
+and no frame is in flight at the ADC input. The index comparison is
+pipelined, so the sample with ``afe_index`` equal to ``frame_end_index`` in
+clock t opens the gap in clock t + 3.
+
+A change of ``cfg_epoch`` starts a drain. The drain completes when, in one
+clock, all of these hold:
+
+* a ``lin_valid`` sample with ``lin_epoch`` equal to ``cfg_epoch`` has been
+  seen since the change (the change clock included),
+* every record in use at the change has reported,
+* ``llr_idle`` and ``rpt_idle`` are high.
+
+``commit_drained`` pulses in the next clock. A ``flush`` completes a pending
+drain at once (pulse in the next clock), and so does an epoch change in the
+clock of a flush or in the three clocks after it. ``seq_busy`` is high while
+a record is in use, a candidate is being checked, or ``llr_idle`` or
+``rpt_idle`` is low.
+
+Statistics and report
+---------------------
+
+The report generator (``pvl_stats_report``) collects per-subcarrier
+statistics of each frame in one of two banks, builds one 134-beat report for
+every ``fr_valid`` and sends it on the report stream.
+
+Statistics banks
+~~~~~~~~~~~~~~~~
+
+A bank has an error word and an SNR word for each k from 0 to 511. While the
+bank collects, every ``err_valid`` with a DATA tag updates the error word of
+``err_k`` and every ``eq_valid`` with a DATA tag overwrites the SNR word of
+``eq_k`` with ``eq_snr``, so the SNR of the last data symbol remains. The
+error word holds a touched flag and an unsigned 24-bit sum::
+
+    touched[k] = 1
+    sum[k]     = usat24(sum[k] + err_energy)
+
+Saturation never changes a reported EVM, because a mean above 2^24 / 2000
+is above 0 dB. Two updates of one k in consecutive clocks are both counted.
+The frame's symbol count is one more than the highest symbol number of an
+accepted ``err_valid``. A bank is in one of four states:
+
+=========  ==============================================================
+State      Meaning
+=========  ==============================================================
+SCRUB      both words of every k written to zero, one k a clock (512
+           clocks); both banks start here after reset
+FREE       all zero, can be claimed
+COLLECT    takes the statistics of the frame in its data symbols
+HELD       belongs to a report that is waiting or being sent
+=========  ==============================================================
+
+On ``hdr_done`` with ``hdr_ok`` the lowest FREE bank starts to collect. When
+no bank is FREE the frame collects nothing, ``ev_no_stats`` pulses in the
+next clock and the frame's report carries NO_STATS. Collection stops at the
+next ``fr_valid`` or ``flush``. A report whose status has HDR_OK and not
+ABORTED holds the bank that its frame collected in. Other reports hold none,
+and a bank that collected for them is scrubbed. A HELD bank is scrubbed when
+the last beat of its report is taken or when its report is discarded. A
+``flush`` scrubs every bank that is not FREE.
+
+Subcarrier fields
+~~~~~~~~~~~~~~~~~
+
+Logarithms are taken in Q.8 log2 units. For a value x > 0 with its leading
+one at bit p, m is the six bits below the leading one (zero-filled when
+p < 6) and::
+
+    T[m] = round(256 * log2(1 + m / 64))     m = 0 to 63
+    L(x) = 256 p + T[m]
+
+A difference D in these units becomes quarter dB as
+``q = clamp((3083 D + 32768) >>> 16, 0, 255)``. For subcarrier k of a report
+with a bank, and n the symbol count:
+
+=====  =====================================  ==================================
+Field  Value                                  Special cases
+=====  =====================================  ==================================
+SNR    q with D = L(snr[k]) - 1536            0 when snr[k] is 0
+EVM    q with D = L(n) - L(sum[k]) + 3072     255 when sum[k] is 0
+=====  =====================================  ==================================
+
+Both fields are zero when the report holds no bank, when k is not touched
+(subcarrier 0, pilots, unloaded and inactive subcarriers), and for even k in
+the ACO build.
+
+The mean fields of beat 5 are taken over the c subcarriers that this rule
+does not force to zero (touched, and odd k in the ACO build). With E the sum
+of their error words and S the sum of their SNR words, both signed 16-bit::
+
+    mean EVM = (3083 (L(E) - L(n) - L(c) - 3072) + 32768) >>> 16
+    mean SNR = (3083 (L(S) - L(c) - 1536) + 32768) >>> 16
+
+The mean EVM is 4 times the EVM in dB, so it is negative on a good link.
+Both are zero when c is 0 or the report holds no bank, and a mean whose
+total (E or S) is zero is -32768.
+
+Reports
+~~~~~~~
+
+A report is captured in the clock of ``fr_valid`` from the fr_* inputs and
+from ``gain_code``, ``ambient``, ``sat_frame`` and ``sco_rate`` in that
+clock. Its frame count is the number of ``fr_valid`` pulses since reset, this
+one included. Its slip and insert counts are the ``ev_slip`` and
+``ev_insert`` pulses after the previous ``fr_valid`` up to and including this
+one's clock (16 bits each, saturating). Its status is ``fr_status`` with
+NO_STATS added when its frame found no bank. ``sco_rate`` is sign-extended
+to 32 bits.
+
+One report is sent and one can wait. In the clock after ``fr_valid`` the new
+report starts when nothing is being sent, waits when nothing waits, and is
+otherwise discarded, with ``ev_rpt_discard`` in the clock after that. A
+waiting report starts when the last beat of the report before it has been
+built. Before beat 5 the generator reads the whole bank once (about 520
+clocks), and each subcarrier beat then takes about 12 clocks, so a report
+takes about 2200 clocks and its beats are not back to back. ``rpt_idle`` is
+high when no report is being captured, waiting or being sent and no beat is
+presented.
+
+A ``flush`` in clock t ends the report being sent and discards the waiting
+one (``ev_rpt_discard`` in clock t + 1). When the report being sent has
+presented a beat that is not its last, the abort beat (``tdata`` zero,
+``tuser`` 1, ``tlast``) follows. It is presented after the presented beat
+is taken, or in clock t + 1 when no beat is presented. A presented last beat
+is held and taken as usual, with no abort beat. A report that has presented
+no beat ends silently. A report captured in clock t - 1 survives the flush
+and is sent with zero subcarrier fields, and so is every report of a frame
+that the flush ended.

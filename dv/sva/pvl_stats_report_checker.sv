@@ -1,0 +1,63 @@
+// Report stream assertions
+module pvl_stats_report_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [63:0] m_rpt_tdata,
+    input logic        m_rpt_tuser,
+    input logic        m_rpt_tlast,
+    input logic        m_rpt_tvalid,
+    input logic        m_rpt_tready,
+    input logic        rpt_idle,
+    input logic [ 1:0] bank0_state,
+    input logic [ 1:0] bank1_state
+);
+
+  localparam logic [1:0] BANK_COLLECT = 2'd2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // AXI4-Stream: a presented beat is held until taken
+  a_valid_known :
+  assert property (!$isunknown(m_rpt_tvalid));
+  a_beat_known :
+  assert property (m_rpt_tvalid |-> !$isunknown({m_rpt_tdata, m_rpt_tuser, m_rpt_tlast}));
+  a_beat_held :
+  assert property (m_rpt_tvalid && !m_rpt_tready |=> m_rpt_tvalid && $stable(
+      m_rpt_tdata
+  ) && $stable(
+      m_rpt_tuser
+  ) && $stable(
+      m_rpt_tlast
+  ));
+
+  // Abort beat format
+  a_abort_beat :
+  assert property (m_rpt_tvalid && m_rpt_tuser |-> m_rpt_tlast && m_rpt_tdata == 64'd0);
+
+  // Idle and bank ownership
+  a_idle_quiet :
+  assert property (rpt_idle |-> !m_rpt_tvalid);
+  a_one_collector :
+  assert property (!(bank0_state == BANK_COLLECT && bank1_state == BANK_COLLECT));
+
+  c_abort_beat :
+  cover property (m_rpt_tvalid && m_rpt_tready && m_rpt_tuser);
+  c_stalled_last :
+  cover property (m_rpt_tvalid && !m_rpt_tready && m_rpt_tlast && !m_rpt_tuser);
+
+endmodule
+
+bind pvl_stats_report pvl_stats_report_checker u_stats_report_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .m_rpt_tdata (m_rpt_tdata),
+    .m_rpt_tuser (m_rpt_tuser[0]),
+    .m_rpt_tlast (m_rpt_tlast),
+    .m_rpt_tvalid(m_rpt_tvalid),
+    .m_rpt_tready(m_rpt_tready),
+    .rpt_idle    (rpt_idle),
+    .bank0_state (bank_state_reg[0]),
+    .bank1_state (bank_state_reg[1])
+);

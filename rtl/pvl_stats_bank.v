@@ -1,0 +1,197 @@
+// Statistics banks
+`include "pvl_defs.vh"
+
+module pvl_stats_bank (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                flush,
+    input  wire                s_acc_valid,
+    input  wire                s_acc_bank,
+    input  wire [`PVL_K_W-1:0] s_acc_k,
+    input  wire [        15:0] s_acc_energy,
+    input  wire                s_snr_valid,
+    input  wire                s_snr_bank,
+    input  wire [`PVL_K_W-1:0] s_snr_k,
+    input  wire [        15:0] s_snr_value,
+    input  wire                s_rd_valid,
+    input  wire                s_rd_bank,
+    input  wire [`PVL_K_W-1:0] s_rd_k,
+    output wire                m_rd_touched,
+    output wire [        23:0] m_rd_sum,
+    output wire [        15:0] m_rd_snr,
+    input  wire [         1:0] scrub_request,
+    output wire [         1:0] scrub_done
+);
+
+  localparam integer NUM_BANKS = 2;
+  localparam integer DEPTH = 512;
+  localparam integer K_W = `PVL_K_W;
+  localparam integer SUM_W = 24;
+  localparam integer WORD_W = SUM_W + 1;
+  localparam integer SNR_W = 16;
+  localparam integer TOUCHED = SUM_W;
+  localparam [K_W-1:0] LAST_ADDRESS = 9'd511;
+
+  // Accumulation pipeline: read, register, add, write
+  reg               a1_valid_reg;
+  reg               a1_bank_reg;
+  reg  [   K_W-1:0] a1_k_reg;
+  reg  [      15:0] a1_energy_reg;
+  reg               a2_valid_reg;
+  reg               a2_bank_reg;
+  reg  [   K_W-1:0] a2_k_reg;
+  reg  [      15:0] a2_energy_reg;
+  reg  [ SUM_W-1:0] a2_word_reg;
+  reg               a3_valid_reg;
+  reg               a3_bank_reg;
+  reg  [   K_W-1:0] a3_k_reg;
+  reg  [WORD_W-1:0] a3_word_reg;
+  reg               w1_valid_reg;
+  reg               w1_bank_reg;
+  reg  [   K_W-1:0] w1_k_reg;
+  reg  [ SUM_W-1:0] w1_word_reg;
+  reg               w2_valid_reg;
+  reg               w2_bank_reg;
+  reg  [   K_W-1:0] w2_k_reg;
+  reg  [ SUM_W-1:0] w2_word_reg;
+
+  // Report read pipeline
+  reg               r1_valid_reg;
+  reg               r1_bank_reg;
+  reg  [WORD_W-1:0] r2_word_reg;
+  reg  [ SNR_W-1:0] r2_snr_reg;
+
+  wire [WORD_W-1:0] word_rd_data       [0:NUM_BANKS-1];
+  wire [ SNR_W-1:0] snr_rd_data        [0:NUM_BANKS-1];
+  reg  [   K_W-1:0] scrub_address_reg  [0:NUM_BANKS-1];
+  reg  [       1:0] scrub_finished_reg;
+  reg  [       1:0] scrub_done_reg;
+  wire [       1:0] scrub_write;
+
+  genvar b;
+  generate
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
+      wire acc_read = s_acc_valid && s_acc_bank == b;
+      wire report_read = s_rd_valid && s_rd_bank == b;
+      wire acc_write = a3_valid_reg && a3_bank_reg == b;
+      wire snr_write = s_snr_valid && s_snr_bank == b;
+
+      // Hold the scrub while an update to this bank is in flight
+      wire bank_in_flight = (a1_valid_reg && a1_bank_reg == b) || (a2_valid_reg && a2_bank_reg == b) || acc_write ||
+          snr_write;
+      assign scrub_write[b] = scrub_request[b] && !scrub_finished_reg[b] && !bank_in_flight;
+
+      pvl_ram_1r1w #(
+          .DEPTH(DEPTH),
+          .WIDTH(WORD_W)
+      ) u_word_ram (
+          .clk    (clk),
+          .wr_en  (acc_write || scrub_write[b]),
+          .wr_addr(acc_write ? a3_k_reg : scrub_address_reg[b]),
+          .wr_data(acc_write ? a3_word_reg : {WORD_W{1'b0}}),
+          .rd_en  (acc_read || report_read),
+          .rd_addr(acc_read ? s_acc_k : s_rd_k),
+          .rd_data(word_rd_data[b])
+      );
+
+      pvl_ram_1r1w #(
+          .DEPTH(DEPTH),
+          .WIDTH(SNR_W)
+      ) u_snr_ram (
+          .clk    (clk),
+          .wr_en  (snr_write || scrub_write[b]),
+          .wr_addr(snr_write ? s_snr_k : scrub_address_reg[b]),
+          .wr_data(snr_write ? s_snr_value : {SNR_W{1'b0}}),
+          .rd_en  (report_read),
+          .rd_addr(s_rd_k),
+          .rd_data(snr_rd_data[b])
+      );
+
+      // Scrub one word a clock
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          scrub_address_reg[b]  <= {K_W{1'b0}};
+          scrub_finished_reg[b] <= 1'b0;
+          scrub_done_reg[b]     <= 1'b0;
+        end else begin
+          scrub_done_reg[b] <= scrub_write[b] && scrub_address_reg[b] == LAST_ADDRESS;
+          if (!scrub_request[b]) begin
+            scrub_address_reg[b]  <= {K_W{1'b0}};
+            scrub_finished_reg[b] <= 1'b0;
+          end else if (scrub_write[b]) begin
+            scrub_address_reg[b] <= scrub_address_reg[b] + 1'b1;
+            if (scrub_address_reg[b] == LAST_ADDRESS) begin
+              scrub_finished_reg[b] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Forward the newest update of the same word
+  reg [SUM_W-1:0] a2_old_word;
+  always @(*) begin
+    if (a3_valid_reg && a3_bank_reg == a2_bank_reg && a3_k_reg == a2_k_reg) begin
+      a2_old_word = a3_word_reg[SUM_W-1:0];
+    end else if (w1_valid_reg && w1_bank_reg == a2_bank_reg && w1_k_reg == a2_k_reg) begin
+      a2_old_word = w1_word_reg;
+    end else if (w2_valid_reg && w2_bank_reg == a2_bank_reg && w2_k_reg == a2_k_reg) begin
+      a2_old_word = w2_word_reg;
+    end else begin
+      a2_old_word = a2_word_reg;
+    end
+  end
+
+  // Add with saturation
+  wire [  SUM_W:0] a2_sum = {1'b0, a2_old_word} + {{(SUM_W - 15) {1'b0}}, a2_energy_reg};
+  wire [SUM_W-1:0] a2_sum_saturated = a2_sum[SUM_W] ? {SUM_W{1'b1}} : a2_sum[SUM_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      a1_valid_reg <= 1'b0;
+      a2_valid_reg <= 1'b0;
+      a3_valid_reg <= 1'b0;
+      w1_valid_reg <= 1'b0;
+      w2_valid_reg <= 1'b0;
+      r1_valid_reg <= 1'b0;
+    end else begin
+      a1_valid_reg <= s_acc_valid;
+      a2_valid_reg <= a1_valid_reg;
+      a3_valid_reg <= a2_valid_reg;
+      w1_valid_reg <= a3_valid_reg;
+      w2_valid_reg <= w1_valid_reg;
+      r1_valid_reg <= s_rd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    a1_bank_reg   <= s_acc_bank;
+    a1_k_reg      <= s_acc_k;
+    a1_energy_reg <= s_acc_energy;
+    a2_bank_reg   <= a1_bank_reg;
+    a2_k_reg      <= a1_k_reg;
+    a2_energy_reg <= a1_energy_reg;
+    a2_word_reg   <= word_rd_data[a1_bank_reg][SUM_W-1:0];
+    a3_bank_reg   <= a2_bank_reg;
+    a3_k_reg      <= a2_k_reg;
+    a3_word_reg   <= {1'b1, a2_sum_saturated};
+    w1_bank_reg   <= a3_bank_reg;
+    w1_k_reg      <= a3_k_reg;
+    w1_word_reg   <= a3_word_reg[SUM_W-1:0];
+    w2_bank_reg   <= w1_bank_reg;
+    w2_k_reg      <= w1_k_reg;
+    w2_word_reg   <= w1_word_reg;
+    r1_bank_reg   <= s_rd_bank;
+    if (r1_valid_reg) begin
+      r2_word_reg <= word_rd_data[r1_bank_reg];
+      r2_snr_reg  <= snr_rd_data[r1_bank_reg];
+    end
+  end
+
+  assign m_rd_touched = r2_word_reg[TOUCHED];
+  assign m_rd_sum     = r2_word_reg[SUM_W-1:0];
+  assign m_rd_snr     = r2_snr_reg;
+  assign scrub_done   = scrub_done_reg;
+
+endmodule
