@@ -22,7 +22,15 @@ pvl_fft_split.v
 pvl_fft.v
 pvl_chest.v
 pvl_equalizer.v
+pvl_demapper_constants.v
+pvl_demapper_weight.v
+pvl_demapper_table.v
+pvl_demapper_axis.v
+pvl_demapper_lane.v
+pvl_demapper_error.v
 pvl_demapper.v
+pvl_llr_pack.v
+pvl_llr_release.v
 pvl_llr_out.v
 pvl_hdr_decode.v
 pvl_seq_gap.v

@@ -1,0 +1,136 @@
+// LLR output assertions
+`include "pvl_defs.vh"
+
+module pvl_llr_out_checker (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                flush,
+    input logic [            `PVL_CYCLE_W-1:0] cycle_count,
+    input logic                                s_valid,
+    input logic                                s_last,
+    input logic [             `PVL_STAG_W-1:0] s_tag,
+    input logic                                group_accept,
+    input logic [                        63:0] m_llr_tdata,
+    input logic [                         7:0] m_llr_tkeep,
+    input logic [        `PVL_LLR_TUSER_W-1:0] m_llr_tuser,
+    input logic                                m_llr_tlast,
+    input logic                                m_llr_tvalid,
+    input logic                                m_llr_tready,
+    input logic                                ev_llr_drop,
+    input logic                                buffer_write,
+    input logic                                ring_write,
+    input logic                                abort_turn,
+    input logic                                header_write,
+    input logic [$clog2(`PVL_LLR_BUF_BEATS):0] level,
+    input logic [                         1:0] abort_count,
+    input logic                                pack_overflow,
+    input logic                                release_push,
+    input logic                                release_full,
+    input logic                                release_pop,
+    input logic                                release_valid,
+    input logic                                header_pending,
+    input logic                                head_valid,
+    input logic                                head_eos
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // AXI4-Stream rules
+  a_valid_held :
+  assert property (m_llr_tvalid && !m_llr_tready |=> m_llr_tvalid);
+  a_data_held :
+  assert property (m_llr_tvalid && !m_llr_tready |=> $stable(
+      m_llr_tdata
+  ) && $stable(
+      m_llr_tkeep
+  ) && $stable(
+      m_llr_tuser
+  ) && $stable(
+      m_llr_tlast
+  ));
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |=> !m_llr_tvalid);
+  a_one_marker :
+  assert property (m_llr_tvalid |-> !(m_llr_tuser[`PVL_TUSER_HEADER] && m_llr_tuser[`PVL_TUSER_ABORT]));
+  a_abort_ends :
+  assert property (m_llr_tvalid && m_llr_tuser[`PVL_TUSER_ABORT] |-> m_llr_tlast);
+  a_keep_low :
+  assert property (m_llr_tvalid |-> ((m_llr_tkeep + 8'd1) & m_llr_tkeep) == 8'd0);
+  a_reserved_zero :
+  assert property (m_llr_tvalid |-> m_llr_tuser[15] == 1'b0);
+
+  // Buffer rules: one write a clock and no overrun
+  a_one_write :
+  assert property ($onehot0({ring_write, abort_turn, header_write}));
+  a_write_room :
+  assert property (buffer_write |-> level < `PVL_LLR_BUF_BEATS);
+  a_level_range :
+  assert property (level <= `PVL_LLR_BUF_BEATS);
+  a_ring_room :
+  assert property (!pack_overflow);
+  a_abort_count :
+  assert property (abort_count != 2'd3);
+  a_release_room :
+  assert property (release_push |-> !release_full);
+  a_release_pop :
+  assert property (release_pop |-> release_valid);
+
+  // An EOS beat at the head always has its release entry
+  a_eos_entry :
+  assert property (head_valid && head_eos |-> release_valid);
+
+  // The last group of a symbol leaves time for its release
+  logic [`PVL_CYCLE_W-1:0] slack;
+  assign slack = s_tag[`PVL_STAG_RELEASE] - cycle_count;
+  a_release_slack :
+  assert property (group_accept && s_last |-> slack >= 16'd7 && slack < 16'h8000);
+
+  // No drop unless the stream was held back
+  logic stalled_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      stalled_reg <= 1'b0;
+    end else if (m_llr_tvalid && !m_llr_tready) begin
+      stalled_reg <= 1'b1;
+    end
+  end
+
+  a_drop_needs_stall :
+  assert property (ev_llr_drop |-> stalled_reg);
+
+endmodule
+
+bind pvl_llr_out pvl_llr_out_checker u_llr_out_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .cycle_count   (cycle_count),
+    .s_valid       (s_valid),
+    .s_last        (s_last),
+    .s_tag         (s_tag),
+    .group_accept  (group_accept),
+    .m_llr_tdata   (m_llr_tdata),
+    .m_llr_tkeep   (m_llr_tkeep),
+    .m_llr_tuser   (m_llr_tuser),
+    .m_llr_tlast   (m_llr_tlast),
+    .m_llr_tvalid  (m_llr_tvalid),
+    .m_llr_tready  (m_llr_tready),
+    .ev_llr_drop   (ev_llr_drop),
+    .buffer_write  (buffer_write),
+    .ring_write    (ring_write),
+    .abort_turn    (abort_turn),
+    .header_write  (header_write),
+    .level         (level_reg),
+    .abort_count   (abort_count_reg),
+    .pack_overflow (pack_overflow),
+    .release_push  (release_push),
+    .release_full  (release_full),
+    .release_pop   (release_pop),
+    .release_valid (release_valid),
+    .header_pending(hdr_pending_reg),
+    .head_valid    (head_valid),
+    .head_eos      (head_eos)
+);

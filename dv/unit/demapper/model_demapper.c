@@ -1,0 +1,145 @@
+/* Demapper reference model */
+#include <math.h>
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Per-b constants: E, F, C, GE, GM, PA */
+static const int64_t constants[11][6] = {
+    {0, 0, 0, 0, 0, 0},
+    {1, 12, 32768, 27, 32768, 65536},
+    {2, 11, 23170, 27, 32768, 46341},
+    {6, 10, 20066, 28, 43691, 26755},
+    {10, 10, 25905, 29, 52429, 20724},
+    {26, 9, 20886, 29, 40330, 12853},
+    {42, 9, 26545, 30, 49932, 10112},
+    {106, 8, 21085, 30, 39569, 6365},
+    {170, 8, 26703, 31, 49345, 5026},
+    {426, 7, 21135, 31, 39383, 3175},
+    {682, 7, 26742, 32, 49200, 2510},
+};
+
+static int64_t rnd(int64_t value, int shift)
+{
+    return (value + ((int64_t)1 << (shift - 1))) >> shift;
+}
+
+static int64_t clamp(int64_t value, int64_t low, int64_t high)
+{
+    return value < low ? low : (value > high ? high : value);
+}
+
+static int axis_bits(int b, int axis)
+{
+    return axis == 0 ? (b + 1) / 2 : b / 2;
+}
+
+static int64_t slice(int b, int m, int x, int64_t *y_out)
+{
+    int64_t f = constants[b][1];
+    int64_t y = rnd((int64_t)x * constants[b][2], 15);
+    int64_t levels = (int64_t)1 << m;
+    *y_out = y;
+    return clamp((y + ((int64_t)1 << (m + f))) >> (f + 1), 0, levels - 1);
+}
+
+/* Signed distance product D of bit l of one axis */
+static int64_t distance(int b, int m, int l, int x)
+{
+    int64_t y;
+    int64_t i = slice(b, m, x, &y);
+    int64_t f = constants[b][1];
+    int64_t levels = (int64_t)1 << m;
+    int p = m - 1 - l;
+    int64_t value = ((i >> p) & 1) ^ ((i >> (p + 1)) & 1);
+    int64_t high = i & ~((((int64_t)2) << p) - 1);
+    int64_t opposite = ((i >> p) & 1) ? (high | ((((int64_t)1) << p) - 1)) : (high | ((int64_t)1 << p));
+    int64_t n = i - opposite;
+    int64_t mid = (2 * i - levels + 1) + (2 * opposite - levels + 1);
+    int64_t t = 2 * y - mid * ((int64_t)1 << f);
+    return value ? -(n * t) : n * t;
+}
+
+/* Count of distance products that differ from a search over every level */
+static int search_mismatches;
+
+/* Difference of squared distances by search, in grid units */
+static double searched_difference(int m, int l, double y)
+{
+    int levels = 1 << m;
+    double best[2] = {1e300, 1e300};
+    for (int i = 0; i < levels; i++) {
+        int gray = i ^ (i >> 1);
+        int bit = (gray >> (m - 1 - l)) & 1;
+        double d = y - (2.0 * i - levels + 1);
+        if (d * d < best[bit])
+            best[bit] = d * d;
+    }
+    return best[1] - best[0];
+}
+
+int dm_model_search_mismatches(void)
+{
+    return search_mismatches;
+}
+
+/* LLR of bit l of axis (0 for I, 1 for Q) */
+int dm_model_llr(int b, int axis, int l, int x, int snr, int scale)
+{
+    int m = axis_bits(b, axis);
+    uint64_t product = (uint64_t)(uint32_t)snr * (uint32_t)scale;
+    int zeros = 0;
+    int64_t mantissa = 0;
+    int64_t weight;
+    int64_t shift;
+    int64_t llr;
+
+    if (m == 0 || l >= m)
+        return 0;
+    if (product != 0) {
+        while (((product << zeros) & 0x80000000u) == 0)
+            zeros++;
+        mantissa = (int64_t)(((product << zeros) & 0xFFFFFFFFu) >> 16);
+    }
+    weight = (mantissa * constants[b][4]) >> 16;
+    shift = zeros + constants[b][3] - 19;
+    if (shift > 38)
+        shift = 38;
+    {
+        int64_t y;
+        int64_t d = distance(b, m, l, x);
+        int f = (int)constants[b][1];
+        (void)slice(b, m, x, &y);
+        if (fabs(ldexp((double)d, 1 - f) - searched_difference(m, l, ldexp((double)y, -f))) > 1e-9)
+            search_mismatches++;
+    }
+    llr = rnd(weight * distance(b, m, l, x), (int)shift);
+    return (int)clamp(llr, -127, 127);
+}
+
+/* Error energy against the decided point */
+int dm_model_error(int b, int re, int im)
+{
+    int64_t total = 0;
+    for (int axis = 0; axis < 2; axis++) {
+        int m = axis_bits(b, axis);
+        int x = axis == 0 ? re : im;
+        int64_t point = 0;
+        if (m > 0) {
+            int64_t y;
+            int64_t i = slice(b, m, x, &y);
+            int64_t level = 2 * i - ((int64_t)1 << m) + 1;
+            point = rnd(level * constants[b][5], 4);
+        }
+        int64_t error = (int64_t)x - point;
+        int64_t magnitude = clamp(error < 0 ? -error : error, 0, 16384);
+        total += magnitude * magnitude;
+    }
+    return (int)clamp(total >> 12, 0, 65535);
+}
+
+#ifdef __cplusplus
+}
+#endif

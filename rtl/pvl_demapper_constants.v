@@ -1,0 +1,123 @@
+// Demapper constellation constants
+module pvl_demapper_constants (
+    input  wire        clk,
+    input  wire [ 3:0] bits,
+    output wire [15:0] scale,
+    output wire [ 3:0] fraction,
+    output wire [ 5:0] exponent,
+    output wire [15:0] mantissa,
+    output wire [16:0] point_scale
+);
+
+  // Look up the constants of the bit count
+  reg [15:0] const_scale_next;
+  reg [ 3:0] const_fraction_next;
+  reg [ 5:0] const_exponent_next;
+  reg [15:0] const_mantissa_next;
+  reg [16:0] const_point_next;
+
+  always @(*) begin
+    case (bits)
+      4'd1: begin
+        const_scale_next = 16'd32768;
+        const_fraction_next = 4'd12;
+        const_exponent_next = 6'd27;
+        const_mantissa_next = 16'd32768;
+        const_point_next = 17'd65536;
+      end
+      4'd2: begin
+        const_scale_next = 16'd23170;
+        const_fraction_next = 4'd11;
+        const_exponent_next = 6'd27;
+        const_mantissa_next = 16'd32768;
+        const_point_next = 17'd46341;
+      end
+      4'd3: begin
+        const_scale_next = 16'd20066;
+        const_fraction_next = 4'd10;
+        const_exponent_next = 6'd28;
+        const_mantissa_next = 16'd43691;
+        const_point_next = 17'd26755;
+      end
+      4'd4: begin
+        const_scale_next = 16'd25905;
+        const_fraction_next = 4'd10;
+        const_exponent_next = 6'd29;
+        const_mantissa_next = 16'd52429;
+        const_point_next = 17'd20724;
+      end
+      4'd5: begin
+        const_scale_next = 16'd20886;
+        const_fraction_next = 4'd9;
+        const_exponent_next = 6'd29;
+        const_mantissa_next = 16'd40330;
+        const_point_next = 17'd12853;
+      end
+      4'd6: begin
+        const_scale_next = 16'd26545;
+        const_fraction_next = 4'd9;
+        const_exponent_next = 6'd30;
+        const_mantissa_next = 16'd49932;
+        const_point_next = 17'd10112;
+      end
+      4'd7: begin
+        const_scale_next = 16'd21085;
+        const_fraction_next = 4'd8;
+        const_exponent_next = 6'd30;
+        const_mantissa_next = 16'd39569;
+        const_point_next = 17'd6365;
+      end
+      4'd8: begin
+        const_scale_next = 16'd26703;
+        const_fraction_next = 4'd8;
+        const_exponent_next = 6'd31;
+        const_mantissa_next = 16'd49345;
+        const_point_next = 17'd5026;
+      end
+      4'd9: begin
+        const_scale_next = 16'd21135;
+        const_fraction_next = 4'd7;
+        const_exponent_next = 6'd31;
+        const_mantissa_next = 16'd39383;
+        const_point_next = 17'd3175;
+      end
+      4'd10: begin
+        const_scale_next = 16'd26742;
+        const_fraction_next = 4'd7;
+        const_exponent_next = 6'd32;
+        const_mantissa_next = 16'd49200;
+        const_point_next = 17'd2510;
+      end
+      default: begin
+        const_scale_next = 16'd0;
+        const_fraction_next = 4'd7;
+        const_exponent_next = 6'd32;
+        const_mantissa_next = 16'd0;
+        const_point_next = 17'd0;
+      end
+    endcase
+  end
+
+
+  // Register the constants
+  reg [15:0] scale_reg;
+  reg [ 3:0] fraction_reg;
+  reg [ 5:0] exponent_reg;
+  reg [15:0] mantissa_reg;
+  reg [16:0] point_reg;
+
+  always @(posedge clk) begin
+    scale_reg    <= const_scale_next;
+    fraction_reg <= const_fraction_next;
+    exponent_reg <= const_exponent_next;
+    mantissa_reg <= const_mantissa_next;
+    point_reg    <= const_point_next;
+  end
+
+  assign scale       = scale_reg;
+  assign fraction    = fraction_reg;
+  assign exponent    = exponent_reg;
+  assign mantissa    = mantissa_reg;
+  assign point_scale = point_reg;
+
+endmodule
