@@ -210,7 +210,9 @@ The buffer behind the stream holds one symbol of the largest loading (640
 beats). When a beat has to be written while the buffer is full, the rest of
 the frame is discarded, and one abort beat (``tdata`` zero, ``tkeep`` 8'h00,
 ABORT and ``tlast`` set) ends it. A slot is always kept for that beat. The
-receiver searches for the next preamble at once. A soft reset or disable in
+receiver searches for the next preamble at once. The same drop is taken
+when a symbol starts while 16 earlier symbols still wait for their release,
+which only a long stall with symbols of very few LLRs can cause. A soft reset or disable in
 the middle of a frame that has sent its header beat ends it the same way.
 
 Report stream
