@@ -6,6 +6,9 @@ pvl_recip.v
 pvl_cordic.v
 pvl_sincos.v
 pvl_regs.v
+pvl_afe_gain.v
+pvl_afe_guard.v
+pvl_afe_track.v
 pvl_afe_front.v
 pvl_sample_buffer.v
 pvl_led_lut.v

@@ -177,9 +177,9 @@
 `define PVL_L_FIX             3600
 
 // Pipeline latencies in clocks
-`define PVL_LAT_AFE           4
+`define PVL_LAT_AFE           5
 `define PVL_LAT_BUF           2
-`define PVL_LAT_LUT           6
+`define PVL_LAT_LUT           9
 `define PVL_RECIP_LAT         6
 `define PVL_CORDIC_LAT        18
 
