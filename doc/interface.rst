@@ -439,5 +439,5 @@ Latency
 -------
 
 ``L_FIX`` is the latency from the ADC acceptance of the last raw sample used
-by a data symbol to the presentation of that symbol's EOS beat. It is 3600
+by a data symbol to the presentation of that symbol's EOS beat. It is 4096
 clocks in both builds.

@@ -174,7 +174,7 @@
 `define PVL_TABLE_ENTRY_W     4
 
 `define PVL_ID_VALUE          32'h50564C01
-`define PVL_L_FIX             3600
+`define PVL_L_FIX             4096
 
 // Pipeline latencies in clocks
 `define PVL_LAT_AFE           5
