@@ -1,0 +1,23 @@
+// Simulation model of fakeram_512x8
+module fakeram_512x8 (
+    input  wire       clk,
+    input  wire       ce_in,
+    input  wire       we_in,
+    input  wire [8:0] addr_in,
+    input  wire [7:0] wd_in,
+    output reg  [7:0] rd_out
+);
+
+  reg [7:0] memory[0:511];
+
+  // Read or write on the rising edge
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      memory[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= memory[addr_in];
+    end
+  end
+
+endmodule

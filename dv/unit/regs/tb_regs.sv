@@ -1,0 +1,845 @@
+// Register file unit test
+`include "pvl_defs.vh"
+
+module tb_regs #(
+    parameter int ACO_BUILD = 1
+);
+
+  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int CFG_W = `PVL_CFG_W;
+  localparam int TIA_BUS_W = `PVL_TIA_BUS_W;
+  localparam int SHADOW_COUNT = 18;
+  localparam int IRQ_COMMIT_DONE = 5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  // APB
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  // Configuration and control
+  logic [CFG_W-1:0] cfg_new;
+  logic [CFG_W-1:0] cfg_old;
+  logic cfg_epoch;
+  logic [TIA_BUS_W-1:0] tia_new;
+  logic [TIA_BUS_W-1:0] tia_old;
+  logic rx_enable;
+  logic flush;
+  logic commit_req;
+  logic commit_take = 1'b0;
+  logic commit_drained = 1'b0;
+
+  // Windows
+  logic lut_wr;
+  logic lut_rd;
+  logic [`PVL_LUT_ADDR_W-1:0] lut_addr;
+  logic [31:0] lut_wdata;
+  logic [31:0] lut_rdata = '0;
+  logic tbl_wr;
+  logic tbl_rd;
+  logic [`PVL_TABLE_ADDR_W-1:0] tbl_addr;
+  logic [31:0] tbl_wdata;
+  logic [31:0] tbl_rdata = '0;
+
+  // Status inputs
+  logic seq_busy = 1'b0;
+  logic [8:0] events = '0;
+  logic [31:0] sat_total = '0;
+  logic [15:0] sat_frame = '0;
+  logic [5:0] gain_code = '0;
+  logic [15:0] background = '0;
+  logic [15:0] ambient = '0;
+  logic [23:0] sco_rate = '0;
+  logic fr_valid = 1'b0;
+  logic [15:0] fr_fine = '0;
+  logic [63:0] fr_timestamp = '0;
+  logic irq;
+
+  always #1 clk = ~clk;
+
+  pvl_regs #(
+      .ACO_BUILD(ACO_BUILD)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_apb_psel    (psel),
+      .s_apb_penable (penable),
+      .s_apb_pwrite  (pwrite),
+      .s_apb_paddr   (paddr),
+      .s_apb_pwdata  (pwdata),
+      .s_apb_pstrb   (pstrb),
+      .s_apb_pprot   (pprot),
+      .s_apb_prdata  (prdata),
+      .s_apb_pready  (pready),
+      .s_apb_pslverr (pslverr),
+      .cfg_new       (cfg_new),
+      .cfg_old       (cfg_old),
+      .cfg_epoch     (cfg_epoch),
+      .tia_new       (tia_new),
+      .tia_old       (tia_old),
+      .rx_enable     (rx_enable),
+      .flush         (flush),
+      .commit_req    (commit_req),
+      .commit_take   (commit_take),
+      .commit_drained(commit_drained),
+      .lut_wr        (lut_wr),
+      .lut_rd        (lut_rd),
+      .lut_addr      (lut_addr),
+      .lut_wdata     (lut_wdata),
+      .lut_rdata     (lut_rdata),
+      .tbl_wr        (tbl_wr),
+      .tbl_rd        (tbl_rd),
+      .tbl_addr      (tbl_addr),
+      .tbl_wdata     (tbl_wdata),
+      .tbl_rdata     (tbl_rdata),
+      .seq_busy      (seq_busy),
+      .ev_frame_ok   (events[0]),
+      .ev_hdr_err    (events[1]),
+      .ev_llr_drop   (events[2]),
+      .ev_rpt_discard(events[3]),
+      .ev_false_alarm(events[4]),
+      .ev_reject     (events[5]),
+      .ev_no_stats   (events[6]),
+      .ev_slip       (events[7]),
+      .ev_insert     (events[8]),
+      .sat_total     (sat_total),
+      .sat_frame     (sat_frame),
+      .gain_code     (gain_code),
+      .background    (background),
+      .ambient       (ambient),
+      .sco_rate      (sco_rate),
+      .fr_valid      (fr_valid),
+      .fr_fine       (fr_fine),
+      .fr_timestamp  (fr_timestamp),
+      .irq           (irq)
+  );
+
+  int errors = 0;
+  int checks = 0;
+
+  task automatic check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      $error("%s", message);
+      errors++;
+    end
+  endtask
+
+  // Shadowed registers: address, reset value and implemented bits
+  logic [15:0] shadow_address[SHADOW_COUNT] = '{
+      16'h100,
+      16'h104,
+      16'h108,
+      16'h10C,
+      16'h110,
+      16'h114,
+      16'h118,
+      16'h11C,
+      16'h120,
+      16'h124,
+      16'h128,
+      16'h12C,
+      16'h130,
+      16'h134,
+      16'h138,
+      16'h13C,
+      16'h140,
+      16'h144
+  };
+  logic [31:0] shadow_reset[SHADOW_COUNT] = '{
+      32'h0,
+      32'h2010,
+      32'h0,
+      32'h800,
+      32'h00103F00,
+      32'h40008000,
+      32'h4000,
+      32'h0,
+      32'h8000,
+      32'h800,
+      32'h8,
+      32'h00400400,
+      32'h2,
+      32'h7FFF8000,
+      32'h0,
+      32'h100,
+      32'h0,
+      32'h2
+  };
+  logic [31:0] shadow_mask[SHADOW_COUNT] = '{
+      32'h00000FFF,
+      32'h0000FFFF,
+      32'h00003F01,
+      32'h0000FFFF,
+      32'hFFFF3F3F,
+      32'hFFFFFFFF,
+      32'h0000FFFF,
+      32'h00000003,
+      32'h0000FFFF,
+      32'h0000FFFF,
+      32'h0000003F,
+      32'hFFFFFFFF,
+      32'h00000107,
+      32'hFFFFFFFF,
+      32'h0000FFFF,
+      32'h0000FFFF,
+      32'h00000001,
+      32'h00000003
+  };
+
+  // Reference state kept by the testbench
+  logic [31:0] shadow_model[SHADOW_COUNT];
+  logic [15:0] tia_model[64];
+  logic [CFG_W-1:0] expected_new;
+  logic [CFG_W-1:0] expected_old;
+  logic [TIA_BUS_W-1:0] expected_tia_new;
+  logic [TIA_BUS_W-1:0] expected_tia_old;
+  logic expected_epoch;
+  logic [31:0] lut_model[1024];
+  logic [31:0] table_model[256];
+
+  // Configuration bus from register values, field by field
+  function automatic logic [CFG_W-1:0] build_cfg(input logic [31:0] values[SHADOW_COUNT]);
+    logic [CFG_W-1:0] cfg;
+    cfg = '0;
+    cfg[`PVL_CFG_ADC_OFFSET] = values[0][11:0];
+    cfg[`PVL_CFG_GAIN_DELAY] = values[1][7:0];
+    cfg[`PVL_CFG_SETTLE] = values[1][15:8];
+    cfg[`PVL_CFG_AGC_EN] = values[2][0];
+    cfg[`PVL_CFG_MANUAL_CODE] = values[2][13:8];
+    cfg[`PVL_CFG_AGC_TARGET] = values[3][15:0];
+    cfg[`PVL_CFG_AGC_MIN_CODE] = values[4][5:0];
+    cfg[`PVL_CFG_AGC_MAX_CODE] = values[4][13:8];
+    cfg[`PVL_CFG_SAT_LIMIT] = values[4][31:16];
+    cfg[`PVL_CFG_DET_THRESH] = values[5][15:0];
+    cfg[`PVL_CFG_DET_RELEASE] = values[5][31:16];
+    cfg[`PVL_CFG_XCORR_THRESH] = values[6][15:0];
+    cfg[`PVL_CFG_LUT_EN] = values[7][0];
+    cfg[`PVL_CFG_LUT_BANK] = values[7][1];
+    cfg[`PVL_CFG_LUT_BIAS] = values[8][15:0];
+    cfg[`PVL_CFG_FINE_REF] = values[9][15:0];
+    cfg[`PVL_CFG_BACKOFF] = values[10][5:0];
+    cfg[`PVL_CFG_SCO_KP] = values[11][15:0];
+    cfg[`PVL_CFG_SCO_KI] = values[11][31:16];
+    cfg[`PVL_CFG_SMOOTH] = values[12][2:0];
+    cfg[`PVL_CFG_CAL_EN] = values[12][8];
+    cfg[`PVL_CFG_CLIP_LOW] = values[13][15:0];
+    cfg[`PVL_CFG_CLIP_HIGH] = values[13][31:16];
+    cfg[`PVL_CFG_BIAS] = values[14][15:0];
+    cfg[`PVL_CFG_LLR_SCALE] = values[15][15:0];
+    cfg[`PVL_CFG_TABLE_BANK] = values[16][0];
+    cfg[`PVL_CFG_MMSE_EN] = values[17][0];
+    cfg[`PVL_CFG_SCO_EN] = values[17][1];
+    return cfg;
+  endfunction
+
+  function automatic logic [TIA_BUS_W-1:0] build_tia();
+    logic [TIA_BUS_W-1:0] bus;
+    for (int entry = 0; entry < 64; entry++) bus[16*entry+:16] = tia_model[entry];
+    return bus;
+  endfunction
+
+  function automatic logic [31:0] lane_merge(input logic [31:0] old_value, input logic [31:0] value,
+                                             input logic [3:0] strobe);
+    logic [31:0] merged;
+    for (int lane = 0; lane < 4; lane++) begin
+      merged[8*lane+:8] = strobe[lane] ? value[8*lane+:8] : old_value[8*lane+:8];
+    end
+    return merged;
+  endfunction
+
+  // Window strobe monitor and RAM models
+  int window_strobes = 0;
+  int strobe_clock_error = 0;
+  bit access_waiting = 1'b0;
+
+  always @(posedge clk) begin
+    if (lut_wr || lut_rd || tbl_wr || tbl_rd) begin
+      window_strobes++;
+      // A strobe belongs to the first clock of the access phase
+      if (!(psel && penable) || access_waiting) strobe_clock_error++;
+    end
+    access_waiting <= psel && penable && !pready && rst_n;
+    if (lut_wr) lut_model[lut_addr] <= lut_wdata;
+    if (tbl_wr) table_model[tbl_addr] <= tbl_wdata;
+    if (lut_rd) lut_rdata <= lut_model[lut_addr];
+    else lut_rdata <= $urandom();
+    if (tbl_rd) tbl_rdata <= table_model[tbl_addr];
+    else tbl_rdata <= $urandom();
+  end
+
+  // Flush pulse monitor
+  int flush_pulses = 0;
+  longint flush_clock = -1;
+  longint cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (flush) begin
+      flush_pulses++;
+      flush_clock = cycle;
+    end
+  end
+
+  // APB transfer with wait-state count
+  longint last_completion = 0;
+
+  task automatic apb(input bit write, input logic [15:0] address, input logic [31:0] data,
+                     input logic [3:0] strobe, output logic [31:0] read_data, output bit error,
+                     output int waits);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= address;
+    pwdata <= data;
+    pstrb <= write ? strobe : 4'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    waits = 0;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+      waits++;
+      if (waits > 20) begin
+        $error("APB access to %h never completed", address);
+        errors++;
+        break;
+      end
+    end
+    read_data = prdata;
+    error = pslverr;
+    last_completion = cycle;
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  function automatic bit is_window(input logic [15:0] address);
+    return address[15:12] == 4'h4 || address[15:10] == 6'b100000;
+  endfunction
+
+  task automatic write_expect(input logic [15:0] address, input logic [31:0] data,
+                              input logic [3:0] strobe, input bit expect_error);
+    logic [31:0] unused;
+    bit error;
+    int waits;
+    int strobes_before;
+    strobes_before = window_strobes;
+    apb(1'b1, address, data, strobe, unused, error, waits);
+    check(error == expect_error, $sformatf(
+          "write %h to %h: pslverr %0d, expected %0d", data, address, error, expect_error));
+    check(waits == (is_window(address) ? 1 : 0), $sformatf(
+          "write to %h: %0d wait states", address, waits));
+    if (is_window(address)) begin
+      check(window_strobes - strobes_before == (expect_error ? 0 : 1), $sformatf(
+            "write to %h: %0d window strobes", address, window_strobes - strobes_before));
+    end
+  endtask
+
+  task automatic read_expect(input logic [15:0] address, input logic [31:0] expected,
+                             input bit expect_error);
+    logic [31:0] value;
+    bit error;
+    int waits;
+    apb(1'b0, address, 32'h0, 4'h0, value, error, waits);
+    check(error == expect_error, $sformatf(
+          "read of %h: pslverr %0d, expected %0d", address, error, expect_error));
+    check(value === expected, $sformatf("read of %h: %h, expected %h", address, value, expected));
+    check(waits == (is_window(address) ? 1 : 0), $sformatf(
+          "read of %h: %0d wait states", address, waits));
+  endtask
+
+  task automatic read_value(input logic [15:0] address, output logic [31:0] value);
+    bit error;
+    int waits;
+    apb(1'b0, address, 32'h0, 4'h0, value, error, waits);
+  endtask
+
+  // Reset the design and the reference
+  task automatic reset_all();
+    rst_n <= 1'b0;
+    psel <= 1'b0;
+    penable <= 1'b0;
+    events <= '0;
+    fr_valid <= 1'b0;
+    commit_take <= 1'b0;
+    commit_drained <= 1'b0;
+    repeat (3) @(posedge clk);
+    for (int index = 0; index < SHADOW_COUNT; index++) shadow_model[index] = shadow_reset[index];
+    for (int entry = 0; entry < 64; entry++) tia_model[entry] = 16'h4000;
+    expected_new = build_cfg(shadow_reset);
+    expected_old = expected_new;
+    expected_tia_new = build_tia();
+    expected_tia_old = expected_tia_new;
+    expected_epoch = 1'b0;
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic check_committed(input string when);
+    check(cfg_new === expected_new, {when, ": cfg_new differs"});
+    check(cfg_old === expected_old, {when, ": cfg_old differs"});
+    check(tia_new === expected_tia_new, {when, ": tia_new differs"});
+    check(tia_old === expected_tia_old, {when, ": tia_old differs"});
+    check(cfg_epoch === expected_epoch, {when, ": cfg_epoch differs"});
+  endtask
+
+  // Take the commit in the reference
+  task automatic model_take();
+    expected_old = expected_new;
+    expected_new = build_cfg(shadow_model);
+    expected_tia_old = expected_tia_new;
+    expected_tia_new = build_tia();
+    expected_epoch = !expected_epoch;
+  endtask
+
+  task automatic pulse_events(input logic [8:0] pattern);
+    events <= pattern;
+    @(posedge clk);
+    events <= '0;
+  endtask
+
+  typedef enum {
+    PULSE_TAKE,
+    PULSE_DRAINED,
+    PULSE_FRAME
+  } pulse_kind_t;
+
+  task automatic pulse(input pulse_kind_t kind);
+    case (kind)
+      PULSE_TAKE: commit_take <= 1'b1;
+      PULSE_DRAINED: commit_drained <= 1'b1;
+      default: fr_valid <= 1'b1;
+    endcase
+    @(posedge clk);
+    commit_take <= 1'b0;
+    commit_drained <= 1'b0;
+    fr_valid <= 1'b0;
+  endtask
+
+  // Write random values to every shadowed register and TIA entry
+  task automatic write_random_shadows();
+    for (int index = 0; index < SHADOW_COUNT; index++) begin
+      logic [31:0] value;
+      logic [ 3:0] strobe;
+      value  = $urandom();
+      strobe = 4'($urandom_range(15));
+      write_expect(shadow_address[index], value, strobe, 1'b0);
+      shadow_model[index] = lane_merge(shadow_model[index], value, strobe) & shadow_mask[index];
+    end
+    for (int entry = 0; entry < 64; entry += 7) begin
+      logic [31:0] value;
+      logic [ 3:0] strobe;
+      value  = $urandom();
+      strobe = 4'($urandom_range(15));
+      write_expect(16'h200 + 16'(4 * entry), value, strobe, 1'b0);
+      tia_model[entry] = 16'(lane_merge({16'h0, tia_model[entry]}, value, strobe));
+    end
+  endtask
+
+  task automatic check_shadows();
+    for (int index = 0; index < SHADOW_COUNT; index++) begin
+      read_expect(shadow_address[index], shadow_model[index], 1'b0);
+    end
+    for (int entry = 0; entry < 64; entry++)
+      read_expect(16'h200 + 16'(4 * entry), {16'h0, tia_model[entry]}, 1'b0);
+  endtask
+
+  // Read-only registers and their expected values
+  task automatic check_read_only(input logic [31:0] counters[9]);
+    read_expect(16'h000, 32'h50564C01, 1'b0);
+    read_expect(16'h004, {16'd3600, 15'd0, 1'(ACO_BUILD)}, 1'b0);
+    read_expect(16'h020, counters[0], 1'b0);
+    read_expect(16'h024, counters[1], 1'b0);
+    read_expect(16'h028, counters[2], 1'b0);
+    read_expect(16'h02C, counters[3], 1'b0);
+    read_expect(16'h030, counters[4], 1'b0);
+    read_expect(16'h034, counters[5], 1'b0);
+    read_expect(16'h038, counters[6], 1'b0);
+    read_expect(16'h044, counters[7], 1'b0);
+    read_expect(16'h048, counters[8], 1'b0);
+  endtask
+
+  logic [15:0] read_only_address[21] = '{
+      16'h000,
+      16'h004,
+      16'h00C,
+      16'h020,
+      16'h024,
+      16'h028,
+      16'h02C,
+      16'h030,
+      16'h034,
+      16'h038,
+      16'h03C,
+      16'h040,
+      16'h044,
+      16'h048,
+      16'h04C,
+      16'h050,
+      16'h054,
+      16'h058,
+      16'h05C,
+      16'h060,
+      16'h064
+  };
+  logic [15:0] unmapped_address[12] = '{
+      16'h018,
+      16'h01C,
+      16'h068,
+      16'h0FC,
+      16'h148,
+      16'h1FC,
+      16'h300,
+      16'h1000,
+      16'h3FFC,
+      16'h5000,
+      16'h8400,
+      16'hFFFC
+  };
+
+  logic [31:0] zero_counters[9] = '{default: 32'd0};
+
+  initial begin
+    logic [31:0] value;
+    bit error;
+    int waits;
+    int pulses_before;
+    logic [31:0] counters[9];
+
+    foreach (lut_model[index]) lut_model[index] = $urandom();
+    foreach (table_model[index]) table_model[index] = $urandom();
+
+    // Access whose access phase is the first clock after reset
+    $display("regs: access in the first clock after reset");
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    for (int index = 0; index < SHADOW_COUNT; index++) shadow_model[index] = shadow_reset[index];
+    for (int entry = 0; entry < 64; entry++) tia_model[entry] = 16'h4000;
+    expected_new = build_cfg(shadow_reset);
+    expected_old = expected_new;
+    expected_tia_new = build_tia();
+    expected_tia_old = expected_tia_new;
+    expected_epoch = 1'b0;
+    check(!pready && !irq && !flush && !commit_req && !rx_enable, "outputs not idle in reset");
+    psel   <= 1'b1;
+    pwrite <= 1'b0;
+    paddr  <= 16'h000;
+    @(posedge clk);
+    rst_n   <= 1'b1;
+    penable <= 1'b1;
+    @(posedge clk);
+    check(!pready, "pready in the first clock after reset");
+    @(posedge clk);
+    check(pready && !pslverr && prdata == 32'h50564C01, "first access after reset failed");
+    psel <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+
+    $display("regs: reset values");
+    check_committed("after reset");
+    check_read_only(zero_counters);
+    foreach (read_only_address[index]) begin
+      if (read_only_address[index] > 16'h004 && read_only_address[index] < 16'h020) begin
+        read_expect(read_only_address[index], 32'h0, 1'b0);
+      end else if (read_only_address[index] >= 16'h03C) begin
+        read_expect(read_only_address[index], 32'h0, 1'b0);
+      end
+    end
+    read_expect(16'h008, 32'h0, 1'b0);
+    read_expect(16'h010, 32'h0, 1'b0);
+    read_expect(16'h014, 32'h0, 1'b0);
+    check_shadows();
+
+    $display("regs: read-only and unmapped addresses");
+    foreach (read_only_address[index]) begin
+      write_expect(read_only_address[index], 32'hFFFFFFFF, 4'hF, 1'b1);
+    end
+    check_read_only(zero_counters);
+    read_expect(16'h00C, 32'h0, 1'b0);
+    foreach (unmapped_address[index]) begin
+      write_expect(unmapped_address[index], 32'hFFFFFFFF, 4'hF, 1'b1);
+      read_expect(unmapped_address[index], 32'h0, 1'b1);
+    end
+    read_expect(16'h101, 32'h0, 1'b1);
+    write_expect(16'h102, 32'hFFFFFFFF, 4'hF, 1'b1);
+    check_shadows();
+
+    $display("regs: status inputs");
+    sat_total <= 32'hDEADBEEF;
+    sat_frame <= 16'h1234;
+    gain_code <= 6'h2A;
+    background <= 16'h8001;
+    ambient <= 16'h0123;
+    sco_rate <= 24'h800002;
+    seq_busy <= 1'b1;
+    @(posedge clk);
+    read_expect(16'h03C, 32'hDEADBEEF, 1'b0);
+    read_expect(16'h040, 32'h00001234, 1'b0);
+    read_expect(16'h04C, 32'h0000002A, 1'b0);
+    read_expect(16'h050, 32'hFFFF8001, 1'b0);
+    read_expect(16'h054, 32'h00000123, 1'b0);
+    read_expect(16'h058, 32'hFF800002, 1'b0);
+    read_expect(16'h00C, 32'h00000004, 1'b0);
+    seq_busy <= 1'b0;
+
+    $display("regs: frame results");
+    fr_fine <= 16'hFFC3;
+    fr_timestamp <= 64'h0123456789ABCDEF;
+    pulse(PULSE_FRAME);
+    fr_fine <= 16'h0001;
+    fr_timestamp <= 64'h0;
+    read_expect(16'h05C, 32'hFFFFFFC3, 1'b0);
+    read_expect(16'h060, 32'h89ABCDEF, 1'b0);
+    read_expect(16'h064, 32'h01234567, 1'b0);
+
+    $display("regs: shadow writes with byte strobes");
+    write_random_shadows();
+    check_shadows();
+    check_committed("shadow writes alone");
+
+    $display("regs: commit while disabled");
+    write_expect(16'h008, 32'h4, 4'h1, 1'b0);
+    model_take();
+    @(posedge clk);
+    check_committed("commit while disabled");
+    read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b0}, 1'b0);
+    read_expect(16'h010, 32'h1 << IRQ_COMMIT_DONE | 32'h1, 1'b0);
+    write_expect(16'h010, 32'hFFFFFFFF, 4'hF, 1'b0);
+    read_expect(16'h010, 32'h0, 1'b0);
+
+    $display("regs: commit while enabled, refused writes while pending");
+    write_expect(16'h008, 32'h1, 4'h1, 1'b0);
+    @(posedge clk);
+    check(rx_enable, "rx_enable not set");
+    write_random_shadows();
+    write_expect(16'h008, 32'h5, 4'h1, 1'b0);
+    @(posedge clk);
+    check(commit_req, "commit_req not raised");
+    read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b1}, 1'b0);
+    write_expect(16'h100, 32'h123, 4'hF, 1'b1);
+    write_expect(16'h144, 32'h0, 4'hF, 1'b1);
+    write_expect(16'h204, 32'h1, 4'hF, 1'b1);
+    write_expect(16'h4010, 32'h1, 4'hF, 1'b1);
+    write_expect(16'h8010, 32'h1, 4'hF, 1'b1);
+    write_expect(16'h008, 32'h5, 4'h1, 1'b1);
+    check(rx_enable, "refused COMMIT changed ENABLE");
+    write_expect(16'h014, 32'hFF, 4'h1, 1'b0);
+    read_expect(16'h4010, lut_model[4], 1'b0);
+    check_shadows();
+    check_committed("while pending, before the take");
+
+    // The AFE takes the commit, then the sequencer reports it drained
+    pulse(PULSE_TAKE);
+    model_take();
+    @(posedge clk);
+    check_committed("after commit_take");
+    check(!commit_req, "commit_req still high after the take");
+    read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b1}, 1'b0);
+    pulse(PULSE_TAKE);
+    @(posedge clk);
+    check_committed("second commit_take ignored");
+    pulse(PULSE_DRAINED);
+    repeat (2) @(posedge clk);
+    check(irq, "irq not raised for COMMIT_DONE");
+    read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b0}, 1'b0);
+    read_expect(16'h010, 32'h1 << IRQ_COMMIT_DONE, 1'b0);
+    write_expect(16'h010, 32'h1 << IRQ_COMMIT_DONE, 4'hF, 1'b0);
+    repeat (2) @(posedge clk);
+    check(!irq, "irq still raised after W1C");
+
+    $display("regs: soft reset while a commit is pending and not taken");
+    write_random_shadows();
+    write_expect(16'h008, 32'h5, 4'h1, 1'b0);
+    pulses_before = flush_pulses;
+    write_expect(16'h008, 32'h3, 4'h1, 1'b0);
+    // Access in the flush clock itself
+    read_expect(16'h000, 32'h50564C01, 1'b0);
+    check(flush_pulses == pulses_before + 1, "soft reset gave no single flush pulse");
+    model_take();
+    check_committed("flush takes the commit");
+    read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b0}, 1'b0);
+    check(rx_enable, "soft reset cleared ENABLE");
+
+    $display("regs: soft reset after the commit was taken");
+    write_random_shadows();
+    write_expect(16'h008, 32'h5, 4'h1, 1'b0);
+    pulse(PULSE_TAKE);
+    model_take();
+    write_expect(16'h008, 32'h3, 4'h1, 1'b0);
+    @(posedge clk);
+    check_committed("flush after take");
+    read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b0}, 1'b0);
+
+    $display("regs: disable while pending");
+    write_random_shadows();
+    write_expect(16'h008, 32'h5, 4'h1, 1'b0);
+    pulses_before = flush_pulses;
+    write_expect(16'h008, 32'h0, 4'h1, 1'b0);
+    repeat (2) @(posedge clk);
+    check(flush_pulses == pulses_before + 1, "disable gave no flush pulse");
+    check(flush_clock == last_completion + 1, "flush not in the clock after the write");
+    model_take();
+    check_committed("disable takes the commit");
+    read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b0}, 1'b0);
+    pulses_before = flush_pulses;
+    write_expect(16'h008, 32'h0, 4'h1, 1'b0);
+    repeat (2) @(posedge clk);
+    check(flush_pulses == pulses_before, "clearing a clear ENABLE flushed");
+
+    $display("regs: soft reset and commit in one write");
+    write_random_shadows();
+    write_expect(16'h008, 32'h6, 4'h1, 1'b0);
+    @(posedge clk);
+    check_committed("soft reset first");
+    check(flush, "no flush in the clock after the write");
+    @(posedge clk);
+    model_take();
+    check_committed("commit after the soft reset, disabled");
+    write_expect(16'h008, 32'h1, 4'h1, 1'b0);
+    write_random_shadows();
+    write_expect(16'h008, 32'h7, 4'h1, 1'b0);
+    repeat (2) @(posedge clk);
+    model_take();
+    check_committed("commit after the soft reset, enabled");
+    read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b0}, 1'b0);
+
+    $display("regs: CTRL byte strobes");
+    write_expect(16'h008, 32'h6, 4'hE, 1'b0);
+    @(posedge clk);
+    check_committed("CTRL write without lane 0");
+    read_expect(16'h008, 32'h1, 1'b0);
+    write_expect(16'h008, 32'h0, 4'h1, 1'b0);
+
+    $display("regs: LUT and table windows");
+    for (int index = 0; index < 200; index++) begin
+      logic [15:0] address;
+      logic [31:0] data;
+      data = $urandom();
+      if ($urandom_range(1) != 0) begin
+        address = 16'h4000 + 16'(4 * $urandom_range(1023));
+        write_expect(address, data, 4'hF, 1'b0);
+        read_expect(address, data, 1'b0);
+      end else begin
+        for (int entry = 0; entry < 8; entry++) data[4*entry+:4] = 4'($urandom_range(10));
+        address = 16'h8000 + 16'(4 * $urandom_range(255));
+        write_expect(address, data, 4'hF, 1'b0);
+        read_expect(address, data, 1'b0);
+      end
+    end
+    write_expect(16'h4000, 32'h0, 4'h7, 1'b1);
+    write_expect(16'h8000, 32'h0, 4'hE, 1'b1);
+    write_expect(16'h8004, 32'h0000_00B0, 4'hF, 1'b1);
+    write_expect(16'h8008, 32'hF000_0000, 4'hF, 1'b1);
+    write_expect(16'h800C, 32'hAAAA_AAAA, 4'hF, 1'b0);
+    read_expect(16'h800C, 32'hAAAA_AAAA, 1'b0);
+    check(strobe_clock_error == 0, "window strobe outside the first access clock");
+
+    $display("regs: counters and interrupts");
+    counters = zero_counters;
+    write_expect(16'h014, 32'hFF, 4'hF, 1'b0);
+    write_expect(16'h010, 32'hFF, 4'hF, 1'b0);
+    for (int step = 0; step < 300; step++) begin
+      logic [8:0] pattern;
+      pattern = 9'($urandom());
+      events <= pattern;
+      @(posedge clk);
+      for (int counter = 0; counter < 9; counter++) counters[counter] += pattern[counter];
+    end
+    events <= '0;
+    @(posedge clk);
+    check_read_only(counters);
+    read_expect(16'h010, 32'h000000DE, 1'b0);
+    check(irq, "irq not raised by events");
+
+    // Clear and set of one bit in the same clock: the set wins
+    fork
+      write_expect(16'h010, 32'h2, 4'hF, 1'b0);
+      begin
+        @(posedge clk);
+        events <= 9'h002;
+        @(posedge clk);
+        events <= '0;
+      end
+    join
+    read_expect(16'h010, 32'h000000DE, 1'b0);
+    write_expect(16'h014, 32'h0, 4'hF, 1'b0);
+    repeat (2) @(posedge clk);
+    check(!irq, "irq raised with every source disabled");
+    write_expect(16'h010, 32'hFF, 4'hF, 1'b0);
+    write_expect(16'h014, 32'h1, 4'hF, 1'b0);
+    pulse(PULSE_FRAME);
+    check(!irq, "irq not registered");
+    @(posedge clk);
+    @(posedge clk);
+    check(irq, "irq missing for FRAME_DONE");
+
+    $display("regs: counter carry and saturation");
+    dut.count_low_reg[0] = 16'hFFFE;
+    dut.low_max_reg[0] = 1'b0;
+    dut.count_high_reg[0] = 16'h0000;
+    dut.high_max_reg[0] = 1'b0;
+    dut.count_low_reg[7] = 16'hFFFC;
+    dut.low_max_reg[7] = 1'b0;
+    dut.count_high_reg[7] = 16'hFFFF;
+    dut.high_max_reg[7] = 1'b1;
+    @(posedge clk);
+    pulse_events(9'h081);
+    read_expect(16'h020, 32'h0000FFFF, 1'b0);
+    pulse_events(9'h081);
+    pulse_events(9'h081);
+    read_expect(16'h020, 32'h00010001, 1'b0);
+    repeat (6) pulse_events(9'h080);
+    read_expect(16'h044, 32'hFFFFFFFF, 1'b0);
+
+    $display("regs: reset in mid-traffic");
+    write_random_shadows();
+    write_expect(16'h008, 32'h1, 4'h1, 1'b0);
+    write_expect(16'h008, 32'h5, 4'h1, 1'b0);
+    fork
+      begin
+        psel   <= 1'b1;
+        pwrite <= 1'b1;
+        paddr  <= 16'h4020;
+        pwdata <= 32'h1;
+        pstrb  <= 4'hF;
+        @(posedge clk);
+        penable <= 1'b1;
+        @(posedge clk);
+      end
+      begin
+        @(posedge clk);
+        events <= 9'h1FF;
+      end
+    join
+    reset_all();
+    penable <= 1'b0;
+    psel <= 1'b0;
+    events <= '0;
+    @(posedge clk);
+    check_committed("after reset in mid-traffic");
+    check(!commit_req && !irq && !rx_enable, "state survived reset");
+    // Access right after the reset again
+    read_expect(16'h00C, 32'h0, 1'b0);
+    check_read_only(zero_counters);
+    check_shadows();
+    read_expect(16'h010, 32'h0, 1'b0);
+
+    $display("regs: %0d checks", checks);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+endmodule
