@@ -12,7 +12,10 @@ pvl_afe_track.v
 pvl_afe_front.v
 pvl_sample_buffer.v
 pvl_led_lut.v
+pvl_detect_autocorr.v
+pvl_detect_xcorr.v
 pvl_detect.v
+pvl_farrow.v
 pvl_resampler.v
 pvl_sco.v
 pvl_dc_bias.v

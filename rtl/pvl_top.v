@@ -364,7 +364,9 @@ module pvl_top #(
   );
 
   // Detection and timing
-  pvl_detect u_detect (
+  pvl_detect #(
+      .ACO_BUILD(ACO_BUILD)
+  ) u_detect (
       .clk                (clk),
       .rst_n              (rst_n),
       .flush              (flush),

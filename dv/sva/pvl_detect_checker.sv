@@ -1,0 +1,53 @@
+// Detection invariants
+module pvl_detect_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        flush,
+    input logic [31:0] newest_index,
+    input logic [11:0] window,
+    input logic        det_busy,
+    input logic        cand_valid,
+    input logic [31:0] cand_boundary,
+    input logic        ev_false_alarm,
+    input logic        ev_reject
+);
+
+  // Decide before the first training CP reaches the resampler
+  a_decision_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      cand_valid |-> (newest_index - cand_boundary) < 32'd1984);
+
+  // Outcomes are single pulses, one at a time
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) $onehot0(
+      {cand_valid, ev_reject, ev_false_alarm}
+  ));
+
+  a_candidate_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (cand_valid || ev_reject) |=> !(cand_valid || ev_reject));
+
+  // The window never exceeds its length
+  a_window_length :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) window <= 12'd3264);
+
+  a_busy_is_window :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) det_busy == (window != 12'd0));
+
+  a_false_alarm_closes :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) ev_false_alarm |-> !det_busy);
+
+endmodule
+
+bind pvl_detect pvl_detect_checker u_detect_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .newest_index  (in_index_reg[0]),
+    .window        (window_reg),
+    .det_busy      (det_busy),
+    .cand_valid    (cand_valid),
+    .cand_boundary (cand_boundary),
+    .ev_false_alarm(ev_false_alarm),
+    .ev_reject     (ev_reject)
+);

@@ -1,0 +1,138 @@
+// Resampler invariants
+module pvl_resampler_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input logic       in_valid,
+    input logic       begin_body,
+    input logic       body_sample,
+    input logic       end_sample,
+    input logic       frame_missed,
+    input logic       frame_start,
+    input logic       queue_full,
+    input logic       frame_active,
+    input logic [2:0] kind,
+    input logic       pending_slip,
+    input logic       pending_insert,
+    input logic       m_valid,
+    input logic       m_first,
+    input logic       m_last,
+    input logic       ev_slip,
+    input logic       ev_insert
+);
+
+  localparam logic [2:0] TYPE_TRAIN1 = 3'd0;
+  localparam logic [2:0] TYPE_HEADER = 3'd2;
+
+  logic        in_frame;
+  logic        in_gap;
+  int unsigned gap_samples;
+  int unsigned body_samples;
+  int unsigned out_samples;
+  logic        out_open;
+
+  // Count raw samples in each CP and body
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      in_frame     <= 1'b0;
+      in_gap       <= 1'b0;
+      gap_samples  <= 0;
+      body_samples <= 0;
+    end else begin
+      if (begin_body) begin
+        in_frame     <= 1'b1;
+        in_gap       <= 1'b0;
+        body_samples <= 1;
+      end else if (body_sample) begin
+        body_samples <= body_samples + 1;
+      end
+      if (end_sample) begin
+        in_gap      <= 1'b1;
+        gap_samples <= 0;
+      end else if (in_gap && in_valid && !begin_body) begin
+        gap_samples <= gap_samples + 1;
+      end
+      if (frame_missed) begin
+        in_frame <= 1'b0;
+      end
+    end
+  end
+
+  // Every body takes exactly 1024 raw samples
+  a_body_length :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      end_sample |-> body_samples == 1023);
+
+  // A CP is 64, 65 or 63 samples, and the header extension 1152
+  a_cp_length :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      begin_body && in_gap && kind != TYPE_TRAIN1 |->
+      (kind == TYPE_HEADER) ? gap_samples == 1152 :
+      (gap_samples == 64 && !pending_slip && !pending_insert) ||
+      (gap_samples == 65 && pending_slip && !pending_insert) ||
+      (gap_samples == 63 && pending_insert && !pending_slip));
+
+  // No frame misses its start
+  a_no_missed_frame :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) !frame_missed);
+
+  // At most two frames in flight
+  a_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      frame_start |-> !(queue_full && frame_active));
+
+  // Output bodies are complete and ordered
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      out_samples <= 0;
+      out_open    <= 1'b0;
+    end else if (m_valid) begin
+      if (m_first) begin
+        out_samples <= 1;
+        out_open    <= !m_last;
+      end else begin
+        out_samples <= out_samples + 1;
+        if (m_last) begin
+          out_open <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_first_opens :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) m_valid && m_first |-> !out_open);
+
+  a_output_in_body :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) m_valid && !m_first |-> out_open);
+
+  a_output_count :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      m_valid && m_last |-> out_samples == 1023);
+
+  a_events_with_first :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (ev_slip || ev_insert) |-> m_valid && m_first && !(ev_slip && ev_insert));
+
+endmodule
+
+bind pvl_resampler pvl_resampler_checker u_resampler_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .in_valid      (in_valid_reg),
+    .begin_body    (begin_body),
+    .body_sample   (body_sample),
+    .end_sample    (end_sample),
+    .frame_missed  (frame_missed),
+    .frame_start   (frame_start),
+    .queue_full    (queue_valid_reg),
+    .frame_active  (state_reg != 3'd0),
+    .kind          (kind_reg),
+    .pending_slip  (pending_slip_reg),
+    .pending_insert(pending_insert_reg),
+    .m_valid       (m_valid),
+    .m_first       (m_first),
+    .m_last        (m_last),
+    .ev_slip       (ev_slip),
+    .ev_insert     (ev_insert)
+);

@@ -1,0 +1,233 @@
+#!/usr/bin/env python3
+"""Generate the detection testbench vectors and their expected events.
+
+The frames follow the frame format of the interface specification (short
+preamble, two long training symbols, header, data) with AWGN at 15 dB and an
+8-bit quantizer. Expected events come from model_detect.py. Output goes to
+dv/tests/cases/detect_*.txt, which say that they are generated.
+"""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import model_detect  # noqa: E402
+
+NFFT = 1024
+SIGNAL_RMS = 24.0
+SNR_DB = 15.0
+INDEX_BASE = (1 << 32) - 70000
+DEFAULT_CFG = {"thresh": 0x8000, "release": 0x4000, "xthresh": 0x4000}
+
+
+def pn_bits(seed, count):
+    state = seed
+    bits = []
+    for _ in range(count):
+        out = (state >> 8) & 1
+        bits.append(out)
+        state = ((state << 1) & 0x1FE) | (out ^ ((state >> 4) & 1))
+    return bits
+
+
+def body_from(values, aco=False):
+    spectrum = np.zeros(NFFT, dtype=complex)
+    for k, value in values.items():
+        spectrum[k] = value
+        spectrum[NFFT - k] = np.conj(value)
+    body = np.real(np.fft.ifft(spectrum))
+    body = body / np.sqrt(np.mean(body ** 2)) * SIGNAL_RMS
+    return np.maximum(body, 0.0) * np.sqrt(2.0) if aco else body
+
+
+def with_cp(body, cp):
+    return np.concatenate([body[len(body) - cp:], body]) if cp <= len(body) else np.concatenate(
+        [np.tile(body, 2)[2 * len(body) - cp:], body])
+
+
+def frame_symbols(rng, data_symbols, aco, train2_gain=1.0):
+    preamble = body_from({4 * m + 2: 1.0 - 2.0 * b for m, b in enumerate(pn_bits(0x1FF, 128))}, aco)
+    active = [k for k in range(1, NFFT // 2) if k % 2 == 1 or not aco]
+    training = body_from({k: 1.0 - 2.0 * b for k, b in zip(active, pn_bits(0x0B5, len(active)))}, aco)
+    header = body_from({k: float(rng.choice([-1.0, 1.0])) for k in active}, aco)
+    parts = [with_cp(preamble, 64), with_cp(training, 64), train2_gain * with_cp(training, 64),
+             with_cp(header, 1152)]
+    for _ in range(data_symbols):
+        data = body_from({k: complex(rng.choice([-1, 1]), rng.choice([-1, 1])) for k in active}, aco)
+        parts.append(with_cp(data, 64))
+    return np.concatenate(parts)
+
+
+def fake_preamble(rng, aco):
+    half = rng.normal(0.0, SIGNAL_RMS, 512)
+    half = np.maximum(half, 0.0) * np.sqrt(2.0) if aco else half
+    body = np.concatenate([half, half])
+    return with_cp(body, 64)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--aco", action="store_true", help="ACO-OFDM frames and signs")
+    options = parser.parse_args()
+    aco = options.aco
+    prefix = "detect_aco" if aco else "detect"
+    default_cfg = dict(DEFAULT_CFG, xthresh=0x3000) if aco else dict(DEFAULT_CFG)
+    root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+    out = os.path.join(root, "dv", "tests", "cases")
+    rng = np.random.default_rng(2027 if aco else 2026)
+    noise_sigma = SIGNAL_RMS / 10 ** (SNR_DB / 20)
+
+    signal = []
+    epoch = []
+    enable = []
+    controls = []
+    events = []
+    truth = []
+    position = 0
+
+    def add(samples, epoch_value=0, enable_value=1):
+        nonlocal position
+        signal.append(samples)
+        epoch.extend([epoch_value] * len(samples))
+        enable.extend([enable_value] * len(samples))
+        position += len(samples)
+
+    def guard(length):
+        add(np.zeros(length))
+
+    def frame(name, data_symbols=2, train2_gain=1.0, channel=None, expect=True):
+        start = position
+        samples = frame_symbols(rng, data_symbols, aco, train2_gain)
+        if channel is not None:
+            samples = np.convolve(samples, channel)[:len(samples)]
+        add(samples)
+        truth.append((name, start + 1152, expect))
+        print(f"frame {name}: short preamble at sample {start}, boundary {start + 1152}")
+        return start
+
+    print("building the stream")
+    guard(6000)
+    frame("clean")
+    guard(4352)
+    frame("second peak larger", train2_gain=1.4, channel=np.array([1.0, 0.0, 0.3]))
+    guard(4352)
+    events.append((position - 200, "thresh", 0x3000 | (0x3000 << 16)))
+    recross = frame("release after first peak")
+    events.append((position + 100, "thresh", default_cfg["thresh"] | (default_cfg["release"] << 16)))
+    guard(4352)
+    add(fake_preamble(rng, aco))
+    guard(300)
+    frame("false alarm before preamble")
+    guard(4352)
+    add(fake_preamble(rng, aco))
+    guard(6000)
+    if aco:
+        # The ACO run checks the sign pattern only, so it stops here.
+        return finish(root, out, prefix, rng, noise_sigma, signal, epoch, enable, controls, events, truth,
+                      recross, aco, default_cfg)
+    start = position
+    frame("epoch change", expect=False)
+    for i in range(start + 500, len(epoch)):
+        epoch[i] = 1
+    guard(4352)
+    start = position
+    events.append((start - 100, "gain", (INDEX_BASE + start + 200) & 0xFFFFFFFF))
+    frame("gain change", expect=False)
+    guard(4352)
+    start = position
+    frame("flushed", expect=False)
+    controls.append((start + 1152 + 300, "flush"))
+    guard(4352)
+    frame("after flush")
+    guard(4352)
+    start = position
+    frame("receiver off", expect=False)
+    for i in range(start - 100, position):
+        enable[i] = 0
+    guard(4352)
+    start = position
+    frame("reset", expect=False)
+    controls.append((start + 600, "reset"))
+    guard(4352)
+    frame("after reset", data_symbols=1)
+    guard(3000)
+    return finish(root, out, prefix, rng, noise_sigma, signal, epoch, enable, controls, events, truth,
+                  recross, aco, default_cfg)
+
+
+def finish(root, out, prefix, rng, noise_sigma, signal, epoch, enable, controls, events, truth, recross, aco,
+           default_cfg):
+    clean = np.concatenate(signal)
+
+    # Repeat a stretch at lag 512 after the first training peak, so that the
+    # trigger falls after that peak and then rises once more.
+    burst = recross + 1600
+    clean[burst:burst + 260] = clean[burst - 512:burst - 252]
+    noisy = clean + rng.normal(0.0, noise_sigma, len(clean))
+    samples = np.clip(np.round(noisy), -128, 127).astype(int)
+    total = len(samples)
+    print(f"{total} samples")
+
+    # Run the model over the stream
+    print("running the reference model")
+    name = "ACO" if aco else "DCO"
+    signs = int(open(os.path.join(root, "rtl", "pvl_detect_signs.vh")).read().split(f"DETECT_SIGNS_{name} = 128'h")[1][:32], 16)
+    detector = model_detect.Detector(signs)
+    cfg = dict(default_cfg)
+    gain = INDEX_BASE & 0xFFFFFFFF
+    expected = []
+    event_at = {}
+    for at, kind, value in events:
+        event_at.setdefault(at, []).append((kind, value))
+    control_at = dict(controls)
+    for i in range(total):
+        if i in event_at:
+            for kind, value in event_at[i]:
+                if kind == "thresh":
+                    cfg["thresh"] = value & 0xFFFF
+                    cfg["release"] = value >> 16
+                elif kind == "gain":
+                    gain = value
+        if control_at.get(i) in ("flush", "reset"):
+            detector.restart()
+            continue
+        index = (INDEX_BASE + i) & 0xFFFFFFFF
+        for kind, _, boundary in detector.step(int(samples[i]), index, epoch[i], cfg, bool(enable[i]), gain):
+            expected.append((kind, i, boundary))
+
+    # Check the model against the frames it was given
+    for name, boundary, expect in truth:
+        found = [e for e in expected if e[0] == "cand" and e[2] == (INDEX_BASE + boundary) & 0xFFFFFFFF]
+        print(f"  {name}: {'accepted' if found else 'no candidate'}")
+        if bool(found) != expect:
+            sys.exit(f"model result for frame '{name}' is not the intended one")
+    for kind, at, boundary in expected:
+        print(f"  expected {kind} at sample {at}, boundary {boundary}")
+
+    header = "# Generated by dv/unit/detect/gen_detect_vectors.py, do not edit.\n"
+    with open(os.path.join(out, f"{prefix}_stream.txt"), "w") as handle:
+        handle.write(header + "# per sample, hex: [7:0] sample, [8] epoch, [9] rx_enable, [10] flush, [11] reset\n")
+        for i in range(total):
+            word = (samples[i] & 0xFF) | (epoch[i] << 8) | (enable[i] << 9)
+            if control_at.get(i) == "flush":
+                word |= 1 << 10
+            if control_at.get(i) == "reset":
+                word |= 1 << 11
+            handle.write(f"{word:03x}\n")
+    with open(os.path.join(out, f"{prefix}_events.txt"), "w") as handle:
+        handle.write(header + f"# index base {INDEX_BASE}, then: sample kind value (1 thresholds, 2 gain index)\n")
+        handle.write(f"{INDEX_BASE} {default_cfg['xthresh']} {total}\n")
+        for at, kind, value in events:
+            handle.write(f"{at} {1 if kind == 'thresh' else 2} {value}\n")
+    with open(os.path.join(out, f"{prefix}_expected.txt"), "w") as handle:
+        handle.write(header + "# kind (1 candidate, 2 reject, 3 false alarm), sample, boundary\n")
+        for kind, at, boundary in expected:
+            code = {"cand": 1, "reject": 2, "false": 3}[kind]
+            handle.write(f"{code} {at} {boundary}\n")
+    print("vectors written")
+
+
+if __name__ == "__main__":
+    main()

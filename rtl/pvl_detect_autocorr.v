@@ -1,0 +1,249 @@
+// Detection autocorrelation trigger test
+`include "pvl_defs.vh"
+
+module pvl_detect_autocorr (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         flush,
+    // Shared buses of which this unit reads only its own fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire        [`PVL_CFG_W-1:0] cfg_new,
+    input  wire        [`PVL_CFG_W-1:0] cfg_old,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                         cfg_epoch,
+    input  wire                         s_valid,
+    input  wire signed [           7:0] s_sample,
+    input  wire                         s_epoch,
+    output wire                         m_valid,
+    output wire                         m_on,
+    output wire                         m_off
+);
+
+  localparam integer LATENCY = 14;
+  localparam integer LAG = 512;
+  localparam integer ADDR_W = 9;
+  localparam integer FILL_W = 11;
+  localparam integer PRODUCT_W = 15;
+  localparam integer SUM_W = 24;
+  localparam integer NORM_W = 16;
+  localparam [FILL_W-1:0] FILL_ONE = 11'd512;
+  localparam [FILL_W-1:0] FILL_TWO = 11'd1024;
+
+  integer k;
+
+  // Stage valid and epoch pipeline
+  reg [LATENCY:1] valid_reg;
+  reg [10:1] epoch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_reg <= {LATENCY{1'b0}};
+    end else begin
+      valid_reg <= {valid_reg[LATENCY-1:1], s_valid};
+    end
+    epoch_reg <= {epoch_reg[9:1], s_epoch};
+  end
+
+  // Delay line pair in one RAM word
+  // Each word holds a sample and the sample 512 before it, so one read gives
+  // both delayed samples. The word of a sample is written two clocks after
+  // its read, once the older half has come out of the RAM.
+  reg [ADDR_W-1:0] read_pointer_reg;
+  reg [ADDR_W-1:0] write_pointer_reg;
+  reg [FILL_W-1:0] fill_reg;
+  reg [2*8-1:0] word_reg;
+  reg signed [7:0] x_reg[1:4];
+  wire [2*8-1:0] read_word;
+  wire y_ok = (fill_reg >= FILL_ONE);
+  wire z_ok = (fill_reg == FILL_TWO);
+  wire signed [7:0] y_gated = y_ok ? word_reg[7:0] : 8'sd0;
+  wire signed [7:0] z_gated = z_ok ? word_reg[15:8] : 8'sd0;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      read_pointer_reg  <= {ADDR_W{1'b0}};
+      write_pointer_reg <= {ADDR_W{1'b0}};
+      fill_reg          <= {FILL_W{1'b0}};
+    end else begin
+      if (s_valid) begin
+        read_pointer_reg <= read_pointer_reg + 9'd1;
+      end
+      if (valid_reg[2]) begin
+        write_pointer_reg <= write_pointer_reg + 9'd1;
+        if (fill_reg != FILL_TWO) begin
+          fill_reg <= fill_reg + 11'd1;
+        end
+      end
+    end
+  end
+
+  pvl_ram_1r1w #(
+      .DEPTH(LAG),
+      .WIDTH(2 * 8)
+  ) u_delay (
+      .clk    (clk),
+      .wr_en  (valid_reg[2]),
+      .wr_addr(write_pointer_reg),
+      .wr_data({y_gated, x_reg[2]}),
+      .rd_en  (s_valid),
+      .rd_addr(read_pointer_reg),
+      .rd_data(read_word)
+  );
+
+  // Align the three samples of each step
+  reg signed [7:0] y_reg[3:4];
+  reg signed [7:0] z_reg[3:4];
+
+  always @(posedge clk) begin
+    x_reg[1] <= s_sample;
+    for (k = 2; k <= 4; k = k + 1) begin
+      x_reg[k] <= x_reg[k-1];
+    end
+    word_reg <= read_word;
+    y_reg[3] <= y_gated;
+    y_reg[4] <= y_reg[3];
+    z_reg[3] <= z_gated;
+    z_reg[4] <= z_reg[3];
+  end
+
+  // Products of the window ends
+  reg signed [PRODUCT_W:0] cross_new_reg;
+  reg signed [PRODUCT_W:0] cross_old_reg;
+  reg signed [PRODUCT_W:0] energy_new_reg;
+  reg signed [PRODUCT_W:0] energy_old_reg;
+
+  always @(posedge clk) begin
+    cross_new_reg  <= x_reg[4] * y_reg[4];
+    cross_old_reg  <= y_reg[4] * z_reg[4];
+    energy_new_reg <= x_reg[4] * x_reg[4];
+    energy_old_reg <= y_reg[4] * y_reg[4];
+  end
+
+  // Update the window sums
+  reg signed [PRODUCT_W+1:0] cross_delta_reg;
+  reg signed [PRODUCT_W+1:0] energy_delta_reg;
+  reg signed [SUM_W-1:0] cross_sum_reg;
+  reg signed [SUM_W-1:0] energy_sum_reg;
+
+  always @(posedge clk) begin
+    cross_delta_reg  <= {cross_new_reg[PRODUCT_W], cross_new_reg} - {cross_old_reg[PRODUCT_W], cross_old_reg};
+    energy_delta_reg <= {energy_new_reg[PRODUCT_W], energy_new_reg} - {energy_old_reg[PRODUCT_W], energy_old_reg};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      cross_sum_reg  <= {SUM_W{1'b0}};
+      energy_sum_reg <= {SUM_W{1'b0}};
+    end else if (valid_reg[6]) begin
+      cross_sum_reg  <= cross_sum_reg + {{(SUM_W - PRODUCT_W - 2) {cross_delta_reg[PRODUCT_W+1]}}, cross_delta_reg};
+      energy_sum_reg <= energy_sum_reg + {{(SUM_W - PRODUCT_W - 2) {energy_delta_reg[PRODUCT_W+1]}}, energy_delta_reg};
+    end
+  end
+
+  // Find the normalizing shift
+  reg [3:0] shift_reg;
+  reg signed [SUM_W-1:0] cross_hold_reg;
+  reg [SUM_W-2:0] energy_hold_reg;
+  reg [3:0] shift_next;
+
+  always @(*) begin
+    shift_next = 4'd0;
+    for (k = 15; k < SUM_W - 1; k = k + 1) begin
+      if (energy_sum_reg[k]) begin
+        shift_next = k[3:0] - 4'd14;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    shift_reg       <= shift_next;
+    cross_hold_reg  <= cross_sum_reg;
+    energy_hold_reg <= energy_sum_reg[SUM_W-2:0];
+  end
+
+  // Normalize both sums
+  wire signed [SUM_W-1:0] cross_shifted = cross_hold_reg >>> shift_reg;
+  // The shift leaves the energy below 2^15 and the squares below 2^30, so the
+  // bits above are known zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SUM_W-2:0] energy_shifted = energy_hold_reg >> shift_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  localparam signed [SUM_W-1:0] NORM_MAX = 32767;
+  localparam signed [SUM_W-1:0] NORM_MIN = -32767;
+  reg signed [NORM_W-1:0] cross_norm_reg;
+  reg signed [NORM_W-1:0] energy_norm_reg;
+
+  always @(posedge clk) begin
+    if (cross_shifted > NORM_MAX) begin
+      cross_norm_reg <= NORM_MAX[NORM_W-1:0];
+    end else if (cross_shifted < NORM_MIN) begin
+      cross_norm_reg <= NORM_MIN[NORM_W-1:0];
+    end else begin
+      cross_norm_reg <= cross_shifted[NORM_W-1:0];
+    end
+    energy_norm_reg <= {1'b0, energy_shifted[NORM_W-2:0]};
+  end
+
+  // Square both, two stages
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [2*NORM_W-1:0] cross_square1_reg;
+  reg [2*NORM_W-1:0] energy_square1_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [  NORM_W-1:0] cross_square_reg;
+  reg [  NORM_W-1:0] energy_square_reg;
+
+  always @(posedge clk) begin
+    cross_square1_reg  <= cross_norm_reg * cross_norm_reg;
+    energy_square1_reg <= energy_norm_reg * energy_norm_reg;
+    cross_square_reg   <= cross_square1_reg[NORM_W+13:14];
+    energy_square_reg  <= energy_square1_reg[NORM_W+13:14];
+  end
+
+  // Scale the energy by both levels
+  wire stage_epoch = epoch_reg[10];
+  reg [NORM_W-1:0] level_on_reg;
+  reg [NORM_W-1:0] level_off_reg;
+
+  always @(posedge clk) begin
+    level_on_reg  <= (stage_epoch == cfg_epoch) ? cfg_new[`PVL_CFG_DET_THRESH] : cfg_old[`PVL_CFG_DET_THRESH];
+    level_off_reg <= (stage_epoch == cfg_epoch) ? cfg_new[`PVL_CFG_DET_RELEASE] : cfg_old[`PVL_CFG_DET_RELEASE];
+  end
+
+  reg [2*NORM_W-1:0] on_product1_reg;
+  reg [2*NORM_W-1:0] off_product1_reg;
+  reg [2*NORM_W-1:0] on_product_reg;
+  reg [2*NORM_W-1:0] off_product_reg;
+  reg [NORM_W-1:0] cross_square_hold_reg[12:13];
+  reg [13:13] energy_zero_reg;
+  reg energy_zero12_reg;
+
+  always @(posedge clk) begin
+    on_product1_reg           <= level_on_reg * energy_square_reg;
+    off_product1_reg          <= level_off_reg * energy_square_reg;
+    on_product_reg            <= on_product1_reg;
+    off_product_reg           <= off_product1_reg;
+    cross_square_hold_reg[12] <= cross_square_reg;
+    cross_square_hold_reg[13] <= cross_square_hold_reg[12];
+    energy_zero12_reg         <= (energy_square_reg == {NORM_W{1'b0}});
+    energy_zero_reg[13]       <= energy_zero12_reg;
+  end
+
+  // Compare against the scaled energy
+  wire [NORM_W-1:0] metric = cross_square_hold_reg[13];
+  wire on_pass = (metric > on_product_reg[2*NORM_W-1:NORM_W]) ||
+      (metric == on_product_reg[2*NORM_W-1:NORM_W] && on_product_reg[NORM_W-1:0] == {NORM_W{1'b0}});
+  wire off_fail = (metric < off_product_reg[2*NORM_W-1:NORM_W]) ||
+      (metric == off_product_reg[2*NORM_W-1:NORM_W] && off_product_reg[NORM_W-1:0] != {NORM_W{1'b0}});
+  reg on_reg;
+  reg off_reg;
+
+  always @(posedge clk) begin
+    on_reg  <= !energy_zero_reg[13] && on_pass;
+    off_reg <= energy_zero_reg[13] || off_fail;
+  end
+
+  assign m_valid = valid_reg[LATENCY];
+  assign m_on    = on_reg;
+  assign m_off   = off_reg;
+
+endmodule

@@ -1,0 +1,309 @@
+// Cubic Farrow interpolator
+`include "pvl_defs.vh"
+
+module pvl_farrow (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       flush,
+    input  wire                       s_valid,
+    input  wire [9*`PVL_SAMPLE_W-1:0] s_taps,
+    input  wire [               23:0] s_rate,
+    input  wire [                9:0] s_position,
+    output wire                       m_valid,
+    output wire [  `PVL_SAMPLE_W-1:0] m_sample
+);
+
+  `include "pvl_farrow_coeffs.vh"
+
+  localparam integer LATENCY = 16;
+  localparam integer HALF_TAPS = 4;
+  localparam integer PRE_W = `PVL_SAMPLE_W + 1;
+  localparam integer PRODUCT_W = PRE_W + 16;
+  localparam integer WIDE_W = 20;
+  localparam integer NARROW_W = 18;
+  localparam integer U_W = 16;
+  localparam integer U_PRODUCT_W = 36;
+  localparam signed [U_W-1:0] U_MAX = 16'sd32767;
+  localparam integer SHIFT1 = FARROW_FRAC1 - 5;
+  localparam integer SHIFT2 = FARROW_FRAC2 - 5;
+  localparam integer SHIFT3 = FARROW_FRAC3 - 5;
+  // Products keep only the bits above each rounding point.
+  localparam integer TOP1_W = PRODUCT_W - SHIFT1;
+  localparam integer TOP2_W = PRODUCT_W - SHIFT2;
+  localparam integer TOP3_W = PRODUCT_W - SHIFT3;
+  localparam signed [TOP1_W-1:0] ONE_TOP1 = 1;
+  localparam signed [TOP2_W-1:0] ONE_TOP2 = 1;
+  localparam signed [TOP3_W-1:0] ONE_TOP3 = 1;
+  localparam signed [U_PRODUCT_W-12:0] ONE_U = 1;
+  localparam signed [U_PRODUCT_W-12:0] U_HIGH = 32767;
+  localparam signed [U_PRODUCT_W-12:0] U_LOW = -32767;
+
+  integer t;
+
+  // Valid pipeline
+  reg [LATENCY-1:0] valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_reg <= {LATENCY{1'b0}};
+    end else begin
+      valid_reg <= {valid_reg[LATENCY-2:0], s_valid};
+    end
+  end
+
+  assign m_valid = valid_reg[LATENCY-1];
+
+  // Split the tap window
+  wire signed [`PVL_SAMPLE_W-1:0] tap_x[-HALF_TAPS:HALF_TAPS];
+
+  genvar g;
+  generate
+    for (g = -HALF_TAPS; g <= HALF_TAPS; g = g + 1) begin : g_tap
+      assign tap_x[g] = s_taps[(HALF_TAPS-g)*`PVL_SAMPLE_W+:`PVL_SAMPLE_W];
+    end
+  endgenerate
+
+  // Pre-adders and rate product
+  reg signed [PRE_W-1:0] diff_reg[1:HALF_TAPS];
+  reg signed [PRE_W-1:0] sum_reg[1:HALF_TAPS];
+  reg signed [`PVL_SAMPLE_W-1:0] center_reg[1:14];
+  // Product bits below each rounding point fall away in the next stage.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [U_PRODUCT_W-1:0] u_product1_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [U_PRODUCT_W-12:0] u_product2_reg;
+  wire signed [11:0] position_offset = $signed({1'b0, s_position, 1'b0}) - 12'sd1023;
+
+  always @(posedge clk) begin
+    for (t = 1; t <= HALF_TAPS; t = t + 1) begin
+      diff_reg[t] <= tap_x[t] - tap_x[-t];
+      sum_reg[t]  <= tap_x[t] + tap_x[-t];
+    end
+    center_reg[1] <= tap_x[0];
+    for (t = 2; t <= 14; t = t + 1) begin
+      center_reg[t] <= center_reg[t-1];
+    end
+    u_product1_reg <= $signed(s_rate) * position_offset;
+    u_product2_reg <= u_product1_reg[U_PRODUCT_W-1:11];
+  end
+
+  // Subfilter products, two stages
+  reg signed [PRODUCT_W-1:0] p1_stage1_reg[1:HALF_TAPS];
+  reg signed [PRODUCT_W-1:0] p2_stage1_reg[0:HALF_TAPS];
+  reg signed [PRODUCT_W-1:0] p3_stage1_reg[1:HALF_TAPS];
+  reg signed [TOP1_W-1:0] p1_stage2_reg[1:HALF_TAPS];
+  reg signed [TOP2_W-1:0] p2_stage2_reg[0:HALF_TAPS];
+  reg signed [TOP3_W-1:0] p3_stage2_reg[1:HALF_TAPS];
+
+  wire signed [15:0] coef1[1:HALF_TAPS];
+  wire signed [15:0] coef2[0:HALF_TAPS];
+  wire signed [15:0] coef3[1:HALF_TAPS];
+
+  assign coef1[1] = FARROW_C1_1;
+  assign coef1[2] = FARROW_C1_2;
+  assign coef1[3] = FARROW_C1_3;
+  assign coef1[4] = FARROW_C1_4;
+  assign coef2[0] = FARROW_C2_0;
+  assign coef2[1] = FARROW_C2_1;
+  assign coef2[2] = FARROW_C2_2;
+  assign coef2[3] = FARROW_C2_3;
+  assign coef2[4] = FARROW_C2_4;
+  assign coef3[1] = FARROW_C3_1;
+  assign coef3[2] = FARROW_C3_2;
+  assign coef3[3] = FARROW_C3_3;
+  assign coef3[4] = FARROW_C3_4;
+
+  always @(posedge clk) begin
+    p2_stage1_reg[0] <= coef2[0] * center_reg[1];
+    for (t = 1; t <= HALF_TAPS; t = t + 1) begin
+      p1_stage1_reg[t] <= coef1[t] * diff_reg[t];
+      p2_stage1_reg[t] <= coef2[t] * sum_reg[t];
+      p3_stage1_reg[t] <= coef3[t] * diff_reg[t];
+    end
+    for (t = 0; t <= HALF_TAPS; t = t + 1) begin
+      p2_stage2_reg[t] <= p2_stage1_reg[t][PRODUCT_W-1:SHIFT2];
+    end
+    for (t = 1; t <= HALF_TAPS; t = t + 1) begin
+      p1_stage2_reg[t] <= p1_stage1_reg[t][PRODUCT_W-1:SHIFT1];
+      p3_stage2_reg[t] <= p3_stage1_reg[t][PRODUCT_W-1:SHIFT3];
+    end
+  end
+
+  // Round products to 1/16 sample
+  reg signed [WIDE_W-1:0] r1_reg[1:HALF_TAPS];
+  reg signed [NARROW_W-1:0] r2_reg[0:HALF_TAPS];
+  reg signed [NARROW_W-1:0] r3_reg[1:HALF_TAPS];
+  reg signed [U_PRODUCT_W-12:0] u_round_reg;
+  reg signed [U_W-1:0] u_reg[4:12];
+
+  wire signed [TOP1_W-1:0] p1_rounded[1:HALF_TAPS];
+  wire signed [TOP2_W-1:0] p2_rounded[0:HALF_TAPS];
+  wire signed [TOP3_W-1:0] p3_rounded[1:HALF_TAPS];
+
+  wire signed [WIDE_W-1:0] p1_wide[1:HALF_TAPS];
+  wire signed [NARROW_W-1:0] p2_wide[0:HALF_TAPS];
+  wire signed [NARROW_W-1:0] p3_wide[1:HALF_TAPS];
+
+  generate
+    for (g = 0; g <= HALF_TAPS; g = g + 1) begin : g_round
+      assign p2_rounded[g] = (p2_stage2_reg[g] + ONE_TOP2) >>> 1;
+      assign p2_wide[g] = {{(NARROW_W - TOP2_W) {p2_rounded[g][TOP2_W-1]}}, p2_rounded[g]};
+      if (g > 0) begin : g_odd
+        assign p1_rounded[g] = (p1_stage2_reg[g] + ONE_TOP1) >>> 1;
+        assign p3_rounded[g] = (p3_stage2_reg[g] + ONE_TOP3) >>> 1;
+        assign p3_wide[g] = {{(NARROW_W - TOP3_W) {p3_rounded[g][TOP3_W-1]}}, p3_rounded[g]};
+        if (WIDE_W > TOP1_W) begin : g_extend
+          assign p1_wide[g] = {{(WIDE_W - TOP1_W) {p1_rounded[g][TOP1_W-1]}}, p1_rounded[g]};
+        end else begin : g_exact
+          assign p1_wide[g] = p1_rounded[g];
+        end
+      end
+    end
+  endgenerate
+
+  wire signed [U_PRODUCT_W-12:0] u_rounded = (u_product2_reg + ONE_U) >>> 1;
+
+  always @(posedge clk) begin
+    for (t = 1; t <= HALF_TAPS; t = t + 1) begin
+      r1_reg[t] <= p1_wide[t];
+      r3_reg[t] <= p3_wide[t];
+    end
+    for (t = 0; t <= HALF_TAPS; t = t + 1) begin
+      r2_reg[t] <= p2_wide[t];
+    end
+    u_round_reg <= u_rounded;
+  end
+
+  // Clamp the offset to Q1.15
+  always @(posedge clk) begin
+    if (u_round_reg > U_HIGH) begin
+      u_reg[4] <= U_MAX;
+    end else if (u_round_reg < U_LOW) begin
+      u_reg[4] <= -U_MAX;
+    end else begin
+      u_reg[4] <= u_round_reg[U_W-1:0];
+    end
+    for (t = 5; t <= 12; t = t + 1) begin
+      u_reg[t] <= u_reg[t-1];
+    end
+  end
+
+  // Sum subfilter outputs
+  reg signed [WIDE_W-1:0] v1_part_reg[0:1];
+  reg signed [NARROW_W-1:0] v2_part_reg[0:2];
+  reg signed [NARROW_W-1:0] v3_part_reg[0:1];
+  reg signed [WIDE_W-1:0] v1_reg[6:11];
+  reg signed [NARROW_W-1:0] v2_reg[6:8];
+  reg signed [NARROW_W-1:0] v3_reg;
+
+  always @(posedge clk) begin
+    v1_part_reg[0] <= r1_reg[1] + r1_reg[2];
+    v1_part_reg[1] <= r1_reg[3] + r1_reg[4];
+    v2_part_reg[0] <= r2_reg[0] + r2_reg[1];
+    v2_part_reg[1] <= r2_reg[2] + r2_reg[3];
+    v2_part_reg[2] <= r2_reg[4];
+    v3_part_reg[0] <= r3_reg[1] + r3_reg[2];
+    v3_part_reg[1] <= r3_reg[3] + r3_reg[4];
+
+    v1_reg[6] <= v1_part_reg[0] + v1_part_reg[1];
+    v2_reg[6] <= v2_part_reg[0] + v2_part_reg[1] + v2_part_reg[2];
+    v3_reg <= v3_part_reg[0] + v3_part_reg[1];
+    for (t = 7; t <= 11; t = t + 1) begin
+      v1_reg[t] <= v1_reg[t-1];
+    end
+    for (t = 7; t <= 8; t = t + 1) begin
+      v2_reg[t] <= v2_reg[t-1];
+    end
+  end
+
+  // Horner step on subfilter 3
+  localparam integer M_NARROW_W = U_W + NARROW_W;
+  localparam integer M_WIDE_W = U_W + WIDE_W;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [M_NARROW_W-1:0] m3_stage1_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [M_NARROW_W-15:0] m3_stage2_reg;
+  reg signed [NARROW_W-1:0] h2_reg;
+  wire signed [M_NARROW_W-15:0] m3_shifted = m3_stage2_reg;
+  localparam signed [M_NARROW_W-14:0] ONE_H2 = 1;
+  wire signed [M_NARROW_W-14:0] v2_wide = {
+    {(M_NARROW_W - 13 - NARROW_W) {v2_reg[8][NARROW_W-1]}}, v2_reg[8]
+  };
+  wire signed [M_NARROW_W-14:0] m3_wide = {m3_shifted[M_NARROW_W-15], m3_shifted};
+  wire signed [M_NARROW_W-14:0] h2_sum = (v2_wide <<< 1) + m3_wide + ONE_H2;
+  // The halved sums are wider than their proven range, so the top bits are
+  // sign copies and only the low part is kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [M_NARROW_W-14:0] h2_half = h2_sum >>> 1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    m3_stage1_reg <= u_reg[6] * v3_reg;
+    m3_stage2_reg <= m3_stage1_reg[M_NARROW_W-1:14];
+    h2_reg <= h2_half[NARROW_W-1:0];
+  end
+
+  // Horner step on subfilter 2
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [M_NARROW_W-1:0] m2_stage1_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [M_NARROW_W-15:0] m2_stage2_reg;
+  reg signed [WIDE_W-1:0] h1_reg;
+  wire signed [M_NARROW_W-15:0] m2_shifted = m2_stage2_reg;
+  localparam signed [WIDE_W+1:0] ONE_H1 = 1;
+  wire signed [WIDE_W+1:0] v1_wide = {{2{v1_reg[11][WIDE_W-1]}}, v1_reg[11]};
+  wire signed [WIDE_W+1:0] m2_wide = {
+    {(WIDE_W + 16 - M_NARROW_W) {m2_shifted[M_NARROW_W-15]}}, m2_shifted
+  };
+  wire signed [WIDE_W+1:0] h1_sum = (v1_wide <<< 1) + m2_wide + ONE_H1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [WIDE_W+1:0] h1_half = h1_sum >>> 1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    m2_stage1_reg <= u_reg[9] * h2_reg;
+    m2_stage2_reg <= m2_stage1_reg[M_NARROW_W-1:14];
+    h1_reg <= h1_half[WIDE_W-1:0];
+  end
+
+  // Horner step on subfilter 1
+  localparam integer SUM_W = `PVL_SAMPLE_W + 3;
+  localparam signed [SUM_W-1:0] SAMPLE_MAX = 32767;
+  localparam signed [SUM_W-1:0] SAMPLE_MIN = -32768;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [M_WIDE_W-1:0] m1_stage1_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [M_WIDE_W-19:0] m1_stage2_reg;
+  reg signed [SUM_W-1:0] y_sum_reg;
+  reg signed [`PVL_SAMPLE_W-1:0] y_reg;
+  wire signed [M_WIDE_W-19:0] m1_shifted = m1_stage2_reg;
+  localparam signed [SUM_W:0] ONE_Y = 1;
+  wire signed [SUM_W:0] center_wide = {
+    {(SUM_W + 1 - `PVL_SAMPLE_W) {center_reg[14][`PVL_SAMPLE_W-1]}}, center_reg[14]
+  };
+  wire signed [SUM_W:0] m1_wide = {{(SUM_W + 19 - M_WIDE_W) {m1_shifted[M_WIDE_W-19]}}, m1_shifted};
+  wire signed [SUM_W:0] y_sum = (center_wide <<< 1) + m1_wide + ONE_Y;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W:0] y_half = y_sum >>> 1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    m1_stage1_reg <= u_reg[12] * h1_reg;
+    m1_stage2_reg <= m1_stage1_reg[M_WIDE_W-1:18];
+    y_sum_reg <= y_half[SUM_W-1:0];
+  end
+
+  // Saturate the output
+  always @(posedge clk) begin
+    if (y_sum_reg > SAMPLE_MAX) begin
+      y_reg <= SAMPLE_MAX[`PVL_SAMPLE_W-1:0];
+    end else if (y_sum_reg < SAMPLE_MIN) begin
+      y_reg <= SAMPLE_MIN[`PVL_SAMPLE_W-1:0];
+    end else begin
+      y_reg <= y_sum_reg[`PVL_SAMPLE_W-1:0];
+    end
+  end
+
+  assign m_sample = y_reg;
+
+endmodule
