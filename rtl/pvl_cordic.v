@@ -36,9 +36,9 @@ module pvl_cordic #(
 
   // Rotation angles atan(2^-i) in units of pi / 2^20
   function automatic signed [ANGLE_W-1:0] arctangent;
-    input integer iteration;
+    input integer stage_number;
     begin
-      case (iteration)
+      case (stage_number)
         0: arctangent = 22'sd262144;
         1: arctangent = 22'sd154753;
         2: arctangent = 22'sd81767;

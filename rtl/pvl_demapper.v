@@ -552,7 +552,7 @@ module pvl_demapper #(
   genvar q;
   generate
     for (q = 0; q < 16; q = q + 1) begin : g_im_bus
-      if (q < AXIS_BITS) begin : g_lane
+      if (q < AXIS_BITS) begin : g_im_lane
         assign im_bus[q*LLR_W+:LLR_W] = llr_im[q];
       end else begin : g_pad
         assign im_bus[q*LLR_W+:LLR_W] = {LLR_W{1'b0}};

@@ -38,13 +38,13 @@ module pvl_hdr_decode #(
 
   function [15:0] crc16_ccitt;
     input [NUM_BITS-PROTECTED_LSB-1:0] data;
-    integer i;
+    integer bit_index;
     reg [15:0] crc;
     reg feedback;
     begin
       crc = CRC_INIT;
-      for (i = NUM_BITS - PROTECTED_LSB - 1; i >= 0; i = i - 1) begin
-        feedback = crc[15] ^ data[i];
+      for (bit_index = NUM_BITS - PROTECTED_LSB - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        feedback = crc[15] ^ data[bit_index];
         crc = {crc[14:0], 1'b0} ^ (feedback ? CRC_POLY : 16'h0000);
       end
       crc16_ccitt = crc;

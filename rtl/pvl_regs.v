@@ -124,11 +124,11 @@ module pvl_regs #(
   // Map a shadowed register onto the configuration bus
   function automatic [CFG_W-1:0] store_field;
     input [CFG_W-1:0] cfg;
-    input [ADDR_W-1:0] address;
+    input [ADDR_W-1:0] field_address;
     input [31:0] value;
     begin
       store_field = cfg;
-      case (address)
+      case (field_address)
         `PVL_REG_ADC_OFFSET: store_field[`PVL_CFG_ADC_OFFSET] = value[11:0];
         `PVL_REG_GAIN_TIMING: begin
           store_field[`PVL_CFG_GAIN_DELAY] = value[7:0];
@@ -183,10 +183,10 @@ module pvl_regs #(
   // Read a shadowed register back from the configuration bus
   function automatic [31:0] load_field;
     input [USED_CFG_W-1:0] cfg;
-    input [ADDR_W-1:0] address;
+    input [ADDR_W-1:0] field_address;
     begin
       load_field = 32'd0;
-      case (address)
+      case (field_address)
         `PVL_REG_ADC_OFFSET: load_field[11:0] = cfg[`PVL_CFG_ADC_OFFSET];
         `PVL_REG_GAIN_TIMING: begin
           load_field[7:0]  = cfg[`PVL_CFG_GAIN_DELAY];

@@ -14,25 +14,25 @@ module pvl_stats_log #(
   localparam [POS_W-1:0] TOP_BIT = 6'd63;
 
   function [POS_W-1:0] leading_one;
-    input [WIDE_W-1:0] value;
+    input [WIDE_W-1:0] wide_value;
     integer i;
     begin
       leading_one = {POS_W{1'b0}};
       for (i = 0; i < WIDE_W; i = i + 1) begin
-        if (value[i]) leading_one = i[POS_W-1:0];
+        if (wide_value[i]) leading_one = i[POS_W-1:0];
       end
     end
   endfunction
 
   function [MANT_W-1:0] mantissa_of;
-    input [WIDE_W-1:0] value;
-    input [POS_W-1:0] position;
+    input [WIDE_W-1:0] wide_value;
+    input [POS_W-1:0] one_position;
     // Only the six bits below the leading one are used.
     /* verilator lint_off UNUSEDSIGNAL */
     reg [WIDE_W-1:0] normal;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      normal = value << (TOP_BIT - position);
+      normal = wide_value << (TOP_BIT - one_position);
       mantissa_of = normal[WIDE_W-2:WIDE_W-1-MANT_W];
     end
   endfunction

@@ -454,7 +454,7 @@ module tb_regs #(
   // Read-only registers and their expected values
   task automatic check_read_only(input logic [31:0] counters[9]);
     read_expect(16'h000, 32'h50564C01, 1'b0);
-    read_expect(16'h004, {16'd3600, 15'd0, 1'(ACO_BUILD)}, 1'b0);
+    read_expect(16'h004, {16'(`PVL_L_FIX), 15'd0, 1'(ACO_BUILD)}, 1'b0);
     read_expect(16'h020, counters[0], 1'b0);
     read_expect(16'h024, counters[1], 1'b0);
     read_expect(16'h028, counters[2], 1'b0);
