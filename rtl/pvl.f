@@ -26,6 +26,16 @@ pvl_fft_rotate.v
 pvl_fft_schedule.v
 pvl_fft_split.v
 pvl_fft.v
+pvl_chest_mac2.v
+pvl_chest_rotate.v
+pvl_chest_acc.v
+pvl_chest_angle.v
+pvl_chest_slope.v
+pvl_chest_span.v
+pvl_chest_smooth.v
+pvl_chest_pass.v
+pvl_chest_pilot.v
+pvl_chest_fine.v
 pvl_chest.v
 pvl_equalizer.v
 pvl_demapper_constants.v

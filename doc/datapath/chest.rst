@@ -1,0 +1,260 @@
+Channel estimation
+------------------
+
+The channel estimator (``pvl_chest``) stores the bins of both training
+symbols, measures the phase slope of each symbol as it streams in, and
+builds the channel and noise estimate in a second pass during the header
+slot. For every header and data symbol it measures the common gain and the
+residual timing slope on the pilots, and then forwards k = 1 to 511 with the
+received bin Y, the channel estimate H and the noise. It also gives the
+initial SCO rate and the fine frame offset.
+
+The configuration of a symbol is chosen by the epoch bit of its tag. The
+fields used are ``SMOOTH`` (``CHEST_CTRL`` bits 2:0) and ``BACKOFF``.
+``CAL_EN`` is not built yet and has no effect.
+
+Common operations
+~~~~~~~~~~~~~~~~~
+
+The following operations are used throughout. Angles are 16-bit values in
+units of 2 pi / 2^16 (the ``pvl_sincos`` input and the ``pvl_cordic``
+output), and every angle is taken modulo 2^16.
+
+``rot(v, phi)``
+    With ``(c, s)`` the ``pvl_sincos`` output for ``phi`` (Q1.14), the
+    result is ``sat16(rnd(vr c - vi s, 14))`` and ``sat16(rnd(vr s + vi c,
+    14))``.
+
+``bitlen(u)``
+    The number of bits of the unsigned value u up to its leading one
+    (0 for u = 0).
+
+``ones(v)``
+    The one's-complement magnitude of a signed value: v itself when v is
+    not negative, otherwise its bitwise complement (-1 - v).
+
+``angle(z)``
+    For a complex value z of any width, ``u = max(0, bitlen(ones(zr) |
+    ones(zi)) - 15)``, where ``|`` is a bitwise OR. ``pvl_cordic`` takes
+    ``x = zr >>> u`` and ``y = zi >>> u`` and its ``m_angle`` is the
+    result. When z is zero the result is 0.
+
+``slope(Y, X)``
+    The lag-32 correlation ``sum Y[k] conj(Y[k-32]) X[k] X[k-32]`` over
+    every k from 33 to 511 where both X[k] and X[k-32] are known, at full
+    precision (40 bits per component). A delay of tau samples gives it the
+    angle ``-2048 tau``, so one angle unit is 1/2048 sample and the range is
+    plus or minus 16 samples.
+
+The training values X[k] come from the training sequence of the interface
+specification (bit j on the j-th active subcarrier, bit 0 gives +1). In the
+ACO build only odd k are active, and the even bins carry no known value.
+
+Training symbols
+~~~~~~~~~~~~~~~~
+
+Bins k = 1 to 511 of TRAIN1 and TRAIN2 are written to two RAMs (Y1 and Y2,
+512 words of 32 bits with one read and one write port). Their pilot passes
+are ignored. While each symbol streams in, two correlations are formed:
+``P1 = slope(Y1, X)`` and ``P2 = slope(Y2, X)``, and the lag-256 forms
+``Q1`` and ``Q2``, the same sums with k - 256 in place of k - 32 (k from 257
+to 511, the older bin read back from the symbol's own RAM). The angles are
+``a1 = angle(P1)``, ``b1 = angle(Q1)`` and ``b2 = angle(Q2)``.
+
+The lag-256 angles wrap, but their difference ``d = wrap16(b2 - b1)`` is
+``-16384`` times the delay of TRAIN2 against TRAIN1 in samples, without
+ambiguity up to plus or minus 2 samples and eight times finer than the
+lag-32 form. The initial SCO rate is pulsed on ``sco_init_valid`` once b2
+is known:
+
+``sco_init_rate = sat24(rnd(-964 d, 4))``
+
+in 2^-30 samples per sample (964 / 16 approximates 2^16 / 1088).
+
+Second pass
+~~~~~~~~~~~
+
+The second pass starts with ``sco_init_valid`` and processes the active
+subcarriers in ascending k, one per clock. For each active k:
+
+==============  ===========================================================
+Step            Value
+==============  ===========================================================
+angles          ``phi1 = rnd(-k a1, 5)``, ``phi2 = phi1 + rnd(-k d, 8)``
+rotation        ``Y1r = rot(Y1[k], phi1)``, ``Y2r = rot(Y2[k], phi2)``
+sum, diff       ``S = Y1r + Y2r``, ``D = Y1r - Y2r`` (17 bits, exact)
+LS estimate     ``Hd = sat16(X[k] rnd(S, 1))``
+noise           ``Nd = usat16(rnd(Dr^2 + Di^2, 5))``
+==============  ===========================================================
+
+phi1 removes the slope of TRAIN1 and phi2 moves TRAIN2 onto the timing of
+TRAIN1 with the same slope removed, so Hd is the slope-free LS estimate and
+Nd is the noise variance of Y divided by 16 (``|D|^2 / 2 / 16``).
+
+Smoothing then runs over the active-subcarrier index i (0 to Na - 1, where
+Na is 511 in the DCO build and 256 in the ACO build). With W = ``SMOOTH``
+the window is every j with ``|j - i| <= W`` and ``0 <= j < Na``, so it
+shrinks and becomes one-sided at the band edges. With c the number of
+subcarriers in the window:
+
+``Hs = sat16(rnd(R[c] sum Hd[j], 15))`` per component,
+``Ns = usat16(rnd(R[c] sum Nd[j], 15))``
+
+where ``R[c] = floor(32768 / c + 1/2)``:
+
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+c     R[c]   c     R[c]   c     R[c]   c     R[c]   c     R[c]
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+1     32768  4     8192   7     4681   10    3277   13    2521
+2     16384  5     6554   8     4096   11    2979   14    2341
+3     10923  6     5461   9     3641   12    2731   15    2185
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+
+The slope of TRAIN1 is restored, ``H[k] = rot(Hs, -phi1)``, and H[k] and
+Ns are written to the channel RAM. In the ACO build the even addresses are
+never written and the forwarded H and noise of even bins are zero.
+
+The pass also records the pilot scaling ``sp = max(0, 2 bitlen(M) - 13)``,
+where M is the bitwise OR of ``ones(Hr)`` and ``ones(Hi)`` of the written H
+over the 16 pilots.
+
+Pilot estimate
+~~~~~~~~~~~~~~
+
+For every DATA symbol, pilot m (k = 17 + 32m) has the pilot value Xp[m]
+of symbol s (s = 0 for the header, n + 1 for data symbol n). The pilot
+sequence position follows the HEADER and DATA symbols of the frame in
+order. For each pilot, with H read from the channel RAM:
+
+``Z[m] = Y' conj(H)`` (full precision), where ``Y' = Y`` for Xp[m] = +1
+and ``Y' = sat16(-Y)`` for Xp[m] = -1, ``Zn[m] = sat16(Z[m] >>> sp)`` per
+component, and ``E = sum |H|^2`` over the 16 pilots.
+
+Then:
+
+==========  ===================================================================
+Step        Value
+==========  ===================================================================
+slope       ``ap = angle(sum_{m=8..15} Zn[m] conj(Zn[m-8]))``
+timing      ``tau = -ap`` (2^-14 samples, the delay of Y against H)
+pg_slope    ``sat16(tau - bulk)``, where bulk is the tag's bulk fraction
+derotate    ``Gs = sum_m rot(Zn[m], rnd(-(17 + 32m) ap, 8))`` (20 bits)
+reciprocal  ``t = max(0, bitlen(E) - 24)``, ``pvl_recip`` of ``E >> t`` gives
+            r and sh
+pg_gain     ``sat16(rnd(Gs r, sh + t + 1 - sp))`` per component (Q2.14)
+==========  ===================================================================
+
+The pilots eight apart (256 subcarriers) give the slope, so tau is
+measured without ambiguity for delays within plus or minus 2 samples of the
+first training symbol. The header (placed at rate zero, about 0.33 sample
+late at 100 ppm) and the bulk fraction and residual error of a tracked data
+symbol stay well inside that range. The gain shift
+``sh + t + 1 - sp`` is at least 12 for any channel written by the second
+pass. When E is zero the gain is zero.
+
+The header pass starts one symbol period (1088 clocks) after the TRAIN2
+pass, about 370 clocks after the last TRAIN2 bin, so the second pass is
+still writing the channel RAM when the header pilots arrive. The header
+therefore gets predicted pilot values, 6 clocks after its first pilot bin:
+``pg_gain`` = 16384 (unity) and
+
+``pg_slope = sat16(rnd(51 sco_init_rate - 1024 bulk, 10))``
+
+which is the delay of 3264 samples at the initial rate, less the bulk
+fraction of the header tag, in 2^-14 samples.
+
+``sco_err`` equals ``pg_slope`` and is pulsed on ``sco_err_valid`` in the
+same clock as ``pg_valid``, for the header and every data symbol.
+``pg_valid`` comes 59 clocks after the last pilot bin, so it is ahead of
+the first forwarded bin whenever the data pass starts at least 64 clocks
+after the pilots. The Bussgang ratio of the data symbol is not applied to
+H yet (zero-forcing build).
+
+Forwarding
+~~~~~~~~~~
+
+Bins k = 1 to 511 of HEADER and DATA symbols leave three clocks after they
+arrive, with ``m_y`` equal to the input bin, H and the noise from the
+channel RAM, the input tag and ``m_first`` on k = 1 and ``m_last`` on
+k = 511. TRAIN1, TRAIN2, FLUSH and DISCARD symbols are not forwarded.
+
+Until the second pass of the current frame has started (from the first
+TRAIN1 bin of a frame, and after reset or ``flush``), H and the noise read
+as zero, so the forwarded channel and the pilot gain are zero. The channel
+RAM has one write and one read port. The second pass writes H[k] at least
+300 clocks before the header pass reads it.
+
+A data pass is accepted only from its k = 1 bin and a pilot pass only from
+its first pilot, so the rest of a symbol that was cut by ``flush`` is
+ignored. A TRAIN2 correlation counts only after a TRAIN1 correlation.
+
+Fine offset
+~~~~~~~~~~~
+
+While the HEADER bins stream in they are stored in the Y1 RAM together with
+the bulk fraction of the header tag. After ``hdr_done`` with ``hdr_ok`` a
+third pass reads them back and forms ``PH = slope(YH, XH)``, where XH[k] is
+the pilot value of s = 0 on the pilots, ``1 - 2 h[63 - (j mod 64)]`` on the
+j-th data subcarrier for j below 64C, and unknown elsewhere.
+
+The three correlations are referred to the first training body and added,
+which weights each by its correlation magnitude:
+
+=================  =============================================================
+Step               Value
+=================  =============================================================
+scale              ``u = max(0, bitlen(M) - 15)``, M the OR of ``ones()`` of the
+                   six components of P1, P2 and PH, and each P is shifted
+                   right by u (floor) to 16 bits
+training 2         ``rot(P2 >>> u, rnd(17 rate, 13))``, rate = ``sco_rate``
+                   sampled at ``hdr_done``
+header             ``rot(PH >>> u, rnd(51 rate + 1024 bulk_H, 13))``
+sum                ``F = (P1 >>> u) + both rotated values`` (18 bits)
+offset             ``af = wrap16(angle(F) + 2048 BACKOFF)``
+result             ``fine_offset = rnd(-af, 5)`` in 1/64 sample
+=================  =============================================================
+
+The rotations subtract 1088 rate and 3264 rate + bulk_H (in samples) from
+the delays of TRAIN2 and the header, which the resampler placed at rate
+zero. The BACKOFF term removes the early start of the body, so the result
+is the delay of the frame against the integer boundary (channel delay
+included), kept to 1/2048 sample and rounded once. ``fine_valid`` pulses
+once per frame, after the third pass, or two clocks after ``hdr_done`` when
+the header failed. A ``hdr_done`` that comes before ``sco_init_valid`` of the
+frame is ignored.
+
+The fit of the training symbols alone (PH zero, rate = ``sco_init_rate``)
+is made as soon as the initial rate is known and kept. When ``hdr_done``
+comes with ``hdr_ok`` low, that value is given with ``fine_valid`` two
+clocks later.
+
+Latency
+~~~~~~~
+
+==========================================  ============================
+Path                                        Clocks
+==========================================  ============================
+bin in to bin out                           3
+last pilot bin to ``pg_valid`` (DATA)       59
+first pilot bin to ``pg_valid`` (HEADER)    6
+last TRAIN2 bin to ``sco_init_valid``       64
+last TRAIN2 bin to channel RAM written      615 (DCO), 360 (ACO)
+``hdr_done`` to ``fine_valid``              560 (header passed), 2 (header
+                                            failed)
+==========================================  ============================
+
+A ``flush`` returns the estimator to idle and abandons any pass in
+progress. The RAM contents are kept.
+
+Accuracy
+~~~~~~~~
+
+The unit testbench compares H and the noise of every active subcarrier
+with a double-precision estimate made from the same bins. H must lie within
+``4 + |H| (1.5e-3 + 6e-6 k)`` FFT units, which covers the quantized slope
+angles. At plus or minus 100 ppm and 30 dB SNR the mean noise over k = 256
+to 511 must lie within 1 dB of the true noise variance divided by 16. The
+initial rate must lie within 8 ppm, the pilot gain and slope within
+``0.01 + 1.5 / sqrt(SNR)`` (gain as a complex number, slope in samples), and
+on a flat channel the fine offset within 1/64 sample of the applied
+delay.

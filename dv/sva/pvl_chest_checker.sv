@@ -1,0 +1,141 @@
+// Channel estimation checker
+`include "pvl_defs.vh"
+
+module pvl_chest_checker (
+    input wire                clk,
+    input wire                rst_n,
+    input wire                flush,
+    input wire                forward_bin,
+    input wire                angles_valid,
+    input wire                pass_done,
+    input wire                pilot_bin,
+    input wire                in_data,
+    input wire                m_valid,
+    input wire [`PVL_K_W-1:0] m_k,
+    input wire                m_first,
+    input wire                m_last,
+    input wire [        15:0] m_h_re,
+    input wire [        15:0] m_h_im,
+    input wire [        15:0] m_noise,
+    input wire                pg_valid,
+    input wire [        15:0] pg_gain_re,
+    input wire [        15:0] pg_gain_im,
+    input wire [        15:0] pg_slope,
+    input wire                sco_err_valid,
+    input wire [        15:0] sco_err,
+    input wire                sco_init_valid,
+    input wire [        23:0] sco_init_rate,
+    input wire                fine_valid,
+    input wire [        15:0] fine_offset
+);
+
+  localparam FORWARD_LATENCY = 3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  // Pilot estimate ahead of the data
+  reg pilot_ready_reg;
+  reg [`PVL_K_W-1:0] next_k_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pilot_ready_reg <= 1'b0;
+      next_k_reg      <= 9'd1;
+    end else begin
+      if (pg_valid) pilot_ready_reg <= 1'b1;
+      else if (m_valid && m_first) pilot_ready_reg <= 1'b0;
+      if (m_valid) next_k_reg <= m_last ? 9'd1 : m_k + 9'd1;
+    end
+  end
+
+  a_pilot_before_data :
+  assert property (m_valid && m_first |-> pilot_ready_reg)
+  else $error("pvl_chest: first data bin forwarded before the pilot estimate of its symbol");
+
+  a_pilot_not_late :
+  assert property (pg_valid |-> !(m_valid && m_first))
+  else $error("pvl_chest: pilot estimate in the clock of the first data bin");
+
+  // Forwarded bins in order
+  a_k_order :
+  assert property (m_valid |-> m_k == next_k_reg)
+  else $error("pvl_chest: forwarded k=%0d, expected %0d", m_k, next_k_reg);
+
+  a_markers :
+  assert property (m_valid |-> (m_first == (m_k == 9'd1)) && (m_last == (m_k == 9'd511)))
+  else $error("pvl_chest: first or last marker off k=1 or k=511");
+
+  a_forward_latency :
+  assert property (forward_bin ##1 (!flush) [* FORWARD_LATENCY] |-> m_valid)
+  else $error("pvl_chest: bin did not leave after %0d clocks", FORWARD_LATENCY);
+
+  // Timing error follows the pilot estimate
+  a_sco_err_valid :
+  assert property (sco_err_valid == pg_valid)
+  else $error("pvl_chest: sco_err_valid does not match pg_valid");
+
+  a_sco_err :
+  assert property (pg_valid |-> sco_err == pg_slope)
+  else $error("pvl_chest: sco_err does not match pg_slope");
+
+  // Second pass ends before the first data symbol
+  reg pass_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) pass_active_reg <= 1'b0;
+    else if (angles_valid) pass_active_reg <= 1'b1;
+    else if (pass_done) pass_active_reg <= 1'b0;
+  end
+
+  a_pass_before_data :
+  assert property (pilot_bin && in_data |-> !pass_active_reg)
+  else $error("pvl_chest: data pilots arrived before the second pass ended");
+
+  // Known values on every output
+  a_known :
+  assert property (m_valid |-> !$isunknown({m_h_re, m_h_im, m_noise}))
+  else $error("pvl_chest: unknown channel forwarded");
+
+  a_pilot_known :
+  assert property (pg_valid |-> !$isunknown({pg_gain_re, pg_gain_im, pg_slope}))
+  else $error("pvl_chest: unknown pilot estimate");
+
+  a_rate_known :
+  assert property (sco_init_valid |-> !$isunknown(sco_init_rate))
+  else $error("pvl_chest: unknown initial rate");
+
+  a_fine_known :
+  assert property (fine_valid |-> !$isunknown(fine_offset))
+  else $error("pvl_chest: unknown fine offset");
+
+endmodule
+
+bind pvl_chest pvl_chest_checker u_pvl_chest_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .forward_bin   (forward_bin),
+    .angles_valid  (angles_valid),
+    .pass_done     (pass_done),
+    .pilot_bin     (pilot_bin),
+    .in_data       (in_data),
+    .m_valid       (m_valid),
+    .m_k           (m_k),
+    .m_first       (m_first),
+    .m_last        (m_last),
+    .m_h_re        (m_h_re),
+    .m_h_im        (m_h_im),
+    .m_noise       (m_noise),
+    .pg_valid      (pg_valid),
+    .pg_gain_re    (pg_gain_re),
+    .pg_gain_im    (pg_gain_im),
+    .pg_slope      (pg_slope),
+    .sco_err_valid (sco_err_valid),
+    .sco_err       (sco_err),
+    .sco_init_valid(sco_init_valid),
+    .sco_init_rate (sco_init_rate),
+    .fine_valid    (fine_valid),
+    .fine_offset   (fine_offset)
+);

@@ -1,0 +1,82 @@
+// Equalizer checker
+`include "pvl_defs.vh"
+
+module pvl_equalizer_checker #(
+    parameter ACO_BUILD = 0
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   flush,
+    input wire                   s_valid,
+    input wire [   `PVL_K_W-1:0] s_k,
+    input wire                   s_first,
+    input wire                   s_last,
+    input wire [`PVL_STAG_W-1:0] s_tag,
+    input wire                   m_valid,
+    input wire [   `PVL_K_W-1:0] m_k,
+    input wire [           15:0] m_re,
+    input wire [           15:0] m_im,
+    input wire [           15:0] m_snr,
+    input wire                   m_first,
+    input wire                   m_last,
+    input wire [`PVL_STAG_W-1:0] m_tag
+);
+
+  localparam LATENCY = 36;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  // Fixed latency with the sideband unchanged
+  a_latency :
+  assert property (s_valid ##1 (!flush) [* LATENCY] |-> m_valid)
+  else $error("pvl_equalizer: bin did not leave after %0d clocks", LATENCY);
+
+  a_no_extra :
+  assert property (m_valid |-> $past(s_valid, LATENCY))
+  else $error("pvl_equalizer: output without an input %0d clocks earlier", LATENCY);
+
+  a_sideband :
+  assert property (s_valid ##1 (!flush) [* LATENCY] |-> m_k == $past(
+      s_k, LATENCY
+  ) && m_first == $past(
+      s_first, LATENCY
+  ) && m_last == $past(
+      s_last, LATENCY
+  ) && m_tag == $past(
+      s_tag, LATENCY
+  ))
+  else $error("pvl_equalizer: sideband changed on the way");
+
+  a_known :
+  assert property (m_valid |-> !$isunknown({m_re, m_im, m_snr}))
+  else $error("pvl_equalizer: unknown output");
+
+  // Even bins of the ACO build carry nothing
+  a_aco_even :
+  assert property (m_valid && ACO_BUILD != 0 && !m_k[0] |-> m_re == 16'd0 && m_im == 16'd0 && m_snr == 16'd0)
+  else $error("pvl_equalizer: even bin of the ACO build not zero");
+
+endmodule
+
+bind pvl_equalizer pvl_equalizer_checker #(
+    .ACO_BUILD(ACO_BUILD)
+) u_pvl_equalizer_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .flush  (flush),
+    .s_valid(s_valid),
+    .s_k    (s_k),
+    .s_first(s_first),
+    .s_last (s_last),
+    .s_tag  (s_tag),
+    .m_valid(m_valid),
+    .m_k    (m_k),
+    .m_re   (m_re),
+    .m_im   (m_im),
+    .m_snr  (m_snr),
+    .m_first(m_first),
+    .m_last (m_last),
+    .m_tag  (m_tag)
+);

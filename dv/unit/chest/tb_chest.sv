@@ -1,0 +1,829 @@
+// Channel estimation unit testbench
+`timescale 1ns / 1ps
+`include "pvl_defs.vh"
+
+module tb_chest;
+
+`ifdef PVL_ACO
+  localparam ACO_BUILD = 1;
+`else
+  localparam ACO_BUILD = 0;
+`endif
+  localparam WATCHDOG_CYCLES = 200000;
+  localparam SYMBOL_CLOCKS = 1088;
+  localparam BACKOFF = 8;
+  localparam real PI = 3.14159265358979323846;
+  localparam real AMPLITUDE = 9000.0;
+
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b0;
+  logic                   flush = 1'b0;
+  logic [ `PVL_CFG_W-1:0] cfg = '0;
+  logic                   hdr_done = 1'b0;
+  logic                   hdr_ok = 1'b0;
+  logic [           63:0] hdr_bits = '0;
+  logic [           23:0] sco_rate = '0;
+  logic                   s_valid = 1'b0;
+  logic [   `PVL_K_W-1:0] s_k = '0;
+  logic [           15:0] s_re = '0;
+  logic [           15:0] s_im = '0;
+  logic                   s_pilot = 1'b0;
+  logic                   s_first = 1'b0;
+  logic                   s_last = 1'b0;
+  logic [`PVL_STAG_W-1:0] s_tag = '0;
+  wire                    m_valid;
+  wire  [   `PVL_K_W-1:0] m_k;
+  wire  [           15:0] m_y_re;
+  wire  [           15:0] m_y_im;
+  wire  [           15:0] m_h_re;
+  wire  [           15:0] m_h_im;
+  wire  [           15:0] m_noise;
+  wire                    m_first;
+  wire                    m_last;
+  wire  [`PVL_STAG_W-1:0] m_tag;
+  wire                    pg_valid;
+  wire  [           15:0] pg_gain_re;
+  wire  [           15:0] pg_gain_im;
+  wire  [           15:0] pg_slope;
+  wire                    sco_err_valid;
+  wire  [           15:0] sco_err;
+  wire                    sco_init_valid;
+  wire  [           23:0] sco_init_rate;
+  wire                    fine_valid;
+  wire  [           15:0] fine_offset;
+
+  always #0.9375 clk = ~clk;
+
+  pvl_chest #(
+      .ACO_BUILD(ACO_BUILD)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .cfg_new       (cfg),
+      .cfg_old       (cfg),
+      .cfg_epoch     (1'b0),
+      .hdr_done      (hdr_done),
+      .hdr_ok        (hdr_ok),
+      .hdr_bits      (hdr_bits),
+      .sco_rate      (sco_rate),
+      .s_valid       (s_valid),
+      .s_k           (s_k),
+      .s_re          (s_re),
+      .s_im          (s_im),
+      .s_pilot       (s_pilot),
+      .s_first       (s_first),
+      .s_last        (s_last),
+      .s_tag         (s_tag),
+      .m_valid       (m_valid),
+      .m_k           (m_k),
+      .m_y_re        (m_y_re),
+      .m_y_im        (m_y_im),
+      .m_h_re        (m_h_re),
+      .m_h_im        (m_h_im),
+      .m_noise       (m_noise),
+      .m_first       (m_first),
+      .m_last        (m_last),
+      .m_tag         (m_tag),
+      .pg_valid      (pg_valid),
+      .pg_gain_re    (pg_gain_re),
+      .pg_gain_im    (pg_gain_im),
+      .pg_slope      (pg_slope),
+      .sco_err_valid (sco_err_valid),
+      .sco_err       (sco_err),
+      .sco_init_valid(sco_init_valid),
+      .sco_init_rate (sco_init_rate),
+      .fine_valid    (fine_valid),
+      .fine_offset   (fine_offset)
+  );
+
+  int errors = 0;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  // Reference sequences from the interface specification
+  function automatic logic [8:0] lfsr_step(input logic [8:0] state);
+    return {state[7:0], state[8] ^ state[4]};
+  endfunction
+
+  function automatic bit active(input int k);
+    return (ACO_BUILD != 0) ? (k % 2 == 1) : (k >= 1);
+  endfunction
+
+  function automatic bit is_pilot(input int k);
+    return (k % 32 == 17);
+  endfunction
+
+  real train_x[512];
+  initial begin
+    logic [8:0] state;
+    state = 9'h0B5;
+    for (int k = 0; k < 512; k++) begin
+      train_x[k] = 0.0;
+      if (k >= 1 && active(k)) begin
+        train_x[k] = state[8] ? -1.0 : 1.0;
+        state = lfsr_step(state);
+      end
+    end
+  end
+
+  function automatic real pilot_value(input int s, input int m);
+    logic [8:0] state;
+    int steps;
+    state = 9'h155;
+    steps = (16 * s + m) % 511;
+    for (int i = 0; i < steps; i++) state = lfsr_step(state);
+    return state[8] ? -1.0 : 1.0;
+  endfunction
+
+  // Gaussian noise
+  function automatic real gauss();
+    real u1, u2;
+    u1 = ($urandom_range(1000000) + 1.0) / 1000002.0;
+    u2 = $urandom_range(1000000) / 1000001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic logic [15:0] quantize(input real value);
+    real limited;
+    limited = (value > 32767.0) ? 32767.0 : (value < -32768.0) ? -32768.0 : value;
+    return 16'($rtoi(limited + ((limited >= 0.0) ? 0.5 : -0.5)));
+  endfunction
+
+  // Channel of the frame
+  real chan_re[512];
+  real chan_im[512];
+  real sigma2;
+
+  task automatic make_channel(input bit flat);
+    real taps_re[4], taps_im[4], power;
+    if (flat) begin
+      for (int k = 0; k < 512; k++) begin
+        chan_re[k] = AMPLITUDE * $cos(0.7);
+        chan_im[k] = AMPLITUDE * $sin(0.7);
+      end
+      return;
+    end
+    taps_re = '{1.0, 0.45 * $cos(1.0), 0.25 * $cos(-0.5), 0.1};
+    taps_im = '{0.0, 0.45 * $sin(1.0), 0.25 * $sin(-0.5), 0.0};
+    power   = 0.0;
+    for (int t = 0; t < 4; t++) power += taps_re[t] * taps_re[t] + taps_im[t] * taps_im[t];
+    for (int k = 0; k < 512; k++) begin
+      chan_re[k] = 0.0;
+      chan_im[k] = 0.0;
+      for (int t = 0; t < 4; t++) begin
+        real angle;
+        angle = -2.0 * PI * k * t / 1024.0;
+        chan_re[k] += (taps_re[t] * $cos(
+            angle
+        ) - taps_im[t] * $sin(
+            angle
+        )) * AMPLITUDE / $sqrt(
+            power
+        );
+        chan_im[k] += (taps_re[t] * $sin(
+            angle
+        ) + taps_im[t] * $cos(
+            angle
+        )) * AMPLITUDE / $sqrt(
+            power
+        );
+      end
+    end
+  endtask
+
+  // One received symbol: gain g, delay tau in samples, values x
+  logic [15:0] sym_re[512];
+  logic [15:0] sym_im[512];
+  real y1_re[512], y1_im[512], y2_re[512], y2_im[512];
+
+  task automatic make_symbol(input real x_re[512], input real x_im[512], input real g_re,
+                             input real g_im, input real tau);
+    for (int k = 0; k < 512; k++) begin
+      real angle, h_re, h_im, v_re, v_im, a_re, a_im;
+      angle = -2.0 * PI * k * tau / 1024.0;
+      h_re  = chan_re[k] * $cos(angle) - chan_im[k] * $sin(angle);
+      h_im  = chan_re[k] * $sin(angle) + chan_im[k] * $cos(angle);
+      a_re  = g_re * h_re - g_im * h_im;
+      a_im  = g_re * h_im + g_im * h_re;
+      v_re  = a_re * x_re[k] - a_im * x_im[k] + gauss() * $sqrt(sigma2 / 2.0);
+      v_im  = a_re * x_im[k] + a_im * x_re[k] + gauss() * $sqrt(sigma2 / 2.0);
+      if (k == 0) begin
+        v_re = 0.0;
+        v_im = 0.0;
+      end
+      sym_re[k] = quantize(v_re);
+      sym_im[k] = quantize(v_im);
+    end
+  endtask
+
+  // Drive one symbol: pilot pass, gap, data pass at four bins in five clocks
+  task automatic drive_symbol(input logic [2:0] kind, input int number, input logic [15:0] bulk);
+    longint start;
+    logic [`PVL_STAG_W-1:0] tag;
+    start = cycle;
+    tag = '0;
+    tag[`PVL_STAG_TYPE] = kind;
+    tag[`PVL_STAG_SYMBOL] = number[10:0];
+    tag[`PVL_STAG_BULK] = bulk;
+    for (int m = 0; m < 16; m++) begin
+      // Odd symbols get their pilots at four in five clocks
+      if (number % 2 == 1 && m % 4 == 1) begin
+        s_valid = 1'b0;
+        @(negedge clk);
+      end
+      s_valid = 1'b1;
+      s_pilot = 1'b1;
+      s_k     = 9'(17 + 32 * m);
+      s_re    = sym_re[17+32*m];
+      s_im    = sym_im[17+32*m];
+      s_first = (m == 0);
+      s_last  = 1'b0;
+      s_tag   = tag;
+      @(negedge clk);
+    end
+    s_valid = 1'b0;
+    s_pilot = 1'b0;
+    s_first = 1'b0;
+    repeat (64) @(negedge clk);
+    for (int k = 1; k < 512; k++) begin
+      if (k % 4 == 1) @(negedge clk);
+      s_valid = 1'b1;
+      s_k     = 9'(k);
+      s_re    = sym_re[k];
+      s_im    = sym_im[k];
+      s_last  = (k == 511);
+      s_tag   = tag;
+      @(negedge clk);
+      s_valid = 1'b0;
+      s_last  = 1'b0;
+    end
+    while (cycle < start + SYMBOL_CLOCKS) @(negedge clk);
+  endtask
+
+  // Outputs of the frame
+  real out_h_re[512], out_h_im[512], out_noise[512];
+  int forwarded = 0;
+  bit pilot_seen = 1'b0;
+  real pg_gain_log_re[$], pg_gain_log_im[$], pg_slope_log[$];
+  int init_rate = 0;
+  bit init_seen = 1'b0;
+  int fine = 0;
+  bit fine_seen = 1'b0;
+  int expect_k = 1;
+  longint last_pilot_cycle = 0;
+  longint last_train2_cycle = 0;
+  longint header_done_cycle = 0;
+  longint pass_start_cycle = 0;
+  longint latency_pilot = 0;
+  longint latency_header = 0;
+  longint header_pilot_cycle = 0;
+  longint latency_init = 0;
+  longint latency_fine = 0;
+  longint latency_pass = 0;
+
+  // Measure the latencies that the datapath specification states
+  always @(posedge clk) begin
+    if (s_valid && s_pilot && s_k == 9'd497 && s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_DATA)
+      last_pilot_cycle = cycle;
+    if (s_valid && s_pilot && s_first && s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER)
+      header_pilot_cycle = cycle;
+    if (pg_valid && last_pilot_cycle < header_pilot_cycle && cycle - header_pilot_cycle > latency_header)
+      latency_header = cycle - header_pilot_cycle;
+    if (s_valid && !s_pilot && s_last && s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_TRAIN2)
+      last_train2_cycle = cycle;
+    if (hdr_done) header_done_cycle = cycle;
+    if (pg_valid && last_pilot_cycle > header_pilot_cycle && cycle - last_pilot_cycle > latency_pilot)
+      latency_pilot = cycle - last_pilot_cycle;
+    if (sco_init_valid && cycle - last_train2_cycle > latency_init)
+      latency_init = cycle - last_train2_cycle;
+    if (fine_valid && cycle - header_done_cycle > latency_fine)
+      latency_fine = cycle - header_done_cycle;
+    if (dut.u_pass.m_done && cycle - last_train2_cycle > latency_pass)
+      latency_pass = cycle - last_train2_cycle;
+  end
+
+  always @(posedge clk) begin
+    if (pg_valid) begin
+      pilot_seen = 1'b1;
+      pg_gain_log_re.push_back($itor($signed(pg_gain_re)) / 16384.0);
+      pg_gain_log_im.push_back($itor($signed(pg_gain_im)) / 16384.0);
+      pg_slope_log.push_back($itor($signed(pg_slope)) / 16384.0);
+      if (!sco_err_valid || sco_err != pg_slope) begin
+        $error("sco_err does not follow pg_slope");
+        errors++;
+      end
+    end
+    if (sco_init_valid) begin
+      init_rate = $signed(sco_init_rate);
+      init_seen = 1'b1;
+    end
+    if (fine_valid) begin
+      fine = $signed(fine_offset);
+      fine_seen = 1'b1;
+    end
+    if (m_valid) begin
+      if (m_k != expect_k) begin
+        $error("forwarded k=%0d, expected %0d", m_k, expect_k);
+        errors++;
+      end
+      if (m_first != (m_k == 1) || m_last != (m_k == 511)) begin
+        $error("first or last wrong at k=%0d", m_k);
+        errors++;
+      end
+      if (m_k == 1 && !pilot_seen) begin
+        $error("first data bin forwarded before the pilot estimate");
+        errors++;
+      end
+      if (m_k == 511) pilot_seen = 1'b0;
+      expect_k = (m_k == 511) ? 1 : m_k + 1;
+      if (m_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER) begin
+        out_h_re[m_k]  = $itor($signed(m_h_re));
+        out_h_im[m_k]  = $itor($signed(m_h_im));
+        out_noise[m_k] = $itor(m_noise);
+      end
+      forwarded++;
+    end
+  end
+
+  // Double-precision estimate from the two training symbols
+  real ref_h_re[512], ref_h_im[512], ref_noise[512];
+
+  function automatic real slope_angle(input real y_re[512], input real y_im[512], input int lag);
+    real p_re, p_im;
+    p_re = 0.0;
+    p_im = 0.0;
+    for (int k = lag + 1; k < 512; k++) begin
+      if (active(k) && active(k - lag)) begin
+        real sign;
+        sign = train_x[k] * train_x[k-lag];
+        p_re += sign * (y_re[k] * y_re[k-lag] + y_im[k] * y_im[k-lag]);
+        p_im += sign * (y_im[k] * y_re[k-lag] - y_re[k] * y_im[k-lag]);
+      end
+    end
+    return $atan2(p_im, p_re);
+  endfunction
+
+  task automatic reference_estimate(input int width);
+    real theta1, difference, d_re[512], d_im[512], n_d[512];
+    int index [512];
+    int count;
+    theta1 = slope_angle(y1_re, y1_im, 32);
+    // Training 2 follows training 1 by the lag-256 slope difference
+    difference = slope_angle(y2_re, y2_im, 256) - slope_angle(y1_re, y1_im, 256);
+    if (difference > PI) difference -= 2.0 * PI;
+    if (difference < -PI) difference += 2.0 * PI;
+    count = 0;
+    for (int k = 1; k < 512; k++) begin
+      real a1, a2, r1_re, r1_im, r2_re, r2_im;
+      if (!active(k)) continue;
+      a1    = -k * theta1 / 32.0;
+      a2    = -k * theta1 / 32.0 - k * difference / 256.0;
+      r1_re = y1_re[k] * $cos(a1) - y1_im[k] * $sin(a1);
+      r1_im = y1_re[k] * $sin(a1) + y1_im[k] * $cos(a1);
+      r2_re = y2_re[k] * $cos(a2) - y2_im[k] * $sin(a2);
+      r2_im = y2_re[k] * $sin(a2) + y2_im[k] * $cos(a2);
+      d_re[count]  = train_x[k] * (r1_re + r2_re) / 2.0;
+      d_im[count]  = train_x[k] * (r1_im + r2_im) / 2.0;
+      n_d[count]   = ((r1_re - r2_re) ** 2 + (r1_im - r2_im) ** 2) / 32.0;
+      if (n_d[count] > 65535.0) n_d[count] = 65535.0;
+      index[count] = k;
+      count++;
+    end
+    for (int i = 0; i < count; i++) begin
+      real s_re, s_im, s_n, a1;
+      int c;
+      s_re = 0.0;
+      s_im = 0.0;
+      s_n  = 0.0;
+      c    = 0;
+      for (int j = i - width; j <= i + width; j++) begin
+        if (j < 0 || j >= count) continue;
+        s_re += d_re[j];
+        s_im += d_im[j];
+        s_n += n_d[j];
+        c++;
+      end
+      s_re /= c;
+      s_im /= c;
+      s_n /= c;
+      a1 = index[i] * theta1 / 32.0;
+      ref_h_re[index[i]] = s_re * $cos(a1) - s_im * $sin(a1);
+      ref_h_im[index[i]] = s_re * $sin(a1) + s_im * $cos(a1);
+      ref_noise[index[i]] = (s_n > 65535.0) ? 65535.0 : s_n;
+    end
+  endtask
+
+  // Frame stimulus
+  real train_im[512];
+  real header_x[512], header_im[512], data_x_re[512], data_x_im[512];
+  logic [63:0] header_word;
+
+  task automatic build_header();
+    int j;
+    int copies;
+    copies = (ACO_BUILD != 0) ? 3 : 7;
+    header_word = {$urandom(), $urandom()};
+    j = 0;
+    for (int k = 0; k < 512; k++) begin
+      header_x[k]  = 0.0;
+      header_im[k] = 0.0;
+      if (k == 0 || !active(k)) continue;
+      if (is_pilot(k)) header_x[k] = pilot_value(0, k / 32);
+      else begin
+        if (j < 64 * copies) header_x[k] = header_word[63-(j%64)] ? -1.0 : 1.0;
+        j++;
+      end
+    end
+  endtask
+
+  task automatic build_data(input int n);
+    for (int k = 0; k < 512; k++) begin
+      data_x_re[k] = 0.0;
+      data_x_im[k] = 0.0;
+      if (k == 0 || !active(k)) continue;
+      if (is_pilot(k)) data_x_re[k] = pilot_value(n + 1, k / 32);
+      else begin
+        data_x_re[k] = ($urandom_range(1) ? 1.0 : -1.0) / $sqrt(2.0);
+        data_x_im[k] = ($urandom_range(1) ? 1.0 : -1.0) / $sqrt(2.0);
+      end
+    end
+  endtask
+
+  typedef struct {
+    string name;
+    bit    flat;
+    real   snr_db;
+    real   ppm;
+    real   delay;
+    int    width;
+    bit    header_good;
+    int    data_symbols;
+    bit    check_estimate;
+    bit    check_noise;
+    bit    check_fine;
+    int    cut_in_train2;
+  } frame_t;
+
+  real gains_re[3] = '{1.0, 0.72, 1.15};
+  real gains_im[3] = '{0.0, 0.31, -0.25};
+  real residual[3] = '{0.0, 0.05, -0.03};
+
+  task automatic run_frame(input frame_t f);
+    real tau1, rate;
+    real signal_power;
+    logic [15:0] bulk;
+    int worst_k;
+    real worst;
+    $display("frame: %s", f.name);
+    cfg = '0;
+    cfg[`PVL_CFG_SMOOTH] = 3'(f.width);
+    cfg[`PVL_CFG_BACKOFF] = 6'(BACKOFF);
+    make_channel(f.flat);
+    signal_power = AMPLITUDE * AMPLITUDE;
+    sigma2 = signal_power / (10.0 ** (f.snr_db / 10.0));
+    rate = f.ppm * 1.0e-6;
+    sco_rate = 24'($rtoi(rate * 1073741824.0));
+    tau1 = BACKOFF + f.delay;
+    init_seen = 1'b0;
+    fine_seen = 1'b0;
+    pg_gain_log_re.delete();
+    pg_gain_log_im.delete();
+    pg_slope_log.delete();
+    for (int k = 0; k < 512; k++) train_im[k] = 0.0;
+
+    // Training symbols, the second later by the sampling offset
+    make_symbol(train_x, train_im, 1.0, 0.0, tau1);
+    for (int k = 0; k < 512; k++) begin
+      y1_re[k] = $itor($signed(sym_re[k]));
+      y1_im[k] = $itor($signed(sym_im[k]));
+    end
+    drive_symbol(`PVL_TYPE_TRAIN1, 0, 16'd0);
+
+    // The header's cyclic extension delays the training 2 pass by one slot
+    repeat (SYMBOL_CLOCKS) @(negedge clk);
+    make_symbol(train_x, train_im, 1.0, 0.0, tau1 + 1088.0 * rate);
+    for (int k = 0; k < 512; k++) begin
+      y2_re[k] = $itor($signed(sym_re[k]));
+      y2_im[k] = $itor($signed(sym_im[k]));
+    end
+    if (f.cut_in_train2 != 0) begin
+      fork
+        drive_symbol(`PVL_TYPE_TRAIN2, 0, 16'd0);
+        begin
+          repeat (400) @(posedge clk);
+          #0.1;
+          if (f.cut_in_train2 == 1) flush = 1'b1;
+          else rst_n = 1'b0;
+          @(posedge clk);
+          #0.1 flush = 1'b0;
+          rst_n = 1'b1;
+        end
+      join
+      repeat (2000) @(negedge clk);
+      if (init_seen || pilot_seen) begin
+        $error("estimator produced results after a flush");
+        errors++;
+      end
+      return;
+    end
+    drive_symbol(`PVL_TYPE_TRAIN2, 0, 16'd0);
+
+    // Header pass one symbol period after training 2, while the second pass
+    // still runs
+    build_header();
+    // The header is resampled at rate zero and carries no bulk fraction
+    make_symbol(header_x, header_im, 1.0, 0.0, tau1 + 3264.0 * rate);
+    drive_symbol(`PVL_TYPE_HEADER, 0, 16'd0);
+
+    // Data symbols with a common-gain step and a residual timing error
+    for (int n = 0; n < f.data_symbols; n++) begin
+      build_data(n);
+      bulk = quantize(16384.0 * ($urandom_range(16000) / 16000.0 - 0.5));
+      make_symbol(data_x_re, data_x_im, gains_re[n%3], gains_im[n%3], tau1 + $itor($signed(bulk)
+                  ) / 16384.0 + residual[n%3]);
+      if (n == 0) begin
+        fork
+          drive_symbol(`PVL_TYPE_DATA, n, bulk);
+          begin
+            repeat (400) @(negedge clk);
+            hdr_bits = header_word;
+            hdr_ok   = f.header_good;
+            hdr_done = 1'b1;
+            @(negedge clk);
+            hdr_done = 1'b0;
+            // A failed header must give the training fit within the
+            // sequencer's 32-clock window.
+            repeat (2) @(negedge clk);
+            if (!f.header_good && !fine_seen) begin
+              $error("no fine offset two clocks after a failed header");
+              errors++;
+            end
+          end
+        join
+      end else begin
+        drive_symbol(`PVL_TYPE_DATA, n, bulk);
+      end
+    end
+    repeat (3000) @(negedge clk);
+
+    // Initial rate
+    if (!init_seen) begin
+      $error("no initial SCO rate");
+      errors++;
+    end else begin
+      real want;
+      want = rate * 1073741824.0;
+      $display("  initial rate %0d, expected %0.0f", init_rate, want);
+      // 8 ppm covers the noise of two lag-32 slope estimates at 30 dB.
+      if ((init_rate - want) > 8590.0 || (want - init_rate) > 8590.0) begin
+        $error("initial rate %0d too far from %0.0f", init_rate, want);
+        errors++;
+      end
+    end
+
+    // Channel and noise against the double-precision estimate
+    reference_estimate(f.width);
+    worst   = 0.0;
+    worst_k = 0;
+    if (f.check_estimate) begin
+      for (int k = 1; k < 512; k++) begin
+        real bound, err, mag;
+        if (!active(k)) begin
+          if (out_h_re[k] != 0.0 || out_h_im[k] != 0.0 || out_noise[k] != 0.0) begin
+            $error("inactive k=%0d forwarded a channel", k);
+            errors++;
+          end
+          continue;
+        end
+        mag   = $sqrt(ref_h_re[k] ** 2 + ref_h_im[k] ** 2);
+        bound = 4.0 + mag * (1.5e-3 + k * 6.0e-6);
+        err   = $sqrt((out_h_re[k] - ref_h_re[k]) ** 2 + (out_h_im[k] - ref_h_im[k]) ** 2);
+        if (err / bound > worst) begin
+          worst   = err / bound;
+          worst_k = k;
+        end
+        if (err > bound) begin
+          $error("k=%0d H %0.0f %0.0f, reference %0.1f %0.1f, bound %0.1f", k, out_h_re[k],
+                 out_h_im[k], ref_h_re[k], ref_h_im[k], bound);
+          errors++;
+        end
+        bound = 3.0 + 0.06 * ref_noise[k] + mag * mag * k * k * 1.0e-11;
+        if ((out_noise[k] - ref_noise[k]) > bound || (ref_noise[k] - out_noise[k]) > bound) begin
+          $error("k=%0d noise %0.0f, reference %0.1f, bound %0.1f", k, out_noise[k], ref_noise[k],
+                 bound);
+          errors++;
+        end
+      end
+      $display("  channel: worst error against bound %0.2f at k=%0d", worst, worst_k);
+    end
+
+    // Noise against the true noise, upper half of the band
+    if (f.check_noise) begin
+      real mean, truth;
+      int count;
+      mean  = 0.0;
+      count = 0;
+      for (int k = 256; k < 512; k++) begin
+        if (!active(k)) continue;
+        mean += out_noise[k];
+        count++;
+      end
+      mean /= count;
+      truth = sigma2 / 16.0;
+      $display("  noise in k=256..511: %0.1f, true %0.1f (%0.2f dB)", mean, truth, 10.0 * $log10
+               (mean / truth));
+      if (mean > truth * 1.26 || mean < truth / 1.26) begin
+        $error("noise estimate %0.2f dB from the true noise", 10.0 * $log10(mean / truth));
+        errors++;
+      end
+    end
+
+    // Pilot gain and slope of the header and data symbols
+    if (pg_gain_log_re.size() != f.data_symbols + 1) begin
+      $error("%0d pilot estimates for %0d symbols", pg_gain_log_re.size(), f.data_symbols + 1);
+      errors++;
+    end else begin
+      for (int s = 0; s < pg_gain_log_re.size(); s++) begin
+        real g_re, g_im, slope_want, gain_err;
+        g_re       = (s == 0) ? 1.0 : gains_re[(s-1)%3];
+        g_im       = (s == 0) ? 0.0 : gains_im[(s-1)%3];
+        slope_want = (s == 0) ? 3264.0 * rate : residual[(s-1)%3];
+        gain_err   = $sqrt((pg_gain_log_re[s] - g_re) ** 2 + (pg_gain_log_im[s] - g_im) ** 2);
+        $display("  symbol %0d: gain %0.4f %0.4f (want %0.3f %0.3f), slope %0.4f (want %0.3f)", s,
+                 pg_gain_log_re[s], pg_gain_log_im[s], g_re, g_im, pg_slope_log[s], slope_want);
+        if (gain_err > 0.01 + 1.5 / $sqrt(10.0 ** (f.snr_db / 10.0))) begin
+          $error("pilot gain of symbol %0d off by %0.4f", s, gain_err);
+          errors++;
+        end
+        if ((pg_slope_log[s] - slope_want) > 0.01 + 1.5 / $sqrt(
+                10.0 ** (f.snr_db / 10.0)
+            ) || (slope_want - pg_slope_log[s]) > 0.01 + 1.5 / $sqrt(
+                10.0 ** (f.snr_db / 10.0)
+            )) begin
+          $error("pilot slope of symbol %0d off", s);
+          errors++;
+        end
+      end
+    end
+
+    // Fine offset against the known delay
+    if (!fine_seen) begin
+      $error("no fine offset");
+      errors++;
+    end else begin
+      $display("  fine offset %0d/64, delay %0.3f (%0.1f/64)", fine, f.delay, 64.0 * f.delay);
+      if (f.check_fine && (fine - 64.0 * f.delay > 1.0 || 64.0 * f.delay - fine > 1.0)) begin
+        $error("fine offset %0d/64 for a delay of %0.2f/64", fine, 64.0 * f.delay);
+        errors++;
+      end
+    end
+  endtask
+
+  initial begin
+    frame_t f;
+    $display("tb_chest: ACO_BUILD=%0d", ACO_BUILD);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // A header with no training since reset forwards a zero channel
+    $display("frame: header without training");
+    make_channel(1'b0);
+    sigma2 = 1000.0;
+    build_header();
+    make_symbol(header_x, header_im, 1.0, 0.0, 8.0);
+    drive_symbol(`PVL_TYPE_HEADER, 0, 16'd0);
+    repeat (100) @(negedge clk);
+    for (int k = 1; k < 512; k++) begin
+      if (out_h_re[k] != 0.0 || out_h_im[k] != 0.0 || out_noise[k] != 0.0) begin
+        $error("k=%0d forwarded a channel before any training", k);
+        errors++;
+        break;
+      end
+    end
+    // The header always gets the predicted unity gain
+    if (pg_gain_log_re.size() != 1 || pg_gain_log_re[0] != 1.0 || pg_gain_log_im[0] != 0.0 ||
+        pg_slope_log[0] != 0.0) begin
+      $error("header pilot values before any training are not unity and zero");
+      errors++;
+    end
+
+    f = '{
+        "random channel, 30 dB, no smoothing",
+        1'b0,
+        30.0,
+        0.0,
+        0.25,
+        0,
+        1'b1,
+        3,
+        1'b1,
+        1'b1,
+        1'b0,
+        1'b0
+    };
+    run_frame(f);
+    f = '{"smoothing 2, +100 ppm", 1'b0, 30.0, 100.0, -0.2, 2, 1'b1, 2, 1'b1, 1'b1, 1'b0, 0};
+    run_frame(f);
+    f = '{
+        "smoothing 7, -100 ppm, gain steps",
+        1'b0,
+        35.0,
+        -100.0,
+        0.1,
+        7,
+        1'b1,
+        4,
+        1'b1,
+        1'b1,
+        1'b0,
+        1'b0
+    };
+    run_frame(f);
+    f = '{
+        "flat channel, fine offset with the header",
+        1'b1,
+        30.0,
+        60.0,
+        0.33,
+        2,
+        1'b1,
+        2,
+        1'b0,
+        1'b0,
+        1'b1,
+        1'b0
+    };
+    run_frame(f);
+    f = '{
+        "flat channel, failed header",
+        1'b1,
+        30.0,
+        -80.0,
+        -0.41,
+        2,
+        1'b0,
+        1,
+        1'b0,
+        1'b0,
+        1'b1,
+        1'b0
+    };
+    run_frame(f);
+    f = '{
+        "flush in the second training symbol",
+        1'b0,
+        30.0,
+        0.0,
+        0.0,
+        2,
+        1'b1,
+        1,
+        1'b0,
+        1'b0,
+        1'b0,
+        1'b1
+    };
+    run_frame(f);
+    f = '{"frame after the flush", 1'b0, 30.0, 40.0, 0.1, 1, 1'b1, 2, 1'b1, 1'b1, 1'b0, 0};
+    run_frame(f);
+    f = '{
+        "reset in the second training symbol",
+        1'b0,
+        30.0,
+        0.0,
+        0.0,
+        2,
+        1'b1,
+        1,
+        1'b0,
+        1'b0,
+        1'b0,
+        2
+    };
+    run_frame(f);
+    f = '{"frame after the reset", 1'b1, 30.0, -30.0, -0.15, 3, 1'b1, 2, 1'b1, 1'b1, 1'b1, 0};
+    run_frame(f);
+
+    $display("forwarded %0d bins", forwarded);
+    $display("latency: pilot estimate %0d, header prediction %0d, initial rate %0d", latency_pilot,
+             latency_header, latency_init);
+    $display("latency: channel RAM written %0d, fine offset %0d clocks", latency_pass,
+             latency_fine);
+    if (latency_pilot > 60) begin
+      $error("pilot estimate later than 60 clocks after the last pilot");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

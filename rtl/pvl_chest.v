@@ -1,0 +1,612 @@
+// Channel estimation
+`include "pvl_defs.vh"
+
+module pvl_chest #(
+    parameter ACO_BUILD = 0
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     flush,
+    // Only SMOOTH and BACKOFF are used. CAL_EN is not built yet.
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [   `PVL_CFG_W-1:0] cfg_new,
+    input  wire [   `PVL_CFG_W-1:0] cfg_old,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire                     cfg_epoch,
+    input  wire                     hdr_done,
+    input  wire                     hdr_ok,
+    input  wire [`PVL_HDR_BITS-1:0] hdr_bits,
+    input  wire [             23:0] sco_rate,
+    input  wire                     s_valid,
+    input  wire [     `PVL_K_W-1:0] s_k,
+    input  wire [   `PVL_BIN_W-1:0] s_re,
+    input  wire [   `PVL_BIN_W-1:0] s_im,
+    input  wire                     s_pilot,
+    input  wire                     s_first,
+    input  wire                     s_last,
+    input  wire [  `PVL_STAG_W-1:0] s_tag,
+    output reg                      m_valid,
+    output reg  [     `PVL_K_W-1:0] m_k,
+    output reg  [   `PVL_BIN_W-1:0] m_y_re,
+    output reg  [   `PVL_BIN_W-1:0] m_y_im,
+    output reg  [   `PVL_BIN_W-1:0] m_h_re,
+    output reg  [   `PVL_BIN_W-1:0] m_h_im,
+    output reg  [             15:0] m_noise,
+    output reg                      m_first,
+    output reg                      m_last,
+    output reg  [  `PVL_STAG_W-1:0] m_tag,
+    output wire                     pg_valid,
+    output wire [             15:0] pg_gain_re,
+    output wire [             15:0] pg_gain_im,
+    output wire [             15:0] pg_slope,
+    output wire                     sco_err_valid,
+    output wire [             15:0] sco_err,
+    output wire                     sco_init_valid,
+    output wire [             23:0] sco_init_rate,
+    output wire                     fine_valid,
+    output wire [             15:0] fine_offset
+);
+
+  localparam DEPTH = `PVL_NHALF;
+  localparam ADDR_W = `PVL_K_W;
+  localparam Y_W = 2 * `PVL_BIN_W;
+  localparam [8:0] TRAIN_SEED = 9'h0B5;
+  localparam [8:0] PILOT_SEED = 9'h155;
+  localparam [`PVL_K_W-1:0] K_LAST = {`PVL_K_W{1'b1}};
+  localparam HEADER_KNOWN = 64 * ((ACO_BUILD != 0) ? `PVL_HDR_COPIES_ACO : `PVL_HDR_COPIES_DCO);
+  localparam READ_LAT = 2;
+  localparam [`PVL_K_W-1:0] SPAN_START = 9'd257;
+  localparam PREDICT_LAT = 5;
+  localparam signed [11:0] HEADER_SLOPE_GAIN = 12'sd51;
+  localparam signed [11:0] BULK_SLOPE_GAIN = 12'sd1024;
+  localparam [15:0] UNITY_GAIN = 16'd16384;
+  localparam [`PVL_K_W-1:0] PILOT_LAST_K = `PVL_PILOT_FIRST + (`PVL_NUM_PILOTS - 1) * `PVL_PILOT_SPACING;
+
+  // Slope sources
+  localparam [1:0] SOURCE_TRAIN1 = 2'd0;
+  localparam [1:0] SOURCE_TRAIN2 = 2'd1;
+  localparam [1:0] SOURCE_HEADER = 2'd2;
+
+  // PN helpers
+  function [8:0] pn_step;
+    input [8:0] state;
+    begin
+      pn_step = {state[7:0], state[8] ^ state[4]};
+    end
+  endfunction
+
+  function [15:0] pn_bits16;
+    input [8:0] state;
+    integer step;
+    reg [8:0] current;
+    begin
+      current = state;
+      for (step = 0; step < 16; step = step + 1) begin
+        pn_bits16[step] = current[8];
+        current = pn_step(current);
+      end
+    end
+  endfunction
+
+  function [8:0] pn_advance16;
+    input [8:0] state;
+    integer step;
+    reg [8:0] current;
+    begin
+      current = state;
+      for (step = 0; step < 16; step = step + 1) current = pn_step(current);
+      pn_advance16 = current;
+    end
+  endfunction
+
+  localparam [15:0] HEADER_PILOT_BITS = pn_bits16(PILOT_SEED);
+
+  // Frame control
+  reg pass_open_reg;
+  reg pilot_open_reg;
+  reg frame_epoch_reg;
+  reg [1:0] source_reg;
+  reg [8:0] stream_pn_reg;
+  reg trained_reg;
+  reg channel_ready_reg;
+  reg header_stored_reg;
+  reg [15:0] header_bulk_reg;
+  reg [23:0] rate_reg;
+  reg fit_reg;
+  reg [8:0] next_pilot_pn_reg;
+  reg [15:0] pilot_bits_reg;
+  reg [15:0] pilot_bulk_reg;
+
+  // Input decode
+  wire [`PVL_TYPE_W-1:0] in_type = s_tag[`PVL_STAG_TYPE];
+  wire in_train1 = (in_type == `PVL_TYPE_TRAIN1);
+  wire in_train2 = (in_type == `PVL_TYPE_TRAIN2);
+  wire in_header = (in_type == `PVL_TYPE_HEADER);
+  wire in_data = (in_type == `PVL_TYPE_DATA);
+  wire data_bin = s_valid && !s_pilot && (pass_open_reg || s_k == 9'd1);
+  wire pilot_bin = s_valid && s_pilot && (in_header || in_data) && (pilot_open_reg || s_first);
+  wire forward_bin = data_bin && (in_header || in_data);
+  wire train_bin = data_bin && (in_train1 || in_train2);
+  wire active_k = (ACO_BUILD != 0) ? s_k[0] : (s_k != {`PVL_K_W{1'b0}});
+
+  // Header replay
+  reg replay_busy_reg;
+  reg [`PVL_K_W-1:0] replay_k_reg;
+  reg [8:0] replay_index_reg;
+  reg [READ_LAT-1:0] replay_valid_reg;
+  reg [READ_LAT-1:0] replay_known_reg;
+  reg [READ_LAT-1:0] replay_negative_reg;
+  reg [READ_LAT-1:0] replay_last_reg;
+  reg [`PVL_K_W-1:0] replay_k_pipe_reg[0:READ_LAT-1];
+  reg [Y_W-1:0] replay_y_reg;
+
+  // Forward and pilot pipelines
+  reg [READ_LAT-1:0] forward_valid_reg;
+  reg [READ_LAT-1:0] pilot_valid_reg;
+  reg [`PVL_K_W-1:0] k_pipe_reg[0:READ_LAT-1];
+  reg [Y_W-1:0] y_pipe_reg[0:READ_LAT-1];
+  reg [READ_LAT-1:0] first_pipe_reg;
+  reg [READ_LAT-1:0] last_pipe_reg;
+  reg [`PVL_STAG_W-1:0] tag_pipe_reg[0:READ_LAT-1];
+  reg [Y_W-1:0] h_reg;
+  reg [15:0] noise_reg;
+
+  wire epoch_new = (frame_epoch_reg == cfg_epoch);
+  wire [2:0] smooth_width = epoch_new ? cfg_new[`PVL_CFG_SMOOTH] : cfg_old[`PVL_CFG_SMOOTH];
+  wire [5:0] backoff = epoch_new ? cfg_new[`PVL_CFG_BACKOFF] : cfg_old[`PVL_CFG_BACKOFF];
+  wire stream_bit;
+  wire [8:0] stream_state;
+  wire replay_issue;
+  wire replay_pilot;
+  wire replay_active;
+  wire replay_data;
+  wire slope_in_valid;
+  wire [`PVL_K_W-1:0] slope_in_k;
+  wire [15:0] slope_in_re;
+  wire [15:0] slope_in_im;
+  wire slope_in_known;
+  wire slope_in_negative;
+  wire slope_in_last;
+  wire slope_valid;
+  wire [39:0] slope_re;
+  wire [39:0] slope_im;
+  wire angles_valid;
+  wire [15:0] angle1;
+  wire [15:0] delta;
+  wire [8:0] lag_state;
+  wire lag_bit;
+  wire span_rd_en;
+  wire [ADDR_W-1:0] span_rd_addr;
+  wire span_valid;
+  wire [39:0] span_re;
+  wire [39:0] span_im;
+  reg [8:0] lag_pn_reg;
+  reg span_from_y2_reg;
+  wire pass_rd_en;
+  wire [ADDR_W-1:0] pass_rd_addr;
+  wire pass_wr_en;
+  wire [ADDR_W-1:0] pass_wr_addr;
+  wire [Y_W-1:0] pass_wr_h;
+  wire [15:0] pass_wr_noise;
+  // The end of the second pass is watched by the checker only.
+  // verilator lint_off UNUSEDSIGNAL
+  wire pass_done;
+  // verilator lint_on UNUSEDSIGNAL
+  wire measured_valid;
+  wire [15:0] measured_gain_re;
+  wire [15:0] measured_gain_im;
+  wire [15:0] measured_slope;
+  wire [15:0] predicted_slope;
+  reg [READ_LAT-1:0] pilot_header_reg;
+  reg [PREDICT_LAT-1:0] predict_pipe_reg;
+  reg predict_valid_reg;
+  reg [15:0] predict_bulk_reg;
+  reg [15:0] predict_slope_reg;
+  wire [5:0] pilot_scale;
+  wire y1_we;
+  wire y1_re;
+  wire [ADDR_W-1:0] y1_addr;
+  wire [Y_W-1:0] y1_rdata;
+  wire y2_we;
+  wire y2_re;
+  wire [ADDR_W-1:0] y2_addr;
+  wire [Y_W-1:0] y2_rdata;
+  wire channel_read;
+  wire [Y_W-1:0] h_rdata;
+  wire [15:0] noise_rdata;
+  wire even_bin;
+
+  // Training values along the stream
+  assign stream_state = (s_k == 9'd1) ? TRAIN_SEED : stream_pn_reg;
+  assign stream_bit   = stream_state[8];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      stream_pn_reg <= TRAIN_SEED;
+    end else if (train_bin && active_k) begin
+      stream_pn_reg <= pn_step(stream_state);
+    end
+  end
+
+  // Training values 256 subcarriers back
+  assign lag_state = (s_k == SPAN_START) ? TRAIN_SEED : lag_pn_reg;
+  assign lag_bit   = lag_state[8];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      lag_pn_reg <= TRAIN_SEED;
+    end else if (train_bin && active_k && s_k >= SPAN_START) begin
+      lag_pn_reg <= pn_step(lag_state);
+    end
+  end
+
+  // Lag-256 correlation of the training symbols
+  pvl_chest_span u_span (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .s_valid       (train_bin),
+      .s_k           (s_k),
+      .s_re          (s_re),
+      .s_im          (s_im),
+      .s_known       (active_k),
+      .s_negative    (stream_bit),
+      .s_old_negative(lag_bit),
+      .s_last        (s_last),
+      .ram_rd_en     (span_rd_en),
+      .ram_rd_addr   (span_rd_addr),
+      .ram_rd_data   (span_from_y2_reg ? y2_rdata : y1_rdata),
+      .m_valid       (span_valid),
+      .m_re          (span_re),
+      .m_im          (span_im)
+  );
+
+  always @(posedge clk) begin
+    span_from_y2_reg <= in_train2;
+  end
+
+  // Accept only passes that started after a flush
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pass_open_reg  <= 1'b0;
+      pilot_open_reg <= 1'b0;
+    end else begin
+      if (data_bin) pass_open_reg <= !s_last;
+      if (pilot_bin) pilot_open_reg <= (s_k != PILOT_LAST_K);
+    end
+  end
+
+  // Frame state
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      frame_epoch_reg   <= 1'b0;
+      source_reg        <= SOURCE_TRAIN1;
+      trained_reg       <= 1'b0;
+      header_stored_reg <= 1'b0;
+      header_bulk_reg   <= 16'd0;
+      rate_reg          <= 24'd0;
+      fit_reg           <= 1'b0;
+      channel_ready_reg <= 1'b0;
+    end else begin
+      fit_reg <= 1'b0;
+      if (train_bin && in_train1 && s_k == 9'd1) begin
+        frame_epoch_reg   <= s_tag[`PVL_STAG_EPOCH];
+        trained_reg       <= 1'b0;
+        header_stored_reg <= 1'b0;
+        channel_ready_reg <= 1'b0;
+      end
+      if (angles_valid) channel_ready_reg <= 1'b1;
+      if (train_bin) source_reg <= in_train1 ? SOURCE_TRAIN1 : SOURCE_TRAIN2;
+      if (replay_issue) source_reg <= SOURCE_HEADER;
+      if (angles_valid) trained_reg <= 1'b1;
+      if (forward_bin && in_header) begin
+        header_bulk_reg <= s_tag[`PVL_STAG_BULK];
+        if (s_last) header_stored_reg <= 1'b1;
+      end
+      if (hdr_done && trained_reg) begin
+        rate_reg    <= sco_rate;
+        trained_reg <= 1'b0;
+        if (!(hdr_ok && header_stored_reg)) fit_reg <= 1'b1;
+      end
+    end
+  end
+
+  // Replay the header for the fine offset
+  assign replay_issue  = replay_busy_reg;
+  assign replay_pilot  = (replay_k_reg[4:0] == 5'd17);
+  assign replay_active = (ACO_BUILD != 0) ? replay_k_reg[0] : 1'b1;
+  assign replay_data   = replay_active && !replay_pilot;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      replay_busy_reg  <= 1'b0;
+      replay_k_reg     <= 9'd1;
+      replay_index_reg <= 9'd0;
+      replay_valid_reg <= {READ_LAT{1'b0}};
+    end else begin
+      replay_valid_reg <= {replay_valid_reg[READ_LAT-2:0], replay_issue};
+      if (hdr_done && trained_reg && hdr_ok && header_stored_reg) begin
+        replay_busy_reg  <= 1'b1;
+        replay_k_reg     <= 9'd1;
+        replay_index_reg <= 9'd0;
+      end else if (replay_busy_reg) begin
+        if (replay_data) replay_index_reg <= replay_index_reg + 9'd1;
+        if (replay_k_reg == K_LAST) replay_busy_reg <= 1'b0;
+        else replay_k_reg <= replay_k_reg + 9'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    replay_known_reg[0] <= replay_pilot || (replay_data && replay_index_reg < HEADER_KNOWN);
+    replay_negative_reg[0] <= replay_pilot ? HEADER_PILOT_BITS[replay_k_reg[8:5]]
+                                           : hdr_bits[6'd63-replay_index_reg[5:0]];
+    replay_last_reg[0] <= (replay_k_reg == K_LAST);
+    replay_k_pipe_reg[0] <= replay_k_reg;
+    replay_known_reg[1] <= replay_known_reg[0];
+    replay_negative_reg[1] <= replay_negative_reg[0];
+    replay_last_reg[1] <= replay_last_reg[0];
+    replay_k_pipe_reg[1] <= replay_k_pipe_reg[0];
+    replay_y_reg <= y1_rdata;
+  end
+
+  // Slope correlator input
+  assign slope_in_valid = replay_valid_reg[READ_LAT-1] || train_bin;
+  assign slope_in_k = replay_valid_reg[READ_LAT-1] ? replay_k_pipe_reg[READ_LAT-1] : s_k;
+  assign slope_in_re = replay_valid_reg[READ_LAT-1] ? replay_y_reg[31:16] : s_re;
+  assign slope_in_im = replay_valid_reg[READ_LAT-1] ? replay_y_reg[15:0] : s_im;
+  assign slope_in_known = replay_valid_reg[READ_LAT-1] ? replay_known_reg[READ_LAT-1] : active_k;
+  assign slope_in_negative = replay_valid_reg[READ_LAT-1] ? replay_negative_reg[READ_LAT-1] : stream_bit;
+  assign slope_in_last = replay_valid_reg[READ_LAT-1] ? replay_last_reg[READ_LAT-1] : s_last;
+
+  pvl_chest_slope u_slope (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .s_valid   (slope_in_valid),
+      .s_k       (slope_in_k),
+      .s_re      (slope_in_re),
+      .s_im      (slope_in_im),
+      .s_known   (slope_in_known),
+      .s_negative(slope_in_negative),
+      .s_last    (slope_in_last),
+      .m_valid   (slope_valid),
+      .m_re      (slope_re),
+      .m_im      (slope_im)
+  );
+
+  pvl_chest_fine u_fine (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .s_slope_valid (slope_valid),
+      .s_slope_source(source_reg),
+      .s_slope_re    (slope_re),
+      .s_slope_im    (slope_im),
+      .s_span_valid  (span_valid),
+      .s_span_re     (span_re),
+      .s_span_im     (span_im),
+      .s_fit         (fit_reg),
+      .s_rate        (rate_reg),
+      .s_header_bulk (header_bulk_reg),
+      .s_backoff     (backoff),
+      .m_angles_valid(angles_valid),
+      .m_angle1      (angle1),
+      .m_delta       (delta),
+      .m_init_valid  (sco_init_valid),
+      .m_init_rate   (sco_init_rate),
+      .m_fine_valid  (fine_valid),
+      .m_fine_offset (fine_offset)
+  );
+
+  // Second pass in the header slot
+  pvl_chest_pass #(
+      .ACO_BUILD(ACO_BUILD)
+  ) u_pass (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .s_start      (angles_valid),
+      .s_width      (smooth_width),
+      .s_angle1     (angle1),
+      .s_delta      (delta),
+      .ram_rd_en    (pass_rd_en),
+      .ram_rd_addr  (pass_rd_addr),
+      .ram_y1_data  (y1_rdata),
+      .ram_y2_data  (y2_rdata),
+      .ram_wr_en    (pass_wr_en),
+      .ram_wr_addr  (pass_wr_addr),
+      .ram_wr_h     (pass_wr_h),
+      .ram_wr_noise (pass_wr_noise),
+      .m_done       (pass_done),
+      .m_pilot_scale(pilot_scale)
+  );
+
+  // Training and header bins
+  assign y1_we   = train_bin && in_train1 || forward_bin && in_header;
+  assign y1_re   = pass_rd_en || replay_issue || span_rd_en && in_train1;
+  assign y1_addr = replay_issue ? replay_k_reg : (span_rd_en ? span_rd_addr : pass_rd_addr);
+  assign y2_we   = train_bin && in_train2;
+  assign y2_re   = pass_rd_en || span_rd_en && in_train2;
+  assign y2_addr = span_rd_en ? span_rd_addr : pass_rd_addr;
+
+  pvl_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(Y_W)
+  ) u_y1_ram (
+      .clk    (clk),
+      .wr_en  (y1_we),
+      .wr_addr(s_k),
+      .wr_data({s_re, s_im}),
+      .rd_en  (y1_re),
+      .rd_addr(y1_addr),
+      .rd_data(y1_rdata)
+  );
+
+  pvl_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(Y_W)
+  ) u_y2_ram (
+      .clk    (clk),
+      .wr_en  (y2_we),
+      .wr_addr(s_k),
+      .wr_data({s_re, s_im}),
+      .rd_en  (y2_re),
+      .rd_addr(y2_addr),
+      .rd_data(y2_rdata)
+  );
+
+  // Channel and noise
+  assign channel_read = forward_bin || pilot_bin;
+
+  pvl_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(Y_W)
+  ) u_h_ram (
+      .clk    (clk),
+      .wr_en  (pass_wr_en),
+      .wr_addr(pass_wr_addr),
+      .wr_data(pass_wr_h),
+      .rd_en  (channel_read),
+      .rd_addr(s_k),
+      .rd_data(h_rdata)
+  );
+
+  pvl_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(16)
+  ) u_noise_ram (
+      .clk    (clk),
+      .wr_en  (pass_wr_en),
+      .wr_addr(pass_wr_addr),
+      .wr_data(pass_wr_noise),
+      .rd_en  (channel_read),
+      .rd_addr(s_k),
+      .rd_data(noise_rdata)
+  );
+
+  // Pilot sequence of the symbol
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      next_pilot_pn_reg <= PILOT_SEED;
+      pilot_bits_reg    <= 16'd0;
+      pilot_bulk_reg    <= 16'd0;
+    end else if (pilot_bin && s_first) begin
+      pilot_bulk_reg <= s_tag[`PVL_STAG_BULK];
+      if (in_header) begin
+        pilot_bits_reg    <= HEADER_PILOT_BITS;
+        next_pilot_pn_reg <= pn_advance16(PILOT_SEED);
+      end else begin
+        pilot_bits_reg    <= pn_bits16(next_pilot_pn_reg);
+        next_pilot_pn_reg <= pn_advance16(next_pilot_pn_reg);
+      end
+    end
+  end
+
+  // Delay the bins over the RAM read
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      forward_valid_reg <= {READ_LAT{1'b0}};
+      pilot_valid_reg   <= {READ_LAT{1'b0}};
+      pilot_header_reg  <= {READ_LAT{1'b0}};
+      m_valid           <= 1'b0;
+    end else begin
+      forward_valid_reg <= {forward_valid_reg[READ_LAT-2:0], forward_bin};
+      pilot_valid_reg   <= {pilot_valid_reg[READ_LAT-2:0], pilot_bin};
+      pilot_header_reg  <= {pilot_header_reg[READ_LAT-2:0], in_header};
+      m_valid           <= forward_valid_reg[READ_LAT-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    k_pipe_reg[0]     <= s_k;
+    y_pipe_reg[0]     <= {s_re, s_im};
+    first_pipe_reg[0] <= (s_k == 9'd1);
+    last_pipe_reg[0]  <= s_last;
+    tag_pipe_reg[0]   <= s_tag;
+    k_pipe_reg[1]     <= k_pipe_reg[0];
+    y_pipe_reg[1]     <= y_pipe_reg[0];
+    first_pipe_reg[1] <= first_pipe_reg[0];
+    last_pipe_reg[1]  <= last_pipe_reg[0];
+    tag_pipe_reg[1]   <= tag_pipe_reg[0];
+    h_reg             <= channel_ready_reg ? h_rdata : {Y_W{1'b0}};
+    noise_reg         <= channel_ready_reg ? noise_rdata : 16'd0;
+  end
+
+  // Forward with the stored channel
+  assign even_bin = (ACO_BUILD != 0) && !k_pipe_reg[READ_LAT-1][0];
+
+  always @(posedge clk) begin
+    m_k     <= k_pipe_reg[READ_LAT-1];
+    m_y_re  <= y_pipe_reg[READ_LAT-1][31:16];
+    m_y_im  <= y_pipe_reg[READ_LAT-1][15:0];
+    m_h_re  <= even_bin ? 16'd0 : h_reg[31:16];
+    m_h_im  <= even_bin ? 16'd0 : h_reg[15:0];
+    m_noise <= even_bin ? 16'd0 : noise_reg;
+    m_first <= first_pipe_reg[READ_LAT-1];
+    m_last  <= last_pipe_reg[READ_LAT-1];
+    m_tag   <= tag_pipe_reg[READ_LAT-1];
+  end
+
+  // Pilot estimate
+  pvl_chest_pilot u_pilot (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .s_valid   (pilot_valid_reg[READ_LAT-1] && !pilot_header_reg[READ_LAT-1]),
+      .s_index   (k_pipe_reg[READ_LAT-1][8:5]),
+      .s_negative(pilot_bits_reg[k_pipe_reg[READ_LAT-1][8:5]]),
+      .s_y_re    (y_pipe_reg[READ_LAT-1][31:16]),
+      .s_y_im    (y_pipe_reg[READ_LAT-1][15:0]),
+      .s_h_re    (h_reg[31:16]),
+      .s_h_im    (h_reg[15:0]),
+      .s_scale   (pilot_scale),
+      .s_bulk    (pilot_bulk_reg),
+      .m_valid   (measured_valid),
+      .m_gain_re (measured_gain_re),
+      .m_gain_im (measured_gain_im),
+      .m_slope   (measured_slope)
+  );
+
+  // Predict the header pilot values from the training
+  // The header bins follow the second training symbol by one symbol period,
+  // before the second pass has written the pilot channel, so the header
+  // gets unity gain and the slope that the initial rate predicts.
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      predict_pipe_reg  <= {PREDICT_LAT{1'b0}};
+      predict_valid_reg <= 1'b0;
+    end else begin
+      predict_pipe_reg  <= {predict_pipe_reg[PREDICT_LAT-2:0], pilot_bin && in_header && s_first};
+      predict_valid_reg <= predict_pipe_reg[PREDICT_LAT-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pilot_bin && s_first) predict_bulk_reg <= s_tag[`PVL_STAG_BULK];
+    if (predict_pipe_reg[PREDICT_LAT-1]) predict_slope_reg <= predicted_slope;
+  end
+
+  pvl_chest_mac2 #(
+      .A_W     (24),
+      .B_W     (12),
+      .SUBTRACT(1),
+      .SHIFT   (10),
+      .OUT_W   (16)
+  ) u_predict (
+      .clk   (clk),
+      .a     (sco_init_rate),
+      .b     (HEADER_SLOPE_GAIN),
+      .c     ({{8{predict_bulk_reg[15]}}, predict_bulk_reg}),
+      .d     (BULK_SLOPE_GAIN),
+      .result(predicted_slope)
+  );
+
+  assign pg_valid      = measured_valid || predict_valid_reg;
+  assign pg_gain_re    = predict_valid_reg ? UNITY_GAIN : measured_gain_re;
+  assign pg_gain_im    = predict_valid_reg ? 16'd0 : measured_gain_im;
+  assign pg_slope      = predict_valid_reg ? predict_slope_reg : measured_slope;
+  assign sco_err_valid = pg_valid;
+  assign sco_err       = pg_slope;
+
+endmodule

@@ -1,0 +1,87 @@
+// Two-product multiply-add
+module pvl_chest_mac2 #(
+    parameter A_W = 16,
+    parameter B_W = 16,
+    parameter SUBTRACT = 0,
+    parameter SHIFT = 14,
+    parameter OUT_W = 16,
+    parameter UNSIGNED_OUT = 0
+) (
+    input  wire                    clk,
+    input  wire signed [  A_W-1:0] a,
+    input  wire signed [  B_W-1:0] b,
+    input  wire signed [  A_W-1:0] c,
+    input  wire signed [  B_W-1:0] d,
+    output reg         [OUT_W-1:0] result
+);
+
+  localparam PRODUCT_W = A_W + B_W;
+  localparam LOW_W = (SHIFT > PRODUCT_W / 2) ? SHIFT : PRODUCT_W / 2;
+  localparam HIGH_W = PRODUCT_W + 1 - LOW_W;
+  localparam FULL_W = PRODUCT_W + 1;
+  localparam SHIFTED_W = FULL_W - SHIFT;
+  localparam [63:0] ROUND = (SHIFT > 0) ? (64'd1 << (SHIFT - 1)) : 64'd0;
+  localparam signed [SHIFTED_W-1:0] MAX_SIGNED = {1'b0, {(SHIFTED_W - 1) {1'b1}}} >>> (SHIFTED_W - OUT_W);
+  localparam signed [SHIFTED_W-1:0] MIN_SIGNED = ~MAX_SIGNED;
+  localparam signed [SHIFTED_W-1:0] MAX_UNSIGNED = {{(SHIFTED_W - OUT_W) {1'b0}}, {OUT_W{1'b1}}};
+
+  reg signed  [PRODUCT_W-1:0] product_ab_reg;
+  reg signed  [PRODUCT_W-1:0] product_cd_reg;
+  reg signed  [PRODUCT_W-1:0] hold_ab_reg;
+  reg signed  [PRODUCT_W-1:0] hold_cd_reg;
+  reg signed  [    LOW_W+2:0] low_reg;
+  reg signed  [   HIGH_W-1:0] high_reg;
+
+  wire signed [    LOW_W+2:0] low_ab;
+  wire signed [    LOW_W+2:0] low_cd;
+  wire signed [   HIGH_W-1:0] high_ab;
+  wire signed [   HIGH_W-1:0] high_cd;
+  wire signed [   HIGH_W-1:0] high_sum;
+  // The bits below SHIFT only carry the rounding into the result.
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [   FULL_W-1:0] full_sum;
+  // verilator lint_on UNUSEDSIGNAL
+  wire signed [SHIFTED_W-1:0] shifted;
+
+  // Register the products twice
+  always @(posedge clk) begin
+    product_ab_reg <= a * b;
+    product_cd_reg <= c * d;
+    hold_ab_reg    <= product_ab_reg;
+    hold_cd_reg    <= product_cd_reg;
+  end
+
+  // Add the low and high halves apart
+  assign low_ab  = {3'b000, hold_ab_reg[LOW_W-1:0]};
+  assign low_cd  = {3'b000, hold_cd_reg[LOW_W-1:0]};
+  assign high_ab = {hold_ab_reg[PRODUCT_W-1], hold_ab_reg[PRODUCT_W-1:LOW_W]};
+  assign high_cd = {hold_cd_reg[PRODUCT_W-1], hold_cd_reg[PRODUCT_W-1:LOW_W]};
+
+  always @(posedge clk) begin
+    if (SUBTRACT != 0) begin
+      low_reg  <= low_ab - low_cd + $signed({3'b000, ROUND[LOW_W-1:0]});
+      high_reg <= high_ab - high_cd;
+    end else begin
+      low_reg  <= low_ab + low_cd + $signed({3'b000, ROUND[LOW_W-1:0]});
+      high_reg <= high_ab + high_cd;
+    end
+  end
+
+  // Join the halves, shift and saturate
+  assign high_sum = high_reg + {{(HIGH_W - 3) {low_reg[LOW_W+2]}}, low_reg[LOW_W+2:LOW_W]};
+  assign full_sum = {high_sum, low_reg[LOW_W-1:0]};
+  assign shifted  = full_sum[FULL_W-1:SHIFT];
+
+  always @(posedge clk) begin
+    if (UNSIGNED_OUT != 0) begin
+      if (shifted < 0) result <= {OUT_W{1'b0}};
+      else if (shifted > MAX_UNSIGNED) result <= {OUT_W{1'b1}};
+      else result <= shifted[OUT_W-1:0];
+    end else begin
+      if (shifted > MAX_SIGNED) result <= MAX_SIGNED[OUT_W-1:0];
+      else if (shifted < MIN_SIGNED) result <= MIN_SIGNED[OUT_W-1:0];
+      else result <= shifted[OUT_W-1:0];
+    end
+  end
+
+endmodule

@@ -1,0 +1,514 @@
+// Pilot common gain and slope
+`include "pvl_defs.vh"
+
+module pvl_chest_pilot (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        flush,
+    input  wire        s_valid,
+    input  wire [ 3:0] s_index,
+    input  wire        s_negative,
+    input  wire [15:0] s_y_re,
+    input  wire [15:0] s_y_im,
+    input  wire [15:0] s_h_re,
+    input  wire [15:0] s_h_im,
+    input  wire [ 5:0] s_scale,
+    input  wire [15:0] s_bulk,
+    output reg         m_valid,
+    output reg  [15:0] m_gain_re,
+    output reg  [15:0] m_gain_im,
+    output reg  [15:0] m_slope
+);
+
+  localparam PILOTS = `PVL_NUM_PILOTS;
+  localparam MAC_LAT = 4;
+  localparam ROTATE_LAT = 6;
+  localparam Z_W = 33;
+  localparam SUM_W = 40;
+  localparam GAIN_SUM_W = 20;
+  localparam RECIP_W = 17;
+  localparam GAIN_PRODUCT_W = GAIN_SUM_W + RECIP_W;
+  localparam LENGTH_W = 6;
+  localparam LANES = 2;
+  localparam ISSUE_LAT = 3;
+  localparam [3:0] LAST_INDEX = 4'd15;
+  localparam [3:0] LAST_STEP = 4'd7;
+  localparam [4:0] ROTATE_DRAIN = ISSUE_LAT + ROTATE_LAT;
+
+  // Control state
+  localparam [2:0] STATE_COLLECT = 3'd0;
+  localparam [2:0] STATE_ANGLE = 3'd1;
+  localparam [2:0] STATE_ROTATE = 3'd2;
+  localparam [2:0] STATE_DRAIN = 3'd3;
+  localparam [2:0] STATE_GAIN = 3'd4;
+
+  reg         [                     2:0] state_reg;
+  reg         [                     3:0] step_reg;
+  reg         [                     4:0] drain_reg;
+  reg         [             1+MAC_LAT:0] input_pipe_reg;
+  reg         [               MAC_LAT:0] last_pipe_reg;
+  reg         [             MAC_LAT-1:0] diff_pipe_reg;
+  reg         [                     3:0] index_pipe_reg      [0:MAC_LAT+1];
+  reg         [ISSUE_LAT+ROTATE_LAT-1:0] rotate_pipe_reg;
+  reg                                    clear_reg;
+  reg                                    angle_start_reg;
+  reg                                    recip_start_reg;
+  reg         [                     3:0] gain_pipe_reg;
+
+  // Datapath registers
+  reg signed  [                    15:0] y_re_reg;
+  reg signed  [                    15:0] y_im_reg;
+  reg signed  [                    15:0] h_re_reg;
+  reg signed  [                    15:0] h_im_reg;
+  reg signed  [                    15:0] zn_re_reg;
+  reg signed  [                    15:0] zn_im_reg;
+  reg         [                    31:0] zn_store_reg        [ 0:PILOTS-1];
+  reg         [                    15:0] angle_reg;
+  reg signed  [                    25:0] phase_product_reg   [  0:LANES-1];
+  reg signed  [                    25:0] phase_hold_reg      [  0:LANES-1];
+  reg         [                    15:0] phase_reg           [  0:LANES-1];
+  reg         [                    31:0] issue_value_reg     [  0:LANES-1] [0:ISSUE_LAT-1];
+  reg signed  [          GAIN_SUM_W-1:0] gain_sum_re_reg;
+  reg signed  [          GAIN_SUM_W-1:0] gain_sum_im_reg;
+  reg         [            LENGTH_W-1:0] power_shift_reg;
+  reg                                    power_zero_reg;
+  reg         [                    15:0] recip_reg;
+  reg signed  [            LENGTH_W+1:0] gain_shift_reg;
+  reg signed  [      GAIN_PRODUCT_W-1:0] gain_product_re_reg;
+  reg signed  [      GAIN_PRODUCT_W-1:0] gain_product_im_reg;
+  reg signed  [      GAIN_PRODUCT_W-1:0] gain_hold_re_reg;
+  reg signed  [      GAIN_PRODUCT_W-1:0] gain_hold_im_reg;
+  reg signed  [                    17:0] gain_half_re_reg;
+  reg signed  [                    17:0] gain_half_im_reg;
+  reg         [                    15:0] bulk_reg;
+  reg                                    gain_zero_reg;
+  reg                                    recip_issue_reg;
+
+  wire        [                 Z_W-1:0] z_re;
+  wire        [                 Z_W-1:0] z_im;
+  wire        [                 Z_W-1:0] power;
+  wire        [                 Z_W-1:0] diff_re;
+  wire        [                 Z_W-1:0] diff_im;
+  wire signed [               SUM_W-1:0] diff_sum_re;
+  wire signed [               SUM_W-1:0] diff_sum_im;
+  wire signed [               SUM_W-1:0] power_sum;
+  wire                                   angle_valid;
+  wire        [                    15:0] angle;
+  wire        [                    15:0] rotated_re          [  0:LANES-1];
+  wire        [                    15:0] rotated_im          [  0:LANES-1];
+  wire                                   recip_valid;
+  wire        [                    15:0] recip;
+  wire        [                     4:0] recip_shift;
+  wire                                   recip_zero;
+  wire signed [                    19:0] slope_wide;
+  wire        [                    31:0] partner;
+  // The power shift leaves at most 24 significant bits.
+  // verilator lint_off UNUSEDSIGNAL
+  wire        [               SUM_W-1:0] power_shifted;
+  // verilator lint_on UNUSEDSIGNAL
+  wire        [                    23:0] recip_value;
+  wire        [                    15:0] partner_re;
+  wire        [                    15:0] partner_im;
+  integer                                lane;
+  integer                                stage;
+
+  // Negate with saturation
+  function [15:0] negate_sat;
+    input [15:0] value;
+    begin
+      negate_sat = (value == 16'h8000) ? 16'h7FFF : (~value + 16'd1);
+    end
+  endfunction
+
+  // Shift right and saturate to 16 bits
+  function [15:0] shift_sat16;
+    input [Z_W-1:0] value;
+    input [5:0] shift;
+    reg signed [Z_W-1:0] shifted;
+    begin
+      shifted = $signed(value) >>> shift;
+      if (shifted > 32767) shift_sat16 = 16'h7FFF;
+      else if (shifted < -32768) shift_sat16 = 16'h8000;
+      else shift_sat16 = shifted[15:0];
+    end
+  endfunction
+
+  // Round half up by a variable shift of at least one
+  function [17:0] shift_clamp18;
+    input [GAIN_PRODUCT_W-1:0] value;
+    input [LENGTH_W+1:0] shift;
+    reg signed [GAIN_PRODUCT_W-1:0] shifted;
+    begin
+      shifted = $signed(value) >>> (shift - 1'b1);
+      if (shifted > 131071) shift_clamp18 = 18'h1FFFF;
+      else if (shifted < -131072) shift_clamp18 = 18'h20000;
+      else shift_clamp18 = shifted[17:0];
+    end
+  endfunction
+
+  function [15:0] half_sat16;
+    input [17:0] value;
+    reg signed [18:0] rounded;
+    begin
+      rounded = ($signed({value[17], value}) + 19'sd1) >>> 1;
+      if (rounded > 32767) half_sat16 = 16'h7FFF;
+      else if (rounded < -32768) half_sat16 = 16'h8000;
+      else half_sat16 = rounded[15:0];
+    end
+  endfunction
+
+  function [LENGTH_W-1:0] bit_length40;
+    input [SUM_W-1:0] value;
+    integer position;
+    begin
+      bit_length40 = {LENGTH_W{1'b0}};
+      for (position = 0; position < SUM_W; position = position + 1)
+      if (value[position]) bit_length40 = position[LENGTH_W-1:0] + 1'b1;
+    end
+  endfunction
+
+  // Apply the pilot value
+  always @(posedge clk) begin
+    y_re_reg <= s_negative ? negate_sat(s_y_re) : s_y_re;
+    y_im_reg <= s_negative ? negate_sat(s_y_im) : s_y_im;
+    h_re_reg <= s_h_re;
+    h_im_reg <= s_h_im;
+  end
+
+  // Pilot against the channel
+  pvl_chest_mac2 #(
+      .SUBTRACT(0),
+      .SHIFT   (0),
+      .OUT_W   (Z_W)
+  ) u_z_re (
+      .clk   (clk),
+      .a     (y_re_reg),
+      .b     (h_re_reg),
+      .c     (y_im_reg),
+      .d     (h_im_reg),
+      .result(z_re)
+  );
+
+  pvl_chest_mac2 #(
+      .SUBTRACT(1),
+      .SHIFT   (0),
+      .OUT_W   (Z_W)
+  ) u_z_im (
+      .clk   (clk),
+      .a     (y_im_reg),
+      .b     (h_re_reg),
+      .c     (y_re_reg),
+      .d     (h_im_reg),
+      .result(z_im)
+  );
+
+  pvl_chest_mac2 #(
+      .SUBTRACT(0),
+      .SHIFT   (0),
+      .OUT_W   (Z_W)
+  ) u_power (
+      .clk   (clk),
+      .a     (h_re_reg),
+      .b     (h_re_reg),
+      .c     (h_im_reg),
+      .d     (h_im_reg),
+      .result(power)
+  );
+
+  pvl_chest_acc #(
+      .IN_W (Z_W),
+      .OUT_W(SUM_W),
+      .LOW_W(20)
+  ) u_power_sum (
+      .clk     (clk),
+      .clear   (clear_reg),
+      .add     (input_pipe_reg[MAC_LAT]),
+      .subtract(1'b0),
+      .value   (power),
+      .sum     (power_sum)
+  );
+
+  // Scale to 16 bits and keep for the gain
+  always @(posedge clk) begin
+    if (input_pipe_reg[MAC_LAT]) begin
+      zn_re_reg <= shift_sat16(z_re, s_scale);
+      zn_im_reg <= shift_sat16(z_im, s_scale);
+    end
+    if (input_pipe_reg[MAC_LAT+1]) begin
+      zn_store_reg[index_pipe_reg[MAC_LAT+1]] <= {zn_re_reg, zn_im_reg};
+    end
+  end
+
+  // Phase differences eight pilots apart
+  assign partner    = zn_store_reg[index_pipe_reg[MAC_LAT+1]-4'd8];
+  assign partner_re = partner[31:16];
+  assign partner_im = partner[15:0];
+
+  pvl_chest_mac2 #(
+      .SUBTRACT(0),
+      .SHIFT   (0),
+      .OUT_W   (Z_W)
+  ) u_diff_re (
+      .clk   (clk),
+      .a     (zn_re_reg),
+      .b     (partner_re),
+      .c     (zn_im_reg),
+      .d     (partner_im),
+      .result(diff_re)
+  );
+
+  pvl_chest_mac2 #(
+      .SUBTRACT(1),
+      .SHIFT   (0),
+      .OUT_W   (Z_W)
+  ) u_diff_im (
+      .clk   (clk),
+      .a     (zn_im_reg),
+      .b     (partner_re),
+      .c     (zn_re_reg),
+      .d     (partner_im),
+      .result(diff_im)
+  );
+
+  pvl_chest_acc #(
+      .IN_W (Z_W),
+      .OUT_W(SUM_W),
+      .LOW_W(20)
+  ) u_diff_sum_re (
+      .clk     (clk),
+      .clear   (clear_reg),
+      .add     (diff_pipe_reg[MAC_LAT-1]),
+      .subtract(1'b0),
+      .value   (diff_re),
+      .sum     (diff_sum_re)
+  );
+
+  pvl_chest_acc #(
+      .IN_W (Z_W),
+      .OUT_W(SUM_W),
+      .LOW_W(20)
+  ) u_diff_sum_im (
+      .clk     (clk),
+      .clear   (clear_reg),
+      .add     (diff_pipe_reg[MAC_LAT-1]),
+      .subtract(1'b0),
+      .value   (diff_im),
+      .sum     (diff_sum_im)
+  );
+
+  pvl_chest_angle #(
+      .IN_W(SUM_W)
+  ) u_angle (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(angle_start_reg),
+      .s_re   (diff_sum_re),
+      .s_im   (diff_sum_im),
+      .m_valid(angle_valid),
+      .m_angle(angle)
+  );
+
+  // Pilot pipeline flags
+  always @(posedge clk) begin
+    index_pipe_reg[0] <= s_index;
+    for (stage = 1; stage <= MAC_LAT + 1; stage = stage + 1)
+    index_pipe_reg[stage] <= index_pipe_reg[stage-1];
+  end
+
+  // Sequence the per-symbol steps
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state_reg       <= STATE_COLLECT;
+      step_reg        <= 4'd0;
+      drain_reg       <= 5'd0;
+      input_pipe_reg  <= {(MAC_LAT + 2) {1'b0}};
+      last_pipe_reg   <= {(MAC_LAT + 1) {1'b0}};
+      diff_pipe_reg   <= {MAC_LAT{1'b0}};
+      rotate_pipe_reg <= {(ISSUE_LAT + ROTATE_LAT) {1'b0}};
+      clear_reg       <= 1'b1;
+      angle_start_reg <= 1'b0;
+      recip_start_reg <= 1'b0;
+      gain_pipe_reg   <= 4'd0;
+      m_valid         <= 1'b0;
+    end else begin
+      input_pipe_reg <= {input_pipe_reg[MAC_LAT:0], s_valid};
+      last_pipe_reg <= {last_pipe_reg[MAC_LAT-1:0], s_valid && (s_index == LAST_INDEX)};
+      diff_pipe_reg <= {
+        diff_pipe_reg[MAC_LAT-2:0], input_pipe_reg[MAC_LAT+1] && index_pipe_reg[MAC_LAT+1][3]
+      };
+      angle_start_reg <= 1'b0;
+      recip_start_reg <= 1'b0;
+      clear_reg <= 1'b0;
+      m_valid <= 1'b0;
+      rotate_pipe_reg <= {rotate_pipe_reg[ISSUE_LAT+ROTATE_LAT-2:0], state_reg == STATE_ROTATE};
+      gain_pipe_reg <= {gain_pipe_reg[2:0], 1'b0};
+      case (state_reg)
+        STATE_COLLECT: begin
+          if (last_pipe_reg[MAC_LAT]) drain_reg <= 5'd1;
+          else if (drain_reg != 5'd0) drain_reg <= drain_reg + 5'd1;
+          if (drain_reg == 5'd6) begin
+            drain_reg       <= 5'd0;
+            angle_start_reg <= 1'b1;
+            recip_start_reg <= 1'b1;
+            state_reg       <= STATE_ANGLE;
+          end
+        end
+        STATE_ANGLE: begin
+          if (angle_valid) begin
+            step_reg  <= 4'd0;
+            state_reg <= STATE_ROTATE;
+          end
+        end
+        STATE_ROTATE: begin
+          step_reg <= step_reg + 4'd1;
+          if (step_reg == LAST_STEP) state_reg <= STATE_DRAIN;
+        end
+        STATE_DRAIN: begin
+          drain_reg <= drain_reg + 5'd1;
+          if (drain_reg == ROTATE_DRAIN) begin
+            drain_reg     <= 5'd0;
+            gain_pipe_reg <= 4'd1;
+            state_reg     <= STATE_GAIN;
+          end
+        end
+        default: begin
+          if (gain_pipe_reg[3]) begin
+            m_valid   <= 1'b1;
+            clear_reg <= 1'b1;
+            state_reg <= STATE_COLLECT;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Derotate the pilots by the measured slope, two at a time
+  always @(posedge clk) begin
+    if (angle_valid) angle_reg <= angle;
+    if (angle_valid) bulk_reg <= s_bulk;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      phase_product_reg[lane] <= $signed(
+          {1'b0, step_reg[2:0], lane[0], 5'b10001}
+      ) * $signed(
+          angle_reg
+      );
+      phase_hold_reg[lane] <= phase_product_reg[lane];
+      phase_reg[lane] <= phase_of(phase_hold_reg[lane][23:0]);
+      issue_value_reg[lane][0] <= zn_store_reg[{step_reg[2:0], lane[0]}];
+      for (stage = 1; stage < ISSUE_LAT; stage = stage + 1)
+      issue_value_reg[lane][stage] <= issue_value_reg[lane][stage-1];
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  function [15:0] phase_of;
+    input [23:0] product;
+    reg [23:0] rounded;
+    begin
+      rounded  = 24'd128 - product;
+      phase_of = rounded[23:8];
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  genvar rotate_lane;
+  generate
+    for (rotate_lane = 0; rotate_lane < LANES; rotate_lane = rotate_lane + 1) begin : g_lane
+      pvl_chest_rotate u_rotate (
+          .clk    (clk),
+          .s_angle(phase_reg[rotate_lane]),
+          .s_re   (issue_value_reg[rotate_lane][ISSUE_LAT-1][31:16]),
+          .s_im   (issue_value_reg[rotate_lane][ISSUE_LAT-1][15:0]),
+          .m_re   (rotated_re[rotate_lane]),
+          .m_im   (rotated_im[rotate_lane])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (state_reg == STATE_ANGLE) begin
+      gain_sum_re_reg <= {GAIN_SUM_W{1'b0}};
+      gain_sum_im_reg <= {GAIN_SUM_W{1'b0}};
+    end else if (rotate_pipe_reg[ISSUE_LAT+ROTATE_LAT-1]) begin
+      gain_sum_re_reg <= gain_sum_re_reg + {{4{rotated_re[0][15]}}, rotated_re[0]}
+                                         + {{4{rotated_re[1][15]}}, rotated_re[1]};
+      gain_sum_im_reg <= gain_sum_im_reg + {{4{rotated_im[0][15]}}, rotated_im[0]}
+                                         + {{4{rotated_im[1][15]}}, rotated_im[1]};
+    end
+  end
+
+  // Reciprocal of the pilot channel power
+  always @(posedge clk) begin
+    if (recip_start_reg) begin
+      power_shift_reg <= (bit_length40(power_sum) > 24) ? bit_length40(power_sum) - 6'd24 : 6'd0;
+      power_zero_reg  <= (power_sum == {SUM_W{1'b0}});
+    end
+  end
+
+  assign power_shifted = power_sum >> power_shift_reg;
+  assign recip_value   = power_zero_reg ? 24'd1 : power_shifted[23:0];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) recip_issue_reg <= 1'b0;
+    else recip_issue_reg <= recip_start_reg;
+  end
+
+  pvl_recip #(
+      .TAG_W(1)
+  ) u_recip (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(recip_issue_reg),
+      .s_value(recip_value),
+      .s_tag  (power_zero_reg),
+      .m_valid(recip_valid),
+      .m_recip(recip),
+      .m_shift(recip_shift),
+      .m_tag  (recip_zero)
+  );
+
+  always @(posedge clk) begin
+    if (recip_valid) begin
+      recip_reg <= recip;
+      gain_shift_reg <= $signed(
+          {3'b000, recip_shift}
+      ) + $signed(
+          {2'b00, power_shift_reg}
+      ) + 8'sd1 - $signed(
+          {2'b00, s_scale}
+      );
+      gain_zero_reg <= recip_zero;
+    end
+  end
+
+  // Scale the derotated sum to the gain
+  always @(posedge clk) begin
+    gain_product_re_reg <= gain_sum_re_reg * $signed({1'b0, recip_reg});
+    gain_product_im_reg <= gain_sum_im_reg * $signed({1'b0, recip_reg});
+    gain_hold_re_reg <= gain_product_re_reg;
+    gain_hold_im_reg <= gain_product_im_reg;
+    gain_half_re_reg <= shift_clamp18(
+        gain_hold_re_reg, (gain_shift_reg < 1) ? 8'd1 : gain_shift_reg
+    );
+    gain_half_im_reg <= shift_clamp18(
+        gain_hold_im_reg, (gain_shift_reg < 1) ? 8'd1 : gain_shift_reg
+    );
+  end
+
+  assign slope_wide = -$signed(
+      {{4{angle_reg[15]}}, angle_reg}
+  ) - $signed(
+      {{4{bulk_reg[15]}}, bulk_reg}
+  );
+
+  always @(posedge clk) begin
+    if (gain_pipe_reg[3]) begin
+      m_gain_re <= gain_zero_reg ? 16'd0 : half_sat16(gain_half_re_reg);
+      m_gain_im <= gain_zero_reg ? 16'd0 : half_sat16(gain_half_im_reg);
+      if (slope_wide > 32767) m_slope <= 16'h7FFF;
+      else if (slope_wide < -32768) m_slope <= 16'h8000;
+      else m_slope <= slope_wide[15:0];
+    end
+  end
+
+endmodule

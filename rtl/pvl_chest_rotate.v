@@ -1,0 +1,63 @@
+// Complex rotation by a table angle
+module pvl_chest_rotate (
+    input  wire        clk,
+    input  wire [15:0] s_angle,
+    input  wire [15:0] s_re,
+    input  wire [15:0] s_im,
+    output wire [15:0] m_re,
+    output wire [15:0] m_im
+);
+
+  localparam SINCOS_LAT = 2;
+
+  wire [15:0] sine;
+  wire [15:0] cosine;
+  reg [15:0] re_delay_reg[0:SINCOS_LAT-1];
+  reg [15:0] im_delay_reg[0:SINCOS_LAT-1];
+  integer stage;
+
+  pvl_sincos u_sincos (
+      .clk  (clk),
+      .angle(s_angle),
+      .sin  (sine),
+      .cos  (cosine)
+  );
+
+  // Align the value with the table output
+  always @(posedge clk) begin
+    re_delay_reg[0] <= s_re;
+    im_delay_reg[0] <= s_im;
+    for (stage = 1; stage < SINCOS_LAT; stage = stage + 1) begin
+      re_delay_reg[stage] <= re_delay_reg[stage-1];
+      im_delay_reg[stage] <= im_delay_reg[stage-1];
+    end
+  end
+
+  // Multiply by cos + j sin
+  pvl_chest_mac2 #(
+      .SUBTRACT(1),
+      .SHIFT   (14),
+      .OUT_W   (16)
+  ) u_real (
+      .clk   (clk),
+      .a     (re_delay_reg[SINCOS_LAT-1]),
+      .b     (cosine),
+      .c     (im_delay_reg[SINCOS_LAT-1]),
+      .d     (sine),
+      .result(m_re)
+  );
+
+  pvl_chest_mac2 #(
+      .SUBTRACT(0),
+      .SHIFT   (14),
+      .OUT_W   (16)
+  ) u_imag (
+      .clk   (clk),
+      .a     (re_delay_reg[SINCOS_LAT-1]),
+      .b     (sine),
+      .c     (im_delay_reg[SINCOS_LAT-1]),
+      .d     (cosine),
+      .result(m_im)
+  );
+
+endmodule
