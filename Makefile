@@ -29,7 +29,7 @@ lint-slang:
 	@for build in $(BUILDS); do \
 	  echo "lint: slang ACO_BUILD=$$build"; \
 	  slang --quiet -Irtl -F $(RTL_LIST) -F $(MACRO_LIST) --top $(TOP) -G ACO_BUILD=$$build \
-	    -Wextra -Werror=implicit-net-port || exit 1; \
+	    -Wextra -Werror || exit 1; \
 	done
 
 # Run the unit and top-level tests

@@ -80,6 +80,7 @@ module pvl_chest #(
     integer step;
     reg [8:0] current;
     begin
+      pn_bits16 = 16'd0;
       current = state;
       for (step = 0; step < 16; step = step + 1) begin
         pn_bits16[step] = current[8];

@@ -21,7 +21,7 @@ module pvl_chest_mac2 #(
   localparam FULL_W = PRODUCT_W + 1;
   localparam SHIFTED_W = FULL_W - SHIFT;
   localparam [63:0] ROUND = (SHIFT > 0) ? (64'd1 << (SHIFT - 1)) : 64'd0;
-  localparam signed [SHIFTED_W-1:0] MAX_SIGNED = {1'b0, {(SHIFTED_W - 1) {1'b1}}} >>> (SHIFTED_W - OUT_W);
+  localparam signed [SHIFTED_W-1:0] MAX_SIGNED = {1'b0, {(SHIFTED_W - 1) {1'b1}}} >> (SHIFTED_W - OUT_W);
   localparam signed [SHIFTED_W-1:0] MIN_SIGNED = ~MAX_SIGNED;
   localparam signed [SHIFTED_W-1:0] MAX_UNSIGNED = {{(SHIFTED_W - OUT_W) {1'b0}}, {OUT_W{1'b1}}};
 

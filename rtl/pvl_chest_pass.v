@@ -178,8 +178,9 @@ module pvl_chest_pass #(
     reg [5:0] length;
     begin
       length = 6'd0;
-      for (position = 0; position < 16; position = position + 1)
-      if (value[position]) length = position[5:0] + 6'd1;
+      for (position = 0; position < 16; position = position + 1) begin
+        if (value[position]) length = position[5:0] + 6'd1;
+      end
       pilot_scale = (2 * length > 13) ? 2 * length - 6'd13 : 6'd0;
     end
   endfunction
@@ -268,8 +269,9 @@ module pvl_chest_pass #(
   always @(posedge clk) begin
     front_k_reg[0]     <= issue_k_reg;
     front_negative_reg <= {front_negative_reg[FRONT_LAT-2:0], lfsr_reg[8]};
-    for (stage = 1; stage < FRONT_LAT; stage = stage + 1)
-    front_k_reg[stage] <= front_k_reg[stage-1];
+    for (stage = 1; stage < FRONT_LAT; stage = stage + 1) begin
+      front_k_reg[stage] <= front_k_reg[stage-1];
+    end
   end
 
   pvl_chest_smooth u_smooth (

@@ -182,8 +182,9 @@ module pvl_equalizer #(
 
   always @(posedge clk) begin
     meta_pipe_reg[0] <= {s_k, s_first, s_last, s_tag};
-    for (stage = 1; stage < LATENCY; stage = stage + 1)
-    meta_pipe_reg[stage] <= meta_pipe_reg[stage-1];
+    for (stage = 1; stage < LATENCY; stage = stage + 1) begin
+      meta_pipe_reg[stage] <= meta_pipe_reg[stage-1];
+    end
   end
 
   // Timing angle from the pilot slope and the bulk fraction
@@ -202,10 +203,15 @@ module pvl_equalizer #(
     gain_pipe_reg[0] <= {gain_re, gain_im};
     h_pipe_reg[0]    <= {s_h_re, s_h_im};
     y_pipe_reg[0]    <= {s_y_re, s_y_im};
-    for (stage = 1; stage < AT_ROTATE; stage = stage + 1)
-    gain_pipe_reg[stage] <= gain_pipe_reg[stage-1];
-    for (stage = 1; stage < AT_CHANNEL; stage = stage + 1) h_pipe_reg[stage] <= h_pipe_reg[stage-1];
-    for (stage = 1; stage < AT_POINT; stage = stage + 1) y_pipe_reg[stage] <= y_pipe_reg[stage-1];
+    for (stage = 1; stage < AT_ROTATE; stage = stage + 1) begin
+      gain_pipe_reg[stage] <= gain_pipe_reg[stage-1];
+    end
+    for (stage = 1; stage < AT_CHANNEL; stage = stage + 1) begin
+      h_pipe_reg[stage] <= h_pipe_reg[stage-1];
+    end
+    for (stage = 1; stage < AT_POINT; stage = stage + 1) begin
+      y_pipe_reg[stage] <= y_pipe_reg[stage-1];
+    end
   end
 
   // Rotate the common gain by the timing angle
@@ -251,8 +257,9 @@ module pvl_equalizer #(
     integer position;
     begin
       bit_length16 = {LENGTH_W{1'b0}};
-      for (position = 0; position < 16; position = position + 1)
-      if (value[position]) bit_length16 = position[LENGTH_W-1:0] + 1'b1;
+      for (position = 0; position < 16; position = position + 1) begin
+        if (value[position]) bit_length16 = position[LENGTH_W-1:0] + 1'b1;
+      end
     end
   endfunction
 
@@ -261,13 +268,15 @@ module pvl_equalizer #(
     heff_im_reg <= channel_im;
     magnitude_reg <= (channel_re ^ {16{channel_re[15]}}) | (channel_im ^ {16{channel_im[15]}});
     zero_pipe_reg[AT_SCALE] <= (channel_re == 16'd0) && (channel_im == 16'd0);
-    for (stage = AT_SCALE + 1; stage <= LATENCY - 2; stage = stage + 1)
-    zero_pipe_reg[stage] <= zero_pipe_reg[stage-1];
+    for (stage = AT_SCALE + 1; stage <= LATENCY - 2; stage = stage + 1) begin
+      zero_pipe_reg[stage] <= zero_pipe_reg[stage-1];
+    end
     scaled_re_reg <= heff_re_reg << (5'd15 - bit_length16(magnitude_reg));
     scaled_im_reg <= heff_im_reg << (5'd15 - bit_length16(magnitude_reg));
     scale_pipe_reg[AT_SCALE+1] <= 5'd15 - bit_length16(magnitude_reg);
-    for (stage = AT_SCALE + 2; stage <= AT_OUTPUT; stage = stage + 1)
-    scale_pipe_reg[stage] <= scale_pipe_reg[stage-1];
+    for (stage = AT_SCALE + 2; stage <= AT_OUTPUT; stage = stage + 1) begin
+      scale_pipe_reg[stage] <= scale_pipe_reg[stage-1];
+    end
   end
 
   // Channel power
@@ -328,15 +337,17 @@ module pvl_equalizer #(
   // Inverse channel
   always @(posedge clk) begin
     scaled_pipe_reg[AT_POWER] <= {scaled_re_reg, scaled_im_reg};
-    for (stage = AT_POWER + 1; stage < AT_INVERSE; stage = stage + 1)
-    scaled_pipe_reg[stage] <= scaled_pipe_reg[stage-1];
+    for (stage = AT_POWER + 1; stage < AT_INVERSE; stage = stage + 1) begin
+      scaled_pipe_reg[stage] <= scaled_pipe_reg[stage-1];
+    end
     shift_pipe_reg[0] <= $signed(
         {1'b0, recip_shift}
     ) - 6'sd6 - $signed(
         {1'b0, scale_pipe_reg[AT_INVERSE-1]}
     );
-    for (stage = 1; stage < MAC_LAT * 2; stage = stage + 1)
-    shift_pipe_reg[stage] <= shift_pipe_reg[stage-1];
+    for (stage = 1; stage < MAC_LAT * 2; stage = stage + 1) begin
+      shift_pipe_reg[stage] <= shift_pipe_reg[stage-1];
+    end
   end
 
   pvl_chest_mac2 #(
@@ -447,8 +458,9 @@ module pvl_equalizer #(
       snr_half_reg <= (snr_hold_reg > 32'd65535) ? 17'h1FFFF : {snr_hold_reg[15:0], 1'b0};
     else snr_half_reg <= usat17(snr_hold_reg >> (snr_shift_hold_reg - 1));
     snr_pipe_reg[0] <= snr_saturate_reg ? 16'hFFFF : usat16_half(snr_half_reg);
-    for (stage = 1; stage < SNR_DELAY; stage = stage + 1)
-    snr_pipe_reg[stage] <= snr_pipe_reg[stage-1];
+    for (stage = 1; stage < SNR_DELAY; stage = stage + 1) begin
+      snr_pipe_reg[stage] <= snr_pipe_reg[stage-1];
+    end
   end
 
   function [16:0] usat17;
