@@ -178,6 +178,7 @@
 
 // Pipeline latencies in clocks
 `define PVL_LAT_AFE           5
+`define PVL_LAT_DET           7
 `define PVL_LAT_BUF           2
 `define PVL_LAT_LUT           9
 `define PVL_RECIP_LAT         6

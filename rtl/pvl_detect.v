@@ -47,11 +47,11 @@ module pvl_detect #(
   integer k;
 
   // Timebase at the ADC clock of each sample
-  reg [TB_W-1:0] tb_delay_reg[0:`PVL_LAT_AFE-1];
+  reg [TB_W-1:0] tb_delay_reg[0:`PVL_LAT_DET-1];
 
   always @(posedge clk) begin
     tb_delay_reg[0] <= timebase[TB_W-1:0];
-    for (k = 1; k < `PVL_LAT_AFE; k = k + 1) begin
+    for (k = 1; k < `PVL_LAT_DET; k = k + 1) begin
       tb_delay_reg[k] <= tb_delay_reg[k-1];
     end
   end
@@ -76,7 +76,7 @@ module pvl_detect #(
     in_sample_reg[0] <= (s_sample == SAMPLE_MIN) ? SAMPLE_CLAMP : s_sample;
     in_index_reg[0]  <= s_index;
     in_epoch_reg[0]  <= s_epoch;
-    in_tb_reg        <= tb_delay_reg[`PVL_LAT_AFE-1];
+    in_tb_reg        <= tb_delay_reg[`PVL_LAT_DET-1];
     for (k = 1; k <= 2; k = k + 1) begin
       in_sample_reg[k] <= in_sample_reg[k-1];
       in_index_reg[k]  <= in_index_reg[k-1];

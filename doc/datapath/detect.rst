@@ -101,7 +101,7 @@ flight.
 
 Otherwise ``cand_valid`` pulses with ``cand_boundary`` = B and
 ``cand_timestamp`` equal to ``timebase`` in the clock in which the ADC
-accepted sample B. That clock is PVL_LAT_AFE clocks before the clock in
+accepted sample B. That clock is PVL_LAT_DET (7) clocks before the clock in
 which sample B was presented at ``s_*``. The unit keeps the low 16 bits of
 the timebase of the last 127 samples and computes::
 

@@ -165,7 +165,7 @@ module tb_detect #(
       errors++;
     end else if (kind == 1) begin
       boundary_sample = (boundary - index_base) & 64'hFFFF_FFFF;
-      stamp_expected  = timebase_at[sample_clock[boundary_sample]-`PVL_LAT_AFE];
+      stamp_expected  = timebase_at[sample_clock[boundary_sample]-`PVL_LAT_DET];
       if (stamp !== stamp_expected) begin
         $error("[%0d] timestamp %h, expected %h", cycle, stamp, stamp_expected);
         errors++;
