@@ -407,7 +407,8 @@ module pvl_llr_out (
   assign m_llr_tkeep = out_keep_reg;
   assign m_llr_tuser = out_user_reg;
   assign m_llr_tlast = out_last_reg;
-  assign m_llr_tvalid = out_valid_reg;
+  // Drop the beat as soon as rst_n falls, ahead of the synchronous reset
+  assign m_llr_tvalid = out_valid_reg && rst_n;
   assign ev_llr_drop = drop_reg;
   assign llr_idle     = (level_reg == {(ADDR_W + 1) {1'b0}}) && !read_flight_reg && !head_valid
                         && !out_valid_reg && pack_empty && (frame_reg != FRAME_OPEN)

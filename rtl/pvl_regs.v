@@ -347,7 +347,7 @@ module pvl_regs #(
   wire                       complete;
   wire                       register_write;
 
-  assign access = s_apb_psel && s_apb_penable && active_reg;
+  assign access = s_apb_psel && s_apb_penable && active_reg && rst_n;
   assign write_commit = is_ctrl && s_apb_pstrb[0] && s_apb_pwdata[CTRL_COMMIT];
 
   reg table_check;

@@ -620,7 +620,8 @@ module pvl_stats_report #(
   assign m_rpt_tdata = out_data_reg;
   assign m_rpt_tuser = out_abort_reg;
   assign m_rpt_tlast = out_last_reg;
-  assign m_rpt_tvalid = out_valid_reg;
+  // Drop the beat as soon as rst_n falls, ahead of the synchronous reset
+  assign m_rpt_tvalid = out_valid_reg && rst_n;
   assign ev_rpt_discard = ev_rpt_discard_reg;
   assign ev_no_stats = ev_no_stats_reg;
   assign rpt_idle       = !cap_valid_reg && !send_valid_reg && !queue_valid_reg && !next_valid_reg &&
