@@ -1,0 +1,298 @@
+Pamplona-VLC verification plan
+==============================
+
+Pamplona-VLC is verified by self-checking SystemVerilog testbenches that
+were written from the interface and datapath specifications, without
+reference to the RTL bodies. Expected values come from a C reference model,
+from an independent reference inside the testbench, or from the frame format
+itself, and never from the design. Where a test and the RTL disagree, the
+specification decides which one is fixed.
+
+Testbenches
+-----------
+
+The hardest units have testbenches of their own under ``dv/unit``. The whole
+block is tested at the top with two testbenches under ``dv/top``.
+
+==========================  ===============================================================
+Testbench                   Reference and scope
+==========================  ===============================================================
+``dv/unit/*/tb_*.sv``       one unit at its internal ports, against the datapath
+                            specification (an in-testbench reference, a small C model
+                            such as ``model_seq.c``, or vectors made with NumPy)
+``dv/top/tb_top.sv``        ``pvl_top`` driven by the C reference model over DPI-C,
+                            every LLR beat and report checked against the model
+``dv/top/tb_reset.sv``      ``pvl_top`` without a model: resets, soft reset, disable,
+                            commit rules and the register map seen through the top
+==========================  ===============================================================
+
+Both top-level testbenches build the DCO design by default and the ACO design
+with ``+define+ACO_BUILD=1``. Unit testbenches pick the build with their own
+define (``TB_ACO``, ``PVL_ACO``) or with ``-GACO_BUILD=1``.
+
+Running the tests
+-----------------
+
+You run the whole suite with ``make test``, which calls the runner
+``dv/run_tests.py``. To run a subset, give the runner a regular expression
+on the test names::
+
+    python3 dv/run_tests.py --filter '^top_reset'
+
+The runner reads ``dv/tests.list``, one test a line: the test name, the
+top module, the seed, then the sources. Sources are files, ``-f`` or ``-F``
+file lists, defines, parameters (``-G``) and plusargs such as
+``+test=top_regs``. Each test runs in ``build/test/NAME`` and leaves its
+output in ``build/test/NAME/log``. A test passes only when the simulator
+exits with 0 and the log has a line that begins with ``TEST PASSED``. The
+simulator exits with 1 on any ``$error`` or failed assertion, so every
+mismatch fails the test. Every testbench has a cycle watchdog and prints its
+progress as it runs. ``--build-check`` elaborates each test first, which
+tells a broken build apart from a failure.
+
+Tests that run from a random initial state carry ``-initreg=random:N`` in
+their line. Every register of the design then starts from a random value,
+which shows any control state that is not reset.
+
+A test that fails today stays in the list. It is named in
+``dv/known_issues.list`` (the test name, a space and the reason), and the
+runner then reports it as ``KNOWN`` rather than as a failure. A listed test
+that passes again is reported as passing, and its line should be removed.
+
+Reference model
+---------------
+
+``dv/model/pvl_model.c`` is the transaction-level reference model. It has a
+double-precision path and a bit-exact fixed-point path, and it contains the
+optical channel (LED low-pass and nonlinearity, clipping at both rails,
+ambient light with flicker and steps, shot and thermal noise, and SCO).
+``tb_top`` imports its functions over DPI-C. A scenario sets the build,
+channel, SNR, SCO and the frames (``pvl_model_set_frame``), builds the sample
+stream with ``pvl_model_build`` and then takes one ADC sample per clock from
+``pvl_model_next_adc``. The testbench reports every gain strobe back with
+``pvl_model_gain_apply`` and every shadow write with
+``pvl_model_set_register``, and reads the expected LLR beats, report fields,
+frame starts and latencies back from the model. The model states for each
+unit whether its fixed-point path is bit-exact, and ``tb_top`` prints that
+summary at the end of each test. The Python scripts in ``dv/model``
+(``check_fft.py``, ``check_chest.py``, ``check_bussgang.py`` and others)
+cross-check the model's FFT, channel estimates and Bussgang figures with
+NumPy and SciPy.
+
+``tb_reset`` needs no model. It builds its own test frame from the frame
+format of the interface specification (PN sequences, header with CRC, BPSK
+data on every data subcarrier) and checks only what follows from the
+specification alone: markers, counts, the hard decisions of a near-noiseless
+frame, report status, frame count, boundary and timestamp, and the register
+behaviour.
+
+Assertions
+----------
+
+Handshakes, FIFOs and invariants carry concurrent assertions in bound
+checkers under ``dv/sva``. Each checker file holds a ``bind`` to its module,
+so a test turns the checker on by listing the file among its sources. The
+top-level testbenches also assert the stream rules at the ports: a presented
+beat is held until it is taken, ``m_gain_apply`` lasts one clock and the
+gain code changes only with it, and every output is idle during reset and in
+the first clock after it. ``top_reset`` and ``top_reset_aco`` list every
+unit checker among their sources, so the unit invariants are also checked
+with the whole datapath running.
+
+Mutants
+-------
+
+Mutants are deliberate one-line faults that show whether the tests catch
+real bugs. ``dv/mutants/draw_mutants.py`` draws RTL lines with ``shuf`` and
+appends one row a line to ``dv/mutants/mutants.tsv`` (unit, kind, file,
+line, old text, new text and the test that should catch it). Rows are only
+appended, and a row leaves the table only when it does not build or its line
+is gone. ``make mutants`` runs ``dv/mutants/run_mutants.py``, which applies
+each row to a copy of the RTL under ``build/mutants`` and runs its test. A
+mutant is killed when that test fails. Only the units named in
+``dv/mutants/enabled_units.list`` are run, because a unit joins when its own
+tests first pass.
+
+Model-driven top-level tests
+----------------------------
+
+Each ``tb_top`` test is one scenario, chosen with ``+test=NAME``. All of
+them check every LLR beat's markers, the LLR values where the model is
+bit-exact, the hard-decision error rate against the model's limit, the
+latency of every EOS beat, every report field that the model predicts, the
+frame start against the true start, and the counters after the run.
+
+=======================  ===========================================================
+Test                     Scenario
+=======================  ===========================================================
+top_regs, top_regs_aco   register reset values, masks, strobes, TIA table,
+                         ``PSLVERR`` rules, window wait states, commit while
+                         disabled, ``IRQ_STATUS`` and ``irq``, soft reset while idle
+top_clean_mod2           one frame of four QPSK symbols
+top_mod_sweep            ten frames, MOD 1 to 10, two symbols each
+top_table                four frames with loading tables 0 to 3 from bank 1
+top_lut_identity         two frames through an identity LED LUT in bank 1
+top_gain_change          four one-symbol frames at the minimum guard, gain code
+                         changed after each header
+top_back_to_back         five frames of one to three symbols at the minimum guard
+=======================  ===========================================================
+
+Top-level reset and register tests
+----------------------------------
+
+``top_reset`` and ``top_reset_aco`` run ``tb_reset`` in the two builds from a
+random initial state. The scenarios run in this order:
+
+#. Power-on reset with samples on the ADC, random ``tready`` on both streams
+   and an APB read in its access phase. The read must complete in the second
+   clock after release, and of the saturated codes presented up to and
+   including that clock only the one in the second clock may be counted in
+   ``SAT_TOTAL``.
+#. Reset values of every register and TIA table entry, the gain code after
+   reset, access types (SH, RW, RO, W1C, W1S), byte strobes, ``PSLVERR`` on
+   unmapped and unaligned addresses with a zero read, one wait state on the
+   LUT and table windows and none on registers, refused partial-strobe window
+   writes and loading-table entries above 10.
+#. LUT and table windows in the bank that the committed selects do not use,
+   across commits that swap the banks and one that keeps them.
+#. Commits while disabled (taken at once, even with the ADC stalled) and on
+   an idle enabled link. With the ADC stalled the commit stays pending, the
+   committed ``MANUAL_CODE`` does not reach ``m_gain_code``, and a second
+   ``COMMIT``, shadow writes, TIA writes and window writes get ``PSLVERR``
+   and change nothing. Once samples flow, ``COMMIT_PENDING`` must clear
+   within 2100 clocks and the new gain code appears with one strobe.
+#. A soft reset with a commit pending, and ``SOFT_RESET`` with ``COMMIT`` in
+   one write.
+#. Soft reset and disable on an idle link. Every sample presented around the
+   request must be accepted, the first APB access after it must complete, and
+   the shadow registers, TIA entries, window contents and ``IRQ_ENABLE`` keep
+   their values.
+#. A clean frame, then soft reset, disable, and soft reset with a commit
+   pending while a frame is in flight. Each frame flushed before its header
+   gets one report with the ``ABORTED`` status and sends no LLR beat.
+#. Soft reset and disable while the LLR header beat is presented on a
+   stalled stream. The header beat is held, one abort beat with ``tlast``
+   follows it, and the report carries ``HDR_OK`` and ``ABORTED``.
+#. Soft reset and disable with a report beat presented, after none or some
+   of the report has been taken. The presented beat is held and an abort beat
+   with ``tlast`` follows it.
+#. ``rst_n`` while a frame is in flight, while a report beat waits on a
+   stalled stream, and while idle, each with an APB access whose access phase
+   meets the first reset clock. A write held through reset must land.
+   Registers must read their reset values, no beat may follow, and a clean
+   frame after the last reset must be received whole.
+
+Cover points
+------------
+
+Line and branch coverage must come from Verilator, because the simulator
+counts none, and no coverage run exists yet. The functional cover points
+below are reached by directed scenarios, and the log of each test names the
+scenario as it starts.
+
+=============================================================  ==============================
+Cover point                                                    Tests
+=============================================================  ==============================
+``rst_n`` while idle, in mid-frame, with a beat presented      top_reset, top_reset_aco
+APB access in the first reset clock and held through reset     top_reset, top_reset_aco
+APB access in the first clock after reset                      top_reset, top_regs, regs_directed
+ADC sample in the first and second clock after release         top_reset, top_reset_aco
+Soft reset and disable while idle and in mid-frame             top_reset, top_reset_aco
+Soft reset with a commit pending, taken or not taken           top_reset, regs_directed,
+                                                               seq_directed
+Flush with an LLR beat presented                               top_reset, llr_out_directed
+Flush with a report beat presented and in mid-report           top_reset, stats_report_directed
+Commit while disabled, on an idle link and inside a frame      top_reset, top_reset_aco
+Commit at random clocks of the sample stream                   afe_front_random
+``PSLVERR`` for each refusal rule                              top_reset, top_regs, regs_directed
+LLR buffer overflow during a 1024-QAM symbol                   llr_out_directed
+Report stream stalled across three frames                      stats_report_directed
+Slips and inserts around the half-sample boundary              resampler_frames
+False alarm just before a real preamble                        detect_frames, detect_aco
+Gain change between back-to-back frames                        top_gain_change
+Ambient step inside a frame                                    afe_front_random
+=============================================================  ==============================
+
+Coverage of the requirements and the design review
+--------------------------------------------------
+
+The table maps every target, invariant and corner case of the requirements
+and every row of the design-review document to the tests that check it. It
+names only checks that the tests make today. "Partly" says which part of
+the stated check is still missing.
+
+======================================  ============================================  ===========================================
+Item                                    Tests                                         What is checked
+======================================  ============================================  ===========================================
+Target: fixed latency                   top_clean_mod2, top_mod_sweep, top_table,     EOS beat presented exactly L_FIX clocks
+                                        top_back_to_back, top_gain_change,            after its last sample with SCO off,
+                                        top_lut_identity, llr_out_directed            DCO build only. Partly: no ACO frames and
+                                                                                      no SCO at the top yet
+Target: frame-start timestamp           no test yet                                   the top tests compare each frame start
+                                                                                      with the true start on a flat channel,
+                                                                                      but the 500-frame run at 15 dB is missing
+Target: SCO tracking                    sco_loop                                      loop outputs against the reference loop.
+                                                                                      Partly: the 2,000-symbol run at
+                                                                                      +/-100 ppm is missing
+Target: EVM                             no test yet                                   the top tests bound the hard-decision
+                                                                                      error rate by the model's limit only
+Invariant: no sample lost or            resampler_frames, resampler_gaps              every output sample against the reference,
+duplicated through the resampler                                                      with bound count assertions
+Invariant: no swap inside a frame       afe_front_random, lut_random, demapper_dco,   commits at random clocks and bank swaps
+                                        top_reset, top_reset_aco                      by epoch at unit level, and a commit
+                                                                                      requested inside a frame not taken at
+                                                                                      the top
+Invariant: equalized error within the   equalizer_dco, equalizer_aco                  each bin within the bound of a
+model's bound                                                                         double-precision reference. Partly: not
+                                                                                      at the top over channels
+Corner: slip on a CP boundary           resampler_frames                              slips on and past the half-sample
+                                                                                      boundary, sample by sample
+Corner: false alarm before a preamble   detect_frames, detect_aco                     fake preamble 300 samples before a frame
+Corner: gain change between             top_gain_change                               one-symbol frames at the minimum guard
+back-to-back frames                                                                   with alternating gain codes
+Corner: ambient step mid-frame          afe_front_random                              frames with flicker and an ambient step
+Corner: LLR stall in a 1024-QAM symbol  llr_out_directed, llr_out_seed2               overflow in a 1024-QAM symbol, abort beat,
+                                                                                      then a clean frame
+DR-01                                   detect_frames, detect_aco                     frames whose second training peak is
+                                                                                      larger are detected. Partly: the
+                                                                                      decision time is not asserted
+DR-02                                   detect_frames, detect_aco                     release after the first peak and a false
+                                                                                      alarm before the preamble
+DR-03                                   resampler_frames                              response per subcarrier for tones up to
+                                                                                      k = 500 at +/-120 ppm. Partly: no SCO
+                                                                                      sweep at the top
+DR-04                                   chest_dco, chest_dco_seed2, chest_aco         noise estimate at +100 ppm against the
+                                                                                      true noise. Partly: report SNR not checked
+DR-05                                   no test yet
+DR-06                                   chest_dco, chest_dco_seed2                    fine offset against a known delay at unit
+                                                                                      level. Partly: the 500-frame run is missing
+DR-07                                   no test yet
+DR-08                                   llr_out_directed, llr_out_seed2,              full 1024-QAM symbols at four groups in
+                                        top_mod_sweep                                 five clocks, one buffer write per clock
+                                                                                      asserted, MOD 10 frames beat for beat
+DR-09                                   top_gain_change                               gain change between one-symbol frames at
+                                                                                      the minimum guard
+DR-10                                   afe_front_random, seq_directed, top_reset,    commits at random clocks and inside the
+                                        top_reset_aco                                 guard, drain behind a frame, commit not
+                                                                                      taken in a frame. Partly: no epoch-tag
+                                                                                      assertion at every unit
+DR-11                                   top_reset, top_reset_aco, seq_directed,       soft reset with a commit pending, flush
+                                        stats_report_directed, llr_out_directed       in each frame phase, presented beats
+                                                                                      held and followed by an abort beat
+DR-12                                   stats_report_directed                         report ready held low across three
+                                                                                      back-to-back frames, no free bank
+DR-13                                   chest_dco, chest_dco_seed2, chest_aco         bound assertion that the first data bin
+                                                                                      follows the pilot estimate, common-gain
+                                                                                      step
+DR-14                                   no test yet
+R2-1                                    top_reset, top_reset_aco, seq_directed        commit on an idle link clears within
+                                                                                      2100 clocks
+R2-2                                    top_reset, top_reset_aco                      windows follow the committed bank
+                                                                                      selects, a commit that keeps them leaves
+                                                                                      the banks in use
+R2-3                                    detect_frames, afe_front_random               candidate with a gain change in its
+                                                                                      preamble rejected, gain switch inside the
+                                                                                      short preamble
+R2-4                                    no test yet                                   not built
+R2-5                                    no test yet                                   not built
+======================================  ============================================  ===========================================
