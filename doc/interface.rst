@@ -398,7 +398,8 @@ Commit
 sample accepted while the receiver is in a gap: no frame or candidate is in
 flight at the AFE input, or the frame in flight has a decoded header and its
 last sample has passed the AFE input. While the receiver is disabled the
-commit is taken at once. The taken sample and every later sample carry the
+commit is taken at once and ``COMMIT_PENDING`` clears in the same clock,
+because the datapath is empty. The taken sample and every later sample carry the
 new epoch (``STATUS.EPOCH`` toggles). ``COMMIT_PENDING`` clears when the
 tagged sample has left the sample buffer and every frame that began before
 the commit has ended at both output streams, so a commit on an idle link
