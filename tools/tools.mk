@@ -16,3 +16,60 @@ elab:
 	  $(GATESYN) lint --top $(TOP) -G ACO_BUILD=$$build --rules chip --no-latches \
 	    --ours syn/macro_ports.v --empty-blackboxes -I rtl -F $(RTL_LIST) || exit 1; \
 	done
+
+# Synthesis of both builds on the ASAP7 slow corner, RVT cells and then the macros
+FLOW_HOME     ?= /opt/orfs/flow
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS    := $(addprefix $(ASAP7_LIB_DIR)/, \
+                   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                   fakeram7_256x32.lib \
+                   fakeram_512x8.lib \
+                   fakeregfile_128x64.lib)
+SYNTH_DIR     := build/synth
+SYNTH_SDC     := syn/$(TOP).sdc
+
+.PHONY: synth $(addprefix synth-aco,$(BUILDS))
+
+synth: $(addprefix synth-aco,$(BUILDS))
+	@for build in $(BUILDS); do \
+	  echo "synth: ACO_BUILD=$$build"; \
+	  cat $(SYNTH_DIR)/aco$$build/units.rpt; \
+	done
+
+$(addprefix synth-aco,$(BUILDS)): synth-aco%:
+	@mkdir -p $(SYNTH_DIR)/aco$*
+	@echo "synth: ACO_BUILD=$* started, log in $(SYNTH_DIR)/aco$*/synth.log"
+	@$(GATESYN) tools/synth.tcl top=$(TOP) files=$(RTL_LIST) sdc=$(SYNTH_SDC) \
+	  out=$(SYNTH_DIR)/aco$* param=ACO_BUILD=$* threads=$(JOBS) libs="$(SYNTH_LIBS)" \
+	  > $(SYNTH_DIR)/aco$*/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/aco$*/synth.log; exit 1; }
+	@grep -h "FLOW-04[0-2]" $(SYNTH_DIR)/aco$*/synth.log
+
+# Synthesis and layout of one unit through the stock flow, settings in syn/config.mk
+LAYPNR     ?= $(shell command -v laypnr)
+UNIT       ?= pvl_demapper
+UNIT_PARAM ?=
+PNR_DIR    := build/pnr
+
+.PHONY: synth-unit pnr-unit
+
+synth-unit:
+	@mkdir -p $(SYNTH_DIR)/$(UNIT)
+	@echo "synth: $(UNIT) started, log in $(SYNTH_DIR)/$(UNIT)/synth.log"
+	@$(GATESYN) tools/synth.tcl top=$(UNIT) files=$(RTL_LIST) sdc=$(SYNTH_SDC) units=0 \
+	  out=$(SYNTH_DIR)/$(UNIT) $(if $(UNIT_PARAM),param=$(UNIT_PARAM)) threads=$(JOBS) libs="$(SYNTH_LIBS)" \
+	  > $(SYNTH_DIR)/$(UNIT)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/$(UNIT)/synth.log; exit 1; }
+	@grep -h "FLOW-04[0-2]" $(SYNTH_DIR)/$(UNIT)/synth.log
+
+pnr-unit: synth-unit
+	@rm -rf $(PNR_DIR)/$(UNIT)
+	@mkdir -p $(PNR_DIR)/$(UNIT)
+	@echo "pnr: $(UNIT) started, log in $(PNR_DIR)/$(UNIT)/flow.log"
+	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$(UNIT) OPENROAD_EXE=$(LAYPNR) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(UNIT) NUM_CORES=$(JOBS) \
+	  > $(PNR_DIR)/$(UNIT)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$(UNIT)/flow.log; exit 1; }
+	@grep -h "Number of violations" $(PNR_DIR)/$(UNIT)/logs/asap7/$(UNIT)/base/5_2_route.log | tail -1
+	@grep -h "worst slack\|tns max\|violation count" $(PNR_DIR)/$(UNIT)/reports/asap7/$(UNIT)/base/6_finish.rpt
