@@ -124,8 +124,11 @@ module pvl_chest #(
   wire in_train2 = (in_type == `PVL_TYPE_TRAIN2);
   wire in_header = (in_type == `PVL_TYPE_HEADER);
   wire in_data = (in_type == `PVL_TYPE_DATA);
-  wire data_bin = s_valid && !s_pilot && (pass_open_reg || s_k == 9'd1);
-  wire pilot_bin = s_valid && s_pilot && (in_header || in_data) && (pilot_open_reg || s_first);
+  // Ignore a bin presented with flush. It belongs to the pass being
+  // abandoned, and the flushed pipeline would drop it after its RAM accesses.
+  wire in_valid = s_valid && !flush;
+  wire data_bin = in_valid && !s_pilot && (pass_open_reg || s_k == 9'd1);
+  wire pilot_bin = in_valid && s_pilot && (in_header || in_data) && (pilot_open_reg || s_first);
   wire forward_bin = data_bin && (in_header || in_data);
   wire train_bin = data_bin && (in_train1 || in_train2);
   wire active_k = (ACO_BUILD != 0) ? s_k[0] : (s_k != {`PVL_K_W{1'b0}});

@@ -186,7 +186,10 @@ RAM has one write and one read port. The second pass writes H[k] at least
 
 A data pass is accepted only from its k = 1 bin and a pilot pass only from
 its first pilot, so the rest of a symbol that was cut by ``flush`` is
-ignored. A TRAIN2 correlation counts only after a TRAIN1 correlation.
+ignored. A bin presented in the ``flush`` clock belongs to that rest, so it
+is neither forwarded nor written to a RAM. Every bin accepted after the flush
+leaves with the latency below. A TRAIN2 correlation counts only after a
+TRAIN1 correlation.
 
 Fine offset
 ~~~~~~~~~~~

@@ -71,3 +71,5 @@ Latency
 Every bin leaves exactly 36 clocks after it arrives, with its k, first,
 last and tag unchanged. The equalizer never stalls and does not reorder
 bins. A ``flush`` clears the valid pipeline and the captured pilot values.
+A bin or a ``pg_valid`` presented in the ``flush`` clock is dropped with
+them, and every bin presented after it leaves 36 clocks later.

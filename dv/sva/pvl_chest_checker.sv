@@ -71,6 +71,15 @@ module pvl_chest_checker (
   assert property (forward_bin ##1 (!flush) [* FORWARD_LATENCY] |-> m_valid)
   else $error("pvl_chest: bin did not leave after %0d clocks", FORWARD_LATENCY);
 
+  // A bin presented with flush is never taken
+  a_flush_ignores_bin :
+  assert property (disable iff (!rst_n) flush |-> !forward_bin && !pilot_bin)
+  else $error("pvl_chest: bin taken in the clock of a flush");
+
+  a_no_extra :
+  assert property (m_valid |-> $past(forward_bin, FORWARD_LATENCY))
+  else $error("pvl_chest: output without an accepted bin %0d clocks earlier", FORWARD_LATENCY);
+
   // Timing error follows the pilot estimate
   a_sco_err_valid :
   assert property (sco_err_valid == pg_valid)

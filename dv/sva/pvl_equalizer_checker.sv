@@ -29,16 +29,18 @@ module pvl_equalizer_checker #(
   default disable iff (!rst_n || flush);
 
   // Fixed latency with the sideband unchanged
+  // A bin presented with flush is dropped. Disable iff reads current values
+  // and misses a flush sampled in the first clock, so that clock excludes it.
   a_latency :
-  assert property (s_valid ##1 (!flush) [* LATENCY] |-> m_valid)
+  assert property (s_valid && !flush ##1 (!flush) [* LATENCY] |-> m_valid)
   else $error("pvl_equalizer: bin did not leave after %0d clocks", LATENCY);
 
   a_no_extra :
-  assert property (m_valid |-> $past(s_valid, LATENCY))
+  assert property (m_valid |-> $past(s_valid && !flush, LATENCY))
   else $error("pvl_equalizer: output without an input %0d clocks earlier", LATENCY);
 
   a_sideband :
-  assert property (s_valid ##1 (!flush) [* LATENCY] |-> m_k == $past(
+  assert property (s_valid && !flush ##1 (!flush) [* LATENCY] |-> m_k == $past(
       s_k, LATENCY
   ) && m_first == $past(
       s_first, LATENCY

@@ -686,6 +686,50 @@ module tb_chest;
     end
   endtask
 
+  // Flush in the clock that presents a forwarded bin
+  // Pulse flush with nonblocking assignments, as the register file does. It
+  // then falls before the assertions of that clock are evaluated, so they do
+  // not disable an attempt that starts with the bin.
+  task automatic flush_with_bin(input logic [2:0] kind, input logic [`PVL_K_W-1:0] cut_k);
+    int taken;
+    $display("frame: flush with %s bin k=%0d presented",
+             (kind == `PVL_TYPE_HEADER) ? "a header" : "a data", cut_k);
+    make_channel(1'b0);
+    sigma2 = 1000.0;
+    if (kind == `PVL_TYPE_HEADER) begin
+      build_header();
+      make_symbol(header_x, header_im, 1.0, 0.0, 8.0);
+    end else begin
+      build_data(0);
+      make_symbol(data_x_re, data_x_im, 1.0, 0.0, 8.0);
+    end
+    taken = 0;
+    fork
+      drive_symbol(kind, 0, 16'd0);
+      begin
+        @(posedge clk iff (s_valid && !s_pilot && s_k == cut_k - 9'd1));
+        flush <= 1'b1;
+        @(posedge clk);
+        flush <= 1'b0;
+        if (!(s_valid && s_k == cut_k)) begin
+          $error("no bin k=%0d presented with the flush", cut_k);
+          errors++;
+        end
+        @(negedge clk);
+        taken = forwarded;
+      end
+    join
+    repeat (20) @(negedge clk);
+
+    // Check that the cut bin and the rest of its symbol stayed inside
+    if (forwarded != taken) begin
+      $error("%0d bins forwarded after the flush", forwarded - taken);
+      errors++;
+    end
+    expect_k   = 1;
+    pilot_seen = 1'b0;
+  endtask
+
   initial begin
     frame_t f;
     $display("tb_chest: ACO_BUILD=%0d", ACO_BUILD);
@@ -793,6 +837,23 @@ module tb_chest;
     };
     run_frame(f);
     f = '{"frame after the flush", 1'b0, 30.0, 40.0, 0.1, 1, 1'b1, 2, 1'b1, 1'b1, 1'b0, 0};
+    run_frame(f);
+    flush_with_bin(`PVL_TYPE_HEADER, 9'd299);
+    flush_with_bin(`PVL_TYPE_DATA, 9'd402);
+    f = '{
+        "frame after a flush with a bin presented",
+        1'b0,
+        30.0,
+        -20.0,
+        0.2,
+        2,
+        1'b1,
+        1,
+        1'b1,
+        1'b1,
+        1'b0,
+        0
+    };
     run_frame(f);
     f = '{
         "reset in the second training symbol",

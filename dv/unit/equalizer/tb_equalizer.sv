@@ -392,6 +392,30 @@ module tb_equalizer;
     send_pilot(16'd16384, 16'd0, 16'd0);
     send_symbol(MODE_RANDOM, 16'd16384, 16'd0, 16'd0, 16'd0, 14);
 
+    // Pulse flush with nonblocking assignments, as the register file does.
+    // It then falls before the assertions of that clock are evaluated, so
+    // they do not disable an attempt that starts with the bin.
+    $display("flush in the clock that presents a bin");
+    send_pilot(16'd20000, -16'sd3000, 16'sd250);
+    fork
+      send_symbol(MODE_RANDOM, 16'd20000, -16'sd3000, 16'sd250, -16'sd700, 15);
+      begin
+        @(posedge clk iff (s_valid && s_k == 9'd200));
+        flush <= 1'b1;
+        @(posedge clk);
+        flush <= 1'b0;
+        if (!(s_valid && s_k == 9'd201)) begin
+          $error("no bin presented with the flush");
+          errors++;
+        end
+        #0.1 expected.delete();
+        cleared = 1'b1;
+      end
+    join
+    expected.delete();
+    send_pilot(16'd16384, 16'd0, 16'd0);
+    send_symbol(MODE_CONSTELLATION, 16'd16384, 16'd0, 16'd0, 16'd500, 16);
+
     repeat (100) @(negedge clk);
     if (expected.size() != 0) begin
       $error("%0d bins never left the equalizer", expected.size());
