@@ -1,0 +1,3252 @@
+/* Pamplona-VLC reference model */
+#define _GNU_SOURCE
+#include <complex.h>
+#include <limits.h>
+#include <math.h>
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <unistd.h>
+
+#include "pvl_model.h"
+
+#define NFFT 1024
+#define NHALF 512
+#define CP_LEN 64
+#define SYM_LEN 1088
+#define HDR_EXT 1152
+#define HDR_SLOT 2176
+#define GUARD_MIN 4352
+#define MAX_NSYM 2000
+#define MAX_FRAMES 256
+#define NUM_TABLES 4
+#define NUM_PILOTS 16
+#define HDR_COPIES_DCO 7
+#define HDR_COPIES_ACO 3
+#define LOOKAHEAD 4
+#define TRAIL_SAMPLES 20000
+#define ADC_MAX 4095
+#define UNITY_GAIN_CODE 8
+#define GAIN_STEPS_PER_OCTAVE 16.0
+
+#define OFS_TRAIN2 1088
+#define OFS_HEADER 3264
+#define OFS_DATA0 4352
+#define OFS_PREAMBLE 1152
+
+#define SEED_PREAMBLE 0x1FF
+#define SEED_TRAINING 0x0B5
+#define SEED_PILOTS 0x155
+
+/*
+ * Bit-exact coverage by section of the datapath specification: 2 follows the
+ * section, 1 follows it for the settings named in the note, 0 not yet.
+ * The frame-level items come from the interface specification.
+ */
+enum {
+    UNIT_FRAME_FORMAT,
+    UNIT_LLR_STRUCTURE,
+    UNIT_REPORT_FIELDS,
+    UNIT_SHARED,
+    UNIT_AFE,
+    UNIT_LUT,
+    UNIT_DETECT,
+    UNIT_RESAMPLER,
+    UNIT_SCO,
+    UNIT_DC_BIAS,
+    UNIT_FFT,
+    UNIT_CHEST,
+    UNIT_EQUALIZER,
+    UNIT_DEMAPPER,
+    UNIT_FRAME_SEQ,
+    UNIT_REPORT_STATS,
+    UNIT_COUNT
+};
+
+static const struct {
+    const char *section;
+    int followed;
+    const char *note;
+} bitexact_units[UNIT_COUNT] = {
+    {"Interface: frame format, header, PN, CRC, Gray QAM", 2, "transmitter"},
+    {"Interface: LLR stream beats, tkeep, tuser, tlast", 2, "beat structure"},
+    {"Interface: report B, timestamp, count, status, header", 2, "report fields"},
+    {"Datapath: shared pieces (recip, CORDIC, sine table)", 2, "all"},
+    {"Datapath: AFE front", 1, "conversion, masks, block history, background, fine gain, "
+                               "ambient, per-symbol background, detection output; no AGC"},
+    {"Datapath: LED post-distortion", 2, "queue and interpolation, with the model's own table"},
+    {"Datapath: detection and timing", 1, "trigger, marks, peaks, pairs, span limit; "
+                                          "no epoch-change rejection"},
+    {"Datapath: resampler", 1, "rate zero only (SCO_EN 0): no Farrow, no slips"},
+    {"Datapath: SCO loop", 0, "not modelled bit for bit"},
+    {"Datapath: DC-bias removal", 2, "centering and mean"},
+    {"Datapath: FFT", 2, "pipeline, reorder and split"},
+    {"Datapath: channel estimation", 1, "rate and bulk zero (SCO_EN 0); no CAL_EN"},
+    {"Datapath: equalizer", 2, "zero-forcing release"},
+    {"Datapath: soft demapper", 2, "LLRs, header LLRs, error energy"},
+    {"Datapath: frame sequencer", 1, "header decision and checks only"},
+    {"Datapath: statistics and report", 1, "report fields, per-subcarrier SNR and EVM, means; "
+                                           "no bank or drop handling"},
+};
+
+typedef double complex cplx;
+
+/* Optical channel settings */
+typedef struct {
+    char name[48];
+    double led_corner;
+    double led_curve;
+    double drive_sigma;
+    double aco_sigma;
+    double ambient;
+    double flicker100;
+    double flicker120;
+    int step_symbol;
+    double step_size;
+    double sco_ppm;
+    double shot_fraction;
+    double adc_scale;
+} channel_t;
+
+/* Segment of the transmitted stream */
+typedef struct {
+    int64_t start;
+    int64_t end;
+    int64_t body;
+    int frame;
+    int spec;
+} segment_t;
+
+typedef struct {
+    int mod;
+    int table;
+    int nsym;
+    int guard;
+    int gain;
+    int seq;
+    uint64_t header;
+    int64_t tx_b;
+    double shift;
+    double true_start;
+    int64_t b;
+    int64_t end;
+    int *symbol_bits;
+    int64_t *bit_offset;
+    uint8_t *bits;
+    cplx *spec;
+    double *scale;
+    double *body;
+    int nspec;
+    /* double-precision receiver results */
+    int rx_done;
+    double evm_db;
+    double ber;
+    int64_t bit_errors;
+    int64_t bit_count;
+    cplx h[NHALF];
+    double noise[NHALF];
+    cplx *bins;
+    /* bit-exact path results */
+    int chain_done;
+    int chain_ok;
+    uint64_t chain_header;
+    int chain_fine;
+    int chain_per_symbol;
+    int8_t *chain_llrs;
+    uint64_t chain_report[134];
+} frame_t;
+
+typedef struct {
+    int64_t first;
+    int code;
+} gain_event_t;
+
+static struct {
+    int built;
+    char error[256];
+    channel_t channel;
+    int aco;
+    double snr_db;
+    int snr_set;
+    double sco_ppm;
+    int sco_set;
+    uint64_t seed;
+    int lead_in;
+    int backoff;
+    int gain_delay;
+    int settle;
+    int adc_offset;
+    int fine_ref;
+    int lut_bias;
+    int det_thresh;
+    int det_release;
+    int xcorr_thresh;
+    int smooth;
+    int bias_reg;
+    int llr_scale;
+    int lut_en;
+    int sco_en;
+    int64_t enable_from;
+    int enable_known;
+    int rx_detected;
+    int frame_jitter;
+    int64_t tia_from;
+    int64_t saturated;
+    int nframes;
+    frame_t frames[MAX_FRAMES];
+    uint8_t tables[NUM_TABLES][NHALF];
+    segment_t *segments;
+    int nsegments;
+    int64_t tx_length;
+    double ratio;
+    double phase;
+    double channel_delay;
+    double *analog;
+    int64_t length;
+    int16_t *codes;
+    uint8_t *gain_codes;
+    int64_t next;
+    gain_event_t *gains;
+    int ngains;
+    int gain_capacity;
+    int gain_cursor;
+    double noise_thermal;
+    double noise_shot;
+    double mean_level;
+    double idle_level;
+    uint64_t rng[4];
+} model;
+
+static int initialized;
+
+static int chain_ready_index(int frame);
+
+static void fixed_reset(void);
+static void fixed_sample(int64_t n, int code, int gain);
+static int masked(int64_t n);
+
+/* Random numbers */
+static uint64_t splitmix(uint64_t *state)
+{
+    uint64_t z = (*state += 0x9E3779B97F4A7C15ULL);
+    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ULL;
+    z = (z ^ (z >> 27)) * 0x94D049BB133111EBULL;
+    return z ^ (z >> 31);
+}
+
+static void rng_seed(uint64_t *s, uint64_t seed)
+{
+    uint64_t state = seed;
+    for (int i = 0; i < 4; i++)
+        s[i] = splitmix(&state);
+}
+
+static uint64_t rotl(uint64_t x, int k)
+{
+    return (x << k) | (x >> (64 - k));
+}
+
+static uint64_t rng_next(uint64_t *s)
+{
+    uint64_t result = rotl(s[1] * 5, 7) * 9;
+    uint64_t t = s[1] << 17;
+    s[2] ^= s[0];
+    s[3] ^= s[1];
+    s[1] ^= s[2];
+    s[0] ^= s[3];
+    s[2] ^= t;
+    s[3] = rotl(s[3], 45);
+    return result;
+}
+
+static double rng_uniform(uint64_t *s)
+{
+    return (rng_next(s) >> 11) * (1.0 / 9007199254740992.0);
+}
+
+static double rng_gauss(uint64_t *s)
+{
+    double u1 = rng_uniform(s);
+    double u2 = rng_uniform(s);
+    if (u1 < 1e-300)
+        u1 = 1e-300;
+    return sqrt(-2.0 * log(u1)) * cos(2.0 * M_PI * u2);
+}
+
+static void set_error(const char *fmt, ...)
+{
+    va_list args;
+    va_start(args, fmt);
+    vsnprintf(model.error, sizeof(model.error), fmt, args);
+    va_end(args);
+    fprintf(stderr, "pvl_model: %s\n", model.error);
+}
+
+const char *pvl_model_error(void)
+{
+    return model.error;
+}
+
+/* FFT */
+void pvl_model_fft(int n, const double *in_re, const double *in_im,
+                   double *out_re, double *out_im, int inverse)
+{
+    cplx *a = malloc(sizeof(cplx) * n);
+    int bits = 0;
+    while ((1 << bits) < n)
+        bits++;
+
+    /* Load in bit-reversed order */
+    for (int i = 0; i < n; i++) {
+        int r = 0;
+        for (int b = 0; b < bits; b++)
+            if (i & (1 << b))
+                r |= 1 << (bits - 1 - b);
+        a[r] = in_re[i] + I * (in_im ? in_im[i] : 0.0);
+    }
+
+    /* Run radix-2 butterflies */
+    double sign = inverse ? 1.0 : -1.0;
+    for (int len = 2; len <= n; len <<= 1) {
+        for (int j = 0; j < len / 2; j++) {
+            double angle = sign * 2.0 * M_PI * j / len;
+            cplx w = cos(angle) + I * sin(angle);
+            for (int i = 0; i < n; i += len) {
+                cplx u = a[i + j];
+                cplx v = a[i + j + len / 2] * w;
+                a[i + j] = u + v;
+                a[i + j + len / 2] = u - v;
+            }
+        }
+    }
+
+    for (int i = 0; i < n; i++) {
+        out_re[i] = creal(a[i]);
+        if (out_im)
+            out_im[i] = cimag(a[i]);
+    }
+    free(a);
+}
+
+static void fft_complex(cplx *data, int n, int inverse)
+{
+    double *re = malloc(sizeof(double) * n * 4);
+    double *im = re + n;
+    double *ore = re + 2 * n;
+    double *oim = re + 3 * n;
+    for (int i = 0; i < n; i++) {
+        re[i] = creal(data[i]);
+        im[i] = cimag(data[i]);
+    }
+    pvl_model_fft(n, re, im, ore, oim, inverse);
+    for (int i = 0; i < n; i++)
+        data[i] = ore[i] + I * oim[i];
+    free(re);
+}
+
+/* PN sequence and CRC */
+int pvl_model_pn_bit(int seed, int index)
+{
+    unsigned state = (unsigned)seed & 0x1FF;
+    int bit = 0;
+    for (int i = 0; i <= index; i++) {
+        bit = (state >> 8) & 1;
+        unsigned feedback = ((state >> 8) ^ (state >> 4)) & 1;
+        state = ((state << 1) & 0x1FE) | feedback;
+    }
+    return bit;
+}
+
+static void pn_sequence(int seed, int count, uint8_t *out)
+{
+    unsigned state = (unsigned)seed & 0x1FF;
+    for (int i = 0; i < count; i++) {
+        out[i] = (state >> 8) & 1;
+        unsigned feedback = ((state >> 8) ^ (state >> 4)) & 1;
+        state = ((state << 1) & 0x1FE) | feedback;
+    }
+}
+
+uint16_t pvl_model_crc16(uint64_t bits48)
+{
+    uint16_t crc = 0xFFFF;
+    for (int i = 47; i >= 0; i--) {
+        int in = (int)((bits48 >> i) & 1);
+        int top = (crc >> 15) & 1;
+        crc = (uint16_t)(crc << 1);
+        if (in ^ top)
+            crc ^= 0x1021;
+    }
+    return crc;
+}
+
+/* Subcarrier classes */
+static int is_active(int k)
+{
+    if (k < 1 || k > 511)
+        return 0;
+    return model.aco ? (k & 1) : 1;
+}
+
+static int is_pilot(int k)
+{
+    return k >= 17 && (k - 17) % 32 == 0 && k <= 17 + 32 * 15;
+}
+
+static int pilot_index(int k)
+{
+    return (k - 17) / 32;
+}
+
+static int is_data(int k)
+{
+    return is_active(k) && !is_pilot(k);
+}
+
+static int active_count(void)
+{
+    return model.aco ? 256 : 511;
+}
+
+static int bits_on(const frame_t *f, int k)
+{
+    if (!is_data(k))
+        return 0;
+    if (f->mod >= 1 && f->mod <= 10)
+        return f->mod;
+    return model.tables[f->table][k];
+}
+
+/* Gray PAM */
+static double pam_level(int bits, int value)
+{
+    int m = 1 << bits;
+    int index = 0;
+    for (int v = value; v; v >>= 1)
+        index ^= v;
+    return 2.0 * index - m + 1;
+}
+
+static double qam_energy(int b)
+{
+    int bi = (b + 1) / 2;
+    int bq = b / 2;
+    return (((1 << (2 * bi)) - 1) + ((1 << (2 * bq)) - 1)) / 3.0;
+}
+
+static cplx qam_point(int b, const uint8_t *bits)
+{
+    int bi = (b + 1) / 2;
+    int bq = b / 2;
+    int u = 0;
+    int v = 0;
+    for (int i = 0; i < bi; i++)
+        u = (u << 1) | bits[i];
+    for (int i = 0; i < bq; i++)
+        v = (v << 1) | bits[bi + i];
+    double norm = 1.0 / sqrt(qam_energy(b));
+    double re = pam_level(bi, u) * norm;
+    double im = bq ? pam_level(bq, v) * norm : 0.0;
+    return re + I * im;
+}
+
+/* Channel set */
+static void channel_defaults(channel_t *c, const char *name)
+{
+    memset(c, 0, sizeof(*c));
+    snprintf(c->name, sizeof(c->name), "%s", name);
+    c->drive_sigma = 0.125;
+    c->aco_sigma = 0.3;
+    c->ambient = 0.05;
+    c->step_symbol = -1;
+    c->shot_fraction = 0.3;
+    c->adc_scale = 3000.0;
+}
+
+static FILE *open_channels(void)
+{
+    const char *env = getenv("PVL_CHANNELS");
+    if (env) {
+        FILE *file = fopen(env, "r");
+        if (file)
+            return file;
+    }
+
+    /* Try beside the model source, then above the working folder */
+    char path[8192];
+    snprintf(path, sizeof(path), "%s", __FILE__);
+    char *slash = strrchr(path, '/');
+    if (slash) {
+        strcpy(slash, "/../tests/cases/channels.txt");
+        FILE *file = fopen(path, "r");
+        if (file)
+            return file;
+    }
+    char dir[4096];
+    if (!getcwd(dir, sizeof(dir)))
+        return NULL;
+    for (;;) {
+        snprintf(path, sizeof(path), "%s/dv/tests/cases/channels.txt", dir);
+        FILE *file = fopen(path, "r");
+        if (file)
+            return file;
+        slash = strrchr(dir, '/');
+        if (!slash || slash == dir)
+            return NULL;
+        *slash = 0;
+    }
+}
+
+static int apply_key(channel_t *c, const char *key, const char *value)
+{
+    double v = atof(value);
+    if (!strcmp(key, "led_corner"))
+        c->led_corner = v;
+    else if (!strcmp(key, "led_curve"))
+        c->led_curve = v;
+    else if (!strcmp(key, "drive_sigma"))
+        c->drive_sigma = v;
+    else if (!strcmp(key, "aco_sigma"))
+        c->aco_sigma = v;
+    else if (!strcmp(key, "ambient"))
+        c->ambient = v;
+    else if (!strcmp(key, "flicker100"))
+        c->flicker100 = v;
+    else if (!strcmp(key, "flicker120"))
+        c->flicker120 = v;
+    else if (!strcmp(key, "step_symbol"))
+        c->step_symbol = atoi(value);
+    else if (!strcmp(key, "step_size"))
+        c->step_size = v;
+    else if (!strcmp(key, "sco_ppm"))
+        c->sco_ppm = v;
+    else if (!strcmp(key, "shot"))
+        c->shot_fraction = v;
+    else if (!strcmp(key, "adc_scale"))
+        c->adc_scale = v;
+    else
+        return -1;
+    return 0;
+}
+
+int pvl_model_set_channel(const char *name)
+{
+    FILE *file = open_channels();
+    if (!file) {
+        set_error("channel set dv/tests/cases/channels.txt not found");
+        return -1;
+    }
+    char line[1024];
+    int found = 0;
+    while (fgets(line, sizeof(line), file)) {
+        char *hash = strchr(line, '#');
+        if (hash)
+            *hash = 0;
+        char *save = NULL;
+        char *word = strtok_r(line, " \t\r\n", &save);
+        if (!word || strcmp(word, name))
+            continue;
+        channel_defaults(&model.channel, name);
+        while ((word = strtok_r(NULL, " \t\r\n", &save))) {
+            char *eq = strchr(word, '=');
+            if (!eq || (*eq = 0, apply_key(&model.channel, word, eq + 1))) {
+                set_error("channel %s: bad setting %s", name, word);
+                fclose(file);
+                return -1;
+            }
+        }
+        found = 1;
+        break;
+    }
+    fclose(file);
+    if (!found) {
+        set_error("unknown channel %s", name);
+        return -1;
+    }
+    return 0;
+}
+
+/* Scenario set-up */
+static void free_frames(void)
+{
+    for (int i = 0; i < MAX_FRAMES; i++) {
+        frame_t *f = &model.frames[i];
+        free(f->symbol_bits);
+        free(f->bit_offset);
+        free(f->bits);
+        free(f->spec);
+        free(f->scale);
+        free(f->body);
+        free(f->bins);
+        free(f->chain_llrs);
+    }
+    memset(model.frames, 0, sizeof(model.frames));
+}
+
+static void default_tables(void)
+{
+    for (int k = 0; k < NHALF; k++) {
+        model.tables[0][k] = (uint8_t)(8 - (6 * k) / 511);
+        model.tables[1][k] = 6;
+        int r = 0;
+        for (int i = 0; i < 4; i++)
+            r = (r << 1) | pvl_model_pn_bit(0x0A3, (4 * k + i) % 511);
+        model.tables[2][k] = (uint8_t)(r % 11);
+        model.tables[3][k] = 0;
+    }
+}
+
+void pvl_model_reset(void)
+{
+    initialized = 1;
+    free_frames();
+    free(model.segments);
+    free(model.analog);
+    free(model.codes);
+    free(model.gain_codes);
+    free(model.gains);
+    memset(&model, 0, sizeof(model));
+    channel_defaults(&model.channel, "flat");
+    model.snr_db = 40.0;
+    model.seed = 1;
+    model.lead_in = 16384;
+    model.backoff = 8;
+    model.gain_delay = 16;
+    model.settle = 32;
+    model.adc_offset = 0;
+    model.fine_ref = 0x800;
+    model.lut_bias = 0x8000;
+    model.det_thresh = 0x8000;
+    model.det_release = 0x4000;
+    model.xcorr_thresh = 0x4000;
+    model.smooth = 2;
+    model.bias_reg = 0;
+    model.llr_scale = 0x100;
+    model.lut_en = 0;
+    model.sco_en = 1;
+    model.enable_from = -1;
+    model.tia_from = -1;
+    model.nframes = 1;
+    for (int i = 0; i < MAX_FRAMES; i++) {
+        model.frames[i].mod = 2;
+        model.frames[i].nsym = 4;
+        model.frames[i].guard = GUARD_MIN;
+        model.frames[i].gain = UNITY_GAIN_CODE;
+    }
+    default_tables();
+}
+
+static void ensure_init(void)
+{
+    if (!initialized)
+        pvl_model_reset();
+}
+
+void pvl_model_set_build(int aco_build)
+{
+    ensure_init();
+    model.aco = aco_build ? 1 : 0;
+}
+
+void pvl_model_set_snr(double snr_db)
+{
+    ensure_init();
+    model.snr_db = snr_db;
+    model.snr_set = 1;
+}
+
+void pvl_model_set_sco(double ppm)
+{
+    ensure_init();
+    model.sco_ppm = ppm;
+    model.sco_set = 1;
+}
+
+void pvl_model_set_seed(int seed)
+{
+    ensure_init();
+    model.seed = (uint64_t)(unsigned)seed;
+}
+
+void pvl_model_set_lead_in(int samples)
+{
+    ensure_init();
+    model.lead_in = samples;
+}
+
+void pvl_model_set_backoff(int samples)
+{
+    ensure_init();
+    model.backoff = samples;
+}
+
+void pvl_model_set_gain_delay(int samples)
+{
+    ensure_init();
+    model.gain_delay = samples;
+}
+
+void pvl_model_set_frames(int count)
+{
+    ensure_init();
+    if (count < 0)
+        count = 0;
+    if (count > MAX_FRAMES)
+        count = MAX_FRAMES;
+    model.nframes = count;
+}
+
+void pvl_model_set_frame(int frame, int mod, int table, int nsym, int guard)
+{
+    ensure_init();
+    if (frame < 0 || frame >= MAX_FRAMES)
+        return;
+    frame_t *f = &model.frames[frame];
+    f->mod = mod;
+    f->table = table & 3;
+    f->nsym = nsym;
+    f->guard = guard;
+}
+
+void pvl_model_set_frame_gain(int frame, int code)
+{
+    ensure_init();
+    if (frame >= 0 && frame < MAX_FRAMES)
+        model.frames[frame].gain = code & 63;
+}
+
+void pvl_model_set_table_entry(int table, int k, int bits)
+{
+    ensure_init();
+    if (table >= 0 && table < NUM_TABLES && k >= 0 && k < NHALF)
+        model.tables[table][k] = (uint8_t)bits;
+}
+
+int pvl_model_get_table_entry(int table, int k)
+{
+    ensure_init();
+    if (table < 0 || table >= NUM_TABLES || k < 0 || k >= NHALF)
+        return 0;
+    return model.tables[table][k];
+}
+
+/* Transmitter */
+static double drive_sigma(void)
+{
+    return model.aco ? model.channel.aco_sigma : model.channel.drive_sigma;
+}
+
+static void spectrum_to_body(const cplx *spec, double scale, double *body)
+{
+    cplx full[NFFT];
+    memset(full, 0, sizeof(full));
+    for (int k = 1; k < NHALF; k++) {
+        full[k] = spec[k] * scale;
+        full[NFFT - k] = conj(full[k]);
+    }
+    fft_complex(full, NFFT, 1);
+    for (int t = 0; t < NFFT; t++)
+        body[t] = creal(full[t]);
+}
+
+static int build_frame(int index, uint64_t *rng)
+{
+    frame_t *f = &model.frames[index];
+    if (f->nsym < 1 || f->nsym > MAX_NSYM) {
+        set_error("frame %d: N %d out of range", index, f->nsym);
+        return -1;
+    }
+    if (f->mod < 0 || f->mod > 10) {
+        set_error("frame %d: MOD %d out of range", index, f->mod);
+        return -1;
+    }
+    if (f->guard < 0) {
+        set_error("frame %d: negative guard", index);
+        return -1;
+    }
+
+    /* Build the header */
+    f->seq = (int)((model.seed * 977 + (uint64_t)index * 131) & 0xFFFF);
+    uint64_t fields = 0;
+    fields |= (uint64_t)1 << 44;
+    fields |= (uint64_t)(f->mod & 15) << 40;
+    fields |= (uint64_t)(f->table & 3) << 38;
+    fields |= (uint64_t)(f->nsym & 0x7FF) << 27;
+    fields |= (uint64_t)(f->seq & 0xFFFF) << 11;
+    f->header = (fields << 16) | pvl_model_crc16(fields);
+
+    /* Draw the data bits */
+    f->symbol_bits = calloc(f->nsym, sizeof(int));
+    f->bit_offset = calloc(f->nsym + 1, sizeof(int64_t));
+    int per_symbol = 0;
+    for (int k = 1; k < NHALF; k++)
+        per_symbol += bits_on(f, k);
+    for (int n = 0; n < f->nsym; n++) {
+        f->symbol_bits[n] = per_symbol;
+        f->bit_offset[n + 1] = f->bit_offset[n] + per_symbol;
+    }
+    f->bits = malloc(f->bit_offset[f->nsym] + 1);
+    for (int64_t i = 0; i < f->bit_offset[f->nsym]; i++)
+        f->bits[i] = (uint8_t)(rng_next(rng) >> 63);
+
+    /* Fill the spectra */
+    f->nspec = 3 + f->nsym;
+    f->spec = calloc((size_t)f->nspec * NHALF, sizeof(cplx));
+    f->scale = calloc(f->nspec, sizeof(double));
+    f->body = calloc((size_t)f->nspec * NFFT, sizeof(double));
+    double sigma = drive_sigma();
+    double scale = sigma / sqrt(2.0 * active_count());
+
+    cplx *pre = f->spec;
+    uint8_t seq[512];
+    pn_sequence(SEED_PREAMBLE, 128, seq);
+    for (int m = 0; m < 128; m++)
+        pre[4 * m + 2] = 1.0 - 2.0 * seq[m];
+    f->scale[0] = sigma / sqrt(2.0 * 128);
+
+    cplx *train = f->spec + NHALF;
+    pn_sequence(SEED_TRAINING, 511, seq);
+    int j = 0;
+    for (int k = 1; k < NHALF; k++)
+        if (is_active(k))
+            train[k] = 1.0 - 2.0 * seq[j++];
+    f->scale[1] = scale;
+
+    uint8_t pilots[511];
+    pn_sequence(SEED_PILOTS, 511, pilots);
+    int copies = model.aco ? HDR_COPIES_ACO : HDR_COPIES_DCO;
+    cplx *hdr = f->spec + 2 * NHALF;
+    j = 0;
+    for (int k = 1; k < NHALF; k++) {
+        if (is_pilot(k)) {
+            hdr[k] = 1.0 - 2.0 * pilots[pilot_index(k) % 511];
+        } else if (is_data(k)) {
+            if (j < 64 * copies) {
+                int bit = (int)((f->header >> (63 - (j % 64))) & 1);
+                hdr[k] = 1.0 - 2.0 * bit;
+            }
+            j++;
+        }
+    }
+    f->scale[2] = scale;
+
+    for (int n = 0; n < f->nsym; n++) {
+        cplx *data = f->spec + (size_t)(3 + n) * NHALF;
+        const uint8_t *bits = f->bits + f->bit_offset[n];
+        int s = n + 1;
+        for (int k = 1; k < NHALF; k++) {
+            if (is_pilot(k)) {
+                data[k] = 1.0 - 2.0 * pilots[(16 * s + pilot_index(k)) % 511];
+            } else {
+                int b = bits_on(f, k);
+                if (b) {
+                    data[k] = qam_point(b, bits);
+                    bits += b;
+                }
+            }
+        }
+        f->scale[3 + n] = scale;
+    }
+
+    for (int s = 0; s < f->nspec; s++)
+        spectrum_to_body(f->spec + (size_t)s * NHALF, f->scale[s],
+                         f->body + (size_t)s * NFFT);
+    return 0;
+}
+
+static void add_segment(int64_t start, int64_t length, int64_t body, int frame, int spec)
+{
+    segment_t *s = &model.segments[model.nsegments++];
+    s->start = start;
+    s->end = start + length;
+    s->body = body;
+    s->frame = frame;
+    s->spec = spec;
+}
+
+/* Drive value of one segment at transmitter time tau */
+static double segment_value(const segment_t *s, double tau)
+{
+    if (s->spec < 0)
+        return 0.0;
+    const frame_t *f = &model.frames[s->frame];
+    double t = tau - (double)s->body;
+    double wrapped = fmod(t, (double)NFFT);
+    if (wrapped < 0)
+        wrapped += NFFT;
+    double nearest = floor(wrapped + 0.5);
+    if (fabs(wrapped - nearest) < 1e-12)
+        return f->body[(size_t)s->spec * NFFT + ((int64_t)nearest % NFFT)];
+
+    /* Sum the subcarriers at a fractional time */
+    const cplx *spec = f->spec + (size_t)s->spec * NHALF;
+    double angle = 2.0 * M_PI * wrapped / NFFT;
+    cplx step = cos(angle) + I * sin(angle);
+    cplx rot = step;
+    cplx acc = 0;
+    for (int k = 1; k < NHALF; k++) {
+        acc += spec[k] * rot;
+        rot *= step;
+        if ((k & 63) == 0) {
+            double a = angle * (k + 1);
+            rot = cos(a) + I * sin(a);
+        }
+    }
+    return 2.0 * creal(acc) * f->scale[s->spec];
+}
+
+static double led_curve(double drive)
+{
+    double c = model.channel.led_curve;
+    return (1.0 + c) * drive - c * drive * drive;
+}
+
+static double ambient_at(int64_t n, double phase100, double phase120, int64_t step_at)
+{
+    const channel_t *c = &model.channel;
+    double t = (double)n / 533.33e6;
+    double a = c->ambient;
+    a += c->flicker100 * sin(2.0 * M_PI * 100.0 * t + phase100);
+    a += c->flicker120 * sin(2.0 * M_PI * 120.0 * t + phase120);
+    if (step_at >= 0 && n >= step_at)
+        a += c->step_size;
+    return a;
+}
+
+static double raw_of_tx(double tau)
+{
+    return (tau - model.phase) / model.ratio;
+}
+
+/*
+ * Delay of the LED low-pass as a phase-slope receiver sees it: the angle of
+ * the lag-32 product of the response over the active band.
+ */
+static double lowpass_delay(void)
+{
+    double corner = model.channel.led_corner;
+    if (corner <= 0)
+        return 0.0;
+    double alpha = 1.0 - exp(-2.0 * M_PI * corner);
+    cplx acc = 0;
+    for (int k = 33; k < NHALF; k++) {
+        if (!is_active(k) || !is_active(k - 32))
+            continue;
+        cplx h1 = alpha / (1.0 - (1.0 - alpha) * cexp(-I * 2.0 * M_PI * k / NFFT));
+        cplx h0 = alpha / (1.0 - (1.0 - alpha) * cexp(-I * 2.0 * M_PI * (k - 32) / NFFT));
+        acc += h1 * conj(h0);
+    }
+    return -carg(acc) * NFFT / (2.0 * M_PI * 32.0);
+}
+
+int pvl_model_build(void)
+{
+    ensure_init();
+    model.error[0] = 0;
+    model.built = 0;
+    for (int i = 0; i < MAX_FRAMES; i++) {
+        frame_t *f = &model.frames[i];
+        free(f->symbol_bits);
+        free(f->bit_offset);
+        free(f->bits);
+        free(f->spec);
+        free(f->scale);
+        free(f->body);
+        free(f->bins);
+        free(f->chain_llrs);
+        f->chain_llrs = NULL;
+        f->chain_done = 0;
+        f->chain_ok = 0;
+        f->symbol_bits = NULL;
+        f->bit_offset = NULL;
+        f->bits = NULL;
+        f->spec = NULL;
+        f->scale = NULL;
+        f->body = NULL;
+        f->bins = NULL;
+        f->rx_done = 0;
+    }
+    free(model.segments);
+    free(model.analog);
+    free(model.codes);
+    free(model.gain_codes);
+    free(model.gains);
+    model.segments = NULL;
+    model.analog = NULL;
+    model.codes = NULL;
+    model.gain_codes = NULL;
+    model.gains = NULL;
+
+    uint64_t rng[4];
+    rng_seed(rng, model.seed * 0x2545F4914F6CDD1DULL + 7);
+    rng_seed(model.rng, model.seed * 0x9E3779B97F4A7C15ULL + 11);
+
+    double ppm = model.sco_set ? model.sco_ppm : model.channel.sco_ppm;
+    model.sco_ppm = ppm;
+
+    /* Positive SCO means the receiver samples fast, so a frame spans more raw samples */
+    model.ratio = 1.0 / (1.0 + ppm * 1e-6);
+    model.phase = (rng_uniform(rng) - 0.5) * 0.5;
+    model.channel_delay = lowpass_delay();
+
+    /* Lay out the transmitted stream */
+    int max_segments = 2;
+    for (int i = 0; i < model.nframes; i++)
+        max_segments += 6 + model.frames[i].nsym;
+    model.segments = calloc(max_segments, sizeof(segment_t));
+    model.nsegments = 0;
+    int64_t pos = 0;
+    add_segment(pos, model.lead_in, 0, -1, -1);
+    pos += model.lead_in;
+    for (int i = 0; i < model.nframes; i++) {
+        frame_t *f = &model.frames[i];
+        if (build_frame(i, rng))
+            return -1;
+        add_segment(pos, f->guard, 0, i, -1);
+        pos += f->guard;
+        add_segment(pos, SYM_LEN, pos + CP_LEN, i, 0);
+        f->tx_b = pos + OFS_PREAMBLE;
+        pos += SYM_LEN;
+        add_segment(pos, SYM_LEN, pos + CP_LEN, i, 1);
+        pos += SYM_LEN;
+        add_segment(pos, SYM_LEN, pos + CP_LEN, i, 1);
+        pos += SYM_LEN;
+        add_segment(pos, HDR_SLOT, pos + HDR_EXT, i, 2);
+        pos += HDR_SLOT;
+        for (int n = 0; n < f->nsym; n++) {
+            add_segment(pos, SYM_LEN, pos + CP_LEN, i, 3 + n);
+            pos += SYM_LEN;
+        }
+        f->shift = model.frame_jitter ? rng_uniform(rng) : 0.0;
+        double start = raw_of_tx((double)f->tx_b + f->shift) + model.channel_delay;
+        f->true_start = start;
+        f->b = (int64_t)floor(start + 0.5);
+        f->end = f->b + OFS_DATA0 + (int64_t)SYM_LEN * f->nsym - 65;
+    }
+    add_segment(pos, TRAIL_SAMPLES, 0, -1, -1);
+    pos += TRAIL_SAMPLES;
+    model.tx_length = pos;
+
+    /* Place the ambient step inside the first frame */
+    int64_t step_at = -1;
+    if (model.channel.step_symbol >= 0 && model.nframes > 0) {
+        frame_t *f = &model.frames[0];
+        step_at = f->b + OFS_DATA0 + (int64_t)SYM_LEN * model.channel.step_symbol + 512;
+    }
+    double phase100 = 2.0 * M_PI * rng_uniform(rng);
+    double phase120 = 2.0 * M_PI * rng_uniform(rng);
+
+    /* Sample the optical signal at the receiver clock */
+    model.length = (int64_t)floor(raw_of_tx((double)model.tx_length - 1.0));
+    model.analog = malloc(sizeof(double) * model.length);
+    double alpha = model.channel.led_corner > 0
+                       ? 1.0 - exp(-2.0 * M_PI * model.channel.led_corner)
+                       : 1.0;
+    double bias = model.aco ? 0.0 : 0.5;
+    double state = led_curve(bias);
+    int seg = 0;
+    for (int64_t n = 0; n < model.length; n++) {
+        double tau = model.phase + (double)n * model.ratio;
+        while (seg + 1 < model.nsegments && tau >= (double)model.segments[seg].end)
+            seg++;
+        double drive = bias;
+        const segment_t *segment = &model.segments[seg];
+        double shift = segment->frame >= 0 ? model.frames[segment->frame].shift : 0.0;
+        if (tau >= 0)
+            drive = bias + segment_value(segment, tau - shift);
+        if (drive < 0)
+            drive = 0;
+        if (drive > 1)
+            drive = 1;
+        double power = led_curve(drive);
+        state += alpha * (power - state);
+        model.analog[n] = state;
+    }
+
+    /* Measure the signal variance over the data bodies */
+    double sum = 0;
+    double sum2 = 0;
+    double count = 0;
+    for (int i = 0; i < model.nframes; i++) {
+        frame_t *f = &model.frames[i];
+        for (int n = 0; n < f->nsym; n++) {
+            int64_t first = f->b + OFS_DATA0 + (int64_t)SYM_LEN * n;
+            for (int64_t t = first; t < first + NFFT && t < model.length; t++) {
+                sum += model.analog[t];
+                sum2 += model.analog[t] * model.analog[t];
+                count++;
+            }
+        }
+    }
+    double variance = 0;
+    if (count > 1) {
+        double mean = sum / count;
+        variance = sum2 / count - mean * mean;
+        model.mean_level = mean;
+    }
+    if (variance <= 0) {
+        variance = drive_sigma() * drive_sigma();
+        model.mean_level = led_curve(bias) + 0.1;
+    }
+    model.mean_level += model.channel.ambient;
+    double noise = variance / pow(10.0, model.snr_db / 10.0);
+    model.noise_thermal = sqrt(noise * (1.0 - model.channel.shot_fraction));
+    model.noise_shot = noise * model.channel.shot_fraction / model.mean_level;
+
+    /* Add ambient light */
+    for (int64_t n = 0; n < model.length; n++)
+        model.analog[n] += ambient_at(n, phase100, phase120, step_at);
+    model.idle_level = led_curve(bias) + model.channel.ambient;
+
+    model.codes = calloc(model.length, sizeof(int16_t));
+    model.gain_codes = calloc(model.length, sizeof(uint8_t));
+    model.gain_capacity = 64;
+    model.gains = calloc(model.gain_capacity, sizeof(gain_event_t));
+    model.ngains = 1;
+    model.gains[0].first = 0;
+    model.gains[0].code = 0;
+    model.gain_cursor = 0;
+    model.next = 0;
+    fixed_reset();
+    model.built = 1;
+    return (int)model.length;
+}
+
+/* TIA gain */
+static double tia_gain(int code)
+{
+    return pow(2.0, (code - UNITY_GAIN_CODE) / GAIN_STEPS_PER_OCTAVE);
+}
+
+int pvl_model_inverse_gain_q14(int code)
+{
+    double value = floor(16384.0 / tia_gain(code & 63) + 0.5);
+    return value > 65535.0 ? 65535 : (int)value;
+}
+
+int pvl_model_gain_delay(void)
+{
+    ensure_init();
+    return model.gain_delay;
+}
+
+void pvl_model_gain_apply(int code, int64_t first_sample)
+{
+    ensure_init();
+    if (!model.built)
+        return;
+    if (first_sample < model.next) {
+        fprintf(stderr, "pvl_model: gain change for sample %lld arrives after sample %lld was sent\n",
+                (long long)first_sample, (long long)model.next);
+        first_sample = model.next;
+    }
+    if (model.ngains == model.gain_capacity) {
+        model.gain_capacity *= 2;
+        model.gains = realloc(model.gains, sizeof(gain_event_t) * model.gain_capacity);
+    }
+    model.gains[model.ngains].first = first_sample;
+    model.gains[model.ngains].code = code & 63;
+    model.ngains++;
+}
+
+static int gain_at(int64_t n)
+{
+    int code = 0;
+    for (int i = 0; i < model.ngains && model.gains[i].first <= n; i++)
+        code = model.gains[i].code;
+    return code;
+}
+
+int pvl_model_frame_gain(int frame)
+{
+    ensure_init();
+    if (frame < 0 || frame >= MAX_FRAMES)
+        return 0;
+    return model.frames[frame].gain;
+}
+
+/* ADC stream */
+int pvl_model_next_adc(void)
+{
+    ensure_init();
+    if (!model.built)
+        return 2048;
+    int64_t n = model.next++;
+    while (model.gain_cursor + 1 < model.ngains && model.gains[model.gain_cursor + 1].first <= n)
+        model.gain_cursor++;
+    int code = model.gains[model.gain_cursor].code;
+    double level = n < model.length ? model.analog[n] : model.idle_level;
+    double sigma = sqrt(model.noise_thermal * model.noise_thermal +
+                        model.noise_shot * (level > 0 ? level : 0));
+    double value = level + sigma * rng_gauss(model.rng);
+    double adc = floor(model.channel.adc_scale * tia_gain(code) * value + 0.5);
+    if (adc < 0)
+        adc = 0;
+    if (adc > ADC_MAX)
+        adc = ADC_MAX;
+    if (n < model.length) {
+        model.codes[n] = (int16_t)adc;
+        model.gain_codes[n] = (uint8_t)code;
+    }
+    fixed_sample(n, (int)adc, code);
+    if ((adc == 0 || adc == ADC_MAX) && n < model.length && !masked(n))
+        model.saturated++;
+    return (int)adc;
+}
+
+int64_t pvl_model_advance(int64_t count)
+{
+    for (int64_t i = 0; i < count; i++)
+        pvl_model_next_adc();
+    return model.next;
+}
+
+double pvl_model_noise_var(void)
+{
+    double step = 1.0 / (model.channel.adc_scale * tia_gain(UNITY_GAIN_CODE));
+    return model.noise_thermal * model.noise_thermal + model.noise_shot * model.mean_level +
+           step * step / 12.0;
+}
+
+int64_t pvl_model_sample_index(void)
+{
+    return model.next;
+}
+
+int64_t pvl_model_stream_length(void)
+{
+    return model.built ? model.length : 0;
+}
+
+int pvl_model_codes(int64_t first, int count, int *out)
+{
+    int copied = 0;
+    for (int i = 0; i < count; i++) {
+        int64_t n = first + i;
+        if (n < 0 || n >= model.next || n >= model.length)
+            break;
+        out[i] = model.codes[n];
+        copied++;
+    }
+    return copied;
+}
+
+/* True events */
+static frame_t *frame_of(int frame)
+{
+    if (!model.built || frame < 0 || frame >= model.nframes)
+        return NULL;
+    return &model.frames[frame];
+}
+
+int pvl_model_num_frames(void)
+{
+    return model.built ? model.nframes : 0;
+}
+
+double pvl_model_true_start(int frame)
+{
+    frame_t *f = frame_of(frame);
+    return f ? f->true_start : 0.0;
+}
+
+double pvl_model_sco_ppm(void)
+{
+    return model.built ? model.sco_ppm : 0.0;
+}
+
+double pvl_model_channel_delay(void)
+{
+    return model.channel_delay;
+}
+
+int64_t pvl_model_frame_b(int frame)
+{
+    frame_t *f = frame_of(frame);
+    return f ? f->b : -1;
+}
+
+int64_t pvl_model_frame_end(int frame)
+{
+    frame_t *f = frame_of(frame);
+    return f ? f->end : -1;
+}
+
+static int64_t tx_body(const frame_t *f, int symbol)
+{
+    switch (symbol) {
+    case PVL_SYM_PREAMBLE:
+        return f->tx_b - OFS_PREAMBLE + CP_LEN;
+    case PVL_SYM_TRAIN1:
+        return f->tx_b;
+    case PVL_SYM_TRAIN2:
+        return f->tx_b + OFS_TRAIN2;
+    case PVL_SYM_HEADER:
+        return f->tx_b + OFS_HEADER;
+    default:
+        return f->tx_b + OFS_DATA0 + (int64_t)SYM_LEN * (symbol - PVL_SYM_DATA0);
+    }
+}
+
+double pvl_model_symbol_start(int frame, int symbol)
+{
+    frame_t *f = frame_of(frame);
+    if (!f)
+        return 0.0;
+    return raw_of_tx((double)tx_body(f, symbol) + f->shift) + model.channel_delay;
+}
+
+/* Slips minus inserts that a loop tracking the true timing executes before a body */
+static int64_t predicted_slips(const frame_t *f, int symbol)
+{
+    double drift = pvl_model_symbol_start((int)(f - model.frames), symbol) -
+                   (double)(f->b + (tx_body(f, symbol) - f->tx_b));
+    return (int64_t)floor(drift + 0.5);
+}
+
+int64_t pvl_model_eos_sample(int frame, int symbol)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || symbol < 0 || symbol >= f->nsym)
+        return -1;
+    int64_t slips = predicted_slips(f, PVL_SYM_DATA0 + symbol);
+
+    /* Prefer the boundary that the bit-exact detection found */
+    int64_t boundary = f->b;
+    int64_t detected;
+    int background, fine_gain, ambient;
+    if (pvl_model_fixed_frame(frame, &detected, &background, &fine_gain, &ambient) == 0)
+        boundary = detected;
+    return boundary + OFS_DATA0 + (int64_t)SYM_LEN * symbol + NFFT - 1 - model.backoff + slips +
+           LOOKAHEAD;
+}
+
+/* Expected outputs */
+int64_t pvl_model_frame_header(int frame)
+{
+    frame_t *f = frame_of(frame);
+    return f ? (int64_t)f->header : 0;
+}
+
+int pvl_model_frame_field(int frame, int field)
+{
+    frame_t *f = frame_of(frame);
+    if (!f)
+        return -1;
+    switch (field) {
+    case PVL_FIELD_MOD:
+        return f->mod;
+    case PVL_FIELD_TABLE:
+        return f->table;
+    case PVL_FIELD_NSYM:
+        return f->nsym;
+    case PVL_FIELD_SEQ:
+        return f->seq;
+    case PVL_FIELD_GUARD:
+        return f->guard;
+    default:
+        return -1;
+    }
+}
+
+int pvl_model_symbol_bits(int frame, int symbol)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || symbol < 0 || symbol >= f->nsym)
+        return -1;
+    return f->symbol_bits[symbol];
+}
+
+static int beats_per_symbol(const frame_t *f)
+{
+    int bits = f->symbol_bits[0];
+    return bits ? (bits + 7) / 8 : 1;
+}
+
+int pvl_model_llr_beats(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f)
+        return 0;
+    return 1 + f->nsym * beats_per_symbol(f);
+}
+
+int pvl_model_llr_beat(int frame, int beat, int64_t *data, int *keep,
+                       int *user, int *last, int *tx_bits, int *exact)
+{
+    frame_t *f = frame_of(frame);
+    *data = 0;
+    *keep = 0;
+    *user = 0;
+    *last = 0;
+    *tx_bits = 0;
+    *exact = 0;
+    if (!f || beat < 0 || beat >= pvl_model_llr_beats(frame))
+        return -1;
+
+    /* Header beat */
+    if (beat == 0) {
+        *data = (int64_t)f->header;
+        *keep = 0xFF;
+        *user = 1 << 0;
+        *exact = 1;
+        return 8;
+    }
+
+    /* Data beat */
+    int per = beats_per_symbol(f);
+    int n = (beat - 1) / per;
+    int j = (beat - 1) % per;
+    int bits = f->symbol_bits[n];
+    int count = bits - 8 * j;
+    if (count > 8)
+        count = 8;
+    if (count < 0)
+        count = 0;
+    *keep = (1 << count) - 1;
+    *user = (n & 0x7FF) << 4;
+    if (j == 0)
+        *user |= 1 << 1;
+    if (j == per - 1)
+        *user |= 1 << 2;
+    *last = (j == per - 1 && n == f->nsym - 1) ? 1 : 0;
+    const uint8_t *source = f->bits + f->bit_offset[n] + 8 * j;
+    for (int lane = 0; lane < count; lane++)
+        *tx_bits |= source[lane] << lane;
+
+    /* Fill the LLR values where the bit-exact chain covers the frame */
+    if (chain_ready_index(frame)) {
+        uint64_t packed = 0;
+        for (int lane = 0; lane < count; lane++)
+            packed |= (uint64_t)(uint8_t)pvl_model_fixed_llr(frame, n, 8 * j + lane) << (8 * lane);
+        *data = (int64_t)packed;
+        *exact = 1;
+    }
+    return count;
+}
+
+int pvl_model_report_expect(int frame, int *status, int64_t *b,
+                            int64_t *header, int *gain_code)
+{
+    frame_t *f = frame_of(frame);
+    if (!f)
+        return -1;
+    *status = 1;
+    *b = f->b;
+    *header = (int64_t)f->header;
+    *gain_code = gain_at(f->b);
+    return 0;
+}
+
+/* Double-precision receiver */
+static double inverse_curve(double power)
+{
+    double c = model.channel.led_curve;
+    if (c == 0)
+        return power;
+
+    /* Extend the curve beyond the drive range with its end slopes */
+    if (power < 0)
+        return power / (1.0 + c);
+    if (power > 1)
+        return 1.0 + (power - 1.0) / (1.0 - c);
+    double root = (1.0 + c) * (1.0 + c) - 4.0 * c * power;
+    return ((1.0 + c) - sqrt(root > 0 ? root : 0)) / (2.0 * c);
+}
+
+/*
+ * Resampling matrix of the double-precision path. A window of raw samples
+ * that spans a time-scaled periodic body mixes neighbouring subcarriers, so
+ * the path solves for the transmitted-time bins exactly instead of
+ * interpolating, which no short interpolator can do near 0.5 fs.
+ */
+static struct {
+    double ratio;
+    int ready;
+    double *lu;
+    int *pivot;
+} resample;
+
+static cplx kernel(double x)
+{
+    double nearest = floor(x / NFFT + 0.5) * NFFT;
+    if (fabs(x - nearest) < 1e-12)
+        return NFFT;
+    cplx num = 1.0 - cexp(I * 2.0 * M_PI * x);
+    cplx den = 1.0 - cexp(I * 2.0 * M_PI * x / NFFT);
+    return num / den;
+}
+
+static int prepare_resample(void)
+{
+    int size = 2 * (NHALF - 1);
+    if (resample.ready && resample.ratio == model.ratio)
+        return 0;
+    free(resample.lu);
+    free(resample.pivot);
+    resample.lu = malloc(sizeof(double) * size * size);
+    resample.pivot = malloc(sizeof(int) * size);
+    double *a = resample.lu;
+    double r = model.ratio;
+
+    /* Fill the real map from (Re u, Im u) to (Re Y, Im Y) */
+    for (int m = 1; m < NHALF; m++) {
+        for (int k = 1; k < NHALF; k++) {
+            cplx k1 = kernel(m * r - k) / NFFT;
+            cplx k2 = kernel(-m * r - k) / NFFT;
+            cplx col_re = k1 + k2;
+            cplx col_im = I * (k1 - k2);
+            int row = k - 1;
+            int col = m - 1;
+            a[(size_t)row * size + col] = creal(col_re);
+            a[(size_t)(row + NHALF - 1) * size + col] = cimag(col_re);
+            a[(size_t)row * size + col + NHALF - 1] = creal(col_im);
+            a[(size_t)(row + NHALF - 1) * size + col + NHALF - 1] = cimag(col_im);
+        }
+    }
+
+    /* Factor with partial pivoting */
+    for (int c = 0; c < size; c++) {
+        int best = c;
+        for (int i = c + 1; i < size; i++)
+            if (fabs(a[(size_t)i * size + c]) > fabs(a[(size_t)best * size + c]))
+                best = i;
+        resample.pivot[c] = best;
+        if (best != c)
+            for (int j = 0; j < size; j++) {
+                double t = a[(size_t)c * size + j];
+                a[(size_t)c * size + j] = a[(size_t)best * size + j];
+                a[(size_t)best * size + j] = t;
+            }
+        double diag = a[(size_t)c * size + c];
+        for (int i = c + 1; i < size; i++) {
+            double factor = a[(size_t)i * size + c] / diag;
+            a[(size_t)i * size + c] = factor;
+            if (factor == 0)
+                continue;
+            double *ri = a + (size_t)i * size;
+            const double *rc = a + (size_t)c * size;
+            for (int j = c + 1; j < size; j++)
+                ri[j] -= factor * rc[j];
+        }
+    }
+    resample.ratio = model.ratio;
+    resample.ready = 1;
+    return 0;
+}
+
+static void solve_resample(double *b)
+{
+    int size = 2 * (NHALF - 1);
+    const double *a = resample.lu;
+    for (int c = 0; c < size; c++) {
+        int p = resample.pivot[c];
+        if (p != c) {
+            double t = b[c];
+            b[c] = b[p];
+            b[p] = t;
+        }
+        for (int i = c + 1; i < size; i++)
+            b[i] -= a[(size_t)i * size + c] * b[c];
+    }
+    for (int i = size - 1; i >= 0; i--) {
+        double sum = b[i];
+        for (int j = i + 1; j < size; j++)
+            sum -= a[(size_t)i * size + j] * b[j];
+        b[i] = sum / a[(size_t)i * size + i];
+    }
+}
+
+static int symbol_bins(const frame_t *f, int symbol, const double *linear,
+                       int64_t base, cplx *out)
+{
+    double start = raw_of_tx((double)tx_body(f, symbol) + f->shift);
+    double ratio = model.ratio;
+
+    /* Place the body from the detected boundary and fine offset instead */
+    if (model.rx_detected) {
+        int frame = (int)(f - model.frames);
+        int64_t boundary;
+        int background, fine_gain, ambient, fine;
+        if (pvl_model_fixed_frame(frame, &boundary, &background, &fine_gain, &ambient) ||
+            pvl_model_fixed_fine(frame, &fine))
+            return -1;
+        start = (double)boundary + fine / 64.0 + (double)(tx_body(f, symbol) - f->tx_b);
+        ratio = 1.0;
+    }
+    int64_t window = (int64_t)floor(start + 0.5) - model.backoff;
+    double delta = start - (double)window;
+    if (window - base < 0 || window + NFFT > model.next)
+        return -1;
+    cplx x[NFFT];
+    for (int t = 0; t < NFFT; t++)
+        x[t] = linear[window - base + t];
+    fft_complex(x, NFFT, 0);
+
+    /* Undo the time scale of the window */
+    out[0] = x[0];
+    if (ratio != 1.0) {
+        double b[2 * (NHALF - 1)];
+        prepare_resample();
+        for (int k = 1; k < NHALF; k++) {
+            b[k - 1] = creal(x[k]);
+            b[k - 1 + NHALF - 1] = cimag(x[k]);
+        }
+        solve_resample(b);
+        for (int k = 1; k < NHALF; k++)
+            x[k] = b[k - 1] + I * b[k - 1 + NHALF - 1];
+    }
+
+    /* Undo the bulk delay */
+    for (int k = 1; k < NHALF; k++)
+        out[k] = x[k] * cexp(I * 2.0 * M_PI * k * delta * ratio / NFFT);
+    return 0;
+}
+
+static double axis_llrs(int bits, double u, double noise, double *llr)
+{
+    int m = 1 << bits;
+    for (int b = 0; b < bits; b++) {
+        double best0 = 1e300;
+        double best1 = 1e300;
+        for (int i = 0; i < m; i++) {
+            int gray = i ^ (i >> 1);
+            double level = 2.0 * i - m + 1;
+            double d = (u - level) * (u - level);
+            if ((gray >> (bits - 1 - b)) & 1) {
+                if (d < best1)
+                    best1 = d;
+            } else if (d < best0) {
+                best0 = d;
+            }
+        }
+        llr[b] = (best1 - best0) / noise;
+    }
+    return 0;
+}
+
+int pvl_model_rx_frame(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f)
+        return -1;
+    if (f->rx_done)
+        return 0;
+    int64_t pre = f->b - OFS_PREAMBLE;
+    int64_t base = pre - CP_LEN - 512 - 64;
+    int64_t stop = f->end + 64;
+    if (base < 0 || stop > model.next || stop > model.length)
+        return -1;
+
+    /* Undo the TIA gain and measure the guard background */
+    int64_t span = stop - base;
+    double *linear = malloc(sizeof(double) * span);
+    for (int64_t i = 0; i < span; i++) {
+        int64_t n = base + i;
+        linear[i] = model.codes[n] / (model.channel.adc_scale * tia_gain(model.gain_codes[n]));
+    }
+    double background = 0;
+    for (int i = 0; i < 512; i++)
+        background += linear[i];
+    background /= 512.0;
+
+    /* Linearize the LED and remove the bias */
+    double bias = model.aco ? 0.0 : 0.5;
+    double ambient = background - led_curve(bias);
+    for (int64_t i = 0; i < span; i++)
+        linear[i] = inverse_curve(linear[i] - ambient) - bias;
+
+    /* Transform every body */
+    free(f->bins);
+    f->bins = calloc((size_t)(3 + f->nsym) * NHALF, sizeof(cplx));
+    for (int s = 0; s < 3 + f->nsym; s++) {
+        if (symbol_bins(f, s, linear, base, f->bins + (size_t)s * NHALF)) {
+            free(linear);
+            return -1;
+        }
+    }
+    free(linear);
+
+    /* Estimate the channel and noise from the training pair */
+    const cplx *y1 = f->bins;
+    const cplx *y2 = f->bins + NHALF;
+    const cplx *train = f->spec + NHALF;
+    double raw_noise[NHALF];
+    for (int k = 0; k < NHALF; k++) {
+        f->h[k] = 0;
+        raw_noise[k] = 0;
+        f->noise[k] = 0;
+        if (!is_active(k))
+            continue;
+        f->h[k] = 0.5 * (y1[k] + y2[k]) * train[k];
+        cplx d = y1[k] - y2[k];
+        raw_noise[k] = 0.5 * creal(d * conj(d));
+    }
+    for (int k = 0; k < NHALF; k++) {
+        if (!is_active(k))
+            continue;
+        double sum = 0;
+        int count = 0;
+        for (int j = k - 2 * (1 + model.aco); j <= k + 2 * (1 + model.aco); j++) {
+            if (j >= 0 && j < NHALF && is_active(j)) {
+                sum += raw_noise[j];
+                count++;
+            }
+        }
+        f->noise[k] = sum / count;
+    }
+
+    /* Equalize and demap the data symbols */
+    double error = 0;
+    double energy = 0;
+    int64_t errors = 0;
+    int64_t total = 0;
+    for (int n = 0; n < f->nsym; n++) {
+        const cplx *y = f->bins + (size_t)(3 + n) * NHALF;
+        const cplx *x = f->spec + (size_t)(3 + n) * NHALF;
+        cplx num = 0;
+        double den = 0;
+        for (int k = 0; k < NHALF; k++) {
+            if (!is_pilot(k))
+                continue;
+            cplx ref = f->h[k] * x[k];
+            num += y[k] * conj(ref);
+            den += creal(ref * conj(ref));
+        }
+        cplx gain = den > 0 ? num / den : 1.0;
+        const uint8_t *bits = f->bits + f->bit_offset[n];
+        for (int k = 0; k < NHALF; k++) {
+            int b = bits_on(f, k);
+            if (!b)
+                continue;
+            cplx hk = gain * f->h[k];
+            double h2 = creal(hk * conj(hk));
+            cplx z = y[k] / hk;
+            cplx e = z - x[k];
+            error += creal(e * conj(e));
+            energy += creal(x[k] * conj(x[k]));
+            double sigma2 = f->noise[k] / (h2 > 0 ? h2 : 1e-30);
+            double norm = sqrt(qam_energy(b));
+            int bi = (b + 1) / 2;
+            int bq = b / 2;
+            double llr[10];
+            axis_llrs(bi, creal(z) * norm, sigma2 * norm * norm, llr);
+            if (bq)
+                axis_llrs(bq, cimag(z) * norm, sigma2 * norm * norm, llr + bi);
+            for (int i = 0; i < b; i++) {
+                int decided = llr[i] < 0;
+                errors += decided != bits[i];
+                total++;
+            }
+            bits += b;
+        }
+    }
+    f->evm_db = energy > 0 ? 10.0 * log10(error / energy) : 0.0;
+    f->bit_errors = errors;
+    f->bit_count = total;
+    f->ber = total ? (double)errors / (double)total : 0.0;
+    f->rx_done = 1;
+    return 0;
+}
+
+void pvl_model_set_frame_jitter(int on)
+{
+    ensure_init();
+    model.frame_jitter = on ? 1 : 0;
+}
+
+void pvl_model_set_rx_timing(int detected)
+{
+    ensure_init();
+    model.rx_detected = detected ? 1 : 0;
+    for (int i = 0; i < MAX_FRAMES; i++)
+        model.frames[i].rx_done = 0;
+}
+
+double pvl_model_rx_evm_db(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || pvl_model_rx_frame(frame))
+        return 0.0;
+    return f->evm_db;
+}
+
+double pvl_model_rx_ber(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || pvl_model_rx_frame(frame))
+        return -1.0;
+    return f->ber;
+}
+
+double pvl_model_ber_limit(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || pvl_model_rx_frame(frame))
+        return 1.0;
+    if (!f->bit_count)
+        return 0.0;
+    return 4.0 * f->ber + 2.5 / (double)f->bit_count;
+}
+
+int pvl_model_check_hard(int frame)
+{
+    return pvl_model_ber_limit(frame) < 0.01;
+}
+
+int pvl_model_rx_chest(int frame, double *h_re, double *h_im, double *noise)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || pvl_model_rx_frame(frame))
+        return -1;
+    for (int k = 0; k < NHALF; k++) {
+        h_re[k] = creal(f->h[k]);
+        h_im[k] = cimag(f->h[k]);
+        noise[k] = f->noise[k];
+    }
+    return 0;
+}
+
+int pvl_model_rx_bins(int frame, int symbol, double *re, double *im)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || symbol < 0 || symbol >= 3 + f->nsym || pvl_model_rx_frame(frame))
+        return -1;
+    for (int k = 0; k < NHALF; k++) {
+        re[k] = creal(f->bins[(size_t)symbol * NHALF + k]);
+        im[k] = cimag(f->bins[(size_t)symbol * NHALF + k]);
+    }
+    return 0;
+}
+
+int pvl_model_tx_spectrum(int frame, int symbol, double *re, double *im)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || symbol < PVL_SYM_PREAMBLE || symbol >= 3 + f->nsym)
+        return -1;
+    int index = symbol;
+    if (symbol == PVL_SYM_PREAMBLE)
+        index = 0;
+    else if (symbol == PVL_SYM_TRAIN1 || symbol == PVL_SYM_TRAIN2)
+        index = 1;
+    for (int k = 0; k < NHALF; k++) {
+        re[k] = creal(f->spec[(size_t)index * NHALF + k]);
+        im[k] = cimag(f->spec[(size_t)index * NHALF + k]);
+    }
+    return 0;
+}
+
+double pvl_model_tx_scale(int frame, int symbol)
+{
+    frame_t *f = frame_of(frame);
+    if (!f)
+        return 0.0;
+    return symbol == PVL_SYM_PREAMBLE ? f->scale[0] : f->scale[1];
+}
+
+/* Bussgang terms of a Gaussian clipped to [low, high] */
+void pvl_model_bussgang(double low, double high, double mean, double sigma,
+                        double *alpha, double *clip_var)
+{
+    double a = (low - mean) / sigma;
+    double b = (high - mean) / sigma;
+    double cdf_a = 0.5 * erfc(-a / M_SQRT2);
+    double cdf_b = 0.5 * erfc(-b / M_SQRT2);
+    double pdf_a = isinf(a) ? 0.0 : exp(-0.5 * a * a) / sqrt(2.0 * M_PI);
+    double pdf_b = isinf(b) ? 0.0 : exp(-0.5 * b * b) / sqrt(2.0 * M_PI);
+    double inside = cdf_b - cdf_a;
+    double low_part = isinf(low) ? 0.0 : low * cdf_a;
+    double high_part = isinf(high) ? 0.0 : high * (1.0 - cdf_b);
+    double low_sq = isinf(low) ? 0.0 : low * low * cdf_a;
+    double high_sq = isinf(high) ? 0.0 : high * high * (1.0 - cdf_b);
+    double apdf_a = isinf(a) ? 0.0 : a * pdf_a;
+    double bpdf_b = isinf(b) ? 0.0 : b * pdf_b;
+    double m1 = low_part + high_part + mean * inside + sigma * (pdf_a - pdf_b);
+    double m2 = low_sq + high_sq + (mean * mean + sigma * sigma) * inside +
+                2.0 * mean * sigma * (pdf_a - pdf_b) + sigma * sigma * (apdf_a - bpdf_b);
+    *alpha = inside;
+    *clip_var = m2 - m1 * m1 - inside * inside * sigma * sigma;
+}
+
+/* Bit-exact coverage table */
+int pvl_model_bitexact_unit(int unit)
+{
+    if (unit < 0 || unit >= UNIT_COUNT)
+        return -1;
+    return bitexact_units[unit].followed;
+}
+
+const char *pvl_model_bitexact_name(int unit)
+{
+    if (unit < 0 || unit >= UNIT_COUNT)
+        return "";
+    return bitexact_units[unit].section;
+}
+
+const char *pvl_model_bitexact_note(int unit)
+{
+    if (unit < 0 || unit >= UNIT_COUNT)
+        return "";
+    return bitexact_units[unit].note;
+}
+
+/*
+ * Bit-exact AFE front and detection. The state runs on every ADC code the
+ * model sends, with the gain code that the TIA applied to it.
+ */
+#define BLOCK_LEN 64
+#define DET_DELAY 512
+#define DET_RING 2048
+#define XCORR_LEN 128
+#define WINDOW_LEN 3264
+#define WINDOW_EXTEND 1120
+#define PEAK_GUARD 8
+#define DECISION_CLOSE 9
+#define PEAK_TABLE 8
+#define PEAK_IDLE 1120
+#define MAX_CANDIDATES 1024
+
+typedef struct {
+    int64_t boundary;
+    int accepted;
+    int background;
+    int fine_gain;
+    int ambient;
+} candidate_t;
+
+static struct {
+    int16_t *afe;
+    int32_t *block_x;
+    uint32_t *block_q;
+    uint8_t *block_good;
+    int64_t nblocks;
+    int64_t block_sum_x;
+    int64_t block_sum_q;
+    int block_clean;
+    int32_t r;
+    int32_t e_prev;
+    int8_t ring[DET_RING];
+    int64_t p;
+    int64_t energy;
+    int64_t e128;
+    int32_t corr[DET_RING];
+    uint8_t marked[DET_RING];
+    uint8_t in_window[DET_RING];
+    int sign[XCORR_LEN];
+    int trigger;
+    int64_t window_end;
+    int64_t last_peak;
+    int64_t table[PEAK_TABLE];
+    int table_count;
+    int64_t last_entry;
+    int64_t quiet_until;
+    int decided;
+    int64_t span_limit;
+    int span_set;
+    int false_alarms;
+    int background;
+    int fine_gain;
+    int ambient;
+    candidate_t candidates[MAX_CANDIDATES];
+    int ncandidates;
+} fx;
+
+void pvl_model_set_register(int addr, int value)
+{
+    ensure_init();
+    switch (addr) {
+    case 0x100:
+        model.adc_offset = ((value & 0xFFF) ^ 0x800) - 0x800;
+        break;
+    case 0x104:
+        model.gain_delay = value & 0xFF;
+        model.settle = (value >> 8) & 0xFF;
+        break;
+    case 0x114:
+        model.det_thresh = value & 0xFFFF;
+        model.det_release = (value >> 16) & 0xFFFF;
+        break;
+    case 0x118:
+        model.xcorr_thresh = value & 0xFFFF;
+        break;
+    case 0x120:
+        model.lut_bias = value & 0xFFFF;
+        break;
+    case 0x124:
+        model.fine_ref = value & 0xFFFF;
+        break;
+    case 0x128:
+        model.backoff = value & 0x3F;
+        break;
+    case 0x008:
+        if ((value & 4) && model.tia_from < 0)
+            model.tia_from = model.next;
+        model.enable_known = 1;
+        if ((value & 1) && model.enable_from < 0)
+            model.enable_from = model.next;
+        if (!(value & 1))
+            model.enable_from = -1;
+        break;
+    case 0x11C:
+        model.lut_en = value & 1;
+        break;
+    case 0x130:
+        model.smooth = value & 7;
+        break;
+    case 0x138:
+        model.bias_reg = ((value & 0xFFFF) ^ 0x8000) - 0x8000;
+        break;
+    case 0x13C:
+        model.llr_scale = value & 0xFFFF;
+        break;
+    case 0x144:
+        model.sco_en = (value >> 1) & 1;
+        break;
+    default:
+        break;
+    }
+}
+
+static int64_t rnd_shift(int64_t value, int shift)
+{
+    return (value + ((int64_t)1 << (shift - 1))) >> shift;
+}
+
+static int64_t sat(int64_t value, int bits)
+{
+    int64_t top = ((int64_t)1 << (bits - 1)) - 1;
+    if (value > top)
+        return top;
+    if (value < -top - 1)
+        return -top - 1;
+    return value;
+}
+
+static int bit_length(uint64_t value)
+{
+    int length = 0;
+    while (value) {
+        length++;
+        value >>= 1;
+    }
+    return length;
+}
+
+static void fixed_reset(void)
+{
+    free(fx.afe);
+    free(fx.block_x);
+    free(fx.block_q);
+    free(fx.block_good);
+    memset(&fx, 0, sizeof(fx));
+    int64_t size = model.length + 1;
+    fx.afe = calloc(size, sizeof(int16_t));
+    fx.block_x = calloc(size / BLOCK_LEN + 2, sizeof(int32_t));
+    fx.block_q = calloc(size / BLOCK_LEN + 2, sizeof(uint32_t));
+    fx.block_good = calloc(size / BLOCK_LEN + 2, sizeof(uint8_t));
+    fx.block_clean = 1;
+    fx.window_end = -1;
+    fx.last_peak = -1000;
+    fx.quiet_until = -1;
+    fx.fine_gain = 0x4000;
+
+    /* Take the correlation signs from the first 128 training body samples */
+    cplx train[NHALF];
+    uint8_t seq[511];
+    double body[NFFT];
+    memset(train, 0, sizeof(train));
+    pn_sequence(SEED_TRAINING, 511, seq);
+    int j = 0;
+    for (int k = 1; k < NHALF; k++)
+        if (is_active(k))
+            train[k] = 1.0 - 2.0 * seq[j++];
+    spectrum_to_body(train, 1.0, body);
+    for (int t = 0; t < XCORR_LEN; t++)
+        fx.sign[t] = body[t] > 0.0 ? 1 : -1;
+}
+
+static int masked(int64_t n)
+{
+    for (int i = model.ngains - 1; i > 0; i--) {
+        if (model.gains[i].first <= n)
+            return n < model.gains[i].first + model.settle;
+    }
+    return 0;
+}
+
+static int64_t gain_settled_index(int64_t n)
+{
+    for (int i = model.ngains - 1; i > 0; i--)
+        if (model.gains[i].first <= n + model.gain_delay + 1)
+            return model.gains[i].first + model.settle;
+    return 0;
+}
+
+static int fine_gain_of(uint64_t f)
+{
+    if (f == 0)
+        return 0xFFFF;
+    int s = 0;
+    while (s <= 24 && !((f << s) >= (1ULL << 24) && (f << s) < (1ULL << 26)))
+        s += 2;
+    uint64_t fn = f << s;
+    int64_t v = (int64_t)((fn >> 10) & 0xFFFF);
+    int j = (int)((fn >> 20) & 0x3F);
+    int64_t y = (int64_t)floor(16384.0 / sqrt((j + 0.5) / 64.0) + 0.5);
+    for (int step = 0; step < 2; step++) {
+        int64_t p = (v * y) >> 16;
+        int64_t q = (p * y) >> 14;
+        int64_t w = 49152 - q;
+        if (w < 0)
+            w = 0;
+        y = (y * w) >> 15;
+        if (y > 65535)
+            y = 65535;
+    }
+    int64_t product = (int64_t)model.fine_ref * y;
+    int m = 15 - s / 2;
+    int64_t t = product >> m;
+    if (t >= (1 << 17))
+        return 0xFFFF;
+    int64_t gain = (t + 1) >> 1;
+    return gain > 65535 ? 65535 : (int)gain;
+}
+
+/* Compute the guard background, fine gain and ambient of an accepted boundary */
+static void frame_levels(candidate_t *c)
+{
+    int64_t guard_end = (c->boundary - 1216) >= 0 ? (c->boundary - 1216) / BLOCK_LEN : -1;
+    int64_t pre_first = (c->boundary - 1088) / BLOCK_LEN;
+    int usable = guard_end >= 8 && guard_end <= fx.nblocks;
+    for (int64_t b = guard_end - 8; usable && b < guard_end; b++)
+        usable = fx.block_good[b];
+    if (usable) {
+        int64_t sum = 0;
+        for (int64_t b = guard_end - 8; b < guard_end; b++)
+            sum += fx.block_x[b];
+        fx.background = (int)sat((sum + 16) >> 5, 16);
+    }
+    usable = pre_first >= 0 && pre_first + 16 <= fx.nblocks;
+    for (int64_t b = pre_first; usable && b < pre_first + 16; b++)
+        usable = fx.block_good[b];
+    if (usable) {
+        uint64_t f = 0;
+        for (int64_t b = pre_first; b < pre_first + 16; b++)
+            f += fx.block_q[b];
+        fx.fine_gain = fine_gain_of(2 * f);
+    }
+    if (model.aco)
+        fx.ambient = fx.background;
+    else
+        fx.ambient = (int)sat(rnd_shift((int64_t)fx.background * fx.fine_gain, 14) - model.lut_bias, 16);
+    c->background = fx.background;
+    c->fine_gain = fx.fine_gain;
+    c->ambient = fx.ambient;
+}
+
+/* Frame end that the sequencer would set for an accepted boundary */
+static int64_t span_end(int64_t boundary)
+{
+    for (int i = 0; i < model.nframes; i++) {
+        frame_t *f = &model.frames[i];
+        if (llabs(f->b - boundary) <= 4)
+            return boundary + OFS_DATA0 + (int64_t)SYM_LEN * f->nsym - 64;
+    }
+    return boundary + 4288;
+}
+
+static void accept_pair(int64_t boundary, int64_t n)
+{
+    if (fx.ncandidates >= MAX_CANDIDATES)
+        return;
+    candidate_t *c = &fx.candidates[fx.ncandidates++];
+    memset(c, 0, sizeof(*c));
+    c->boundary = boundary;
+    int64_t preamble = boundary - OFS_PREAMBLE;
+    if (preamble < gain_settled_index(n))
+        return;
+    if (fx.span_set && boundary < fx.span_limit)
+        return;
+    c->accepted = 1;
+    fx.span_limit = span_end(boundary);
+    fx.span_set = 1;
+    frame_levels(c);
+}
+
+/* Form a peak at mark m, evaluated at sample n = m + 2 */
+static void form_peak(int64_t m, int64_t n)
+{
+    int64_t best = m - 2;
+    for (int64_t i = m - 1; i <= m + 2; i++)
+        if (i >= 0 && llabs(fx.corr[i % DET_RING]) > llabs(fx.corr[best % DET_RING]))
+            best = i;
+
+    /* Drop peaks that follow a decision too closely */
+    if (n <= fx.quiet_until)
+        return;
+
+    /* Pair with the oldest stored peak 1088 +/- 2 earlier */
+    for (int i = 0; i < fx.table_count; i++) {
+        int64_t gap = (best - fx.table[i]) & 0xFFFF;
+        if (gap >= 1086 && gap <= 1090) {
+            accept_pair(fx.table[i] - (XCORR_LEN - 1), n);
+            fx.table_count = 0;
+            fx.quiet_until = n + PEAK_GUARD;
+            if (fx.window_end >= 0) {
+                fx.window_end = n + DECISION_CLOSE;
+                fx.decided = 1;
+            }
+            return;
+        }
+    }
+    if (fx.in_window[m % DET_RING]) {
+        if (fx.table_count == PEAK_TABLE) {
+            memmove(fx.table, fx.table + 1, sizeof(int64_t) * (PEAK_TABLE - 1));
+            fx.table_count--;
+        }
+        fx.table[fx.table_count++] = best;
+        fx.last_entry = n;
+        if (fx.window_end < n + PEAK_GUARD + WINDOW_EXTEND)
+            fx.window_end = n + PEAK_GUARD + WINDOW_EXTEND;
+    }
+}
+
+static void fixed_sample(int64_t n, int code, int gain)
+{
+    if (n >= model.length)
+        return;
+
+    /* Convert the code */
+    int64_t c = (code - 2048) - model.adc_offset;
+    int64_t inverse = model.tia_from >= 0 && n >= model.tia_from ? pvl_model_inverse_gain_q14(gain)
+                                                                  : 0x4000;
+    if (!model.enable_known)
+        inverse = pvl_model_inverse_gain_q14(gain);
+    int64_t x = sat(rnd_shift(c * inverse, 12), 16);
+    fx.afe[n] = (int16_t)x;
+
+    /* Accumulate the block history */
+    fx.block_sum_x += x;
+    fx.block_sum_q += (x * x) >> 13;
+    if (masked(n))
+        fx.block_clean = 0;
+    if ((n + 1) % BLOCK_LEN == 0) {
+        int64_t b = n / BLOCK_LEN;
+        fx.block_x[b] = (int32_t)(fx.block_sum_x >> 4);
+        fx.block_q[b] = (uint32_t)(fx.block_sum_q >> 4);
+        fx.block_good[b] = (uint8_t)fx.block_clean;
+        fx.nblocks = b + 1;
+        fx.block_sum_x = 0;
+        fx.block_sum_q = 0;
+        fx.block_clean = 1;
+    }
+
+    /* Remove the running background for detection */
+    int64_t d = x - (fx.r >> 6);
+    int32_t e = (int32_t)((x << 6) - fx.r);
+    int64_t r = fx.r + (fx.e_prev >> 10);
+    r &= (1 << 22) - 1;
+    if (r & (1 << 21))
+        r -= 1 << 22;
+    fx.r = (int32_t)r;
+    fx.e_prev = e;
+    int det = (int)sat(rnd_shift(d, 6), 8);
+    if (det == -128)
+        det = -127;
+
+    /* Update the correlation sums */
+    int slot = (int)(n % DET_RING);
+    fx.ring[slot] = (int8_t)det;
+#define DET_AT(i) ((i) >= 0 ? (int64_t)fx.ring[(i) % DET_RING] : 0)
+    fx.p += (int64_t)det * DET_AT(n - DET_DELAY) - DET_AT(n - DET_DELAY) * DET_AT(n - 2 * DET_DELAY);
+    fx.energy += (int64_t)det * det - DET_AT(n - DET_DELAY) * DET_AT(n - DET_DELAY);
+    fx.e128 += (int64_t)det * det - DET_AT(n - XCORR_LEN) * DET_AT(n - XCORR_LEN);
+    int64_t corr = 0;
+    for (int t = 0; t < XCORR_LEN; t++)
+        corr += fx.sign[t] * DET_AT(n - (XCORR_LEN - 1) + t);
+#undef DET_AT
+    fx.corr[slot] = (int32_t)corr;
+    int64_t e_shift = fx.e128 >> 5;
+    fx.marked[slot] = corr > 0 && e_shift != 0 &&
+                      corr * corr >= ((int64_t)model.xcorr_thresh * e_shift) >> 4;
+
+    /* Run the trigger with hysteresis */
+    int shift = bit_length((uint64_t)fx.energy) - 15;
+    if (shift < 0)
+        shift = 0;
+    int64_t pn = sat(fx.p >> shift, 16);
+    if (pn < -32767)
+        pn = -32767;
+    int64_t rn = fx.energy >> shift;
+    int64_t aq = (pn * pn) >> 14;
+    int64_t bq = (rn * rn) >> 14;
+    int previous = fx.trigger;
+    if (bq != 0 && aq * 65536 >= (int64_t)model.det_thresh * bq)
+        fx.trigger = 1;
+    else if (bq == 0 || aq * 65536 < (int64_t)model.det_release * bq)
+        fx.trigger = 0;
+    int enabled = model.enable_from < 0 ? 0 : n >= model.enable_from;
+    if (!model.enable_known)
+        enabled = 1;
+    if (fx.trigger && !previous && enabled) {
+        fx.window_end = n + WINDOW_LEN;
+        fx.decided = 0;
+    }
+    fx.in_window[slot] = fx.window_end > n;
+
+    /* Form peaks two samples late, once their neighbours are known */
+    int64_t m = n - 2;
+    if (fx.table_count && n - fx.last_entry >= PEAK_IDLE)
+        fx.table_count = 0;
+    if (m >= 0 && fx.marked[m % DET_RING] && m - fx.last_peak > 4) {
+        fx.last_peak = m;
+        form_peak(m, n);
+    }
+    if (fx.window_end >= 0 && fx.window_end == n) {
+        if (!fx.decided)
+            fx.false_alarms++;
+        fx.window_end = -1;
+        fx.decided = 0;
+    }
+}
+
+int pvl_model_fixed_frame(int frame, int64_t *boundary, int *background, int *fine_gain,
+                          int *ambient)
+{
+    frame_t *f = frame_of(frame);
+    if (!f)
+        return -1;
+    for (int i = 0; i < fx.ncandidates; i++) {
+        candidate_t *c = &fx.candidates[i];
+        if (c->accepted && llabs(c->boundary - f->b) <= 4) {
+            *boundary = c->boundary;
+            *background = c->background;
+            *fine_gain = c->fine_gain;
+            *ambient = c->ambient;
+            return 0;
+        }
+    }
+    return -1;
+}
+
+int64_t pvl_model_saturated_total(void)
+{
+    return model.saturated;
+}
+
+int pvl_model_saturated_frame(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f)
+        return -1;
+    int count = 0;
+    for (int64_t n = f->b - OFS_PREAMBLE; n < f->end && n < model.next && n < model.length; n++)
+        count += model.codes[n] == 0 || model.codes[n] == ADC_MAX;
+    return count;
+}
+
+int pvl_model_fixed_candidates(void)
+{
+    int count = 0;
+    for (int i = 0; i < fx.ncandidates; i++)
+        count += fx.candidates[i].accepted;
+    return count;
+}
+
+int pvl_model_fixed_false_alarms(void)
+{
+    return fx.false_alarms;
+}
+
+int pvl_model_afe_samples(int64_t first, int count, int *out)
+{
+    int copied = 0;
+    for (int i = 0; i < count; i++) {
+        int64_t n = first + i;
+        if (n < 0 || n >= model.next || n >= model.length)
+            break;
+        out[i] = fx.afe[n];
+        copied++;
+    }
+    return copied;
+}
+
+/* Bit-exact shared pieces: reciprocal, CORDIC and sine table */
+static int64_t rnd_any(int64_t value, int shift)
+{
+    if (shift > 0)
+        return rnd_shift(value, shift);
+    return value * ((int64_t)1 << -shift);
+}
+
+static int64_t usat(int64_t value, int bits)
+{
+    int64_t top = ((int64_t)1 << bits) - 1;
+    return value < 0 ? 0 : value > top ? top : value;
+}
+
+static void fx_recip(int64_t v, int *shift, int64_t *recip)
+{
+    int s = bit_length((uint64_t)v) - 1;
+    int64_t mant = (v << (23 - s)) & 0xFFFFFF;
+    int64_t x = mant >> 5;
+    int i = (int)((mant >> 15) & 0xFF);
+    int64_t y0 = (int64_t)floor(4096.0 / (1.0 + (i + 0.5) / 256.0) + 0.5);
+    int64_t p = x * y0;
+    int64_t e = ((~p) >> 12) & 0x7FFFF;
+    int64_t q = y0 * e;
+    int64_t r = (q + (1 << 14)) >> 15;
+    *shift = s;
+    *recip = r > 0x8000 ? 0x8000 : r;
+}
+
+static int sign_run(int64_t v)
+{
+    int sign = (int)((v >> 15) & 1);
+    int count = 0;
+    for (int b = 14; b >= 0 && (int)((v >> b) & 1) == sign; b--)
+        count++;
+    return count;
+}
+
+static int fx_cordic(int64_t x, int64_t y)
+{
+    static const int64_t table[16] = {262144, 154753, 81767, 41506, 20834, 10427, 5215, 2608,
+                                      1304,   652,    326,   163,   81,    41,    20,    10};
+    int s = sign_run(x) < sign_run(y) ? sign_run(x) : sign_run(y);
+    int64_t xs = sat(x * ((int64_t)1 << s), 16);
+    int64_t ys = sat(y * ((int64_t)1 << s), 16);
+    int64_t bx, by, z;
+    if (xs >= 0) {
+        bx = xs;
+        by = ys;
+        z = 0;
+    } else if (ys >= 0) {
+        bx = ys;
+        by = -xs;
+        z = 1 << 19;
+    } else {
+        bx = -ys;
+        by = xs;
+        z = -(1 << 19);
+    }
+    bx *= 32;
+    by *= 32;
+    for (int i = 0; i < 16; i++) {
+        int64_t nx, ny;
+        if (by >= 0) {
+            nx = bx + (by >> i);
+            ny = by - (bx >> i);
+            z += table[i];
+        } else {
+            nx = bx - (by >> i);
+            ny = by + (bx >> i);
+            z -= table[i];
+        }
+        bx = nx;
+        by = ny;
+    }
+    int64_t angle = ((z + 16) >> 5) & 0xFFFF;
+    return (int)(angle >= 32768 ? angle - 65536 : angle);
+}
+
+static void fx_sincos(int64_t angle, int64_t *sine, int64_t *cosine)
+{
+    static int64_t tab[513];
+    static int64_t slope[513];
+    static int ready;
+    if (!ready) {
+        for (int j = 0; j <= 512; j++) {
+            tab[j] = (int64_t)floor(65536.0 * sin(j * M_PI / 1024.0) + 0.5);
+            slope[j] = (int64_t)floor(16777216.0 * (M_PI / 32768.0) * sin(j * M_PI / 1024.0) + 0.5);
+        }
+        ready = 1;
+    }
+    int64_t a = angle & 0xFFFF;
+    int quadrant = (int)(a >> 14);
+    int c = (int)((a >> 5) & 0x1FF);
+    int64_t f = a & 31;
+    int64_t s = (tab[c] * 256 + f * slope[512 - c] + 512) >> 10;
+    int64_t k = (tab[512 - c] * 256 - f * slope[c] + 512) >> 10;
+    switch (quadrant) {
+    case 0:
+        *sine = s;
+        *cosine = k;
+        break;
+    case 1:
+        *sine = k;
+        *cosine = -s;
+        break;
+    case 2:
+        *sine = -s;
+        *cosine = -k;
+        break;
+    default:
+        *sine = -k;
+        *cosine = s;
+        break;
+    }
+}
+
+typedef struct {
+    int64_t re;
+    int64_t im;
+} ival_t;
+
+static ival_t fx_rot(ival_t v, int64_t phi)
+{
+    int64_t sn, cs;
+    fx_sincos(phi, &sn, &cs);
+    ival_t out;
+    out.re = sat(rnd_shift(v.re * cs - v.im * sn, 14), 16);
+    out.im = sat(rnd_shift(v.re * sn + v.im * cs, 14), 16);
+    return out;
+}
+
+static uint64_t ones(int64_t v)
+{
+    return (uint64_t)(v < 0 ? -1 - v : v);
+}
+
+static int fx_angle(ival_t z)
+{
+    uint64_t mag = ones(z.re) | ones(z.im);
+    if (z.re == 0 && z.im == 0)
+        return 0;
+    int u = bit_length(mag) - 15;
+    if (u < 0)
+        u = 0;
+    return fx_cordic(z.re >> u, z.im >> u);
+}
+
+static int64_t wrap16(int64_t value)
+{
+    value &= 0xFFFF;
+    return value >= 32768 ? value - 65536 : value;
+}
+
+/* Bit-exact FFT of one centred body, bins 1 to 511 */
+static void fft_twiddle(int m, int64_t *c, int64_t *s)
+{
+    static int64_t q[257];
+    static int ready;
+    if (!ready) {
+        for (int i = 0; i <= 256; i++)
+            q[i] = (int64_t)floor(16384.0 * cos(M_PI * i / 512.0) + 0.5);
+        ready = 1;
+    }
+    int i = m % 256;
+    switch ((m / 256) & 3) {
+    case 0:
+        *c = q[i];
+        *s = q[256 - i];
+        break;
+    case 1:
+        *c = -q[256 - i];
+        *s = q[i];
+        break;
+    case 2:
+        *c = -q[i];
+        *s = -q[256 - i];
+        break;
+    default:
+        *c = q[256 - i];
+        *s = -q[i];
+        break;
+    }
+}
+
+static ival_t fft_rot(ival_t a, int m)
+{
+    int64_t c, s;
+    fft_twiddle(m, &c, &s);
+    int64_t tr = ((a.re * c) >> 12) + ((a.im * s) >> 12);
+    int64_t ti = ((a.im * c) >> 12) - ((a.re * s) >> 12);
+    ival_t out = {rnd_shift(tr, 2), rnd_shift(ti, 2)};
+    return out;
+}
+
+void pvl_model_fft_fixed(const int *x, int *out_re, int *out_im)
+{
+    ival_t a[NHALF];
+    for (int m = 0; m < NHALF; m++) {
+        a[m].re = x[2 * m];
+        a[m].im = x[2 * m + 1];
+    }
+
+    /* Run the nine radix-2^2 stages */
+    for (int stage = 1; stage <= 9; stage++) {
+        int h = 1 << (9 - stage);
+        for (int n = 0; n < NHALF; n++) {
+            if (n & h)
+                continue;
+            ival_t u = a[n];
+            ival_t v = a[n + h];
+            if (stage % 2 == 0 && (n & (2 * h))) {
+                int64_t t = v.re;
+                v.re = v.im;
+                v.im = -t;
+            }
+            if (stage <= 4) {
+                a[n].re = u.re + v.re;
+                a[n].im = u.im + v.im;
+                a[n + h].re = u.re - v.re;
+                a[n + h].im = u.im - v.im;
+            } else {
+                a[n].re = rnd_shift(u.re + v.re, 1);
+                a[n].im = rnd_shift(u.im + v.im, 1);
+                a[n + h].re = rnd_shift(u.re - v.re, 1);
+                a[n + h].im = rnd_shift(u.im - v.im, 1);
+            }
+        }
+        if (stage % 2 == 0) {
+            static const int order[4] = {0, 2, 1, 3};
+            for (int n = 0; n < NHALF; n++) {
+                int q = (n % (4 * h)) / h;
+                int m = (256 / h) * (n % h) * order[q];
+                a[n] = fft_rot(a[n], m);
+            }
+        }
+    }
+
+    /* Reorder with 18-bit saturation */
+    ival_t zs[NHALF];
+    for (int n = 0; n < NHALF; n++) {
+        int r = 0;
+        for (int b = 0; b < 9; b++)
+            if (n & (1 << b))
+                r |= 1 << (8 - b);
+        zs[r].re = sat(a[n].re, 18);
+        zs[r].im = sat(a[n].im, 18);
+    }
+
+    /* Split the real-input bins */
+    out_re[0] = 0;
+    out_im[0] = 0;
+    for (int k = 1; k < NHALF; k++) {
+        ival_t pa = zs[k];
+        ival_t pb = zs[NHALF - k];
+        int64_t sr = pa.re + pb.re;
+        int64_t si = pa.im - pb.im;
+        int64_t dr = pa.re - pb.re;
+        int64_t di = pa.im + pb.im;
+        int64_t c, s;
+        fft_twiddle(k, &c, &s);
+        int64_t tr = ((dr * c) >> 12) + ((di * s) >> 12);
+        int64_t ti = ((di * c) >> 12) - ((dr * s) >> 12);
+        out_re[k] = (int)sat((4 * sr + ti + 4) >> 3, 16);
+        out_im[k] = (int)sat((4 * si - tr + 4) >> 3, 16);
+    }
+}
+
+/* Bit-exact demapper of one group */
+static const struct {
+    int f;
+    int64_t c;
+    int ge;
+    int64_t gm;
+    int64_t pa;
+} demap_constants[11] = {
+    {0, 0, 0, 0, 0},
+    {12, 32768, 27, 32768, 65536}, {11, 23170, 27, 32768, 46341},
+    {10, 20066, 28, 43691, 26755}, {10, 25905, 29, 52429, 20724},
+    {9, 20886, 29, 40330, 12853},  {9, 26545, 30, 49932, 10112},
+    {8, 21085, 30, 39569, 6365},   {8, 26703, 31, 49345, 5026},
+    {7, 21135, 31, 39383, 3175},   {7, 26742, 32, 49200, 2510},
+};
+
+static int demap_axis(int b, int m, int64_t x, int64_t weight, int h, int8_t *llr, int64_t *level)
+{
+    int f = demap_constants[b].f;
+    int levels = 1 << m;
+    int64_t y = sat(rnd_shift(x * demap_constants[b].c, 15), 16);
+    int64_t i = (y + ((int64_t)1 << (m + f))) >> (f + 1);
+    if (i < 0)
+        i = 0;
+    if (i > levels - 1)
+        i = levels - 1;
+    *level = 2 * i - levels + 1;
+    for (int l = 0; l < m; l++) {
+        int p = m - 1 - l;
+        int bit_p = (int)((i >> p) & 1);
+        int bit_up = p + 1 < m ? (int)((i >> (p + 1)) & 1) : 0;
+        int v = bit_p ^ bit_up;
+        int64_t high = (i >> (p + 1)) << (p + 1);
+        int64_t o = bit_p ? high | (((int64_t)1 << p) - 1) : high | ((int64_t)1 << p);
+        int64_t n = i - o;
+        int64_t mid = (2 * i - levels + 1) + (2 * o - levels + 1);
+        int64_t t = 2 * y - mid * ((int64_t)1 << f);
+        int64_t d = v ? -(n * t) : n * t;
+        int64_t value = sat(rnd_any(weight * d, h), 8);
+        if (value < -127)
+            value = -127;
+        llr[l] = (int8_t)value;
+    }
+    return m;
+}
+
+static int demap_group(int b, int64_t x_re, int64_t x_im, int64_t snr, int8_t *llr,
+                       int64_t *energy)
+{
+    int mi = (b + 1) / 2;
+    int mq = b / 2;
+    int64_t product = snr * model.llr_scale;
+    int z = 0;
+    int64_t pm = 0;
+    if (product) {
+        z = 32 - bit_length((uint64_t)product);
+        pm = ((product << z) & 0xFFFFFFFFLL) >> 16;
+    }
+    int64_t weight = (pm * demap_constants[b].gm) >> 16;
+    int h = z + demap_constants[b].ge - 19;
+    if (h > 38)
+        h = 38;
+    int64_t level_i = 0;
+    int64_t level_q = 0;
+    demap_axis(b, mi, x_re, weight, h, llr, &level_i);
+    if (mq)
+        demap_axis(b, mq, x_im, weight, h, llr + mi, &level_q);
+
+    /* Error energy against the decided point */
+    int64_t point_i = rnd_shift(level_i * demap_constants[b].pa, 4);
+    int64_t point_q = mq ? rnd_shift(level_q * demap_constants[b].pa, 4) : 0;
+    int64_t ei = llabs(x_re - point_i);
+    int64_t eq = llabs(x_im - point_q);
+    if (ei > 16384)
+        ei = 16384;
+    if (eq > 16384)
+        eq = 16384;
+    *energy = usat((ei * ei + eq * eq) >> 12, 16);
+    return b;
+}
+
+/* Bit-exact receive chain from the AFE samples to the LLRs */
+static ival_t cmul(ival_t a, ival_t b)
+{
+    ival_t out = {a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re};
+    return out;
+}
+
+static ival_t cconj(ival_t a)
+{
+    ival_t out = {a.re, -a.im};
+    return out;
+}
+
+static ival_t lag_corr(const ival_t *y, const int *known, int lag)
+{
+    ival_t sum = {0, 0};
+    for (int k = lag + 1; k < NHALF; k++) {
+        if (!known[k] || !known[k - lag])
+            continue;
+        ival_t term = cmul(y[k], cconj(y[k - lag]));
+        int64_t sign = (int64_t)known[k] * known[k - lag];
+        sum.re += sign * term.re;
+        sum.im += sign * term.im;
+    }
+    return sum;
+}
+
+/*
+ * LED post-distortion of one frame. Each body sample takes the background
+ * entry whose index it has reached, as the LUT queue activates them.
+ */
+#define LUT_ENTRIES 1024
+
+static struct {
+    int64_t index[MAX_NSYM + 1];
+    int64_t background[MAX_NSYM + 1];
+    int count;
+    int64_t fine_gain;
+} lutp;
+
+static int64_t body_mean(int64_t first)
+{
+    int64_t sum = 0;
+    for (int run = 0; run < 16; run++) {
+        int64_t run_sum = 0;
+        for (int t = 0; t < 64; t++)
+            run_sum += fx.afe[first + 64 * run + t];
+        sum += run_sum >> 4;
+    }
+    return sat((sum + 32) >> 6, 16);
+}
+
+static void lut_frame(int64_t boundary, int background, int fine_gain, int nsym)
+{
+    int64_t header_mean = body_mean(boundary + OFS_HEADER);
+    lutp.index[0] = boundary - 64;
+    lutp.background[0] = background;
+    for (int n = 0; n < nsym; n++) {
+        lutp.index[n + 1] = boundary + 4288 + (int64_t)SYM_LEN * n;
+        lutp.background[n + 1] =
+            sat(background + body_mean(boundary + OFS_DATA0 + (int64_t)SYM_LEN * n) - header_mean, 16);
+    }
+    lutp.count = nsym + 1;
+    lutp.fine_gain = fine_gain;
+}
+
+int pvl_model_lut_word(int index)
+{
+    /* Program an identity curve: the output is the scaled sample around the bias point */
+    int64_t value = sat((int64_t)index * 64 - model.lut_bias, 16);
+    return (int)(((uint32_t)64 << 16) | ((uint32_t)value & 0xFFFF));
+}
+
+static int64_t lut_sample(int64_t n)
+{
+    int64_t background = 0;
+    for (int i = 0; i < lutp.count && lutp.index[i] <= n; i++)
+        background = lutp.background[i];
+    int64_t t = fx.afe[n] - background;
+    int64_t p = rnd_shift(t * lutp.fine_gain, 14);
+    int64_t u = p + model.lut_bias;
+    u = u < 0 ? 0 : u > 65535 ? 65535 : u;
+    int word = pvl_model_lut_word((int)(u >> 6));
+    int64_t value = (int16_t)(word & 0xFFFF);
+    int64_t slope = (int16_t)((word >> 16) & 0xFFFF);
+    return sat(value + rnd_shift(slope * (u & 63), 6), 16);
+}
+
+static int chain_symbol(int64_t start, int64_t bias, int64_t *mean, ival_t *bins)
+{
+    int x[NFFT];
+    int re[NHALF];
+    int im[NHALF];
+    int64_t sum = 0;
+    for (int j = 0; j < NFFT; j++) {
+        int64_t sample = model.lut_en ? lut_sample(start + j) : fx.afe[start + j];
+        sum += sample;
+        x[j] = (int)sat(sample - bias, 16);
+    }
+    *mean = rnd_shift(sum, 10);
+    pvl_model_fft_fixed(x, re, im);
+    for (int k = 0; k < NHALF; k++) {
+        bins[k].re = re[k];
+        bins[k].im = im[k];
+    }
+    return 0;
+}
+
+typedef struct {
+    ival_t gain;
+    int64_t slope;
+} pilot_t;
+
+static pilot_t chain_pilots(const ival_t *y, const ival_t *h, int sp, int symbol_index,
+                            const uint8_t *pilot_bits)
+{
+    ival_t zn[NUM_PILOTS];
+    int64_t energy = 0;
+    for (int m = 0; m < NUM_PILOTS; m++) {
+        int k = 17 + 32 * m;
+        ival_t yp = y[k];
+        if (pilot_bits[(16 * symbol_index + m) % 511]) {
+            yp.re = sat(-yp.re, 16);
+            yp.im = sat(-yp.im, 16);
+        }
+        ival_t z = cmul(yp, cconj(h[k]));
+        zn[m].re = sat(z.re >> sp, 16);
+        zn[m].im = sat(z.im >> sp, 16);
+        energy += h[k].re * h[k].re + h[k].im * h[k].im;
+    }
+
+    /* Take the slope from pilots 256 subcarriers apart */
+    ival_t acc = {0, 0};
+    for (int m = 8; m < NUM_PILOTS; m++) {
+        ival_t term = cmul(zn[m], cconj(zn[m - 8]));
+        acc.re += term.re;
+        acc.im += term.im;
+    }
+    int64_t ap = fx_angle(acc);
+    pilot_t out;
+    out.slope = sat(-ap, 16);
+    ival_t gs = {0, 0};
+    for (int m = 0; m < NUM_PILOTS; m++) {
+        ival_t r = fx_rot(zn[m], rnd_shift(-(17 + 32 * m) * ap, 8));
+        gs.re += r.re;
+        gs.im += r.im;
+    }
+    if (energy == 0) {
+        out.gain.re = 0;
+        out.gain.im = 0;
+        return out;
+    }
+    int t = bit_length((uint64_t)energy) - 24;
+    if (t < 0)
+        t = 0;
+    int sh;
+    int64_t r;
+    fx_recip(energy >> t, &sh, &r);
+    out.gain.re = sat(rnd_any(gs.re * r, sh + t + 1 - sp), 16);
+    out.gain.im = sat(rnd_any(gs.im * r, sh + t + 1 - sp), 16);
+    return out;
+}
+
+static void chain_equalize(int k, ival_t y, ival_t h, int64_t noise, pilot_t pg, ival_t *eq,
+                           int64_t *snr)
+{
+    eq->re = 0;
+    eq->im = 0;
+    *snr = 0;
+    int64_t theta = rnd_shift(-(int64_t)k * pg.slope, 8);
+    int64_t sn, cs;
+    fx_sincos(theta, &sn, &cs);
+    ival_t w = {sat(rnd_shift(pg.gain.re * cs - pg.gain.im * sn, 14), 16),
+                sat(rnd_shift(pg.gain.re * sn + pg.gain.im * cs, 14), 16)};
+    ival_t prod = cmul(h, w);
+    ival_t heff = {sat(rnd_shift(prod.re, 14), 16), sat(rnd_shift(prod.im, 14), 16)};
+    if (heff.re == 0 && heff.im == 0)
+        return;
+    int q = 15 - bit_length(ones(heff.re) | ones(heff.im));
+    ival_t hn = {heff.re * ((int64_t)1 << q), heff.im * ((int64_t)1 << q)};
+    int64_t pn = (hn.re * hn.re + hn.im * hn.im) >> 7;
+    if (pn > (1 << 24) - 1)
+        pn = (1 << 24) - 1;
+    int sh;
+    int64_t r;
+    fx_recip(pn, &sh, &r);
+
+    /* Multiply by the inverse of the channel */
+    ival_t inverse = {sat(rnd_shift(hn.re * r, 15), 17), sat(rnd_shift(-hn.im * r, 15), 17)};
+    ival_t full = cmul(y, inverse);
+    eq->re = sat(rnd_any(full.re, sh - 5 - q), 16);
+    eq->im = sat(rnd_any(full.im, sh - 5 - q), 16);
+    if (noise == 0) {
+        *snr = 65535;
+        return;
+    }
+    int shn;
+    int64_t rn;
+    fx_recip(noise, &shn, &rn);
+    int64_t t = (pn >> 8) * rn;
+    int e = 2 * q + shn - 2;
+    *snr = e < 0 ? 65535 : usat(rnd_any(t, e), 16);
+}
+
+static int chain_ready(frame_t *f);
+
+/* Report statistics fields in quarter dB */
+static int64_t log_q8(uint64_t x)
+{
+    int p = bit_length(x) - 1;
+    int64_t m = p >= 6 ? (int64_t)((x >> (p - 6)) & 63) : (int64_t)((x << (6 - p)) & 63);
+    int64_t t = (int64_t)floor(256.0 * log2(1.0 + m / 64.0) + 0.5);
+    return 256 * (int64_t)p + t;
+}
+
+static int64_t quarter_db(int64_t d)
+{
+    int64_t q = (3083 * d + 32768) >> 16;
+    return q < 0 ? 0 : q > 255 ? 255 : q;
+}
+
+static void report_fields(frame_t *f, int nsym, const int64_t *error_sum, const int64_t *snr,
+                          const int *touched)
+{
+    int64_t count = 0;
+    uint64_t total_error = 0;
+    uint64_t total_snr = 0;
+    memset(f->chain_report, 0, sizeof(f->chain_report));
+    for (int k = 0; k < NHALF; k++) {
+        if (!touched[k] || (model.aco && !(k & 1)))
+            continue;
+        int64_t snr_field = snr[k] ? quarter_db(log_q8((uint64_t)snr[k]) - 1536) : 0;
+        int64_t evm_field = error_sum[k]
+                                ? quarter_db(log_q8((uint64_t)nsym) - log_q8((uint64_t)error_sum[k]) + 3072)
+                                : 255;
+        f->chain_report[6 + k / 4] |= (uint64_t)(snr_field | (evm_field << 8)) << (16 * (k % 4));
+        count++;
+        total_error += (uint64_t)error_sum[k];
+        total_snr += (uint64_t)snr[k];
+    }
+    int64_t mean_evm = 0;
+    int64_t mean_snr = 0;
+    if (count) {
+        mean_evm = total_error ? (3083 * (log_q8(total_error) - log_q8((uint64_t)nsym) -
+                                          log_q8((uint64_t)count) - 3072) + 32768) >> 16
+                               : -32768;
+        mean_snr = total_snr ? (3083 * (log_q8(total_snr) - log_q8((uint64_t)count) - 1536) +
+                                32768) >> 16
+                             : -32768;
+    }
+    f->chain_report[5] = ((uint64_t)(mean_evm & 0xFFFF) << 32) | ((uint64_t)(mean_snr & 0xFFFF) << 48);
+}
+
+int pvl_model_fixed_report_beat(int frame, int beat, int64_t *data)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || beat < 5 || beat > 133 || !chain_ready(f))
+        return -1;
+    *data = (int64_t)f->chain_report[beat];
+    return 0;
+}
+
+static int chain_run(frame_t *f)
+{
+    int index = (int)(f - model.frames);
+    int64_t boundary;
+    int background, fine_gain, ambient;
+    f->chain_done = 1;
+    f->chain_ok = 0;
+    if (model.sco_en)
+        return -1;
+    if (pvl_model_fixed_frame(index, &boundary, &background, &fine_gain, &ambient))
+        return -1;
+    if (model.lut_en)
+        lut_frame(boundary, background, fine_gain, f->nsym);
+    int nsym = f->nsym;
+    int nspec = 3 + nsym;
+    ival_t *bins = calloc((size_t)nspec * NHALF, sizeof(ival_t));
+
+    /* Centre and transform every body */
+    int64_t bias = model.bias_reg;
+    for (int s = 0; s < nspec; s++) {
+        int64_t offset = s == 0 ? 0 : s == 1 ? OFS_TRAIN2 : s == 2 ? OFS_HEADER
+                                                                 : OFS_DATA0 + (int64_t)SYM_LEN * (s - 3);
+        int64_t start = boundary + offset - model.backoff;
+        int64_t mean;
+        chain_symbol(start, bias, &mean, bins + (size_t)s * NHALF);
+        bias = mean;
+    }
+
+    /* Estimate the channel from the training pair */
+    uint8_t seq[511];
+    uint8_t pilot_bits[511];
+    pn_sequence(SEED_TRAINING, 511, seq);
+    pn_sequence(SEED_PILOTS, 511, pilot_bits);
+    int known[NHALF];
+    int active[NHALF];
+    int na = 0;
+    memset(known, 0, sizeof(known));
+    for (int k = 1; k < NHALF; k++)
+        if (is_active(k)) {
+            known[k] = 1 - 2 * seq[na];
+            active[na++] = k;
+        }
+    const ival_t *y1 = bins;
+    const ival_t *y2 = bins + NHALF;
+    ival_t p1 = lag_corr(y1, known, 32);
+    ival_t p2 = lag_corr(y2, known, 32);
+    int64_t a1 = fx_angle(p1);
+    int64_t d = wrap16(fx_angle(lag_corr(y2, known, 256)) - fx_angle(lag_corr(y1, known, 256)));
+    int64_t init_rate = sat(rnd_shift(-964 * d, 4), 24);
+    ival_t hd[NHALF];
+    int64_t nd[NHALF];
+    int64_t phi1[NHALF];
+    for (int i = 0; i < na; i++) {
+        int k = active[i];
+        phi1[i] = rnd_shift(-k * a1, 5);
+        ival_t r1 = fx_rot(y1[k], phi1[i]);
+        ival_t r2 = fx_rot(y2[k], phi1[i] + rnd_shift(-k * d, 8));
+        ival_t sum = {r1.re + r2.re, r1.im + r2.im};
+        ival_t diff = {r1.re - r2.re, r1.im - r2.im};
+        hd[i].re = sat(known[k] * rnd_shift(sum.re, 1), 16);
+        hd[i].im = sat(known[k] * rnd_shift(sum.im, 1), 16);
+        nd[i] = usat(rnd_shift(diff.re * diff.re + diff.im * diff.im, 5), 16);
+    }
+    ival_t h[NHALF];
+    int64_t noise[NHALF];
+    memset(h, 0, sizeof(h));
+    memset(noise, 0, sizeof(noise));
+    for (int i = 0; i < na; i++) {
+        int64_t sr = 0, si = 0, sn = 0;
+        int count = 0;
+        for (int j = i - model.smooth; j <= i + model.smooth; j++) {
+            if (j < 0 || j >= na)
+                continue;
+            sr += hd[j].re;
+            si += hd[j].im;
+            sn += nd[j];
+            count++;
+        }
+        int64_t recip = (int64_t)floor(32768.0 / count + 0.5);
+        ival_t hs = {sat(rnd_shift(recip * sr, 15), 16), sat(rnd_shift(recip * si, 15), 16)};
+        h[active[i]] = fx_rot(hs, -phi1[i]);
+        noise[active[i]] = usat(rnd_shift(recip * sn, 15), 16);
+    }
+    uint64_t mag = 0;
+    for (int m = 0; m < NUM_PILOTS; m++)
+        mag |= ones(h[17 + 32 * m].re) | ones(h[17 + 32 * m].im);
+    int sp = 2 * bit_length(mag) - 13;
+    if (sp < 0)
+        sp = 0;
+
+    /* Decode the header */
+    int copies = model.aco ? HDR_COPIES_ACO : HDR_COPIES_DCO;
+    const ival_t *yh = bins + 2 * NHALF;
+    pilot_t pg;
+    pg.gain.re = 16384;
+    pg.gain.im = 0;
+    pg.slope = sat(rnd_shift(51 * init_rate, 10), 16);
+    int64_t sums[64];
+    memset(sums, 0, sizeof(sums));
+    int j = 0;
+    for (int k = 1; k < NHALF; k++) {
+        if (!is_data(k))
+            continue;
+        if (j < 64 * copies) {
+            ival_t eq;
+            int64_t snr, energy;
+            int8_t llr[10];
+            chain_equalize(k, yh[k], h[k], noise[k], pg, &eq, &snr);
+            demap_group(1, eq.re, eq.im, snr, llr, &energy);
+            sums[j % 64] += -llr[0];
+        }
+        j++;
+    }
+    uint64_t header = 0;
+    for (int i = 0; i < 64; i++)
+        if (sums[i] < 0)
+            header |= (uint64_t)1 << (63 - i);
+    f->chain_header = header;
+    int mod = (int)((header >> 56) & 15);
+    int table = (int)((header >> 54) & 3);
+    int hdr_ok = pvl_model_crc16(header >> 16) == (header & 0xFFFF) && (header >> 60) == 1 &&
+                 mod <= 10 && ((header >> 43) & 0x7FF) == (uint64_t)nsym;
+
+    /* Measure the fine offset over training and header */
+    int header_known[NHALF];
+    memset(header_known, 0, sizeof(header_known));
+    for (int m = 0; m < NUM_PILOTS; m++)
+        header_known[17 + 32 * m] = 1 - 2 * pilot_bits[m % 511];
+    j = 0;
+    for (int k = 1; k < NHALF; k++) {
+        if (!is_data(k))
+            continue;
+        if (j < 64 * copies)
+            header_known[k] = 1 - 2 * (int)((header >> (63 - (j % 64))) & 1);
+        j++;
+    }
+    ival_t ph = {0, 0};
+    if (hdr_ok)
+        ph = lag_corr(yh, header_known, 32);
+    uint64_t all = ones(p1.re) | ones(p1.im) | ones(p2.re) | ones(p2.im) | ones(ph.re) |
+                   ones(ph.im);
+    int u = bit_length(all) - 15;
+    if (u < 0)
+        u = 0;
+    ival_t q1 = {p1.re >> u, p1.im >> u};
+    ival_t q2 = fx_rot((ival_t){p2.re >> u, p2.im >> u}, 0);
+    ival_t qh = fx_rot((ival_t){ph.re >> u, ph.im >> u}, 0);
+    ival_t total = {q1.re + q2.re + qh.re, q1.im + q2.im + qh.im};
+    int64_t af = wrap16(fx_angle(total) + 2048 * model.backoff);
+    f->chain_fine = (int)rnd_shift(-af, 5);
+
+    /* Demap the data symbols */
+    int per_symbol = 0;
+    for (int k = 1; k < NHALF; k++)
+        if (is_data(k)) {
+            int b = mod ? mod : model.tables[table][k];
+            per_symbol += b > 10 ? 0 : b;
+        }
+    f->chain_per_symbol = per_symbol;
+    free(f->chain_llrs);
+    f->chain_llrs = calloc((size_t)nsym * per_symbol + 1, 1);
+    int64_t error_sum[NHALF];
+    int64_t last_snr[NHALF];
+    int touched[NHALF];
+    memset(error_sum, 0, sizeof(error_sum));
+    memset(last_snr, 0, sizeof(last_snr));
+    memset(touched, 0, sizeof(touched));
+    for (int n = 0; n < nsym; n++) {
+        const ival_t *y = bins + (size_t)(3 + n) * NHALF;
+        pilot_t pgd = chain_pilots(y, h, sp, n + 1, pilot_bits);
+        int8_t *out = f->chain_llrs + (size_t)n * per_symbol;
+        for (int k = 1; k < NHALF; k++) {
+            ival_t eq;
+            int64_t snr, energy;
+            chain_equalize(k, y[k], h[k], noise[k], pgd, &eq, &snr);
+            if (model.aco && !(k & 1))
+                snr = 0;
+            last_snr[k] = snr;
+            if (!is_data(k))
+                continue;
+            int b = mod ? mod : model.tables[table][k];
+            if (b <= 0 || b > 10)
+                continue;
+            demap_group(b, eq.re, eq.im, snr, out, &energy);
+            touched[k] = 1;
+            error_sum[k] = usat(error_sum[k] + energy, 24);
+            out += b;
+        }
+    }
+    report_fields(f, nsym, error_sum, last_snr, touched);
+    free(bins);
+    f->chain_ok = hdr_ok && header == f->header;
+    return f->chain_ok ? 0 : -1;
+}
+
+static int chain_ready(frame_t *f)
+{
+    if (!f->chain_done) {
+        if (model.next < f->end + 8)
+            return 0;
+        chain_run(f);
+    }
+    return f->chain_ok;
+}
+
+static int chain_ready_index(int frame)
+{
+    frame_t *f = frame_of(frame);
+    return f ? chain_ready(f) : 0;
+}
+
+int pvl_model_fixed_fine(int frame, int *fine)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !chain_ready(f))
+        return -1;
+    *fine = f->chain_fine;
+    return 0;
+}
+
+int pvl_model_fixed_llr(int frame, int symbol, int index)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !chain_ready(f) || symbol < 0 || symbol >= f->nsym || index < 0 ||
+        index >= f->chain_per_symbol)
+        return 0;
+    return f->chain_llrs[(size_t)symbol * f->chain_per_symbol + index];
+}
+
+/* Unit-level access to the shared pieces */
+int pvl_model_fixed_recip(int value, int *shift)
+{
+    int64_t recip;
+    fx_recip(value, shift, &recip);
+    return (int)recip;
+}
+
+int pvl_model_fixed_cordic(int x, int y)
+{
+    return fx_cordic(x, y);
+}
+
+void pvl_model_fixed_sincos(int angle, int *sine, int *cosine)
+{
+    int64_t s, c;
+    fx_sincos(angle, &s, &c);
+    *sine = (int)s;
+    *cosine = (int)c;
+}
+
+int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int noise,
+                             int gain_re, int gain_im, int slope, int *eq_re, int *eq_im)
+{
+    ival_t y = {y_re, y_im};
+    ival_t h = {h_re, h_im};
+    pilot_t pg;
+    pg.gain.re = gain_re;
+    pg.gain.im = gain_im;
+    pg.slope = slope;
+    ival_t eq;
+    int64_t snr;
+    chain_equalize(k, y, h, noise, pg, &eq, &snr);
+    *eq_re = (int)eq.re;
+    *eq_im = (int)eq.im;
+    return (int)snr;
+}

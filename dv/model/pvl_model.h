@@ -1,0 +1,125 @@
+/* Pamplona-VLC reference model API */
+#ifndef PVL_MODEL_H
+#define PVL_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Scenario set-up, called before pvl_model_build */
+void pvl_model_reset(void);
+int pvl_model_set_channel(const char *name);
+void pvl_model_set_build(int aco_build);
+void pvl_model_set_snr(double snr_db);
+void pvl_model_set_sco(double ppm);
+void pvl_model_set_seed(int seed);
+void pvl_model_set_lead_in(int samples);
+void pvl_model_set_backoff(int samples);
+void pvl_model_set_gain_delay(int samples);
+void pvl_model_set_frames(int count);
+void pvl_model_set_frame(int frame, int mod, int table, int nsym, int guard);
+void pvl_model_set_frame_gain(int frame, int code);
+void pvl_model_set_frame_jitter(int on);
+void pvl_model_set_table_entry(int table, int k, int bits);
+int pvl_model_get_table_entry(int table, int k);
+int pvl_model_build(void);
+const char *pvl_model_error(void);
+
+/* ADC stream and TIA gain */
+int pvl_model_next_adc(void);
+int64_t pvl_model_advance(int64_t count);
+int64_t pvl_model_sample_index(void);
+int64_t pvl_model_stream_length(void);
+void pvl_model_gain_apply(int code, int64_t first_sample);
+int pvl_model_gain_delay(void);
+int pvl_model_inverse_gain_q14(int code);
+int pvl_model_frame_gain(int frame);
+
+/* True events */
+int pvl_model_num_frames(void);
+double pvl_model_true_start(int frame);
+double pvl_model_channel_delay(void);
+double pvl_model_sco_ppm(void);
+int64_t pvl_model_frame_b(int frame);
+int64_t pvl_model_frame_end(int frame);
+int64_t pvl_model_eos_sample(int frame, int symbol);
+double pvl_model_symbol_start(int frame, int symbol);
+
+/* Expected outputs */
+int64_t pvl_model_frame_header(int frame);
+int pvl_model_frame_field(int frame, int field);
+int pvl_model_symbol_bits(int frame, int symbol);
+int pvl_model_llr_beats(int frame);
+int pvl_model_llr_beat(int frame, int beat, int64_t *data, int *keep,
+                       int *user, int *last, int *tx_bits, int *exact);
+int pvl_model_report_expect(int frame, int *status, int64_t *b,
+                            int64_t *header, int *gain_code);
+int pvl_model_check_hard(int frame);
+
+/* Double-precision receiver and analysis */
+void pvl_model_set_rx_timing(int detected);
+int pvl_model_rx_frame(int frame);
+double pvl_model_rx_evm_db(int frame);
+double pvl_model_rx_ber(int frame);
+double pvl_model_ber_limit(int frame);
+int pvl_model_rx_chest(int frame, double *h_re, double *h_im, double *noise);
+int pvl_model_rx_bins(int frame, int symbol, double *re, double *im);
+int pvl_model_tx_spectrum(int frame, int symbol, double *re, double *im);
+double pvl_model_tx_scale(int frame, int symbol);
+int pvl_model_codes(int64_t first, int count, int *out);
+double pvl_model_noise_var(void);
+void pvl_model_fft(int n, const double *in_re, const double *in_im,
+                   double *out_re, double *out_im, int inverse);
+void pvl_model_bussgang(double low, double high, double mean, double sigma,
+                        double *alpha, double *clip_var);
+uint16_t pvl_model_crc16(uint64_t bits48);
+int pvl_model_pn_bit(int seed, int index);
+int pvl_model_bitexact_unit(int unit);
+const char *pvl_model_bitexact_name(int unit);
+const char *pvl_model_bitexact_note(int unit);
+
+/* Bit-exact path */
+void pvl_model_set_register(int addr, int value);
+int pvl_model_fixed_frame(int frame, int64_t *boundary, int *background, int *fine_gain,
+                          int *ambient);
+int pvl_model_fixed_candidates(void);
+int64_t pvl_model_saturated_total(void);
+int pvl_model_saturated_frame(int frame);
+int pvl_model_fixed_fine(int frame, int *fine);
+int pvl_model_fixed_llr(int frame, int symbol, int index);
+int pvl_model_lut_word(int index);
+int pvl_model_fixed_report_beat(int frame, int beat, int64_t *data);
+int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int noise,
+                             int gain_re, int gain_im, int slope, int *eq_re, int *eq_im);
+void pvl_model_fft_fixed(const int *x, int *out_re, int *out_im);
+int pvl_model_fixed_recip(int value, int *shift);
+int pvl_model_fixed_cordic(int x, int y);
+void pvl_model_fixed_sincos(int angle, int *sine, int *cosine);
+int pvl_model_fixed_false_alarms(void);
+int pvl_model_afe_samples(int64_t first, int count, int *out);
+
+/* Frame fields for pvl_model_frame_field */
+enum {
+    PVL_FIELD_MOD = 0,
+    PVL_FIELD_TABLE = 1,
+    PVL_FIELD_NSYM = 2,
+    PVL_FIELD_SEQ = 3,
+    PVL_FIELD_GUARD = 4
+};
+
+/* Symbol numbering for spectra, bins and starts */
+enum {
+    PVL_SYM_PREAMBLE = -1,
+    PVL_SYM_TRAIN1 = 0,
+    PVL_SYM_TRAIN2 = 1,
+    PVL_SYM_HEADER = 2,
+    PVL_SYM_DATA0 = 3
+};
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

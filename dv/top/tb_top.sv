@@ -1,0 +1,1078 @@
+// Pamplona-VLC top-level testbench
+`timescale 1ns / 1ps
+`include "pvl_defs.vh"
+
+`ifndef ACO_BUILD
+`define ACO_BUILD 0
+`endif
+
+module tb_top;
+
+  localparam int AcoBuild = `ACO_BUILD;
+  localparam int LFix = `PVL_L_FIX;
+  localparam int RptBeats = `PVL_RPT_BEATS;
+  localparam int ResetClocks = 16;
+  localparam int DrainClocks = 12000;
+  localparam int CommitClocks = 2100;
+
+  // Model interface
+  import "DPI-C" function void pvl_model_reset();
+  import "DPI-C" function int pvl_model_set_channel(input string name);
+  import "DPI-C" function void pvl_model_set_build(input int aco);
+  import "DPI-C" function void pvl_model_set_snr(input real snr_db);
+  import "DPI-C" function void pvl_model_set_sco(input real ppm);
+  import "DPI-C" function void pvl_model_set_seed(input int seed);
+  import "DPI-C" function void pvl_model_set_lead_in(input int samples);
+  import "DPI-C" function void pvl_model_set_frames(input int count);
+  import "DPI-C" function void pvl_model_set_frame(
+    input int frame, input int modulation, input int loading, input int nsym, input int guard);
+  import "DPI-C" function int pvl_model_get_table_entry(input int loading, input int k);
+  import "DPI-C" function int pvl_model_build();
+  import "DPI-C" function string pvl_model_error();
+  import "DPI-C" function int pvl_model_next_adc();
+  import "DPI-C" function longint pvl_model_stream_length();
+  import "DPI-C" function void pvl_model_gain_apply(input int code, input longint first_sample);
+  import "DPI-C" function int pvl_model_gain_delay();
+  import "DPI-C" function int pvl_model_inverse_gain_q14(input int code);
+  import "DPI-C" function int pvl_model_frame_gain(input int frame);
+  import "DPI-C" function void pvl_model_set_frame_gain(input int frame, input int code);
+  import "DPI-C" function void pvl_model_set_frame_jitter(input int on);
+  import "DPI-C" function real pvl_model_true_start(input int frame);
+  import "DPI-C" function longint pvl_model_frame_b(input int frame);
+  import "DPI-C" function longint pvl_model_frame_end(input int frame);
+  import "DPI-C" function longint pvl_model_eos_sample(input int frame, input int symbol);
+  import "DPI-C" function longint pvl_model_frame_header(input int frame);
+  import "DPI-C" function int pvl_model_frame_field(input int frame, input int field);
+  import "DPI-C" function int pvl_model_llr_beats(input int frame);
+  import "DPI-C" function int pvl_model_llr_beat(
+    input int frame, input int beat, output longint data, output int keep, output int user,
+    output int last, output int tx_bits, output int exact);
+  import "DPI-C" function int pvl_model_report_expect(
+    input int frame, output int status, output longint boundary, output longint header,
+    output int gain_code);
+  import "DPI-C" function real pvl_model_rx_evm_db(input int frame);
+  import "DPI-C" function real pvl_model_ber_limit(input int frame);
+  import "DPI-C" function void pvl_model_set_register(input int addr, input int value);
+  import "DPI-C" function int pvl_model_fixed_frame(
+    input int frame, output longint boundary, output int background, output int fine_gain,
+    output int ambient);
+  import "DPI-C" function int pvl_model_fixed_false_alarms();
+  import "DPI-C" function int pvl_model_fixed_fine(input int frame, output int fine);
+  import "DPI-C" function real pvl_model_sco_ppm();
+  import "DPI-C" function int pvl_model_lut_word(input int index);
+  import "DPI-C" function int pvl_model_fixed_report_beat(
+    input int frame, input int beat, output longint data);
+  import "DPI-C" function longint pvl_model_saturated_total();
+  import "DPI-C" function int pvl_model_saturated_frame(input int frame);
+  import "DPI-C" function string pvl_model_bitexact_note(input int unit);
+  import "DPI-C" function int pvl_model_bitexact_unit(input int unit);
+  import "DPI-C" function string pvl_model_bitexact_name(input int unit);
+
+  // Clock, reset and timebase
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [63:0] timebase;
+  longint unsigned cycle = 0;
+
+  always #0.9375 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    timebase <= timebase + 64'd1;
+  end
+
+  // Ports
+  logic [`PVL_ADC_W-1:0] s_adc_data;
+  logic s_adc_valid;
+  logic [`PVL_GAIN_W-1:0] m_gain_code;
+  logic m_gain_apply;
+  logic s_apb_psel;
+  logic s_apb_penable;
+  logic s_apb_pwrite;
+  logic [`PVL_APB_ADDR_W-1:0] s_apb_paddr;
+  logic [31:0] s_apb_pwdata;
+  logic [3:0] s_apb_pstrb;
+  logic [2:0] s_apb_pprot;
+  logic [31:0] s_apb_prdata;
+  logic s_apb_pready;
+  logic s_apb_pslverr;
+  logic [63:0] m_llr_tdata;
+  logic [7:0] m_llr_tkeep;
+  logic [`PVL_LLR_TUSER_W-1:0] m_llr_tuser;
+  logic m_llr_tlast;
+  logic m_llr_tvalid;
+  logic m_llr_tready;
+  logic [63:0] m_rpt_tdata;
+  logic [`PVL_RPT_TUSER_W-1:0] m_rpt_tuser;
+  logic m_rpt_tlast;
+  logic m_rpt_tvalid;
+  logic m_rpt_tready;
+  logic irq;
+
+  pvl_top #(
+    .ACO_BUILD(AcoBuild)
+  ) dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_adc_data(s_adc_data),
+    .s_adc_valid(s_adc_valid),
+    .m_gain_code(m_gain_code),
+    .m_gain_apply(m_gain_apply),
+    .timebase(timebase),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite(s_apb_pwrite),
+    .s_apb_paddr(s_apb_paddr),
+    .s_apb_pwdata(s_apb_pwdata),
+    .s_apb_pstrb(s_apb_pstrb),
+    .s_apb_pprot(s_apb_pprot),
+    .s_apb_prdata(s_apb_prdata),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .m_llr_tdata(m_llr_tdata),
+    .m_llr_tkeep(m_llr_tkeep),
+    .m_llr_tuser(m_llr_tuser),
+    .m_llr_tlast(m_llr_tlast),
+    .m_llr_tvalid(m_llr_tvalid),
+    .m_llr_tready(m_llr_tready),
+    .m_rpt_tdata(m_rpt_tdata),
+    .m_rpt_tuser(m_rpt_tuser),
+    .m_rpt_tlast(m_rpt_tlast),
+    .m_rpt_tvalid(m_rpt_tvalid),
+    .m_rpt_tready(m_rpt_tready),
+    .irq(irq)
+  );
+
+  // Test settings
+  string test_name = "top_regs";
+  string channel_name = "flat";
+  int llr_ready_pct = 80;
+  int rpt_ready_pct = 50;
+  real snr_db = 40.0;
+  int num_frames = 0;
+  int model_seed = 1;
+  int uses_tables = 0;
+  int uses_lut = 0;
+  longint stream_length = 0;
+  longint watchdog_limit = 0;
+
+  // Results
+  int errors = 0;
+  int llr_beats_seen = 0;
+  int llr_frames_done = 0;
+  int reports_seen = 0;
+  int lfix_checked = 0;
+  int lfix_min = 0;
+  int lfix_max = 0;
+  int fine_misses = 0;
+  int fine_checked = 0;
+  real fine_worst = 0.0;
+  longint bits_checked = 0;
+  longint bit_errors = 0;
+  int gain_strobes = 0;
+  bit sco_enabled = 1'b1;
+  int exact_beats = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("[%0d] %s", cycle, message);
+  endtask
+
+  // ADC driver: one sample per clock from the model, never stalled
+  logic adc_running = 1'b0;
+  longint adc_driven = 0;
+  longint adc_first_cycle = -1;
+  logic [63:0] adc_first_timebase;
+
+  always @(posedge clk) begin
+    if (adc_running) begin
+      s_adc_data <= 12'(pvl_model_next_adc());
+      s_adc_valid <= 1'b1;
+      if (adc_driven == 0) begin
+        adc_first_cycle <= cycle + 1;
+        adc_first_timebase <= timebase + 64'd1;
+      end
+      adc_driven <= adc_driven + 1;
+    end else begin
+      s_adc_valid <= 1'b0;
+    end
+  end
+
+  // Sample i is accepted at cycle adc_first_cycle + i, with timebase adc_first_timebase + i.
+  function automatic longint accept_cycle(input longint index);
+    return adc_first_cycle + index;
+  endfunction
+
+  // Index of the sample accepted at the current edge
+  function automatic longint accepted_now();
+    return longint'(cycle) - adc_first_cycle;
+  endfunction
+
+  // TIA follows the gain strobe after the programmed delay
+  int gain_delay = 16;
+  always @(posedge clk) begin
+    if (rst_n && m_gain_apply) begin
+      gain_strobes++;
+      pvl_model_gain_apply(int'(m_gain_code), accepted_now() + gain_delay);
+      $display("[%0d] gain code %0d applied from sample %0d", cycle, m_gain_code,
+               accepted_now() + gain_delay);
+    end
+  end
+
+  // APB master
+  initial begin
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = 1'b0;
+    s_apb_paddr = '0;
+    s_apb_pwdata = '0;
+    s_apb_pstrb = '0;
+    s_apb_pprot = '0;
+    m_llr_tready = 1'b0;
+    m_rpt_tready = 1'b0;
+    s_adc_data = '0;
+    s_adc_valid = 1'b0;
+  end
+
+  task automatic apb_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                            output int waits);
+    int guard;
+    @(posedge clk);
+    s_apb_psel <= 1'b1;
+    s_apb_penable <= 1'b0;
+    s_apb_pwrite <= write;
+    s_apb_paddr <= addr;
+    s_apb_pwdata <= wdata;
+    s_apb_pstrb <= write ? strb : 4'h0;
+    s_apb_pprot <= 3'($urandom_range(0, 7));
+    @(posedge clk);
+    s_apb_penable <= 1'b1;
+    waits = 0;
+    guard = 0;
+    @(posedge clk);
+    while (!s_apb_pready) begin
+      waits++;
+      guard++;
+      if (guard > 100) begin
+        fail($sformatf("APB access to 0x%04h: no pready in 100 clocks", addr));
+        break;
+      end
+      @(posedge clk);
+    end
+    rdata = s_apb_prdata;
+    err = s_apb_pslverr;
+    s_apb_psel <= 1'b0;
+    s_apb_penable <= 1'b0;
+    s_apb_pwrite <= 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [15:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    apb_access(1'b1, addr, data, strb, rdata, err, waits);
+    if (err) fail($sformatf("APB write 0x%08h to 0x%04h got PSLVERR", data, addr));
+  endtask
+
+  task automatic apb_read(input logic [15:0] addr, output logic [31:0] data);
+    bit err;
+    int waits;
+    apb_access(1'b0, addr, 32'h0, 4'h0, data, err, waits);
+    if (err) fail($sformatf("APB read of 0x%04h got PSLVERR", addr));
+  endtask
+
+  task automatic apb_expect(input logic [15:0] addr, input logic [31:0] expected,
+                            input logic [31:0] mask = 32'hFFFF_FFFF);
+    logic [31:0] data;
+    apb_read(addr, data);
+    if ((data & mask) !== (expected & mask))
+      fail($sformatf("register 0x%04h reads 0x%08h, expected 0x%08h (mask 0x%08h)", addr, data,
+                     expected, mask));
+  endtask
+
+  task automatic apb_expect_error(input bit write, input logic [15:0] addr,
+                                  input logic [31:0] data = 32'hA5A5_5A5A,
+                                  input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    apb_access(write, addr, data, strb, rdata, err, waits);
+    if (!err) fail($sformatf("%s of 0x%04h: PSLVERR expected", write ? "write" : "read", addr));
+    if (!write && rdata !== 32'h0)
+      fail($sformatf("read of 0x%04h with PSLVERR returned 0x%08h", addr, rdata));
+  endtask
+
+  // Write a shadowed register and tell the model
+  task automatic write_config(input logic [15:0] addr, input logic [31:0] data);
+    apb_write(addr, data);
+    pvl_model_set_register(int'(addr), int'(data));
+  endtask
+
+  // Poll STATUS until COMMIT_PENDING clears
+  task automatic wait_commit(input int limit);
+    logic [31:0] status;
+    longint start = cycle;
+    do begin
+      apb_read(`PVL_REG_STATUS, status);
+      if (cycle - start > limit) begin
+        fail($sformatf("COMMIT_PENDING still set %0d clocks after the commit", cycle - start));
+        return;
+      end
+    end while (status[0]);
+    $display("[%0d] commit done after %0d clocks, epoch %0d", cycle, cycle - start, status[1]);
+  endtask
+
+  // Stream checkers
+  int llr_frame = 0;
+  int llr_beat = 0;
+  int llr_frame_errors = 0;
+  int llr_frame_bits = 0;
+  logic llr_waiting = 1'b0;
+  int headers_seen = 0;
+  int pending_beats[$];
+  logic [63:0] pending_data[$];
+  longint llr_last_transfer = 0;
+  int rpt_frame = 0;
+  int last_background = 0;
+  int last_ambient = 0;
+  logic [15:0] last_fine = '0;
+  logic [63:0] last_stamp = '0;
+  logic [63:0] rpt_beats[RptBeats];
+  int rpt_index = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_llr_tready <= 1'b0;
+      m_rpt_tready <= 1'b0;
+      llr_waiting <= 1'b0;
+    end else begin
+      if (m_llr_tvalid && !llr_waiting) check_presentation();
+      if (m_llr_tvalid && m_llr_tready) begin
+        check_llr_beat();
+        llr_last_transfer = cycle;
+      end
+      llr_waiting <= m_llr_tvalid && !m_llr_tready;
+      if (m_rpt_tvalid && m_rpt_tready) take_report_beat();
+      m_llr_tready <= ($urandom_range(0, 99) < llr_ready_pct);
+      m_rpt_tready <= ($urandom_range(0, 99) < rpt_ready_pct);
+    end
+  end
+
+  // Measure L_FIX on the clock an EOS beat is first presented
+  task automatic check_presentation();
+    int symbol;
+    longint sample;
+    longint expected_cycle;
+    int latency;
+    if (!m_llr_tuser[`PVL_TUSER_EOS] || llr_frame >= num_frames) return;
+    symbol = int'(m_llr_tuser[`PVL_TUSER_SYMBOL]);
+    sample = pvl_model_eos_sample(llr_frame, symbol);
+    if (sample < 0) return;
+    expected_cycle = accept_cycle(sample) + LFix;
+    latency = int'(longint'(cycle) - accept_cycle(sample));
+    if (lfix_checked == 0 || latency < lfix_min) lfix_min = latency;
+    if (lfix_checked == 0 || latency > lfix_max) lfix_max = latency;
+    lfix_checked++;
+    if (sco_enabled) begin
+      // Slips move the last raw sample, so only the bound is checked here
+      if (latency < LFix - 2)
+        fail($sformatf("frame %0d symbol %0d: EOS presented early, %0d clocks", llr_frame, symbol,
+                       latency));
+    end else if (llr_last_transfer < expected_cycle - 1) begin
+      if (latency != LFix)
+        fail($sformatf("frame %0d symbol %0d: EOS presented %0d clocks after sample %0d, L_FIX %0d",
+                       llr_frame, symbol, latency, sample, LFix));
+    end else if (latency < LFix) begin
+      fail($sformatf("frame %0d symbol %0d: EOS presented early, %0d clocks", llr_frame, symbol,
+                     latency));
+    end
+  endtask
+
+  // Skip to the frame whose header arrived, and report the frames passed over
+  task automatic resync_llr_frame();
+    for (int f = llr_frame; f < num_frames; f++) begin
+      if (pvl_model_frame_header(f) == m_llr_tdata) begin
+        if (f != llr_frame)
+          fail($sformatf("frames %0d to %0d missing on the LLR stream", llr_frame, f - 1));
+        llr_frames_done += f - llr_frame;
+        llr_frame = f;
+        return;
+      end
+    end
+  endtask
+
+  task automatic check_llr_beat();
+    longint data;
+    int keep;
+    int user;
+    int last;
+    int tx_bits;
+    int exact;
+    int count;
+    llr_beats_seen++;
+    if (llr_frame >= num_frames) begin
+      fail($sformatf("LLR beat 0x%016h tuser 0x%04h after the last expected frame", m_llr_tdata,
+                     m_llr_tuser));
+      return;
+    end
+    if (m_llr_tuser[`PVL_TUSER_ABORT]) begin
+      fail($sformatf("frame %0d: abort beat after %0d beats", llr_frame, llr_beat));
+      check_llr_values();
+      next_llr_frame();
+      return;
+    end
+    if (llr_beat == 0 && m_llr_tuser[`PVL_TUSER_HEADER]) begin
+      resync_llr_frame();
+      headers_seen = llr_frame + 1;
+    end
+    void'(pvl_model_llr_beat(llr_frame, llr_beat, data, keep, user, last, tx_bits, exact));
+    if (m_llr_tkeep !== 8'(keep) || m_llr_tuser !== 16'(user) || m_llr_tlast !== 1'(last)) begin
+      fail($sformatf("frame %0d beat %0d: tkeep 0x%02h tuser 0x%04h tlast %0d, expected 0x%02h 0x%04h %0d",
+                     llr_frame, llr_beat, m_llr_tkeep, m_llr_tuser, m_llr_tlast, keep, user, last));
+    end
+    if (llr_beat == 0) begin
+      if (m_llr_tdata !== data)
+        fail($sformatf("frame %0d: header beat 0x%016h, expected 0x%016h", llr_frame, m_llr_tdata,
+                       data));
+    end else begin
+      count = $countones(keep);
+      for (int lane = 0; lane < count; lane++) begin
+        logic signed [7:0] llr;
+        llr = m_llr_tdata[8*lane+:8];
+        if (llr == -8'sd128) fail($sformatf("frame %0d beat %0d: LLR -128", llr_frame, llr_beat));
+        if ((llr <= 0) != tx_bits[lane]) llr_frame_errors++;
+        llr_frame_bits++;
+      end
+      pending_beats.push_back(llr_beat);
+      pending_data.push_back(m_llr_tdata);
+    end
+    llr_beat++;
+    if (m_llr_tlast) begin
+      if (llr_beat != pvl_model_llr_beats(llr_frame))
+        fail($sformatf("frame %0d: tlast after %0d beats, expected %0d", llr_frame, llr_beat,
+                       pvl_model_llr_beats(llr_frame)));
+      finish_llr_frame();
+    end
+  endtask
+
+  // Compare LLR values once the model has the whole frame
+  task automatic check_llr_values();
+    longint data;
+    int keep;
+    int user;
+    int last;
+    int tx_bits;
+    int exact;
+    int mismatches = 0;
+    foreach (pending_beats[i]) begin
+      void'(pvl_model_llr_beat(llr_frame, pending_beats[i], data, keep, user, last, tx_bits, exact));
+      if (exact == 0) continue;
+      exact_beats++;
+      for (int lane = 0; lane < $countones(keep); lane++) begin
+        if (pending_data[i][8*lane+:8] !== data[8*lane+:8]) begin
+          mismatches++;
+          if (mismatches <= 8)
+            fail($sformatf("frame %0d beat %0d lane %0d: LLR %0d, expected %0d", llr_frame,
+                           pending_beats[i], lane, $signed(pending_data[i][8*lane+:8]),
+                           $signed(data[8*lane+:8])));
+        end
+      end
+    end
+    if (mismatches > 8)
+      fail($sformatf("frame %0d: %0d LLR values differ from the model in all", llr_frame,
+                     mismatches));
+    pending_beats.delete();
+    pending_data.delete();
+  endtask
+
+  task automatic finish_llr_frame();
+    real limit;
+    real rate;
+    check_llr_values();
+    limit = pvl_model_ber_limit(llr_frame);
+    rate = llr_frame_bits ? real'(llr_frame_errors) / real'(llr_frame_bits) : 0.0;
+    bits_checked += llr_frame_bits;
+    bit_errors += llr_frame_errors;
+    $display("[%0d] frame %0d LLRs done: %0d beats, %0d bit errors in %0d (limit %.2e), model EVM %.2f dB",
+             cycle, llr_frame, llr_beat, llr_frame_errors, llr_frame_bits, limit,
+             pvl_model_rx_evm_db(llr_frame));
+    if (rate > limit)
+      fail($sformatf("frame %0d: hard-decision error rate %.2e above the model's %.2e", llr_frame,
+                     rate, limit));
+    next_llr_frame();
+  endtask
+
+  task automatic next_llr_frame();
+    llr_frames_done++;
+    llr_frame++;
+    llr_beat = 0;
+    llr_frame_errors = 0;
+    llr_frame_bits = 0;
+  endtask
+
+  task automatic take_report_beat();
+    if (rpt_index < RptBeats) rpt_beats[rpt_index] = m_rpt_tdata;
+    if (m_rpt_tuser[0]) fail($sformatf("report %0d: abort beat", rpt_frame));
+    rpt_index++;
+    if (m_rpt_tlast) begin
+      if (rpt_index != RptBeats)
+        fail($sformatf("report %0d: tlast on beat %0d", rpt_frame, rpt_index - 1));
+      else check_report();
+      rpt_index = 0;
+      rpt_frame++;
+      reports_seen++;
+    end else if (rpt_index >= RptBeats) begin
+      fail($sformatf("report %0d: no tlast on beat %0d", rpt_frame, RptBeats - 1));
+    end
+  endtask
+
+  task automatic check_report();
+    int status;
+    longint boundary;
+    longint header;
+    int gain_code;
+    longint got_boundary;
+    int count;
+    real fine;
+    real start;
+    real miss;
+    bit fixed;
+    longint fixed_boundary;
+    int background;
+    int fine_gain;
+    int ambient;
+    int fine_expected;
+    longint expected_beat;
+    int report_mismatches = 0;
+    if (rpt_frame >= num_frames) begin
+      fail($sformatf("report %0d beyond the %0d frames sent", rpt_frame, num_frames));
+      return;
+    end
+    for (int f = rpt_frame; f < num_frames; f++) begin
+      if (longint'(rpt_beats[2][47:16]) - pvl_model_frame_b(f) <= 4 &&
+          pvl_model_frame_b(f) - longint'(rpt_beats[2][47:16]) <= 4) begin
+        if (f != rpt_frame) fail($sformatf("reports %0d to %0d missing", rpt_frame, f - 1));
+        reports_seen += f - rpt_frame;
+        rpt_frame = f;
+        break;
+      end
+    end
+    void'(pvl_model_report_expect(rpt_frame, status, boundary, header, gain_code));
+    fixed = pvl_model_fixed_frame(rpt_frame, fixed_boundary, background, fine_gain, ambient) == 0;
+    if (fixed) begin
+      last_background = background;
+      last_ambient = ambient;
+      if (longint'(rpt_beats[2][47:16]) != fixed_boundary)
+        fail($sformatf("report %0d: B %0d, bit-exact detection gives %0d", rpt_frame,
+                       rpt_beats[2][47:16], fixed_boundary));
+      if ($signed(rpt_beats[4][15:0]) != ambient)
+        fail($sformatf("report %0d: ambient %0d, expected %0d (background %0d, fine gain 0x%04h)",
+                       rpt_frame, $signed(rpt_beats[4][15:0]), ambient, background, fine_gain));
+    end else begin
+      $display("[%0d] report %0d: the bit-exact detection found no boundary for this frame", cycle,
+               rpt_frame);
+    end
+    if (pvl_model_fixed_fine(rpt_frame, fine_expected) == 0 &&
+        $signed(rpt_beats[2][15:0]) != fine_expected)
+      fail($sformatf("report %0d: fine offset %0d/64, bit-exact chain gives %0d/64", rpt_frame,
+                     $signed(rpt_beats[2][15:0]), fine_expected));
+    if (!sco_enabled && rpt_beats[5][31:0] !== 32'h0)
+      fail($sformatf("report %0d: SCO rate %0d with the loop off", rpt_frame,
+                     $signed(rpt_beats[5][31:0])));
+    last_fine = rpt_beats[2][15:0];
+    last_stamp = rpt_beats[1];
+    count = int'(rpt_beats[0][63:32]);
+    got_boundary = longint'(rpt_beats[2][47:16]);
+    fine = real'($signed(rpt_beats[2][15:0])) / 64.0;
+    start = pvl_model_true_start(rpt_frame);
+    $display("[%0d] report %0d: status 0x%04h count %0d B %0d fine %0d/64 gain %0d header 0x%016h",
+             cycle, rpt_frame, rpt_beats[0][15:0], count, got_boundary,
+             $signed(rpt_beats[2][15:0]), rpt_beats[2][53:48], rpt_beats[3]);
+    if (sco_enabled)
+      $display("[%0d] report %0d: SCO rate %.2f ppm, %0d slips, %0d inserts", cycle, rpt_frame,
+               real'($signed(rpt_beats[5][31:0])) / 1073.741824, rpt_beats[4][47:32],
+               rpt_beats[4][63:48]);
+    if (rpt_beats[0][15:0] !== 16'(status))
+      fail($sformatf("report %0d: status 0x%04h, expected 0x%04h", rpt_frame, rpt_beats[0][15:0],
+                     status));
+    if (rpt_beats[0][31:16] !== 16'h0) fail($sformatf("report %0d: reserved bits set", rpt_frame));
+    if (count != rpt_frame + 1)
+      fail($sformatf("report %0d: frame count %0d, expected %0d", rpt_frame, count, rpt_frame + 1));
+    if (got_boundary != boundary && !(start - real'(boundary) > 0.375 ||
+                                      real'(boundary) - start > 0.375))
+      fail($sformatf("report %0d: B %0d, expected %0d (true start %.4f)", rpt_frame, got_boundary,
+                     boundary, start));
+    if (rpt_beats[1] !== adc_first_timebase + 64'(got_boundary))
+      fail($sformatf("report %0d: timestamp 0x%016h, expected 0x%016h for sample %0d", rpt_frame,
+                     rpt_beats[1], adc_first_timebase + 64'(got_boundary), got_boundary));
+    miss = real'(got_boundary) + fine - start;
+    if (miss < 0) miss = -miss;
+    if (miss > fine_worst) fine_worst = miss;
+    fine_checked++;
+    if (miss > 1.0 / 64.0 + 1e-9) begin
+      fine_misses++;
+      $display("[%0d] report %0d: frame start %.4f is %.4f samples from the true %.4f", cycle,
+               rpt_frame, real'(got_boundary) + fine, miss, start);
+    end
+    if (rpt_beats[2][53:48] !== 6'(gain_code))
+      fail($sformatf("report %0d: gain code %0d, expected %0d", rpt_frame, rpt_beats[2][53:48],
+                     gain_code));
+    if (rpt_beats[2][63:54] !== 10'h0) fail($sformatf("report %0d: reserved bits set", rpt_frame));
+    if (pvl_model_saturated_frame(rpt_frame) == 0 && rpt_beats[4][31:16] !== 16'h0)
+      fail($sformatf("report %0d: %0d saturated samples, none were sent", rpt_frame,
+                     rpt_beats[4][31:16]));
+    if (rpt_beats[3] !== header)
+      fail($sformatf("report %0d: header 0x%016h, expected 0x%016h", rpt_frame, rpt_beats[3],
+                     header));
+    if (!sco_enabled && rpt_beats[4][63:32] !== 32'h0)
+      fail($sformatf("report %0d: %0d slips and %0d inserts without SCO", rpt_frame,
+                     rpt_beats[4][47:32], rpt_beats[4][63:48]));
+    if (pvl_model_fixed_report_beat(rpt_frame, 5, expected_beat) == 0) begin
+      if (rpt_beats[5][63:32] !== expected_beat[63:32])
+        fail($sformatf("report %0d: mean EVM %0d and SNR %0d (quarter dB), expected %0d and %0d",
+                       rpt_frame, $signed(rpt_beats[5][47:32]), $signed(rpt_beats[5][63:48]),
+                       $signed(expected_beat[47:32]), $signed(expected_beat[63:48])));
+      for (int j = 6; j < RptBeats; j++) begin
+        void'(pvl_model_fixed_report_beat(rpt_frame, j, expected_beat));
+        if (rpt_beats[j] !== expected_beat) begin
+          report_mismatches++;
+          if (report_mismatches <= 4)
+            fail($sformatf("report %0d beat %0d: 0x%016h, expected 0x%016h", rpt_frame, j,
+                           rpt_beats[j], expected_beat));
+        end
+      end
+    end
+    for (int j = 0; j < RptBeats - 6; j++) begin
+      for (int i = 0; i < 4; i++) begin
+        int k = 4 * j + i;
+        if ((k == 0 || (AcoBuild != 0 && k % 2 == 0)) && rpt_beats[6+j][16*i+:16] !== 16'h0)
+          fail($sformatf("report %0d: subcarrier %0d is inactive and reports 0x%04h", rpt_frame, k,
+                         rpt_beats[6+j][16*i+:16]));
+      end
+    end
+  endtask
+
+  // Protocol assertions
+  property stream_holds(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);
+  endproperty
+
+  llr_hold :
+  assert property (stream_holds(m_llr_tvalid, m_llr_tready,
+                                {m_llr_tdata, m_llr_tkeep, m_llr_tuser, m_llr_tlast}))
+  else fail("LLR beat withdrawn or changed while stalled");
+
+  rpt_hold :
+  assert property (stream_holds(m_rpt_tvalid, m_rpt_tready,
+                                {m_rpt_tdata, m_rpt_tuser, m_rpt_tlast}))
+  else fail("report beat withdrawn or changed while stalled");
+
+  gain_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) m_gain_apply |=> !m_gain_apply)
+  else fail("gain strobe longer than one clock");
+
+  gain_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_gain_apply |=> $stable(m_gain_code) || m_gain_apply)
+  else fail("gain code changed without a strobe");
+
+  apb_ready_idle :
+  assert property (@(posedge clk) !rst_n |=> !s_apb_pready && !m_llr_tvalid && !m_rpt_tvalid && !m_gain_apply)
+  else fail("port active in the clock after reset");
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (watchdog_limit > 0 && cycle > watchdog_limit)
+      $fatal(1, "watchdog: test %s still running after %0d clocks", test_name, cycle);
+  end
+
+  // Scenario set-up
+  task automatic setup_scenario();
+    int guard = `PVL_GUARD_MIN;
+    pvl_model_reset();
+    pvl_model_set_build(AcoBuild);
+    pvl_model_set_seed(model_seed);
+    case (test_name)
+      "top_regs": begin
+        num_frames = 0;
+      end
+      "top_clean_mod2": begin
+        num_frames = 1;
+        pvl_model_set_frame(0, 2, 0, 4, 8704);
+      end
+      "top_mod_sweep": begin
+        num_frames = 10;
+        snr_db = 45.0;
+        for (int f = 0; f < 10; f++) pvl_model_set_frame(f, f + 1, 0, 2, 8704);
+      end
+      "top_table": begin
+        num_frames = 4;
+        snr_db = 45.0;
+        uses_tables = 1;
+        for (int f = 0; f < 4; f++) pvl_model_set_frame(f, 0, f, 2, 8704);
+      end
+      "top_lut_identity": begin
+        num_frames = 2;
+        uses_lut = 1;
+        for (int f = 0; f < 2; f++) pvl_model_set_frame(f, 4, 0, 3, 8704);
+      end
+      "top_gain_change": begin
+        num_frames = 4;
+        for (int f = 0; f < 4; f++) begin
+          pvl_model_set_frame(f, 4, 0, 1, guard);
+          pvl_model_set_frame_gain(f, 8 + 4 * (f % 2));
+        end
+      end
+      "top_timestamp": begin
+        num_frames = 100;
+        snr_db = 15.0;
+        void'($value$plusargs("frames=%d", num_frames));
+        pvl_model_set_frame_jitter(1);
+        for (int f = 0; f < num_frames; f++) pvl_model_set_frame(f, 2, 0, 1, guard);
+      end
+      "top_back_to_back": begin
+        num_frames = 5;
+        for (int f = 0; f < 5; f++) pvl_model_set_frame(f, 4, 0, 1 + f % 3, guard);
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    void'($value$plusargs("snr=%f", snr_db));
+    void'($value$plusargs("channel=%s", channel_name));
+    if (pvl_model_set_channel(channel_name) != 0)
+      $fatal(1, "channel %s: %s", channel_name, pvl_model_error());
+    pvl_model_set_snr(snr_db);
+    pvl_model_set_frames(num_frames);
+    stream_length = longint'(pvl_model_build());
+    if (stream_length < 0) $fatal(1, "model build failed: %s", pvl_model_error());
+    gain_delay = pvl_model_gain_delay();
+    watchdog_limit = stream_length + 200000;
+    $display("test %s: %s build, channel %s, %.1f dB, %0d frames, %0d samples, model seed %0d",
+             test_name, AcoBuild ? "ACO" : "DCO", channel_name, snr_db, num_frames, stream_length,
+             model_seed);
+    for (int f = 0; f < num_frames; f++)
+      $display("  frame %0d: MOD %0d table %0d N %0d guard %0d, B %0d, true start %.4f", f,
+               pvl_model_frame_field(f, 0), pvl_model_frame_field(f, 1),
+               pvl_model_frame_field(f, 2), pvl_model_frame_field(f, 4), pvl_model_frame_b(f),
+               pvl_model_true_start(f));
+  endtask
+
+  // Register smoke test
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] value;
+    logic [31:0] mask;
+  } reg_entry_t;
+
+  task automatic register_smoke();
+    reg_entry_t status_regs[$];
+    reg_entry_t shadow_regs[$];
+    logic [31:0] data;
+    logic [31:0] pattern;
+    logic [15:0] unmapped[$];
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+
+    $display("[%0d] reset values of the status registers", cycle);
+    status_regs = '{
+      '{`PVL_REG_ID, `PVL_ID_VALUE, 32'hFFFF_FFFF},
+      '{`PVL_REG_BUILD, {16'(LFix), 15'h0, 1'(AcoBuild)}, 32'hFFFF_0001},
+      '{`PVL_REG_CTRL, 32'h0, 32'h7},
+      '{`PVL_REG_STATUS, 32'h0, 32'h7},
+      '{`PVL_REG_IRQ_STATUS, 32'h0, 32'hFF},
+      '{`PVL_REG_IRQ_ENABLE, 32'h0, 32'hFF},
+      '{`PVL_REG_CNT_FRAMES, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_CNT_HDR_ERR, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_CNT_LLR_DROP, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_CNT_RPT_DROP, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_CNT_FALSE, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_CNT_REJECT, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_CNT_NO_STATS, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_SAT_TOTAL, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_SAT_FRAME, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_SLIPS, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_INSERTS, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_GAIN_NOW, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_BACKGROUND, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_AMBIENT, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_SCO_RATE, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_FINE_OFFSET, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_STAMP_LO, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_STAMP_HI, 32'h0, 32'hFFFF_FFFF}
+    };
+    foreach (status_regs[i]) apb_expect(status_regs[i].addr, status_regs[i].value, status_regs[i].mask);
+
+    $display("[%0d] reset values and write masks of the shadowed registers", cycle);
+    shadow_regs = '{
+      '{`PVL_REG_ADC_OFFSET, 32'h0, 32'h0000_0FFF},
+      '{`PVL_REG_GAIN_TIMING, 32'h0000_2010, 32'h0000_FFFF},
+      '{`PVL_REG_AGC_CTRL, 32'h0, 32'h0000_3F01},
+      '{`PVL_REG_AGC_TARGET, 32'h0000_0800, 32'h0000_FFFF},
+      '{`PVL_REG_AGC_LIMITS, 32'h0010_3F00, 32'hFFFF_3F3F},
+      '{`PVL_REG_DET_THRESH, 32'h4000_8000, 32'hFFFF_FFFF},
+      '{`PVL_REG_XCORR_THRESH, 32'h0000_4000, 32'h0000_FFFF},
+      '{`PVL_REG_LUT_CTRL, 32'h0, 32'h0000_0003},
+      '{`PVL_REG_LUT_BIAS, 32'h0000_8000, 32'h0000_FFFF},
+      '{`PVL_REG_FINE_REF, 32'h0000_0800, 32'h0000_FFFF},
+      '{`PVL_REG_BACKOFF, 32'h0000_0008, 32'h0000_003F},
+      '{`PVL_REG_SCO_GAINS, 32'h0040_0400, 32'hFFFF_FFFF},
+      '{`PVL_REG_CHEST_CTRL, 32'h0000_0002, 32'h0000_0107},
+      '{`PVL_REG_CLIP_LEVELS, 32'h7FFF_8000, 32'hFFFF_FFFF},
+      '{`PVL_REG_BIAS, 32'h0, 32'h0000_FFFF},
+      '{`PVL_REG_LLR_SCALE, 32'h0000_0100, 32'h0000_FFFF},
+      '{`PVL_REG_TABLE_BANK, 32'h0, 32'h0000_0001},
+      '{`PVL_REG_EQ_CTRL, 32'h0000_0002, 32'h0000_0003}
+    };
+    foreach (shadow_regs[i]) begin
+      apb_expect(shadow_regs[i].addr, shadow_regs[i].value, shadow_regs[i].mask);
+      pattern = $urandom();
+      apb_write(shadow_regs[i].addr, pattern);
+      apb_expect(shadow_regs[i].addr, pattern, shadow_regs[i].mask);
+      apb_write(shadow_regs[i].addr, ~pattern);
+      apb_expect(shadow_regs[i].addr, ~pattern, shadow_regs[i].mask);
+    end
+
+    $display("[%0d] byte strobes on register writes", cycle);
+    apb_write(`PVL_REG_AGC_TARGET, 32'h0000_1234);
+    apb_write(`PVL_REG_AGC_TARGET, 32'h0000_ABCD, 4'b0010);
+    apb_expect(`PVL_REG_AGC_TARGET, 32'h0000_AB34, 32'h0000_FFFF);
+    apb_write(`PVL_REG_AGC_TARGET, 32'h0000_00EF, 4'b0001);
+    apb_expect(`PVL_REG_AGC_TARGET, 32'h0000_ABEF, 32'h0000_FFFF);
+    foreach (shadow_regs[i]) apb_write(shadow_regs[i].addr, shadow_regs[i].value);
+    foreach (shadow_regs[i]) apb_expect(shadow_regs[i].addr, shadow_regs[i].value, shadow_regs[i].mask);
+
+    $display("[%0d] TIA gain table reset values", cycle);
+    for (int g = 0; g < 64; g++) apb_expect(16'(`PVL_WIN_TIA_BASE + 4 * g), 32'h0000_4000, 32'h0000_FFFF);
+    apb_write(`PVL_WIN_TIA_BASE + 16'h0004, 32'h0000_2345);
+    apb_expect(`PVL_WIN_TIA_BASE + 16'h0004, 32'h0000_2345, 32'h0000_FFFF);
+    apb_write(`PVL_WIN_TIA_BASE + 16'h0004, 32'h0000_4000);
+
+    $display("[%0d] PSLVERR on unmapped addresses and read-only registers", cycle);
+    unmapped = '{16'h0018, 16'h001C, 16'h0068, 16'h00FC, 16'h0148, 16'h01FC, 16'h0300, 16'h0FFC,
+                 16'h3FFC, 16'h5000, 16'h7FFC, 16'h8400, 16'hC000, 16'hFFFC};
+    foreach (unmapped[i]) begin
+      apb_expect_error(1'b0, unmapped[i]);
+      apb_expect_error(1'b1, unmapped[i]);
+    end
+    apb_expect_error(1'b0, 16'h0002);
+    apb_expect_error(1'b1, 16'h0101);
+    apb_expect_error(1'b0, `PVL_WIN_LUT_BASE + 16'h0013);
+    apb_expect_error(1'b1, `PVL_REG_ID);
+    apb_expect_error(1'b1, `PVL_REG_BUILD);
+    apb_expect_error(1'b1, `PVL_REG_STATUS);
+    apb_expect_error(1'b1, `PVL_REG_CNT_FRAMES);
+    apb_expect(`PVL_REG_ID, `PVL_ID_VALUE);
+
+    $display("[%0d] RAM windows: wait state, strobes and range", cycle);
+    apb_access(1'b1, `PVL_WIN_LUT_BASE + 16'h0010, 32'h1234_5678, 4'hF, rdata, err, waits);
+    if (err || waits != 1) fail($sformatf("LUT window write: PSLVERR %0d, %0d wait states", err, waits));
+    apb_access(1'b0, `PVL_WIN_LUT_BASE + 16'h0010, 32'h0, 4'h0, rdata, err, waits);
+    if (err || waits != 1 || rdata !== 32'h1234_5678)
+      fail($sformatf("LUT window read: 0x%08h, PSLVERR %0d, %0d wait states", rdata, err, waits));
+    apb_access(1'b0, `PVL_REG_ID, 32'h0, 4'h0, rdata, err, waits);
+    if (waits != 0) fail($sformatf("register read took %0d wait states", waits));
+    apb_access(1'b1, `PVL_WIN_LUT_BASE + 16'h0010, 32'h0, 4'h7, rdata, err, waits);
+    if (!err || waits != 1)
+      fail($sformatf("LUT window write with a partial strobe: PSLVERR %0d, %0d wait states", err,
+                     waits));
+    apb_expect(`PVL_WIN_LUT_BASE + 16'h0010, 32'h1234_5678);
+    apb_write(`PVL_WIN_TABLE_BASE + 16'h0008, 32'hAAAA_5555);
+    apb_expect(`PVL_WIN_TABLE_BASE + 16'h0008, 32'hAAAA_5555);
+    apb_expect_error(1'b1, `PVL_WIN_TABLE_BASE + 16'h0008, 32'h0000_000B);
+    apb_expect_error(1'b1, `PVL_WIN_TABLE_BASE + 16'h0008, 32'hF000_0000);
+    apb_expect_error(1'b1, `PVL_WIN_TABLE_BASE + 16'h0008, 32'h0000_0000, 4'h1);
+    apb_expect(`PVL_WIN_TABLE_BASE + 16'h0008, 32'hAAAA_5555);
+
+    $display("[%0d] commit while disabled", cycle);
+    apb_expect(`PVL_REG_CTRL, 32'h0, 32'h7);
+    apb_write(`PVL_REG_IRQ_ENABLE, 32'h0000_0020);
+    apb_write(`PVL_REG_CTRL, 32'h0000_0004);
+    apb_expect(`PVL_REG_CTRL, 32'h0, 32'h6);
+    wait_commit(CommitClocks + 200);
+    apb_expect(`PVL_REG_STATUS, 32'h2, 32'h3);
+    apb_expect(`PVL_REG_IRQ_STATUS, 32'h20, 32'hFF);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b1) fail("irq low with COMMIT_DONE set and enabled");
+    apb_write(`PVL_REG_IRQ_STATUS, 32'h0000_0020);
+    apb_expect(`PVL_REG_IRQ_STATUS, 32'h0, 32'hFF);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) fail("irq high after the status was cleared");
+
+    // Commit on an enabled idle link, which stays pending until the tagged sample drains
+    $display("[%0d] commit while enabled and idle", cycle);
+    apb_write(`PVL_REG_LLR_SCALE, 32'h0000_0180);
+    apb_write(`PVL_REG_CTRL, 32'h0000_0001);
+    apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+    apb_expect(`PVL_REG_STATUS, 32'h1, 32'h1);
+    apb_expect_error(1'b1, `PVL_REG_CTRL, 32'h0000_0005);
+    apb_expect_error(1'b1, `PVL_REG_LLR_SCALE, 32'h0000_0200);
+    apb_expect_error(1'b1, `PVL_WIN_LUT_BASE + 16'h0010, 32'h0);
+    apb_expect_error(1'b1, `PVL_WIN_TABLE_BASE, 32'h0);
+    apb_expect_error(1'b1, `PVL_WIN_TIA_BASE, 32'h0);
+    apb_expect(`PVL_REG_LLR_SCALE, 32'h0000_0180, 32'h0000_FFFF);
+    apb_expect(`PVL_REG_CTRL, 32'h1, 32'h7);
+    wait_commit(CommitClocks + 200);
+    apb_expect(`PVL_REG_STATUS, 32'h0, 32'h3);
+    apb_write(`PVL_REG_LLR_SCALE, 32'h0000_0100);
+    apb_expect(`PVL_REG_LLR_SCALE, 32'h0000_0100, 32'h0000_FFFF);
+    apb_write(`PVL_REG_IRQ_ENABLE, 32'h0);
+    apb_write(`PVL_REG_CTRL, 32'h0);
+    apb_expect(`PVL_REG_CTRL, 32'h0, 32'h7);
+
+    $display("[%0d] soft reset while idle", cycle);
+    apb_write(`PVL_REG_CTRL, 32'h0000_0002);
+    apb_expect(`PVL_REG_CTRL, 32'h0, 32'h2);
+    apb_expect(`PVL_REG_ID, `PVL_ID_VALUE);
+  endtask
+
+  // Receiver programming for frame tests
+  task automatic program_receiver();
+    logic [31:0] word;
+    $display("[%0d] programming the TIA gain table", cycle);
+    for (int g = 0; g < 64; g++)
+      apb_write(16'(`PVL_WIN_TIA_BASE + 4 * g), 32'(pvl_model_inverse_gain_q14(g)));
+    write_config(`PVL_REG_GAIN_TIMING, {16'h0, 8'd32, 8'(gain_delay)});
+    write_config(`PVL_REG_AGC_CTRL, {18'h0, 6'(pvl_model_frame_gain(0)), 8'h0});
+    write_config(`PVL_REG_ADC_OFFSET, 32'h0000_0800);
+    write_config(`PVL_REG_LUT_BIAS, AcoBuild ? 32'h0 : 32'h0000_8000);
+
+    // Turn the SCO loop off on channels without SCO, so the model can follow every LLR
+    sco_enabled = pvl_model_sco_ppm() != 0.0;
+    write_config(`PVL_REG_EQ_CTRL, sco_enabled ? 32'h0000_0002 : 32'h0);
+    apb_write(`PVL_REG_IRQ_ENABLE, 32'h0000_00FF);
+    if (uses_tables) begin
+      $display("[%0d] loading tables into bank 1", cycle);
+      for (int w = 0; w < 256; w++) begin
+        word = '0;
+        for (int e = 0; e < 8; e++) word[4*e+:4] = 4'(pvl_model_get_table_entry(w / 64, 8 * (w % 64) + e));
+        apb_write(16'(`PVL_WIN_TABLE_BASE + 4 * w), word);
+      end
+      for (int w = 0; w < 256; w += 37) begin
+        word = '0;
+        for (int e = 0; e < 8; e++) word[4*e+:4] = 4'(pvl_model_get_table_entry(w / 64, 8 * (w % 64) + e));
+        apb_expect(16'(`PVL_WIN_TABLE_BASE + 4 * w), word);
+      end
+      apb_write(`PVL_REG_TABLE_BANK, 32'h1);
+    end
+    if (uses_lut) begin
+      $display("[%0d] LED LUT into bank 1", cycle);
+      for (int i = 0; i < `PVL_LUT_ENTRIES; i++)
+        apb_write(16'(`PVL_WIN_LUT_BASE + 4 * i), 32'(pvl_model_lut_word(i)));
+      for (int i = 0; i < `PVL_LUT_ENTRIES; i += 97)
+        apb_expect(16'(`PVL_WIN_LUT_BASE + 4 * i), 32'(pvl_model_lut_word(i)));
+      write_config(`PVL_REG_LUT_CTRL, 32'h0000_0003);
+    end
+    apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+    pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
+    wait_commit(CommitClocks + 200);
+  endtask
+
+  // Wait for every frame's LLRs and report, changing the gain after each decoded header
+  task automatic wait_outputs();
+    longint last_sample;
+    int gain_frame = 0;
+    int code = pvl_model_frame_gain(0);
+    last_sample = pvl_model_frame_end(num_frames - 1);
+    while (adc_driven < last_sample + LFix + DrainClocks &&
+           (llr_frames_done < num_frames || reports_seen < num_frames)) begin
+      @(posedge clk);
+      if (gain_frame + 1 < num_frames && headers_seen > gain_frame) begin
+        gain_frame++;
+        if (pvl_model_frame_gain(gain_frame) != code) begin
+          code = pvl_model_frame_gain(gain_frame);
+          $display("[%0d] header of frame %0d seen, gain code %0d requested", cycle,
+                   gain_frame - 1, code);
+          write_config(`PVL_REG_AGC_CTRL, {18'h0, 6'(code), 8'h0});
+          apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+        end
+      end
+    end
+    if (llr_frames_done < num_frames)
+      fail($sformatf("only %0d of %0d frames completed on the LLR stream", llr_frames_done,
+                     num_frames));
+    if (reports_seen < num_frames)
+      fail($sformatf("only %0d of %0d reports arrived", reports_seen, num_frames));
+  endtask
+
+  task automatic check_counters();
+    logic [31:0] data;
+    $display("[%0d] counters after the run", cycle);
+    apb_expect(`PVL_REG_CNT_FRAMES, 32'(num_frames));
+    apb_expect(`PVL_REG_CNT_HDR_ERR, 32'h0);
+    apb_expect(`PVL_REG_CNT_LLR_DROP, 32'h0);
+    apb_expect(`PVL_REG_CNT_REJECT, 32'h0);
+    apb_expect(`PVL_REG_CTRL, 32'h1, 32'h7);
+    apb_expect(`PVL_REG_BACKGROUND, 32'(last_background));
+    apb_expect(`PVL_REG_AMBIENT, 32'(last_ambient));
+    apb_expect(`PVL_REG_FINE_OFFSET, {{16{last_fine[15]}}, last_fine});
+    if (!sco_enabled) apb_expect(`PVL_REG_SCO_RATE, 32'h0);
+    apb_expect(`PVL_REG_STAMP_LO, last_stamp[31:0]);
+    apb_expect(`PVL_REG_STAMP_HI, last_stamp[63:32]);
+    apb_expect(`PVL_REG_IRQ_STATUS, 32'h0000_0021, 32'h0000_00EF);
+    if (irq !== 1'b1) fail("irq low with FRAME_DONE set and enabled");
+    apb_expect(`PVL_REG_SAT_TOTAL, 32'(pvl_model_saturated_total()));
+    apb_read(`PVL_REG_CNT_FALSE, data);
+    $display("[%0d] false alarms: %0d counted, %0d in the model", cycle, data,
+             pvl_model_fixed_false_alarms());
+  endtask
+
+  // Summary
+  task automatic summary();
+    $display("summary of %s:", test_name);
+    $display("  frames %0d, LLR frames %0d, LLR beats %0d, reports %0d", num_frames,
+             llr_frames_done, llr_beats_seen, reports_seen);
+    $display("  hard decisions: %0d errors in %0d bits", bit_errors, bits_checked);
+    if (lfix_checked > 0)
+      $display("  L_FIX over %0d EOS beats: %0d to %0d clocks (specified %0d)", lfix_checked,
+               lfix_min, lfix_max, LFix);
+    if (fine_checked > 0)
+      $display("  frame start: %0d of %0d outside 1/64 sample, worst %.4f", fine_misses,
+               fine_checked, fine_worst);
+    $display("  gain strobes %0d", gain_strobes);
+    $display("  LLR beats checked bit for bit: %0d of %0d", exact_beats, llr_beats_seen);
+    for (int unit = 0; pvl_model_bitexact_unit(unit) >= 0; unit++)
+      if (pvl_model_bitexact_unit(unit) < 2)
+        $display("  model %s bit-exact for %s (%s)",
+                 pvl_model_bitexact_unit(unit) ? "partly" : "not", pvl_model_bitexact_name(unit),
+                 pvl_model_bitexact_note(unit));
+    // The start target is a 99% figure, so it is judged only over 100 frames or more
+    if (fine_checked >= 100 && fine_misses * 100 > fine_checked)
+      fail($sformatf("%0d of %0d frame starts outside 1/64 sample", fine_misses, fine_checked));
+    if (errors == 0) $display("TEST PASSED: %s", test_name);
+    else $error("TEST FAILED: %s with %0d errors", test_name, errors);
+  endtask
+
+  // Main sequence
+  initial begin
+    timebase = {$urandom(), $urandom()};
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("llr_ready_pct=%d", llr_ready_pct));
+    void'($value$plusargs("rpt_ready_pct=%d", rpt_ready_pct));
+    model_seed = int'($urandom_range(1, 1 << 30));
+    void'($value$plusargs("model_seed=%d", model_seed));
+    setup_scenario();
+
+    rst_n = 1'b0;
+    repeat (ResetClocks) @(posedge clk);
+    rst_n <= 1'b1;
+    $display("[%0d] reset released", cycle);
+
+    if (test_name == "top_regs") begin
+      // Access in the first clock after reset, and start the ADC behind it
+      apb_expect(`PVL_REG_ID, `PVL_ID_VALUE);
+      adc_running <= 1'b1;
+      register_smoke();
+      repeat (64) @(posedge clk);
+    end else begin
+      repeat (3) @(posedge clk);
+      adc_running <= 1'b1;
+      program_receiver();
+      wait_outputs();
+      check_counters();
+    end
+    summary();
+    $finish;
+  end
+
+endmodule
