@@ -147,6 +147,18 @@ module pvl_stats_report #(
     end
   end
 
+  // Hold the gain code of the frame whose header was just decoded, because the
+  // AGC may issue the next frame's code once that header has given the frame's end
+  reg [`PVL_GAIN_W-1:0] frame_gain_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_gain_reg <= {`PVL_GAIN_W{1'b0}};
+    end else if (hdr_done) begin
+      frame_gain_reg <= gain_code;
+    end
+  end
+
   always @(posedge clk) begin
     if (fr_valid) begin
       cap_desc_reg[D_STATUS+:STATUS_W] <= fr_status[STATUS_W-1:0] |
@@ -154,7 +166,7 @@ module pvl_stats_report #(
       cap_desc_reg[D_STAMP+:64] <= fr_timestamp;
       cap_desc_reg[D_FINE+:16] <= fr_fine;
       cap_desc_reg[D_BOUNDARY+:32] <= fr_boundary;
-      cap_desc_reg[D_GAIN+:`PVL_GAIN_W] <= gain_code;
+      cap_desc_reg[D_GAIN+:`PVL_GAIN_W] <= hdr_done ? gain_code : frame_gain_reg;
       cap_desc_reg[D_HEADER+:64] <= fr_header;
       cap_desc_reg[D_AMBIENT+:16] <= ambient;
       cap_desc_reg[D_SAT+:16] <= sat_frame;

@@ -224,8 +224,10 @@ Reports
 ~~~~~~~
 
 A report is captured in the clock of ``fr_valid`` from the fr_* inputs and
-from ``gain_code``, ``ambient``, ``sat_frame`` and ``sco_rate`` in that
-clock. Its frame count is the number of ``fr_valid`` pulses since reset, this
+from ``ambient``, ``sat_frame`` and ``sco_rate`` in that clock. Its gain code
+is ``gain_code`` in the clock of the last ``hdr_done`` up to and including
+that clock, which is the code in force for the frame, because the AGC issues
+a new code only after the frame's header is decoded. Its frame count is the number of ``fr_valid`` pulses since reset, this
 one included. Its slip and insert counts are the ``ev_slip`` and
 ``ev_insert`` pulses after the previous ``fr_valid`` up to and including this
 one's clock (16 bits each, saturating). Its status is ``fr_status`` with

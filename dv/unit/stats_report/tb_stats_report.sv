@@ -267,6 +267,7 @@ module tb_stats_report;
     f.fine = 16'($urandom);
     f.header = {$urandom, $urandom};
     f.gain = 6'($urandom);
+    gain_code = f.gain;
     f.ambient = 16'($urandom);
     f.sat = 16'($urandom);
     f.sco = 24'($urandom);
@@ -355,7 +356,8 @@ module tb_stats_report;
     fr_boundary = f.boundary;
     fr_fine = f.fine;
     fr_header = f.header;
-    gain_code = f.gain;
+    // The AGC may already drive the next frame's code when the report is captured
+    gain_code = 6'($urandom);
     ambient = f.ambient;
     sat_frame = f.sat;
     sco_rate = f.sco;
