@@ -26,30 +26,32 @@ Block diagram
 Units
 -----
 
-=================  ===================  ============================================================
-Unit               Module               Function
-=================  ===================  ============================================================
-AFE front          ``pvl_afe_front``    offset removal, saturation counts, TIA gain compensation,
-                                        AGC and gain-code schedule, guard and per-symbol background,
-                                        fine gain, configuration epoch switch
-Sample buffer      ``pvl_sample_buffer`` fixed 2048-sample delay in SRAM
-LED post-distortion ``pvl_led_lut``     background removal, fine gain, two-bank piecewise-linear LUT
-Detection          ``pvl_detect``       delayed autocorrelation, training cross-correlation, pair
-                                        acceptance, timebase capture
-Sequencer          ``pvl_seq``          frame state and schedule, header decode, frame records,
-                                        gap and commit-drain rules
-Resampler          ``pvl_resampler``    CP removal, slips and inserts, Farrow drift interpolator
-SCO loop           ``pvl_sco``          proportional-integral loop on the pilot timing error
-DC-bias removal    ``pvl_dc_bias``      exact per-body mean and variance, mean subtraction
-FFT                ``pvl_fft``          512-point complex SDF pipeline, reorder buffer, real split
-Channel estimation ``pvl_chest``        training stashes, second pass, smoothing, pilots, fine offset
-Equalizer          ``pvl_equalizer``    common gain, slope and bulk fraction, zero-forcing weight,
-                                        effective SNR
-Demapper           ``pvl_demapper``     max-log LLRs for 1 to 10 bits, loading tables
-LLR output         ``pvl_llr_out``      beat packing, one-symbol buffer, fixed-latency release, drops
-Statistics         ``pvl_stats_report`` error energy banks and the report stream
-Register file      ``pvl_regs``         APB4 slave, shadow registers, commit, windows, interrupts
-=================  ===================  ============================================================
+====================  =======================  ============================================================
+Unit                  Module                   Function
+====================  =======================  ============================================================
+AFE front             ``pvl_afe_front``        offset removal, saturation counts, TIA gain compensation,
+                                               AGC and gain-code schedule, guard and per-symbol background,
+                                               fine gain, configuration epoch switch
+Sample buffer         ``pvl_sample_buffer``    fixed 2048-sample delay in SRAM
+LED post-distortion   ``pvl_led_lut``          background removal, fine gain, two-bank piecewise-linear LUT
+Detection             ``pvl_detect``           delayed autocorrelation, training cross-correlation, pair
+                                               acceptance, timebase capture
+Sequencer             ``pvl_seq``              frame state and schedule, header decode, frame records, gap
+                                               and commit-drain rules
+Resampler             ``pvl_resampler``        CP removal, slips and inserts, Farrow drift interpolator
+SCO loop              ``pvl_sco``              proportional-integral loop on the pilot timing error
+DC-bias removal       ``pvl_dc_bias``          exact per-body mean and variance, mean subtraction
+FFT                   ``pvl_fft``              512-point complex SDF pipeline, reorder buffer, real split
+Channel estimation    ``pvl_chest``            training stashes, second pass, smoothing, pilots, fine
+                                               offset
+Equalizer             ``pvl_equalizer``        common gain, slope and bulk fraction, zero-forcing weight,
+                                               effective SNR
+Demapper              ``pvl_demapper``         max-log LLRs for 1 to 10 bits, loading tables
+LLR output            ``pvl_llr_out``          beat packing, one-symbol buffer, fixed-latency release,
+                                               drops
+Statistics            ``pvl_stats_report`      error energy banks and the report stream
+Register file         ``pvl_regs``             APB4 slave, shadow registers, commit, windows, interrupts
+====================  =======================  ============================================================
 
 Shared pieces are ``pvl_ram_1p`` and ``pvl_ram_1r1w`` (RAM wrappers that map
 arrays over 4,096 bits to the ASAP7 macros), ``pvl_sync_fifo``,
