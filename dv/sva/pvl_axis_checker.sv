@@ -22,7 +22,7 @@ module pvl_axis_checker #(
 
   // Check nothing before the first reset, since a random start state may present anything
   initial reset_seen = 1'b0;
-  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   a_idle_in_reset :
   assert property (@(posedge clk) reset_seen && (!rst_n || !out_of_reset) |-> !tvalid)
