@@ -18,4 +18,4 @@ for word in "$@"; do
       ;;
   esac
 done
-exec poppy sim --top "$top" --seed "$seed" -I"$(dirname "$0")/../rtl" "${args[@]}"
+exec poppy sim --timescale 1ns/1ps --top "$top" --seed "$seed" -I"$(dirname "$0")/../rtl" "${args[@]}"
