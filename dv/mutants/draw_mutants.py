@@ -28,9 +28,13 @@ CONTROL = re.compile(r"\b(if|case)\b|==|!=|&&|\|\||_state|valid|ready|first|last
 SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|parameter\b|localparam\b|wire\b|reg\b|integer\b|genvar\b|\.|\)|;|begin\b|end\b|else\b\s*$)")
 
 
-def unit_of(path):
+def unit_of(path, prefixes):
     name = os.path.basename(path)[:-2]
-    return name[len("pvl_"):] if name.startswith("pvl_") else name
+    name = name[len("pvl_"):] if name.startswith("pvl_") else name
+    matches = [p for p in prefixes if name == p or name.startswith(p + "_")]
+    if not matches:
+        sys.exit(f"no unit prefix in unit_tests.tsv covers {path}")
+    return max(matches, key=len)
 
 
 def candidates(files):
@@ -99,7 +103,7 @@ def main():
             old, new = mutate(text.split("//", 1)[0])
             position = text.index(old)
             mutated = text[:position] + new + text[position + len(old):]
-            unit = unit_of(path)
+            unit = unit_of(path, unit_tests)
             test = unit_tests.get(unit, "")
             if not test:
                 sys.exit(f"no unit test named for {unit} in {options.tests}")

@@ -1,10 +1,11 @@
 # Pamplona-VLC
 
-Pamplona-VLC is a receive baseband for visible-light DCO-OFDM and ACO-OFDM.
-It takes one 12-bit photodiode ADC sample per clock at 533.33 MHz, finds
-frames, tracks the sampling-clock offset, equalizes 511 subcarriers and hands
-signed 8-bit LLRs to an LDPC decoder over AXI4-Stream, with a per-frame report
-on a second stream. It is written in Verilog-2005 for ASAP7.
+Pamplona-VLC is a receive baseband for visible-light OFDM. It takes one
+12-bit photodiode ADC sample per clock at 533.33 MHz, finds frames, tracks the
+sampling-clock offset, equalizes up to 511 subcarriers and hands signed 8-bit
+LLRs to an LDPC decoder over AXI4-Stream, with a per-frame report on a second
+stream. It is written in Verilog-2005 for ASAP7 and ships in two builds from
+one source tree, DCO-OFDM (`ACO_BUILD = 0`) and ACO-OFDM (`ACO_BUILD = 1`).
 
 ```
  ADC -> afe_front -+-> sample_buffer -> led_lut -> resampler -> dc_bias -> fft -> chest -> equalizer -> demapper -> llr_out -> LLR stream
@@ -12,6 +13,36 @@ on a second stream. It is written in Verilog-2005 for ASAP7.
                    +-> detect ------> seq ------------+----------------------------+--> sco               +--> stats_report -> report stream
  TIA gain <- afe_front (AGC)          regs (APB) configures every unit
 ```
+
+## Features
+
+These work today and are covered by the tests named in `doc/verification.rst`.
+
+- ADC offset removal, saturation counts, TIA gain compensation switched exactly
+  `GAIN_DELAY` samples after the gain strobe, AGC with gain changes only in
+  gaps, guard background and per-symbol background tracking, fine gain.
+- Two-bank piecewise-linear LED post-distortion LUT loaded over APB, with
+  bypass as the reset default.
+- Delayed-autocorrelation trigger with hysteresis, training cross-correlation,
+  first-pair acceptance, timebase capture of the integer frame boundary.
+- Resampler with CP removal, slips and inserts inside the CP, and an 8-tap
+  cubic Farrow interpolator for the drift inside a body. SCO loop on the pilot
+  timing error.
+- Exact per-body mean and variance, 1,024-point real FFT (512-point radix-2^2
+  SDF pipeline and split stage, pilot pass first, four bins in every five
+  clocks).
+- Least-squares channel estimate with the second pass that aligns the two
+  training symbols, edge-aware smoothing, noise estimate, pilot common gain
+  and slope, fine offset in 1/64 sample.
+- Zero-forcing equalizer with the effective SNR per subcarrier.
+- Max-log LLRs for 1 to 10 bits per subcarrier, modulation codes and four
+  loading tables in two banks.
+- LLR stream with header beat, symbol markers, a 640-beat buffer, the last beat
+  of every symbol released at a fixed latency, and a clean drop on overflow.
+- Header decoding with soft combining and CRC, frame records for two frames in
+  flight, back-to-back frames, report stream with per-subcarrier SNR and EVM.
+- APB4 register file with shadow registers committed at a gap sample and
+  carried as an epoch tag, so no configuration swap lands inside a frame.
 
 ## Documents
 
@@ -21,8 +52,10 @@ on a second stream. It is written in Verilog-2005 for ASAP7.
 | `doc/datapath.rst` | the arithmetic of every unit, to the bit |
 | `doc/architecture.rst` | the design as built |
 | `doc/design_review.rst` | review findings and the tests that cover them |
+| `doc/verification.rst` | the test plan and what each test checks |
 | `sw/pvl_regs.h` | register header for software |
 | `tools/README.rst` | which tool runs each step, and their versions |
+| `dv/known_issues.list` | every known issue, one line and a reason each |
 
 ## Checks
 
@@ -32,11 +65,25 @@ Run the checks that continuous integration runs with:
 make ci
 ```
 
-This runs `lint` (Verilator and slang on both builds), `test` (unit and
-top-level tests), `elab` (synthesis reads each build and refuses latches,
-loops, undriven and multiply driven nets) and `mutants` (deliberate one-line
-faults applied to copies of the RTL). The tool commands sit in `tools/`.
+This runs `lint` (Verilator `-Wall` and slang on both builds), `test` (unit
+and top-level tests in the simulator), `elab` (synthesis reads each build and
+refuses latches, combinational loops, undriven and multiply driven nets) and
+`mutants` (deliberate one-line faults applied to copies of the RTL, each run
+against its unit's tests). The tool commands sit in `tools/`. `make synth`
+synthesizes both builds and `make pnr-unit UNIT=name` lays out one unit; both
+run outside continuous integration.
 
-## Status
+## Measured results
 
-This section lists only what has been run.
+Each figure names the make target that measured it.
+
+| Figure | Value | Measured by |
+|---|---|---|
+| `L_FIX`, last raw sample of a data symbol to its last LLR beat | 4096 clocks, the same for MOD 1 to 10 and a loading table | `make test` (`top_mod_sweep`, `top_table`) |
+| Bit-exact LLRs against the reference model | every LLR of the passing top-level frame tests | `make test` (`top_clean_mod2`, `top_mod_sweep`, `top_table`, `top_back_to_back`) |
+| Synthesis, DCO build | 264,804 cells, 63,028 um2 with macros, +15 ps estimated slack at 1.875 ns, slow corner | `make synth` |
+| Synthesis, ACO build | 265,665 cells, 64,696 um2 with macros, +16 ps estimated slack | `make synth` |
+| Layout of `pvl_demapper` | routed with no DRC violation, setup +108 ps slow corner, hold +1.85 ps fast corner | `make pnr-unit UNIT=pvl_demapper` |
+
+The requirement targets (timestamp, SCO tracking, EVM) and their status are in
+`dv/known_issues.list` and `doc/verification.rst`.
