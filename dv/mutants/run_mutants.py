@@ -19,8 +19,8 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 TIMEOUT_S = 900
 
 
-def read_rows():
-    with open(os.path.join(HERE, "mutants.tsv")) as handle:
+def read_rows(path):
+    with open(path) as handle:
         lines = handle.read().splitlines()
     names = lines[0].split("\t")
     return [dict(zip(names, line.split("\t"))) for line in lines[1:] if line.strip()]
@@ -77,8 +77,9 @@ def run(row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
     options = parser.parse_args()
-    rows = read_rows()
+    rows = read_rows(options.table)
     enabled = read_enabled()
     active = [r for r in rows if r["unit"] in enabled]
     for row in rows:
