@@ -14,8 +14,11 @@ module pvl_chest_fine (
     input  wire [39:0] s_span_im,
     input  wire        s_fit,
     input  wire [23:0] s_rate,
+    // The header no longer enters the fit, so its bulk fraction is unused.
+    // verilator lint_off UNUSEDSIGNAL
     input  wire [15:0] s_header_bulk,
-    // 2048 BACKOFF is taken modulo 2^16, so the top bit drops out.
+    // verilator lint_on UNUSEDSIGNAL
+    // 16384 BACKOFF is taken modulo 2^19, so the top bit drops out.
     // verilator lint_off UNUSEDSIGNAL
     input  wire [ 5:0] s_backoff,
     // verilator lint_on UNUSEDSIGNAL
@@ -33,8 +36,7 @@ module pvl_chest_fine (
   localparam ROTATE_LAT = 6;
   localparam signed [15:0] RATE_GAIN = -16'sd964;
   localparam [3:0] RATE_LAT = 4'd5;
-  localparam signed [11:0] HEADER_RATE_GAIN = 12'sd51;
-  localparam signed [11:0] HEADER_BULK_GAIN = 12'sd1024;
+  localparam DELAY_W = 19;
 
   // Slope sources
   localparam [1:0] SOURCE_TRAIN1 = 2'd0;
@@ -54,6 +56,9 @@ module pvl_chest_fine (
   localparam [3:0] STATE_OFFSET = 4'd9;
   localparam [3:0] STATE_SPAN1 = 4'd10;
   localparam [3:0] STATE_SPAN2 = 4'd11;
+  localparam [3:0] STATE_FIT_SPAN = 4'd12;
+  localparam [3:0] STATE_BLEND = 4'd13;
+  localparam [3:0] STATE_UNWRAP = 4'd14;
 
   reg         [         3:0] state_reg;
   reg         [         3:0] count_reg;
@@ -69,31 +74,38 @@ module pvl_chest_fine (
   reg         [   SUM_W-1:0] p1_im_reg;
   reg         [   SUM_W-1:0] p2_re_reg;
   reg         [   SUM_W-1:0] p2_im_reg;
-  reg         [   SUM_W-1:0] ph_re_reg;
-  reg         [   SUM_W-1:0] ph_im_reg;
   reg         [LENGTH_W-1:0] scale_reg;
+  reg         [LENGTH_W-1:0] span_scale_reg;
   reg signed  [        15:0] n1_re_reg;
   reg signed  [        15:0] n1_im_reg;
   reg signed  [        15:0] n2_re_reg;
   reg signed  [        15:0] n2_im_reg;
-  reg signed  [        15:0] nh_re_reg;
-  reg signed  [        15:0] nh_im_reg;
+  reg signed  [        15:0] m1_re_reg;
+  reg signed  [        15:0] m1_im_reg;
+  reg signed  [        15:0] m2_re_reg;
+  reg signed  [        15:0] m2_im_reg;
   reg         [        15:0] phase2_reg;
+  reg         [        15:0] span_phase2_reg;
   // Only the carry of the low half reaches the angle.
   // verilator lint_off UNUSEDSIGNAL
   reg         [        14:0] phase2_low_reg;
+  reg         [        11:0] span_phase2_low_reg;
   // verilator lint_on UNUSEDSIGNAL
-  reg         [        15:0] phase_h_reg;
   reg         [        15:0] rotate_angle_reg;
   reg         [        15:0] rotate_re_reg;
   reg         [        15:0] rotate_im_reg;
   reg signed  [        15:0] r2_re_reg;
   reg signed  [        15:0] r2_im_reg;
+  reg signed  [        15:0] s2_re_reg;
+  reg signed  [        15:0] s2_im_reg;
   reg                        angle_start_reg;
   reg         [   SUM_W-1:0] angle_re_reg;
   reg         [   SUM_W-1:0] angle_im_reg;
   reg signed  [        15:0] difference_reg;
   reg         [        15:0] fit_angle_reg;
+  reg signed  [        15:0] residual_reg;
+  reg         [        15:0] correction_reg;
+  reg         [ DELAY_W-1:0] delay_reg;
 
   wire                       angle_valid;
   wire        [        15:0] angle;
@@ -101,20 +113,24 @@ module pvl_chest_fine (
   wire        [        15:0] rotated_im;
   wire        [   SUM_W-1:0] magnitude;
   wire        [LENGTH_W-1:0] length;
+  wire        [   SUM_W-1:0] span_magnitude;
+  wire        [LENGTH_W-1:0] span_length;
   wire        [        23:0] fit_rate;
   wire        [        14:0] phase2_low;
   wire        [        15:0] phase2_high;
-  wire        [        15:0] offset_angle;
-  wire signed [        16:0] negated;
+  wire        [        11:0] span_phase2_low;
+  wire        [        15:0] span_phase2_high;
+  wire        [ DELAY_W-1:0] coarse_delay;
+  wire signed [   DELAY_W:0] negated;
   wire        [        23:0] rate_rounded;
-  // Angles wrap modulo 2^16 and the offset fits 12 bits, so the high bits
-  // of these values are not used.
+  // The offset fits 12 bits, so the high bits are not used.
   // verilator lint_off UNUSEDSIGNAL
-  wire        [        23:0] header_phase;
-  wire signed [        16:0] fine_rounded;
+  wire signed [   DELAY_W:0] fine_rounded;
   // verilator lint_on UNUSEDSIGNAL
   wire signed [        17:0] fit_re;
   wire signed [        17:0] fit_im;
+  wire signed [        17:0] span_fit_re;
+  wire signed [        17:0] span_fit_im;
 
   function [SUM_W-1:0] ones;
     input [SUM_W-1:0] value;
@@ -145,54 +161,39 @@ module pvl_chest_fine (
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Common scale of the three correlations
-  assign magnitude = ones(
-      p1_re_reg
-  ) | ones(
-      p1_im_reg
-  ) | ones(
-      p2_re_reg
-  ) | ones(
-      p2_im_reg
-  ) | ones(
-      ph_re_reg
-  ) | ones(
-      ph_im_reg
-  );
+  // Common scale of each correlation pair
+  assign magnitude = ones(p1_re_reg) | ones(p1_im_reg) | ones(p2_re_reg) | ones(p2_im_reg);
   assign length = bit_length(magnitude);
+  assign span_magnitude = ones(
+      span1_re_reg
+  ) | ones(
+      span1_im_reg
+  ) | ones(
+      span2_re_reg
+  ) | ones(
+      span2_im_reg
+  );
+  assign span_length = bit_length(span_magnitude);
 
-  // Referral angles of training 2 and the header
+  // Referral angles of training 2 at lag 32 and lag 256
   assign fit_rate = prefit_reg ? m_init_rate : s_rate;
   assign phase2_low = {2'b00, fit_rate[8:0], 4'd0} + {2'b00, fit_rate[12:0]} + 15'd4096;
   assign phase2_high = {fit_rate[23], fit_rate[23:9]} + {{5{fit_rate[23]}}, fit_rate[23:13]}
                      + {14'd0, phase2_low_reg[14:13]};
+  assign span_phase2_low = {2'b00, fit_rate[5:0], 4'd0} + {2'b00, fit_rate[9:0]} + 12'd512;
+  assign span_phase2_high = fit_rate[21:6] + {{2{fit_rate[23]}}, fit_rate[23:10]}
+                          + {14'd0, span_phase2_low_reg[11:10]};
 
-  // Fine offset from the combined angle
-  assign offset_angle = fit_angle_reg + {s_backoff[4:0], 11'd0};
-  assign negated = -$signed({offset_angle[15], offset_angle});
-  assign fine_rounded = (negated + 17'sd16) >>> 5;
+  // Fine offset from the unwrapped lag-256 angle
+  assign coarse_delay = {fit_angle_reg, 3'd0};
+  assign negated = -$signed({delay_reg[DELAY_W-1], delay_reg});
+  assign fine_rounded = (negated + 20'sd128) >>> 8;
 
-
-  // Header referral: 2048 (3264 rate + bulk) in angle units
-  pvl_chest_mac2 #(
-      .A_W  (24),
-      .B_W  (12),
-      .SHIFT(13),
-      .OUT_W(24)
-  ) u_header_phase (
-      .clk   (clk),
-      .a     (s_rate),
-      .b     (HEADER_RATE_GAIN),
-      .c     ({{8{s_header_bulk[15]}}, s_header_bulk}),
-      .d     (HEADER_BULK_GAIN),
-      .result(header_phase)
-  );
-
-  // Sum of the three referred correlations
-  assign fit_re = {{2{n1_re_reg[15]}}, n1_re_reg} + {{2{r2_re_reg[15]}}, r2_re_reg}
-                + {{2{rotated_re[15]}}, rotated_re};
-  assign fit_im = {{2{n1_im_reg[15]}}, n1_im_reg} + {{2{r2_im_reg[15]}}, r2_im_reg}
-                + {{2{rotated_im[15]}}, rotated_im};
+  // Sums of the referred correlations
+  assign fit_re = {{2{n1_re_reg[15]}}, n1_re_reg} + {{2{r2_re_reg[15]}}, r2_re_reg};
+  assign fit_im = {{2{n1_im_reg[15]}}, n1_im_reg} + {{2{r2_im_reg[15]}}, r2_im_reg};
+  assign span_fit_re = {{2{m1_re_reg[15]}}, m1_re_reg} + {{2{s2_re_reg[15]}}, s2_re_reg};
+  assign span_fit_im = {{2{m1_im_reg[15]}}, m1_im_reg} + {{2{s2_im_reg[15]}}, s2_im_reg};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -267,22 +268,30 @@ module pvl_chest_fine (
             state_reg      <= STATE_SCALE;
           end
         end
-        STATE_SCALE: state_reg <= STATE_SHIFT;
+        STATE_SCALE:  state_reg <= STATE_SHIFT;
         STATE_SHIFT: begin
           count_reg <= 4'd0;
           state_reg <= STATE_ROTATE;
         end
         STATE_ROTATE: begin
           count_reg <= count_reg + 4'd1;
-          if (count_reg == ROTATE_LAT + 1) state_reg <= STATE_SUM;
+          if (count_reg == ROTATE_LAT + 2) state_reg <= STATE_SUM;
         end
         STATE_SUM: begin
           angle_start_reg <= 1'b1;
           state_reg       <= STATE_FIT_ANGLE;
         end
         STATE_FIT_ANGLE: begin
-          if (angle_valid) state_reg <= STATE_OFFSET;
+          if (angle_valid) begin
+            angle_start_reg <= 1'b1;
+            state_reg       <= STATE_FIT_SPAN;
+          end
         end
+        STATE_FIT_SPAN: begin
+          if (angle_valid) state_reg <= STATE_BLEND;
+        end
+        STATE_BLEND:  state_reg <= STATE_UNWRAP;
+        STATE_UNWRAP: state_reg <= STATE_OFFSET;
         default: begin
           if (prefit_reg) begin
             training_fine_reg <= {{4{fine_rounded[11]}}, fine_rounded[11:0]};
@@ -309,26 +318,15 @@ module pvl_chest_fine (
     end
   end
 
-  // Capture the correlations
+  // Capture the training correlations
   always @(posedge clk) begin
-    if (s_slope_valid && state_reg == STATE_IDLE) begin
-      case (s_slope_source)
-        SOURCE_TRAIN1: begin
-          p1_re_reg <= s_slope_re;
-          p1_im_reg <= s_slope_im;
-        end
-        SOURCE_TRAIN2: begin
-          p2_re_reg <= s_slope_re;
-          p2_im_reg <= s_slope_im;
-        end
-        default: begin
-          ph_re_reg <= s_slope_re;
-          ph_im_reg <= s_slope_im;
-        end
-      endcase
-    end else if (state_reg == STATE_RATE) begin
-      ph_re_reg <= {SUM_W{1'b0}};
-      ph_im_reg <= {SUM_W{1'b0}};
+    if (s_slope_valid && state_reg == STATE_IDLE && s_slope_source == SOURCE_TRAIN1) begin
+      p1_re_reg <= s_slope_re;
+      p1_im_reg <= s_slope_im;
+    end
+    if (s_slope_valid && state_reg == STATE_IDLE && s_slope_source == SOURCE_TRAIN2) begin
+      p2_re_reg <= s_slope_re;
+      p2_im_reg <= s_slope_im;
     end
   end
 
@@ -352,33 +350,60 @@ module pvl_chest_fine (
   // Scale, rotate and add for the fit
   always @(posedge clk) begin
     if (state_reg == STATE_SCALE) begin
-      scale_reg      <= (length > 15) ? length - 6'd15 : 6'd0;
-      phase2_low_reg <= phase2_low;
+      scale_reg           <= (length > 15) ? length - 6'd15 : 6'd0;
+      span_scale_reg      <= (span_length > 15) ? span_length - 6'd15 : 6'd0;
+      phase2_low_reg      <= phase2_low;
+      span_phase2_low_reg <= span_phase2_low;
     end
     if (state_reg == STATE_SHIFT) begin
-      n1_re_reg   <= shift16(p1_re_reg, scale_reg);
-      n1_im_reg   <= shift16(p1_im_reg, scale_reg);
-      n2_re_reg   <= shift16(p2_re_reg, scale_reg);
-      n2_im_reg   <= shift16(p2_im_reg, scale_reg);
-      nh_re_reg   <= shift16(ph_re_reg, scale_reg);
-      nh_im_reg   <= shift16(ph_im_reg, scale_reg);
-      phase2_reg  <= phase2_high;
-      phase_h_reg <= header_phase[15:0];
+      n1_re_reg       <= shift16(p1_re_reg, scale_reg);
+      n1_im_reg       <= shift16(p1_im_reg, scale_reg);
+      n2_re_reg       <= shift16(p2_re_reg, scale_reg);
+      n2_im_reg       <= shift16(p2_im_reg, scale_reg);
+      m1_re_reg       <= shift16(span1_re_reg, span_scale_reg);
+      m1_im_reg       <= shift16(span1_im_reg, span_scale_reg);
+      m2_re_reg       <= shift16(span2_re_reg, span_scale_reg);
+      m2_im_reg       <= shift16(span2_im_reg, span_scale_reg);
+      phase2_reg      <= phase2_high;
+      span_phase2_reg <= span_phase2_high;
     end
     if (state_reg == STATE_ROTATE && count_reg == 4'd0) begin
       rotate_angle_reg <= phase2_reg;
       rotate_re_reg    <= n2_re_reg;
       rotate_im_reg    <= n2_im_reg;
     end else begin
-      rotate_angle_reg <= phase_h_reg;
-      rotate_re_reg    <= nh_re_reg;
-      rotate_im_reg    <= nh_im_reg;
+      rotate_angle_reg <= span_phase2_reg;
+      rotate_re_reg    <= m2_re_reg;
+      rotate_im_reg    <= m2_im_reg;
     end
     if (state_reg == STATE_ROTATE && count_reg == ROTATE_LAT + 1) begin
       r2_re_reg <= rotated_re;
       r2_im_reg <= rotated_im;
     end
+    if (state_reg == STATE_ROTATE && count_reg == ROTATE_LAT + 2) begin
+      s2_re_reg <= rotated_re;
+      s2_im_reg <= rotated_im;
+    end
     if (state_reg == STATE_FIT_ANGLE && angle_valid) fit_angle_reg <= angle;
+  end
+
+  // Unwrap the lag-256 angle around eight times the lag-32 angle
+  always @(posedge clk) begin
+    if (state_reg == STATE_FIT_SPAN && angle_valid) begin
+      residual_reg <= angle - coarse_delay[15:0];
+    end
+  end
+
+  // Keep 1/8 of the lag-32 delay, because the blend is less noisy than the
+  // lag-256 delay alone.
+  always @(posedge clk) begin
+    if (state_reg == STATE_BLEND) begin
+      correction_reg <= residual_reg - (residual_reg >>> 3);
+    end
+    if (state_reg == STATE_UNWRAP) begin
+      delay_reg <= coarse_delay + {{(DELAY_W - 16) {correction_reg[15]}}, correction_reg}
+                 + {s_backoff[4:0], 14'd0};
+    end
   end
 
   pvl_chest_rotate u_rotate (
@@ -395,6 +420,9 @@ module pvl_chest_fine (
     if (state_reg == STATE_SUM) begin
       angle_re_reg <= {{(SUM_W - 18) {fit_re[17]}}, fit_re};
       angle_im_reg <= {{(SUM_W - 18) {fit_im[17]}}, fit_im};
+    end else if (state_reg == STATE_FIT_ANGLE && angle_valid) begin
+      angle_re_reg <= {{(SUM_W - 18) {span_fit_re[17]}}, span_fit_re};
+      angle_im_reg <= {{(SUM_W - 18) {span_fit_im[17]}}, span_fit_im};
     end else if (state_reg == STATE_ANGLE1 && angle_valid) begin
       angle_re_reg <= span1_re_reg;
       angle_im_reg <= span1_im_reg;

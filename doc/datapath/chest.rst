@@ -194,42 +194,64 @@ TRAIN1 correlation.
 Fine offset
 ~~~~~~~~~~~
 
-While the HEADER bins stream in they are stored in the Y1 RAM together with
-the bulk fraction of the header tag. After ``hdr_done`` with ``hdr_ok`` a
-third pass reads them back and forms ``PH = slope(YH, XH)``, where XH[k] is
-the pilot value of s = 0 on the pilots, ``1 - 2 h[63 - (j mod 64)]`` on the
-j-th data subcarrier for j below 64C, and unknown elsewhere.
-
-The three correlations are referred to the first training body and added,
-which weights each by its correlation magnitude:
+The fine offset is measured on the two training symbols. Their lag-32
+correlations P1 and P2 and their lag-256 correlations Q1 and Q2 are referred
+to the first training body, and each pair is added, which weights the two
+symbols by their correlation magnitude. The lag-32 sum gives a coarse delay
+without ambiguity over plus or minus 16 samples. The lag-256 sum has about
+0.6 times its noise but wraps every 4 samples, so it is unwrapped around the
+coarse delay. Here ``wrap_w(a)`` is a modulo 2^w, taken as a signed w-bit
+value.
 
 =================  =============================================================
 Step               Value
 =================  =============================================================
 scale              ``u = max(0, bitlen(M) - 15)``, M the OR of ``ones()`` of the
-                   six components of P1, P2 and PH, and each P is shifted
-                   right by u (floor) to 16 bits
-training 2         ``rot(P2 >>> u, rnd(17 rate, 13))``, rate = ``sco_rate``
-                   sampled at ``hdr_done``
-header             ``rot(PH >>> u, rnd(51 rate + 1024 bulk_H, 13))``
-sum                ``F = (P1 >>> u) + both rotated values`` (18 bits)
-offset             ``af = wrap16(angle(F) + 2048 BACKOFF)``
-result             ``fine_offset = rnd(-af, 5)`` in 1/64 sample
+                   four components of P1 and P2, and v the same for Q1 and Q2.
+                   Each P is shifted right by u (floor) and each Q by v, to 16
+                   bits
+coarse             ``F = (P1 >>> u) + rot(P2 >>> u, rnd(17 rate, 13))``
+                   (18 bits) and ``ac = angle(F)``, in 1/2048 sample
+fine               ``G = (Q1 >>> v) + rot(Q2 >>> v, rnd(17 rate, 10))``
+                   (18 bits) and ``b = angle(G)``, in 1/16384 sample
+unwrap             ``e = wrap16(b - 8 ac)``
+blend              ``c = e - (e >>> 3)``
+delay              ``T = wrap19(8 ac + c + 16384 BACKOFF)``
+result             ``fine_offset = rnd(-T, 8)`` in 1/64 sample
 =================  =============================================================
 
-The rotations subtract 1088 rate and 3264 rate + bulk_H (in samples) from
-the delays of TRAIN2 and the header, which the resampler placed at rate
-zero. The BACKOFF term removes the early start of the body, so the result
-is the delay of the frame against the integer boundary (channel delay
-included), kept to 1/2048 sample and rounded once. ``fine_valid`` pulses
-once per frame, after the third pass, or two clocks after ``hdr_done`` when
-the header failed. A ``hdr_done`` that comes before ``sco_init_valid`` of the
-frame is ignored.
+The rotation angles are taken modulo 2^16. They subtract 1088 rate (in
+samples) from the delay of TRAIN2, which the resampler placed at rate zero.
+8 ac is the coarse delay in lag-256 angle units, and e is the correction
+that the lag-256 sum makes to it, which is correct while the coarse delay is
+within 2 samples. The blend keeps 1/8 of the coarse delay, because the noise
+of the two sums is only weakly correlated and the blend is about 4% less
+noisy than the lag-256 sum alone. The BACKOFF term removes the early start
+of the body, so T is the delay of the frame against the integer boundary
+(channel delay included) in 1/16384 sample, and it is rounded once.
 
-The fit of the training symbols alone (PH zero, rate = ``sco_init_rate``)
-is made as soon as the initial rate is known and kept. When ``hdr_done``
-comes with ``hdr_ok`` low, that value is given with ``fine_valid`` two
-clocks later.
+The rate is ``sco_rate`` sampled at ``hdr_done`` when the header passed
+(``hdr_ok``), and ``sco_init_rate`` otherwise. The fit with
+``sco_init_rate`` is made as soon as the initial rate is known and kept.
+When ``hdr_done`` comes with ``hdr_ok`` low, that value is given with
+``fine_valid`` two clocks later. When the header passed, the header body is
+stored in the Y1 RAM and replayed through the lag-32 correlator, and the fit
+is made again when that replay ends. ``fine_valid`` pulses once per frame. A
+``hdr_done`` that comes before ``sco_init_valid`` of the frame is ignored.
+
+The header does not enter the fit. Its bits repeat over the subcarriers,
+which gives the header symbol a high peak-to-average ratio, so it is clipped
+far more than a training symbol and measures the delay with about 2.5 times
+the noise. At its proper weight it would lower the noise of the fit by only
+about 3%.
+
+On a dispersive channel the two sums weight the group delay differently.
+Without noise the result is 7/8 of the lag-256 delay plus 1/8 of the lag-32
+delay of the channel, where the lag-L delay is ``-1024 / (2 pi L)`` times
+the angle of the sum of ``H[k] conj(H[k-L])`` over the active pairs. For an
+LED low-pass with its corner at fs/8 that is 0.22 sample (14/64) less than
+the lag-32 delay alone. The reserved ``CAL_EN`` calibration is meant to
+remove this part of the channel delay.
 
 Latency
 ~~~~~~~
@@ -242,7 +264,7 @@ last pilot bin to ``pg_valid`` (DATA)       59
 first pilot bin to ``pg_valid`` (HEADER)    6
 last TRAIN2 bin to ``sco_init_valid``       64
 last TRAIN2 bin to channel RAM written      615 (DCO), 360 (ACO)
-``hdr_done`` to ``fine_valid``              560 (header passed), 2 (header
+``hdr_done`` to ``fine_valid``              586 (header passed), 2 (header
                                             failed)
 ==========================================  ============================
 
@@ -259,5 +281,7 @@ angles. At plus or minus 100 ppm and 30 dB SNR the mean noise over k = 256
 to 511 must lie within 1 dB of the true noise variance divided by 16. The
 initial rate must lie within 8 ppm, the pilot gain and slope within
 ``0.01 + 1.5 / sqrt(SNR)`` (gain as a complex number, slope in samples), and
-on a flat channel the fine offset within 1/64 sample of the applied
-delay.
+on a flat channel the fine offset within 1/64 sample of the applied delay,
+for delays of up to 3.4 samples either way. Over 24 flat-channel frames at
+15 dB the RMS error of the fine offset must stay under 0.5/64 sample
+(0.65/64 in the ACO build).

@@ -9,11 +9,15 @@ module tb_chest;
 `else
   localparam ACO_BUILD = 0;
 `endif
-  localparam WATCHDOG_CYCLES = 200000;
+  localparam WATCHDOG_CYCLES = 400000;
   localparam SYMBOL_CLOCKS = 1088;
   localparam BACKOFF = 8;
   localparam real PI = 3.14159265358979323846;
   localparam real AMPLITUDE = 9000.0;
+  localparam SPREAD_FRAMES = 24;
+  // Two training symbols at 15 dB give about 0.31/64 before the rounding to
+  // 1/64 and 0.42/64 after it. The ACO build has half the subcarriers.
+  localparam real SPREAD_LIMIT = (ACO_BUILD != 0) ? 0.65 : 0.5;
 
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;
@@ -579,10 +583,14 @@ module tb_chest;
       errors++;
     end else begin
       real want;
+      real limit;
       want = rate * 1073741824.0;
       $display("  initial rate %0d, expected %0.0f", init_rate, want);
       // 8 ppm covers the noise of two lag-32 slope estimates at 30 dB.
-      if ((init_rate - want) > 8590.0 || (want - init_rate) > 8590.0) begin
+      // Below 30 dB the limit grows with the noise amplitude.
+      limit = 8590.0;
+      if (f.snr_db < 30.0) limit = 8590.0 * 10.0 ** ((30.0 - f.snr_db) / 20.0);
+      if ((init_rate - want) > limit || (want - init_rate) > limit) begin
         $error("initial rate %0d too far from %0.0f", init_rate, want);
         errors++;
       end
@@ -872,6 +880,57 @@ module tb_chest;
     run_frame(f);
     f = '{"frame after the reset", 1'b1, 30.0, -30.0, -0.15, 3, 1'b1, 2, 1'b1, 1'b1, 1'b1, 0};
     run_frame(f);
+
+    // Delays past the lag-256 range need the lag-32 angle to unwrap
+    f = '{
+        "flat channel, delay of 2.7 samples",
+        1'b1,
+        30.0,
+        100.0,
+        2.7,
+        2,
+        1'b1,
+        1,
+        1'b0,
+        1'b0,
+        1'b1,
+        0
+    };
+    run_frame(f);
+    f = '{
+        "flat channel, delay of -3.4 samples, failed header",
+        1'b1,
+        30.0,
+        -90.0,
+        -3.4,
+        2,
+        1'b0,
+        1,
+        1'b0,
+        1'b0,
+        1'b1,
+        1'b0
+    };
+    run_frame(f);
+
+    // Measure the spread of the fine offset at 15 dB
+    begin
+      real error_sum;
+      real rms;
+      error_sum = 0.0;
+      for (int trial = 0; trial < SPREAD_FRAMES; trial++) begin
+        f = '{"flat channel, 15 dB", 1'b1, 15.0, 0.0, 0.0, 2, 1'b1, 1, 1'b0, 1'b0, 1'b0, 0};
+        f.delay = $urandom_range(1000) / 1000.0 - 0.5;
+        run_frame(f);
+        error_sum += (fine - 64.0 * f.delay) ** 2;
+      end
+      rms = $sqrt(error_sum / SPREAD_FRAMES);
+      $display("fine offset at 15 dB: %0.3f/64 RMS over %0d frames", rms, SPREAD_FRAMES);
+      if (rms > SPREAD_LIMIT) begin
+        $error("fine offset spread %0.3f/64 RMS at 15 dB, limit %0.2f/64", rms, SPREAD_LIMIT);
+        errors++;
+      end
+    end
 
     $display("forwarded %0d bins", forwarded);
     $display("latency: pilot estimate %0d, header prediction %0d, initial rate %0d", latency_pilot,
