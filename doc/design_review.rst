@@ -44,7 +44,7 @@ says "no test yet" is not covered today.
    * - DR-06
      - A fine offset from the mean of the training slopes refers to their midpoint, off by 544 x rate.
      - High
-     - SNR-weighted slope fit over both training symbols and the checked header, referred to the first training body, rounded once.
+     - Slope fit over both training symbols from their lag-256 correlation, unwrapped with the lag-32 estimate, referred to the first training body by the loop's rate and rounded once. The header is left out of the fit, because its repeated bits clip and made the fit noisier.
      - ``chest_dco``; 500-frame run: no test yet
    * - DR-07
      - The per-symbol window mean contains the signal's own mean, which made the LUT clamp in the ACO build.
