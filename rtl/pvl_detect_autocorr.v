@@ -21,12 +21,16 @@ module pvl_detect_autocorr (
 
   localparam integer LATENCY = 14;
   localparam integer LAG = 512;
+  localparam integer HALF_LAG = 256;
   localparam integer ADDR_W = 9;
+  localparam integer HALF_ADDR_W = 8;
   localparam integer FILL_W = 11;
   localparam integer PRODUCT_W = 15;
   localparam integer SUM_W = 24;
   localparam integer NORM_W = 16;
+  localparam [FILL_W-1:0] FILL_HALF = 11'd256;
   localparam [FILL_W-1:0] FILL_ONE = 11'd512;
+  localparam [FILL_W-1:0] FILL_ONE_HALF = 11'd768;
   localparam [FILL_W-1:0] FILL_TWO = 11'd1024;
 
   integer k;
@@ -44,19 +48,26 @@ module pvl_detect_autocorr (
     epoch_reg <= {epoch_reg[9:1], s_epoch};
   end
 
-  // Delay line pair in one RAM word
-  // Each word holds a sample and the sample 512 before it, so one read gives
-  // both delayed samples. The word of a sample is written two clocks after
-  // its read, once the older half has come out of the RAM.
+  // Delay lines at 256 and 512 samples
+  // A word of the long line holds a sample with the samples 256 and 512
+  // before it, so one read gives the samples 512, 768 and 1024 back. The word
+  // of a sample is written two clocks after its read, once the older fields
+  // have come out of the RAMs.
   reg [ADDR_W-1:0] read_pointer_reg;
   reg [ADDR_W-1:0] write_pointer_reg;
   reg [FILL_W-1:0] fill_reg;
-  reg [2*8-1:0] word_reg;
+  reg [3*8-1:0] word_reg;
+  reg [7:0] half_word_reg;
   reg signed [7:0] x_reg[1:4];
-  wire [2*8-1:0] read_word;
+  wire [3*8-1:0] read_word;
+  wire [7:0] half_read_word;
+  wire u_ok = (fill_reg >= FILL_HALF);
   wire y_ok = (fill_reg >= FILL_ONE);
+  wire v_ok = (fill_reg >= FILL_ONE_HALF);
   wire z_ok = (fill_reg == FILL_TWO);
+  wire signed [7:0] u_gated = u_ok ? half_word_reg : 8'sd0;
   wire signed [7:0] y_gated = y_ok ? word_reg[7:0] : 8'sd0;
+  wire signed [7:0] v_gated = v_ok ? word_reg[23:16] : 8'sd0;
   wire signed [7:0] z_gated = z_ok ? word_reg[15:8] : 8'sd0;
 
   always @(posedge clk) begin
@@ -79,19 +90,34 @@ module pvl_detect_autocorr (
 
   pvl_ram_1r1w #(
       .DEPTH(LAG),
-      .WIDTH(2 * 8)
+      .WIDTH(3 * 8)
   ) u_delay (
       .clk    (clk),
       .wr_en  (valid_reg[2]),
       .wr_addr(write_pointer_reg),
-      .wr_data({y_gated, x_reg[2]}),
+      .wr_data({u_gated, y_gated, x_reg[2]}),
       .rd_en  (s_valid),
       .rd_addr(read_pointer_reg),
       .rd_data(read_word)
   );
 
-  // Align the three samples of each step
+  pvl_ram_1r1w #(
+      .DEPTH(HALF_LAG),
+      .WIDTH(8)
+  ) u_half_delay (
+      .clk    (clk),
+      .wr_en  (valid_reg[2]),
+      .wr_addr(write_pointer_reg[HALF_ADDR_W-1:0]),
+      .wr_data(x_reg[2]),
+      .rd_en  (s_valid),
+      .rd_addr(read_pointer_reg[HALF_ADDR_W-1:0]),
+      .rd_data(half_read_word)
+  );
+
+  // Align the five samples of each step
+  reg signed [7:0] u_reg[3:4];
   reg signed [7:0] y_reg[3:4];
+  reg signed [7:0] v_reg[3:4];
   reg signed [7:0] z_reg[3:4];
 
   always @(posedge clk) begin
@@ -100,8 +126,13 @@ module pvl_detect_autocorr (
       x_reg[k] <= x_reg[k-1];
     end
     word_reg <= read_word;
+    half_word_reg <= half_read_word;
+    u_reg[3] <= u_gated;
+    u_reg[4] <= u_reg[3];
     y_reg[3] <= y_gated;
     y_reg[4] <= y_reg[3];
+    v_reg[3] <= v_gated;
+    v_reg[4] <= v_reg[3];
     z_reg[3] <= z_gated;
     z_reg[4] <= z_reg[3];
   end
@@ -109,33 +140,45 @@ module pvl_detect_autocorr (
   // Products of the window ends
   reg signed [PRODUCT_W:0] cross_new_reg;
   reg signed [PRODUCT_W:0] cross_old_reg;
+  reg signed [PRODUCT_W:0] half_new_reg;
+  reg signed [PRODUCT_W:0] half_old_reg;
   reg signed [PRODUCT_W:0] energy_new_reg;
   reg signed [PRODUCT_W:0] energy_old_reg;
 
   always @(posedge clk) begin
     cross_new_reg  <= x_reg[4] * y_reg[4];
     cross_old_reg  <= y_reg[4] * z_reg[4];
+    half_new_reg   <= x_reg[4] * u_reg[4];
+    half_old_reg   <= y_reg[4] * v_reg[4];
     energy_new_reg <= x_reg[4] * x_reg[4];
-    energy_old_reg <= y_reg[4] * y_reg[4];
+    energy_old_reg <= z_reg[4] * z_reg[4];
   end
 
   // Update the window sums
+  // The energy spans both windows, so it runs to nearly 2^24 and is kept
+  // unsigned. Adding the sign-extended delta modulo 2^24 stays exact because
+  // the true sum never leaves that range.
   reg signed [PRODUCT_W+1:0] cross_delta_reg;
+  reg signed [PRODUCT_W+1:0] half_delta_reg;
   reg signed [PRODUCT_W+1:0] energy_delta_reg;
   reg signed [SUM_W-1:0] cross_sum_reg;
-  reg signed [SUM_W-1:0] energy_sum_reg;
+  reg signed [SUM_W-1:0] half_sum_reg;
+  reg [SUM_W-1:0] energy_sum_reg;
 
   always @(posedge clk) begin
     cross_delta_reg  <= {cross_new_reg[PRODUCT_W], cross_new_reg} - {cross_old_reg[PRODUCT_W], cross_old_reg};
+    half_delta_reg   <= {half_new_reg[PRODUCT_W], half_new_reg} - {half_old_reg[PRODUCT_W], half_old_reg};
     energy_delta_reg <= {energy_new_reg[PRODUCT_W], energy_new_reg} - {energy_old_reg[PRODUCT_W], energy_old_reg};
   end
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       cross_sum_reg  <= {SUM_W{1'b0}};
+      half_sum_reg   <= {SUM_W{1'b0}};
       energy_sum_reg <= {SUM_W{1'b0}};
     end else if (valid_reg[6]) begin
       cross_sum_reg  <= cross_sum_reg + {{(SUM_W - PRODUCT_W - 2) {cross_delta_reg[PRODUCT_W+1]}}, cross_delta_reg};
+      half_sum_reg   <= half_sum_reg + {{(SUM_W - PRODUCT_W - 2) {half_delta_reg[PRODUCT_W+1]}}, half_delta_reg};
       energy_sum_reg <= energy_sum_reg + {{(SUM_W - PRODUCT_W - 2) {energy_delta_reg[PRODUCT_W+1]}}, energy_delta_reg};
     end
   end
@@ -143,12 +186,12 @@ module pvl_detect_autocorr (
   // Find the normalizing shift
   reg [3:0] shift_reg;
   reg signed [SUM_W-1:0] cross_hold_reg;
-  reg [SUM_W-2:0] energy_hold_reg;
+  reg [SUM_W-1:0] energy_hold_reg;
   reg [3:0] shift_next;
 
   always @(*) begin
     shift_next = 4'd0;
-    for (k = 15; k < SUM_W - 1; k = k + 1) begin
+    for (k = 15; k < SUM_W; k = k + 1) begin
       if (energy_sum_reg[k]) begin
         shift_next = k[3:0] - 4'd14;
       end
@@ -158,18 +201,31 @@ module pvl_detect_autocorr (
   always @(posedge clk) begin
     shift_reg       <= shift_next;
     cross_hold_reg  <= cross_sum_reg;
-    energy_hold_reg <= energy_sum_reg[SUM_W-2:0];
+    energy_hold_reg <= energy_sum_reg;
+  end
+
+  // Gate on the half-lag correlation
+  // A decaying offset correlates as well at lag 512 as the preamble does,
+  // but only the preamble negates at lag 256.
+  reg [13:8] gate_reg;
+
+  always @(posedge clk) begin
+    gate_reg[8] <= (half_sum_reg < (cross_sum_reg >>> 2));
+    for (k = 9; k <= 13; k = k + 1) begin
+      gate_reg[k] <= gate_reg[k-1];
+    end
   end
 
   // Normalize both sums
   wire signed [SUM_W-1:0] cross_shifted = cross_hold_reg >>> shift_reg;
   // The shift leaves the energy below 2^15 and the squares below 2^30, so the
-  // bits above are known zero.
+  // bits above are known zero. The correlation is at most half the energy,
+  // and the clamp only catches the rounding of the arithmetic shift.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SUM_W-2:0] energy_shifted = energy_hold_reg >> shift_reg;
+  wire [SUM_W-1:0] energy_shifted = energy_hold_reg >> shift_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  localparam signed [SUM_W-1:0] NORM_MAX = 32767;
-  localparam signed [SUM_W-1:0] NORM_MIN = -32767;
+  localparam signed [SUM_W-1:0] NORM_MAX = 16383;
+  localparam signed [SUM_W-1:0] NORM_MIN = -16383;
   reg signed [NORM_W-1:0] cross_norm_reg;
   reg signed [NORM_W-1:0] energy_norm_reg;
 
@@ -185,6 +241,8 @@ module pvl_detect_autocorr (
   end
 
   // Square both, two stages
+  // The correlation square is taken two bits higher, which compares it with
+  // the mean of the two window energies.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [2*NORM_W-1:0] cross_square1_reg;
   reg [2*NORM_W-1:0] energy_square1_reg;
@@ -195,7 +253,7 @@ module pvl_detect_autocorr (
   always @(posedge clk) begin
     cross_square1_reg  <= cross_norm_reg * cross_norm_reg;
     energy_square1_reg <= energy_norm_reg * energy_norm_reg;
-    cross_square_reg   <= cross_square1_reg[NORM_W+13:14];
+    cross_square_reg   <= cross_square1_reg[NORM_W+11:12];
     energy_square_reg  <= energy_square1_reg[NORM_W+13:14];
   end
 
@@ -238,7 +296,7 @@ module pvl_detect_autocorr (
   reg off_reg;
 
   always @(posedge clk) begin
-    on_reg  <= !energy_zero_reg[13] && on_pass;
+    on_reg  <= gate_reg[13] && !energy_zero_reg[13] && on_pass;
     off_reg <= energy_zero_reg[13] || off_fail;
   end
 

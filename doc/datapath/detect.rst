@@ -10,26 +10,47 @@ Samples before the first one accepted after reset or a flush count as zero.
 Autocorrelation trigger
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The delayed autocorrelation and the window energy are exact integers::
+The delayed autocorrelation, its companion at half the lag and the energy
+of both windows are exact integers::
 
-    P[n] = sum_{i=0}^{511} x[n-i] * x[n-i-512]      (signed, fits 24 bits)
-    R[n] = sum_{i=0}^{511} x[n-i]^2                  (unsigned, fits 23 bits)
+    P[n] = sum_{i=0}^{511}  x[n-i] * x[n-i-512]     (signed, fits 24 bits)
+    Q[n] = sum_{i=0}^{511}  x[n-i] * x[n-i-256]     (signed, fits 24 bits)
+    R[n] = sum_{i=0}^{1023} x[n-i]^2                 (unsigned, fits 24 bits)
 
-They are normalized by one shift and compared without a divide:
+R is the energy of the newest window plus that of the delayed one, so P is
+compared with their mean, and |P| <= R / 2 for every input. A window that is
+quieter than the one before it (a frame end into the guard, or a gain step)
+therefore cannot raise the ratio. The sums are normalized by one shift and
+compared without a divide:
 
 =============  =================================================================
 Step           Value
 =============  =================================================================
 shift          s = max(0, L - 15), where L is the bit length of R[n]
                (L = 0 for R = 0)
-normalized     Pn = P >>> s clamped to +/-32767, Rn = R >> s
-squares        Aq = (Pn * Pn) >> 14, Bq = (Rn * Rn) >> 14, both 16 bits
-on             Bq != 0 and Aq * 2^16 >= DET_THRESH * Bq
+normalized     Pn = P >>> s clamped to +/-16383, Rn = R >> s
+squares        Aq = (Pn * Pn) >> 12, Bq = (Rn * Rn) >> 14, both 16 bits
+gate           G is true when Q < (P >>> 2), compared as signed values
+on             G and Bq != 0 and Aq * 2^16 >= DET_THRESH * Bq
 off            Bq == 0 or Aq * 2^16 < DET_RELEASE * Bq
 =============  =================================================================
 
+Aq / Bq is 4 P^2 / R^2, the squared ratio of P to the mean window energy. It
+never exceeds 1 apart from rounding. On a clean short preamble it reaches
+SNR^2 / (SNR + 1)^2 (0.94 at 15 dB). On noise, on data, and at a frame end or
+gain step it is of the order of 1/512.
+
+The gate G rejects a slowly decaying offset, which the background tracker of
+the detection output leaves after reset and at an ACO frame end into the dark
+guard. Such an offset is as periodic at lag 512 as a preamble and can reach
+Aq / Bq = 0.8 for thousands of samples, but its Q is close to P. The short
+preamble negates every 256 samples, so Q is at or below -P in the DCO
+build, and near or below zero in the ACO build, where the clipped quarters
+hardly overlap. The gate applies only to *on*, so the trigger keeps its
+hysteresis.
+
 DET_THRESH and DET_RELEASE are the trigger and release levels of the
-``DET_THRESH`` register, both unsigned Q0.16 on P^2 / R^2. The trigger
+``DET_THRESH`` register, both unsigned Q0.16 on Aq / Bq. The trigger
 state is set on *on* and cleared on *off*, so it has hysteresis when the
 release level is below the trigger level. A rising edge of the trigger
 state at sample n opens a validation window, but only while ``rx_enable``

@@ -9,8 +9,14 @@ module pvl_detect_checker (
     input logic        cand_valid,
     input logic [31:0] cand_boundary,
     input logic        ev_false_alarm,
-    input logic        ev_reject
+    input logic        ev_reject,
+    input logic [23:0] correlation_sum,
+    input logic [23:0] energy_sum
 );
+
+  logic [24:0] correlation_twice;
+
+  assign correlation_twice = correlation_sum[23] ? -{correlation_sum, 1'b0} : {correlation_sum, 1'b0};
 
   // Decide before the first training CP reaches the resampler
   a_decision_deadline :
@@ -37,17 +43,23 @@ module pvl_detect_checker (
   a_false_alarm_closes :
   assert property (@(posedge clk) disable iff (!rst_n || flush) ev_false_alarm |-> !det_busy);
 
+  // Bound the correlation by the mean window energy
+  a_correlation_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) correlation_twice <= {1'b0, energy_sum});
+
 endmodule
 
 bind pvl_detect pvl_detect_checker u_detect_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .flush         (flush),
-    .newest_index  (in_index_reg[0]),
-    .window        (window_reg),
-    .det_busy      (det_busy),
-    .cand_valid    (cand_valid),
-    .cand_boundary (cand_boundary),
-    .ev_false_alarm(ev_false_alarm),
-    .ev_reject     (ev_reject)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .newest_index   (in_index_reg[0]),
+    .window         (window_reg),
+    .det_busy       (det_busy),
+    .cand_valid     (cand_valid),
+    .cand_boundary  (cand_boundary),
+    .ev_false_alarm (ev_false_alarm),
+    .ev_reject      (ev_reject),
+    .correlation_sum(u_autocorr.cross_sum_reg),
+    .energy_sum     (u_autocorr.energy_sum_reg)
 );

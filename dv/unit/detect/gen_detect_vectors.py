@@ -19,6 +19,14 @@ NFFT = 1024
 SIGNAL_RMS = 24.0
 SNR_DB = 15.0
 INDEX_BASE = (1 << 32) - 70000
+QUIET_NOISE = 0.1
+LOW_GAIN_NOISE = 3.0
+STEP_LEVEL = 24.0
+STEP_LEN = 128
+STEP_DECAY = 16.0
+OFFSET_LEVEL = -40.0
+OFFSET_LEN = 8000
+OFFSET_DECAY = 1024.0
 DEFAULT_CFG = {"thresh": 0x8000, "release": 0x4000, "xthresh": 0x4000}
 
 
@@ -61,8 +69,12 @@ def frame_symbols(rng, data_symbols, aco, train2_gain=1.0):
 
 
 def fake_preamble(rng, aco):
+    # Remove the mean of the clipped ACO noise, because the half-lag gate
+    # rejects a repeat that carries an offset.
     half = rng.normal(0.0, SIGNAL_RMS, 512)
-    half = np.maximum(half, 0.0) * np.sqrt(2.0) if aco else half
+    if aco:
+        half = np.maximum(half, 0.0) * np.sqrt(2.0)
+        half -= np.mean(half)
     body = np.concatenate([half, half])
     return with_cp(body, 64)
 
@@ -80,6 +92,7 @@ def main():
     noise_sigma = SIGNAL_RMS / 10 ** (SNR_DB / 20)
 
     signal = []
+    noise_scale = []
     epoch = []
     enable = []
     controls = []
@@ -87,15 +100,16 @@ def main():
     truth = []
     position = 0
 
-    def add(samples, epoch_value=0, enable_value=1):
+    def add(samples, epoch_value=0, enable_value=1, noise=1.0):
         nonlocal position
         signal.append(samples)
+        noise_scale.extend([noise] * len(samples))
         epoch.extend([epoch_value] * len(samples))
         enable.extend([enable_value] * len(samples))
         position += len(samples)
 
-    def guard(length):
-        add(np.zeros(length))
+    def guard(length, noise=1.0):
+        add(np.zeros(length), noise=noise)
 
     def frame(name, data_symbols=2, train2_gain=1.0, channel=None, expect=True):
         start = position
@@ -123,10 +137,29 @@ def main():
     guard(4352)
     add(fake_preamble(rng, aco))
     guard(6000)
+
+    # Frame end into a quiet guard, then gain steps down and up in the guard.
+    # At low gain the ADC noise is larger in AFE units, and the step back up
+    # leaves a short settling transient.
+    frame("before quiet guard")
+    quiet_from = position
+    guard(4352, noise=QUIET_NOISE)
+    guard(4352, noise=LOW_GAIN_NOISE)
+    step_up = np.zeros(4352)
+    step_up[:STEP_LEN] = STEP_LEVEL * np.exp(-np.arange(STEP_LEN) / STEP_DECAY)
+    add(step_up, noise=QUIET_NOISE)
+    guard(4352, noise=QUIET_NOISE)
+
+    # Add the decaying offset that the background tracker leaves after reset
+    # or at an ACO frame end.
+    add(OFFSET_LEVEL * np.exp(-np.arange(OFFSET_LEN) / OFFSET_DECAY), noise=QUIET_NOISE)
+    guard(4352, noise=QUIET_NOISE)
+    quiet_span = (quiet_from, position)
+    print(f"quiet guard, gain steps and offset: samples {quiet_from} to {position}")
     if aco:
         # The ACO run checks the sign pattern only, so it stops here.
-        return finish(root, out, prefix, rng, noise_sigma, signal, epoch, enable, controls, events, truth,
-                      recross, aco, default_cfg)
+        return finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enable, controls, events,
+                      truth, recross, quiet_span, aco, default_cfg)
     start = position
     frame("epoch change", expect=False)
     for i in range(start + 500, len(epoch)):
@@ -153,19 +186,19 @@ def main():
     guard(4352)
     frame("after reset", data_symbols=1)
     guard(3000)
-    return finish(root, out, prefix, rng, noise_sigma, signal, epoch, enable, controls, events, truth,
-                  recross, aco, default_cfg)
+    return finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enable, controls, events, truth,
+                  recross, quiet_span, aco, default_cfg)
 
 
-def finish(root, out, prefix, rng, noise_sigma, signal, epoch, enable, controls, events, truth, recross, aco,
-           default_cfg):
+def finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enable, controls, events, truth,
+           recross, quiet_span, aco, default_cfg):
     clean = np.concatenate(signal)
 
     # Repeat a stretch at lag 512 after the first training peak, so that the
     # trigger falls after that peak and then rises once more.
     burst = recross + 1600
     clean[burst:burst + 260] = clean[burst - 512:burst - 252]
-    noisy = clean + rng.normal(0.0, noise_sigma, len(clean))
+    noisy = clean + rng.normal(0.0, noise_sigma, len(clean)) * np.array(noise_scale)
     samples = np.clip(np.round(noisy), -128, 127).astype(int)
     total = len(samples)
     print(f"{total} samples")
@@ -203,6 +236,9 @@ def finish(root, out, prefix, rng, noise_sigma, signal, epoch, enable, controls,
         print(f"  {name}: {'accepted' if found else 'no candidate'}")
         if bool(found) != expect:
             sys.exit(f"model result for frame '{name}' is not the intended one")
+    alarms = [at for kind, at, _ in expected if kind == "false" and quiet_span[0] <= at < quiet_span[1]]
+    if alarms:
+        sys.exit(f"model raised a false alarm at samples {alarms} in the quiet guard")
     for kind, at, boundary in expected:
         print(f"  expected {kind} at sample {at}, boundary {boundary}")
 

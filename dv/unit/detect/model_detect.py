@@ -31,6 +31,7 @@ class Detector:
     def restart(self):
         self.history = []
         self.cross = 0
+        self.half = 0
         self.energy = 0
         self.trigger = False
         self.window = 0
@@ -58,19 +59,23 @@ class Detector:
             self.epoch_index = index
         self.epoch_last = epoch
 
-        # Autocorrelation sums
+        # Autocorrelation, half-lag gate and energy of both windows
         self.history.append(x)
         hist = self.history
+        u = hist[n - 256] if n >= 256 else 0
         y = hist[n - 512] if n >= 512 else 0
+        v = hist[n - 768] if n >= 768 else 0
         z = hist[n - 1024] if n >= 1024 else 0
         self.cross += x * y - y * z
-        self.energy += x * x - y * y
+        self.half += x * u - y * v
+        self.energy += x * x - z * z
         shift = max(0, self.energy.bit_length() - 15)
-        pn = max(-32767, min(32767, self.cross >> shift))
+        pn = max(-16383, min(16383, self.cross >> shift))
         rn = self.energy >> shift
-        aq = (pn * pn) >> 14
+        aq = (pn * pn) >> 12
         bq = (rn * rn) >> 14
-        on = bq != 0 and aq * 65536 >= cfg["thresh"] * bq
+        gate = self.half < (self.cross >> 2)
+        on = gate and bq != 0 and aq * 65536 >= cfg["thresh"] * bq
         off = bq == 0 or aq * 65536 < cfg["release"] * bq
         trigger_next = (not off) if self.trigger else on
         rising = trigger_next and not self.trigger and rx_enable
