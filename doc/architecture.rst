@@ -118,7 +118,7 @@ Memories
 Memory            Size                 Use
 ================  ===================  ===========================================
 Sample buffer     2048 x 17            one write and one read per clock
-Detection delay   2 x 512 x 8          delayed autocorrelation
+Detection delay   512 x 24, 256 x 8    delayed autocorrelation and its gate
 LED LUT           2 x 1024 x 32        datapath reads one bank, APB the other
 FFT delay lines   256 and 128 stages   SDF feedback
 Reorder buffer    2 x 512 x 36         one symbol written while one is read

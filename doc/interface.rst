@@ -352,7 +352,8 @@ Offset   Register      Reset       Fields
 0x10C    AGC_TARGET    0x00000800  [15:0] target RMS in AFE units
 0x110    AGC_LIMITS    0x00103F00  [5:0] MIN_CODE, [13:8] MAX_CODE, [31:16] SAT_LIMIT
 0x114    DET_THRESH    0x40008000  [15:0] trigger level, [31:16] release level, both
-                                   unsigned Q0.16 on P^2 / R^2
+                                   unsigned Q0.16 on the trigger ratio of the
+                                   datapath specification (Detection)
 0x118    XCORR_THRESH  0x00004000  [15:0] peak level, unsigned Q0.16
 0x11C    LUT_CTRL      0           [0] LUT_EN, [1] LUT_BANK
 0x120    LUT_BIAS      0x00008000  [15:0] LUT index of the bias point, unsigned Q10.6
