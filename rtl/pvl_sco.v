@@ -37,6 +37,7 @@ module pvl_sco (
   localparam signed [RATE_W-1:0] RATE_LIMIT = 24'sd128849;
   localparam [3:0] HEADER_SHIFT = 4'd8;
   localparam [3:0] DATA_SHIFT = 4'd6;
+  localparam integer COUNT_W = 2;
 
   // Select the configuration of the symbol
   wire tag_epoch = body_tag[`PVL_STAG_EPOCH];
@@ -56,7 +57,12 @@ module pvl_sco (
 
   // Loop state
   reg started_reg;
-  reg skip_reg;
+  reg enable_reg;
+  reg [COUNT_W-1:0] data_count_reg;
+  reg late_pending_reg;
+  reg catch_up_reg;
+  reg [COUNT_W-1:0] error_count_reg;
+  reg [COUNT_W-1:0] skip_limit_reg;
   reg pending_reg;
   reg signed [ERROR_W-1:0] pending_error_reg;
   reg signed [RATE_W-1:0] init_rate_reg;
@@ -86,14 +92,31 @@ module pvl_sco (
   reg signed [RATE_W-1:0] out_rate_reg;
 
   wire event_start = body_valid && body_first && (is_header || (is_data && started_reg));
+  wire event_header = event_start && is_header;
+  wire event_data = event_start && is_data;
+  wire signed [RATE_W-1:0] init_now = sco_init_valid ? init_clamped : init_rate_reg;
+
+  // Apply an initial rate that arrives after the header has begun
+  wire late_request = started_reg && ((sco_init_valid && !event_header) || late_pending_reg);
+  wire late_window = (data_count_reg < 2'd2) && !(event_data && data_count_reg == 2'd1);
+  wire late_launch = late_request && late_window && !event_start && (step_reg == {STEPS{1'b0}});
+  wire pass_start = event_start || late_launch;
+
+  // Skip the errors of the bodies placed before the loop took its initial rate
+  wire [COUNT_W-1:0] skip_limit = late_launch ? 2'd1 + data_count_reg : skip_limit_reg;
+  wire skip_error = (error_count_reg < skip_limit);
 
   // Arithmetic of each step
   localparam signed [DELTA_W-1:0] ONE_DELTA = 1;
   wire signed [DELTA_W-1:0] delta_rounded = (product_i2_reg + ONE_DELTA) >>> 1;
-  wire [16:0] low_sum_gain = {1'b0, phase_low_reg} + {1'b0, product_p2_reg[13:0], 2'b00};
-  wire signed [23:0] gain_high = {
-    {(24 - (PRODUCT_W - 14)) {product_p2_reg[PRODUCT_W-1]}}, product_p2_reg[PRODUCT_W-1:14]
+  wire signed [39:0] gain_step = {
+    {(38 - PRODUCT_W) {product_p2_reg[PRODUCT_W-1]}}, product_p2_reg, 2'b00
   };
+  wire signed [39:0] catch_up_step = {{16{rate17_reg[RATE_W-1]}}, rate17_reg} <<< DATA_SHIFT;
+  // A late initial rate after DATA 0 has no error, so the proportional slot adds its extra 1088 r.
+  wire signed [39:0] first_step = catch_up_reg ? catch_up_step : gain_step;
+  wire [16:0] low_sum_gain = {1'b0, phase_low_reg} + {1'b0, first_step[15:0]};
+  wire signed [23:0] gain_high = first_step[39:16];
   // Both terms are clamped to 19 bits or less, so the 24-bit sum cannot wrap.
   wire signed [RATE_W-1:0] rate_sum = rate_reg + delta_clamped_reg;
   wire signed [RATE_W-1:0] rate_clamped = (rate_sum_reg > RATE_LIMIT) ? RATE_LIMIT :
@@ -106,7 +129,12 @@ module pvl_sco (
   always @(posedge clk) begin
     if (restart) begin
       started_reg       <= 1'b0;
-      skip_reg          <= 1'b1;
+      enable_reg        <= 1'b0;
+      data_count_reg    <= {COUNT_W{1'b0}};
+      late_pending_reg  <= 1'b0;
+      catch_up_reg      <= 1'b0;
+      error_count_reg   <= {COUNT_W{1'b0}};
+      skip_limit_reg    <= 2'd1;
       pending_reg       <= 1'b0;
       pending_error_reg <= {ERROR_W{1'b0}};
       init_rate_reg     <= {RATE_W{1'b0}};
@@ -119,42 +147,64 @@ module pvl_sco (
       out_phase_reg     <= 24'sd0;
       out_rate_reg      <= {RATE_W{1'b0}};
     end else begin
-      step_reg      <= {step_reg[STEPS-2:0], event_start};
+      step_reg      <= {step_reg[STEPS-2:0], pass_start};
       out_valid_reg <= 1'b0;
 
       // Keep the initial rate and the latest error
       if (sco_init_valid) begin
         init_rate_reg <= init_clamped;
       end
+      late_pending_reg <= late_request && late_window && !late_launch;
       if (sco_err_valid) begin
-        if (skip_reg) begin
-          skip_reg <= 1'b0;
-        end else begin
-          pending_reg       <= 1'b1;
-          pending_error_reg <= sco_err;
+        if (error_count_reg != 2'd3) begin
+          error_count_reg <= error_count_reg + 2'd1;
         end
-      end else if (event_start && is_data) begin
+      end
+      if (late_launch) begin
+        skip_limit_reg <= skip_limit;
+      end
+      if (sco_err_valid && !skip_error) begin
+        pending_reg       <= 1'b1;
+        pending_error_reg <= sco_err;
+      end else if (late_launch || (event_start && is_data)) begin
         pending_reg <= 1'b0;
       end
 
       // Capture the event
       if (event_start) begin
         header_step_reg <= is_header;
+        catch_up_reg    <= 1'b0;
         gain_p_reg      <= sco_enable ? gain_p : {GAIN_W{1'b0}};
         gain_i_reg      <= sco_enable ? gain_i : {GAIN_W{1'b0}};
         error_reg       <= (is_data && pending_reg) ? pending_error_reg : {ERROR_W{1'b0}};
         if (is_header) begin
-          started_reg <= 1'b1;
+          started_reg    <= 1'b1;
+          enable_reg     <= sco_enable;
+          data_count_reg <= {COUNT_W{1'b0}};
+        end else if (data_count_reg != 2'd2) begin
+          data_count_reg <= data_count_reg + 2'd1;
         end
         if (!sco_enable) begin
           rate_reg       <= {RATE_W{1'b0}};
           phase_high_reg <= 24'sd0;
           phase_low_reg  <= 16'd0;
         end else if (is_header) begin
-          rate_reg       <= init_rate_reg;
+          rate_reg       <= init_now;
           phase_high_reg <= 24'sd0;
           phase_low_reg  <= 16'd0;
         end
+      end
+
+      // Restart from a late initial rate
+      if (late_launch) begin
+        header_step_reg <= 1'b1;
+        catch_up_reg    <= (data_count_reg == 2'd1);
+        gain_p_reg      <= {GAIN_W{1'b0}};
+        gain_i_reg      <= {GAIN_W{1'b0}};
+        error_reg       <= {ERROR_W{1'b0}};
+        rate_reg        <= enable_reg ? init_now : {RATE_W{1'b0}};
+        phase_high_reg  <= 24'sd0;
+        phase_low_reg   <= 16'd0;
       end
 
       // Add the proportional step

@@ -121,24 +121,32 @@ SCO loop
 
 The loop keeps a rate r in 2^-30 samples per sample and a phase phi in 2^-30
 samples (40 bits, signed). It acts only on the events below, in the order
-listed when several meet in one clock.
+listed when several meet in one clock. The loop is *started* by the
+``body_first`` of a HEADER, and m (0 to 2) counts the DATA bodies begun
+since then.
 
 ==================================  ================================================
 Event                               Action
 ==================================  ================================================
-reset, ``flush``, ``frame_start``   r = 0, phi = 0, r0 = 0, no pending error, the
-                                    next error is skipped, outputs zero
-``sco_init_valid``                  r0 = clamp(``sco_init_rate``)
-``sco_err_valid``                   the first one after ``frame_start`` belongs to
-                                    the header and is skipped, later ones are kept
-                                    as the pending error e (a newer one replaces it,
-                                    and one in the clock of a ``body_first`` waits
-                                    for the next)
-``body_first`` of HEADER            r = r0, phi = r * 4352, output (a pending
+reset, ``flush``, ``frame_start``   r = 0, phi = 0, r0 = 0, no pending error,
+                                    S = 1, the loop is not started, outputs zero
+``sco_init_valid``                  r0 = clamp(``sco_init_rate``), and once the loop
+                                    has started (a *late* initial rate), r = r0,
+                                    phi = r * (4352 + 1088 m), the pending error is
+                                    dropped, S = 1 + m, output
+``sco_err_valid``                   the first S after ``frame_start`` (S = 1 after
+                                    reset, ``flush`` and ``frame_start``) belong to
+                                    the header and to bodies placed before the
+                                    initial rate and are skipped, later ones are
+                                    kept as the pending error e (a newer one
+                                    replaces it, and one in the clock of a
+                                    ``body_first`` waits for the next)
+``body_first`` of HEADER            r = r0, phi = r * 4352, m = 0, output (a pending
                                     error is kept)
 ``body_first`` of DATA n, once a    with a pending error, phi = phi + 4 KP e and
 HEADER has started the loop         r = clamp(r + lim(rnd(KI e, 9))), the error is
-                                    used up, then phi = phi + r * 1088, output
+                                    used up, then phi = phi + r * 1088, m = m + 1
+                                    (at most 2), output
 ==================================  ================================================
 
 ``clamp`` limits a rate to +/-128849 (120 ppm) and ``lim`` a rate step to
@@ -148,12 +156,28 @@ integral step is KI / 2^25 of it per sample. The reset values (KP = 1024,
 KI = 64) give a proportional gain of 1/16 and a per-symbol integral gain of
 about 0.0021, a damping of about 0.7. When SCO_EN is 0 in the
 configuration of the tag's epoch, r and phi are set to zero at these events
-instead.
+instead. A late initial rate uses SCO_EN of the HEADER that started the loop.
 
 *Output* means that ``sco_phase`` = sat_24(rnd(phi, 16)) in 2^-14 samples and
 ``sco_rate`` = r are presented and ``sco_valid`` pulses, 11 clocks after the
-clock with ``body_valid`` and ``body_first``. The values hold until the next output or reset. The
-phase is thus the predicted timing offset at the centre of the next body,
-referred to the first training body, and the resampler applies it to that
+clock in which the update starts. The values hold until the next output or
+reset. The phase is thus the predicted timing offset at the centre of the next
+body, referred to the first training body, and the resampler applies it to that
 body. ``sco_err`` is expected to be the residual timing offset of a body
 after its bulk fraction has been removed.
+
+An update starts in the clock of its ``body_first`` or ``sco_init_valid``
+and takes 11 clocks, and updates never overlap. A late initial rate that
+arrives while an update is in progress starts in the clock in which that
+update presents its output. A ``body_first`` must not arrive while an update is
+in progress. A late initial rate must start before the ``body_first`` of
+DATA 1 (m below 2). Otherwise it is dropped, and the unit checker flags it.
+
+In normal operation the late form is the one used. The FFT and the channel
+estimator give ``sco_init_valid`` about 1,860 clocks after the HEADER body
+begins, about 770 clocks into the body of DATA 0, so the HEADER and DATA 0
+are placed at rate zero and DATA 1 is the first body placed by the loop
+(phi = 5440 r0). The form at the HEADER applies only when the initial rate
+arrives first, or in the same clock. Note that DATA 0 is not resampled, so at
+100 ppm its body drifts by about 0.1 sample from the first sample to the
+last, and the pilots remove only the mean delay.

@@ -5,6 +5,10 @@ module pvl_sco_checker (
     input logic        flush,
     input logic        frame_start,
     input logic        boundary,
+    input logic        pass_start,
+    input logic        busy,
+    input logic        late_request,
+    input logic        late_window,
     input logic        sco_valid,
     input logic [23:0] sco_phase,
     input logic [23:0] sco_rate
@@ -12,11 +16,20 @@ module pvl_sco_checker (
 
   localparam int LATENCY = 11;
 
-  // New values only at a fixed distance from a symbol boundary
-  a_output_after_boundary :
+  // New values only at a fixed distance from the start of an update
+  a_output_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n || flush || frame_start) sco_valid |-> $past(
-      boundary, LATENCY
+      pass_start, LATENCY
   ));
+
+  // A symbol boundary never meets an update in progress
+  a_boundary_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || flush || frame_start) boundary |-> !busy);
+
+  // A late initial rate is applied before DATA 1 begins
+  a_late_init_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n || flush || frame_start)
+      late_request |-> late_window);
 
   // The rate never leaves the clamp
   a_rate_clamped :
@@ -43,12 +56,16 @@ module pvl_sco_checker (
 endmodule
 
 bind pvl_sco pvl_sco_checker u_sco_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .flush      (flush),
-    .frame_start(frame_start),
-    .boundary   (event_start),
-    .sco_valid  (sco_valid),
-    .sco_phase  (sco_phase),
-    .sco_rate   (sco_rate)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .frame_start (frame_start),
+    .boundary    (event_start),
+    .pass_start  (pass_start),
+    .busy        (step_reg != 10'd0),
+    .late_request(late_request),
+    .late_window (late_window),
+    .sco_valid   (sco_valid),
+    .sco_phase   (sco_phase),
+    .sco_rate    (sco_rate)
 );

@@ -56,7 +56,10 @@ module tb_sco;
   longint ref_phase;
   longint ref_init;
   bit     ref_started;
-  bit     ref_skip;
+  bit     ref_enable;
+  int     ref_data_count;
+  int     ref_error_count;
+  int     ref_skip_limit;
   bit     ref_pending;
   longint ref_error;
   int     errors;
@@ -87,7 +90,10 @@ module tb_sco;
     ref_phase   = 0;
     ref_init    = 0;
     ref_started = 0;
-    ref_skip    = 1;
+    ref_enable = 0;
+    ref_data_count = 0;
+    ref_error_count = 0;
+    ref_skip_limit = 1;
     ref_pending = 0;
     ref_error   = 0;
     expected.delete();
@@ -95,11 +101,11 @@ module tb_sco;
 
   // Symbol boundary in the reference
   function automatic void ref_boundary(int kind, bit enable, int gain_p, int gain_i, int at_cycle);
-    expect_t e;
-    longint  rounded;
-    longint  delta;
+    longint delta;
     if (kind == `PVL_TYPE_HEADER) begin
       ref_started = 1;
+      ref_enable = enable;
+      ref_data_count = 0;
       ref_rate = enable ? ref_init : 0;
       ref_phase = 0;
       ref_phase += ref_rate * 4352;
@@ -116,15 +122,34 @@ module tb_sco;
       end
       ref_pending = 0;
       ref_phase += ref_rate * 1088;
+      if (ref_data_count < 2) ref_data_count++;
     end else begin
       return;
     end
+    ref_output(at_cycle);
+  endfunction
+
+  function automatic void ref_output(int at_cycle);
+    expect_t e;
+    longint  rounded;
     rounded = rnd(ref_phase, 16);
     if (rounded > 8388607) rounded = 8388607;
     e.phase = int'(rounded);
     e.rate  = int'(ref_rate);
     e.cycle = at_cycle + LATENCY;
     expected.push_back(e);
+  endfunction
+
+  // Initial rate in the reference, restarting a loop that the header has started
+  function automatic void ref_initial(longint value, int at_cycle);
+    ref_init = clamp_rate(value);
+    if (ref_started && ref_data_count < 2) begin
+      ref_rate = ref_enable ? ref_init : 0;
+      ref_phase = ref_rate * (4352 + 1088 * ref_data_count);
+      ref_skip_limit = 1 + ref_data_count;
+      ref_pending = 0;
+      ref_output(at_cycle);
+    end
   endfunction
 
   // Drive one symbol boundary
@@ -148,12 +173,11 @@ module tb_sco;
     @(posedge clk);
     sco_err_valid <= 1'b1;
     sco_err       <= value[15:0];
-    if (ref_skip) begin
-      ref_skip = 0;
-    end else begin
+    if (ref_error_count >= ref_skip_limit) begin
       ref_pending = 1;
       ref_error   = value;
     end
+    ref_error_count++;
     @(posedge clk);
     sco_err_valid <= 1'b0;
   endtask
@@ -162,9 +186,42 @@ module tb_sco;
     @(posedge clk);
     sco_init_valid <= 1'b1;
     sco_init_rate  <= value[23:0];
-    ref_init = clamp_rate(value);
+    ref_initial(value, cycle + 1);
     @(posedge clk);
     sco_init_valid <= 1'b0;
+  endtask
+
+  // Drive a HEADER boundary with an initial rate in the same clock or a few clocks later
+  task automatic header_with_init(int value, int delay);
+    logic [`PVL_STAG_W-1:0] tag;
+    int header_cycle;
+    tag = '0;
+    tag[`PVL_STAG_TYPE] = `PVL_TYPE_HEADER;
+    @(posedge clk);
+    header_cycle = cycle + 1;
+    body_valid <= 1'b1;
+    body_first <= 1'b1;
+    body_tag   <= tag;
+    if (delay == 0) begin
+      sco_init_valid <= 1'b1;
+      sco_init_rate  <= value[23:0];
+      ref_initial(value, header_cycle);
+    end
+    ref_boundary(`PVL_TYPE_HEADER, cfg_new[`PVL_CFG_SCO_EN], cfg_new[`PVL_CFG_SCO_KP],
+                 cfg_new[`PVL_CFG_SCO_KI], header_cycle);
+    @(posedge clk);
+    body_first     <= 1'b0;
+    sco_init_valid <= 1'b0;
+    if (delay > 0) begin
+      repeat (delay - 1) @(posedge clk);
+      sco_init_valid <= 1'b1;
+      sco_init_rate  <= value[23:0];
+      // The update waits for the header's own update to finish
+      ref_initial(value, header_cycle + LATENCY);
+      @(posedge clk);
+      sco_init_valid <= 1'b0;
+    end
+    repeat (SPACING - 2 - delay) @(posedge clk);
   endtask
 
   task automatic start_frame();
@@ -221,6 +278,63 @@ module tb_sco;
         $error("%s: residual timing error above 1/32 sample", name);
         errors++;
       end
+    end
+  endtask
+
+  // Run one frame in the order of the full receiver: the initial rate arrives
+  // during DATA 0 and each error after the second body that follows its own
+  task automatic run_frame_late(int true_rate, int init_rate, int symbols, real noise, string name);
+    real truth;
+    real residual;
+    real sum;
+    real worst;
+    int  error_value;
+    int  phase_used  [$];
+    start_frame();
+    boundary(`PVL_TYPE_TRAIN1, 0);
+    boundary(`PVL_TYPE_TRAIN2, 0);
+    boundary(`PVL_TYPE_HEADER, 0);
+    phase_used.push_back($signed(sco_phase));
+    boundary(`PVL_TYPE_DATA, 0);
+    send_init(init_rate);
+    repeat (LATENCY + 2) @(posedge clk);
+    phase_used.push_back($signed(sco_phase));
+    if (cfg_new[`PVL_CFG_SCO_EN] && $signed(sco_rate) != clamp_rate(init_rate)) begin
+      $error("%s: late initial rate not applied, rate %0d", name, $signed(sco_rate));
+      errors++;
+    end
+    send_error(int'(rnd(longint'(51) * clamp_rate(init_rate), 10)));
+    for (int n = 1; n < symbols; n++) begin
+      boundary(`PVL_TYPE_DATA, n);
+      phase_used.push_back($signed(sco_phase));
+      if (n >= 2) begin
+        truth = true_rate * (4352.0 + 1088.0 * (n - 2)) / 1073741824.0;
+        residual = truth - phase_used[n-2] / 16384.0;
+        residual += noise * (int'($urandom_range(0, 2000)) - 1000) / 577.0;
+        error_value = $rtoi($floor(residual * 16384.0 + 0.5));
+        if (error_value > 32767) error_value = 32767;
+        if (error_value < -32768) error_value = -32768;
+        send_error(error_value);
+      end
+    end
+    if (!cfg_new[`PVL_CFG_SCO_EN]) return;
+
+    // Measure every data body of the frame
+    sum   = 0.0;
+    worst = 0.0;
+    for (int k = 0; k < symbols; k++) begin
+      truth = true_rate * (4352.0 + 1088.0 * k) / 1073741824.0;
+      residual = truth - phase_used[k] / 16384.0;
+      sum += residual ** 2;
+      if (residual < 0.0) residual = -residual;
+      if (k > 0 && residual > worst) worst = residual;
+    end
+    $display("%s: residual %0.4f samples RMS over %0d bodies, worst %0.4f after DATA 0", name,
+             $sqrt(sum / symbols), symbols, worst);
+    $display("%s: rate %0d against %0d", name, $signed(sco_rate), true_rate);
+    if ($sqrt(sum / symbols) > 1.0 / 32.0) begin
+      $error("%s: residual timing error above 1/32 sample", name);
+      errors++;
     end
   endtask
 
@@ -296,9 +410,27 @@ module tb_sco;
       errors++;
     end
 
+    $display("initial rate after the header, as in the full receiver");
+    run_frame_late(PPM100, PPM100 + 9663, 2000, 0.045, "late +100 ppm");
+    run_frame_late(-PPM100, -PPM100 - 9663, 2000, 0.045, "late -100 ppm");
+
+    $display("initial rate with the header and during the header update");
+    start_frame();
+    boundary(`PVL_TYPE_TRAIN1, 0);
+    boundary(`PVL_TYPE_TRAIN2, 0);
+    header_with_init(PPM100 + 1000, 0);
+    boundary(`PVL_TYPE_DATA, 0);
+    start_frame();
+    boundary(`PVL_TYPE_TRAIN1, 0);
+    boundary(`PVL_TYPE_TRAIN2, 0);
+    header_with_init(-PPM100 - 1000, 3);
+    boundary(`PVL_TYPE_DATA, 0);
+    boundary(`PVL_TYPE_DATA, 1);
+
     $display("loop disabled");
     cfg_new[`PVL_CFG_SCO_EN] = 1'b0;
     run_frame(PPM100, PPM100, 10, 0.0, 1000, "disabled");
+    run_frame_late(PPM100, PPM100, 10, 0.0, "disabled late");
     if (sco_rate != 0 || sco_phase != 0) begin
       $error("disabled loop moved");
       errors++;
