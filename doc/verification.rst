@@ -122,20 +122,100 @@ bit-exact, the hard-decision error rate against the model's limit, the
 latency of every EOS beat, every report field that the model predicts, the
 frame start against the true start, and the counters after the run.
 
-=======================  ===========================================================
-Test                     Scenario
-=======================  ===========================================================
-top_regs, top_regs_aco   register reset values, masks, strobes, TIA table,
-                         ``PSLVERR`` rules, window wait states, commit while
-                         disabled, ``IRQ_STATUS`` and ``irq``, soft reset while idle
-top_clean_mod2           one frame of four QPSK symbols
-top_mod_sweep            ten frames, MOD 1 to 10, two symbols each
-top_table                four frames with loading tables 0 to 3 from bank 1
-top_lut_identity         two frames through an identity LED LUT in bank 1
-top_gain_change          four one-symbol frames at the minimum guard, gain code
-                         changed after each header
-top_back_to_back         five frames of one to three symbols at the minimum guard
-=======================  ===========================================================
+A scenario states for each frame whether its LLRs arrive whole, end in an
+abort beat or do not arrive, whether its report is sent, discarded or never
+made, and which status bits it adds. The testbench derives the expected
+counters, the frame count of each report and the ``IRQ_STATUS`` bits from
+that. A frame that is skipped on either stream against this plan fails the
+test.
+
+With SCO on and ``tready`` always high, the testbench reads the net slips of
+every data symbol from the clock of its EOS beat, assuming ``L_FIX``. The
+net count may change by at most one from symbol to symbol, must lie within
+one sample of the true timing, and must equal the slips minus inserts of the
+frame's report at the last symbol.
+
+The SCO sweep measures the residual timing error in two places, and fails
+when the RMS over the frame reaches 1/32 sample in either. The loop error is
+the pilot timing error of every data symbol (``sco_err`` of the SCO loop,
+the timing offset of the body after its bulk fraction has been removed),
+which a probe bound to ``pvl_sco`` in ``dv/top/tb_sco_probe.sv`` hands to
+the testbench. The error after equalization comes from the ports. The test
+lowers ``LLR_SCALE`` to 4/256 so that QPSK LLRs do not saturate, forms each
+equalized point from its LLR pair and its sent bits, and fits a straight
+line to the phase over the data subcarriers. The slope of that line, in
+samples, is what the pilot slope left uncorrected.
+
+=========================  ===========================================================
+Test                       Scenario
+=========================  ===========================================================
+top_regs, top_regs_aco     register reset values, masks, strobes, TIA table,
+                           ``PSLVERR`` rules, window wait states, commit while
+                           disabled, ``IRQ_STATUS`` and ``irq``, soft reset while idle
+top_clean_mod2             one frame of four QPSK symbols
+top_mod_sweep              ten frames, MOD 1 to 10, two symbols each
+top_table                  four frames with loading tables 0 to 3 from bank 1
+top_lut_identity           two frames through an identity LED LUT in bank 1
+top_gain_change            four one-symbol frames at the minimum guard, gain code
+                           changed after each header
+top_back_to_back           five frames of one to three symbols at the minimum guard
+top_qam1024                three 1024-QAM frames of three symbols, ``tready`` always
+                           high, every beat and LLR value against the model
+top_llr_drop               three 1024-QAM frames of four symbols. The LLR stream
+                           stalls for 4000 clocks from the first beat of symbol 1 of
+                           frame 1. The beats before the drop match the model, one
+                           abort beat follows, the report has ``HDR_OK`` and
+                           ``LLR_DROP``, ``CNT_LLR_DROP`` is 1 and frame 2 is clean
+top_hdr_crc                three frames, the header of frame 1 with a wrong CRC: no
+                           LLR beat, report with ``CRC_ERR`` and the header as sent,
+                           ``CNT_HDR_ERR`` and ``HDR_ERR``, frame 2 clean
+top_hdr_field              as top_hdr_crc with MOD 11 and a valid CRC: ``FIELD_ERR``
+top_nsym_1                 one 64-QAM frame of one symbol
+top_nsym_2000              one QPSK frame of 2000 symbols (2.2 million samples)
+top_rpt_stall              report ``tready`` low across three back-to-back frames.
+                           Reports 0 and 1 are sent after the stall and checked field
+                           by field against their own frames, report 2 finds no bank
+                           and is discarded (``CNT_RPT_DROP`` and ``CNT_NO_STATS``
+                           1), and frame 3 after the stall is clean
+top_commit_preamble        a commit that changes ``LLR_SCALE`` 100 samples into the
+                           short preamble of frame 1. The candidate is rejected and
+                           counted in ``CNT_REJECT`` with ``REJECT``, frame 1 has no
+                           LLR beat and no report, and frame 2 is demapped bit for bit
+                           with the new scale
+top_commit_scale           tables and an identity LUT in bank 1, then two commits in
+                           the gaps that change only ``LLR_SCALE``. Every frame keeps
+                           the bank-1 loading and LUT and uses the scale of its own
+                           epoch, bit for bit
+top_false_alarm            a noise burst that repeats at lag 512 ends 300 samples
+                           before the preamble of frame 0 and 3000 samples before
+                           that of frame 1. Both frames are received and
+                           ``CNT_FALSE`` equals the bit-exact detection
+top_ambient_step           one frame of six 16-QAM symbols with an ambient step in the
+                           middle of data symbol 2 and the LUT in bypass
+top_sco_sweep_plus100ppm,  one QPSK frame of 2000 symbols at +100 or -100 ppm and
+top_sco_sweep_minus100ppm  30 dB, both residual timing errors and net slips as above
+top_sco_qam1024            1024-QAM frames of 1 and 30 symbols at +100 ppm and 45 dB
+top_evm_clip               four 16-QAM frames of eight symbols on a channel that clips
+                           at both rails, 30 dB. The mean EVM of each report must lie
+                           within 0.5 dB of the double-precision model
+top_lfix, top_lfix_aco     eleven frames with MOD 0 to 10, ``tready`` always high,
+                           every EOS beat exactly ``L_FIX`` after its last sample and
+                           ``BUILD`` reading 4096, in the DCO and the ACO build
+top_lfix_sco               four frames of 30 symbols, MOD 1 to 4, at +100 ppm with
+                           ``tready`` always high, net slips as above
+=========================  ===========================================================
+
+The double-precision receiver of the model estimates the channel by least
+squares on the two training symbols and smooths it over the same window of
+adjacent active subcarriers as the estimator, with the common slope removed.
+It equalizes by zero forcing with the pilot common gain and has no Bussgang
+or MMSE terms, so top_evm_clip compares the zero-forcing release and leaves
+``CLIP_LEVELS`` and ``MMSE_EN`` at their reset values. Its resampling is
+exact. On a channel with SCO its hard decisions therefore add the Farrow
+error that the design leaves near 0.5 fs, as noise at the mean level of
+``dv/tests/cases/farrow_response.txt`` for each subcarrier, so that the
+hard-decision limit of 1024-QAM frames with SCO allows for it. Its EVM
+leaves that error out.
 
 Top-level reset and register tests
 ----------------------------------
@@ -205,12 +285,18 @@ Flush with a report beat presented and in mid-report           top_reset, stats_
 Commit while disabled, on an idle link and inside a frame      top_reset, top_reset_aco
 Commit at random clocks of the sample stream                   afe_front_random
 ``PSLVERR`` for each refusal rule                              top_reset, top_regs, regs_directed
-LLR buffer overflow during a 1024-QAM symbol                   llr_out_directed
-Report stream stalled across three frames                      stats_report_directed
+LLR buffer overflow during a 1024-QAM symbol                   llr_out_directed, top_llr_drop
+Report stream stalled across three frames                      stats_report_directed,
+                                                               top_rpt_stall
+Header CRC error and header field error                        top_hdr_crc, top_hdr_field
+Commit inside a short preamble and between frames              top_commit_preamble,
+                                                               top_commit_scale
 Slips and inserts around the half-sample boundary              resampler_frames
-False alarm just before a real preamble                        detect_frames, detect_aco
+False alarm just before a real preamble                        detect_frames, detect_aco,
+                                                               top_false_alarm
 Gain change between back-to-back frames                        top_gain_change
-Ambient step inside a frame                                    afe_front_random
+Ambient step inside a frame                                    afe_front_random,
+                                                               top_ambient_step
 =============================================================  ==============================
 
 Coverage of the requirements and the design review
@@ -225,17 +311,25 @@ the stated check is still missing.
 Item                                    Tests                                         What is checked
 ======================================  ============================================  ===========================================
 Target: fixed latency                   top_clean_mod2, top_mod_sweep, top_table,     EOS beat presented exactly L_FIX clocks
-                                        top_back_to_back, top_gain_change,            after its last sample with SCO off,
-                                        top_lut_identity, llr_out_directed            DCO build only. Partly: no ACO frames and
-                                                                                      no SCO at the top yet
+                                        top_back_to_back, top_gain_change,            after its last sample with SCO off for
+                                        top_lut_identity, llr_out_directed,           MOD 0 to 10 in both builds and BUILD
+                                        top_lfix, top_lfix_aco, top_lfix_sco,         reading 4096. With SCO on, the net slips
+                                        top_sco_sweep_plus100ppm,                     read from the EOS times at L_FIX follow
+                                        top_sco_sweep_minus100ppm                     the true timing and match the report.
+                                                                                      Partly: SCO in the DCO build only
 Target: frame-start timestamp           no test yet                                   the top tests compare each frame start
                                                                                       with the true start on a flat channel,
                                                                                       but the 500-frame run at 15 dB is missing
-Target: SCO tracking                    sco_loop                                      loop outputs against the reference loop.
-                                                                                      Partly: the 2,000-symbol run at
-                                                                                      +/-100 ppm is missing
-Target: EVM                             no test yet                                   the top tests bound the hard-decision
-                                                                                      error rate by the model's limit only
+Target: SCO tracking                    sco_loop, top_sco_sweep_plus100ppm,           loop outputs against the reference loop,
+                                        top_sco_sweep_minus100ppm                     and at the top the RMS residual timing
+                                                                                      error over a 2,000-symbol frame at
+                                                                                      +/-100 ppm below 1/32 sample, as the
+                                                                                      pilots measure it at the loop input and
+                                                                                      after equalization
+Target: EVM                             top_evm_clip                                  report mean EVM within 0.5 dB of the
+                                                                                      double-precision model at 30 dB with
+                                                                                      clipping at both rails. Partly: both are
+                                                                                      zero forcing, MMSE terms not built
 Invariant: no sample lost or            resampler_frames, resampler_gaps              every output sample against the reference,
 duplicated through the resampler                                                      with bound count assertions
 Invariant: no swap inside a frame       afe_front_random, lut_random, demapper_dco,   commits at random clocks and bank swaps
@@ -247,12 +341,18 @@ model's bound                                                                   
                                                                                       at the top over channels
 Corner: slip on a CP boundary           resampler_frames                              slips on and past the half-sample
                                                                                       boundary, sample by sample
-Corner: false alarm before a preamble   detect_frames, detect_aco                     fake preamble 300 samples before a frame
+Corner: false alarm before a preamble   detect_frames, detect_aco, top_false_alarm    fake preamble 300 samples before a frame,
+                                                                                      and at the top bursts that repeat at lag
+                                                                                      512 ending 300 and 3000 samples before
+                                                                                      the preamble, with CNT_FALSE checked
 Corner: gain change between             top_gain_change                               one-symbol frames at the minimum guard
 back-to-back frames                                                                   with alternating gain codes
-Corner: ambient step mid-frame          afe_front_random                              frames with flicker and an ambient step
-Corner: LLR stall in a 1024-QAM symbol  llr_out_directed, llr_out_seed2               overflow in a 1024-QAM symbol, abort beat,
-                                                                                      then a clean frame
+Corner: ambient step mid-frame          afe_front_random, top_ambient_step            frames with flicker and an ambient step,
+                                                                                      and a step inside a frame at the top with
+                                                                                      the LUT in bypass
+Corner: LLR stall in a 1024-QAM symbol  llr_out_directed, llr_out_seed2,              overflow in a 1024-QAM symbol, abort beat,
+                                        top_llr_drop                                  then a clean frame, and at the top the
+                                                                                      LLR_DROP status, counter and interrupt
 DR-01                                   detect_frames, detect_aco                     frames whose second training peak is
                                                                                       larger are detected. Partly: the
                                                                                       decision time is not asserted
@@ -263,33 +363,44 @@ DR-03                                   resampler_frames                        
                                                                                       sweep at the top
 DR-04                                   chest_dco, chest_dco_seed2, chest_aco         noise estimate at +100 ppm against the
                                                                                       true noise. Partly: report SNR not checked
-DR-05                                   no test yet
+DR-05                                   top_sco_qam1024                               1024-QAM frames of one and 30 data
+                                                                                      symbols at +100 ppm, hard-decision
+                                                                                      error rate within the model's limit.
+                                                                                      Partly: EVM of data symbol 1 not checked
 DR-06                                   chest_dco, chest_dco_seed2                    fine offset against a known delay at unit
                                                                                       level. Partly: the 500-frame run is missing
 DR-07                                   no test yet
 DR-08                                   llr_out_directed, llr_out_seed2,              full 1024-QAM symbols at four groups in
-                                        top_mod_sweep                                 five clocks, one buffer write per clock
-                                                                                      asserted, MOD 10 frames beat for beat
+                                        top_mod_sweep, top_qam1024                    five clocks, one buffer write per clock
+                                                                                      asserted, MOD 10 frames beat for beat,
+                                                                                      with tready always high in top_qam1024
 DR-09                                   top_gain_change                               gain change between one-symbol frames at
                                                                                       the minimum guard
 DR-10                                   afe_front_random, seq_directed, top_reset,    commits at random clocks and inside the
-                                        top_reset_aco                                 guard, drain behind a frame, commit not
-                                                                                      taken in a frame. Partly: no epoch-tag
-                                                                                      assertion at every unit
+                                        top_reset_aco, top_commit_preamble            guard, drain behind a frame, commit not
+                                                                                      taken in a frame, a commit in a short
+                                                                                      preamble rejects and counts the candidate
+                                                                                      and the next frame uses the new setting.
+                                                                                      Partly: no epoch-tag assertion at every
+                                                                                      unit
 DR-11                                   top_reset, top_reset_aco, seq_directed,       soft reset with a commit pending, flush
                                         stats_report_directed, llr_out_directed       in each frame phase, presented beats
                                                                                       held and followed by an abort beat
-DR-12                                   stats_report_directed                         report ready held low across three
-                                                                                      back-to-back frames, no free bank
+DR-12                                   stats_report_directed, top_rpt_stall          report ready held low across three
+                                                                                      back-to-back frames, no free bank, and at
+                                                                                      the top every sent report against its
+                                                                                      own frame and the discard counted
 DR-13                                   chest_dco, chest_dco_seed2, chest_aco         bound assertion that the first data bin
                                                                                       follows the pilot estimate, common-gain
                                                                                       step
 DR-14                                   no test yet
 R2-1                                    top_reset, top_reset_aco, seq_directed        commit on an idle link clears within
                                                                                       2100 clocks
-R2-2                                    top_reset, top_reset_aco                      windows follow the committed bank
+R2-2                                    top_reset, top_reset_aco, top_commit_scale    windows follow the committed bank
                                                                                       selects, a commit that keeps them leaves
-                                                                                      the banks in use
+                                                                                      the banks in use, and frames after a
+                                                                                      commit of LLR_SCALE alone keep the bank-1
+                                                                                      tables and LUT
 R2-3                                    detect_frames, afe_front_random               candidate with a gain change in its
                                                                                       preamble rejected, gain switch inside the
                                                                                       short preamble

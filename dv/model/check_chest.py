@@ -44,6 +44,19 @@ def smooth(values, mask, half):
     return out
 
 
+def smooth_channel(h, mask, half):
+    """Remove the common slope, average adjacent active bins and restore the slope."""
+    active = np.flatnonzero(mask)
+    lag = sum(h[k] * np.conj(h[k - 32]) for k in active if k >= 33 and mask[k - 32])
+    slope = np.angle(lag) / 32.0
+    flat = h[active] * np.exp(-1j * slope * active)
+    out = np.zeros_like(h)
+    for i, k in enumerate(active):
+        lo, hi = max(0, i - half), min(len(active) - 1, i + half)
+        out[k] = flat[lo:hi + 1].mean() * np.exp(1j * slope * k)
+    return out
+
+
 def run():
     model = model_lib.load()
     checks = model_lib.Checks("channel estimates against NumPy")
@@ -61,10 +74,10 @@ def run():
         checks.check(f"{tag}: bins of the raw codes", error < 1e-9, f"relative error {error:.1e}")
 
         train = model_lib.spectrum(model, 0, 0)
-        h_np = np.where(mask, 0.5 * (y1 + y2) * train, 0)
+        h_np = smooth_channel(np.where(mask, 0.5 * (y1 + y2) * train, 0), mask, 2)
         noise_np = smooth(np.where(mask, 0.5 * np.abs(y1 - y2) ** 2, 0), mask, 2 * (1 + aco))
         h, noise = model_chest(model)
-        checks.check(f"{tag}: LS estimate", np.max(np.abs(h - h_np)) < 1e-9 * np.max(np.abs(h_np)))
+        checks.check(f"{tag}: smoothed LS estimate", np.max(np.abs(h - h_np)) < 1e-9 * np.max(np.abs(h_np)))
         checks.check(f"{tag}: smoothed noise", np.max(np.abs(noise - noise_np)) < 1e-9 * np.max(noise_np))
 
         # The estimate against the channel that the model applied
@@ -102,7 +115,7 @@ def run():
     for name, ppm in (("flat", None), ("sco_plus100ppm", None), ("sco_minus100ppm", None)):
         model_lib.scenario(model, name, snr=30.0, frames=((6, 0, 20),), seed=7, sco=ppm)
         evm[name] = model.pvl_model_rx_evm_db(0)
-        checks.check(f"{name} EVM at 30 dB", -29.0 < evm[name] < -26.5, f"{evm[name]:.2f} dB")
+        checks.check(f"{name} EVM at 30 dB", -30.5 < evm[name] < -28.5, f"{evm[name]:.2f} dB")
 
     # Known against detected timing, with the bit-exact detection and fine offset
     for channel in ("flat", "led_corner_fs8"):

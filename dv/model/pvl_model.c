@@ -21,6 +21,7 @@
 #define GUARD_MIN 4352
 #define MAX_NSYM 2000
 #define MAX_FRAMES 256
+#define MAX_COMMITS 64
 #define NUM_TABLES 4
 #define NUM_PILOTS 16
 #define HDR_COPIES_DCO 7
@@ -77,8 +78,8 @@ static const struct {
     {"Datapath: AFE front", 1, "conversion, masks, block history, background, fine gain, "
                                "ambient, per-symbol background, detection output; no AGC"},
     {"Datapath: LED post-distortion", 2, "queue and interpolation, with the model's own table"},
-    {"Datapath: detection and timing", 1, "trigger, marks, peaks, pairs, span limit; "
-                                          "no epoch-change rejection"},
+    {"Datapath: detection and timing", 2, "trigger, marks, peaks, pairs, span limit, "
+                                          "candidate checks"},
     {"Datapath: resampler", 1, "rate zero only (SCO_EN 0): no Farrow, no slips"},
     {"Datapath: SCO loop", 0, "not modelled bit for bit"},
     {"Datapath: DC-bias removal", 2, "centering and mean"},
@@ -125,6 +126,9 @@ typedef struct {
     int nsym;
     int guard;
     int gain;
+    int hdr_error;
+    int decoy_length;
+    int decoy_gap;
     int seq;
     uint64_t header;
     int64_t tx_b;
@@ -186,6 +190,10 @@ static struct {
     int smooth;
     int bias_reg;
     int llr_scale;
+    int llr_scale_shadow;
+    int64_t commit_index[MAX_COMMITS];
+    int commit_scale[MAX_COMMITS];
+    int ncommits;
     int lut_en;
     int sco_en;
     int64_t enable_from;
@@ -624,6 +632,7 @@ void pvl_model_reset(void)
     model.smooth = 2;
     model.bias_reg = 0;
     model.llr_scale = 0x100;
+    model.llr_scale_shadow = 0x100;
     model.lut_en = 0;
     model.sco_en = 1;
     model.enable_from = -1;
@@ -717,6 +726,22 @@ void pvl_model_set_frame_gain(int frame, int code)
         model.frames[frame].gain = code & 63;
 }
 
+void pvl_model_set_frame_header_error(int frame, int kind)
+{
+    ensure_init();
+    if (frame >= 0 && frame < MAX_FRAMES)
+        model.frames[frame].hdr_error = kind;
+}
+
+void pvl_model_set_frame_decoy(int frame, int length, int gap)
+{
+    ensure_init();
+    if (frame >= 0 && frame < MAX_FRAMES) {
+        model.frames[frame].decoy_length = length;
+        model.frames[frame].decoy_gap = gap;
+    }
+}
+
 void pvl_model_set_table_entry(int table, int k, int bits)
 {
     ensure_init();
@@ -771,11 +796,15 @@ static int build_frame(int index, uint64_t *rng)
     f->seq = (int)((model.seed * 977 + (uint64_t)index * 131) & 0xFFFF);
     uint64_t fields = 0;
     fields |= (uint64_t)1 << 44;
-    fields |= (uint64_t)(f->mod & 15) << 40;
+    fields |= (uint64_t)((f->hdr_error == PVL_HDR_FIELD_ERR ? 11 : f->mod) & 15) << 40;
     fields |= (uint64_t)(f->table & 3) << 38;
     fields |= (uint64_t)(f->nsym & 0x7FF) << 27;
     fields |= (uint64_t)(f->seq & 0xFFFF) << 11;
     f->header = (fields << 16) | pvl_model_crc16(fields);
+
+    /* Flip one CRC bit for a header that must fail its check */
+    if (f->hdr_error == PVL_HDR_CRC_ERR)
+        f->header ^= 0x0001;
 
     /* Draw the data bits */
     f->symbol_bits = calloc(f->nsym, sizeof(int));
@@ -792,7 +821,7 @@ static int build_frame(int index, uint64_t *rng)
         f->bits[i] = (uint8_t)(rng_next(rng) >> 63);
 
     /* Fill the spectra */
-    f->nspec = 3 + f->nsym;
+    f->nspec = 3 + f->nsym + (f->decoy_length > 0);
     f->spec = calloc((size_t)f->nspec * NHALF, sizeof(cplx));
     f->scale = calloc(f->nspec, sizeof(double));
     f->body = calloc((size_t)f->nspec * NFFT, sizeof(double));
@@ -848,6 +877,17 @@ static int build_frame(int index, uint64_t *rng)
             }
         }
         f->scale[3 + n] = scale;
+    }
+
+    /* Fill a decoy of random even subcarriers, which repeats every 512 samples */
+    if (f->decoy_length > 0) {
+        cplx *decoy = f->spec + (size_t)(3 + f->nsym) * NHALF;
+        for (int k = 2; k < NHALF; k += 2) {
+            double re = (rng_next(rng) >> 63) ? 1.0 : -1.0;
+            double im = (rng_next(rng) >> 63) ? 1.0 : -1.0;
+            decoy[k] = re + I * im;
+        }
+        f->scale[3 + f->nsym] = sigma / sqrt(2.0 * 2.0 * 255);
     }
 
     for (int s = 0; s < f->nspec; s++)
@@ -994,7 +1034,7 @@ int pvl_model_build(void)
     /* Lay out the transmitted stream */
     int max_segments = 2;
     for (int i = 0; i < model.nframes; i++)
-        max_segments += 6 + model.frames[i].nsym;
+        max_segments += 8 + model.frames[i].nsym;
     model.segments = calloc(max_segments, sizeof(segment_t));
     model.nsegments = 0;
     int64_t pos = 0;
@@ -1004,7 +1044,14 @@ int pvl_model_build(void)
         frame_t *f = &model.frames[i];
         if (build_frame(i, rng))
             return -1;
-        add_segment(pos, f->guard, 0, i, -1);
+        if (f->decoy_length > 0 && f->decoy_length + f->decoy_gap < f->guard) {
+            int64_t quiet = f->guard - f->decoy_length - f->decoy_gap;
+            add_segment(pos, quiet, 0, i, -1);
+            add_segment(pos + quiet, f->decoy_length, pos + quiet, i, 3 + f->nsym);
+            add_segment(pos + quiet + f->decoy_length, f->decoy_gap, 0, i, -1);
+        } else {
+            add_segment(pos, f->guard, 0, i, -1);
+        }
         pos += f->guard;
         add_segment(pos, SYM_LEN, pos + CP_LEN, i, 0);
         f->tx_b = pos + OFS_PREAMBLE;
@@ -1306,6 +1353,14 @@ static int64_t predicted_slips(const frame_t *f, int symbol)
     return (int64_t)floor(drift + 0.5);
 }
 
+int64_t pvl_model_slips_before(int frame, int symbol)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || symbol < 0 || symbol >= f->nsym)
+        return 0;
+    return predicted_slips(f, PVL_SYM_DATA0 + symbol);
+}
+
 int64_t pvl_model_eos_sample(int frame, int symbol)
 {
     frame_t *f = frame_of(frame);
@@ -1433,11 +1488,49 @@ int pvl_model_report_expect(int frame, int *status, int64_t *b,
     frame_t *f = frame_of(frame);
     if (!f)
         return -1;
-    *status = 1;
+    *status = f->hdr_error == PVL_HDR_CRC_ERR     ? 2
+              : f->hdr_error == PVL_HDR_FIELD_ERR ? 4
+                                                  : 1;
     *b = f->b;
     *header = (int64_t)f->header;
     *gain_code = gain_at(f->b);
     return 0;
+}
+
+/*
+ * Mean Farrow error per subcarrier over |d| <= 1/16, from the response table
+ * that the coefficient script writes. Decisions on SCO frames add it as noise,
+ * because the design leaves this error near 0.5 fs.
+ */
+static double farrow_error[NHALF];
+static int farrow_loaded;
+
+static void load_farrow_error(void)
+{
+    if (farrow_loaded)
+        return;
+    farrow_loaded = 1;
+    char path[8192];
+    snprintf(path, sizeof(path), "%s", __FILE__);
+    char *slash = strrchr(path, '/');
+    FILE *file = NULL;
+    if (slash) {
+        strcpy(slash, "/../tests/cases/farrow_response.txt");
+        file = fopen(path, "r");
+    }
+    if (!file)
+        file = fopen("dv/tests/cases/farrow_response.txt", "r");
+    if (!file)
+        return;
+    char line[256];
+    while (fgets(line, sizeof(line), file)) {
+        int k;
+        double worst, mean;
+        if (line[0] != '#' && sscanf(line, "%d %lf %lf", &k, &worst, &mean) == 3 && k > 0 &&
+            k < NHALF)
+            farrow_error[k] = pow(10.0, mean / 10.0);
+    }
+    fclose(file);
 }
 
 /* Double-precision receiver */
@@ -1684,6 +1777,32 @@ int pvl_model_rx_frame(int frame)
         cplx d = y1[k] - y2[k];
         raw_noise[k] = 0.5 * creal(d * conj(d));
     }
+    /* Smooth H like the estimator: remove the common slope, average adjacent active bins, restore */
+    cplx lag = 0;
+    for (int k = 33; k < NHALF; k++)
+        if (is_active(k) && is_active(k - 32))
+            lag += f->h[k] * conj(f->h[k - 32]);
+    double slope = carg(lag) / 32.0;
+    int active_k[NHALF];
+    int na = 0;
+    for (int k = 1; k < NHALF; k++)
+        if (is_active(k))
+            active_k[na++] = k;
+    cplx flat[NHALF];
+    for (int i = 0; i < na; i++)
+        flat[i] = f->h[active_k[i]] * cexp(-I * slope * active_k[i]);
+    for (int i = 0; i < na; i++) {
+        cplx sum = 0;
+        int count = 0;
+        for (int j = i - model.smooth; j <= i + model.smooth; j++) {
+            if (j >= 0 && j < na) {
+                sum += flat[j];
+                count++;
+            }
+        }
+        f->h[active_k[i]] = sum / count * cexp(I * slope * active_k[i]);
+    }
+
     for (int k = 0; k < NHALF; k++) {
         if (!is_active(k))
             continue;
@@ -1697,6 +1816,11 @@ int pvl_model_rx_frame(int frame)
         }
         f->noise[k] = sum / count;
     }
+
+    /* Draw the Farrow error from its own generator, so that other draws stay put */
+    load_farrow_error();
+    uint64_t farrow_rng[4];
+    rng_seed(farrow_rng, model.seed * 0xD1B54A32D192ED03ULL + (uint64_t)frame);
 
     /* Equalize and demap the data symbols */
     double error = 0;
@@ -1732,6 +1856,10 @@ int pvl_model_rx_frame(int frame)
             int bi = (b + 1) / 2;
             int bq = b / 2;
             double llr[10];
+            if (model.sco_ppm != 0.0) {
+                double spread = sqrt(farrow_error[k] / 2.0);
+                z += spread * (rng_gauss(farrow_rng) + I * rng_gauss(farrow_rng));
+            }
             axis_llrs(bi, creal(z) * norm, sigma2 * norm * norm, llr);
             if (bq)
                 axis_llrs(bq, cimag(z) * norm, sigma2 * norm * norm, llr + bi);
@@ -1929,6 +2057,7 @@ static struct {
     int32_t e_prev;
     int8_t ring[DET_RING];
     int64_t p;
+    int64_t q;
     int64_t energy;
     int64_t e128;
     int32_t corr[DET_RING];
@@ -1946,6 +2075,7 @@ static struct {
     int64_t span_limit;
     int span_set;
     int false_alarms;
+    int rejects;
     int background;
     int fine_gain;
     int ambient;
@@ -1983,6 +2113,11 @@ void pvl_model_set_register(int addr, int value)
     case 0x008:
         if ((value & 4) && model.tia_from < 0)
             model.tia_from = model.next;
+        if ((value & 4) && model.ncommits < MAX_COMMITS) {
+            model.commit_index[model.ncommits] = model.next;
+            model.commit_scale[model.ncommits] = model.llr_scale_shadow;
+            model.ncommits++;
+        }
         model.enable_known = 1;
         if ((value & 1) && model.enable_from < 0)
             model.enable_from = model.next;
@@ -2000,6 +2135,7 @@ void pvl_model_set_register(int addr, int value)
         break;
     case 0x13C:
         model.llr_scale = value & 0xFFFF;
+        model.llr_scale_shadow = value & 0xFFFF;
         break;
     case 0x144:
         model.sco_en = (value >> 1) & 1;
@@ -2151,10 +2287,19 @@ static int64_t span_end(int64_t boundary)
 {
     for (int i = 0; i < model.nframes; i++) {
         frame_t *f = &model.frames[i];
-        if (llabs(f->b - boundary) <= 4)
+        if (llabs(f->b - boundary) <= 4 && !f->hdr_error)
             return boundary + OFS_DATA0 + (int64_t)SYM_LEN * f->nsym - 64;
     }
     return boundary + 4288;
+}
+
+/* Sample at which the latest commit seen by sample n was taken */
+static int64_t epoch_change_index(int64_t n)
+{
+    for (int i = model.ncommits - 1; i >= 0; i--)
+        if (model.commit_index[i] <= n)
+            return model.commit_index[i];
+    return INT64_MIN;
 }
 
 static void accept_pair(int64_t boundary, int64_t n)
@@ -2165,8 +2310,10 @@ static void accept_pair(int64_t boundary, int64_t n)
     memset(c, 0, sizeof(*c));
     c->boundary = boundary;
     int64_t preamble = boundary - OFS_PREAMBLE;
-    if (preamble < gain_settled_index(n))
+    if (preamble < gain_settled_index(n) || preamble < epoch_change_index(n)) {
+        fx.rejects++;
         return;
+    }
     if (fx.span_set && boundary < fx.span_limit)
         return;
     c->accepted = 1;
@@ -2261,7 +2408,9 @@ static void fixed_sample(int64_t n, int code, int gain)
     fx.ring[slot] = (int8_t)det;
 #define DET_AT(i) ((i) >= 0 ? (int64_t)fx.ring[(i) % DET_RING] : 0)
     fx.p += (int64_t)det * DET_AT(n - DET_DELAY) - DET_AT(n - DET_DELAY) * DET_AT(n - 2 * DET_DELAY);
-    fx.energy += (int64_t)det * det - DET_AT(n - DET_DELAY) * DET_AT(n - DET_DELAY);
+    fx.q += (int64_t)det * DET_AT(n - DET_DELAY / 2) -
+            DET_AT(n - DET_DELAY) * DET_AT(n - DET_DELAY - DET_DELAY / 2);
+    fx.energy += (int64_t)det * det - DET_AT(n - 2 * DET_DELAY) * DET_AT(n - 2 * DET_DELAY);
     fx.e128 += (int64_t)det * det - DET_AT(n - XCORR_LEN) * DET_AT(n - XCORR_LEN);
     int64_t corr = 0;
     for (int t = 0; t < XCORR_LEN; t++)
@@ -2276,14 +2425,17 @@ static void fixed_sample(int64_t n, int code, int gain)
     int shift = bit_length((uint64_t)fx.energy) - 15;
     if (shift < 0)
         shift = 0;
-    int64_t pn = sat(fx.p >> shift, 16);
-    if (pn < -32767)
-        pn = -32767;
+    int64_t pn = sat(fx.p >> shift, 15);
+    if (pn < -16383)
+        pn = -16383;
     int64_t rn = fx.energy >> shift;
-    int64_t aq = (pn * pn) >> 14;
+    int64_t aq = (pn * pn) >> 12;
     int64_t bq = (rn * rn) >> 14;
     int previous = fx.trigger;
-    if (bq != 0 && aq * 65536 >= (int64_t)model.det_thresh * bq)
+
+    /* Gate out a decaying offset, which repeats at half the lag as well */
+    int gate = fx.q < (fx.p >> 2);
+    if (gate && bq != 0 && aq * 65536 >= (int64_t)model.det_thresh * bq)
         fx.trigger = 1;
     else if (bq == 0 || aq * 65536 < (int64_t)model.det_release * bq)
         fx.trigger = 0;
@@ -2358,6 +2510,11 @@ int pvl_model_fixed_candidates(void)
 int pvl_model_fixed_false_alarms(void)
 {
     return fx.false_alarms;
+}
+
+int pvl_model_fixed_rejects(void)
+{
+    return fx.rejects;
 }
 
 int pvl_model_afe_samples(int64_t first, int count, int *out)
@@ -2997,6 +3154,14 @@ static int chain_run(frame_t *f)
         return -1;
     if (model.lut_en)
         lut_frame(boundary, background, fine_gain, f->nsym);
+
+    /* Take the LLR scale of the epoch that the frame carries */
+    for (int i = model.ncommits - 1; i >= 0; i--) {
+        if (model.commit_index[i] <= boundary - OFS_PREAMBLE) {
+            model.llr_scale = model.commit_scale[i];
+            break;
+        }
+    }
     int nsym = f->nsym;
     int nspec = 3 + nsym;
     ival_t *bins = calloc((size_t)nspec * NHALF, sizeof(ival_t));
@@ -3107,33 +3272,28 @@ static int chain_run(frame_t *f)
     int hdr_ok = pvl_model_crc16(header >> 16) == (header & 0xFFFF) && (header >> 60) == 1 &&
                  mod <= 10 && ((header >> 43) & 0x7FF) == (uint64_t)nsym;
 
-    /* Measure the fine offset over training and header */
-    int header_known[NHALF];
-    memset(header_known, 0, sizeof(header_known));
-    for (int m = 0; m < NUM_PILOTS; m++)
-        header_known[17 + 32 * m] = 1 - 2 * pilot_bits[m % 511];
-    j = 0;
-    for (int k = 1; k < NHALF; k++) {
-        if (!is_data(k))
-            continue;
-        if (j < 64 * copies)
-            header_known[k] = 1 - 2 * (int)((header >> (63 - (j % 64))) & 1);
-        j++;
-    }
-    ival_t ph = {0, 0};
-    if (hdr_ok)
-        ph = lag_corr(yh, header_known, 32);
-    uint64_t all = ones(p1.re) | ones(p1.im) | ones(p2.re) | ones(p2.im) | ones(ph.re) |
-                   ones(ph.im);
-    int u = bit_length(all) - 15;
+    /* Measure the fine offset on the training pair, coarse at lag 32 and fine at lag 256 */
+    int64_t rate = hdr_ok ? 0 : init_rate;
+    ival_t r1 = lag_corr(y1, known, 256);
+    ival_t r2 = lag_corr(y2, known, 256);
+    int u = bit_length(ones(p1.re) | ones(p1.im) | ones(p2.re) | ones(p2.im)) - 15;
     if (u < 0)
         u = 0;
-    ival_t q1 = {p1.re >> u, p1.im >> u};
-    ival_t q2 = fx_rot((ival_t){p2.re >> u, p2.im >> u}, 0);
-    ival_t qh = fx_rot((ival_t){ph.re >> u, ph.im >> u}, 0);
-    ival_t total = {q1.re + q2.re + qh.re, q1.im + q2.im + qh.im};
-    int64_t af = wrap16(fx_angle(total) + 2048 * model.backoff);
-    f->chain_fine = (int)rnd_shift(-af, 5);
+    int v = bit_length(ones(r1.re) | ones(r1.im) | ones(r2.re) | ones(r2.im)) - 15;
+    if (v < 0)
+        v = 0;
+    ival_t p2r = fx_rot((ival_t){p2.re >> u, p2.im >> u}, wrap16(rnd_shift(17 * rate, 13)));
+    ival_t coarse = {(p1.re >> u) + p2r.re, (p1.im >> u) + p2r.im};
+    int64_t ac = fx_angle(coarse);
+    ival_t r2r = fx_rot((ival_t){r2.re >> v, r2.im >> v}, wrap16(rnd_shift(17 * rate, 10)));
+    ival_t fine = {(r1.re >> v) + r2r.re, (r1.im >> v) + r2r.im};
+    int64_t b = fx_angle(fine);
+    int64_t e = wrap16(b - 8 * ac);
+    int64_t c = e - (e >> 3);
+    int64_t t = (8 * ac + c + 16384 * (int64_t)model.backoff) & 0x7FFFF;
+    if (t >= 0x40000)
+        t -= 0x80000;
+    f->chain_fine = (int)rnd_shift(-t, 8);
 
     /* Demap the data symbols */
     int per_symbol = 0;

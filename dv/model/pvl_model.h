@@ -22,6 +22,8 @@ void pvl_model_set_frames(int count);
 void pvl_model_set_frame(int frame, int mod, int table, int nsym, int guard);
 void pvl_model_set_frame_gain(int frame, int code);
 void pvl_model_set_frame_jitter(int on);
+void pvl_model_set_frame_header_error(int frame, int kind);
+void pvl_model_set_frame_decoy(int frame, int length, int gap);
 void pvl_model_set_table_entry(int table, int k, int bits);
 int pvl_model_get_table_entry(int table, int k);
 int pvl_model_build(void);
@@ -45,6 +47,7 @@ double pvl_model_sco_ppm(void);
 int64_t pvl_model_frame_b(int frame);
 int64_t pvl_model_frame_end(int frame);
 int64_t pvl_model_eos_sample(int frame, int symbol);
+int64_t pvl_model_slips_before(int frame, int symbol);
 double pvl_model_symbol_start(int frame, int symbol);
 
 /* Expected outputs */
@@ -98,6 +101,7 @@ int pvl_model_fixed_recip(int value, int *shift);
 int pvl_model_fixed_cordic(int x, int y);
 void pvl_model_fixed_sincos(int angle, int *sine, int *cosine);
 int pvl_model_fixed_false_alarms(void);
+int pvl_model_fixed_rejects(void);
 int pvl_model_afe_samples(int64_t first, int count, int *out);
 
 /* Frame fields for pvl_model_frame_field */
@@ -107,6 +111,13 @@ enum {
     PVL_FIELD_NSYM = 2,
     PVL_FIELD_SEQ = 3,
     PVL_FIELD_GUARD = 4
+};
+
+/* Header faults for pvl_model_set_frame_header_error */
+enum {
+    PVL_HDR_GOOD = 0,
+    PVL_HDR_CRC_ERR = 1,
+    PVL_HDR_FIELD_ERR = 2
 };
 
 /* Symbol numbering for spectra, bins and starts */

@@ -14,6 +14,18 @@ module tb_top;
   localparam int ResetClocks = 16;
   localparam int DrainClocks = 12000;
   localparam int CommitClocks = 2100;
+  localparam int MaxFrames = 256;
+  localparam int SpecLFix = 4096;
+
+  // Frame outcomes on the two streams
+  localparam int LlrFull = 0;
+  localparam int LlrNone = 1;
+  localparam int LlrDrop = 2;
+  localparam int RptSent = 0;
+  localparam int RptNone = 1;
+  localparam int RptDiscard = 2;
+  localparam int HdrCrcError = 1;
+  localparam int HdrFieldError = 2;
 
   // Model interface
   import "DPI-C" function void pvl_model_reset();
@@ -37,6 +49,11 @@ module tb_top;
   import "DPI-C" function int pvl_model_frame_gain(input int frame);
   import "DPI-C" function void pvl_model_set_frame_gain(input int frame, input int code);
   import "DPI-C" function void pvl_model_set_frame_jitter(input int on);
+  import "DPI-C" function void pvl_model_set_frame_header_error(input int frame, input int kind);
+  import "DPI-C" function void pvl_model_set_frame_decoy(input int frame, input int length,
+                                                         input int gap);
+  import "DPI-C" function longint pvl_model_slips_before(input int frame, input int symbol);
+  import "DPI-C" function int pvl_model_fixed_rejects();
   import "DPI-C" function real pvl_model_true_start(input int frame);
   import "DPI-C" function longint pvl_model_frame_b(input int frame);
   import "DPI-C" function longint pvl_model_frame_end(input int frame);
@@ -155,6 +172,23 @@ module tb_top;
   int uses_lut = 0;
   longint stream_length = 0;
   longint watchdog_limit = 0;
+  int frame_llr_mode[MaxFrames];
+  int frame_rpt_mode[MaxFrames];
+  int frame_status_extra[MaxFrames];
+  int frame_hdr_error[MaxFrames];
+  int llr_stall_frame = -1;
+  int llr_stall_symbol = 0;
+  int llr_stall_clocks = 0;
+  int llr_stall_left = 0;
+  bit llr_stall_done = 1'b0;
+  longint rpt_stall_until = -1;
+  longint commit_at[$];
+  int commit_scale[$];
+  int llr_scale = 32'h100;
+  bit check_false_alarms = 1'b0;
+  bit check_evm = 1'b0;
+  bit check_lfix = 1'b0;
+  bit measure_slope = 1'b0;
 
   // Results
   int errors = 0;
@@ -172,6 +206,24 @@ module tb_top;
   int gain_strobes = 0;
   bit sco_enabled = 1'b1;
   int exact_beats = 0;
+  int drops_seen = 0;
+  int slip_track[MaxFrames];
+  bit slip_tracked[MaxFrames];
+  int slip_previous = 0;
+  int slip_checked = 0;
+  int slip_worst = 0;
+  real evm_worst = 0.0;
+  int evm_checked = 0;
+  int slope_symbols = 0;
+  real slope_square = 0.0;
+  real slope_worst = 0.0;
+  int slope_saturated = 0;
+  int slope_points = 0;
+  real slope_magnitude = 0.0;
+  int sco_errors[$];
+  int slope_llr[$];
+  int slope_bit[$];
+  int data_k[$];
 
   task automatic fail(input string message);
     errors++;
@@ -355,8 +407,23 @@ module tb_top;
       end
       llr_waiting <= m_llr_tvalid && !m_llr_tready;
       if (m_rpt_tvalid && m_rpt_tready) take_report_beat();
-      m_llr_tready <= ($urandom_range(0, 99) < llr_ready_pct);
-      m_rpt_tready <= ($urandom_range(0, 99) < rpt_ready_pct);
+
+      // Stall the LLR stream from the first beat of the chosen symbol
+      if (m_llr_tvalid && !llr_stall_done && llr_frame == llr_stall_frame &&
+          m_llr_tuser[`PVL_TUSER_SOS] && int'(m_llr_tuser[`PVL_TUSER_SYMBOL]) == llr_stall_symbol) begin
+        llr_stall_done = 1'b1;
+        llr_stall_left = llr_stall_clocks;
+        $display("[%0d] LLR stream stalled for %0d clocks at frame %0d symbol %0d", cycle,
+                 llr_stall_clocks, llr_frame, llr_stall_symbol);
+      end
+      if (llr_stall_left > 0) begin
+        llr_stall_left--;
+        m_llr_tready <= 1'b0;
+      end else begin
+        m_llr_tready <= ($urandom_range(0, 99) < llr_ready_pct);
+      end
+      if (adc_driven < rpt_stall_until) m_rpt_tready <= 1'b0;
+      else m_rpt_tready <= ($urandom_range(0, 99) < rpt_ready_pct);
     end
   end
 
@@ -375,7 +442,9 @@ module tb_top;
     if (lfix_checked == 0 || latency < lfix_min) lfix_min = latency;
     if (lfix_checked == 0 || latency > lfix_max) lfix_max = latency;
     lfix_checked++;
-    if (sco_enabled) begin
+    if (sco_enabled && llr_ready_pct == 100) begin
+      track_slips(symbol, sample);
+    end else if (sco_enabled) begin
       // Slips move the last raw sample, so only the bound is checked here
       if (latency < LFix - 2)
         fail($sformatf("frame %0d symbol %0d: EOS presented early, %0d clocks", llr_frame, symbol,
@@ -390,12 +459,34 @@ module tb_top;
     end
   endtask
 
+  // Derive the net slips of a symbol from its EOS time on a stream that never stalls
+  task automatic track_slips(input int symbol, input longint sample);
+    longint nominal;
+    int net;
+    int predicted;
+    nominal = sample - pvl_model_slips_before(llr_frame, symbol);
+    net = int'(longint'(cycle) - accept_cycle(nominal)) - LFix;
+    predicted = int'(pvl_model_slips_before(llr_frame, symbol));
+    if (symbol > 0 && slip_tracked[llr_frame] && (net - slip_previous > 1 || slip_previous - net > 1))
+      fail($sformatf("frame %0d symbol %0d: EOS moved by %0d samples from the symbol before",
+                     llr_frame, symbol, net - slip_previous));
+    if (net - predicted > slip_worst) slip_worst = net - predicted;
+    if (predicted - net > slip_worst) slip_worst = predicted - net;
+    if (net - predicted > 1 || predicted - net > 1)
+      fail($sformatf("frame %0d symbol %0d: EOS time gives %0d net slips, the true timing %0d",
+                     llr_frame, symbol, net, predicted));
+    slip_previous = net;
+    slip_track[llr_frame] = net;
+    slip_tracked[llr_frame] = 1'b1;
+    slip_checked++;
+  endtask
+
   // Skip to the frame whose header arrived, and report the frames passed over
   task automatic resync_llr_frame();
     for (int f = llr_frame; f < num_frames; f++) begin
-      if (pvl_model_frame_header(f) == m_llr_tdata) begin
-        if (f != llr_frame)
-          fail($sformatf("frames %0d to %0d missing on the LLR stream", llr_frame, f - 1));
+      if (pvl_model_frame_header(f) == m_llr_tdata && frame_llr_mode[f] != LlrNone) begin
+        for (int g = llr_frame; g < f; g++)
+          if (frame_llr_mode[g] != LlrNone) fail($sformatf("frame %0d missing on the LLR stream", g));
         llr_frames_done += f - llr_frame;
         llr_frame = f;
         return;
@@ -418,7 +509,16 @@ module tb_top;
       return;
     end
     if (m_llr_tuser[`PVL_TUSER_ABORT]) begin
-      fail($sformatf("frame %0d: abort beat after %0d beats", llr_frame, llr_beat));
+      if (frame_llr_mode[llr_frame] != LlrDrop || llr_beat == 0)
+        fail($sformatf("frame %0d: abort beat after %0d beats", llr_frame, llr_beat));
+      else
+        $display("[%0d] frame %0d: abort beat after %0d of %0d beats", cycle, llr_frame, llr_beat,
+                 pvl_model_llr_beats(llr_frame));
+      if (m_llr_tdata !== 64'h0 || m_llr_tkeep !== 8'h00 || m_llr_tlast !== 1'b1 ||
+          m_llr_tuser !== 16'(1 << `PVL_TUSER_ABORT))
+        fail($sformatf("frame %0d: abort beat tdata 0x%016h tkeep 0x%02h tuser 0x%04h tlast %0d",
+                       llr_frame, m_llr_tdata, m_llr_tkeep, m_llr_tuser, m_llr_tlast));
+      drops_seen++;
       check_llr_values();
       next_llr_frame();
       return;
@@ -444,12 +544,19 @@ module tb_top;
         if (llr == -8'sd128) fail($sformatf("frame %0d beat %0d: LLR -128", llr_frame, llr_beat));
         if ((llr <= 0) != tx_bits[lane]) llr_frame_errors++;
         llr_frame_bits++;
+        if (measure_slope) begin
+          slope_llr.push_back(int'(llr));
+          slope_bit.push_back(int'(tx_bits[lane]));
+        end
       end
+      if (measure_slope && m_llr_tuser[`PVL_TUSER_EOS]) measure_symbol_slope();
       pending_beats.push_back(llr_beat);
       pending_data.push_back(m_llr_tdata);
     end
     llr_beat++;
     if (m_llr_tlast) begin
+      if (frame_llr_mode[llr_frame] == LlrDrop)
+        fail($sformatf("frame %0d: received whole, a drop was expected", llr_frame));
       if (llr_beat != pvl_model_llr_beats(llr_frame))
         fail($sformatf("frame %0d: tlast after %0d beats, expected %0d", llr_frame, llr_beat,
                        pvl_model_llr_beats(llr_frame)));
@@ -504,6 +611,88 @@ module tb_top;
     next_llr_frame();
   endtask
 
+  // Fit the phase slope of the equalized QPSK points of one symbol, from its LLR pairs
+  task automatic measure_symbol_slope();
+    real sum_k = 0.0;
+    real sum_kk = 0.0;
+    real sum_a = 0.0;
+    real sum_ka = 0.0;
+    real sum_re = 0.0;
+    real count = 0.0;
+    real slope;
+    real offset;
+    real re[$];
+    real im[$];
+    int ks[$];
+    for (int i = 0; 2 * i + 1 < slope_llr.size() && i < data_k.size(); i++) begin
+      int li = slope_llr[2*i];
+      int lq = slope_llr[2*i+1];
+      real xi = slope_bit[2*i] ? 1.0 : -1.0;
+      real xq = slope_bit[2*i+1] ? 1.0 : -1.0;
+      slope_points++;
+      if (li == 127 || li == -127 || lq == 127 || lq == -127 || (li == 0 && lq == 0)) begin
+        slope_saturated++;
+        continue;
+      end
+      slope_magnitude += (li < 0 ? -li : li) + (lq < 0 ? -lq : lq);
+      // A positive LLR favours bit 0, which sends the lower level
+      re.push_back(-real'(li) * xi - real'(lq) * xq);
+      im.push_back(-real'(lq) * xi + real'(li) * xq);
+      ks.push_back(data_k[i]);
+      sum_re += re[$];
+    end
+    slope_llr.delete();
+    slope_bit.delete();
+    if (ks.size() < 16) return;
+    foreach (ks[i]) begin
+      real angle = sum_re < 0.0 ? $atan2(-im[i], -re[i]) : $atan2(im[i], re[i]);
+      sum_k += ks[i];
+      sum_kk += real'(ks[i]) * ks[i];
+      sum_a += angle;
+      sum_ka += ks[i] * angle;
+      count += 1.0;
+    end
+    slope = (count * sum_ka - sum_k * sum_a) / (count * sum_kk - sum_k * sum_k);
+    offset = slope * 1024.0 / (2.0 * 3.14159265358979);
+    slope_square += offset * offset;
+    if ((offset < 0 ? -offset : offset) > slope_worst) slope_worst = offset < 0 ? -offset : offset;
+    slope_symbols++;
+    if (slope_symbols % 250 == 0)
+      $display("[%0d] %0d symbols: residual timing %.5f sample in the last, RMS %.5f", cycle,
+               slope_symbols, offset, $sqrt(slope_square / slope_symbols));
+  endtask
+
+  // Collect the loop's timing errors from the probe, in 2^-14 samples
+  function automatic void note_sco_error(input int value);
+    sco_errors.push_back(value);
+  endfunction
+
+  // Judge the loop's residual timing error over the data symbols of the frame
+  task automatic check_loop_error();
+    real square = 0.0;
+    real worst = 0.0;
+    real rms;
+    int count = 0;
+    // The first error belongs to the header, which the loop skips
+    for (int i = 1; i < sco_errors.size(); i++) begin
+      real value = real'(sco_errors[i]) / 16384.0;
+      square += value * value;
+      if ((value < 0 ? -value : value) > worst) worst = value < 0 ? -value : value;
+      count++;
+    end
+    if (count == 0) begin
+      fail("no SCO timing error reached the loop");
+      return;
+    end
+    rms = $sqrt(square / count);
+    for (int i = 0; i < 6 && i < sco_errors.size(); i++)
+      $display("  loop timing error %0d: %.5f sample", i, real'(sco_errors[i]) / 16384.0);
+    $display("  loop timing error over %0d symbols: RMS %.5f sample, worst %.5f (target below %.5f)",
+             count, rms, worst, 1.0 / 32.0);
+    if (rms >= 1.0 / 32.0)
+      fail($sformatf("loop residual timing error %.5f sample RMS, target below 1/32", rms));
+  endtask
+
   task automatic next_llr_frame();
     llr_frames_done++;
     llr_frame++;
@@ -553,13 +742,18 @@ module tb_top;
     for (int f = rpt_frame; f < num_frames; f++) begin
       if (longint'(rpt_beats[2][47:16]) - pvl_model_frame_b(f) <= 4 &&
           pvl_model_frame_b(f) - longint'(rpt_beats[2][47:16]) <= 4) begin
-        if (f != rpt_frame) fail($sformatf("reports %0d to %0d missing", rpt_frame, f - 1));
+        for (int g = rpt_frame; g < f; g++)
+          if (frame_rpt_mode[g] == RptSent) fail($sformatf("report %0d missing", g));
         reports_seen += f - rpt_frame;
         rpt_frame = f;
         break;
       end
     end
+    if (frame_rpt_mode[rpt_frame] != RptSent)
+      fail($sformatf("report %0d sent, but it should have been %s", rpt_frame,
+                     frame_rpt_mode[rpt_frame] == RptNone ? "rejected" : "discarded"));
     void'(pvl_model_report_expect(rpt_frame, status, boundary, header, gain_code));
+    status |= frame_status_extra[rpt_frame];
     fixed = pvl_model_fixed_frame(rpt_frame, fixed_boundary, background, fine_gain, ambient) == 0;
     if (fixed) begin
       last_background = background;
@@ -598,8 +792,9 @@ module tb_top;
       fail($sformatf("report %0d: status 0x%04h, expected 0x%04h", rpt_frame, rpt_beats[0][15:0],
                      status));
     if (rpt_beats[0][31:16] !== 16'h0) fail($sformatf("report %0d: reserved bits set", rpt_frame));
-    if (count != rpt_frame + 1)
-      fail($sformatf("report %0d: frame count %0d, expected %0d", rpt_frame, count, rpt_frame + 1));
+    if (count != validated_before(rpt_frame) + 1)
+      fail($sformatf("report %0d: frame count %0d, expected %0d", rpt_frame, count,
+                     validated_before(rpt_frame) + 1));
     if (got_boundary != boundary && !(start - real'(boundary) > 0.375 ||
                                       real'(boundary) - start > 0.375))
       fail($sformatf("report %0d: B %0d, expected %0d (true start %.4f)", rpt_frame, got_boundary,
@@ -629,7 +824,18 @@ module tb_top;
     if (!sco_enabled && rpt_beats[4][63:32] !== 32'h0)
       fail($sformatf("report %0d: %0d slips and %0d inserts without SCO", rpt_frame,
                      rpt_beats[4][47:32], rpt_beats[4][63:48]));
-    if (pvl_model_fixed_report_beat(rpt_frame, 5, expected_beat) == 0) begin
+    if (slip_tracked[rpt_frame] && frame_llr_mode[rpt_frame] == LlrFull &&
+        int'(rpt_beats[4][47:32]) - int'(rpt_beats[4][63:48]) != slip_track[rpt_frame])
+      fail($sformatf("report %0d: %0d slips and %0d inserts, but the last EOS beat shows %0d net",
+                     rpt_frame, rpt_beats[4][47:32], rpt_beats[4][63:48], slip_track[rpt_frame]));
+    if (check_evm) check_report_evm();
+    if (status[`PVL_ST_NO_STATS] && rpt_beats[5][63:32] !== 32'h0)
+      fail($sformatf("report %0d: NO_STATS with mean SNR and EVM 0x%08h", rpt_frame,
+                     rpt_beats[5][63:32]));
+    for (int j = 6; j < RptBeats; j++)
+      if (status[`PVL_ST_NO_STATS] && rpt_beats[j] !== 64'h0)
+        fail($sformatf("report %0d: NO_STATS with beat %0d 0x%016h", rpt_frame, j, rpt_beats[j]));
+    if (status == 1 && pvl_model_fixed_report_beat(rpt_frame, 5, expected_beat) == 0) begin
       if (rpt_beats[5][63:32] !== expected_beat[63:32])
         fail($sformatf("report %0d: mean EVM %0d and SNR %0d (quarter dB), expected %0d and %0d",
                        rpt_frame, $signed(rpt_beats[5][47:32]), $signed(rpt_beats[5][63:48]),
@@ -652,6 +858,31 @@ module tb_top;
                          rpt_beats[6+j][16*i+:16]));
       end
     end
+  endtask
+
+  // Frames before this one that produced a report, sent or discarded
+  function automatic int validated_before(input int frame);
+    int count = 0;
+    for (int f = 0; f < frame; f++) count += frame_rpt_mode[f] != RptNone;
+    return count;
+  endfunction
+
+  // Compare the reported mean EVM with the double-precision receiver
+  task automatic check_report_evm();
+    real reported;
+    real expected;
+    real difference;
+    reported = real'($signed(rpt_beats[5][47:32])) / 4.0;
+    expected = pvl_model_rx_evm_db(rpt_frame);
+    difference = reported - expected;
+    if (difference < 0) difference = -difference;
+    if (difference > evm_worst) evm_worst = difference;
+    evm_checked++;
+    $display("[%0d] report %0d: mean EVM %.2f dB, double-precision model %.2f dB", cycle, rpt_frame,
+             reported, expected);
+    if (difference > 0.5)
+      fail($sformatf("report %0d: mean EVM %.2f dB is %.2f dB from the model's %.2f dB", rpt_frame,
+                     reported, difference, expected));
   endtask
 
   // Protocol assertions
@@ -693,6 +924,15 @@ module tb_top;
     pvl_model_reset();
     pvl_model_set_build(AcoBuild);
     pvl_model_set_seed(model_seed);
+    for (int f = 0; f < MaxFrames; f++) begin
+      frame_llr_mode[f] = LlrFull;
+      frame_rpt_mode[f] = RptSent;
+      frame_status_extra[f] = 0;
+      frame_hdr_error[f] = 0;
+      slip_tracked[f] = 1'b0;
+    end
+    for (int k = 1; k < 512; k++)
+      if ((AcoBuild == 0 || k % 2 == 1) && !(k >= 17 && (k - 17) % 32 == 0)) data_k.push_back(k);
     case (test_name)
       "top_regs": begin
         num_frames = 0;
@@ -735,10 +975,115 @@ module tb_top;
         num_frames = 5;
         for (int f = 0; f < 5; f++) pvl_model_set_frame(f, 4, 0, 1 + f % 3, guard);
       end
+      "top_qam1024": begin
+        num_frames = 3;
+        snr_db = 45.0;
+        llr_ready_pct = 100;
+        for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 10, 0, 3, f ? guard : 8704);
+      end
+      "top_llr_drop": begin
+        // Two 1024-QAM symbols outgrow the 640-beat buffer while the stream is stalled
+        num_frames = 3;
+        snr_db = 45.0;
+        llr_ready_pct = 100;
+        for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 10, 0, 4, 8704);
+        frame_llr_mode[1] = LlrDrop;
+        frame_status_extra[1] = 1 << `PVL_ST_LLR_DROP;
+        llr_stall_frame = 1;
+        llr_stall_symbol = 1;
+        llr_stall_clocks = 4000;
+      end
+      "top_hdr_crc", "top_hdr_field": begin
+        num_frames = 3;
+        for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 4, 0, 2, 8704);
+        frame_hdr_error[1] = test_name == "top_hdr_crc" ? HdrCrcError : HdrFieldError;
+        pvl_model_set_frame_header_error(1, frame_hdr_error[1]);
+        frame_llr_mode[1] = LlrNone;
+      end
+      "top_nsym_1": begin
+        num_frames = 1;
+        pvl_model_set_frame(0, 6, 0, 1, 8704);
+      end
+      "top_nsym_2000": begin
+        num_frames = 1;
+        pvl_model_set_frame(0, 2, 0, 2000, 8704);
+      end
+      "top_rpt_stall": begin
+        // One report is sent and one waits, so the third finds no bank and is discarded
+        num_frames = 4;
+        for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 4, 0, 2, guard);
+        pvl_model_set_frame(3, 4, 0, 2, 24000);
+        frame_rpt_mode[2] = RptDiscard;
+        frame_status_extra[2] = 1 << `PVL_ST_NO_STATS;
+      end
+      "top_commit_preamble": begin
+        num_frames = 3;
+        for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 4, 0, 2, 8704);
+        frame_llr_mode[1] = LlrNone;
+        frame_rpt_mode[1] = RptNone;
+      end
+      "top_commit_scale": begin
+        num_frames = 3;
+        uses_tables = 1;
+        uses_lut = 1;
+        for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 0, 2, 2, 8704);
+      end
+      "top_false_alarm": begin
+        // A noise burst that repeats at lag 512 ends 300 and 3000 samples before a preamble
+        num_frames = 2;
+        check_false_alarms = 1'b1;
+        for (int f = 0; f < 2; f++) pvl_model_set_frame(f, 4, 0, 2, 8704);
+        pvl_model_set_frame_decoy(0, 1400, 300);
+        pvl_model_set_frame_decoy(1, 1400, 3000);
+      end
+      "top_ambient_step": begin
+        num_frames = 1;
+        channel_name = "ambient_step";
+        pvl_model_set_frame(0, 4, 0, 6, 8704);
+      end
+      "top_sco_sweep": begin
+        num_frames = 1;
+        snr_db = 30.0;
+        channel_name = "sco_plus100ppm";
+        llr_ready_pct = 100;
+        llr_scale = 32'h0004;
+        measure_slope = 1'b1;
+        pvl_model_set_frame(0, 2, 0, 2000, 8704);
+      end
+      "top_evm_clip": begin
+        num_frames = 4;
+        snr_db = 30.0;
+        channel_name = "clip_both_rails";
+        check_evm = 1'b1;
+        for (int f = 0; f < 4; f++) pvl_model_set_frame(f, 4, 0, 8, 8704);
+      end
+      "top_lfix": begin
+        num_frames = 11;
+        snr_db = 45.0;
+        uses_tables = 1;
+        llr_ready_pct = 100;
+        check_lfix = 1'b1;
+        for (int f = 0; f < 11; f++) pvl_model_set_frame(f, f, 1, 2, 8704);
+      end
+      "top_lfix_sco": begin
+        num_frames = 4;
+        snr_db = 45.0;
+        channel_name = "sco_plus100ppm";
+        llr_ready_pct = 100;
+        check_lfix = 1'b1;
+        for (int f = 0; f < 4; f++) pvl_model_set_frame(f, 1 + f, 0, 30, 8704);
+      end
+      "top_sco_qam1024": begin
+        num_frames = 3;
+        snr_db = 45.0;
+        channel_name = "sco_plus100ppm";
+        for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 10, 0, f ? 30 : 1, 8704);
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("snr=%f", snr_db));
     void'($value$plusargs("channel=%s", channel_name));
+    void'($value$plusargs("llr_scale=%h", llr_scale));
     if (pvl_model_set_channel(channel_name) != 0)
       $fatal(1, "channel %s: %s", channel_name, pvl_model_error());
     pvl_model_set_snr(snr_db);
@@ -747,6 +1092,17 @@ module tb_top;
     if (stream_length < 0) $fatal(1, "model build failed: %s", pvl_model_error());
     gain_delay = pvl_model_gain_delay();
     watchdog_limit = stream_length + 200000;
+    if (test_name == "top_commit_preamble") begin
+      commit_at.push_back(pvl_model_frame_b(1) - 1152 + 100);
+      commit_scale.push_back(32'h00C0);
+    end
+    if (test_name == "top_rpt_stall") rpt_stall_until = pvl_model_frame_end(2) + LFix + 4000;
+    if (test_name == "top_commit_scale") begin
+      for (int f = 1; f < 3; f++) begin
+        commit_at.push_back(pvl_model_frame_end(f - 1) + 500);
+        commit_scale.push_back(f == 1 ? 32'h0180 : 32'h0090);
+      end
+    end
     $display("test %s: %s build, channel %s, %.1f dB, %0d frames, %0d samples, model seed %0d",
              test_name, AcoBuild ? "ACO" : "DCO", channel_name, snr_db, num_frames, stream_length,
              model_seed);
@@ -936,6 +1292,7 @@ module tb_top;
     write_config(`PVL_REG_AGC_CTRL, {18'h0, 6'(pvl_model_frame_gain(0)), 8'h0});
     write_config(`PVL_REG_ADC_OFFSET, 32'h0000_0800);
     write_config(`PVL_REG_LUT_BIAS, AcoBuild ? 32'h0 : 32'h0000_8000);
+    if (llr_scale != 32'h100) write_config(`PVL_REG_LLR_SCALE, 32'(llr_scale));
 
     // Turn the SCO loop off on channels without SCO, so the model can follow every LLR
     sco_enabled = pvl_model_sco_ppm() != 0.0;
@@ -997,11 +1354,38 @@ module tb_top;
 
   task automatic check_counters();
     logic [31:0] data;
+    int passed = 0;
+    int header_errors = 0;
+    int llr_drops = 0;
+    int rejects = 0;
+    int report_drops = 0;
+    int no_stats = 0;
+    logic [7:0] events = 8'h21;
+    for (int f = 0; f < num_frames; f++) begin
+      if (frame_rpt_mode[f] == RptNone) rejects++;
+      else if (frame_hdr_error[f] != 0) header_errors++;
+      else passed++;
+      if (frame_llr_mode[f] == LlrDrop) llr_drops++;
+      if (frame_rpt_mode[f] == RptDiscard) report_drops++;
+      if (frame_status_extra[f][`PVL_ST_NO_STATS]) no_stats++;
+    end
+    if (header_errors) events[1] = 1'b1;
+    if (llr_drops) events[2] = 1'b1;
+    if (report_drops) events[3] = 1'b1;
+    if (rejects) events[6] = 1'b1;
+    if (no_stats) events[7] = 1'b1;
     $display("[%0d] counters after the run", cycle);
-    apb_expect(`PVL_REG_CNT_FRAMES, 32'(num_frames));
-    apb_expect(`PVL_REG_CNT_HDR_ERR, 32'h0);
-    apb_expect(`PVL_REG_CNT_LLR_DROP, 32'h0);
-    apb_expect(`PVL_REG_CNT_REJECT, 32'h0);
+    apb_expect(`PVL_REG_CNT_FRAMES, 32'(passed));
+    apb_expect(`PVL_REG_CNT_HDR_ERR, 32'(header_errors));
+    apb_expect(`PVL_REG_CNT_LLR_DROP, 32'(llr_drops));
+    apb_expect(`PVL_REG_CNT_REJECT, 32'(rejects));
+    apb_expect(`PVL_REG_CNT_RPT_DROP, 32'(report_drops));
+    apb_expect(`PVL_REG_CNT_NO_STATS, 32'(no_stats));
+    if (rejects != pvl_model_fixed_rejects())
+      fail($sformatf("the bit-exact detection rejects %0d candidates, the scenario %0d",
+                     pvl_model_fixed_rejects(), rejects));
+    if (llr_drops != drops_seen)
+      fail($sformatf("%0d abort beats on the LLR stream, %0d drops expected", drops_seen, llr_drops));
     apb_expect(`PVL_REG_CTRL, 32'h1, 32'h7);
     apb_expect(`PVL_REG_BACKGROUND, 32'(last_background));
     apb_expect(`PVL_REG_AMBIENT, 32'(last_ambient));
@@ -1009,12 +1393,31 @@ module tb_top;
     if (!sco_enabled) apb_expect(`PVL_REG_SCO_RATE, 32'h0);
     apb_expect(`PVL_REG_STAMP_LO, last_stamp[31:0]);
     apb_expect(`PVL_REG_STAMP_HI, last_stamp[63:32]);
-    apb_expect(`PVL_REG_IRQ_STATUS, 32'h0000_0021, 32'h0000_00EF);
+    apb_expect(`PVL_REG_IRQ_STATUS, 32'(events), 32'h0000_00EF);
     if (irq !== 1'b1) fail("irq low with FRAME_DONE set and enabled");
     apb_expect(`PVL_REG_SAT_TOTAL, 32'(pvl_model_saturated_total()));
     apb_read(`PVL_REG_CNT_FALSE, data);
     $display("[%0d] false alarms: %0d counted, %0d in the model", cycle, data,
              pvl_model_fixed_false_alarms());
+    if (check_false_alarms) begin
+      if (data != 32'(pvl_model_fixed_false_alarms()))
+        fail($sformatf("CNT_FALSE %0d, bit-exact detection counts %0d", data,
+                       pvl_model_fixed_false_alarms()));
+      apb_expect(`PVL_REG_IRQ_STATUS, data != 0 ? 32'h10 : 32'h0, 32'h0000_0010);
+    end
+    if (check_lfix) apb_expect(`PVL_REG_BUILD, 32'(SpecLFix) << 16, 32'hFFFF_0000);
+  endtask
+
+  // Take each scheduled commit at its sample and wait for it to drain
+  task automatic run_commits();
+    for (int i = 0; i < commit_at.size(); i++) begin
+      while (adc_driven < commit_at[i]) @(posedge clk);
+      $display("[%0d] commit at sample %0d: LLR_SCALE 0x%04h", cycle, adc_driven, commit_scale[i]);
+      write_config(`PVL_REG_LLR_SCALE, 32'(commit_scale[i]));
+      apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+      pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
+      wait_commit(30000);
+    end
   endtask
 
   // Summary
@@ -1031,6 +1434,24 @@ module tb_top;
                fine_checked, fine_worst);
     $display("  gain strobes %0d", gain_strobes);
     $display("  LLR beats checked bit for bit: %0d of %0d", exact_beats, llr_beats_seen);
+    if (slip_checked > 0)
+      $display("  net slips read from %0d EOS times, at most %0d from the true timing", slip_checked,
+               slip_worst);
+    if (evm_checked > 0)
+      $display("  mean EVM of %0d reports, at most %.2f dB from the model", evm_checked, evm_worst);
+    if (measure_slope) begin
+      $display("  residual timing over %0d symbols: RMS %.5f sample, worst %.5f (target below %.5f)",
+               slope_symbols, slope_symbols ? $sqrt(slope_square / slope_symbols) : 0.0,
+               slope_worst, 1.0 / 32.0);
+      $display("  LLR pairs: %0d used, %0d saturated or zero, mean magnitude %.1f",
+               slope_points - slope_saturated, slope_saturated,
+               slope_points > slope_saturated ? slope_magnitude / (2.0 * (slope_points - slope_saturated)) : 0.0);
+      check_loop_error();
+      if (slope_symbols == 0) fail("no symbol gave a residual timing measurement");
+      else if ($sqrt(slope_square / slope_symbols) >= 1.0 / 32.0)
+        fail($sformatf("residual timing error %.5f sample RMS, target below 1/32",
+                       $sqrt(slope_square / slope_symbols)));
+    end
     for (int unit = 0; pvl_model_bitexact_unit(unit) >= 0; unit++)
       if (pvl_model_bitexact_unit(unit) < 2)
         $display("  model %s bit-exact for %s (%s)",
@@ -1068,6 +1489,9 @@ module tb_top;
       repeat (3) @(posedge clk);
       adc_running <= 1'b1;
       program_receiver();
+      fork
+        run_commits();
+      join_none
       wait_outputs();
       check_counters();
     end
