@@ -18,10 +18,7 @@ module pvl_chest_fine (
     // verilator lint_off UNUSEDSIGNAL
     input  wire [15:0] s_header_bulk,
     // verilator lint_on UNUSEDSIGNAL
-    // 16384 BACKOFF is taken modulo 2^19, so the top bit drops out.
-    // verilator lint_off UNUSEDSIGNAL
     input  wire [ 5:0] s_backoff,
-    // verilator lint_on UNUSEDSIGNAL
     output reg         m_angles_valid,
     output reg  [15:0] m_angle1,
     output reg  [15:0] m_delta,
@@ -37,6 +34,7 @@ module pvl_chest_fine (
   localparam signed [15:0] RATE_GAIN = -16'sd964;
   localparam [3:0] RATE_LAT = 4'd5;
   localparam DELAY_W = 19;
+  localparam signed [11:0] BODY_SPAN = 12'sd1023;
 
   // Slope sources
   localparam [1:0] SOURCE_TRAIN1 = 2'd0;
@@ -106,6 +104,13 @@ module pvl_chest_fine (
   reg signed  [        15:0] residual_reg;
   reg         [        15:0] correction_reg;
   reg         [ DELAY_W-1:0] delay_reg;
+  reg signed  [        23:0] referral_rate_reg;
+  reg signed  [        11:0] referral_span_reg;
+  reg signed  [        35:0] referral_product_reg;
+  // Product bits below 2^17 fall away in the floor.
+  // verilator lint_off UNUSEDSIGNAL
+  reg signed  [        35:0] referral_hold_reg;
+  // verilator lint_on UNUSEDSIGNAL
 
   wire                       angle_valid;
   wire        [        15:0] angle;
@@ -122,10 +127,12 @@ module pvl_chest_fine (
   wire        [        15:0] span_phase2_high;
   wire        [ DELAY_W-1:0] coarse_delay;
   wire signed [   DELAY_W:0] negated;
+  wire signed [        18:0] referral;
+  wire signed [ DELAY_W+1:0] referred;
   wire        [        23:0] rate_rounded;
   // The offset fits 12 bits, so the high bits are not used.
   // verilator lint_off UNUSEDSIGNAL
-  wire signed [   DELAY_W:0] fine_rounded;
+  wire signed [ DELAY_W+1:0] fine_rounded;
   // verilator lint_on UNUSEDSIGNAL
   wire signed [        17:0] fit_re;
   wire signed [        17:0] fit_im;
@@ -187,7 +194,9 @@ module pvl_chest_fine (
   // Fine offset from the unwrapped lag-256 angle
   assign coarse_delay = {fit_angle_reg, 3'd0};
   assign negated = -$signed({delay_reg[DELAY_W-1], delay_reg});
-  assign fine_rounded = (negated + 20'sd128) >>> 8;
+  assign referral = referral_hold_reg[35:17];
+  assign referred = {negated[DELAY_W], negated} + {{2{referral[18]}}, referral};
+  assign fine_rounded = (referred + 21'sd128) >>> 8;
 
   // Sums of the referred correlations
   assign fit_re = {{2{n1_re_reg[15]}}, n1_re_reg} + {{2{r2_re_reg[15]}}, r2_re_reg};
@@ -404,6 +413,14 @@ module pvl_chest_fine (
       delay_reg <= coarse_delay + {{(DELAY_W - 16) {correction_reg[15]}}, correction_reg}
                  + {s_backoff[4:0], 14'd0};
     end
+  end
+
+  // Refer the delay from the TRAIN1 body centre back to the boundary
+  always @(posedge clk) begin
+    referral_rate_reg    <= fit_rate;
+    referral_span_reg    <= $signed({5'd0, s_backoff, 1'b0}) - BODY_SPAN;
+    referral_product_reg <= referral_rate_reg * referral_span_reg;
+    referral_hold_reg    <= referral_product_reg;
   end
 
   pvl_chest_rotate u_rotate (

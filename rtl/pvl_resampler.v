@@ -47,7 +47,6 @@ module pvl_resampler (
   localparam [GAP_W-1:0] CP_NORMAL = 11'd64;
   localparam [GAP_W-1:0] CP_SLIP = 11'd65;
   localparam [GAP_W-1:0] CP_INSERT = 11'd63;
-  localparam [GAP_W-1:0] CP_HEADER = 11'd1152;
   // First body sample is 64 - BACKOFF after the watch sample, plus the
   // interpolator look-ahead of 4, less the trigger sample itself.
   localparam [GAP_W-1:0] WATCH_GAP = 11'd67;
@@ -118,6 +117,7 @@ module pvl_resampler (
   reg pending_slip_reg;
   reg pending_insert_reg;
   reg stop_reg;
+  reg final_reg;
   reg header_seen_reg;
   reg header_ok_reg;
   reg [`PVL_SYMNUM_W-1:0] symbol_limit_reg;
@@ -194,6 +194,7 @@ module pvl_resampler (
       pending_slip_reg   <= 1'b0;
       pending_insert_reg <= 1'b0;
       stop_reg           <= 1'b0;
+      final_reg          <= 1'b0;
       header_seen_reg    <= 1'b0;
       header_ok_reg      <= 1'b0;
       symbol_limit_reg   <= {`PVL_SYMNUM_W{1'b0}};
@@ -287,6 +288,7 @@ module pvl_resampler (
             symbol_rate_reg    <= begin_data ? upcoming_rate_reg : 24'd0;
             symbol_epoch_reg   <= in_epoch_reg;
             symbol_release_reg <= in_cycle_reg + RELEASE_OFFSET;
+            final_reg          <= stop_now || beyond_limit;
             pending_slip_reg   <= 1'b0;
             pending_insert_reg <= 1'b0;
             state_reg          <= STATE_BODY;
@@ -306,9 +308,18 @@ module pvl_resampler (
                 kind_reg      <= `PVL_TYPE_TRAIN2;
                 gap_count_reg <= CP_NORMAL;
               end
+              // Push TRAIN2 out of the FFT inside the header extension
               `PVL_TYPE_TRAIN2: begin
-                kind_reg      <= `PVL_TYPE_HEADER;
-                gap_count_reg <= CP_HEADER;
+                kind_reg      <= `PVL_TYPE_FLUSH;
+                gap_count_reg <= CP_NORMAL;
+              end
+              `PVL_TYPE_FLUSH: begin
+                if (final_reg) begin
+                  state_reg <= STATE_IDLE;
+                end else begin
+                  kind_reg      <= `PVL_TYPE_HEADER;
+                  gap_count_reg <= CP_NORMAL;
+                end
               end
               `PVL_TYPE_HEADER, `PVL_TYPE_DATA: begin
                 kind_reg <= `PVL_TYPE_DATA;

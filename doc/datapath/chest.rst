@@ -152,10 +152,13 @@ symbol stay well inside that range. The gain shift
 ``sh + t + 1 - sp`` is at least 12 for any channel written by the second
 pass. When E is zero the gain is zero.
 
-The header pass starts one symbol period (1088 clocks) after the TRAIN2
-pass, about 370 clocks after the last TRAIN2 bin, so the second pass is
-still writing the channel RAM when the header pilots arrive. The header
-therefore gets predicted pilot values, 6 clocks after its first pilot bin:
+In the receiver the header pass starts two symbol periods (2176 clocks)
+after the TRAIN2 pass, because the resampler places a FLUSH body in the
+header's cyclic extension. The second pass has then finished. The unit must
+also accept a header pass one symbol period after the TRAIN2 pass, about 370
+clocks after the last TRAIN2 bin, while the second pass is still writing the
+channel RAM. The header therefore always gets predicted pilot values, 6
+clocks after its first pilot bin:
 ``pg_gain`` = 16384 (unity) and
 
 ``pg_slope = sat16(rnd(51 sco_init_rate - 1024 bulk, 10))``
@@ -217,7 +220,8 @@ fine               ``G = (Q1 >>> v) + rot(Q2 >>> v, rnd(17 rate, 10))``
 unwrap             ``e = wrap16(b - 8 ac)``
 blend              ``c = e - (e >>> 3)``
 delay              ``T = wrap19(8 ac + c + 16384 BACKOFF)``
-result             ``fine_offset = rnd(-T, 8)`` in 1/64 sample
+referral           ``A = (rate (2 BACKOFF - 1023)) >>> 17`` (floor)
+result             ``fine_offset = rnd(A - T, 8)`` in 1/64 sample
 =================  =============================================================
 
 The rotation angles are taken modulo 2^16. They subtract 1088 rate (in
@@ -227,8 +231,14 @@ that the lag-256 sum makes to it, which is correct while the coarse delay is
 within 2 samples. The blend keeps 1/8 of the coarse delay, because the noise
 of the two sums is only weakly correlated and the blend is about 4% less
 noisy than the lag-256 sum alone. The BACKOFF term removes the early start
-of the body, so T is the delay of the frame against the integer boundary
-(channel delay included) in 1/16384 sample, and it is rounded once.
+of the body, so -T is the delay of the frame against the integer boundary
+(channel delay included) in 1/16384 sample, measured at the centre of the
+TRAIN1 body. That centre lies 511.5 - BACKOFF samples after B, so at a
+nonzero rate the delay there is larger by ``rate (511.5 - BACKOFF)`` than at
+B. A is that difference with the sign reversed, in 1/16384 sample, and it
+refers the result to B. Because -T is an integer, ``rnd(A - T, 8)`` equals
+``rnd(2^17 (-T) + rate (2 BACKOFF - 1023), 25)``, the exact value rounded
+once to 1/64 sample, even though A drops the low 17 bits of the product.
 
 The rate is ``sco_rate`` sampled at ``hdr_done`` when the header passed
 (``hdr_ok``), and ``sco_init_rate`` otherwise. The fit with
@@ -281,7 +291,8 @@ angles. At plus or minus 100 ppm and 30 dB SNR the mean noise over k = 256
 to 511 must lie within 1 dB of the true noise variance divided by 16. The
 initial rate must lie within 8 ppm, the pilot gain and slope within
 ``0.01 + 1.5 / sqrt(SNR)`` (gain as a complex number, slope in samples), and
-on a flat channel the fine offset within 1/64 sample of the applied delay,
-for delays of up to 3.4 samples either way. Over 24 flat-channel frames at
-15 dB the RMS error of the fine offset must stay under 0.5/64 sample
-(0.65/64 in the ACO build).
+on a flat channel the fine offset within 1/64 sample of the applied delay at
+B, for delays of up to 3.4 samples either way and rates of up to 120 ppm
+either way. Over 24 flat-channel frames at 15 dB, a third each at 0, +100
+and -100 ppm with the rate known, the RMS error of the fine offset must stay
+under 0.5/64 sample (0.65/64 in the ACO build).

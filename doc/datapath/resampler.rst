@@ -17,23 +17,32 @@ configuration of the epoch of raw sample B - 64, and D the net count of
 slips minus inserts executed so far in the frame, body sample j (0 to 1023)
 of a symbol sits at raw index p_j = B + O - BACKOFF + D + j:
 
-========  =============  =============================  ==================
-Symbol    O              CP before the body (raw)       Rate and bulk
-========  =============  =============================  ==================
-TRAIN1    0              \-                             zero
-TRAIN2    1088           64                             zero
-HEADER    3264           1152                           zero
-DATA n    4352 + 1088n   64, 65 (slip) or 63 (insert)   from the SCO loop
-FLUSH     of its slot    as for the symbol it replaces  zero
-========  =============  =============================  ==================
+=========  =============  =============================  ==================
+Symbol     O              CP before the body (raw)       Rate and bulk
+=========  =============  =============================  ==================
+TRAIN1     0              \-                             zero
+TRAIN2     1088           64                             zero
+EXTENSION  2176           64                             zero
+HEADER     3264           64                             zero
+DATA n     4352 + 1088n   64, 65 (slip) or 63 (insert)   from the SCO loop
+FLUSH      of its slot    as for the symbol it replaces  zero
+=========  =============  =============================  ==================
+
+The EXTENSION body lies inside the header's 1152-sample cyclic extension,
+which it splits into 64 + 1024 + 64 raw samples. It leaves as a FLUSH symbol
+(type FLUSH, zero samples). Its purpose is to push TRAIN2 out of the FFT one
+symbol period earlier than the HEADER body would, so the initial SCO rate is
+known before DATA 0 begins. Units after the resampler treat it as any other
+FLUSH.
 
 A symbol begins with its first body sample. At that moment the resampler
 decides what the body is. It is a FLUSH instead of the scheduled symbol when
 ``rs_stop`` has been seen for the frame, when ``hdr_done`` came with
 ``hdr_ok`` low, or when the symbol is DATA n with n >= N, N being
 ``hdr_bits[53:43]`` of a ``hdr_done`` with ``hdr_ok`` high. Until
-``hdr_done`` arrives, data symbols continue. After the FLUSH the frame is
-over.
+``hdr_done`` arrives, data symbols continue. After such a FLUSH the frame is
+over. The EXTENSION ends the frame only when ``rs_stop`` was seen before it
+began. Otherwise the HEADER follows it.
 
 ``hdr_done`` and ``rs_stop`` apply to the active frame and are ignored while
 no frame is active. ``rs_stop`` is taken only once the TRAIN1 body of the
@@ -173,11 +182,12 @@ update presents its output. A ``body_first`` must not arrive while an update is
 in progress. A late initial rate must start before the ``body_first`` of
 DATA 1 (m below 2). Otherwise it is dropped, and the unit checker flags it.
 
-In normal operation the late form is the one used. The FFT and the channel
-estimator give ``sco_init_valid`` about 1,860 clocks after the HEADER body
-begins, about 770 clocks into the body of DATA 0, so the HEADER and DATA 0
-are placed at rate zero and DATA 1 is the first body placed by the loop
-(phi = 5440 r0). The form at the HEADER applies only when the initial rate
-arrives first, or in the same clock. Note that DATA 0 is not resampled, so at
-100 ppm its body drifts by about 0.1 sample from the first sample to the
-last, and the pilots remove only the mean delay.
+In normal operation the late form is used with m = 0. The EXTENSION pushes
+TRAIN2 out of the FFT, so the channel estimator gives ``sco_init_valid``
+about 1,915 clocks after the last TRAIN2 body sample, which is about 760
+clocks into the HEADER body. The update sets phi = 4352 r0 and skips one
+error (the header's), so the resampler places DATA 0 at the initial rate and
+phase. The HEADER itself stays at rate zero. The form at the HEADER applies only when the initial rate arrives
+first, or in the same clock. The late form with m = 1 applies when the
+initial rate arrives during DATA 0. DATA 0 is then placed at rate zero, and
+DATA 1 is the first body placed by the loop (phi = 5440 r0).

@@ -1,4 +1,6 @@
 // Resampler invariants
+`include "pvl_defs.vh"
+
 module pvl_resampler_checker (
     input logic       clk,
     input logic       rst_n,
@@ -17,19 +19,23 @@ module pvl_resampler_checker (
     input logic       m_valid,
     input logic       m_first,
     input logic       m_last,
+    input logic [2:0] m_type,
     input logic       ev_slip,
     input logic       ev_insert
 );
 
   localparam logic [2:0] TYPE_TRAIN1 = 3'd0;
+  localparam logic [2:0] TYPE_TRAIN2 = 3'd1;
   localparam logic [2:0] TYPE_HEADER = 3'd2;
+  localparam logic [2:0] TYPE_FLUSH = 3'd4;
 
-  logic        in_frame;
-  logic        in_gap;
-  int unsigned gap_samples;
-  int unsigned body_samples;
-  int unsigned out_samples;
-  logic        out_open;
+  logic              in_frame;
+  logic              in_gap;
+  int unsigned       gap_samples;
+  int unsigned       body_samples;
+  int unsigned       out_samples;
+  logic              out_open;
+  logic        [2:0] out_type;
 
   // Count raw samples in each CP and body
   always_ff @(posedge clk) begin
@@ -63,11 +69,10 @@ module pvl_resampler_checker (
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       end_sample |-> body_samples == 1023);
 
-  // A CP is 64, 65 or 63 samples, and the header extension 1152
+  // A CP is 64, 65 or 63 samples, and the header extension holds a FLUSH body
   a_cp_length :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       begin_body && in_gap && kind != TYPE_TRAIN1 |->
-      (kind == TYPE_HEADER) ? gap_samples == 1152 :
       (gap_samples == 64 && !pending_slip && !pending_insert) ||
       (gap_samples == 65 && pending_slip && !pending_insert) ||
       (gap_samples == 63 && pending_insert && !pending_slip));
@@ -86,10 +91,12 @@ module pvl_resampler_checker (
     if (!rst_n || flush) begin
       out_samples <= 0;
       out_open    <= 1'b0;
+      out_type    <= TYPE_FLUSH;
     end else if (m_valid) begin
       if (m_first) begin
         out_samples <= 1;
         out_open    <= !m_last;
+        out_type    <= m_type;
       end else begin
         out_samples <= out_samples + 1;
         if (m_last) begin
@@ -108,6 +115,15 @@ module pvl_resampler_checker (
   a_output_count :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       m_valid && m_last |-> out_samples == 1023);
+
+  // TRAIN2 leaves the FFT before the header body arrives
+  a_train2_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      m_valid && m_first && out_type == TYPE_TRAIN2 |-> m_type == TYPE_FLUSH);
+
+  a_header_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      m_valid && m_first && m_type == TYPE_HEADER |-> out_type == TYPE_FLUSH);
 
   a_events_with_first :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -133,6 +149,7 @@ bind pvl_resampler pvl_resampler_checker u_resampler_checker (
     .m_valid       (m_valid),
     .m_first       (m_first),
     .m_last        (m_last),
+    .m_type        (m_tag[`PVL_STAG_TYPE]),
     .ev_slip       (ev_slip),
     .ev_insert     (ev_insert)
 );

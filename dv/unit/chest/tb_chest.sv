@@ -494,7 +494,9 @@ module tb_chest;
     sigma2 = signal_power / (10.0 ** (f.snr_db / 10.0));
     rate = f.ppm * 1.0e-6;
     sco_rate = 24'($rtoi(rate * 1073741824.0));
-    tau1 = BACKOFF + f.delay;
+    // The frame delay is given at the boundary, and the TRAIN1 body centre
+    // lies 511.5 - BACKOFF samples after it
+    tau1 = BACKOFF + f.delay + rate * (511.5 - BACKOFF);
     init_seen = 1'b0;
     fine_seen = 1'b0;
     pg_gain_log_re.delete();
@@ -881,6 +883,38 @@ module tb_chest;
     f = '{"frame after the reset", 1'b1, 30.0, -30.0, -0.15, 3, 1'b1, 2, 1'b1, 1'b1, 1'b1, 0};
     run_frame(f);
 
+    // Refer the fine offset to the boundary at the largest rates
+    f = '{
+        "flat channel, fine offset at +120 ppm with the header",
+        1'b1,
+        40.0,
+        120.0,
+        0.05,
+        2,
+        1'b1,
+        2,
+        1'b0,
+        1'b0,
+        1'b1,
+        0
+    };
+    run_frame(f);
+    f = '{
+        "flat channel, fine offset at -120 ppm, failed header",
+        1'b1,
+        40.0,
+        -120.0,
+        -0.05,
+        2,
+        1'b0,
+        1,
+        1'b0,
+        1'b0,
+        1'b1,
+        0
+    };
+    run_frame(f);
+
     // Delays past the lag-256 range need the lag-32 angle to unwrap
     f = '{
         "flat channel, delay of 2.7 samples",
@@ -921,6 +955,7 @@ module tb_chest;
       for (int trial = 0; trial < SPREAD_FRAMES; trial++) begin
         f = '{"flat channel, 15 dB", 1'b1, 15.0, 0.0, 0.0, 2, 1'b1, 1, 1'b0, 1'b0, 1'b0, 0};
         f.delay = $urandom_range(1000) / 1000.0 - 0.5;
+        f.ppm = 100.0 * (trial % 3 - 1);
         run_frame(f);
         error_sum += (fine - 64.0 * f.delay) ** 2;
       end

@@ -109,6 +109,7 @@ module tb_resampler;
     int rate;
     int data;
     int j;
+    bit extension;
   } expect_t;
 
   expect_t expected[$];
@@ -116,6 +117,7 @@ module tb_resampler;
   int errors;
   int checked;
   int symbols_seen;
+  int extension_seen;
   real tone_error[FRAMES];
   real tone_power[FRAMES];
 
@@ -152,6 +154,28 @@ module tb_resampler;
     return int'(y);
   endfunction
 
+  // Expected FLUSH body
+  function automatic void push_flush(int f, int position, logic [`PVL_STAG_W-1:0] tag,
+                                     bit extension);
+    expect_t e;
+    for (int j = 0; j < 1024; j++) begin
+      e.sample    = 0;
+      e.first     = (j == 0);
+      e.last      = (j == 1023);
+      e.tag       = tag;
+      e.source    = position + j + 4;
+      e.slip      = 1'b0;
+      e.insert    = 1'b0;
+      e.frame     = f;
+      e.position  = position + j;
+      e.rate      = 0;
+      e.data      = 1'b0;
+      e.j         = j;
+      e.extension = extension;
+      expected.push_back(e);
+    end
+  endfunction
+
   // Expected symbols of one frame
   function automatic void build_expected(int f);
     int net;
@@ -167,11 +191,26 @@ module tb_resampler;
     bit insert;
     bit stop_known;
     bit hdr_known;
+    bit extension_done;
     logic [`PVL_STAG_W-1:0] tag;
     expect_t e;
-    net  = 0;
+    extension_done = 1'b0;
+    net = 0;
     slot = 0;
     forever begin
+      // The header extension carries a FLUSH body that ends the frame only after a stop
+      if (slot == 2 && !extension_done) begin
+        extension_done = 1'b1;
+        position = plan_boundary[f] - plan_backoff[f] + 2176;
+        stop_known = plan_stop_slot[f] >= 0 && plan_stop_slot[f] < slot;
+        tag = '0;
+        tag[`PVL_STAG_EPOCH] = (plan_boundary[f] >= EPOCH_SWITCH);
+        tag[`PVL_STAG_FRAME] = f[1:0];
+        tag[`PVL_STAG_TYPE] = `PVL_TYPE_FLUSH;
+        tag[`PVL_STAG_RELEASE] = 16'(position + 4 + CYCLE_OFFSET + RELEASE_OFFSET);
+        push_flush(f, position, tag, 1'b1);
+        if (stop_known) break;
+      end
       kind   = (slot < 3) ? slot : `PVL_TYPE_DATA;
       number = slot - 3;
       slip   = 1'b0;
@@ -214,18 +253,19 @@ module tb_resampler;
       tag[`PVL_STAG_BULK] = (type_out == `PVL_TYPE_DATA) ? bulk[15:0] : 16'd0;
       tag[`PVL_STAG_RELEASE] = 16'(position + 4 + CYCLE_OFFSET + RELEASE_OFFSET);
       for (int j = 0; j < 1024; j++) begin
-        e.sample   = (type_out == `PVL_TYPE_FLUSH) ? 0 : farrow_ref(position + j, rate, j);
-        e.first    = (j == 0);
-        e.last     = (j == 1023);
-        e.tag      = tag;
-        e.source   = position + j + 4;
-        e.slip     = (j == 0) && slip;
-        e.insert   = (j == 0) && insert;
-        e.frame    = f;
-        e.position = position + j;
-        e.rate     = rate;
-        e.data     = (type_out == `PVL_TYPE_DATA);
-        e.j        = j;
+        e.sample    = (type_out == `PVL_TYPE_FLUSH) ? 0 : farrow_ref(position + j, rate, j);
+        e.first     = (j == 0);
+        e.last      = (j == 1023);
+        e.tag       = tag;
+        e.source    = position + j + 4;
+        e.slip      = (j == 0) && slip;
+        e.insert    = (j == 0) && insert;
+        e.frame     = f;
+        e.position  = position + j;
+        e.rate      = rate;
+        e.data      = (type_out == `PVL_TYPE_DATA);
+        e.j         = j;
+        e.extension = 1'b0;
         expected.push_back(e);
       end
       if (type_out == `PVL_TYPE_FLUSH) break;
@@ -483,6 +523,9 @@ module tb_resampler;
         if (m_first) begin
           follow_output(e.frame);
         end
+        if (m_last && e.extension) begin
+          extension_seen++;
+        end
         if (m_last) begin
           symbols_seen++;
           if (symbols_seen % 8 == 0) $display("[%0d] %0d symbols checked", cycle, symbols_seen);
@@ -516,6 +559,7 @@ module tb_resampler;
     cycle          = 0;
     errors         = 0;
     checked        = 0;
+    extension_seen = 0;
     next_frame     = 0;
     for (int f = 0; f < FRAMES; f++) begin
       tone_error[f] = 0.0;
@@ -546,6 +590,11 @@ module tb_resampler;
     end
     if (expected.size() != 0) begin
       $error("%0d expected samples never came out", expected.size());
+      errors++;
+    end
+    $display("%0d FLUSH bodies in header extensions", extension_seen);
+    if (extension_seen < 10) begin
+      $error("only %0d FLUSH bodies checked in header extensions", extension_seen);
       errors++;
     end
     if (errors == 0) begin

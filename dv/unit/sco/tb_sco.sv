@@ -6,6 +6,8 @@ module tb_sco;
 
   localparam int LATENCY = 11;
   localparam int SPACING = 64;
+  // Initial rate after the header update ends, well inside the compressed header body
+  localparam int HEADER_INIT_DELAY = 30;
   localparam int RATE_LIMIT = 128849;
   localparam int PPM100 = 107374;
   localparam int WATCHDOG = 2000000;
@@ -282,26 +284,55 @@ module tb_sco;
   endtask
 
   // Run one frame in the order of the full receiver: the initial rate arrives
-  // during DATA 0 and each error after the second body that follows its own
-  task automatic run_frame_late(int true_rate, int init_rate, int symbols, real noise, string name);
+  // during the HEADER body (or, when it comes late, during DATA 0) and each
+  // error after the second body that follows its own
+  task automatic run_frame_late(int true_rate, int init_rate, int symbols, real noise,
+                                bit init_in_header, string name);
+    longint rate_want;
+    longint phase_want;
+    longint rate_seen;
+    longint phase_seen;
     real truth;
     real residual;
     real sum;
     real worst;
-    int  error_value;
-    int  phase_used  [$];
+    int error_value;
+    int phase_used[$];
     start_frame();
     boundary(`PVL_TYPE_TRAIN1, 0);
     boundary(`PVL_TYPE_TRAIN2, 0);
-    boundary(`PVL_TYPE_HEADER, 0);
-    phase_used.push_back($signed(sco_phase));
-    boundary(`PVL_TYPE_DATA, 0);
-    send_init(init_rate);
-    repeat (LATENCY + 2) @(posedge clk);
-    phase_used.push_back($signed(sco_phase));
-    if (cfg_new[`PVL_CFG_SCO_EN] && $signed(sco_rate) != clamp_rate(init_rate)) begin
-      $error("%s: late initial rate not applied, rate %0d", name, $signed(sco_rate));
-      errors++;
+    if (init_in_header) begin
+      boundary(`PVL_TYPE_FLUSH, 0);
+      fork
+        boundary(`PVL_TYPE_HEADER, 0);
+        begin
+          repeat (HEADER_INIT_DELAY) @(posedge clk);
+          send_init(init_rate);
+        end
+      join
+      phase_used.push_back($signed(sco_phase));
+      rate_want  = clamp_rate(init_rate);
+      phase_want = rnd(rate_want * 4352, 16);
+      rate_seen  = $signed(sco_rate);
+      phase_seen = $signed(sco_phase);
+      if (cfg_new[`PVL_CFG_SCO_EN] && (rate_seen != rate_want || phase_seen != phase_want)) begin
+        $error("%s: DATA 0 not placed at the initial rate, rate %0d phase %0d", name, rate_seen,
+               phase_seen);
+        errors++;
+      end
+      boundary(`PVL_TYPE_DATA, 0);
+      phase_used.push_back($signed(sco_phase));
+    end else begin
+      boundary(`PVL_TYPE_HEADER, 0);
+      phase_used.push_back($signed(sco_phase));
+      boundary(`PVL_TYPE_DATA, 0);
+      send_init(init_rate);
+      repeat (LATENCY + 2) @(posedge clk);
+      phase_used.push_back($signed(sco_phase));
+      if (cfg_new[`PVL_CFG_SCO_EN] && $signed(sco_rate) != clamp_rate(init_rate)) begin
+        $error("%s: late initial rate not applied, rate %0d", name, $signed(sco_rate));
+        errors++;
+      end
     end
     send_error(int'(rnd(longint'(51) * clamp_rate(init_rate), 10)));
     for (int n = 1; n < symbols; n++) begin
@@ -327,10 +358,10 @@ module tb_sco;
       residual = truth - phase_used[k] / 16384.0;
       sum += residual ** 2;
       if (residual < 0.0) residual = -residual;
-      if (k > 0 && residual > worst) worst = residual;
+      if ((init_in_header || k > 0) && residual > worst) worst = residual;
     end
-    $display("%s: residual %0.4f samples RMS over %0d bodies, worst %0.4f after DATA 0", name,
-             $sqrt(sum / symbols), symbols, worst);
+    $display("%s: residual %0.4f samples RMS over %0d bodies, worst %0.4f %s", name,
+             $sqrt(sum / symbols), symbols, worst, init_in_header ? "from DATA 0" : "after DATA 0");
     $display("%s: rate %0d against %0d", name, $signed(sco_rate), true_rate);
     if ($sqrt(sum / symbols) > 1.0 / 32.0) begin
       $error("%s: residual timing error above 1/32 sample", name);
@@ -410,9 +441,13 @@ module tb_sco;
       errors++;
     end
 
-    $display("initial rate after the header, as in the full receiver");
-    run_frame_late(PPM100, PPM100 + 9663, 2000, 0.045, "late +100 ppm");
-    run_frame_late(-PPM100, -PPM100 - 9663, 2000, 0.045, "late -100 ppm");
+    $display("initial rate during the header body, as in the full receiver");
+    run_frame_late(PPM100, PPM100 + 9663, 2000, 0.045, 1'b1, "header +100 ppm");
+    run_frame_late(-PPM100, -PPM100 - 9663, 2000, 0.045, 1'b1, "header -100 ppm");
+
+    $display("initial rate after the header");
+    run_frame_late(PPM100, PPM100 + 9663, 2000, 0.045, 1'b0, "late +100 ppm");
+    run_frame_late(-PPM100, -PPM100 - 9663, 2000, 0.045, 1'b0, "late -100 ppm");
 
     $display("initial rate with the header and during the header update");
     start_frame();
@@ -430,7 +465,8 @@ module tb_sco;
     $display("loop disabled");
     cfg_new[`PVL_CFG_SCO_EN] = 1'b0;
     run_frame(PPM100, PPM100, 10, 0.0, 1000, "disabled");
-    run_frame_late(PPM100, PPM100, 10, 0.0, "disabled late");
+    run_frame_late(PPM100, PPM100, 10, 0.0, 1'b0, "disabled late");
+    run_frame_late(PPM100, PPM100, 10, 0.0, 1'b1, "disabled header");
     if (sco_rate != 0 || sco_phase != 0) begin
       $error("disabled loop moved");
       errors++;
