@@ -1,6 +1,9 @@
 #!/usr/bin/env python3
 """Draw RTL lines for the mutant table with shuf and append one row per line.
 
+The operator is applied to the expression of the line, past any assignment
+target, so a non-blocking assignment is never itself the fault.
+
 The table (mutants.tsv) lists deliberate test bugs. Each row is applied to a
 copy of the RTL by run_mutants.py, never to the product. Rows are only ever
 appended: a new draw numbers its rows after the last one.
@@ -45,7 +48,7 @@ def candidates(files):
                 body = text.split("//", 1)[0].rstrip()
                 if not body.strip() or SKIP.match(body) or "=" not in body and "?" not in body:
                     continue
-                if not any(old in body for old, _ in OPERATORS):
+                if mutate(body) is None:
                     continue
                 entry = f"{path}:{number}"
                 (control if CONTROL.search(body) else data).append(entry)
@@ -61,10 +64,21 @@ def shuf(entries, count, seed):
     return result.stdout.split()
 
 
+ASSIGN = re.compile(r"^\s*(assign\s+)?[\w\[\]\.:+\-\s`'{},]*?(<=|(?<![=!<>])=(?!=))")
+
+
+def operand_start(text):
+    """Return where the expression of a line starts, past any assignment target."""
+    match = ASSIGN.match(text)
+    return match.end() if match else 0
+
+
 def mutate(text):
+    start = operand_start(text)
     for old, new in OPERATORS:
-        if old in text:
-            return old, new
+        position = text.find(old, start)
+        if position >= 0:
+            return old, new, position
     return None
 
 
@@ -100,8 +114,7 @@ def main():
             path, number = entry.rsplit(":", 1)
             with open(os.path.join(ROOT, path)) as source:
                 text = source.read().splitlines()[int(number) - 1]
-            old, new = mutate(text.split("//", 1)[0])
-            position = text.index(old)
+            old, new, position = mutate(text.split("//", 1)[0])
             mutated = text[:position] + new + text[position + len(old):]
             unit = unit_of(path, unit_tests)
             test = unit_tests.get(unit, "")
