@@ -81,7 +81,8 @@ def main():
     options = parser.parse_args()
     rows = read_rows(options.table)
     enabled = read_enabled()
-    active = [r for r in rows if r["unit"] in enabled]
+    active = [r for r in rows if r["unit"] in enabled and not r["status"].startswith("equivalent")]
+    proved = [r["id"] for r in rows if r["unit"] in enabled and r["status"].startswith("equivalent")]
     for row in rows:
         if row["unit"] not in enabled:
             print(f"SKIP {row['id']} {row['unit']}: the unit's own tests do not pass yet")
@@ -99,8 +100,16 @@ def main():
             else:
                 errors += 1
             print(f"{verdict.upper()} {row['id']} {row['file']}:{row['line']} [{row['test']}] {note}", flush=True)
-    print(f"mutants: {killed} killed, {survived} survived, {errors} could not run, "
-          f"{len(rows) - len(active)} skipped")
+    if proved:
+        # Rows marked equivalent are proved again on every run, so a proof that stops holding fails
+        result = subprocess.run([sys.executable, os.path.join(HERE, "prove_equivalent.py")] + proved,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        print(result.stdout, end="")
+        if result.returncode != 0:
+            errors += 1
+    skipped = len([r for r in rows if r["unit"] not in enabled])
+    print(f"mutants: {killed} killed, {survived} survived, {len(proved)} proved equivalent, "
+          f"{errors} could not run or prove, {skipped} skipped")
     return 0 if survived == 0 and errors == 0 else 1
 
 
