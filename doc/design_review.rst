@@ -30,22 +30,22 @@ says "no test yet" is not covered today.
      - A 4-tap cubic interpolator at a half-sample offset is in error by -2.3 dB at k = 461.
      - High
      - Slips and inserts for the integer part, the bulk fraction as an exact frequency-domain phase, a Farrow of at least 8 taps for the drift only.
-     - ``resampler_frames``; SCO sweep: no test yet
+     - ``resampler_frames``, ``top_sco_sweep_plus100ppm``, ``top_sco_sweep_minus100ppm``
    * - DR-04
      - At 100 ppm the second training symbol lies 0.109 sample after the first, so the noise from ``|Y1 - Y2|^2`` overstated the noise by up to 17 dB.
      - High
      - The second pass rotates Y2 onto Y1's timing before H and the noise are formed.
-     - ``chest_dco``, ``chest_dco_seed2``; report SNR: no test yet
+     - ``chest_dco``, ``chest_dco_seed2``; the report's SNR at 100 ppm: no test yet
    * - DR-05
      - The initial SCO rate came too late for the header and the first data symbol.
      - High
      - A 2,176-sample header slot, and the loop's phase advanced by the rate since the first training body.
-     - no test yet
+     - ``sco_loop``, ``resampler_frames``, ``top_sco_qam1024``
    * - DR-06
      - A fine offset from the mean of the training slopes refers to their midpoint, off by 544 x rate.
      - High
      - Slope fit over both training symbols from their lag-256 correlation, unwrapped with the lag-32 estimate, referred to the first training body by the loop's rate and rounded once. The header is left out of the fit, because its repeated bits clip and made the fit noisier.
-     - ``chest_dco``; 500-frame run: no test yet
+     - ``chest_dco``, ``top_timestamp_*`` (five channels, 100 frames each; listed as known issues)
    * - DR-07
      - The per-symbol window mean contains the signal's own mean, which made the LUT clamp in the ACO build.
      - High
@@ -55,7 +55,7 @@ says "no test yet" is not covered today.
      - At 1024-QAM the demapper made more LLRs than one beat per clock can take.
      - High
      - The split stage reads four subcarriers in every five clocks.
-     - ``llr_out_directed``, ``top_mod_sweep``
+     - ``llr_out_directed``, ``top_mod_sweep``, ``top_qam1024``
    * - DR-09
      - The AGC could never act between short back-to-back frames with a 2,176-sample guard.
      - Medium
@@ -65,7 +65,7 @@ says "no test yet" is not covered today.
      - A commit taken at validation switched the AFE in the middle of the training.
      - High
      - The commit is taken at a sample in a gap and carried as an epoch tag; candidates whose preamble began before it are rejected.
-     - ``afe_front_random``, ``seq_directed``, ``top_reset``
+     - ``afe_front_random``, ``seq_directed``, ``top_reset``, ``top_commit_preamble``
    * - DR-11
      - A soft reset between the AFE's switch and the back end's left COMMIT_PENDING set and a repor open.
      - High
@@ -75,7 +75,7 @@ says "no test yet" is not covered today.
      - A stalled report read a statistics bank that a later frame had refilled.
      - High
      - A bank is released only when its report is sent or discarded; a frame without a free bank collects nothing and is counted.
-     - ``stats_report_directed``
+     - ``stats_report_directed``, ``top_rpt_stall``
    * - DR-13
      - The first data bins were read before the pilot gain and slope were ready.
      - Medium
@@ -95,7 +95,7 @@ says "no test yet" is not covered today.
      - A commit that changed one register also swapped the LUT and loading-table banks, to stale or unloaded contents.
      - High
      - Separate shadowed bank-select fields for the LUT and the loading tables; a commit swaps a bank only when its field changes.
-     - ``top_reset``
+     - ``top_reset``, ``top_commit_scale``
    * - R2-3
      - An AGC change while searching could land in the first training symbol of a frame not yet detected.
      - High
