@@ -32,8 +32,9 @@ lint-slang:
 	    -Wextra -Werror || exit 1; \
 	done
 
-# Run the unit and top-level tests
+# Cross-check the reference model with NumPy and SciPy, then run the unit and top-level tests
 test:
+	python3 dv/model/check_model.py
 	python3 dv/run_tests.py --jobs $(JOBS)
 
 # Apply the mutant table to copies of the RTL and run each against its test
