@@ -75,15 +75,32 @@ run outside continuous integration.
 
 ## Measured results
 
-Each figure names the make target that measured it.
+Each figure names the make target that measured it. The targets are the
+requirements' own figures.
 
-| Figure | Value | Measured by |
-|---|---|---|
-| `L_FIX`, last raw sample of a data symbol to its last LLR beat | 4096 clocks, the same for MOD 1 to 10 and a loading table | `make test` (`top_mod_sweep`, `top_table`) |
-| Bit-exact LLRs against the reference model | every LLR of the passing top-level frame tests | `make test` (`top_clean_mod2`, `top_mod_sweep`, `top_table`, `top_back_to_back`) |
-| Synthesis, DCO build | 264,804 cells, 63,028 um2 with macros, +15 ps estimated slack at 1.875 ns, slow corner | `make synth` |
-| Synthesis, ACO build | 265,665 cells, 64,696 um2 with macros, +16 ps estimated slack | `make synth` |
-| Layout of `pvl_demapper` | routed with no DRC violation, setup +108 ps slow corner, hold +1.85 ps fast corner | `make pnr-unit UNIT=pvl_demapper` |
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| `L_FIX`, last raw sample of a data symbol to its last LLR beat | fixed, the same for every loading, build and SCO | 4096 clocks for MOD 0 to 10 in both builds and with SCO on | `make test` (`top_lfix`, `top_lfix_aco`, `top_lfix_sco`) |
+| Residual timing error at +/-100 ppm over 2,000 symbols | under 1/32 sample RMS | 0.0085 and 0.0089 sample RMS | `make test` (`top_sco_sweep_plus100ppm`, `top_sco_sweep_minus100ppm`) |
+| Frame-start timestamp at 15 dB, 100 frames a channel | within 1/64 sample in 99% of frames | 99% flat, 98% flicker, 83% at +/-100 ppm, 0% on the fs/8 LED channel (missed) | `make test` (`top_timestamp_*`) |
+| Equalized EVM against the double-precision model at 30 dB | within 0.5 dB with clipping at both rails | 0.11 dB, zero-forcing on both sides; the clipping-aware case is not measured | `make test` (`top_evm_clip`) |
+| LLRs against the reference model's fixed-point path | bit-exact | every LLR of the frame tests with the sampling-clock offset off | `make test` (`top_clean_mod2`, `top_mod_sweep`, `top_table`, `top_qam1024`) |
+| Synthesis, DCO build | 533.33 MHz | 264,804 cells, 63,028 um2 with macros, +15 ps estimated slack at the slow corner | `make synth` |
+| Synthesis, ACO build | 533.33 MHz | 265,665 cells, 64,696 um2 with macros, +16 ps estimated slack | `make synth` |
+| Layout of `pvl_demapper` | no DRC violation, no negative slack | routed clean, setup +108 ps at the slow corner, hold +1.85 ps at the fast corner | `make pnr-unit UNIT=pvl_demapper` |
 
-The requirement targets (timestamp, SCO tracking, EVM) and their status are in
-`dv/known_issues.list` and `doc/verification.rst`.
+The synthesis figures were measured before the last changes to detection,
+channel estimation, the resampler and the SCO loop. The full design has not
+been placed and routed, and no netlist has been proved equal to the RTL.
+
+## Known issues
+
+Every known issue stands in `dv/known_issues.list`, one line and a reason
+each. In short: the frame-start target is missed on the dispersive LED
+channel and at +/-100 ppm, the clipping-aware MMSE equalizer and the Bussgang
+terms are not built yet (the equalizer is zero-forcing), the channel phase
+calibration and the training leakage subtraction are not built, the
+register-file macro tiles do not route clean in the FFT's layout, and
+coverage, formal proofs, equivalence checks and the full layout have not been
+run. The test runner reports the listed failing tests as `KNOWN` and does
+not fail on them.
