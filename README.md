@@ -85,13 +85,16 @@ requirements' own figures.
 | Frame-start timestamp at 15 dB, 100 frames a channel | within 1/64 sample in 99% of frames | 99% flat, 98% flicker, 83% at +/-100 ppm, 0% on the fs/8 LED channel (missed) | `make test` (`top_timestamp_*`) |
 | Equalized EVM against the double-precision model at 30 dB | within 0.5 dB with clipping at both rails | 0.11 dB, zero-forcing on both sides; the clipping-aware case is not measured | `make test` (`top_evm_clip`) |
 | LLRs against the reference model's fixed-point path | bit-exact | every LLR of the frame tests with the sampling-clock offset off | `make test` (`top_clean_mod2`, `top_mod_sweep`, `top_table`, `top_qam1024`) |
-| Synthesis, DCO build | 533.33 MHz | 264,804 cells, 63,028 um2 with macros, +15 ps estimated slack at the slow corner | `make synth` |
-| Synthesis, ACO build | 533.33 MHz | 265,665 cells, 64,696 um2 with macros, +16 ps estimated slack | `make synth` |
+| Synthesis, DCO build | 533.33 MHz | 278,295 cells, 67,042 um2 with macros, +13 ps slack by the layout estimate at the slow corner | `make synth` |
+| Synthesis, ACO build | 533.33 MHz | 277,633 cells, 67,033 um2 with macros, +22 ps slack by the layout estimate | `make synth` |
 | Layout of `pvl_demapper` | no DRC violation, no negative slack | routed clean, setup +108 ps at the slow corner, hold +1.85 ps at the fast corner | `make pnr-unit UNIT=pvl_demapper` |
 
-The synthesis figures were measured before the last changes to detection,
-channel estimation, the resampler and the SCO loop. The full design has not
-been placed and routed, and no netlist has been proved equal to the RTL.
+The synthesis reports per unit, which time the netlist before buffering with
+wire loads by fan-out, still show negative slack in most units (down to -468
+ps in the AFE front); only the layout estimate of the whole design meets the
+clock. The demapper layout moved from -124 ps in that report to +108 ps after
+routing. The full design has not been placed and routed, and no netlist has
+been proved equal to the RTL.
 
 ## Known issues
 
