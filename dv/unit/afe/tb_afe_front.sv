@@ -474,6 +474,20 @@ module tb_afe_front;
     end
   end
 
+  // Check the strobe in reset and in the first clock after it
+  // The register takes its reset value in the first reset clock, so the
+  // check starts one clock after rst_n is seen low and ends one clock after
+  // it is seen high.
+  logic reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (reset_seen && m_gain_apply !== 1'b0) begin
+      $error("cycle %0d: m_gain_apply %b in reset or in the first clock after it", cycle,
+             m_gain_apply);
+      errors++;
+    end
+    reset_seen <= !rst_n;
+  end
+
   // Reference model, clocked on the inputs of each clock
   always @(posedge clk) begin
     logic accept;

@@ -281,6 +281,7 @@ module tb_chest;
   int fine = 0;
   bit fine_seen = 1'b0;
   int expect_k = 1;
+  bit stale_header = 1'b0;
   longint last_pilot_cycle = 0;
   longint last_train2_cycle = 0;
   longint header_done_cycle = 0;
@@ -510,7 +511,14 @@ module tb_chest;
       y1_re[k] = $itor($signed(sym_re[k]));
       y1_im[k] = $itor($signed(sym_im[k]));
     end
-    drive_symbol(`PVL_TYPE_TRAIN1, 0, 16'd0);
+    if (stale_header) begin
+      fork
+        drive_symbol(`PVL_TYPE_TRAIN1, 0, 16'd0);
+        stale_header_decision();
+      join
+    end else begin
+      drive_symbol(`PVL_TYPE_TRAIN1, 0, 16'd0);
+    end
 
     // The header's cyclic extension delays the training 2 pass by one slot
     repeat (SYMBOL_CLOCKS) @(negedge clk);
@@ -693,6 +701,46 @@ module tb_chest;
         $error("fine offset %0d/64 for a delay of %0.2f/64", fine, 64.0 * f.delay);
         errors++;
       end
+    end
+  endtask
+
+  // Train a frame whose header decision never comes
+  task automatic train_without_header();
+    $display("frame: training without a header decision");
+    make_channel(1'b0);
+    sigma2 = 1000.0;
+    init_seen = 1'b0;
+    for (int k = 0; k < 512; k++) train_im[k] = 0.0;
+    make_symbol(train_x, train_im, 1.0, 0.0, BACKOFF + 0.2);
+    drive_symbol(`PVL_TYPE_TRAIN1, 0, 16'd0);
+    repeat (SYMBOL_CLOCKS) @(negedge clk);
+    make_symbol(train_x, train_im, 1.0, 0.0, BACKOFF + 0.2);
+    drive_symbol(`PVL_TYPE_TRAIN2, 0, 16'd0);
+    repeat (1000) @(negedge clk);
+    if (!init_seen) begin
+      $error("no initial SCO rate from the training without a header");
+      errors++;
+    end
+  endtask
+
+  // Give a failed header decision in the clock of the second TRAIN1 bin.
+  // The new frame has begun with the first bin, so the decision comes
+  // before its sco_init_valid and must not give a fine offset.
+  task automatic stale_header_decision();
+    @(posedge clk iff (s_valid && !s_pilot && s_k == 9'd1 &&
+                       s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_TRAIN1));
+    hdr_ok   <= 1'b0;
+    hdr_done <= 1'b1;
+    @(posedge clk);
+    hdr_done <= 1'b0;
+    if (!(s_valid && s_k == 9'd2)) begin
+      $error("no TRAIN1 bin k=2 presented with the stale header decision");
+      errors++;
+    end
+    repeat (10) @(posedge clk);
+    if (fine_seen) begin
+      $error("fine offset from a header decision before sco_init_valid of the frame");
+      errors++;
     end
   endtask
 
@@ -966,6 +1014,26 @@ module tb_chest;
         errors++;
       end
     end
+
+    // Ignore a header decision that comes after the first TRAIN1 bin
+    train_without_header();
+    stale_header = 1'b1;
+    f = '{
+        "frame after a stale header decision",
+        1'b0,
+        30.0,
+        50.0,
+        0.15,
+        2,
+        1'b1,
+        2,
+        1'b1,
+        1'b1,
+        1'b0,
+        0
+    };
+    run_frame(f);
+    stale_header = 1'b0;
 
     $display("forwarded %0d bins", forwarded);
     $display("latency: pilot estimate %0d, header prediction %0d, initial rate %0d", latency_pilot,

@@ -650,6 +650,30 @@ module tb_seq;
     check_idle_queues("two frames");
     base = base + 32'd100000;
 
+    $display("[%0d] second header while the first frame is in its data phase", cyc);
+    good_frame(base, 40, id_a);
+    candidate(model_end[id_a] + 5000, 1'b1, id_b);
+    step(3);
+    dm_group(id_a, 4, 1'b1, `PVL_TYPE_DATA);
+    send_header(make_header(4'd1, 4'd3, 2'd2, 11'd6), id_b, 0, 1'b1, decided);
+    step(10);
+    finish_frame(id_a);
+    step(40);
+    finish_frame(id_b);
+    step(40);
+    check_idle_queues("header behind a frame in its data phase");
+    base = base + 32'd100000;
+
+    $display("[%0d] header LLRs in the data phase with no frame waiting are ignored", cyc);
+    good_frame(base, 20, id_a);
+    dm_group(id_a, 2, 1'b1, `PVL_TYPE_DATA);
+    send_header(make_header(4'd1, 4'd5, 2'd1, 11'd8), id_a, 0, 1'b0, decided);
+    step(10);
+    finish_frame(id_a);
+    step(40);
+    check_idle_queues("header in the data phase");
+    base = base + 32'd100000;
+
     $display("[%0d] LLR drop in the data phase and in the end hold", cyc);
     good_frame(base, 100, id_a);
     dm_group(id_a, 3, 1'b1, `PVL_TYPE_DATA);
