@@ -28,6 +28,14 @@ OFFSET_LEVEL = -40.0
 OFFSET_LEN = 8000
 OFFSET_DECAY = 1024.0
 DEFAULT_CFG = {"thresh": 0x8000, "release": 0x4000, "xthresh": 0x4000}
+DIRECTED_SEED = 2028
+COMMIT_LEAD = 7
+TIE_LEVEL = 40.0
+TIE_SHIFT = 2
+DIP_CFG = {"thresh": 0x8000, "release": 0x1000}
+DIP_REPEAT_LEN = 2600
+DIP_START = 1100
+DIP_LEN = 330
 
 
 def pn_bits(seed, count):
@@ -66,6 +74,46 @@ def frame_symbols(rng, data_symbols, aco, train2_gain=1.0):
         data = body_from({k: complex(rng.choice([-1, 1]), rng.choice([-1, 1])) for k in active}, aco)
         parts.append(with_cp(data, 64))
     return np.concatenate(parts)
+
+
+def read_signs(root, aco):
+    name = "ACO" if aco else "DCO"
+    text = open(os.path.join(root, "rtl", "pvl_detect_signs.vh")).read()
+    return int(text.split(f"DETECT_SIGNS_{name} = 128'h")[1][:32], 16)
+
+
+def sign_burst(signs, shift):
+    # Overlay a copy shifted by a few samples, so that |C| has two equal
+    # maxima and the peak search must resolve a tie.
+    pattern = np.array([1.0 if (signs >> t) & 1 else -1.0 for t in range(model_detect.PATTERN_LEN)])
+    burst = np.zeros(model_detect.PATTERN_LEN + shift)
+    burst[:model_detect.PATTERN_LEN] += TIE_LEVEL * pattern
+    burst[shift:] += TIE_LEVEL * pattern
+    return burst
+
+
+def check_tie(burst, signs):
+    # Check that |C| at the mark and two samples later are equal and above
+    # the samples in between and before
+    pattern = np.array([1.0 if (signs >> t) & 1 else -1.0 for t in range(model_detect.PATTERN_LEN)])
+    padded = np.concatenate([np.zeros(TIE_SHIFT), burst, np.zeros(TIE_SHIFT)])
+    magnitude = np.abs(np.correlate(padded, pattern, "valid"))
+    first = TIE_SHIFT
+    second = TIE_SHIFT + TIE_SHIFT
+    others = [magnitude[i] for i in range(second) if i != first]
+    if magnitude[first] != magnitude[second] or max(others) >= magnitude[first]:
+        sys.exit(f"sign burst does not tie: |C| = {magnitude[:second + 1]}")
+
+
+def repeat_with_dip(rng):
+    # Repeat at lag 512 with a fresh stretch in the middle, which dips the
+    # trigger ratio to about 0.15, between the release levels of two epochs.
+    samples = np.zeros(DIP_REPEAT_LEN)
+    samples[:512] = rng.normal(0.0, SIGNAL_RMS, 512)
+    for n in range(512, DIP_REPEAT_LEN):
+        fresh = DIP_START <= n < DIP_START + DIP_LEN
+        samples[n] = rng.normal(0.0, SIGNAL_RMS) if fresh else samples[n - 512]
+    return samples
 
 
 def fake_preamble(rng, aco):
@@ -186,6 +234,35 @@ def main():
     guard(4352)
     frame("after reset", data_symbols=1)
     guard(3000)
+
+    # Draw the directed cases from their own generator, so the noise of the
+    # frames above stays as it was.
+    directed = np.random.default_rng(DIRECTED_SEED)
+
+    # Tie between the newest and an older sample of a peak's best position
+    add(fake_preamble(directed, aco))
+    guard(300, noise=0.0)
+    start = position
+    tied = sign_burst(read_signs(root, aco), TIE_SHIFT)
+    check_tie(tied, read_signs(root, aco))
+    add(tied, noise=0.0)
+    guard(1088 - TIE_SHIFT - model_detect.PATTERN_LEN, noise=0.0)
+    add(sign_burst(read_signs(root, aco), 0), noise=0.0)
+    truth.append(("tied best position", start, True))
+    print(f"tied best position: boundary {start}")
+    guard(4352)
+
+    # Commit a lower release level, then dip the ratio between the two levels
+    events.append((position - 200, "commit", DIP_CFG["thresh"] | (DIP_CFG["release"] << 16)))
+    tagged = position - 200 + COMMIT_LEAD
+    for i in range(tagged, position):
+        epoch[i] = 1
+    start = position
+    add(repeat_with_dip(directed), epoch_value=1)
+    guard(6000)
+    for i in range(start, position):
+        epoch[i] = 1
+    print(f"ratio dip in the new epoch: samples {start} to {start + DIP_REPEAT_LEN}")
     return finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enable, controls, events, truth,
                   recross, quiet_span, aco, default_cfg)
 
@@ -205,10 +282,10 @@ def finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enab
 
     # Run the model over the stream
     print("running the reference model")
-    name = "ACO" if aco else "DCO"
-    signs = int(open(os.path.join(root, "rtl", "pvl_detect_signs.vh")).read().split(f"DETECT_SIGNS_{name} = 128'h")[1][:32], 16)
-    detector = model_detect.Detector(signs)
+    detector = model_detect.Detector(read_signs(root, aco))
     cfg = dict(default_cfg)
+    cfg_epoch = 0
+    cfg_other = dict(default_cfg)
     gain = INDEX_BASE & 0xFFFFFFFF
     expected = []
     event_at = {}
@@ -221,13 +298,19 @@ def finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enab
                 if kind == "thresh":
                     cfg["thresh"] = value & 0xFFFF
                     cfg["release"] = value >> 16
+                    cfg_other.update(thresh=cfg["thresh"], release=cfg["release"])
+                elif kind == "commit":
+                    cfg_other = cfg
+                    cfg = dict(cfg, thresh=value & 0xFFFF, release=value >> 16)
+                    cfg_epoch ^= 1
                 elif kind == "gain":
                     gain = value
         if control_at.get(i) in ("flush", "reset"):
             detector.restart()
             continue
         index = (INDEX_BASE + i) & 0xFFFFFFFF
-        for kind, _, boundary in detector.step(int(samples[i]), index, epoch[i], cfg, bool(enable[i]), gain):
+        sample_cfg = cfg if epoch[i] == cfg_epoch else cfg_other
+        for kind, _, boundary in detector.step(int(samples[i]), index, epoch[i], sample_cfg, bool(enable[i]), gain):
             expected.append((kind, i, boundary))
 
     # Check the model against the frames it was given
@@ -253,10 +336,12 @@ def finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enab
                 word |= 1 << 11
             handle.write(f"{word:03x}\n")
     with open(os.path.join(out, f"{prefix}_events.txt"), "w") as handle:
-        handle.write(header + f"# index base {INDEX_BASE}, then: sample kind value (1 thresholds, 2 gain index)\n")
+        handle.write(header + f"# index base {INDEX_BASE}, then: sample kind value "
+                     "(1 thresholds, 2 gain index, 3 commit of new thresholds)\n")
         handle.write(f"{INDEX_BASE} {default_cfg['xthresh']} {total}\n")
         for at, kind, value in events:
-            handle.write(f"{at} {1 if kind == 'thresh' else 2} {value}\n")
+            code = {"thresh": 1, "gain": 2, "commit": 3}[kind]
+            handle.write(f"{at} {code} {value}\n")
     with open(os.path.join(out, f"{prefix}_expected.txt"), "w") as handle:
         handle.write(header + "# kind (1 candidate, 2 reject, 3 false alarm), sample, boundary\n")
         for kind, at, boundary in expected:

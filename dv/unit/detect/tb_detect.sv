@@ -8,7 +8,7 @@ module tb_detect #(
 
   localparam int LAT_DECIDE = 30;
   localparam int LAT_FALSE = 18;
-  localparam int MAX_SAMPLES = 200000;
+  localparam int MAX_SAMPLES = 220000;
   localparam longint TIMEBASE_START = 64'h0000_00FF_FFFF_0000;
   localparam int TIMEBASE_STEP = 3;
 
@@ -207,6 +207,14 @@ module tb_detect #(
           cfg_new[`PVL_CFG_DET_RELEASE] <= event_value[0][31:16];
           cfg_old[`PVL_CFG_DET_THRESH]  <= event_value[0][15:0];
           cfg_old[`PVL_CFG_DET_RELEASE] <= event_value[0][31:16];
+        end else if (event_kind[0] == 3) begin
+          // Commit as the register file does, a few samples ahead of the tag
+          cfg_old                       <= cfg_new;
+          cfg_new[`PVL_CFG_DET_THRESH]  <= event_value[0][15:0];
+          cfg_new[`PVL_CFG_DET_RELEASE] <= event_value[0][31:16];
+          cfg_epoch                     <= !cfg_epoch;
+          $display("[%0d] commit at sample %0d, thresholds %h", cycle, next_sample,
+                   event_value[0][31:0]);
         end else begin
           gain_settled_index <= event_value[0][31:0];
         end
