@@ -113,6 +113,14 @@ mutant is killed when that test fails. Only the units named in
 ``dv/mutants/enabled_units.list`` are run, because a unit joins when its own
 tests first pass.
 
+The table holds 30 rows, 15 drawn from control logic and 15 from the
+datapath. With every unit enabled, ``make mutants`` kills 27 of them. Two
+(M17, M25) are proved equivalent to the RTL by ``eqy`` in
+``dv/mutants/prove_equivalent.py``, which runs again on every ``make
+mutants``, and one (M16) is waived with its reason in the table. Eight rows
+survived the first run, and five of them were then killed by new directed
+cases in the detection, channel-estimation, sequencer and AFE testbenches.
+
 Model-driven top-level tests
 ----------------------------
 
