@@ -50,7 +50,7 @@ says "no test yet" is not covered today.
      - The per-symbol window mean contains the signal's own mean, which made the LUT clamp in the ACO build.
      - High
      - Data symbols use the guard background plus the change of their window mean from the header's.
-     - no test yet
+     - ``top_lut_curve``, ``top_lut_curve_aco``, ``top_lut_ambient_step``, ``top_lut_ambient_step_aco`` (the last listed as a known issue)
    * - DR-08
      - At 1024-QAM the demapper made more LLRs than one beat per clock can take.
      - High

@@ -211,7 +211,35 @@ top_lfix, top_lfix_aco     eleven frames with MOD 0 to 10, ``tready`` always hig
                            ``BUILD`` reading 4096, in the DCO and the ACO build
 top_lfix_sco               four frames of 30 symbols, MOD 1 to 4, at +100 ppm with
                            ``tready`` always high, net slips as above
+top_lut_curve,             six 64-QAM frames of six symbols at 30 dB on the
+top_lut_curve_aco          ``led_curve_strong`` channel (c = 0.35), in the DCO and the
+                           ACO build. Frames 0 to 2 pass the inverse LED LUT, then a
+                           commit in the gap clears ``LUT_EN`` and frames 3 to 5 pass
+                           without it. Every LLR is checked bit for bit in both
+                           passes, at most 0.1% of the body samples of a LUT frame
+                           may clamp at the LUT input, and the mean EVM of the
+                           reports with the LUT must be at least 3 dB below that of
+                           the reports without it
+top_lut_ambient_step,      as top_lut_curve on ``led_curve_strong_step``, with an
+top_lut_ambient_step_aco   ambient step of 0.05 in the middle of data symbol 2 of
+                           frame 0. In addition, every symbol of frame 0 after the
+                           step must decide with a bit error rate of at most 2e-3
 =========================  ===========================================================
+
+The LUT scenarios program bank 1 with the inverse of the channel's power-current
+curve, which the model computes. Entry i holds the drive for LED power
+(i - Z) / 512, relative to the bias drive and 16384 per unit of drive, with
+the slope to entry i + 1. Z is 0 in the DCO build, so zero light is index 0
+as the ambient estimate assumes, and 64 in the ACO build, which leaves room
+for noise below the dark level. ``LUT_BIAS`` is the index of the bias power
+(64 x (Z + 512 P(0.5)) in the DCO build and 64 Z in the ACO build).
+``FINE_REF`` is 32768 times the RMS optical power of the short preamble of
+frame 0, ambient included, so that the fine gain maps the LED power onto 512
+entries per unit. The step raises the ambient light for the rest of the run,
+so the later frames of top_lut_ambient_step use a slightly wrong scale, as
+software that does not recalibrate would. A few samples of the header, whose
+peak-to-average ratio makes the transmitter clip it at zero drive, fall below
+index 0 in the DCO build, which is why the clamp limit is not zero.
 
 The double-precision receiver of the model estimates the channel by least
 squares on the two training symbols and smooths it over the same window of
@@ -223,7 +251,10 @@ exact. On a channel with SCO its hard decisions therefore add the Farrow
 error that the design leaves near 0.5 fs, as noise at the mean level of
 ``dv/tests/cases/farrow_response.txt`` for each subcarrier, so that the
 hard-decision limit of 1024-QAM frames with SCO allows for it. Its EVM
-leaves that error out.
+leaves that error out. It linearizes the LED with the exact inverse curve and
+the guard ambient whatever ``LUT_EN`` is, so the LUT scenarios judge hard
+decisions only on the frames that pass the LUT, and the frames without it are
+checked by their bit-exact LLRs.
 
 Top-level reset and register tests
 ----------------------------------
@@ -304,7 +335,9 @@ False alarm just before a real preamble                        detect_frames, de
                                                                top_false_alarm
 Gain change between back-to-back frames                        top_gain_change
 Ambient step inside a frame                                    afe_front_random,
-                                                               top_ambient_step
+                                                               top_ambient_step,
+                                                               top_lut_ambient_step,
+                                                               top_lut_ambient_step_aco
 =============================================================  ==============================
 
 Coverage of the requirements and the design review
@@ -355,9 +388,13 @@ Corner: false alarm before a preamble   detect_frames, detect_aco, top_false_ala
                                                                                       the preamble, with CNT_FALSE checked
 Corner: gain change between             top_gain_change                               one-symbol frames at the minimum guard
 back-to-back frames                                                                   with alternating gain codes
-Corner: ambient step mid-frame          afe_front_random, top_ambient_step            frames with flicker and an ambient step,
-                                                                                      and a step inside a frame at the top with
-                                                                                      the LUT in bypass
+Corner: ambient step mid-frame          afe_front_random, top_ambient_step,           frames with flicker and an ambient step,
+                                        top_lut_ambient_step,                         and a step inside a frame at the top with
+                                        top_lut_ambient_step_aco                      the LUT in bypass and, in both builds,
+                                                                                      through the inverse LUT of a strongly
+                                                                                      curved LED with LLRs bit for bit, no
+                                                                                      clamping beyond 0.1% and the symbols
+                                                                                      after the step decided cleanly
 Corner: LLR stall in a 1024-QAM symbol  llr_out_directed, llr_out_seed2,              overflow in a 1024-QAM symbol, abort beat,
                                         top_llr_drop                                  then a clean frame, and at the top the
                                                                                       LLR_DROP status, counter and interrupt
@@ -377,7 +414,13 @@ DR-05                                   top_sco_qam1024                         
                                                                                       Partly: EVM of data symbol 1 not checked
 DR-06                                   chest_dco, chest_dco_seed2                    fine offset against a known delay at unit
                                                                                       level. Partly: the 500-frame run is missing
-DR-07                                   no test yet
+DR-07                                   top_lut_curve, top_lut_curve_aco,             LUT enabled on a channel with LED
+                                        top_lut_ambient_step,                         curvature 0.35 at 30 dB in both builds,
+                                        top_lut_ambient_step_aco                      LLRs bit for bit against the model's
+                                                                                      per-symbol background, at most 0.1% of
+                                                                                      body samples clamped, mean EVM at least
+                                                                                      3 dB better than with LUT_EN 0, and a
+                                                                                      mid-frame ambient step
 DR-08                                   llr_out_directed, llr_out_seed2,              full 1024-QAM symbols at four groups in
                                         top_mod_sweep, top_qam1024                    five clocks, one buffer write per clock
                                                                                       asserted, MOD 10 frames beat for beat,

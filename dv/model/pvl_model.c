@@ -158,6 +158,8 @@ typedef struct {
     uint64_t chain_header;
     int chain_fine;
     int chain_per_symbol;
+    int lut_on;
+    int64_t lut_clamped;
     int8_t *chain_llrs;
     uint64_t chain_report[134];
 } frame_t;
@@ -193,8 +195,11 @@ static struct {
     int llr_scale_shadow;
     int64_t commit_index[MAX_COMMITS];
     int commit_scale[MAX_COMMITS];
+    int commit_lut[MAX_COMMITS];
     int ncommits;
     int lut_en;
+    int lut_en_shadow;
+    int lut_curve;
     int sco_en;
     int64_t enable_from;
     int enable_known;
@@ -634,6 +639,8 @@ void pvl_model_reset(void)
     model.llr_scale = 0x100;
     model.llr_scale_shadow = 0x100;
     model.lut_en = 0;
+    model.lut_en_shadow = 0;
+    model.lut_curve = 0;
     model.sco_en = 1;
     model.enable_from = -1;
     model.tia_from = -1;
@@ -2116,6 +2123,7 @@ void pvl_model_set_register(int addr, int value)
         if ((value & 4) && model.ncommits < MAX_COMMITS) {
             model.commit_index[model.ncommits] = model.next;
             model.commit_scale[model.ncommits] = model.llr_scale_shadow;
+            model.commit_lut[model.ncommits] = model.lut_en_shadow;
             model.ncommits++;
         }
         model.enable_known = 1;
@@ -2126,6 +2134,7 @@ void pvl_model_set_register(int addr, int value)
         break;
     case 0x11C:
         model.lut_en = value & 1;
+        model.lut_en_shadow = value & 1;
         break;
     case 0x130:
         model.smooth = value & 7;
@@ -2912,6 +2921,10 @@ static ival_t lag_corr(const ival_t *y, const int *known, int lag)
  */
 #define LUT_ENTRIES 1024
 
+static int64_t lut_clamp_count;
+
+static int chain_ready(frame_t *f);
+
 static struct {
     int64_t index[MAX_NSYM + 1];
     int64_t background[MAX_NSYM + 1];
@@ -2945,11 +2958,92 @@ static void lut_frame(int64_t boundary, int background, int fine_gain, int nsym)
     lutp.fine_gain = fine_gain;
 }
 
+/*
+ * Inverse LED table. Index i holds LED power (i - LUT_ZERO) / LUT_SPAN, so the
+ * ACO table keeps 64 entries below the dark level for noise and ambient error.
+ * The value is the drive relative to the bias point, 16384 per unit of drive.
+ */
+#define LUT_SPAN 512
+#define LUT_OUT_SCALE 16384.0
+
+static int lut_zero(void)
+{
+    return model.aco ? 64 : 0;
+}
+
+static double drive_bias(void)
+{
+    return model.aco ? 0.0 : 0.5;
+}
+
+static int64_t lut_inverse_value(int index)
+{
+    double power = (double)(index - lut_zero()) / LUT_SPAN;
+    double drive = inverse_curve(power) - drive_bias();
+    return sat((int64_t)floor(LUT_OUT_SCALE * drive + 0.5), 16);
+}
+
+void pvl_model_set_lut_curve(int inverse)
+{
+    ensure_init();
+    model.lut_curve = inverse ? 1 : 0;
+}
+
+int pvl_model_lut_bias(void)
+{
+    ensure_init();
+    double power = led_curve(drive_bias());
+    return (int)floor(64.0 * (lut_zero() + LUT_SPAN * power) + 0.5);
+}
+
+/* Choose FINE_REF so that the preamble of a frame lands on the table's power scale */
+int pvl_model_lut_fine_ref(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f)
+        return -1;
+    double sum = 0;
+    int count = 0;
+    for (int64_t n = f->b - 1088; n < f->b - 64; n++) {
+        if (n < 0 || n >= model.length)
+            continue;
+        sum += model.analog[n] * model.analog[n];
+        count++;
+    }
+    if (!count)
+        return -1;
+    double rms = sqrt(sum / count + pvl_model_noise_var());
+    double value = floor(64.0 * LUT_SPAN * rms + 0.5);
+    return value > 65535.0 ? 65535 : (int)value;
+}
+
 int pvl_model_lut_word(int index)
 {
+    if (model.lut_curve) {
+        int64_t value = lut_inverse_value(index);
+        int64_t slope = sat(lut_inverse_value(index + 1) - value, 16);
+        return (int)(((uint32_t)(slope & 0xFFFF) << 16) | ((uint32_t)value & 0xFFFF));
+    }
+
     /* Program an identity curve: the output is the scaled sample around the bias point */
     int64_t value = sat((int64_t)index * 64 - model.lut_bias, 16);
     return (int)(((uint32_t)64 << 16) | ((uint32_t)value & 0xFFFF));
+}
+
+int64_t pvl_model_lut_clamped(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !chain_ready(f) || f->lut_on != 1)
+        return -1;
+    return f->lut_clamped;
+}
+
+int pvl_model_lut_on(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !chain_ready(f))
+        return -1;
+    return f->lut_on;
 }
 
 static int64_t lut_sample(int64_t n)
@@ -2960,6 +3054,8 @@ static int64_t lut_sample(int64_t n)
     int64_t t = fx.afe[n] - background;
     int64_t p = rnd_shift(t * lutp.fine_gain, 14);
     int64_t u = p + model.lut_bias;
+    if (u < 0 || u > 65535)
+        lut_clamp_count++;
     u = u < 0 ? 0 : u > 65535 ? 65535 : u;
     int word = pvl_model_lut_word((int)(u >> 6));
     int64_t value = (int16_t)(word & 0xFFFF);
@@ -3148,20 +3244,26 @@ static int chain_run(frame_t *f)
     int background, fine_gain, ambient;
     f->chain_done = 1;
     f->chain_ok = 0;
+    f->lut_on = -1;
+    f->lut_clamped = -1;
     if (model.sco_en)
         return -1;
     if (pvl_model_fixed_frame(index, &boundary, &background, &fine_gain, &ambient))
         return -1;
-    if (model.lut_en)
-        lut_frame(boundary, background, fine_gain, f->nsym);
 
-    /* Take the LLR scale of the epoch that the frame carries */
+    /* Take the LLR scale and LUT enable of the epoch that the frame carries */
     for (int i = model.ncommits - 1; i >= 0; i--) {
         if (model.commit_index[i] <= boundary - OFS_PREAMBLE) {
             model.llr_scale = model.commit_scale[i];
+            model.lut_en = model.commit_lut[i];
             break;
         }
     }
+    f->lut_on = model.lut_en;
+    f->lut_clamped = 0;
+    lut_clamp_count = 0;
+    if (model.lut_en)
+        lut_frame(boundary, background, fine_gain, f->nsym);
     int nsym = f->nsym;
     int nspec = 3 + nsym;
     ival_t *bins = calloc((size_t)nspec * NHALF, sizeof(ival_t));
@@ -3176,6 +3278,7 @@ static int chain_run(frame_t *f)
         chain_symbol(start, bias, &mean, bins + (size_t)s * NHALF);
         bias = mean;
     }
+    f->lut_clamped = lut_clamp_count;
 
     /* Estimate the channel from the training pair */
     uint8_t seq[511];

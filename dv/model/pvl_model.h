@@ -93,6 +93,11 @@ int pvl_model_saturated_frame(int frame);
 int pvl_model_fixed_fine(int frame, int *fine);
 int pvl_model_fixed_llr(int frame, int symbol, int index);
 int pvl_model_lut_word(int index);
+void pvl_model_set_lut_curve(int inverse);
+int pvl_model_lut_bias(void);
+int pvl_model_lut_fine_ref(int frame);
+int64_t pvl_model_lut_clamped(int frame);
+int pvl_model_lut_on(int frame);
 int pvl_model_fixed_report_beat(int frame, int beat, int64_t *data);
 int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int noise,
                              int gain_re, int gain_im, int slope, int *eq_re, int *eq_im);

@@ -16,6 +16,10 @@ module tb_top;
   localparam int CommitClocks = 2100;
   localparam int MaxFrames = 256;
   localparam int SpecLFix = 4096;
+  localparam int MaxNsym = 2000;
+  localparam real LutGainDb = 3.0;
+  localparam real ClampLimit = 1.0e-3;
+  localparam real StepBerLimit = 2.0e-3;
 
   // Frame outcomes on the two streams
   localparam int LlrFull = 0;
@@ -77,6 +81,11 @@ module tb_top;
   import "DPI-C" function int pvl_model_fixed_fine(input int frame, output int fine);
   import "DPI-C" function real pvl_model_sco_ppm();
   import "DPI-C" function int pvl_model_lut_word(input int index);
+  import "DPI-C" function void pvl_model_set_lut_curve(input int inverse);
+  import "DPI-C" function int pvl_model_lut_bias();
+  import "DPI-C" function int pvl_model_lut_fine_ref(input int frame);
+  import "DPI-C" function longint pvl_model_lut_clamped(input int frame);
+  import "DPI-C" function int pvl_model_lut_on(input int frame);
   import "DPI-C" function int pvl_model_fixed_report_beat(
     input int frame, input int beat, output longint data);
   import "DPI-C" function longint pvl_model_saturated_total();
@@ -176,6 +185,7 @@ module tb_top;
   int frame_rpt_mode[MaxFrames];
   int frame_status_extra[MaxFrames];
   int frame_hdr_error[MaxFrames];
+  bit frame_judge_hard[MaxFrames];
   int llr_stall_frame = -1;
   int llr_stall_symbol = 0;
   int llr_stall_clocks = 0;
@@ -183,7 +193,11 @@ module tb_top;
   bit llr_stall_done = 1'b0;
   longint rpt_stall_until = -1;
   longint commit_at[$];
-  int commit_scale[$];
+  logic [15:0] commit_reg[$];
+  int commit_value[$];
+  int lut_curve = 0;
+  int lut_pass_frames = 0;
+  int step_symbol = -1;
   int llr_scale = 32'h100;
   bit check_false_alarms = 1'b0;
   bit check_evm = 1'b0;
@@ -224,6 +238,10 @@ module tb_top;
   int slope_llr[$];
   int slope_bit[$];
   int data_k[$];
+  real frame_evm[MaxFrames];
+  bit frame_evm_seen[MaxFrames];
+  int symbol_errors[MaxNsym];
+  int symbol_bits[MaxNsym];
 
   task automatic fail(input string message);
     errors++;
@@ -544,6 +562,10 @@ module tb_top;
         if (llr == -8'sd128) fail($sformatf("frame %0d beat %0d: LLR -128", llr_frame, llr_beat));
         if ((llr <= 0) != tx_bits[lane]) llr_frame_errors++;
         llr_frame_bits++;
+        if (llr_frame == 0 && step_symbol >= 0) begin
+          symbol_bits[m_llr_tuser[`PVL_TUSER_SYMBOL]]++;
+          if ((llr <= 0) != tx_bits[lane]) symbol_errors[m_llr_tuser[`PVL_TUSER_SYMBOL]]++;
+        end
         if (measure_slope) begin
           slope_llr.push_back(int'(llr));
           slope_bit.push_back(int'(tx_bits[lane]));
@@ -605,9 +627,13 @@ module tb_top;
     $display("[%0d] frame %0d LLRs done: %0d beats, %0d bit errors in %0d (limit %.2e), model EVM %.2f dB",
              cycle, llr_frame, llr_beat, llr_frame_errors, llr_frame_bits, limit,
              pvl_model_rx_evm_db(llr_frame));
-    if (rate > limit)
+    if (!frame_judge_hard[llr_frame])
+      $display("[%0d] frame %0d: hard decisions not judged, the double-precision receiver always linearizes the LED",
+               cycle, llr_frame);
+    else if (rate > limit)
       fail($sformatf("frame %0d: hard-decision error rate %.2e above the model's %.2e", llr_frame,
                      rate, limit));
+    if (llr_frame == 0 && step_symbol >= 0) check_step_symbols();
     next_llr_frame();
   endtask
 
@@ -829,6 +855,9 @@ module tb_top;
       fail($sformatf("report %0d: %0d slips and %0d inserts, but the last EOS beat shows %0d net",
                      rpt_frame, rpt_beats[4][47:32], rpt_beats[4][63:48], slip_track[rpt_frame]));
     if (check_evm) check_report_evm();
+    frame_evm[rpt_frame] = real'($signed(rpt_beats[5][47:32])) / 4.0;
+    frame_evm_seen[rpt_frame] = 1'b1;
+    if (lut_curve) check_lut_frame();
     if (status[`PVL_ST_NO_STATS] && rpt_beats[5][63:32] !== 32'h0)
       fail($sformatf("report %0d: NO_STATS with mean SNR and EVM 0x%08h", rpt_frame,
                      rpt_beats[5][63:32]));
@@ -885,6 +914,67 @@ module tb_top;
                      reported, difference, expected));
   endtask
 
+  // Check the LUT state of a frame and the samples it clamped
+  task automatic check_lut_frame();
+    longint clamped;
+    int lut_on;
+    int body_samples;
+    lut_on = pvl_model_lut_on(rpt_frame);
+    if (lut_on != (rpt_frame < lut_pass_frames))
+      fail($sformatf("report %0d: the model has LUT_EN %0d for this frame", rpt_frame, lut_on));
+    $display("[%0d] report %0d: LUT_EN %0d, mean EVM %.2f dB, double-precision model %.2f dB", cycle,
+             rpt_frame, lut_on, frame_evm[rpt_frame], pvl_model_rx_evm_db(rpt_frame));
+    if (lut_on != 1) return;
+    clamped = pvl_model_lut_clamped(rpt_frame);
+    body_samples = 1024 * (3 + pvl_model_frame_field(rpt_frame, 2));
+    $display("[%0d] report %0d: %0d of %0d body samples clamped at the LUT input", cycle, rpt_frame,
+             clamped, body_samples);
+    if (clamped < 0) fail($sformatf("report %0d: no LUT clamp count from the model", rpt_frame));
+    else if (real'(clamped) > ClampLimit * body_samples)
+      fail($sformatf("report %0d: %0d body samples clamped at the LUT input", rpt_frame, clamped));
+  endtask
+
+  // Check that the symbols after the ambient step decide cleanly
+  task automatic check_step_symbols();
+    for (int n = 0; n < pvl_model_frame_field(0, 2); n++) begin
+      real rate = symbol_bits[n] ? real'(symbol_errors[n]) / real'(symbol_bits[n]) : 0.0;
+      $display("[%0d] frame 0 symbol %0d: %0d bit errors in %0d%s", cycle, n, symbol_errors[n],
+               symbol_bits[n], n == step_symbol ? " (ambient step)" : "");
+      if (n > step_symbol && rate > StepBerLimit)
+        fail($sformatf("frame 0 symbol %0d after the ambient step: error rate %.2e above %.2e", n,
+                       rate, StepBerLimit));
+    end
+  endtask
+
+  // Compare the mean EVM of the frames with the LUT against those without it
+  task automatic check_lut_gain();
+    real with_lut = 0.0;
+    real without_lut = 0.0;
+    int count_with = 0;
+    int count_without = 0;
+    for (int f = 0; f < num_frames; f++) begin
+      if (!frame_evm_seen[f]) continue;
+      if (f < lut_pass_frames) begin
+        with_lut += frame_evm[f];
+        count_with++;
+      end else begin
+        without_lut += frame_evm[f];
+        count_without++;
+      end
+    end
+    if (count_with == 0 || count_without == 0) begin
+      fail("no report in one of the two LUT passes");
+      return;
+    end
+    with_lut /= count_with;
+    without_lut /= count_without;
+    $display("  mean EVM with the inverse LUT %.2f dB over %0d frames, without %.2f dB over %0d",
+             with_lut, count_with, without_lut, count_without);
+    if (without_lut - with_lut < LutGainDb)
+      fail($sformatf("the LUT improves the mean EVM by %.2f dB, at least %.1f dB expected",
+                     without_lut - with_lut, LutGainDb));
+  endtask
+
   // Protocol assertions
   property stream_holds(valid, ready, payload);
     @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);
@@ -929,6 +1019,8 @@ module tb_top;
       frame_rpt_mode[f] = RptSent;
       frame_status_extra[f] = 0;
       frame_hdr_error[f] = 0;
+      frame_judge_hard[f] = 1'b1;
+      frame_evm_seen[f] = 1'b0;
       slip_tracked[f] = 1'b0;
     end
     for (int k = 1; k < 512; k++)
@@ -1041,6 +1133,21 @@ module tb_top;
         channel_name = "ambient_step";
         pvl_model_set_frame(0, 4, 0, 6, 8704);
       end
+      "top_lut_curve", "top_lut_ambient_step": begin
+        // Send three 64-QAM frames through the inverse LUT, then three with LUT_EN 0
+        num_frames = 6;
+        lut_pass_frames = 3;
+        snr_db = 30.0;
+        uses_lut = 1;
+        lut_curve = 1;
+        channel_name = test_name == "top_lut_curve" ? "led_curve_strong" : "led_curve_strong_step";
+        if (test_name == "top_lut_ambient_step") step_symbol = 2;
+        for (int f = 0; f < 6; f++) begin
+          pvl_model_set_frame(f, 6, 0, 6, 8704);
+          frame_judge_hard[f] = f < lut_pass_frames;
+        end
+        pvl_model_set_lut_curve(1);
+      end
       "top_sco_sweep": begin
         num_frames = 1;
         snr_db = 30.0;
@@ -1094,14 +1201,21 @@ module tb_top;
     watchdog_limit = stream_length + 200000;
     if (test_name == "top_commit_preamble") begin
       commit_at.push_back(pvl_model_frame_b(1) - 1152 + 100);
-      commit_scale.push_back(32'h00C0);
+      commit_reg.push_back(`PVL_REG_LLR_SCALE);
+      commit_value.push_back(32'h00C0);
     end
     if (test_name == "top_rpt_stall") rpt_stall_until = pvl_model_frame_end(2) + LFix + 4000;
     if (test_name == "top_commit_scale") begin
       for (int f = 1; f < 3; f++) begin
         commit_at.push_back(pvl_model_frame_end(f - 1) + 500);
-        commit_scale.push_back(f == 1 ? 32'h0180 : 32'h0090);
+        commit_reg.push_back(`PVL_REG_LLR_SCALE);
+        commit_value.push_back(f == 1 ? 32'h0180 : 32'h0090);
       end
+    end
+    if (lut_curve) begin
+      commit_at.push_back(pvl_model_frame_end(lut_pass_frames - 1) + 500);
+      commit_reg.push_back(`PVL_REG_LUT_CTRL);
+      commit_value.push_back(32'h0000_0002);
     end
     $display("test %s: %s build, channel %s, %.1f dB, %0d frames, %0d samples, model seed %0d",
              test_name, AcoBuild ? "ACO" : "DCO", channel_name, snr_db, num_frames, stream_length,
@@ -1312,6 +1426,12 @@ module tb_top;
       end
       apb_write(`PVL_REG_TABLE_BANK, 32'h1);
     end
+    if (lut_curve) begin
+      $display("[%0d] inverse LED curve: LUT_BIAS 0x%04h, FINE_REF 0x%04h", cycle,
+               pvl_model_lut_bias(), pvl_model_lut_fine_ref(0));
+      write_config(`PVL_REG_LUT_BIAS, 32'(pvl_model_lut_bias()));
+      write_config(`PVL_REG_FINE_REF, 32'(pvl_model_lut_fine_ref(0)));
+    end
     if (uses_lut) begin
       $display("[%0d] LED LUT into bank 1", cycle);
       for (int i = 0; i < `PVL_LUT_ENTRIES; i++)
@@ -1412,8 +1532,9 @@ module tb_top;
   task automatic run_commits();
     for (int i = 0; i < commit_at.size(); i++) begin
       while (adc_driven < commit_at[i]) @(posedge clk);
-      $display("[%0d] commit at sample %0d: LLR_SCALE 0x%04h", cycle, adc_driven, commit_scale[i]);
-      write_config(`PVL_REG_LLR_SCALE, 32'(commit_scale[i]));
+      $display("[%0d] commit at sample %0d: register 0x%03h set to 0x%04h", cycle, adc_driven,
+               commit_reg[i], commit_value[i]);
+      write_config(commit_reg[i], 32'(commit_value[i]));
       apb_write(`PVL_REG_CTRL, 32'h0000_0005);
       pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
       wait_commit(30000);
@@ -1452,6 +1573,7 @@ module tb_top;
         fail($sformatf("residual timing error %.5f sample RMS, target below 1/32",
                        $sqrt(slope_square / slope_symbols)));
     end
+    if (lut_curve) check_lut_gain();
     for (int unit = 0; pvl_model_bitexact_unit(unit) >= 0; unit++)
       if (pvl_model_bitexact_unit(unit) < 2)
         $display("  model %s bit-exact for %s (%s)",
