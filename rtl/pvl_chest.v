@@ -135,6 +135,8 @@ module pvl_chest #(
 
   // Header replay
   reg replay_busy_reg;
+  reg replay_pending_reg;
+  wire replay_start;
   reg [`PVL_K_W-1:0] replay_k_reg;
   reg [8:0] replay_index_reg;
   reg [READ_LAT-1:0] replay_valid_reg;
@@ -310,7 +312,7 @@ module pvl_chest #(
       if (hdr_done && trained_reg) begin
         rate_reg    <= sco_rate;
         trained_reg <= 1'b0;
-        if (!(hdr_ok && header_stored_reg)) fit_reg <= 1'b1;
+        if (!hdr_ok) fit_reg <= 1'b1;
       end
     end
   end
@@ -321,6 +323,21 @@ module pvl_chest #(
   assign replay_active = (ACO_BUILD != 0) ? replay_k_reg[0] : 1'b1;
   assign replay_data   = replay_active && !replay_pilot;
 
+  // Wait for the header's last bin when the header is decoded before it,
+  // as the ACO build does, so the fit always uses the rate sampled at hdr_done
+  assign replay_start = (hdr_done && trained_reg && hdr_ok && header_stored_reg)
+      || (replay_pending_reg && header_stored_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      replay_pending_reg <= 1'b0;
+    end else if (hdr_done && trained_reg && hdr_ok && !header_stored_reg) begin
+      replay_pending_reg <= 1'b1;
+    end else if (replay_start || (train_bin && in_train1 && s_k == 9'd1)) begin
+      replay_pending_reg <= 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       replay_busy_reg  <= 1'b0;
@@ -329,7 +346,7 @@ module pvl_chest #(
       replay_valid_reg <= {READ_LAT{1'b0}};
     end else begin
       replay_valid_reg <= {replay_valid_reg[READ_LAT-2:0], replay_issue};
-      if (hdr_done && trained_reg && hdr_ok && header_stored_reg) begin
+      if (replay_start) begin
         replay_busy_reg  <= 1'b1;
         replay_k_reg     <= 9'd1;
         replay_index_reg <= 9'd0;

@@ -246,7 +246,10 @@ The rate is ``sco_rate`` sampled at ``hdr_done`` when the header passed
 When ``hdr_done`` comes with ``hdr_ok`` low, that value is given with
 ``fine_valid`` two clocks later. When the header passed, the header body is
 stored in the Y1 RAM and replayed through the lag-32 correlator, and the fit
-is made again when that replay ends. ``fine_valid`` pulses once per frame. A
+is made again when that replay ends. The replay starts at ``hdr_done``, or,
+when ``hdr_done`` comes before the header's last bin (as in the ACO build,
+where the header is decided before all its bins are in), in the clock after
+that bin is stored. ``fine_valid`` pulses once per frame. A
 ``hdr_done`` that comes before ``sco_init_valid`` of the frame is ignored.
 
 The header does not enter the fit. Its bits repeat over the subcarriers,
