@@ -14,6 +14,15 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 TIMEOUT_S = 600
 
 
+def locate(lines, row):
+    """Find the row's line: at its number, or else the one line that still holds its old text."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def read_rows():
     with open(os.path.join(HERE, "mutants.tsv")) as handle:
         lines = handle.read().splitlines()
@@ -47,8 +56,8 @@ def prove(row):
     os.makedirs(os.path.join(work, "gate"))
     with open(os.path.join(ROOT, row["file"])) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         return False, "line gone"
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]

@@ -19,6 +19,15 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 TIMEOUT_S = 900
 
 
+def locate(lines, row):
+    """Find the row's line: at its number, or else the one line that still holds its old text."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def read_rows(path):
     with open(path) as handle:
         lines = handle.read().splitlines()
@@ -46,8 +55,8 @@ def prepare(row):
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         return None, "line gone"
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
