@@ -74,8 +74,13 @@ B that detection reports, the index of the first sample of the first
 training body. The resampler emits the bodies of the two training symbols,
 the header and the data symbols, keeps emitting data symbols until the header
 gives their count, and ends each frame with one flush symbol of zeros that
-pushes the last symbol through the FFT at the normal rate. Data symbols past
-the header's count are dropped at the demapper.
+pushes the last symbol through the FFT at the normal rate. The FFT pipeline
+advances only on input, so a symbol's bins leave about one body after its
+last sample. The resampler therefore also emits a flush symbol inside the
+header's 1,152-sample cyclic extension, which brings the second training
+symbol out early enough for the initial SCO rate to be in force from the
+first data symbol. Data symbols past the header's count are dropped at the
+demapper.
 
 Configuration epochs
 --------------------
@@ -106,10 +111,12 @@ data symbol. The header is decoded long before the first data symbol reaches
 the demapper. The minimum guard of 4,352 samples lets the AGC change gain
 between back-to-back frames once the header has given the first frame's end.
 
-Every data symbol's last LLR beat is presented exactly ``L_FIX`` clocks after
-the ADC accepted the last raw sample that the symbol used. The release time
-travels in the symbol tag, so the latency is the same for every loading,
-build and sampling-clock offset.
+Every data symbol's last LLR beat is presented exactly ``L_FIX`` (4096)
+clocks after the ADC accepted the last raw sample that the symbol used. The
+release time travels in the symbol tag, so the latency is the same for every
+loading, build and sampling-clock offset. The budget is dominated by the
+2048-sample buffer and by the FFT, whose last bin of a symbol leaves about
+1,850 clocks after the symbol's last sample.
 
 Memories
 --------
