@@ -9,25 +9,11 @@ import re
 import subprocess
 import sys
 
+from mutant_table import apply, read_rows
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 TIMEOUT_S = 600
-
-
-def locate(lines, row):
-    """Find the row's line: at its number, or else the one line that still holds its old text."""
-    index = int(row["line"]) - 1
-    if index < len(lines) and lines[index].strip() == row["old"]:
-        return index
-    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    return matches[0] if len(matches) == 1 else None
-
-
-def read_rows():
-    with open(os.path.join(HERE, "mutants.tsv")) as handle:
-        lines = handle.read().splitlines()
-    names = lines[0].split("\t")
-    return {r["id"]: r for r in (dict(zip(names, l.split("\t"))) for l in lines[1:] if l.strip())}
 
 
 def hierarchy(module):
@@ -54,16 +40,9 @@ def prove(row):
     work = os.path.join(ROOT, "build", "eqy", row["id"])
     subprocess.run(["rm", "-rf", work], check=True)
     os.makedirs(os.path.join(work, "gate"))
-    with open(os.path.join(ROOT, row["file"])) as handle:
-        lines = handle.read().split("\n")
-    index = locate(lines, row)
-    if index is None:
-        return False, "line gone"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
     mutated = os.path.join(work, "gate", os.path.basename(row["file"]))
-    with open(mutated, "w") as handle:
-        handle.write("\n".join(lines))
+    if not apply(row, os.path.join(ROOT, row["file"]), mutated):
+        return False, "line gone"
     module = os.path.basename(row["file"])[:-2]
     gold = hierarchy(module)
     gate = [mutated if os.path.basename(p) == os.path.basename(row["file"]) else p for p in gold]
@@ -81,7 +60,7 @@ def prove(row):
 
 
 def main():
-    rows = read_rows()
+    rows = {row["id"]: row for row in read_rows()}
     ids = sys.argv[1:] or [i for i, r in rows.items() if r["status"].startswith("equivalent")]
     failed = 0
     for row_id in ids:

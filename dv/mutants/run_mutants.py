@@ -14,25 +14,11 @@ import shutil
 import subprocess
 import sys
 
+from mutant_table import TABLE, apply, read_rows
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 TIMEOUT_S = 900
-
-
-def locate(lines, row):
-    """Find the row's line: at its number, or else the one line that still holds its old text."""
-    index = int(row["line"]) - 1
-    if index < len(lines) and lines[index].strip() == row["old"]:
-        return index
-    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    return matches[0] if len(matches) == 1 else None
-
-
-def read_rows(path):
-    with open(path) as handle:
-        lines = handle.read().splitlines()
-    names = lines[0].split("\t")
-    return [dict(zip(names, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
 def read_enabled():
@@ -53,15 +39,8 @@ def prepare(row):
     for name in ("dv", "tools"):
         os.symlink(os.path.join(ROOT, name), os.path.join(copy, name))
     path = os.path.join(copy, row["file"])
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    index = locate(lines, row)
-    if index is None:
+    if not apply(row, path, path):
         return None, "line gone"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
     return copy, ""
 
 
@@ -86,7 +65,7 @@ def run(row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
+    parser.add_argument("--table", default=TABLE)
     options = parser.parse_args()
     rows = read_rows(options.table)
     enabled = read_enabled()
