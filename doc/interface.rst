@@ -118,6 +118,8 @@ Training          0x0B5   bit j on the j-th active subcarrier in ascending k
 Pilots            0x155   bit 16s + m on pilot m of symbol s (header s = 0,
                           data symbol n has s = n + 1); the sequence repeats
                           every 511 bits
+Header scrambling 0x1A3   bit j on the j-th data subcarrier of the header
+                          symbol, j = 0 to 64C - 1
 ================  ======  ===================================================
 
 The short preamble uses k = 2 mod 4 in both builds, so its two halves repeat
@@ -148,9 +150,14 @@ A header with VER other than 1, MOD above 10 or NSYM outside 1 to 2000 is a
 field error even when its CRC passes.
 
 In the header symbol the j-th data subcarrier (ascending k, j from 0)
-carries bit h[63 - (j mod 64)] as BPSK (bit 0 sends +1) for j below 64C,
-where C is 7 in the DCO build and 3 in the ACO build. The remaining data
+carries the bit h[63 - (j mod 64)] XOR p[j] as BPSK (bit 0 sends +1) for j
+below 64C, where C is 7 in the DCO build and 3 in the ACO build and p is the
+header scrambling sequence of the PN generator. The remaining data
 subcarriers are zero. The pilots carry the pilot sequence for s = 0.
+Because p does not repeat within 64C bits, every copy of the header carries
+its own sign pattern, and the header symbol has a peak-to-average ratio
+close to that of a data symbol instead of the large peaks of 7 (or 3)
+identical copies. The receiver removes p before it combines the copies.
 
 Data symbols and bit loading
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -229,8 +236,9 @@ Beat  Bits           Field
 0     31:16          reserved, 0
 0     63:32          frame count since reset, counting every validated frame
 1     63:0           timebase captured for raw sample B
-2     15:0           fine offset, signed, in 1/64 sample (frame start is
-                     B + fine / 64 samples)
+2     15:0           fine offset, signed, in 1/64 sample: the frame's first
+                     sample (the first sample of the short preamble) arrived
+                     at receiver sample B - 1152 + fine / 64
 2     47:16          B, raw sample index (ADC samples accepted since reset)
 2     53:48          gain code in force for the frame
 2     63:54          reserved, 0
@@ -258,6 +266,8 @@ Bit     Name        Meaning
 3       LLR_DROP    the LLR buffer overflowed and the frame was dropped
 4       ABORTED     soft reset or disable ended the frame
 5       NO_STATS    no statistics bank was free; SNR and EVM fields are zero
+6       HDR_TIMEOUT the header was not decided by its deadline; CRC_ERR and
+                    FIELD_ERR are zero and the frame ends as a header error
 ======  ==========  ============================================================
 
 A report that is open when a soft reset or disable arrives ends at once with
@@ -316,6 +326,8 @@ Offset   Register          Type  Reset       Fields
 0x05C    FINE_OFFSET       RO    0           last fine offset, 1/64 sample
 0x060    STAMP_LO          RO    0           last frame timestamp, bits 31:0
 0x064    STAMP_HI          RO    0           last frame timestamp, bits 63:32
+0x068    CNT_CAND_DROP     RO    0           candidates dropped because two frames were
+                                             already in flight
 =======  ================  ====  ==========  ================================================
 
 Counters are 32 bits, saturate at their maximum and are cleared by ``rst_n``
@@ -333,6 +345,7 @@ Bit    Name          Set when
 5      COMMIT_DONE   ``COMMIT_PENDING`` clears
 6      REJECT        a candidate is rejected
 7      NO_STATS      a frame finds no free statistics bank
+8      CAND_DROP     a candidate is dropped while two frames are in flight
 =====  ============  ====================================================
 
 Shadowed configuration
@@ -354,7 +367,9 @@ Offset   Register      Reset       Fields
 0x114    DET_THRESH    0x40008000  [15:0] trigger level, [31:16] release level, both
                                    unsigned Q0.16 on the trigger ratio of the
                                    datapath specification (Detection)
-0x118    XCORR_THRESH  0x00004000  [15:0] peak level, unsigned Q0.16
+0x118    XCORR_THRESH  see below   [15:0] peak level, unsigned Q0.16; reset value
+                                   0x00004000 in the DCO build and 0x00001800 in
+                                   the ACO build
 0x11C    LUT_CTRL      0           [0] LUT_EN, [1] LUT_BANK
 0x120    LUT_BIAS      0x00008000  [15:0] LUT index of the bias point, unsigned Q10.6
 0x124    FINE_REF      0x00000800  [15:0] reference RMS of the short preamble, AFE units
@@ -376,11 +391,20 @@ Offset         Type        Content
 =============  ==========  ===========================================================
 0x200-0x2FC    SH          TIA gain table, entry g at 0x200 + 4g, [15:0] unsigned Q2.14
                            inverse gain for code g; reset value 0x4000 (unity)
+0x300-0x3FC    SH          link phase calibration, entry p at 0x300 + 4p, [15:0]
+                           signed phase of the link response at subcarrier
+                           k = 8(p + 1), 2^16 per turn; reset value 0
 0x4000-0x4FFC  RAM         LED LUT entry i at 0x4000 + 4i in the bank that
                            ``LUT_BANK`` of the committed configuration does not select
 0x8000-0x83FC  RAM         loading tables, word w at 0x8000 + 4w in the bank that
                            ``TABLE_BANK`` of the committed configuration does not select
 =============  ==========  ===========================================================
+
+The calibration table is used only while ``CHEST_CTRL.CAL_EN`` is set. The
+phase at active subcarrier k is interpolated linearly between the entries
+at the two multiples of 8 around k, with a phase of 0 at k = 0, and is
+subtracted from the phase of every received bin before the fine-offset fit.
+Like the TIA gain table, it is shadowed and takes effect at a commit.
 
 A LUT entry holds [15:0] the value at index i and [31:16] the slope to the
 next entry, both signed. Loading-table word w holds entries 8(w mod 64) to
@@ -425,6 +449,12 @@ Soft reset and COMMIT in one write     soft reset first, then the commit is take
 Soft reset while a beat is presented   the beat is held until taken, then the abort
                                        beat follows
 RAM window read and write              one access at a time on APB, so no conflict
+LUT window read while the datapath     the read is held with wait states until the
+still reads the addressed bank         datapath has left that bank, then returns the
+(after a commit that swaps banks)      addressed word of the bank that ``LUT_BANK``
+                                       of the committed configuration does not select
+Third candidate while two frames are   the candidate is dropped, ``CNT_CAND_DROP``
+in flight                              counts it and ``IRQ_STATUS.CAND_DROP`` is set
 Counter increment and read             the read returns the value before the increment
 =====================================  ===============================================
 

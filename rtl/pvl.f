@@ -5,6 +5,7 @@ pvl_sync_fifo.v
 pvl_recip.v
 pvl_cordic.v
 pvl_sincos.v
+pvl_mult.v
 pvl_regs.v
 pvl_afe_gain.v
 pvl_afe_guard.v

@@ -79,6 +79,18 @@
 `define PVL_ST_LLR_DROP       3
 `define PVL_ST_ABORTED        4
 `define PVL_ST_NO_STATS       5
+`define PVL_ST_HDR_TIMEOUT    6
+
+// Header scrambling sequence seed
+`define PVL_HDR_SCRAMBLE_SEED 9'h1A3
+
+// Effective SNR, unsigned float: zero when the exponent is zero, otherwise
+// (1 + FRAC / 2^11) x 2^(EXP - PVL_SNR_BIAS)
+`define PVL_SNR_W             16
+`define PVL_SNR_EXP           15:11
+`define PVL_SNR_FRAC          10:0
+`define PVL_SNR_FRAC_W        11
+`define PVL_SNR_BIAS          8
 
 // Configuration bus fields (shadowed registers, committed together)
 `define PVL_CFG_W             272
@@ -143,6 +155,7 @@
 `define PVL_REG_FINE_OFFSET   16'h005C
 `define PVL_REG_STAMP_LO      16'h0060
 `define PVL_REG_STAMP_HI      16'h0064
+`define PVL_REG_CNT_CAND_DROP 16'h0068
 `define PVL_REG_ADC_OFFSET    16'h0100
 `define PVL_REG_GAIN_TIMING   16'h0104
 `define PVL_REG_AGC_CTRL      16'h0108
@@ -162,8 +175,18 @@
 `define PVL_REG_TABLE_BANK    16'h0140
 `define PVL_REG_EQ_CTRL       16'h0144
 `define PVL_WIN_TIA_BASE      16'h0200
+`define PVL_WIN_CAL_BASE      16'h0300
 `define PVL_WIN_LUT_BASE      16'h4000
 `define PVL_WIN_TABLE_BASE    16'h8000
+
+// Link phase calibration table (64 entries of 16 bits, signed)
+`define PVL_CAL_ENTRIES       64
+`define PVL_CAL_W             16
+`define PVL_CAL_BUS_W         1024
+
+// Reset values that differ between the builds
+`define PVL_XCORR_RESET_DCO   16'h4000
+`define PVL_XCORR_RESET_ACO   16'h1800
 
 // RAM windows
 `define PVL_LUT_ENTRIES       1024

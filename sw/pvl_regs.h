@@ -29,6 +29,7 @@
 #define PVL_FINE_OFFSET             0x05Cu
 #define PVL_STAMP_LO                0x060u
 #define PVL_STAMP_HI                0x064u
+#define PVL_CNT_CAND_DROP           0x068u
 
 /* Shadowed configuration */
 #define PVL_ADC_OFFSET              0x100u
@@ -53,6 +54,8 @@
 /* Windows */
 #define PVL_TIA_GAIN(code)          (0x200u + 4u * (code))
 #define PVL_TIA_ENTRIES             64u
+#define PVL_CAL_PHASE(point)        (0x300u + 4u * (point))
+#define PVL_CAL_ENTRIES             64u
 #define PVL_LUT_ENTRY(index)        (0x4000u + 4u * (index))
 #define PVL_LUT_ENTRIES             1024u
 #define PVL_TABLE_WORD(word)        (0x8000u + 4u * (word))
@@ -65,7 +68,8 @@
 #define PVL_AGC_TARGET_RESET        0x00000800u
 #define PVL_AGC_LIMITS_RESET        0x00103F00u
 #define PVL_DET_THRESH_RESET        0x40008000u
-#define PVL_XCORR_THRESH_RESET      0x00004000u
+#define PVL_XCORR_THRESH_RESET_DCO  0x00004000u
+#define PVL_XCORR_THRESH_RESET_ACO  0x00001800u
 #define PVL_LUT_BIAS_RESET          0x00008000u
 #define PVL_FINE_REF_RESET          0x00000800u
 #define PVL_BACKOFF_RESET           0x00000008u
@@ -105,6 +109,7 @@
 #define PVL_IRQ_COMMIT_DONE         0x00000020u
 #define PVL_IRQ_REJECT              0x00000040u
 #define PVL_IRQ_NO_STATS            0x00000080u
+#define PVL_IRQ_CAND_DROP           0x00000100u
 #define PVL_IRQ_ALL                 0x000000FFu
 
 #define PVL_ADC_OFFSET_SHIFT        0
