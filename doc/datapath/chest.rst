@@ -197,74 +197,153 @@ TRAIN1 correlation.
 Fine offset
 ~~~~~~~~~~~
 
-The fine offset is measured on the two training symbols. Their lag-32
-correlations P1 and P2 and their lag-256 correlations Q1 and Q2 are referred
-to the first training body, and each pair is added, which weights the two
-symbols by their correlation magnitude. The lag-32 sum gives a coarse delay
-without ambiguity over plus or minus 16 samples. The lag-256 sum has about
-0.6 times its noise but wraps every 4 samples, so it is unwrapped around the
-coarse delay. Here ``wrap_w(a)`` is a modulo 2^w, taken as a signed w-bit
-value.
+The fine offset is the delay of the frame's first sample (the first sample of
+the short preamble) against receiver sample B - 1152, in 1/64 sample. It is
+found by fitting a delay and a rate to the timing of TRAIN1, TRAIN2 and, when
+its CRC passed, the header, together with the SCO loop's rate at the frame's
+end, and by carrying the fitted line back to the first sample. Here
+``wrap_w(a)`` is a modulo 2^w, taken as a signed w-bit value, ``sat_w`` clamps
+to a signed w-bit value, and ``rnd(a, s)`` is ``floor((a + 2^(s-1)) / 2^s)``.
+
+Link calibration
+^^^^^^^^^^^^^^^^
+
+While ``CAL_EN`` is set in the configuration of the frame's epoch, every bin
+that enters the lag-32 and lag-256 correlations of TRAIN1, TRAIN2 and the
+header replay is first rotated by the calibration phase. With C(0) = 0 and
+C(p) the calibration entry p - 1 of the frame's epoch (entries at k = 8p,
+p = 1 to 64), subcarrier k = 8p + f (f from 0 to 7) has
+
+``theta(k) = wrap16(C(p) + rnd(f wrap16(C(p + 1) - C(p)), 3))``
+
+so the phase is interpolated along the shorter way between the two entries.
+The lag-32 correlations use ``Yc[k] = rot(Y[k], -theta(k))`` in place of
+Y[k] at both ends of every pair. The lag-256 correlations rotate only the
+newer bin, by the difference of the two phases, and take the older bin from
+the RAM as stored:
+
+``Q = sum rot(Y[k], -wrap16(theta(k) - theta(k - 256))) conj(Y[k - 256]) X[k] X[k - 256]``
+
+With ``CAL_EN`` clear, theta is zero, the rotation returns its input
+unchanged and the correlations are those of the sections above. The
+calibrated correlations also give a1, d and the initial rate, so the second
+pass removes and restores the calibrated slope. H itself is not calibrated.
+
+Delay of each symbol
+^^^^^^^^^^^^^^^^^^^^
+
+For each training symbol (i = 1, 2) with ``a_i = angle(P_i)`` and
+``b_i = angle(Q_i)``, and for the header with ``a_3`` the angle of the lag-32
+correlation of its replay:
 
 =================  =============================================================
 Step               Value
 =================  =============================================================
-scale              ``u = max(0, bitlen(M) - 15)``, M the OR of ``ones()`` of the
-                   four components of P1 and P2, and v the same for Q1 and Q2.
-                   Each P is shifted right by u (floor) and each Q by v, to 16
-                   bits
-coarse             ``F = (P1 >>> u) + rot(P2 >>> u, rnd(17 rate, 13))``
-                   (18 bits) and ``ac = angle(F)``, in 1/2048 sample
-fine               ``G = (Q1 >>> v) + rot(Q2 >>> v, rnd(17 rate, 10))``
-                   (18 bits) and ``b = angle(G)``, in 1/16384 sample
-unwrap             ``e = wrap16(b - 8 ac)``
-blend              ``c = e - (e >>> 3)``
-delay              ``T = wrap19(8 ac + c + 16384 BACKOFF)``
-referral           ``A = (rate (2 BACKOFF - 1023)) >>> 17`` (floor)
-result             ``fine_offset = rnd(A - T, 8)`` in 1/64 sample
+unwrap             ``e_i = wrap16(b_i - 8 a_i)``, i = 1, 2
+blend              ``c_i = e_i - (e_i >>> 3)``
+training angle     ``y_i = wrap19(8 a_i + c_i)``, i = 1, 2
+header angle       ``y_3 = wrap19(8 a_3)``
+first delay        ``t_1 = wrap19(-y_1 - 16384 BACKOFF)``
+differences        ``d_2 = wrap19(y_1 - y_2)``, and ``d_3 = wrap19(y_1 - y_3)``
+                   when the header passed, otherwise ``d_3 = wrap19(3 d_2)``
 =================  =============================================================
 
-The rotation angles are taken modulo 2^16. They subtract 1088 rate (in
-samples) from the delay of TRAIN2, which the resampler placed at rate zero.
-8 ac is the coarse delay in lag-256 angle units, and e is the correction
-that the lag-256 sum makes to it, which is correct while the coarse delay is
-within 2 samples. The blend keeps 1/8 of the coarse delay, because the noise
-of the two sums is only weakly correlated and the blend is about 4% less
-noisy than the lag-256 sum alone. The BACKOFF term removes the early start
-of the body, so -T is the delay of the frame against the integer boundary
-(channel delay included) in 1/16384 sample, measured at the centre of the
-TRAIN1 body. That centre lies 511.5 - BACKOFF samples after B, so at a
-nonzero rate the delay there is larger by ``rate (511.5 - BACKOFF)`` than at
-B. A is that difference with the sign reversed, in 1/16384 sample, and it
-refers the result to B. Because -T is an integer, ``rnd(A - T, 8)`` equals
-``rnd(2^17 (-T) + rate (2 BACKOFF - 1023), 25)``, the exact value rounded
-once to 1/64 sample, even though A drops the low 17 bits of the product.
+-y_i is 16384 times the delay of symbol i against its window, and the lag-256
+angle is unwrapped around eight times the lag-32 angle, which is correct
+while that delay is within 2 samples. The blend keeps 1/8 of the lag-32
+delay, because the noise of the two correlations is only weakly correlated
+and the blend is about 4% less noisy than the lag-256 delay alone. t_1 is
+the delay of TRAIN1 against the integer boundary in 1/16384 sample, and d_2
+and d_3 are the delays of TRAIN2 and of the header against TRAIN1, which the
+resampler placed 1088 and 3264 samples after it at rate zero. When the header
+failed, d_3 is the value that the training line predicts for it, so the same
+fit gives the line through the two training symbols.
 
-The rate is ``sco_rate`` sampled at ``hdr_done`` when the header passed
-(``hdr_ok``), and ``sco_init_rate`` otherwise. The fit with
-``sco_init_rate`` is made as soon as the initial rate is known and kept.
-When ``hdr_done`` comes with ``hdr_ok`` low, that value is given with
-``fine_valid`` two clocks later. When the header passed, the header body is
-stored in the Y1 RAM and replayed through the lag-32 correlator, and the fit
-is made again when that replay ends. The replay starts at ``hdr_done``, or,
-when ``hdr_done`` comes before the header's last bin (as in the ACO build,
-where the header is decided before all its bins are in), in the clock after
-that bin is stored. ``fine_valid`` pulses once per frame. A
-``hdr_done`` that comes before ``sco_init_valid`` of the frame is ignored.
+The header replay runs the stored header bins through the lag-32 correlator
+with X taken as the header's own values: the pilot sequence for s = 0 on the
+pilots, ``h[63 - (j mod 64)] XOR p[j]`` (p the header scrambling sequence of
+seed 0x1A3) on the j-th data subcarrier for j below 64C, and no known value on
+the remaining data subcarriers.
 
-The header does not enter the fit. Its bits repeat over the subcarriers,
-which gives the header symbol a high peak-to-average ratio, so it is clipped
-far more than a training symbol and measures the delay with about 2.5 times
-the noise. At its proper weight it would lower the noise of the fit by only
-about 3%.
+Joint fit
+^^^^^^^^^
 
-On a dispersive channel the two sums weight the group delay differently.
-Without noise the result is 7/8 of the lag-256 delay plus 1/8 of the lag-32
-delay of the channel, where the lag-L delay is ``-1024 / (2 pi L)`` times
-the angle of the sum of ``H[k] conj(H[k-L])`` over the active pairs. For an
-LED low-pass with its corner at fs/8 that is 0.22 sample (14/64) less than
-the lag-32 delay alone. The reserved ``CAL_EN`` calibration is meant to
-remove this part of the channel delay.
+The fit weights TRAIN1, TRAIN2 and the header 7 : 7 : 2, because the header
+is measured at lag 32 only and its delay has about 3.5 times the variance of
+a training symbol's. Its centroid lies 884 samples after the TRAIN1 window
+centre, and the fit's own rate is ``(3 d_2 + 10 d_3) / 35904`` samples per
+sample. The loop's rate at the frame's end is then taken with the weight W
+that gives the combined rate the smallest variance.
+
+=================  =============================================================
+Step               Value
+=================  =============================================================
+fit rate           ``u = 3 d_2 + 10 d_3``,
+                   ``r_f = sat22(rnd(119622 u, 16))`` in 2^-30 samples per sample
+loop rate          ``r_l = sat22(sco_rate)``, sampled as described below
+weight             ``W = WEIGHT[min(N, 63)]`` when the header passed and
+                   ``SCO_EN`` is set in the configuration of the frame's epoch,
+                   otherwise 0
+rate               ``r = r_f + rnd(W (r_l - r_f), 15)``
+centroid           ``m = 32 t_1 + 14 d_2 + 4 d_3`` in 2^-19 sample
+referral           ``g = floor(r (5095 - 2 BACKOFF) / 2^12)``
+result             ``fine_offset = rnd(wrap24(m - g), 13)`` in 1/64 sample
+=================  =============================================================
+
+N is the header's NSYM. m is 32 times the fitted delay at the centroid, which
+lies ``2547.5 - BACKOFF`` samples after the frame's first sample (1152 +
+511.5 - BACKOFF to the TRAIN1 window centre, and 884 more), and g is the
+delay that the rate r adds over that distance, so ``m - g`` is the delay of
+the first sample in 2^-19 sample. The result is rounded only once, at the
+end.
+
+WEIGHT is the table of unsigned Q1.15 values in ``rtl/pvl_chest_weights.vh``,
+written by ``scripts/gen_rate_weight.py``. The script follows the training,
+header and pilot noise through a linear model of the loop at the reset gains
+(KP = 1024, KI = 64) and takes the weight that minimizes the variance of r.
+It assumes a header variance of 3.5 and a pilot-timing variance of 32 times
+that of a training symbol. The loop starts from the training rate and applies
+the error of DATA n at DATA n + 2, so up to N = 2 its rate is the training
+rate again and W is 0. W grows to 1 (32768) at N = 43, and entry 63 holds
+the value at N = 2000. With other loop gains the weights are no longer the
+best ones, but the result stays unbiased.
+
+The fine offset is given once per frame on ``fine_valid``:
+
+* When ``hdr_done`` comes with ``hdr_ok`` low, the value with the header
+  failed (d_3 from d_2, W = 0) is given two clocks later. It is computed as
+  soon as the training angles are known.
+* When the header passed, the value is given after both of the following
+  have happened: the header replay has ended and its angle a_3 is known, and
+  the pilot pass of DATA N - 1 (the frame's N-th DATA pilot pass, counted
+  from the frame's TRAIN1) has begun. sco_rate is sampled in the clock in
+  which the second of these happens, and ``fine_valid`` follows within 64
+  clocks. The loop's rate does not change between the start of DATA N - 1
+  and the next frame, so it is the rate that the report gives.
+
+The replay starts at ``hdr_done``, or, when ``hdr_done`` comes before the
+header's last bin (as in the ACO build, where the header is decided before
+all its bins are in), in the clock after that bin is stored. A ``hdr_done``
+that comes before ``sco_init_valid`` of the frame is ignored.
+
+Accuracy
+^^^^^^^^
+
+With a well-tracked rate (W = 1) the fit's delay has about 0.44 times the
+variance of one training symbol's delay. At N = 1 the rate comes from the
+frame's own three symbols, and carrying it over 2,540 samples raises the
+variance to about 3.1 times that of one training symbol (about 8.7 for
+the two training symbols alone). Short frames therefore have the widest
+spread.
+
+On a dispersive channel, lag 32 and lag 256 weight the group delay
+differently. Without noise and without calibration the result is 7/8 of the
+lag-256 delay plus 1/8 of the lag-32 delay of the channel, where the lag-L
+delay is ``-1024 / (2 pi L)`` times the angle of the sum of
+``H[k] conj(H[k-L])`` over the active pairs. For an LED low-pass with its
+corner at fs/8, that is 0.22 sample (14/64) less than the lag-32 delay
+alone. A calibration table that holds the phase of the link response
+removes this part of the channel delay.
 
 Latency
 ~~~~~~~
@@ -277,8 +356,7 @@ last pilot bin to ``pg_valid`` (DATA)       59
 first pilot bin to ``pg_valid`` (HEADER)    6
 last TRAIN2 bin to ``sco_init_valid``       64
 last TRAIN2 bin to channel RAM written      615 (DCO), 360 (ACO)
-``hdr_done`` to ``fine_valid``              586 (header passed), 2 (header
-                                            failed)
+``hdr_done`` to ``fine_valid``              2 (header failed)
 ==========================================  ============================
 
 A ``flush`` returns the estimator to idle and abandons any pass in
