@@ -7,7 +7,7 @@ module pvl_chest #(
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     flush,
-    // Only SMOOTH and BACKOFF are used. CAL_EN is not built yet.
+    // Only the channel-estimation fields and SCO_EN are used.
     // verilator lint_off UNUSEDSIGNAL
     input  wire [   `PVL_CFG_W-1:0] cfg_new,
     input  wire [   `PVL_CFG_W-1:0] cfg_old,
@@ -61,6 +61,12 @@ module pvl_chest #(
   localparam signed [11:0] BULK_SLOPE_GAIN = 12'sd1024;
   localparam [15:0] UNITY_GAIN = 16'd16384;
   localparam [`PVL_K_W-1:0] PILOT_LAST_K = `PVL_PILOT_FIRST + (`PVL_NUM_PILOTS - 1) * `PVL_PILOT_SPACING;
+  localparam [8:0] SCRAMBLE_SEED = `PVL_HDR_SCRAMBLE_SEED;
+  localparam WEIGHT_ENTRIES = 64;
+  localparam NSYM_W = `PVL_SYMNUM_W;
+  localparam NSYM_LOW = 43;
+
+`include "pvl_chest_weights.vh"
 
   // Slope sources
   localparam [1:0] SOURCE_TRAIN1 = 2'd0;
@@ -111,8 +117,6 @@ module pvl_chest #(
   reg trained_reg;
   reg channel_ready_reg;
   reg header_stored_reg;
-  reg [15:0] header_bulk_reg;
-  reg [23:0] rate_reg;
   reg fit_reg;
   reg [8:0] next_pilot_pn_reg;
   reg [15:0] pilot_bits_reg;
@@ -140,6 +144,7 @@ module pvl_chest #(
   reg [`PVL_K_W-1:0] replay_k_reg;
   reg [8:0] replay_index_reg;
   reg [READ_LAT-1:0] replay_valid_reg;
+  reg [8:0] scramble_reg;
   reg [READ_LAT-1:0] replay_known_reg;
   reg [READ_LAT-1:0] replay_negative_reg;
   reg [READ_LAT-1:0] replay_last_reg;
@@ -160,6 +165,15 @@ module pvl_chest #(
   wire epoch_new = (frame_epoch_reg == cfg_epoch);
   wire [2:0] smooth_width = epoch_new ? cfg_new[`PVL_CFG_SMOOTH] : cfg_old[`PVL_CFG_SMOOTH];
   wire [5:0] backoff = epoch_new ? cfg_new[`PVL_CFG_BACKOFF] : cfg_old[`PVL_CFG_BACKOFF];
+  wire sco_enable = epoch_new ? cfg_new[`PVL_CFG_SCO_EN] : cfg_old[`PVL_CFG_SCO_EN];
+  wire [NSYM_W-1:0] header_nsym = hdr_bits[NSYM_LOW+:NSYM_W];
+  wire [5:0] weight_index = (header_nsym >= WEIGHT_ENTRIES - 1) ? 6'd63 : header_nsym[5:0];
+  wire frame_first_bin = train_bin && in_train1 && (s_k == 9'd1);
+  reg header_passed_reg;
+  reg [NSYM_W-1:0] data_count_reg;
+  reg [NSYM_W-1:0] nsym_reg;
+  reg frame_end_reg;
+  reg [15:0] rate_weight_reg;
   wire stream_bit;
   wire [8:0] stream_state;
   wire replay_issue;
@@ -289,8 +303,6 @@ module pvl_chest #(
       source_reg        <= SOURCE_TRAIN1;
       trained_reg       <= 1'b0;
       header_stored_reg <= 1'b0;
-      header_bulk_reg   <= 16'd0;
-      rate_reg          <= 24'd0;
       fit_reg           <= 1'b0;
       channel_ready_reg <= 1'b0;
     end else begin
@@ -305,12 +317,8 @@ module pvl_chest #(
       if (train_bin) source_reg <= in_train1 ? SOURCE_TRAIN1 : SOURCE_TRAIN2;
       if (replay_issue) source_reg <= SOURCE_HEADER;
       if (angles_valid) trained_reg <= 1'b1;
-      if (forward_bin && in_header) begin
-        header_bulk_reg <= s_tag[`PVL_STAG_BULK];
-        if (s_last) header_stored_reg <= 1'b1;
-      end
+      if (forward_bin && in_header && s_last) header_stored_reg <= 1'b1;
       if (hdr_done && trained_reg) begin
-        rate_reg    <= sco_rate;
         trained_reg <= 1'b0;
         if (!hdr_ok) fit_reg <= 1'b1;
       end
@@ -350,8 +358,12 @@ module pvl_chest #(
         replay_busy_reg  <= 1'b1;
         replay_k_reg     <= 9'd1;
         replay_index_reg <= 9'd0;
+        scramble_reg     <= SCRAMBLE_SEED;
       end else if (replay_busy_reg) begin
-        if (replay_data) replay_index_reg <= replay_index_reg + 9'd1;
+        if (replay_data) begin
+          replay_index_reg <= replay_index_reg + 9'd1;
+          scramble_reg     <= pn_step(scramble_reg);
+        end
         if (replay_k_reg == K_LAST) replay_busy_reg <= 1'b0;
         else replay_k_reg <= replay_k_reg + 9'd1;
       end
@@ -361,7 +373,7 @@ module pvl_chest #(
   always @(posedge clk) begin
     replay_known_reg[0] <= replay_pilot || (replay_data && replay_index_reg < HEADER_KNOWN);
     replay_negative_reg[0] <= replay_pilot ? HEADER_PILOT_BITS[replay_k_reg[8:5]]
-                                           : hdr_bits[6'd63-replay_index_reg[5:0]];
+                                           : hdr_bits[6'd63-replay_index_reg[5:0]] ^ scramble_reg[8];
     replay_last_reg[0] <= (replay_k_reg == K_LAST);
     replay_k_pipe_reg[0] <= replay_k_reg;
     replay_known_reg[1] <= replay_known_reg[0];
@@ -396,6 +408,34 @@ module pvl_chest #(
       .m_im      (slope_im)
   );
 
+  // Find the frame's last DATA symbol for the loop's end-of-frame rate
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      header_passed_reg <= 1'b0;
+      data_count_reg    <= {NSYM_W{1'b0}};
+      nsym_reg          <= {NSYM_W{1'b0}};
+      frame_end_reg     <= 1'b0;
+      rate_weight_reg   <= 16'd0;
+    end else begin
+      frame_end_reg <= 1'b0;
+      if (frame_first_bin) begin
+        header_passed_reg <= 1'b0;
+        data_count_reg    <= {NSYM_W{1'b0}};
+      end else if (pilot_bin && s_first && in_data && data_count_reg != {NSYM_W{1'b1}}) begin
+        data_count_reg <= data_count_reg + 1'b1;
+      end
+      if (hdr_done && trained_reg && hdr_ok) begin
+        header_passed_reg <= 1'b1;
+        nsym_reg          <= header_nsym;
+        rate_weight_reg   <= sco_enable ? RATE_WEIGHTS[weight_index*16+:16] : 16'd0;
+      end
+      if (header_passed_reg && data_count_reg >= nsym_reg) begin
+        header_passed_reg <= 1'b0;
+        frame_end_reg     <= 1'b1;
+      end
+    end
+  end
+
   pvl_chest_fine u_fine (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -408,8 +448,9 @@ module pvl_chest #(
       .s_span_re     (span_re),
       .s_span_im     (span_im),
       .s_fit         (fit_reg),
-      .s_rate        (rate_reg),
-      .s_header_bulk (header_bulk_reg),
+      .s_end         (frame_end_reg),
+      .s_rate        (sco_rate),
+      .s_weight      (rate_weight_reg),
       .s_backoff     (backoff),
       .m_angles_valid(angles_valid),
       .m_angle1      (angle1),

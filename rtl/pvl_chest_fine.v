@@ -13,11 +13,9 @@ module pvl_chest_fine (
     input  wire [39:0] s_span_re,
     input  wire [39:0] s_span_im,
     input  wire        s_fit,
+    input  wire        s_end,
     input  wire [23:0] s_rate,
-    // The header no longer enters the fit, so its bulk fraction is unused.
-    // verilator lint_off UNUSEDSIGNAL
-    input  wire [15:0] s_header_bulk,
-    // verilator lint_on UNUSEDSIGNAL
+    input  wire [15:0] s_weight,
     input  wire [ 5:0] s_backoff,
     output reg         m_angles_valid,
     output reg  [15:0] m_angle1,
@@ -29,12 +27,26 @@ module pvl_chest_fine (
 );
 
   localparam SUM_W = 40;
-  localparam LENGTH_W = 6;
-  localparam ROTATE_LAT = 6;
+  localparam DELAY_W = 19;
+  localparam RATE_W = 22;
+  localparam MIX_W = 24;
+  localparam FINE_W = 12;
   localparam signed [15:0] RATE_GAIN = -16'sd964;
   localparam [3:0] RATE_LAT = 4'd5;
-  localparam DELAY_W = 19;
-  localparam signed [11:0] BODY_SPAN = 12'sd1023;
+  localparam signed [17:0] FIT_RATE_GAIN = 18'sd119622;
+  localparam [12:0] REFERRAL_SPAN = 13'd5095;
+  localparam signed [RATE_W-1:0] RATE_MAX = {1'b0, {(RATE_W - 1) {1'b1}}};
+  localparam signed [RATE_W-1:0] RATE_MIN = {1'b1, {(RATE_W - 1) {1'b0}}};
+
+  // Fit steps
+  localparam [4:0] STEP_SCALE = 5'd0;
+  localparam [4:0] STEP_SUM = 5'd1;
+  localparam [4:0] STEP_FIT_RATE = 5'd4;
+  localparam [4:0] STEP_DIFFERENCE = 5'd5;
+  localparam [4:0] STEP_WEIGHTED = 5'd8;
+  localparam [4:0] STEP_RATE = 5'd9;
+  localparam [4:0] STEP_REFERRAL = 5'd12;
+  localparam [4:0] STEP_DONE = 5'd14;
 
   // Slope sources
   localparam [1:0] SOURCE_TRAIN1 = 2'd0;
@@ -44,170 +56,104 @@ module pvl_chest_fine (
   // Control states
   localparam [3:0] STATE_IDLE = 4'd0;
   localparam [3:0] STATE_ANGLE1 = 4'd1;
-  localparam [3:0] STATE_ANGLE2 = 4'd2;
-  localparam [3:0] STATE_RATE = 4'd3;
-  localparam [3:0] STATE_SCALE = 4'd4;
-  localparam [3:0] STATE_SHIFT = 4'd5;
-  localparam [3:0] STATE_ROTATE = 4'd6;
-  localparam [3:0] STATE_SUM = 4'd7;
-  localparam [3:0] STATE_FIT_ANGLE = 4'd8;
-  localparam [3:0] STATE_OFFSET = 4'd9;
-  localparam [3:0] STATE_SPAN1 = 4'd10;
-  localparam [3:0] STATE_SPAN2 = 4'd11;
-  localparam [3:0] STATE_FIT_SPAN = 4'd12;
-  localparam [3:0] STATE_BLEND = 4'd13;
-  localparam [3:0] STATE_UNWRAP = 4'd14;
+  localparam [3:0] STATE_SPAN1 = 4'd2;
+  localparam [3:0] STATE_ANGLE2 = 4'd3;
+  localparam [3:0] STATE_SPAN2 = 4'd4;
+  localparam [3:0] STATE_RATE = 4'd5;
+  localparam [3:0] STATE_UNWRAP = 4'd6;
+  localparam [3:0] STATE_BLEND = 4'd7;
+  localparam [3:0] STATE_TRAINING = 4'd8;
+  localparam [3:0] STATE_HEADER_ANGLE = 4'd9;
+  localparam [3:0] STATE_HEADER = 4'd10;
+  localparam [3:0] STATE_FIT = 4'd11;
 
   reg         [         3:0] state_reg;
   reg         [         3:0] count_reg;
+  reg         [         4:0] step_reg;
   reg                        have_angle1_reg;
-  reg         [        15:0] span_angle1_reg;
+  reg                        prefit_reg;
+  reg                        header_known_reg;
+  reg                        end_seen_reg;
+  reg                        final_done_reg;
+  reg         [        15:0] training_fine_reg;
   reg         [   SUM_W-1:0] span1_re_reg;
   reg         [   SUM_W-1:0] span1_im_reg;
   reg         [   SUM_W-1:0] span2_re_reg;
   reg         [   SUM_W-1:0] span2_im_reg;
-  reg                        prefit_reg;
-  reg         [        15:0] training_fine_reg;
-  reg         [   SUM_W-1:0] p1_re_reg;
-  reg         [   SUM_W-1:0] p1_im_reg;
-  reg         [   SUM_W-1:0] p2_re_reg;
-  reg         [   SUM_W-1:0] p2_im_reg;
-  reg         [LENGTH_W-1:0] scale_reg;
-  reg         [LENGTH_W-1:0] span_scale_reg;
-  reg signed  [        15:0] n1_re_reg;
-  reg signed  [        15:0] n1_im_reg;
-  reg signed  [        15:0] n2_re_reg;
-  reg signed  [        15:0] n2_im_reg;
-  reg signed  [        15:0] m1_re_reg;
-  reg signed  [        15:0] m1_im_reg;
-  reg signed  [        15:0] m2_re_reg;
-  reg signed  [        15:0] m2_im_reg;
-  reg         [        15:0] phase2_reg;
-  reg         [        15:0] span_phase2_reg;
-  // Only the carry of the low half reaches the angle.
-  // verilator lint_off UNUSEDSIGNAL
-  reg         [        14:0] phase2_low_reg;
-  reg         [        11:0] span_phase2_low_reg;
-  // verilator lint_on UNUSEDSIGNAL
-  reg         [        15:0] rotate_angle_reg;
-  reg         [        15:0] rotate_re_reg;
-  reg         [        15:0] rotate_im_reg;
-  reg signed  [        15:0] r2_re_reg;
-  reg signed  [        15:0] r2_im_reg;
-  reg signed  [        15:0] s2_re_reg;
-  reg signed  [        15:0] s2_im_reg;
-  reg                        angle_start_reg;
+  reg         [        15:0] span_angle1_reg;
+  reg         [        15:0] angle2_reg;
+  reg         [        15:0] span_angle2_reg;
+  reg         [        15:0] angle3_reg;
   reg         [   SUM_W-1:0] angle_re_reg;
   reg         [   SUM_W-1:0] angle_im_reg;
+  reg                        angle_start_reg;
   reg signed  [        15:0] difference_reg;
-  reg         [        15:0] fit_angle_reg;
-  reg signed  [        15:0] residual_reg;
-  reg         [        15:0] correction_reg;
-  reg         [ DELAY_W-1:0] delay_reg;
-  reg signed  [        23:0] referral_rate_reg;
-  reg signed  [        11:0] referral_span_reg;
-  reg signed  [        35:0] referral_product_reg;
-  // Product bits below 2^17 fall away in the floor.
-  // verilator lint_off UNUSEDSIGNAL
-  reg signed  [        35:0] referral_hold_reg;
-  // verilator lint_on UNUSEDSIGNAL
+
+  // Symbol delays
+  reg signed  [        15:0] residual1_reg;
+  reg signed  [        15:0] residual2_reg;
+  reg signed  [ DELAY_W-1:0] delay1_reg;
+  reg signed  [ DELAY_W-1:0] delay2_reg;
+  reg signed  [ DELAY_W-1:0] first_reg;
+  reg signed  [ DELAY_W-1:0] step2_reg;
+  reg signed  [ DELAY_W-1:0] step3_reg;
+
+  // Fit datapath
+  reg signed  [  RATE_W-1:0] loop_rate_reg;
+  reg         [        15:0] weight_reg;
+  reg signed  [   MIX_W-1:0] slope_part2_reg;
+  reg signed  [   MIX_W-1:0] slope_part3_reg;
+  reg         [   MIX_W-1:0] centre_part1_reg;
+  reg         [   MIX_W-1:0] centre_part2_reg;
+  reg signed  [   MIX_W-1:0] slope_sum_reg;
+  reg         [   MIX_W-1:0] centre_reg;
+  reg signed  [  RATE_W-1:0] fit_rate_reg;
+  reg signed  [  RATE_W:0] rate_difference_reg;
+  reg signed  [  RATE_W-1:0] weighted_reg;
+  reg signed  [  RATE_W-1:0] rate_reg;
+  reg signed  [        13:0] span_reg;
+  reg         [   MIX_W-1:0] offset_reg;
 
   wire                       angle_valid;
   wire        [        15:0] angle;
-  wire        [        15:0] rotated_re;
-  wire        [        15:0] rotated_im;
-  wire        [   SUM_W-1:0] magnitude;
-  wire        [LENGTH_W-1:0] length;
-  wire        [   SUM_W-1:0] span_magnitude;
-  wire        [LENGTH_W-1:0] span_length;
-  wire        [        23:0] fit_rate;
-  wire        [        14:0] phase2_low;
-  wire        [        15:0] phase2_high;
-  wire        [        11:0] span_phase2_low;
-  wire        [        15:0] span_phase2_high;
-  wire        [ DELAY_W-1:0] coarse_delay;
-  wire signed [   DELAY_W:0] negated;
-  wire signed [        18:0] referral;
-  wire signed [ DELAY_W+1:0] referred;
   wire        [        23:0] rate_rounded;
-  // The offset fits 12 bits, so the high bits are not used.
+  // The products are wider than the values kept from them.
   // verilator lint_off UNUSEDSIGNAL
-  wire signed [ DELAY_W+1:0] fine_rounded;
+  wire        [        41:0] fit_product;
+  wire        [        39:0] weight_product;
+  wire        [        35:0] referral_product;
   // verilator lint_on UNUSEDSIGNAL
-  wire signed [        17:0] fit_re;
-  wire signed [        17:0] fit_im;
-  wire signed [        17:0] span_fit_re;
-  wire signed [        17:0] span_fit_im;
+  wire signed [        25:0] fit_high;
+  wire signed [  RATE_W:0] fit_low;
+  wire        [   MIX_W-1:0] offset_high;
+  wire        [  FINE_W-1:0] fine_rounded;
+  wire signed [ DELAY_W-1:0] training_step;
 
-  function [SUM_W-1:0] ones;
-    input [SUM_W-1:0] value;
+  function signed [RATE_W-1:0] saturate_rate;
+    input [23:0] value;
     begin
-      ones = value ^ {SUM_W{value[SUM_W-1]}};
+      if (!value[23] && value[22:RATE_W-1] != 2'b00) saturate_rate = RATE_MAX;
+      else if (value[23] && value[22:RATE_W-1] != 2'b11) saturate_rate = RATE_MIN;
+      else saturate_rate = value[RATE_W-1:0];
     end
   endfunction
 
-  function [LENGTH_W-1:0] bit_length;
-    input [SUM_W-1:0] value;
-    integer position;
+  // Unwrap one training angle
+  function signed [DELAY_W-1:0] training_angle;
+    input [15:0] lag32;
+    input signed [15:0] residual;
+    reg signed [15:0] blend;
     begin
-      bit_length = {LENGTH_W{1'b0}};
-      for (position = 0; position < SUM_W; position = position + 1)
-      if (value[position]) bit_length = position[LENGTH_W-1:0] + 1'b1;
+      blend = residual - (residual >>> 3);
+      training_angle = {lag32, 3'd0} + {{(DELAY_W - 16) {blend[15]}}, blend};
     end
   endfunction
-
-  // verilator lint_off UNUSEDSIGNAL
-  function [15:0] shift16;
-    input [SUM_W-1:0] value;
-    input [LENGTH_W-1:0] shift;
-    reg signed [SUM_W-1:0] shifted;
-    begin
-      shifted = $signed(value) >>> shift;
-      shift16 = shifted[15:0];
-    end
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Common scale of each correlation pair
-  assign magnitude = ones(p1_re_reg) | ones(p1_im_reg) | ones(p2_re_reg) | ones(p2_im_reg);
-  assign length = bit_length(magnitude);
-  assign span_magnitude = ones(
-      span1_re_reg
-  ) | ones(
-      span1_im_reg
-  ) | ones(
-      span2_re_reg
-  ) | ones(
-      span2_im_reg
-  );
-  assign span_length = bit_length(span_magnitude);
-
-  // Referral angles of training 2 at lag 32 and lag 256
-  assign fit_rate = prefit_reg ? m_init_rate : s_rate;
-  assign phase2_low = {2'b00, fit_rate[8:0], 4'd0} + {2'b00, fit_rate[12:0]} + 15'd4096;
-  assign phase2_high = {fit_rate[23], fit_rate[23:9]} + {{5{fit_rate[23]}}, fit_rate[23:13]}
-                     + {14'd0, phase2_low_reg[14:13]};
-  assign span_phase2_low = {2'b00, fit_rate[5:0], 4'd0} + {2'b00, fit_rate[9:0]} + 12'd512;
-  assign span_phase2_high = fit_rate[21:6] + {{2{fit_rate[23]}}, fit_rate[23:10]}
-                          + {14'd0, span_phase2_low_reg[11:10]};
-
-  // Fine offset from the unwrapped lag-256 angle
-  assign coarse_delay = {fit_angle_reg, 3'd0};
-  assign negated = -$signed({delay_reg[DELAY_W-1], delay_reg});
-  assign referral = referral_hold_reg[35:17];
-  assign referred = {negated[DELAY_W], negated} + {{2{referral[18]}}, referral};
-  assign fine_rounded = (referred + 21'sd128) >>> 8;
-
-  // Sums of the referred correlations
-  assign fit_re = {{2{n1_re_reg[15]}}, n1_re_reg} + {{2{r2_re_reg[15]}}, r2_re_reg};
-  assign fit_im = {{2{n1_im_reg[15]}}, n1_im_reg} + {{2{r2_im_reg[15]}}, r2_im_reg};
-  assign span_fit_re = {{2{m1_re_reg[15]}}, m1_re_reg} + {{2{s2_re_reg[15]}}, s2_re_reg};
-  assign span_fit_im = {{2{m1_im_reg[15]}}, m1_im_reg} + {{2{s2_im_reg[15]}}, s2_im_reg};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       state_reg         <= STATE_IDLE;
       count_reg         <= 4'd0;
+      step_reg          <= 5'd0;
       angle_start_reg   <= 1'b0;
       m_angles_valid    <= 1'b0;
       m_init_valid      <= 1'b0;
@@ -218,25 +164,39 @@ module pvl_chest_fine (
       m_fine_offset     <= 16'd0;
       have_angle1_reg   <= 1'b0;
       prefit_reg        <= 1'b0;
+      header_known_reg  <= 1'b0;
+      end_seen_reg      <= 1'b0;
+      final_done_reg    <= 1'b0;
       training_fine_reg <= 16'd0;
     end else begin
       angle_start_reg <= 1'b0;
       m_angles_valid  <= 1'b0;
       m_init_valid    <= 1'b0;
       m_fine_valid    <= 1'b0;
+      if (s_end) end_seen_reg <= 1'b1;
+      if (s_fit) begin
+        m_fine_offset <= training_fine_reg;
+        m_fine_valid  <= 1'b1;
+      end
       case (state_reg)
         STATE_IDLE: begin
           if (s_slope_valid && s_slope_source == SOURCE_TRAIN1) begin
-            angle_start_reg <= 1'b1;
-            state_reg       <= STATE_ANGLE1;
+            angle_start_reg  <= 1'b1;
+            header_known_reg <= 1'b0;
+            end_seen_reg     <= 1'b0;
+            final_done_reg   <= 1'b0;
+            state_reg        <= STATE_ANGLE1;
           end else if (s_slope_valid && s_slope_source == SOURCE_TRAIN2 && have_angle1_reg) begin
             angle_start_reg <= 1'b1;
             state_reg       <= STATE_ANGLE2;
           end else if (s_slope_valid && s_slope_source == SOURCE_HEADER) begin
-            state_reg <= STATE_SCALE;
-          end else if (s_fit) begin
-            m_fine_offset <= training_fine_reg;
-            m_fine_valid  <= 1'b1;
+            angle_start_reg <= 1'b1;
+            state_reg       <= STATE_HEADER_ANGLE;
+          end else if (header_known_reg && end_seen_reg && !final_done_reg) begin
+            final_done_reg <= 1'b1;
+            prefit_reg     <= 1'b0;
+            step_reg       <= STEP_SCALE;
+            state_reg      <= STATE_FIT;
           end
         end
         STATE_ANGLE1: begin
@@ -255,12 +215,14 @@ module pvl_chest_fine (
         end
         STATE_ANGLE2: begin
           if (angle_valid) begin
+            angle2_reg      <= angle;
             angle_start_reg <= 1'b1;
             state_reg       <= STATE_SPAN2;
           end
         end
         STATE_SPAN2: begin
           if (angle_valid) begin
+            span_angle2_reg <= angle;
             m_delta         <= angle - span_angle1_reg;
             have_angle1_reg <= 1'b0;
             count_reg       <= 4'd0;
@@ -273,43 +235,37 @@ module pvl_chest_fine (
             m_init_rate    <= rate_rounded;
             m_init_valid   <= 1'b1;
             m_angles_valid <= 1'b1;
-            prefit_reg     <= 1'b1;
-            state_reg      <= STATE_SCALE;
+            state_reg      <= STATE_UNWRAP;
           end
         end
-        STATE_SCALE:  state_reg <= STATE_SHIFT;
-        STATE_SHIFT: begin
-          count_reg <= 4'd0;
-          state_reg <= STATE_ROTATE;
+        STATE_UNWRAP:   state_reg <= STATE_BLEND;
+        STATE_BLEND:    state_reg <= STATE_TRAINING;
+        STATE_TRAINING: begin
+          prefit_reg <= 1'b1;
+          step_reg   <= STEP_SCALE;
+          state_reg  <= STATE_FIT;
         end
-        STATE_ROTATE: begin
-          count_reg <= count_reg + 4'd1;
-          if (count_reg == ROTATE_LAT + 2) state_reg <= STATE_SUM;
-        end
-        STATE_SUM: begin
-          angle_start_reg <= 1'b1;
-          state_reg       <= STATE_FIT_ANGLE;
-        end
-        STATE_FIT_ANGLE: begin
+        STATE_HEADER_ANGLE: begin
           if (angle_valid) begin
-            angle_start_reg <= 1'b1;
-            state_reg       <= STATE_FIT_SPAN;
+            angle3_reg <= angle;
+            state_reg  <= STATE_HEADER;
           end
         end
-        STATE_FIT_SPAN: begin
-          if (angle_valid) state_reg <= STATE_BLEND;
+        STATE_HEADER: begin
+          header_known_reg <= 1'b1;
+          state_reg        <= STATE_IDLE;
         end
-        STATE_BLEND:  state_reg <= STATE_UNWRAP;
-        STATE_UNWRAP: state_reg <= STATE_OFFSET;
         default: begin
-          if (prefit_reg) begin
-            training_fine_reg <= {{4{fine_rounded[11]}}, fine_rounded[11:0]};
-          end else begin
-            m_fine_offset <= {{4{fine_rounded[11]}}, fine_rounded[11:0]};
-            m_fine_valid  <= 1'b1;
+          step_reg <= step_reg + 5'd1;
+          if (step_reg == STEP_DONE) begin
+            if (prefit_reg) begin
+              training_fine_reg <= {{(16 - FINE_W) {fine_rounded[FINE_W-1]}}, fine_rounded};
+            end else begin
+              m_fine_offset <= {{(16 - FINE_W) {fine_rounded[FINE_W-1]}}, fine_rounded};
+              m_fine_valid  <= 1'b1;
+            end
+            state_reg <= STATE_IDLE;
           end
-          prefit_reg <= 1'b0;
-          state_reg  <= STATE_IDLE;
         end
       endcase
     end
@@ -324,18 +280,6 @@ module pvl_chest_fine (
     if (s_span_valid && s_slope_source == SOURCE_TRAIN2) begin
       span2_re_reg <= s_span_re;
       span2_im_reg <= s_span_im;
-    end
-  end
-
-  // Capture the training correlations
-  always @(posedge clk) begin
-    if (s_slope_valid && state_reg == STATE_IDLE && s_slope_source == SOURCE_TRAIN1) begin
-      p1_re_reg <= s_slope_re;
-      p1_im_reg <= s_slope_im;
-    end
-    if (s_slope_valid && state_reg == STATE_IDLE && s_slope_source == SOURCE_TRAIN2) begin
-      p2_re_reg <= s_slope_re;
-      p2_im_reg <= s_slope_im;
     end
   end
 
@@ -356,91 +300,134 @@ module pvl_chest_fine (
       .result(rate_rounded)
   );
 
-  // Scale, rotate and add for the fit
+  // Unwrap the lag-256 angles around eight times the lag-32 angles
   always @(posedge clk) begin
-    if (state_reg == STATE_SCALE) begin
-      scale_reg           <= (length > 15) ? length - 6'd15 : 6'd0;
-      span_scale_reg      <= (span_length > 15) ? span_length - 6'd15 : 6'd0;
-      phase2_low_reg      <= phase2_low;
-      span_phase2_low_reg <= span_phase2_low;
-    end
-    if (state_reg == STATE_SHIFT) begin
-      n1_re_reg       <= shift16(p1_re_reg, scale_reg);
-      n1_im_reg       <= shift16(p1_im_reg, scale_reg);
-      n2_re_reg       <= shift16(p2_re_reg, scale_reg);
-      n2_im_reg       <= shift16(p2_im_reg, scale_reg);
-      m1_re_reg       <= shift16(span1_re_reg, span_scale_reg);
-      m1_im_reg       <= shift16(span1_im_reg, span_scale_reg);
-      m2_re_reg       <= shift16(span2_re_reg, span_scale_reg);
-      m2_im_reg       <= shift16(span2_im_reg, span_scale_reg);
-      phase2_reg      <= phase2_high;
-      span_phase2_reg <= span_phase2_high;
-    end
-    if (state_reg == STATE_ROTATE && count_reg == 4'd0) begin
-      rotate_angle_reg <= phase2_reg;
-      rotate_re_reg    <= n2_re_reg;
-      rotate_im_reg    <= n2_im_reg;
-    end else begin
-      rotate_angle_reg <= span_phase2_reg;
-      rotate_re_reg    <= m2_re_reg;
-      rotate_im_reg    <= m2_im_reg;
-    end
-    if (state_reg == STATE_ROTATE && count_reg == ROTATE_LAT + 1) begin
-      r2_re_reg <= rotated_re;
-      r2_im_reg <= rotated_im;
-    end
-    if (state_reg == STATE_ROTATE && count_reg == ROTATE_LAT + 2) begin
-      s2_re_reg <= rotated_re;
-      s2_im_reg <= rotated_im;
-    end
-    if (state_reg == STATE_FIT_ANGLE && angle_valid) fit_angle_reg <= angle;
-  end
-
-  // Unwrap the lag-256 angle around eight times the lag-32 angle
-  always @(posedge clk) begin
-    if (state_reg == STATE_FIT_SPAN && angle_valid) begin
-      residual_reg <= angle - coarse_delay[15:0];
-    end
-  end
-
-  // Keep 1/8 of the lag-32 delay, because the blend is less noisy than the
-  // lag-256 delay alone.
-  always @(posedge clk) begin
-    if (state_reg == STATE_BLEND) begin
-      correction_reg <= residual_reg - (residual_reg >>> 3);
-    end
     if (state_reg == STATE_UNWRAP) begin
-      delay_reg <= coarse_delay + {{(DELAY_W - 16) {correction_reg[15]}}, correction_reg}
-                 + {s_backoff[4:0], 14'd0};
+      residual1_reg <= span_angle1_reg - {m_angle1[12:0], 3'd0};
+      residual2_reg <= span_angle2_reg - {angle2_reg[12:0], 3'd0};
+    end
+    if (state_reg == STATE_BLEND) begin
+      delay1_reg <= training_angle(m_angle1, residual1_reg);
+      delay2_reg <= training_angle(angle2_reg, residual2_reg);
     end
   end
 
-  // Refer the delay from the TRAIN1 body centre back to the boundary
+  assign training_step = delay1_reg - delay2_reg;
+
+  // Delays against TRAIN1; the header's comes from the training line until
+  // its own angle is known
   always @(posedge clk) begin
-    referral_rate_reg    <= fit_rate;
-    referral_span_reg    <= $signed({5'd0, s_backoff, 1'b0}) - BODY_SPAN;
-    referral_product_reg <= referral_rate_reg * referral_span_reg;
-    referral_hold_reg    <= referral_product_reg;
+    if (state_reg == STATE_TRAINING) begin
+      first_reg <= -delay1_reg - $signed({s_backoff[4:0], 14'd0});
+      step2_reg <= training_step;
+      step3_reg <= {training_step[DELAY_W-2:0], 1'b0} + training_step;
+    end
+    if (state_reg == STATE_HEADER) begin
+      step3_reg <= delay1_reg - {angle3_reg, 3'd0};
+    end
   end
 
-  pvl_chest_rotate u_rotate (
+  // Select the rate and weight of the fit
+  always @(posedge clk) begin
+    if (state_reg == STATE_TRAINING) begin
+      loop_rate_reg <= {RATE_W{1'b0}};
+      weight_reg    <= 16'd0;
+    end else if (state_reg == STATE_IDLE) begin
+      loop_rate_reg <= saturate_rate(s_rate);
+      weight_reg    <= s_weight;
+    end
+  end
+
+  // Fit rate and centroid
+  always @(posedge clk) begin
+    if (step_reg == STEP_SCALE) begin
+      slope_part2_reg  <= {{(MIX_W - DELAY_W - 1) {step2_reg[DELAY_W-1]}}, step2_reg, 1'b0}
+                        + {{(MIX_W - DELAY_W) {step2_reg[DELAY_W-1]}}, step2_reg};
+      slope_part3_reg  <= {{(MIX_W - DELAY_W - 3) {step3_reg[DELAY_W-1]}}, step3_reg, 3'd0}
+                        + {{(MIX_W - DELAY_W - 1) {step3_reg[DELAY_W-1]}}, step3_reg, 1'b0};
+      centre_part1_reg <= {first_reg, 5'd0}
+                        + {{(MIX_W - DELAY_W - 4) {step2_reg[DELAY_W-1]}}, step2_reg, 4'd0};
+      centre_part2_reg <= {{(MIX_W - DELAY_W - 2) {step3_reg[DELAY_W-1]}}, step3_reg, 2'd0}
+                        - {{(MIX_W - DELAY_W - 1) {step2_reg[DELAY_W-1]}}, step2_reg, 1'b0};
+    end
+    if (step_reg == STEP_SUM) begin
+      slope_sum_reg <= slope_part2_reg + slope_part3_reg;
+      centre_reg    <= centre_part1_reg + centre_part2_reg;
+      span_reg      <= $signed({1'b0, REFERRAL_SPAN - {6'd0, s_backoff, 1'b0}});
+    end
+  end
+
+  pvl_mult #(
+      .A_W(MIX_W),
+      .B_W(18)
+  ) u_fit_rate (
       .clk    (clk),
-      .s_angle(rotate_angle_reg),
-      .s_re   (rotate_re_reg),
-      .s_im   (rotate_im_reg),
-      .m_re   (rotated_re),
-      .m_im   (rotated_im)
+      .a      (slope_sum_reg),
+      .b      (FIT_RATE_GAIN),
+      .product(fit_product)
   );
+
+  // Round and clamp the fit's rate
+  assign fit_high = fit_product[41:16];
+  assign fit_low  = {fit_high[RATE_W-1], fit_high[RATE_W-1:0]} + {{RATE_W{1'b0}}, fit_product[15]};
+
+  always @(posedge clk) begin
+    if (step_reg == STEP_FIT_RATE) begin
+      if (!fit_high[25] && fit_high[24:RATE_W-1] != 4'b0000) fit_rate_reg <= RATE_MAX;
+      else if (fit_high[25] && fit_high[24:RATE_W-1] != 4'b1111) fit_rate_reg <= RATE_MIN;
+      else if (fit_low[RATE_W] != fit_low[RATE_W-1]) fit_rate_reg <= RATE_MAX;
+      else fit_rate_reg <= fit_low[RATE_W-1:0];
+    end
+    if (step_reg == STEP_DIFFERENCE) begin
+      rate_difference_reg <= {loop_rate_reg[RATE_W-1], loop_rate_reg}
+                           - {fit_rate_reg[RATE_W-1], fit_rate_reg};
+    end
+  end
+
+  // Weight the loop's rate
+  pvl_mult #(
+      .A_W(RATE_W + 1),
+      .B_W(17)
+  ) u_weight (
+      .clk    (clk),
+      .a      (rate_difference_reg),
+      .b      ({1'b0, weight_reg}),
+      .product(weight_product)
+  );
+
+  always @(posedge clk) begin
+    if (step_reg == STEP_WEIGHTED) begin
+      weighted_reg <= weight_product[RATE_W+14:15] + {{(RATE_W - 1) {1'b0}}, weight_product[14]};
+    end
+    if (step_reg == STEP_RATE) begin
+      rate_reg <= fit_rate_reg + weighted_reg;
+    end
+  end
+
+  // Carry the fitted line back to the frame's first sample
+  pvl_mult #(
+      .A_W(RATE_W),
+      .B_W(14)
+  ) u_referral (
+      .clk    (clk),
+      .a      (rate_reg),
+      .b      (span_reg),
+      .product(referral_product)
+  );
+
+  assign offset_high  = offset_reg;
+  assign fine_rounded = {offset_high[MIX_W-1], offset_high[MIX_W-1:13]}
+                      + {{(FINE_W - 1) {1'b0}}, offset_high[12]};
+
+  always @(posedge clk) begin
+    if (step_reg == STEP_REFERRAL) begin
+      offset_reg <= centre_reg - referral_product[35:12];
+    end
+  end
 
   // One angle unit serves all requests
   always @(posedge clk) begin
-    if (state_reg == STATE_SUM) begin
-      angle_re_reg <= {{(SUM_W - 18) {fit_re[17]}}, fit_re};
-      angle_im_reg <= {{(SUM_W - 18) {fit_im[17]}}, fit_im};
-    end else if (state_reg == STATE_FIT_ANGLE && angle_valid) begin
-      angle_re_reg <= {{(SUM_W - 18) {span_fit_re[17]}}, span_fit_re};
-      angle_im_reg <= {{(SUM_W - 18) {span_fit_im[17]}}, span_fit_im};
-    end else if (state_reg == STATE_ANGLE1 && angle_valid) begin
+    if (state_reg == STATE_ANGLE1 && angle_valid) begin
       angle_re_reg <= span1_re_reg;
       angle_im_reg <= span1_im_reg;
     end else if (state_reg == STATE_ANGLE2 && angle_valid) begin

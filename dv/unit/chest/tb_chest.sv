@@ -9,7 +9,7 @@ module tb_chest;
 `else
   localparam ACO_BUILD = 0;
 `endif
-  localparam WATCHDOG_CYCLES = 400000;
+  localparam WATCHDOG_CYCLES = 1000000;
   localparam SYMBOL_CLOCKS = 1088;
   localparam BACKOFF = 8;
   localparam real PI = 3.14159265358979323846;
@@ -271,6 +271,30 @@ module tb_chest;
     while (cycle < start + SYMBOL_CLOCKS) @(negedge clk);
   endtask
 
+  // Pilot pass alone, for the symbols that only lengthen a frame
+  task automatic drive_pilots(input int number, input logic [15:0] bulk);
+    logic [`PVL_STAG_W-1:0] tag;
+    tag = '0;
+    tag[`PVL_STAG_TYPE] = `PVL_TYPE_DATA;
+    tag[`PVL_STAG_SYMBOL] = number[10:0];
+    tag[`PVL_STAG_BULK] = bulk;
+    for (int m = 0; m < 16; m++) begin
+      s_valid = 1'b1;
+      s_pilot = 1'b1;
+      s_k     = 9'(17 + 32 * m);
+      s_re    = sym_re[17+32*m];
+      s_im    = sym_im[17+32*m];
+      s_first = (m == 0);
+      s_last  = 1'b0;
+      s_tag   = tag;
+      @(negedge clk);
+    end
+    s_valid = 1'b0;
+    s_pilot = 1'b0;
+    s_first = 1'b0;
+    repeat (200) @(negedge clk);
+  endtask
+
   // Outputs of the frame
   real out_h_re[512], out_h_im[512], out_noise[512];
   int forwarded = 0;
@@ -429,12 +453,16 @@ module tb_chest;
   real train_im[512];
   real header_x[512], header_im[512], data_x_re[512], data_x_im[512];
   logic [63:0] header_word;
+  int filler_symbols = 0;
 
-  task automatic build_header();
+  task automatic build_header(input int symbols);
     int j;
     int copies;
+    logic [8:0] scramble;
     copies = (ACO_BUILD != 0) ? 3 : 7;
     header_word = {$urandom(), $urandom()};
+    header_word[53:43] = 11'(symbols);
+    scramble = 9'h1A3;
     j = 0;
     for (int k = 0; k < 512; k++) begin
       header_x[k]  = 0.0;
@@ -442,7 +470,8 @@ module tb_chest;
       if (k == 0 || !active(k)) continue;
       if (is_pilot(k)) header_x[k] = pilot_value(0, k / 32);
       else begin
-        if (j < 64 * copies) header_x[k] = header_word[63-(j%64)] ? -1.0 : 1.0;
+        if (j < 64 * copies) header_x[k] = (header_word[63-(j%64)] ^ scramble[8]) ? -1.0 : 1.0;
+        scramble = lfsr_step(scramble);
         j++;
       end
     end
@@ -480,6 +509,11 @@ module tb_chest;
   real gains_im[3] = '{0.0, 0.31, -0.25};
   real residual[3] = '{0.0, 0.05, -0.03};
 
+  // Delay of the frame's first sample, 1152 samples before the boundary
+  function automatic real start_delay(input frame_t f);
+    return f.delay - 1152.0 * f.ppm * 1.0e-6;
+  endfunction
+
   task automatic run_frame(input frame_t f);
     real tau1, rate;
     real signal_power;
@@ -490,6 +524,7 @@ module tb_chest;
     cfg = '0;
     cfg[`PVL_CFG_SMOOTH] = 3'(f.width);
     cfg[`PVL_CFG_BACKOFF] = 6'(BACKOFF);
+    cfg[`PVL_CFG_SCO_EN] = (filler_symbols > 0);
     make_channel(f.flat);
     signal_power = AMPLITUDE * AMPLITUDE;
     sigma2 = signal_power / (10.0 ** (f.snr_db / 10.0));
@@ -551,7 +586,7 @@ module tb_chest;
 
     // Header pass one symbol period after training 2, while the second pass
     // still runs
-    build_header();
+    build_header(f.data_symbols + filler_symbols);
     // The header is resampled at rate zero and carries no bulk fraction
     make_symbol(header_x, header_im, 1.0, 0.0, tau1 + 3264.0 * rate);
     drive_symbol(`PVL_TYPE_HEADER, 0, 16'd0);
@@ -584,6 +619,13 @@ module tb_chest;
       end else begin
         drive_symbol(`PVL_TYPE_DATA, n, bulk);
       end
+    end
+    for (int n = f.data_symbols; n < f.data_symbols + filler_symbols; n++) begin
+      build_data(n);
+      bulk = quantize(16384.0 * ($urandom_range(16000) / 16000.0 - 0.5));
+      make_symbol(data_x_re, data_x_im, gains_re[n%3], gains_im[n%3], tau1 + $itor($signed(bulk)
+                  ) / 16384.0 + residual[n%3]);
+      drive_pilots(n, bulk);
     end
     repeat (3000) @(negedge clk);
 
@@ -664,8 +706,9 @@ module tb_chest;
     end
 
     // Pilot gain and slope of the header and data symbols
-    if (pg_gain_log_re.size() != f.data_symbols + 1) begin
-      $error("%0d pilot estimates for %0d symbols", pg_gain_log_re.size(), f.data_symbols + 1);
+    if (pg_gain_log_re.size() != f.data_symbols + filler_symbols + 1) begin
+      $error("%0d pilot estimates for %0d symbols", pg_gain_log_re.size(),
+             f.data_symbols + filler_symbols + 1);
       errors++;
     end else begin
       for (int s = 0; s < pg_gain_log_re.size(); s++) begin
@@ -696,9 +739,11 @@ module tb_chest;
       $error("no fine offset");
       errors++;
     end else begin
-      $display("  fine offset %0d/64, delay %0.3f (%0.1f/64)", fine, f.delay, 64.0 * f.delay);
-      if (f.check_fine && (fine - 64.0 * f.delay > 1.0 || 64.0 * f.delay - fine > 1.0)) begin
-        $error("fine offset %0d/64 for a delay of %0.2f/64", fine, 64.0 * f.delay);
+      $display("  fine offset %0d/64, delay at the first sample %0.3f (%0.1f/64)", fine,
+               start_delay(f), 64.0 * start_delay(f));
+      if (f.check_fine && (fine - 64.0 * start_delay(f) > 1.0 || 64.0 * start_delay(f) - fine > 1.0))
+          begin
+        $error("fine offset %0d/64 for a delay of %0.2f/64", fine, 64.0 * start_delay(f));
         errors++;
       end
     end
@@ -755,7 +800,7 @@ module tb_chest;
     make_channel(1'b0);
     sigma2 = 1000.0;
     if (kind == `PVL_TYPE_HEADER) begin
-      build_header();
+      build_header(1);
       make_symbol(header_x, header_im, 1.0, 0.0, 8.0);
     end else begin
       build_data(0);
@@ -799,7 +844,7 @@ module tb_chest;
     $display("frame: header without training");
     make_channel(1'b0);
     sigma2 = 1000.0;
-    build_header();
+    build_header(1);
     make_symbol(header_x, header_im, 1.0, 0.0, 8.0);
     drive_symbol(`PVL_TYPE_HEADER, 0, 16'd0);
     repeat (100) @(negedge clk);
@@ -995,18 +1040,21 @@ module tb_chest;
     };
     run_frame(f);
 
-    // Measure the spread of the fine offset at 15 dB
+    // Measure the spread of the fine offset at 15 dB, with frames long
+    // enough for the fit to take the loop's rate
     begin
       real error_sum;
       real rms;
       error_sum = 0.0;
+      filler_symbols = 62;
       for (int trial = 0; trial < SPREAD_FRAMES; trial++) begin
         f = '{"flat channel, 15 dB", 1'b1, 15.0, 0.0, 0.0, 2, 1'b1, 1, 1'b0, 1'b0, 1'b0, 0};
         f.delay = $urandom_range(1000) / 1000.0 - 0.5;
         f.ppm = 100.0 * (trial % 3 - 1);
         run_frame(f);
-        error_sum += (fine - 64.0 * f.delay) ** 2;
+        error_sum += (fine - 64.0 * start_delay(f)) ** 2;
       end
+      filler_symbols = 0;
       rms = $sqrt(error_sum / SPREAD_FRAMES);
       $display("fine offset at 15 dB: %0.3f/64 RMS over %0d frames", rms, SPREAD_FRAMES);
       if (rms > SPREAD_LIMIT) begin

@@ -1,0 +1,299 @@
+// Fine-offset fit unit testbench
+`timescale 1ns / 1ps
+`include "pvl_defs.vh"
+
+module tb_chest_fine;
+
+  localparam int FRAMES = 300;
+  localparam int WATCHDOG = 400000;
+  localparam real TWO_PI = 6.283185307179586;
+  // Rounding once gives half a unit. The CORDIC angles are within 2 units of
+  // 2^-16 turn, which moves the result by at most 0.06/64 through the
+  // header's lag-32 angle and less through the training angles.
+  localparam real FINE_BOUND = 0.5 + 0.1;
+  // fine_valid after the header angle and the end pulse: the angle unit, the
+  // fit and the 64 clocks that the specification allows
+  localparam int ANGLE_CLOCKS = 40;
+  localparam int FIT_CLOCKS = 64;
+
+  // Clock and DUT
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic        rst_n = 1'b0;
+  logic        flush = 1'b0;
+  logic        slope_valid = 1'b0;
+  logic [ 1:0] slope_source = 2'd0;
+  logic [39:0] slope_re = '0;
+  logic [39:0] slope_im = '0;
+  logic        span_valid = 1'b0;
+  logic [39:0] span_re = '0;
+  logic [39:0] span_im = '0;
+  logic        fit = 1'b0;
+  logic        frame_end = 1'b0;
+  logic [23:0] rate = '0;
+  logic [15:0] weight = '0;
+  logic [ 5:0] backoff = '0;
+  wire         angles_valid;
+  wire  [15:0] angle1;
+  wire  [15:0] delta;
+  wire         init_valid;
+  wire  [23:0] init_rate;
+  wire         fine_valid;
+  wire  [15:0] fine_offset;
+
+  pvl_chest_fine dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .s_slope_valid (slope_valid),
+      .s_slope_source(slope_source),
+      .s_slope_re    (slope_re),
+      .s_slope_im    (slope_im),
+      .s_span_valid  (span_valid),
+      .s_span_re     (span_re),
+      .s_span_im     (span_im),
+      .s_fit         (fit),
+      .s_end         (frame_end),
+      .s_rate        (rate),
+      .s_weight      (weight),
+      .s_backoff     (backoff),
+      .m_angles_valid(angles_valid),
+      .m_angle1      (angle1),
+      .m_delta       (delta),
+      .m_init_valid  (init_valid),
+      .m_init_rate   (init_rate),
+      .m_fine_valid  (fine_valid),
+      .m_fine_offset (fine_offset)
+  );
+
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+  end
+
+  // Outputs
+  int     fine_count = 0;
+  int     fine = 0;
+  longint fine_cycle = 0;
+  bit     init_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (fine_valid) begin
+      fine_count++;
+      fine = $signed(fine_offset);
+      fine_cycle = cycle;
+    end
+    if (init_valid) init_seen = 1'b1;
+  end
+
+  // A correlation of the given magnitude whose angle a lag-L slope gives for
+  // this delay
+  task automatic correlation(input real delay, input int lag, input real magnitude,
+                             output logic [39:0] re, output logic [39:0] im);
+    real phase;
+    phase = -TWO_PI * lag * delay / 1024.0;
+    re = 40'(longint'(magnitude * $cos(phase)));
+    im = 40'(longint'(magnitude * $sin(phase)));
+  endtask
+
+  function automatic real magnitude();
+    return 2.0 ** (16 + $urandom_range(21)) * (1.0 + $urandom_range(1000) / 1000.0);
+  endfunction
+
+  function automatic real uniform(input real low, input real high);
+    return low + (high - low) * $urandom_range(1000000) / 1000000.0;
+  endfunction
+
+  task automatic present_training(input logic [1:0] source, input real lag32_delay,
+                                  input real lag256_delay);
+    @(negedge clk);
+    correlation(lag256_delay, 256, magnitude(), span_re, span_im);
+    span_valid   = 1'b1;
+    slope_source = source;
+    @(negedge clk);
+    span_valid = 1'b0;
+    correlation(lag32_delay, 32, magnitude(), slope_re, slope_im);
+    slope_valid = 1'b1;
+    @(negedge clk);
+    slope_valid = 1'b0;
+  endtask
+
+  // Wrap a delay in samples to the 32-sample range of the result
+  function automatic real wrap32(input real value);
+    real wrapped;
+    wrapped = value - 32.0 * $floor((value + 16.0) / 32.0);
+    return wrapped;
+  endfunction
+
+  int errors = 0;
+  real worst = 0.0;
+
+  task automatic run_frame(input int index);
+    real ppm, first, noise, step2, step3;
+    real lag32[3], lag256[2], blended[2];
+    real loop_rate, fit_rate, combined, start, expected, miss;
+    bit header_good, end_first;
+    int end_delay;
+    longint last_event;
+    int count_before;
+
+    backoff = 6'($urandom_range(63));
+    if (index % 4 == 0) backoff = 6'd8;
+    ppm = uniform(-120.0, 120.0);
+    first = uniform(-3.4, 3.4);
+    noise = (index % 3 == 0) ? 0.0 : 0.02;
+    header_good = (index % 5 != 1);
+    end_first = (index % 2 == 0);
+
+    // Delays against the windows; the lag-32 and lag-256 sums see different
+    // noise
+    lag256[0] = backoff + first + uniform(-noise, noise);
+    lag256[1] = backoff + first + 1088.0 * ppm * 1.0e-6 + uniform(-noise, noise);
+    lag32[0] = lag256[0] + uniform(-0.3, 0.3);
+    lag32[1] = lag256[1] + uniform(-0.3, 0.3);
+    lag32[2] = backoff + first + 3264.0 * ppm * 1.0e-6 + uniform(-4.0 * noise, 4.0 * noise);
+
+    // Loop rate and its weight
+    loop_rate = ppm * 1.0e-6 + uniform(-5.0e-6, 5.0e-6);
+    rate = 24'($rtoi(loop_rate * 1073741824.0));
+    weight = 16'($urandom_range(32768));
+    if (index % 7 == 0) weight = 16'd0;
+    if (index % 7 == 3) weight = 16'd32768;
+
+    // Double-precision fit
+    for (int i = 0; i < 2; i++) blended[i] = 0.875 * lag256[i] + 0.125 * lag32[i];
+    step2 = blended[1] - blended[0];
+    step3 = header_good ? lag32[2] - blended[0] : 3.0 * step2;
+    fit_rate = (3.0 * step2 + 10.0 * step3) / 35904.0;
+    combined = header_good ? fit_rate + weight / 32768.0 * ($signed(rate) / 1073741824.0 - fit_rate)
+                           : fit_rate;
+    start = blended[0] - backoff + (7.0 * step2 + 2.0 * step3) / 16.0 - combined * (2547.5 - backoff);
+    expected = 64.0 * wrap32(start);
+
+    // Training symbols
+    init_seen = 1'b0;
+    count_before = fine_count;
+    present_training(2'd0, lag32[0], lag256[0]);
+    repeat (60) @(negedge clk);
+    present_training(2'd1, lag32[1], lag256[1]);
+    while (!init_seen) @(negedge clk);
+    repeat (40) @(negedge clk);
+    if (fine_count != count_before) begin
+      $error("frame %0d: fine offset before the header decision", index);
+      errors++;
+    end
+
+    if (!header_good) begin
+      // A failed header gives the training fit in the next clock
+      fit = 1'b1;
+      @(negedge clk);
+      fit = 1'b0;
+      last_event = cycle;
+      @(negedge clk);
+      if (fine_count != count_before + 1 || fine_cycle != last_event) begin
+        $error("frame %0d: no fine offset in the clock after a failed header", index);
+        errors++;
+      end
+    end else begin
+      // Header angle and the frame's end in either order
+      end_delay = $urandom_range(200);
+      if (end_first) begin
+        frame_end = 1'b1;
+        @(negedge clk);
+        frame_end = 1'b0;
+        repeat (end_delay) @(negedge clk);
+      end
+      correlation(lag32[2], 32, magnitude(), slope_re, slope_im);
+      slope_source = 2'd2;
+      slope_valid  = 1'b1;
+      @(negedge clk);
+      slope_valid = 1'b0;
+      last_event  = cycle + ANGLE_CLOCKS;
+      if (!end_first) begin
+        repeat (end_delay) @(negedge clk);
+        if (fine_count != count_before) begin
+          $error("frame %0d: fine offset before the frame's end", index);
+          errors++;
+        end
+        frame_end = 1'b1;
+        @(negedge clk);
+        frame_end = 1'b0;
+        if (cycle > last_event) last_event = cycle;
+      end
+      while (fine_count == count_before && cycle < last_event + FIT_CLOCKS + 10) @(negedge clk);
+      if (fine_count == count_before || fine_cycle > last_event + FIT_CLOCKS) begin
+        $error("frame %0d: no fine offset within %0d clocks of the header angle and the end",
+               index, FIT_CLOCKS);
+        errors++;
+      end
+    end
+
+    // A second fine offset must not follow
+    repeat (200) @(negedge clk);
+    if (fine_count > count_before + 1) begin
+      $error("frame %0d: %0d fine offsets", index, fine_count - count_before);
+      errors++;
+    end
+
+    miss = fine - expected;
+    if (miss > 1024.0) miss -= 2048.0;
+    if (miss < -1024.0) miss += 2048.0;
+    if (miss < 0.0) miss = -miss;
+    if (miss > worst) worst = miss;
+    if (index % 25 == 0 || miss > FINE_BOUND)
+      $display("frame %0d: backoff %0d, %0.1f ppm, header %0d, weight %0d: fine %0d/64, expected %0.3f/64",
+               index, backoff, ppm, header_good, weight, fine, expected);
+    if (miss > FINE_BOUND) begin
+      $error("frame %0d: fine offset %0d/64 is %0.3f/64 from the double-precision fit", index, fine,
+             miss);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    for (int index = 0; index < FRAMES; index++) run_frame(index);
+
+    // A flush in the wait for the frame's end leaves no fine offset
+    $display("frame: flush before the frame's end");
+    begin
+      int count_before;
+      count_before = fine_count;
+      present_training(2'd0, 8.1, 8.1);
+      repeat (60) @(negedge clk);
+      present_training(2'd1, 8.1, 8.1);
+      while (!init_seen) @(negedge clk);
+      repeat (40) @(negedge clk);
+      correlation(8.1, 32, 1.0e9, slope_re, slope_im);
+      slope_source = 2'd2;
+      slope_valid  = 1'b1;
+      @(negedge clk);
+      slope_valid = 1'b0;
+      repeat (60) @(negedge clk);
+      flush = 1'b1;
+      @(negedge clk);
+      flush     = 1'b0;
+      frame_end = 1'b1;
+      @(negedge clk);
+      frame_end = 1'b0;
+      repeat (200) @(negedge clk);
+      if (fine_count != count_before) begin
+        $error("fine offset after a flush");
+        errors++;
+      end
+    end
+
+    $display("worst distance from the double-precision fit: %0.3f/64 (bound %0.2f/64)", worst,
+             FINE_BOUND);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
