@@ -37,6 +37,7 @@ pvl_chest_smooth.v
 pvl_chest_pass.v
 pvl_chest_pilot.v
 pvl_chest_fine.v
+pvl_chest_cal.v
 pvl_chest.v
 pvl_equalizer.v
 pvl_demapper_constants.v

@@ -13,6 +13,8 @@ module pvl_chest #(
     input  wire [   `PVL_CFG_W-1:0] cfg_old,
     // verilator lint_on UNUSEDSIGNAL
     input  wire                     cfg_epoch,
+    input  wire [`PVL_CAL_BUS_W-1:0] cal_new,
+    input  wire [`PVL_CAL_BUS_W-1:0] cal_old,
     input  wire                     hdr_done,
     input  wire                     hdr_ok,
     input  wire [`PVL_HDR_BITS-1:0] hdr_bits,
@@ -174,6 +176,20 @@ module pvl_chest #(
   reg [NSYM_W-1:0] nsym_reg;
   reg frame_end_reg;
   reg [15:0] rate_weight_reg;
+  wire cal_enable = epoch_new ? cfg_new[`PVL_CFG_CAL_EN] : cfg_old[`PVL_CFG_CAL_EN];
+  wire cal_valid;
+  wire cal_span;
+  wire [`PVL_K_W-1:0] cal_k;
+  wire [15:0] cal_re;
+  wire [15:0] cal_im;
+  wire [15:0] cal_span_re;
+  wire [15:0] cal_span_im;
+  wire cal_known;
+  wire cal_negative;
+  wire cal_old_negative;
+  wire cal_last;
+  wire cal_train1;
+  wire cal_train2;
   wire stream_bit;
   wire [8:0] stream_state;
   wire replay_issue;
@@ -265,14 +281,14 @@ module pvl_chest #(
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (flush),
-      .s_valid       (train_bin),
-      .s_k           (s_k),
-      .s_re          (s_re),
-      .s_im          (s_im),
-      .s_known       (active_k),
-      .s_negative    (stream_bit),
-      .s_old_negative(lag_bit),
-      .s_last        (s_last),
+      .s_valid       (cal_span),
+      .s_k           (cal_k),
+      .s_re          (cal_span_re),
+      .s_im          (cal_span_im),
+      .s_known       (cal_known),
+      .s_negative    (cal_negative),
+      .s_old_negative(cal_old_negative),
+      .s_last        (cal_last),
       .ram_rd_en     (span_rd_en),
       .ram_rd_addr   (span_rd_addr),
       .ram_rd_data   (span_from_y2_reg ? y2_rdata : y1_rdata),
@@ -282,7 +298,7 @@ module pvl_chest #(
   );
 
   always @(posedge clk) begin
-    span_from_y2_reg <= in_train2;
+    span_from_y2_reg <= cal_train2;
   end
 
   // Accept only passes that started after a flush
@@ -392,17 +408,50 @@ module pvl_chest #(
   assign slope_in_negative = replay_valid_reg[READ_LAT-1] ? replay_negative_reg[READ_LAT-1] : stream_bit;
   assign slope_in_last = replay_valid_reg[READ_LAT-1] ? replay_last_reg[READ_LAT-1] : s_last;
 
+  // Calibrate the correlator inputs
+  pvl_chest_cal u_cal (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .s_enable      (cal_enable),
+      .s_table       (epoch_new ? cal_new : cal_old),
+      .s_valid       (slope_in_valid),
+      .s_span        (train_bin),
+      .s_k           (slope_in_k),
+      .s_re          (slope_in_re),
+      .s_im          (slope_in_im),
+      .s_known       (slope_in_known),
+      .s_negative    (slope_in_negative),
+      .s_old_negative(lag_bit),
+      .s_last        (slope_in_last),
+      .s_train1      (in_train1),
+      .s_train2      (in_train2),
+      .m_valid       (cal_valid),
+      .m_span        (cal_span),
+      .m_k           (cal_k),
+      .m_re          (cal_re),
+      .m_im          (cal_im),
+      .m_span_re     (cal_span_re),
+      .m_span_im     (cal_span_im),
+      .m_known       (cal_known),
+      .m_negative    (cal_negative),
+      .m_old_negative(cal_old_negative),
+      .m_last        (cal_last),
+      .m_train1      (cal_train1),
+      .m_train2      (cal_train2)
+  );
+
   pvl_chest_slope u_slope (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .s_valid   (slope_in_valid),
-      .s_k       (slope_in_k),
-      .s_re      (slope_in_re),
-      .s_im      (slope_in_im),
-      .s_known   (slope_in_known),
-      .s_negative(slope_in_negative),
-      .s_last    (slope_in_last),
+      .s_valid   (cal_valid),
+      .s_k       (cal_k),
+      .s_re      (cal_re),
+      .s_im      (cal_im),
+      .s_known   (cal_known),
+      .s_negative(cal_negative),
+      .s_last    (cal_last),
       .m_valid   (slope_valid),
       .m_re      (slope_re),
       .m_im      (slope_im)
@@ -486,10 +535,10 @@ module pvl_chest #(
 
   // Training and header bins
   assign y1_we   = train_bin && in_train1 || forward_bin && in_header;
-  assign y1_re   = pass_rd_en || replay_issue || span_rd_en && in_train1;
+  assign y1_re   = pass_rd_en || replay_issue || span_rd_en && cal_train1;
   assign y1_addr = replay_issue ? replay_k_reg : (span_rd_en ? span_rd_addr : pass_rd_addr);
   assign y2_we   = train_bin && in_train2;
-  assign y2_re   = pass_rd_en || span_rd_en && in_train2;
+  assign y2_re   = pass_rd_en || span_rd_en && cal_train2;
   assign y2_addr = span_rd_en ? span_rd_addr : pass_rd_addr;
 
   pvl_ram_1r1w #(

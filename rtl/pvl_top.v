@@ -547,6 +547,8 @@ module pvl_top #(
       .cfg_new        (cfg_new),
       .cfg_old        (cfg_old),
       .cfg_epoch      (cfg_epoch),
+      .cal_new        ({`PVL_CAL_BUS_W{1'b0}}),
+      .cal_old        ({`PVL_CAL_BUS_W{1'b0}}),
       .hdr_done       (hdr_done),
       .hdr_ok         (hdr_ok),
       .hdr_bits       (hdr_bits),

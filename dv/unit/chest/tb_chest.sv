@@ -23,6 +23,8 @@ module tb_chest;
   logic                   rst_n = 1'b0;
   logic                   flush = 1'b0;
   logic [ `PVL_CFG_W-1:0] cfg = '0;
+  logic [`PVL_CAL_BUS_W-1:0] cal_table = '0;
+  bit                     link_phase = 1'b0;
   logic                   hdr_done = 1'b0;
   logic                   hdr_ok = 1'b0;
   logic [           63:0] hdr_bits = '0;
@@ -66,6 +68,8 @@ module tb_chest;
       .flush         (flush),
       .cfg_new       (cfg),
       .cfg_old       (cfg),
+      .cal_new       (cal_table),
+      .cal_old       (cal_table),
       .cfg_epoch     (1'b0),
       .hdr_done      (hdr_done),
       .hdr_ok        (hdr_ok),
@@ -165,12 +169,26 @@ module tb_chest;
   real chan_im[512];
   real sigma2;
 
+  // Link phase pi (k/512)^2, a group delay of -k/256 samples, and its
+  // calibration table at k = 8(p + 1)
+  function automatic real link_angle(input int k);
+    return link_phase ? PI * (k / 512.0) ** 2 : 0.0;
+  endfunction
+
+  task automatic set_link_phase(input bit enable);
+    link_phase = enable;
+    for (int p = 0; p < `PVL_CAL_ENTRIES; p++) begin
+      cal_table[16*p+:16] = 16'($rtoi($floor(PI * ((8.0 * (p + 1)) / 512.0) ** 2 * 65536.0 / (2.0 * PI
+                                                                                        ) + 0.5)));
+    end
+  endtask
+
   task automatic make_channel(input bit flat);
     real taps_re[4], taps_im[4], power;
     if (flat) begin
       for (int k = 0; k < 512; k++) begin
-        chan_re[k] = AMPLITUDE * $cos(0.7);
-        chan_im[k] = AMPLITUDE * $sin(0.7);
+        chan_re[k] = AMPLITUDE * $cos(0.7 + link_angle(k));
+        chan_im[k] = AMPLITUDE * $sin(0.7 + link_angle(k));
       end
       return;
     end
@@ -399,13 +417,32 @@ module tb_chest;
     return $atan2(p_im, p_re);
   endfunction
 
+  // Calibration phase in radians, interpolated between the table entries
+  function automatic real calibration_angle(input int k);
+    real low, high;
+    if (!link_phase) return 0.0;
+    low  = (k / 8 == 0) ? 0.0 : $signed(cal_table[16*(k/8-1)+:16]);
+    high = $signed(cal_table[16*(k/8)+:16]);
+    return (low + (high - low) * (k % 8) / 8.0) * 2.0 * PI / 65536.0;
+  endfunction
+
   task automatic reference_estimate(input int width);
     real theta1, difference, d_re[512], d_im[512], n_d[512];
+    real c1_re[512], c1_im[512], c2_re[512], c2_im[512];
     int index [512];
     int count;
-    theta1 = slope_angle(y1_re, y1_im, 32);
+    // The slopes are measured on the calibrated bins
+    for (int k = 0; k < 512; k++) begin
+      real phase;
+      phase = -calibration_angle(k);
+      c1_re[k] = y1_re[k] * $cos(phase) - y1_im[k] * $sin(phase);
+      c1_im[k] = y1_re[k] * $sin(phase) + y1_im[k] * $cos(phase);
+      c2_re[k] = y2_re[k] * $cos(phase) - y2_im[k] * $sin(phase);
+      c2_im[k] = y2_re[k] * $sin(phase) + y2_im[k] * $cos(phase);
+    end
+    theta1 = slope_angle(c1_re, c1_im, 32);
     // Training 2 follows training 1 by the lag-256 slope difference
-    difference = slope_angle(y2_re, y2_im, 256) - slope_angle(y1_re, y1_im, 256);
+    difference = slope_angle(c2_re, c2_im, 256) - slope_angle(c1_re, c1_im, 256);
     if (difference > PI) difference -= 2.0 * PI;
     if (difference < -PI) difference += 2.0 * PI;
     count = 0;
@@ -525,6 +562,7 @@ module tb_chest;
     cfg[`PVL_CFG_SMOOTH] = 3'(f.width);
     cfg[`PVL_CFG_BACKOFF] = 6'(BACKOFF);
     cfg[`PVL_CFG_SCO_EN] = (filler_symbols > 0);
+    cfg[`PVL_CFG_CAL_EN] = link_phase;
     make_channel(f.flat);
     signal_power = AMPLITUDE * AMPLITUDE;
     sigma2 = signal_power / (10.0 ** (f.snr_db / 10.0));
@@ -909,6 +947,24 @@ module tb_chest;
         1'b0
     };
     run_frame(f);
+    // A calibrated link phase leaves the fine offset of a pure delay
+    set_link_phase(1'b1);
+    f = '{
+        "flat channel, calibrated link phase",
+        1'b1,
+        30.0,
+        70.0,
+        0.21,
+        0,
+        1'b1,
+        2,
+        1'b1,
+        1'b1,
+        1'b1,
+        1'b0
+    };
+    run_frame(f);
+    set_link_phase(1'b0);
     f = '{
         "flat channel, failed header",
         1'b1,
