@@ -77,9 +77,11 @@ module pvl_chest_cal (
   function [ENTRY_W-1:0] table_entry;
     input [`PVL_CAL_BUS_W-1:0] table_bus;
     input [6:0] position;
+    reg [5:0] index;
     begin
+      index = position[5:0] - 6'd1;
       if (position == 7'd0) table_entry = {ENTRY_W{1'b0}};
-      else table_entry = table_bus[(position-7'd1)*ENTRY_W+:ENTRY_W];
+      else table_entry = table_bus[index*ENTRY_W+:ENTRY_W];
     end
   endfunction
 

@@ -117,6 +117,11 @@ module pvl_chest_fine (
   wire                       angle_valid;
   wire        [        15:0] angle;
   wire        [        23:0] rate_rounded;
+  // The product's top bits only repeat the sign.
+  // verilator lint_off UNUSEDSIGNAL
+  wire        [        31:0] rate_product;
+  // verilator lint_on UNUSEDSIGNAL
+  reg         [        23:0] rate_rounded_reg;
   // The products are wider than the values kept from them.
   // verilator lint_off UNUSEDSIGNAL
   wire        [        41:0] fit_product;
@@ -288,17 +293,22 @@ module pvl_chest_fine (
     difference_reg <= m_delta;
   end
 
-  pvl_chest_mac2 #(
-      .SHIFT(4),
-      .OUT_W(24)
+  pvl_mult #(
+      .A_W(16),
+      .B_W(16)
   ) u_rate (
-      .clk   (clk),
-      .a     (difference_reg),
-      .b     (RATE_GAIN),
-      .c     (16'd0),
-      .d     (16'd0),
-      .result(rate_rounded)
+      .clk    (clk),
+      .a      (difference_reg),
+      .b      (RATE_GAIN),
+      .product(rate_product)
   );
+
+  // The rate stays within 2^21, so the rounding needs only the low bits.
+  always @(posedge clk) begin
+    rate_rounded_reg <= rate_product[27:4] + {23'd0, rate_product[3]};
+  end
+
+  assign rate_rounded = rate_rounded_reg;
 
   // Unwrap the lag-256 angles around eight times the lag-32 angles
   always @(posedge clk) begin
