@@ -44,7 +44,7 @@ says "no test yet" is not covered today.
    * - DR-06
      - A fine offset from the mean of the training slopes refers to their midpoint, off by 544 x rate.
      - High
-     - Slope fit over both training symbols from their lag-256 correlation, unwrapped with the lag-32 estimate, referred to the first training body by the loop's rate and rounded once. The header is left out of the fit, because its repeated bits clip and made the fit noisier.
+     - Delay and rate fitted jointly over both training symbols (lag-256 angles unwrapped with the lag-32 angles) and the descrambled header, with the loop's end-of-frame rate weighted by its variance, carried to the frame's first sample and rounded once.
      - ``chest_dco``, ``top_timestamp_*`` (five channels, 100 frames each; listed as known issues)
    * - DR-07
      - The per-symbol window mean contains the signal's own mean, which made the LUT clamp in the ACO build.
@@ -104,7 +104,7 @@ says "no test yet" is not covered today.
    * - R2-4
      - The fine offset includes the LED's phase delay, up to 1.27 samples for a corner at fs/8, against a 1/64-sample target.
      - High
-     - A per-subcarrier channel phase calibration (CAL_EN) is reserved in the register map. Not built yet.
+     - A per-subcarrier link phase calibration table (CAL_EN, 64 entries at 0x300) rotates every bin that enters the fine-offset correlations.
      - no test yet (not built)
    * - R2-5
      - At 100 ppm the drift inside each training body leaks about -21 dB at k = 511 into the channel estimate, identically in both symbols.

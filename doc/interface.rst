@@ -323,7 +323,7 @@ Offset   Register          Type  Reset       Fields
 0x050    BACKGROUND        RO    0           last guard background, AFE units
 0x054    AMBIENT           RO    0           last ambient estimate
 0x058    SCO_RATE          RO    0           loop rate, 2^-30 samples per sample
-0x05C    FINE_OFFSET       RO    0           last fine offset, 1/64 sample
+0x05C    FINE_OFFSET       RO    0           fine offset of the last report, 1/64 sample
 0x060    STAMP_LO          RO    0           last frame timestamp, bits 31:0
 0x064    STAMP_HI          RO    0           last frame timestamp, bits 63:32
 0x068    CNT_CAND_DROP     RO    0           candidates dropped because two frames were
@@ -402,8 +402,9 @@ Offset         Type        Content
 
 The calibration table is used only while ``CHEST_CTRL.CAL_EN`` is set. The
 phase at active subcarrier k is interpolated linearly between the entries
-at the two multiples of 8 around k, with a phase of 0 at k = 0, and is
-subtracted from the phase of every received bin before the fine-offset fit.
+at the two multiples of 8 around k, along the shorter way around the
+circle, with a phase of 0 at k = 0, and is subtracted from the phase of
+every received bin before the fine-offset fit.
 Like the TIA gain table, it is shadowed and takes effect at a commit.
 
 A LUT entry holds [15:0] the value at index i and [31:16] the slope to the

@@ -326,8 +326,8 @@ header's last bin (as in the ACO build, where the header is decided before
 all its bins are in), in the clock after that bin is stored. A ``hdr_done``
 that comes before ``sco_init_valid`` of the frame is ignored.
 
-Accuracy
-^^^^^^^^
+Spread
+^^^^^^
 
 With a well-tracked rate (W = 1) the fit's delay has about 0.44 times the
 variance of one training symbol's delay. At N = 1 the rate comes from the
@@ -354,8 +354,8 @@ Path                                        Clocks
 bin in to bin out                           3
 last pilot bin to ``pg_valid`` (DATA)       59
 first pilot bin to ``pg_valid`` (HEADER)    6
-last TRAIN2 bin to ``sco_init_valid``       64
-last TRAIN2 bin to channel RAM written      615 (DCO), 360 (ACO)
+last TRAIN2 bin to ``sco_init_valid``       74
+last TRAIN2 bin to channel RAM written      625 (DCO), 370 (ACO)
 ``hdr_done`` to ``fine_valid``              2 (header failed)
 ==========================================  ============================
 
@@ -373,7 +373,18 @@ to 511 must lie within 1 dB of the true noise variance divided by 16. The
 initial rate must lie within 8 ppm, the pilot gain and slope within
 ``0.01 + 1.5 / sqrt(SNR)`` (gain as a complex number, slope in samples), and
 on a flat channel the fine offset within 1/64 sample of the applied delay at
-B, for delays of up to 3.4 samples either way and rates of up to 120 ppm
-either way. Over 24 flat-channel frames at 15 dB, a third each at 0, +100
-and -100 ppm with the rate known, the RMS error of the fine offset must stay
-under 0.5/64 sample (0.65/64 in the ACO build).
+the frame's first sample, for delays of up to 3.4 samples either way and
+rates of up to 120 ppm either way, and with a link phase of
+``pi (k / 512)^2`` and its calibration table loaded. Over 24 flat-channel
+frames at 15 dB, a third each at 0, +100 and -100 ppm, each of 63 DATA
+symbols with ``SCO_EN`` set and the rate known, the RMS error of the fine
+offset must stay under 0.5/64 sample (0.65/64 in the ACO build).
+
+A second testbench drives the fit alone with correlations made for chosen
+delays, rates, loop weights and BACKOFF values, and compares each fine
+offset with the same fit in double precision. Rounding once allows half a
+unit, and the angle unit's error of up to 2 angle units moves the result by
+less than 0.1/64, so the fine offset must lie within 0.6/64 sample of the
+double-precision value. It must come once per frame, in the clock after
+``s_fit`` for a failed header, and for a passed header within 64 clocks of
+the later of the header angle and the end pulse.

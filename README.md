@@ -33,7 +33,9 @@ These work today and are covered by the tests named in `doc/verification.rst`.
   clocks).
 - Least-squares channel estimate with the second pass that aligns the two
   training symbols, edge-aware smoothing, noise estimate, pilot common gain
-  and slope, fine offset in 1/64 sample.
+  and slope, fine offset in 1/64 sample from a joint fit of delay and rate
+  over the training symbols, the header and the loop's end-of-frame rate,
+  with link phase calibration.
 - Zero-forcing equalizer with the effective SNR per subcarrier.
 - Max-log LLRs for 1 to 10 bits per subcarrier, modulation codes and four
   loading tables in two banks.
@@ -101,8 +103,8 @@ been proved equal to the RTL.
 Every known issue stands in `dv/known_issues.list`, one line and a reason
 each. In short: the frame-start target is missed on the dispersive LED
 channel and at +/-100 ppm, the clipping-aware MMSE equalizer and the Bussgang
-terms are not built yet (the equalizer is zero-forcing), the channel phase
-calibration and the training leakage subtraction are not built, the
+terms are not built yet (the equalizer is zero-forcing), the training
+leakage subtraction is not built, the
 register-file macro tiles do not route clean in the FFT's layout, and
 coverage, formal proofs, equivalence checks and the full layout have not been
 run. The test runner reports the listed failing tests as `KNOWN` and does
