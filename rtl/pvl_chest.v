@@ -65,6 +65,7 @@ module pvl_chest #(
   localparam [`PVL_K_W-1:0] PILOT_LAST_K = `PVL_PILOT_FIRST + (`PVL_NUM_PILOTS - 1) * `PVL_PILOT_SPACING;
   localparam [8:0] SCRAMBLE_SEED = `PVL_HDR_SCRAMBLE_SEED;
   localparam WEIGHT_ENTRIES = 64;
+  localparam [15:0] WEIGHT_ONE = 16'd32768;
   localparam NSYM_W = `PVL_SYMNUM_W;
   localparam NSYM_LOW = 43;
 
@@ -176,6 +177,7 @@ module pvl_chest #(
   reg [NSYM_W-1:0] nsym_reg;
   reg frame_end_reg;
   reg [15:0] rate_weight_reg;
+  reg loop_off_reg;
   wire cal_enable = epoch_new ? cfg_new[`PVL_CFG_CAL_EN] : cfg_old[`PVL_CFG_CAL_EN];
   wire cal_valid;
   wire cal_span;
@@ -465,6 +467,7 @@ module pvl_chest #(
       nsym_reg          <= {NSYM_W{1'b0}};
       frame_end_reg     <= 1'b0;
       rate_weight_reg   <= 16'd0;
+      loop_off_reg      <= 1'b0;
     end else begin
       frame_end_reg <= 1'b0;
       if (frame_first_bin) begin
@@ -476,7 +479,8 @@ module pvl_chest #(
       if (hdr_done && trained_reg && hdr_ok) begin
         header_passed_reg <= 1'b1;
         nsym_reg          <= header_nsym;
-        rate_weight_reg   <= sco_enable ? RATE_WEIGHTS[weight_index*16+:16] : 16'd0;
+        rate_weight_reg   <= sco_enable ? RATE_WEIGHTS[weight_index*16+:16] : WEIGHT_ONE;
+        loop_off_reg      <= !sco_enable;
       end
       if (header_passed_reg && data_count_reg >= nsym_reg) begin
         header_passed_reg <= 1'b0;
@@ -498,8 +502,9 @@ module pvl_chest #(
       .s_span_im     (span_im),
       .s_fit         (fit_reg),
       .s_end         (frame_end_reg),
-      .s_rate        (sco_rate),
+      .s_rate        (loop_off_reg ? 24'd0 : sco_rate),
       .s_weight      (rate_weight_reg),
+      .s_train_weight(sco_enable ? 16'd0 : WEIGHT_ONE),
       .s_backoff     (backoff),
       .m_angles_valid(angles_valid),
       .m_angle1      (angle1),

@@ -16,6 +16,7 @@ module pvl_chest_fine (
     input  wire        s_end,
     input  wire [23:0] s_rate,
     input  wire [15:0] s_weight,
+    input  wire [15:0] s_train_weight,
     input  wire [ 5:0] s_backoff,
     output reg         m_angles_valid,
     output reg  [15:0] m_angle1,
@@ -341,7 +342,7 @@ module pvl_chest_fine (
   always @(posedge clk) begin
     if (state_reg == STATE_TRAINING) begin
       loop_rate_reg <= {RATE_W{1'b0}};
-      weight_reg    <= 16'd0;
+      weight_reg    <= s_train_weight;
     end else if (state_reg == STATE_IDLE) begin
       loop_rate_reg <= saturate_rate(s_rate);
       weight_reg    <= s_weight;

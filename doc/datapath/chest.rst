@@ -280,17 +280,20 @@ Step               Value
 =================  =============================================================
 fit rate           ``u = 3 d_2 + 10 d_3``,
                    ``r_f = sat22(rnd(119622 u, 16))`` in 2^-30 samples per sample
-loop rate          ``r_l = sat22(sco_rate)``, sampled as described below
-weight             ``W = WEIGHT[min(N, 63)]`` when the header passed and
-                   ``SCO_EN`` is set in the configuration of the frame's epoch,
-                   otherwise 0
+loop rate          ``r_l = sat22(sco_rate)``, sampled as described below,
+                   and 0 when ``SCO_EN`` is clear
+weight             with ``SCO_EN`` set in the configuration of the frame's
+                   epoch, ``W = WEIGHT[min(N, 63)]`` when the header passed
+                   and 0 when it failed; with ``SCO_EN`` clear, W = 32768
 rate               ``r = r_f + rnd(W (r_l - r_f), 15)``
 centroid           ``m = 32 t_1 + 14 d_2 + 4 d_3`` in 2^-19 sample
 referral           ``g = floor(r (5095 - 2 BACKOFF) / 2^12)``
 result             ``fine_offset = rnd(wrap24(m - g), 13)`` in 1/64 sample
 =================  =============================================================
 
-N is the header's NSYM. m is 32 times the fitted delay at the centroid, which
+N is the header's NSYM. With ``SCO_EN`` clear the receiver runs at rate
+zero, which assumes that the transmitter shares its sampling clock, so the
+fit takes that rate as exact and W = 32768 gives r = 0. m is 32 times the fitted delay at the centroid, which
 lies ``2547.5 - BACKOFF`` samples after the frame's first sample (1152 +
 511.5 - BACKOFF to the TRAIN1 window centre, and 884 more), and g is the
 delay that the rate r adds over that distance, so ``m - g`` is the delay of
@@ -311,7 +314,7 @@ best ones, but the result stays unbiased.
 The fine offset is given once per frame on ``fine_valid``:
 
 * When ``hdr_done`` comes with ``hdr_ok`` low, the value with the header
-  failed (d_3 from d_2, W = 0) is given two clocks later. It is computed as
+  failed (d_3 from d_2, and W as above) is given two clocks later. It is computed as
   soon as the training angles are known.
 * When the header passed, the value is given after both of the following
   have happened: the header replay has ended and its angle a_3 is known, and
@@ -329,8 +332,8 @@ that comes before ``sco_init_valid`` of the frame is ignored.
 Spread
 ^^^^^^
 
-With a well-tracked rate (W = 1) the fit's delay has about 0.44 times the
-variance of one training symbol's delay. At N = 1 the rate comes from the
+With a well-tracked or known rate (W = 32768) the fit's delay has about
+0.44 times the variance of one training symbol's delay. At N = 1 the rate comes from the
 frame's own three symbols, and carrying it over 2,540 samples raises the
 variance to about 3.1 times that of one training symbol (about 8.7 for
 the two training symbols alone). Short frames therefore have the widest

@@ -561,7 +561,8 @@ module tb_chest;
     cfg = '0;
     cfg[`PVL_CFG_SMOOTH] = 3'(f.width);
     cfg[`PVL_CFG_BACKOFF] = 6'(BACKOFF);
-    cfg[`PVL_CFG_SCO_EN] = (filler_symbols > 0);
+    // Frames with a sampling-clock offset run the loop, as the receiver must
+    cfg[`PVL_CFG_SCO_EN] = (filler_symbols > 0) || (f.ppm != 0.0);
     cfg[`PVL_CFG_CAL_EN] = link_phase;
     make_channel(f.flat);
     signal_power = AMPLITUDE * AMPLITUDE;

@@ -33,6 +33,7 @@ module tb_chest_fine;
   logic        frame_end = 1'b0;
   logic [23:0] rate = '0;
   logic [15:0] weight = '0;
+  logic [15:0] train_weight = '0;
   logic [ 5:0] backoff = '0;
   wire         angles_valid;
   wire  [15:0] angle1;
@@ -57,6 +58,7 @@ module tb_chest_fine;
       .s_end         (frame_end),
       .s_rate        (rate),
       .s_weight      (weight),
+      .s_train_weight(train_weight),
       .s_backoff     (backoff),
       .m_angles_valid(angles_valid),
       .m_angle1      (angle1),
@@ -163,6 +165,8 @@ module tb_chest_fine;
     weight = 16'($urandom_range(32768));
     if (index % 7 == 0) weight = 16'd0;
     if (index % 7 == 3) weight = 16'd32768;
+    // A failed header takes the rate as zero when the loop is off
+    train_weight = (index % 10 == 6) ? 16'd32768 : 16'd0;
 
     // Double-precision fit
     for (int i = 0; i < 2; i++) blended[i] = 0.875 * lag256[i] + 0.125 * lag32[i];
@@ -170,7 +174,7 @@ module tb_chest_fine;
     step3 = header_good ? lag32[2] - blended[0] : 3.0 * step2;
     fit_rate = (3.0 * step2 + 10.0 * step3) / 35904.0;
     combined = header_good ? fit_rate + weight / 32768.0 * ($signed(rate) / 1073741824.0 - fit_rate)
-                           : fit_rate;
+                           : fit_rate - train_weight / 32768.0 * fit_rate;
     start = blended[0] - backoff + (7.0 * step2 + 2.0 * step3) / 16.0 - combined * (2547.5 - backoff);
     expected = 64.0 * wrap32(start);
 
@@ -245,8 +249,8 @@ module tb_chest_fine;
     if (miss < 0.0) miss = -miss;
     if (miss > worst) worst = miss;
     if (index % 25 == 0 || miss > FINE_BOUND)
-      $display("frame %0d: backoff %0d, %0.1f ppm, header %0d, weight %0d: fine %0d/64, expected %0.3f/64",
-               index, backoff, ppm, header_good, weight, fine, expected);
+      $display("frame %0d: backoff %0d, %0.1f ppm, header %0d, weights %0d %0d: fine %0d/64, expected %0.3f/64",
+               index, backoff, ppm, header_good, weight, train_weight, fine, expected);
     if (miss > FINE_BOUND) begin
       $error("frame %0d: fine offset %0d/64 is %0.3f/64 from the double-precision fit", index, fine,
              miss);
