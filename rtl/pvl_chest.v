@@ -470,9 +470,12 @@ module pvl_chest #(
       loop_off_reg      <= 1'b0;
     end else begin
       frame_end_reg <= 1'b0;
+      // Close a frame whose last DATA symbol never came, so that it still
+      // gets its one fine offset before the next frame's
       if (frame_first_bin) begin
         header_passed_reg <= 1'b0;
         data_count_reg    <= {NSYM_W{1'b0}};
+        frame_end_reg     <= header_passed_reg;
       end else if (pilot_bin && s_first && in_data && data_count_reg != {NSYM_W{1'b1}}) begin
         data_count_reg <= data_count_reg + 1'b1;
       end

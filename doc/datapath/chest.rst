@@ -323,6 +323,11 @@ The fine offset is given once per frame on ``fine_valid``:
   which the second of these happens, and ``fine_valid`` follows within 64
   clocks. The loop's rate does not change between the start of DATA N - 1
   and the next frame, so it is the rate that the report gives.
+* When the first TRAIN1 bin of the next frame comes before the pilot pass of
+  DATA N - 1 (a frame cut short), that bin ends the frame instead, so every
+  frame whose header passed still gets one fine offset before the next
+  frame's. sco_rate is sampled as above and may then already be the next
+  frame's.
 
 The replay starts at ``hdr_done``, or, when ``hdr_done`` comes before the
 header's last bin (as in the ACO build, where the header is decided before

@@ -491,6 +491,7 @@ module tb_chest;
   real header_x[512], header_im[512], data_x_re[512], data_x_im[512];
   logic [63:0] header_word;
   int filler_symbols = 0;
+  int missing_symbols = 0;
 
   task automatic build_header(input int symbols);
     int j;
@@ -625,7 +626,7 @@ module tb_chest;
 
     // Header pass one symbol period after training 2, while the second pass
     // still runs
-    build_header(f.data_symbols + filler_symbols);
+    build_header(f.data_symbols + filler_symbols + missing_symbols);
     // The header is resampled at rate zero and carries no bulk fraction
     make_symbol(header_x, header_im, 1.0, 0.0, tau1 + 3264.0 * rate);
     drive_symbol(`PVL_TYPE_HEADER, 0, 16'd0);
@@ -667,6 +668,25 @@ module tb_chest;
       drive_pilots(n, bulk);
     end
     repeat (3000) @(negedge clk);
+
+    // A frame cut short gets its fine offset at the next frame's first bin
+    if (missing_symbols > 0) begin
+      if (fine_seen) begin
+        $error("fine offset before the frame's last DATA symbol");
+        errors++;
+      end
+      make_symbol(train_x, train_im, 1.0, 0.0, tau1);
+      fork
+        drive_symbol(`PVL_TYPE_TRAIN1, 0, 16'd0);
+        begin
+          repeat (100) @(negedge clk);
+          if (!fine_seen) begin
+            $error("no fine offset at the next frame's first TRAIN1 bin");
+            errors++;
+          end
+        end
+      join
+    end
 
     // Initial rate
     if (!init_seen) begin
@@ -1119,6 +1139,25 @@ module tb_chest;
         errors++;
       end
     end
+
+    // A frame whose last DATA symbols never come
+    missing_symbols = 3;
+    f = '{
+        "flat channel, frame cut three symbols short",
+        1'b1,
+        30.0,
+        0.0,
+        -0.12,
+        2,
+        1'b1,
+        2,
+        1'b0,
+        1'b0,
+        1'b1,
+        1'b0
+    };
+    run_frame(f);
+    missing_symbols = 0;
 
     // Ignore a header decision that comes after the first TRAIN1 bin
     train_without_header();
