@@ -46,7 +46,8 @@ module pvl_chest #(
     output wire                     sco_init_valid,
     output wire [             23:0] sco_init_rate,
     output wire                     fine_valid,
-    output wire [             15:0] fine_offset
+    output wire [             15:0] fine_offset,
+    output reg  [              1:0] fine_frame
 );
 
   localparam DEPTH = `PVL_NHALF;
@@ -178,6 +179,7 @@ module pvl_chest #(
   reg frame_end_reg;
   reg [15:0] rate_weight_reg;
   reg loop_off_reg;
+  reg [1:0] frame_id_reg;
   wire cal_enable = epoch_new ? cfg_new[`PVL_CFG_CAL_EN] : cfg_old[`PVL_CFG_CAL_EN];
   wire cal_valid;
   wire cal_span;
@@ -468,6 +470,8 @@ module pvl_chest #(
       frame_end_reg     <= 1'b0;
       rate_weight_reg   <= 16'd0;
       loop_off_reg      <= 1'b0;
+      frame_id_reg      <= 2'd0;
+      fine_frame        <= 2'd0;
     end else begin
       frame_end_reg <= 1'b0;
       // Close a frame whose last DATA symbol never came, so that it still
@@ -479,6 +483,8 @@ module pvl_chest #(
       end else if (pilot_bin && s_first && in_data && data_count_reg != {NSYM_W{1'b1}}) begin
         data_count_reg <= data_count_reg + 1'b1;
       end
+      if (hdr_done && trained_reg) fine_frame <= frame_id_reg;
+      if (frame_first_bin) frame_id_reg <= s_tag[`PVL_STAG_FRAME];
       if (hdr_done && trained_reg && hdr_ok) begin
         header_passed_reg <= 1'b1;
         nsym_reg          <= header_nsym;

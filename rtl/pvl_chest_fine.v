@@ -259,7 +259,9 @@ module pvl_chest_fine (
         end
         STATE_HEADER: begin
           header_known_reg <= 1'b1;
-          state_reg        <= STATE_IDLE;
+          prefit_reg       <= 1'b0;
+          step_reg         <= STEP_SCALE;
+          state_reg        <= STATE_FIT;
         end
         default: begin
           step_reg <= step_reg + 5'd1;
@@ -340,7 +342,7 @@ module pvl_chest_fine (
 
   // Select the rate and weight of the fit
   always @(posedge clk) begin
-    if (state_reg == STATE_TRAINING) begin
+    if (state_reg == STATE_TRAINING || state_reg == STATE_HEADER) begin
       loop_rate_reg <= {RATE_W{1'b0}};
       weight_reg    <= s_train_weight;
     end else if (state_reg == STATE_IDLE) begin

@@ -185,6 +185,10 @@ module pvl_top #(
   wire [23:0]                    sco_init_rate;
   wire                           fine_valid;
   wire [15:0]                    fine_offset;
+  // The sequencer does not take the frame of the fine offset yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0]                     fine_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Equalizer
   wire                           eq_valid;
@@ -580,7 +584,8 @@ module pvl_top #(
       .sco_init_valid (sco_init_valid),
       .sco_init_rate  (sco_init_rate),
       .fine_valid     (fine_valid),
-      .fine_offset    (fine_offset)
+      .fine_offset    (fine_offset),
+      .fine_frame     (fine_frame)
   );
 
   // Equalizer

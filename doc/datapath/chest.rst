@@ -311,23 +311,29 @@ rate again and W is 0. W grows to 1 (32768) at N = 43, and entry 63 holds
 the value at N = 2000. With other loop gains the weights are no longer the
 best ones, but the result stays unbiased.
 
-The fine offset is given once per frame on ``fine_valid``:
+The fine offset is given on ``fine_valid`` with ``fine_frame``, the frame
+field of the tags of the frame's TRAIN1. A failed header gives one value and
+a passed header two, the second replacing the first:
 
 * When ``hdr_done`` comes with ``hdr_ok`` low, the value with the header
-  failed (d_3 from d_2, and W as above) is given two clocks later. It is computed as
-  soon as the training angles are known.
-* When the header passed, the value is given after both of the following
-  have happened: the header replay has ended and its angle a_3 is known, and
-  the pilot pass of DATA N - 1 (the frame's N-th DATA pilot pass, counted
-  from the frame's TRAIN1) has begun. sco_rate is sampled in the clock in
-  which the second of these happens, and ``fine_valid`` follows within 64
-  clocks. The loop's rate does not change between the start of DATA N - 1
-  and the next frame, so it is the rate that the report gives.
+  failed (d_3 from d_2, and W as for a failed header) is given two clocks
+  later. It is computed as soon as the training angles are known.
+* When the header passed, a first value is given within 64 clocks of the
+  header replay's angle a_3, with W as for a failed header and r_l = 0, so
+  that a frame which ends early (an LLR drop) still reports a fit with its
+  header.
+* The final value is given after both of the following have happened: the
+  header replay's angle a_3 is known, and the pilot pass of DATA N - 1 (the
+  frame's N-th DATA pilot pass, counted from the frame's TRAIN1) has begun.
+  sco_rate is sampled in the clock in which the second of these happens,
+  and ``fine_valid`` follows within 64 clocks (after the first value when
+  both come together). The loop's rate does not change between the start
+  of DATA N - 1 and the next frame, so it is the rate that the report gives.
 * When the first TRAIN1 bin of the next frame comes before the pilot pass of
   DATA N - 1 (a frame cut short), that bin ends the frame instead, so every
-  frame whose header passed still gets one fine offset before the next
-  frame's. sco_rate is sampled as above and may then already be the next
-  frame's.
+  frame whose header passed still gets its final value before the next
+  frame's first. sco_rate is sampled as above and may then already be the
+  next frame's.
 
 The replay starts at ``hdr_done``, or, when ``hdr_done`` comes before the
 header's last bin (as in the ACO build, where the header is decided before

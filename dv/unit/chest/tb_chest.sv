@@ -57,6 +57,8 @@ module tb_chest;
   wire  [           23:0] sco_init_rate;
   wire                    fine_valid;
   wire  [           15:0] fine_offset;
+  wire  [            1:0] fine_frame;
+  logic [            1:0] frame_tag = 2'd0;
 
   always #0.9375 clk = ~clk;
 
@@ -102,7 +104,8 @@ module tb_chest;
       .sco_init_valid(sco_init_valid),
       .sco_init_rate (sco_init_rate),
       .fine_valid    (fine_valid),
-      .fine_offset   (fine_offset)
+      .fine_offset   (fine_offset),
+      .fine_frame    (fine_frame)
   );
 
   int errors = 0;
@@ -254,6 +257,7 @@ module tb_chest;
     tag[`PVL_STAG_TYPE] = kind;
     tag[`PVL_STAG_SYMBOL] = number[10:0];
     tag[`PVL_STAG_BULK] = bulk;
+    tag[`PVL_STAG_FRAME] = frame_tag;
     for (int m = 0; m < 16; m++) begin
       // Odd symbols get their pilots at four in five clocks
       if (number % 2 == 1 && m % 4 == 1) begin
@@ -296,6 +300,7 @@ module tb_chest;
     tag[`PVL_STAG_TYPE] = `PVL_TYPE_DATA;
     tag[`PVL_STAG_SYMBOL] = number[10:0];
     tag[`PVL_STAG_BULK] = bulk;
+    tag[`PVL_STAG_FRAME] = frame_tag;
     for (int m = 0; m < 16; m++) begin
       s_valid = 1'b1;
       s_pilot = 1'b1;
@@ -322,6 +327,7 @@ module tb_chest;
   bit init_seen = 1'b0;
   int fine = 0;
   bit fine_seen = 1'b0;
+  int fine_pulses = 0;
   int expect_k = 1;
   bit stale_header = 1'b0;
   longint last_pilot_cycle = 0;
@@ -374,6 +380,11 @@ module tb_chest;
     if (fine_valid) begin
       fine = $signed(fine_offset);
       fine_seen = 1'b1;
+      fine_pulses++;
+      if (fine_frame !== frame_tag) begin
+        $error("fine offset for frame %0d, expected frame %0d", fine_frame, frame_tag);
+        errors++;
+      end
     end
     if (m_valid) begin
       if (m_k != expect_k) begin
@@ -559,6 +570,7 @@ module tb_chest;
     int worst_k;
     real worst;
     $display("frame: %s", f.name);
+    frame_tag = frame_tag + 2'd1;
     cfg = '0;
     cfg[`PVL_CFG_SMOOTH] = 3'(f.width);
     cfg[`PVL_CFG_BACKOFF] = 6'(BACKOFF);
@@ -575,6 +587,7 @@ module tb_chest;
     tau1 = BACKOFF + f.delay + rate * (511.5 - BACKOFF);
     init_seen = 1'b0;
     fine_seen = 1'b0;
+    fine_pulses = 0;
     pg_gain_log_re.delete();
     pg_gain_log_im.delete();
     pg_slope_log.delete();
@@ -671,8 +684,9 @@ module tb_chest;
 
     // A frame cut short gets its fine offset at the next frame's first bin
     if (missing_symbols > 0) begin
-      if (fine_seen) begin
-        $error("fine offset before the frame's last DATA symbol");
+      if (fine_pulses != 1) begin
+        $error("%0d fine offsets before the frame's last DATA symbol, expected the one with the header",
+               fine_pulses);
         errors++;
       end
       make_symbol(train_x, train_im, 1.0, 0.0, tau1);
@@ -680,8 +694,8 @@ module tb_chest;
         drive_symbol(`PVL_TYPE_TRAIN1, 0, 16'd0);
         begin
           repeat (100) @(negedge clk);
-          if (!fine_seen) begin
-            $error("no fine offset at the next frame's first TRAIN1 bin");
+          if (fine_pulses != 2) begin
+            $error("no final fine offset at the next frame's first TRAIN1 bin");
             errors++;
           end
         end
@@ -796,6 +810,9 @@ module tb_chest;
     // Fine offset against the known delay
     if (!fine_seen) begin
       $error("no fine offset");
+      errors++;
+    end else if (fine_pulses != (f.header_good ? 2 : 1)) begin
+      $error("%0d fine offsets for the frame", fine_pulses);
       errors++;
     end else begin
       $display("  fine offset %0d/64, delay at the first sample %0.3f (%0.1f/64)", fine,

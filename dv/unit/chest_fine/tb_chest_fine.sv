@@ -83,11 +83,16 @@ module tb_chest_fine;
   longint fine_cycle = 0;
   bit     init_seen = 1'b0;
 
+  int     pulse_values[$];
+  longint pulse_cycles[$];
+
   always @(posedge clk) begin
     if (fine_valid) begin
       fine_count++;
       fine = $signed(fine_offset);
       fine_cycle = cycle;
+      pulse_values.push_back($signed(fine_offset));
+      pulse_cycles.push_back(cycle);
     end
     if (init_valid) init_seen = 1'b1;
   end
@@ -137,7 +142,7 @@ module tb_chest_fine;
   task automatic run_frame(input int index);
     real ppm, first, noise, step2, step3;
     real lag32[3], lag256[2], blended[2];
-    real loop_rate, fit_rate, combined, start, expected, miss;
+    real loop_rate, fit_rate, combined, start, expected, early, miss;
     bit header_good, end_first;
     int end_delay;
     longint last_event;
@@ -165,22 +170,28 @@ module tb_chest_fine;
     weight = 16'($urandom_range(32768));
     if (index % 7 == 0) weight = 16'd0;
     if (index % 7 == 3) weight = 16'd32768;
-    // A failed header takes the rate as zero when the loop is off
-    train_weight = (index % 10 == 6) ? 16'd32768 : 16'd0;
+    // The fits without the end-of-frame rate take the rate as zero when the
+    // loop is off
+    train_weight = (index % 3 == 2) ? 16'd32768 : 16'd0;
 
     // Double-precision fit
     for (int i = 0; i < 2; i++) blended[i] = 0.875 * lag256[i] + 0.125 * lag32[i];
     step2 = blended[1] - blended[0];
     step3 = header_good ? lag32[2] - blended[0] : 3.0 * step2;
     fit_rate = (3.0 * step2 + 10.0 * step3) / 35904.0;
-    combined = header_good ? fit_rate + weight / 32768.0 * ($signed(rate) / 1073741824.0 - fit_rate)
-                           : fit_rate - train_weight / 32768.0 * fit_rate;
+    combined = fit_rate - train_weight / 32768.0 * fit_rate;
+    start = blended[0] - backoff + (7.0 * step2 + 2.0 * step3) / 16.0 - combined * (2547.5 - backoff);
+    early = 64.0 * wrap32(start);
+    if (header_good)
+      combined = fit_rate + weight / 32768.0 * ($signed(rate) / 1073741824.0 - fit_rate);
     start = blended[0] - backoff + (7.0 * step2 + 2.0 * step3) / 16.0 - combined * (2547.5 - backoff);
     expected = 64.0 * wrap32(start);
 
     // Training symbols
     init_seen = 1'b0;
     count_before = fine_count;
+    pulse_values.delete();
+    pulse_cycles.delete();
     present_training(2'd0, lag32[0], lag256[0]);
     repeat (60) @(negedge clk);
     present_training(2'd1, lag32[1], lag256[1]);
@@ -217,10 +228,17 @@ module tb_chest_fine;
       @(negedge clk);
       slope_valid = 1'b0;
       last_event  = cycle + ANGLE_CLOCKS;
+      // The fit with the header comes first, without the end-of-frame rate
+      repeat (ANGLE_CLOCKS + FIT_CLOCKS) @(negedge clk);
+      if (pulse_values.size() < 1 || pulse_cycles[0] > last_event + FIT_CLOCKS) begin
+        $error("frame %0d: no fine offset within %0d clocks of the header angle", index,
+               FIT_CLOCKS);
+        errors++;
+      end
       if (!end_first) begin
         repeat (end_delay) @(negedge clk);
-        if (fine_count != count_before) begin
-          $error("frame %0d: fine offset before the frame's end", index);
+        if (pulse_values.size() != 1) begin
+          $error("frame %0d: %0d fine offsets before the frame's end", index, pulse_values.size());
           errors++;
         end
         frame_end = 1'b1;
@@ -228,17 +246,28 @@ module tb_chest_fine;
         frame_end = 1'b0;
         if (cycle > last_event) last_event = cycle;
       end
-      while (fine_count == count_before && cycle < last_event + FIT_CLOCKS + 10) @(negedge clk);
-      if (fine_count == count_before || fine_cycle > last_event + FIT_CLOCKS) begin
-        $error("frame %0d: no fine offset within %0d clocks of the header angle and the end",
+      while (pulse_values.size() < 2 && cycle < last_event + FIT_CLOCKS + 10) @(negedge clk);
+      if (pulse_values.size() < 2 || pulse_cycles[1] > last_event + FIT_CLOCKS) begin
+        $error("frame %0d: no final fine offset within %0d clocks of the header angle and the end",
                index, FIT_CLOCKS);
         errors++;
+      end else begin
+        miss = pulse_values[0] - early;
+        if (miss > 1024.0) miss -= 2048.0;
+        if (miss < -1024.0) miss += 2048.0;
+        if (miss < 0.0) miss = -miss;
+        if (miss > worst) worst = miss;
+        if (miss > FINE_BOUND) begin
+          $error("frame %0d: fine offset at the header %0d/64 is %0.3f/64 from the double-precision fit %0.3f/64",
+                 index, pulse_values[0], miss, early);
+          errors++;
+        end
       end
     end
 
-    // A second fine offset must not follow
+    // No further fine offset may follow
     repeat (200) @(negedge clk);
-    if (fine_count > count_before + 1) begin
+    if (fine_count != count_before + (header_good ? 2 : 1)) begin
       $error("frame %0d: %0d fine offsets", index, fine_count - count_before);
       errors++;
     end
@@ -264,11 +293,12 @@ module tb_chest_fine;
     repeat (4) @(negedge clk);
     for (int index = 0; index < FRAMES; index++) run_frame(index);
 
-    // A flush in the wait for the frame's end leaves no fine offset
+    // A flush in the wait for the frame's end leaves no final fine offset
     $display("frame: flush before the frame's end");
     begin
       int count_before;
       count_before = fine_count;
+      init_seen = 1'b0;
       present_training(2'd0, 8.1, 8.1);
       repeat (60) @(negedge clk);
       present_training(2'd1, 8.1, 8.1);
@@ -287,8 +317,10 @@ module tb_chest_fine;
       @(negedge clk);
       frame_end = 1'b0;
       repeat (200) @(negedge clk);
-      if (fine_count != count_before) begin
-        $error("fine offset after a flush");
+      // Only the fit with the header, from before the flush
+      if (fine_count != count_before + 1) begin
+        $error("%0d fine offsets around a flush, expected the one before it",
+               fine_count - count_before);
         errors++;
       end
     end
