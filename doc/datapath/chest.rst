@@ -399,6 +399,9 @@ delays, rates, loop weights and BACKOFF values, and compares each fine
 offset with the same fit in double precision. Rounding once allows half a
 unit, and the angle unit's error of up to 2 angle units moves the result by
 less than 0.1/64, so the fine offset must lie within 0.6/64 sample of the
-double-precision value. It must come once per frame, in the clock after
-``s_fit`` for a failed header, and for a passed header within 64 clocks of
-the later of the header angle and the end pulse.
+double-precision value. A failed header must give one value, in the clock
+after ``s_fit``. A passed header must give two: the fit with the header
+within 64 clocks of its angle, and the final value within 64 clocks of the
+later of the header angle and the end pulse. The channel estimator's own
+testbench checks ``fine_frame`` and that a frame cut three symbols short gets
+its final value at the next frame's first TRAIN1 bin.
