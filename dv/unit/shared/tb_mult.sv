@@ -111,7 +111,10 @@ module tb_mult;
       if (t >= 2) check("signed 19x16", longint'($signed(signed_19x16)), expect_s19.pop_front());
     end
     if (errors != 0) $error("tb_mult: %0d of %0d products wrong", errors, checked);
-    else $display("tb_mult: %0d products match", checked);
+    else begin
+      $display("tb_mult: %0d products match", checked);
+      $display("TEST PASSED");
+    end
     $finish;
   end
 
