@@ -138,6 +138,68 @@ module tb_chest_fine;
 
   int errors = 0;
   real worst = 0.0;
+  int exact_checked = 0;
+
+  // Integer helpers of the specification
+  function automatic longint wrap(input longint value, input int width);
+    longint modulus;
+    modulus = longint'(1) << width;
+    wrap = value & (modulus - 1);
+    if (wrap >= modulus / 2) wrap -= modulus;
+  endfunction
+
+  function automatic longint round_shift(input longint value, input int shift);
+    return (value + (longint'(1) << (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic longint saturate(input longint value, input int width);
+    longint limit;
+    limit = (longint'(1) << (width - 1)) - 1;
+    if (value > limit) return limit;
+    if (value < -limit - 1) return -limit - 1;
+    return value;
+  endfunction
+
+  // The fit of the specification, step by step, from the angles that the
+  // angle unit gave
+  function automatic int spec_fine(input logic [15:0] lag32[3], input logic [15:0] lag256[2],
+                                   input bit header, input int backoff_value, input int weight_value,
+                                   input longint loop_rate);
+    longint y[3], residual, blend, first, step2, step3, slope_sum, fit_rate, rate_value, centre,
+        referral;
+    for (int i = 0; i < 2; i++) begin
+      residual = wrap(longint'($signed(lag256[i])) - 8 * longint'($signed(lag32[i])), 16);
+      blend = residual - (residual >>> 3);
+      y[i] = wrap(8 * longint'($signed(lag32[i])) + blend, 19);
+    end
+    y[2] = wrap(8 * longint'($signed(lag32[2])), 19);
+    first = wrap(-y[0] - 16384 * backoff_value, 19);
+    step2 = wrap(y[0] - y[1], 19);
+    step3 = header ? wrap(y[0] - y[2], 19) : wrap(3 * step2, 19);
+    slope_sum = 3 * step2 + 10 * step3;
+    fit_rate = saturate(round_shift(119622 * slope_sum, 16), 22);
+    rate_value = fit_rate + round_shift(weight_value * (saturate(loop_rate, 22) - fit_rate), 15);
+    centre = 32 * first + 14 * step2 + 4 * step3;
+    referral = (rate_value * (5095 - 2 * backoff_value)) >>> 12;
+    return int'(round_shift(wrap(centre - referral, 24), 13));
+  endfunction
+
+  // Compare one fine offset with the specification's integer fit
+  task automatic check_exact(input int index, input string which, input int value, input bit header,
+                             input int weight_value, input longint loop_rate);
+    logic [15:0] lag32[3];
+    logic [15:0] lag256[2];
+    int want;
+    lag32  = '{dut.m_angle1, dut.angle2_reg, dut.angle3_reg};
+    lag256 = '{dut.span_angle1_reg, dut.span_angle2_reg};
+    want = spec_fine(lag32, lag256, header, backoff, weight_value, loop_rate);
+    exact_checked++;
+    if (value != want) begin
+      $error("frame %0d: %s fine offset %0d/64, the specification's integer fit gives %0d/64", index,
+             which, value, want);
+      errors++;
+    end
+  endtask
 
   task automatic run_frame(input int index);
     real ppm, first, noise, step2, step3;
@@ -272,6 +334,14 @@ module tb_chest_fine;
       errors++;
     end
 
+    // Bit for bit against the specification
+    if (!header_good && pulse_values.size() == 1)
+      check_exact(index, "training", pulse_values[0], 1'b0, train_weight, 0);
+    if (header_good && pulse_values.size() == 2) begin
+      check_exact(index, "header", pulse_values[0], 1'b1, train_weight, 0);
+      check_exact(index, "final", pulse_values[1], 1'b1, weight, $signed(rate));
+    end
+
     miss = fine - expected;
     if (miss > 1024.0) miss -= 2048.0;
     if (miss < -1024.0) miss += 2048.0;
@@ -327,6 +397,12 @@ module tb_chest_fine;
 
     $display("worst distance from the double-precision fit: %0.3f/64 (bound %0.2f/64)", worst,
              FINE_BOUND);
+    $display("%0d fine offsets compared bit for bit with the specification's integer fit",
+             exact_checked);
+    if (exact_checked < FRAMES) begin
+      $error("only %0d fine offsets compared bit for bit", exact_checked);
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;
