@@ -93,9 +93,10 @@ def check_frame(model, checks, frame, aco, mod, table, nsym):
     hdr = model_lib.spectrum(model, frame, 2)
     expected = np.zeros(512, complex)
     copies = 3 if aco else 7
+    scramble = pn(0x1A3, 64 * copies)
     for j, k in enumerate(data_carriers(aco)):
         if j < 64 * copies:
-            expected[k] = 1 - 2 * ((header >> (63 - j % 64)) & 1)
+            expected[k] = 1 - 2 * (((header >> (63 - j % 64)) & 1) ^ scramble[j])
     for m, k in enumerate(PILOTS):
         expected[k] = 1 - 2 * pilots[m]
     checks.check(f"{tag}: header symbol", np.allclose(hdr, expected))
@@ -170,6 +171,40 @@ def check_waveform(model, checks, aco):
     checks.check(f"{tag}: cyclic prefix copies the body end", np.max(np.abs(got[:64] - got[1024:])) <= 1)
 
 
+def papr_db(spectrum):
+    """Peak-to-average power ratio of the real body of a half spectrum."""
+    full = np.zeros(1024, complex)
+    full[1:512] = spectrum[1:512]
+    full[513:] = np.conj(spectrum[1:512][::-1])
+    body = np.real(np.fft.ifft(full))
+    return 10 * np.log10(np.max(body ** 2) / np.mean(body ** 2))
+
+
+def check_header_papr(model, checks, aco, frames=100):
+    """Compare the header's peak-to-average ratio with and without scrambling against data."""
+    tag = "ACO" if aco else "DCO"
+    figures = {"plain": [], "scrambled": [], "data": []}
+    for seed in range(1, frames + 1):
+        for plain in (1, 0):
+            model.pvl_model_reset()
+            model.pvl_model_set_header_plain(plain)
+            model_lib.scenario(model, "flat", snr=40.0, frames=((2, 0, 1),), aco=aco, seed=seed,
+                               run=False)
+            figures["plain" if plain else "scrambled"].append(model.pvl_model_body_papr_db(0, 2))
+        figures["data"].append(model.pvl_model_body_papr_db(0, 3))
+    hdr = model_lib.spectrum(model, 0, 2)
+    checks.check(f"{tag}: model PAPR agrees with NumPy",
+                 abs(papr_db(hdr) - model.pvl_model_body_papr_db(0, 2)) < 1e-6)
+    line = []
+    for name, values in figures.items():
+        values = np.array(values)
+        line.append(f"{name} median {np.median(values):.1f} dB, 99th percentile "
+                    f"{np.percentile(values, 99):.1f} dB, worst {np.max(values):.1f} dB")
+    print(f"  {tag} peak-to-average over {frames} frames: " + "; ".join(line), flush=True)
+    checks.check(f"{tag}: scrambling lowers the header's peak-to-average ratio",
+                 np.median(figures["scrambled"]) < np.median(figures["plain"]))
+
+
 def run():
     model = model_lib.load()
     checks = model_lib.Checks("transmitter and channel against an independent NumPy frame")
@@ -187,6 +222,7 @@ def run():
             model_lib.scenario(model, "flat", snr=40.0, frames=((mod, table, 3),), aco=aco, seed=mod)
             check_frame(model, checks, 0, aco, mod, table, 3)
         check_waveform(model, checks, aco)
+        check_header_papr(model, checks, aco)
     return checks
 
 

@@ -102,9 +102,10 @@ def pointer(array):
 
 
 def scenario(model, channel="flat", snr=30.0, frames=((2, 0, 4),), aco=0, seed=1, sco=None,
-             gain=8):
+             gain=8, run=True):
     """Build a scenario, run its whole ADC stream and return its length."""
-    model.pvl_model_reset()
+    if run:
+        model.pvl_model_reset()
     if model.pvl_model_set_channel(channel.encode()):
         raise RuntimeError(model.pvl_model_error().decode())
     model.pvl_model_set_build(aco)
@@ -118,8 +119,9 @@ def scenario(model, channel="flat", snr=30.0, frames=((2, 0, 4),), aco=0, seed=1
     length = model.pvl_model_build()
     if length < 0:
         raise RuntimeError(model.pvl_model_error().decode())
-    model.pvl_model_gain_apply(gain, 0)
-    model.pvl_model_advance(length)
+    if run:
+        model.pvl_model_gain_apply(gain, 0)
+        model.pvl_model_advance(length)
     return length
 
 
@@ -156,6 +158,9 @@ class Checks:
 
 PROTOTYPES.update({
     "pvl_model_set_register": (None, [ctypes.c_int, ctypes.c_int]),
+    "pvl_model_set_header_plain": (None, [ctypes.c_int]),
+    "pvl_model_body_papr_db": (ctypes.c_double, [ctypes.c_int, ctypes.c_int]),
+    "pvl_model_fixed_header": (ctypes.c_int, [ctypes.c_int, ctypes.POINTER(ctypes.c_uint64)]),
     "pvl_model_fixed_frame": (ctypes.c_int, [ctypes.c_int, c_int64_p, c_int_p, c_int_p, c_int_p]),
     "pvl_model_fixed_candidates": (ctypes.c_int, []),
     "pvl_model_fixed_false_alarms": (ctypes.c_int, []),

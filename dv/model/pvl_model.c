@@ -40,6 +40,7 @@
 #define SEED_PREAMBLE 0x1FF
 #define SEED_TRAINING 0x0B5
 #define SEED_PILOTS 0x155
+#define SEED_HDR_SCRAMBLE 0x1A3
 
 /*
  * Bit-exact coverage by section of the datapath specification: 2 follows the
@@ -156,6 +157,7 @@ typedef struct {
     int chain_done;
     int chain_ok;
     uint64_t chain_header;
+    int chain_header_done;
     int chain_fine;
     int chain_per_symbol;
     int lut_on;
@@ -205,6 +207,7 @@ static struct {
     int enable_known;
     int rx_detected;
     int frame_jitter;
+    int hdr_plain;
     int64_t tia_from;
     int64_t saturated;
     int nframes;
@@ -664,6 +667,7 @@ void pvl_model_set_build(int aco_build)
 {
     ensure_init();
     model.aco = aco_build ? 1 : 0;
+    model.xcorr_thresh = model.aco ? 0x1800 : 0x4000;
 }
 
 void pvl_model_set_snr(double snr_db)
@@ -783,6 +787,14 @@ static void spectrum_to_body(const cplx *spec, double scale, double *body)
         body[t] = creal(full[t]);
 }
 
+/* Header scrambling sequence, all zero when the header is sent plain */
+static void header_scramble(int copies, uint8_t *out)
+{
+    pn_sequence(SEED_HDR_SCRAMBLE, 64 * copies, out);
+    if (model.hdr_plain)
+        memset(out, 0, (size_t)64 * copies);
+}
+
 static int build_frame(int index, uint64_t *rng)
 {
     frame_t *f = &model.frames[index];
@@ -853,6 +865,8 @@ static int build_frame(int index, uint64_t *rng)
     uint8_t pilots[511];
     pn_sequence(SEED_PILOTS, 511, pilots);
     int copies = model.aco ? HDR_COPIES_ACO : HDR_COPIES_DCO;
+    uint8_t scramble[64 * HDR_COPIES_DCO];
+    header_scramble(copies, scramble);
     cplx *hdr = f->spec + 2 * NHALF;
     j = 0;
     for (int k = 1; k < NHALF; k++) {
@@ -860,7 +874,7 @@ static int build_frame(int index, uint64_t *rng)
             hdr[k] = 1.0 - 2.0 * pilots[pilot_index(k) % 511];
         } else if (is_data(k)) {
             if (j < 64 * copies) {
-                int bit = (int)((f->header >> (63 - (j % 64))) & 1);
+                int bit = (int)((f->header >> (63 - (j % 64))) & 1) ^ scramble[j];
                 hdr[k] = 1.0 - 2.0 * bit;
             }
             j++;
@@ -1006,6 +1020,7 @@ int pvl_model_build(void)
         f->chain_llrs = NULL;
         f->chain_done = 0;
         f->chain_ok = 0;
+        f->chain_header_done = 0;
         f->symbol_bits = NULL;
         f->bit_offset = NULL;
         f->bits = NULL;
@@ -1067,17 +1082,25 @@ int pvl_model_build(void)
         pos += SYM_LEN;
         add_segment(pos, SYM_LEN, pos + CP_LEN, i, 1);
         pos += SYM_LEN;
-        add_segment(pos, HDR_SLOT, pos + HDR_EXT, i, 2);
-        pos += HDR_SLOT;
-        for (int n = 0; n < f->nsym; n++) {
-            add_segment(pos, SYM_LEN, pos + CP_LEN, i, 3 + n);
-            pos += SYM_LEN;
+        if (f->hdr_error == PVL_HDR_MISSING) {
+            /* Stop after the training: the header slot stays at the guard level */
+            add_segment(pos, HDR_SLOT, 0, i, -1);
+            pos += HDR_SLOT;
+        } else {
+            add_segment(pos, HDR_SLOT, pos + HDR_EXT, i, 2);
+            pos += HDR_SLOT;
+            for (int n = 0; n < f->nsym; n++) {
+                add_segment(pos, SYM_LEN, pos + CP_LEN, i, 3 + n);
+                pos += SYM_LEN;
+            }
         }
         f->shift = model.frame_jitter ? rng_uniform(rng) : 0.0;
         double start = raw_of_tx((double)f->tx_b + f->shift) + model.channel_delay;
         f->true_start = start;
         f->b = (int64_t)floor(start + 0.5);
         f->end = f->b + OFS_DATA0 + (int64_t)SYM_LEN * f->nsym - 65;
+        if (f->hdr_error == PVL_HDR_MISSING)
+            f->end = f->b + OFS_DATA0 - 65;
     }
     add_segment(pos, TRAIL_SAMPLES, 0, -1, -1);
     pos += TRAIL_SAMPLES;
@@ -1497,9 +1520,16 @@ int pvl_model_report_expect(int frame, int *status, int64_t *b,
         return -1;
     *status = f->hdr_error == PVL_HDR_CRC_ERR     ? 2
               : f->hdr_error == PVL_HDR_FIELD_ERR ? 4
+              : f->hdr_error == PVL_HDR_MISSING   ? 2
                                                   : 1;
     *b = f->b;
     *header = (int64_t)f->header;
+
+    /* A header slot without a header decodes as whatever the noise gives */
+    if (f->hdr_error == PVL_HDR_MISSING) {
+        uint64_t decided;
+        *header = pvl_model_fixed_header(frame, &decided) ? 0 : (int64_t)decided;
+    }
     *gain_code = gain_at(f->b);
     return 0;
 }
@@ -3262,9 +3292,9 @@ static int chain_run(frame_t *f)
     f->lut_on = model.lut_en;
     f->lut_clamped = 0;
     lut_clamp_count = 0;
+    int nsym = f->hdr_error == PVL_HDR_MISSING ? 0 : f->nsym;
     if (model.lut_en)
-        lut_frame(boundary, background, fine_gain, f->nsym);
-    int nsym = f->nsym;
+        lut_frame(boundary, background, fine_gain, nsym);
     int nspec = 3 + nsym;
     ival_t *bins = calloc((size_t)nspec * NHALF, sizeof(ival_t));
 
@@ -3344,6 +3374,8 @@ static int chain_run(frame_t *f)
 
     /* Decode the header */
     int copies = model.aco ? HDR_COPIES_ACO : HDR_COPIES_DCO;
+    uint8_t scramble[64 * HDR_COPIES_DCO];
+    header_scramble(copies, scramble);
     const ival_t *yh = bins + 2 * NHALF;
     pilot_t pg;
     pg.gain.re = 16384;
@@ -3361,7 +3393,7 @@ static int chain_run(frame_t *f)
             int8_t llr[10];
             chain_equalize(k, yh[k], h[k], noise[k], pg, &eq, &snr);
             demap_group(1, eq.re, eq.im, snr, llr, &energy);
-            sums[j % 64] += -llr[0];
+            sums[j % 64] += scramble[j] ? llr[0] : -llr[0];
         }
         j++;
     }
@@ -3370,6 +3402,7 @@ static int chain_run(frame_t *f)
         if (sums[i] < 0)
             header |= (uint64_t)1 << (63 - i);
     f->chain_header = header;
+    f->chain_header_done = 1;
     int mod = (int)((header >> 56) & 15);
     int table = (int)((header >> 54) & 3);
     int hdr_ok = pvl_model_crc16(header >> 16) == (header & 0xFFFF) && (header >> 60) == 1 &&
@@ -3465,6 +3498,45 @@ int pvl_model_fixed_fine(int frame, int *fine)
         return -1;
     *fine = f->chain_fine;
     return 0;
+}
+
+int pvl_model_fixed_header(int frame, uint64_t *header)
+{
+    frame_t *f = frame_of(frame);
+    if (!f)
+        return -1;
+    chain_ready(f);
+    if (!f->chain_header_done)
+        return -1;
+    *header = f->chain_header;
+    return 0;
+}
+
+void pvl_model_set_header_plain(int on)
+{
+    ensure_init();
+    model.hdr_plain = on ? 1 : 0;
+}
+
+/* Peak-to-average power ratio of a transmitted body before the LED and the clip */
+double pvl_model_body_papr_db(int frame, int symbol)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !f->body || symbol < PVL_SYM_PREAMBLE || symbol >= 3 + f->nsym)
+        return -1.0;
+    int spec = symbol == PVL_SYM_PREAMBLE                               ? 0
+               : symbol == PVL_SYM_TRAIN1 || symbol == PVL_SYM_TRAIN2 ? 1
+                                                                       : symbol;
+    const double *body = f->body + (size_t)spec * NFFT;
+    double peak = 0;
+    double power = 0;
+    for (int t = 0; t < NFFT; t++) {
+        double p = body[t] * body[t];
+        power += p;
+        if (p > peak)
+            peak = p;
+    }
+    return power > 0 ? 10.0 * log10(peak * NFFT / power) : -1.0;
 }
 
 int pvl_model_fixed_llr(int frame, int symbol, int index)

@@ -24,6 +24,7 @@ void pvl_model_set_frame_gain(int frame, int code);
 void pvl_model_set_frame_jitter(int on);
 void pvl_model_set_frame_header_error(int frame, int kind);
 void pvl_model_set_frame_decoy(int frame, int length, int gap);
+void pvl_model_set_header_plain(int on);
 void pvl_model_set_table_entry(int table, int k, int bits);
 int pvl_model_get_table_entry(int table, int k);
 int pvl_model_build(void);
@@ -60,6 +61,7 @@ int pvl_model_llr_beat(int frame, int beat, int64_t *data, int *keep,
 int pvl_model_report_expect(int frame, int *status, int64_t *b,
                             int64_t *header, int *gain_code);
 int pvl_model_check_hard(int frame);
+double pvl_model_body_papr_db(int frame, int symbol);
 
 /* Double-precision receiver and analysis */
 void pvl_model_set_rx_timing(int detected);
@@ -91,6 +93,7 @@ int pvl_model_fixed_candidates(void);
 int64_t pvl_model_saturated_total(void);
 int pvl_model_saturated_frame(int frame);
 int pvl_model_fixed_fine(int frame, int *fine);
+int pvl_model_fixed_header(int frame, uint64_t *header);
 int pvl_model_fixed_llr(int frame, int symbol, int index);
 int pvl_model_lut_word(int index);
 void pvl_model_set_lut_curve(int inverse);
@@ -122,7 +125,8 @@ enum {
 enum {
     PVL_HDR_GOOD = 0,
     PVL_HDR_CRC_ERR = 1,
-    PVL_HDR_FIELD_ERR = 2
+    PVL_HDR_FIELD_ERR = 2,
+    PVL_HDR_MISSING = 3
 };
 
 /* Symbol numbering for spectra, bins and starts */

@@ -625,7 +625,8 @@ module tb_reset;
       if (is_pilot(k)) begin
         spectrum[k] = pn_bit(9'h155, ((k - 17) / 32) % 511) ? -1.0 : 1.0;
       end else begin
-        if (j < 64 * copies) spectrum[k] = frame_header[63-(j%64)] ? -1.0 : 1.0;
+        if (j < 64 * copies)
+          spectrum[k] = (frame_header[63-(j%64)] ^ pn_bit(`PVL_HDR_SCRAMBLE_SEED, j)) ? -1.0 : 1.0;
         j++;
       end
     end
