@@ -130,6 +130,8 @@ typedef struct {
     int hdr_error;
     int decoy_length;
     int decoy_gap;
+    int overlay_offset;
+    double amplitude;
     int seq;
     uint64_t header;
     int64_t tx_b;
@@ -215,6 +217,9 @@ static struct {
     uint8_t tables[NUM_TABLES][NHALF];
     segment_t *segments;
     int nsegments;
+    segment_t *overlay;
+    int noverlay;
+    int to_overlay;
     int64_t tx_length;
     double ratio;
     double phase;
@@ -619,6 +624,7 @@ void pvl_model_reset(void)
     initialized = 1;
     free_frames();
     free(model.segments);
+    free(model.overlay);
     free(model.analog);
     free(model.codes);
     free(model.gain_codes);
@@ -653,6 +659,7 @@ void pvl_model_reset(void)
         model.frames[i].nsym = 4;
         model.frames[i].guard = GUARD_MIN;
         model.frames[i].gain = UNITY_GAIN_CODE;
+        model.frames[i].amplitude = 1.0;
     }
     default_tables();
 }
@@ -750,6 +757,15 @@ void pvl_model_set_frame_decoy(int frame, int length, int gap)
     if (frame >= 0 && frame < MAX_FRAMES) {
         model.frames[frame].decoy_length = length;
         model.frames[frame].decoy_gap = gap;
+    }
+}
+
+void pvl_model_set_frame_overlay(int frame, int offset, double amplitude)
+{
+    ensure_init();
+    if (frame >= 0 && frame < MAX_FRAMES) {
+        model.frames[frame].overlay_offset = offset;
+        model.frames[frame].amplitude = amplitude;
     }
 }
 
@@ -919,7 +935,8 @@ static int build_frame(int index, uint64_t *rng)
 
 static void add_segment(int64_t start, int64_t length, int64_t body, int frame, int spec)
 {
-    segment_t *s = &model.segments[model.nsegments++];
+    segment_t *s = model.to_overlay ? &model.overlay[model.noverlay++]
+                                    : &model.segments[model.nsegments++];
     s->start = start;
     s->end = start + length;
     s->body = body;
@@ -1059,6 +1076,9 @@ int pvl_model_build(void)
         max_segments += 8 + model.frames[i].nsym;
     model.segments = calloc(max_segments, sizeof(segment_t));
     model.nsegments = 0;
+    free(model.overlay);
+    model.overlay = calloc(max_segments, sizeof(segment_t));
+    model.noverlay = 0;
     int64_t pos = 0;
     add_segment(pos, model.lead_in, 0, -1, -1);
     pos += model.lead_in;
@@ -1066,7 +1086,13 @@ int pvl_model_build(void)
         frame_t *f = &model.frames[i];
         if (build_frame(i, rng))
             return -1;
-        if (f->decoy_length > 0 && f->decoy_length + f->decoy_gap < f->guard) {
+
+        /* Send an overlaid frame over the stream, B at the offset from the frame before */
+        int64_t resume = pos;
+        model.to_overlay = i > 0 && f->overlay_offset > 0;
+        if (model.to_overlay)
+            pos = model.frames[i - 1].tx_b + f->overlay_offset - OFS_PREAMBLE;
+        else if (f->decoy_length > 0 && f->decoy_length + f->decoy_gap < f->guard) {
             int64_t quiet = f->guard - f->decoy_length - f->decoy_gap;
             add_segment(pos, quiet, 0, i, -1);
             add_segment(pos + quiet, f->decoy_length, pos + quiet, i, 3 + f->nsym);
@@ -1074,7 +1100,8 @@ int pvl_model_build(void)
         } else {
             add_segment(pos, f->guard, 0, i, -1);
         }
-        pos += f->guard;
+        if (!model.to_overlay)
+            pos += f->guard;
         add_segment(pos, SYM_LEN, pos + CP_LEN, i, 0);
         f->tx_b = pos + OFS_PREAMBLE;
         pos += SYM_LEN;
@@ -1082,11 +1109,7 @@ int pvl_model_build(void)
         pos += SYM_LEN;
         add_segment(pos, SYM_LEN, pos + CP_LEN, i, 1);
         pos += SYM_LEN;
-        if (f->hdr_error == PVL_HDR_MISSING) {
-            /* Stop after the training: the header slot stays at the guard level */
-            add_segment(pos, HDR_SLOT, 0, i, -1);
-            pos += HDR_SLOT;
-        } else {
+        if (f->hdr_error != PVL_HDR_MISSING) {
             add_segment(pos, HDR_SLOT, pos + HDR_EXT, i, 2);
             pos += HDR_SLOT;
             for (int n = 0; n < f->nsym; n++) {
@@ -1094,6 +1117,9 @@ int pvl_model_build(void)
                 pos += SYM_LEN;
             }
         }
+        if (model.to_overlay)
+            pos = resume;
+        model.to_overlay = 0;
         f->shift = model.frame_jitter ? rng_uniform(rng) : 0.0;
         double start = raw_of_tx((double)f->tx_b + f->shift) + model.channel_delay;
         f->true_start = start;
@@ -1124,6 +1150,7 @@ int pvl_model_build(void)
     double bias = model.aco ? 0.0 : 0.5;
     double state = led_curve(bias);
     int seg = 0;
+    int over = 0;
     for (int64_t n = 0; n < model.length; n++) {
         double tau = model.phase + (double)n * model.ratio;
         while (seg + 1 < model.nsegments && tau >= (double)model.segments[seg].end)
@@ -1131,8 +1158,17 @@ int pvl_model_build(void)
         double drive = bias;
         const segment_t *segment = &model.segments[seg];
         double shift = segment->frame >= 0 ? model.frames[segment->frame].shift : 0.0;
+        double gain = segment->frame >= 0 ? model.frames[segment->frame].amplitude : 1.0;
         if (tau >= 0)
-            drive = bias + segment_value(segment, tau - shift);
+            drive = bias + gain * segment_value(segment, tau - shift);
+
+        /* Add an overlaid frame where one is sent */
+        while (over < model.noverlay && tau >= (double)model.overlay[over].end)
+            over++;
+        if (over < model.noverlay && tau >= (double)model.overlay[over].start) {
+            const frame_t *o = &model.frames[model.overlay[over].frame];
+            drive += o->amplitude * segment_value(&model.overlay[over], tau - o->shift);
+        }
         if (drive < 0)
             drive = 0;
         if (drive > 1)
@@ -1521,9 +1557,10 @@ int pvl_model_report_expect(int frame, int *status, int64_t *b,
     *status = f->hdr_error == PVL_HDR_CRC_ERR     ? 2
               : f->hdr_error == PVL_HDR_FIELD_ERR ? 4
               : f->hdr_error == PVL_HDR_MISSING   ? 2
+              : f->hdr_error == PVL_HDR_TIMEOUT   ? 0x40
                                                   : 1;
     *b = f->b;
-    *header = (int64_t)f->header;
+    *header = f->hdr_error == PVL_HDR_TIMEOUT ? 0 : (int64_t)f->header;
 
     /* A header slot without a header decodes as whatever the noise gives */
     if (f->hdr_error == PVL_HDR_MISSING) {
@@ -2111,6 +2148,8 @@ static struct {
     int decided;
     int64_t span_limit;
     int span_set;
+    int64_t span_move_at;
+    int64_t span_move_to;
     int false_alarms;
     int rejects;
     int background;
@@ -2353,11 +2392,22 @@ static void accept_pair(int64_t boundary, int64_t n)
         fx.rejects++;
         return;
     }
+    if (fx.span_set && fx.span_move_at >= 0 && n >= fx.span_move_at) {
+        fx.span_limit = fx.span_move_to;
+        fx.span_move_at = -1;
+    }
     if (fx.span_set && boundary < fx.span_limit)
         return;
     c->accepted = 1;
-    fx.span_limit = span_end(boundary);
+
+    /*
+     * Hold the limit at the end of the header body until the header is decided,
+     * at the raw sample that the interface specification gives for each build
+     */
+    fx.span_limit = boundary + 4288;
     fx.span_set = 1;
+    fx.span_move_to = span_end(boundary);
+    fx.span_move_at = fx.span_move_to != fx.span_limit ? boundary + (model.aco ? 8152 : 8218) : -1;
     frame_levels(c);
 }
 
@@ -3276,7 +3326,7 @@ static int chain_run(frame_t *f)
     f->chain_ok = 0;
     f->lut_on = -1;
     f->lut_clamped = -1;
-    if (model.sco_en)
+    if (model.sco_en || f->hdr_error == PVL_HDR_TIMEOUT)
         return -1;
     if (pvl_model_fixed_frame(index, &boundary, &background, &fine_gain, &ambient))
         return -1;
@@ -3537,6 +3587,25 @@ double pvl_model_body_papr_db(int frame, int symbol)
             peak = p;
     }
     return power > 0 ? 10.0 * log10(peak * NFFT / power) : -1.0;
+}
+
+/*
+ * Share of a body's drive samples beyond the rails. The ACO build counts only
+ * the upper rail, because its zero clip is part of the modulation.
+ */
+double pvl_model_body_clip_fraction(int frame, int symbol)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !f->body || symbol < PVL_SYM_HEADER || symbol >= 3 + f->nsym)
+        return -1.0;
+    const double *body = f->body + (size_t)symbol * NFFT;
+    double bias = model.aco ? 0.0 : 0.5;
+    int clipped = 0;
+    for (int t = 0; t < NFFT; t++) {
+        double drive = bias + body[t];
+        clipped += drive > 1.0 || (!model.aco && drive < 0.0);
+    }
+    return (double)clipped / NFFT;
 }
 
 int pvl_model_fixed_llr(int frame, int symbol, int index)

@@ -25,6 +25,7 @@ void pvl_model_set_frame_jitter(int on);
 void pvl_model_set_frame_header_error(int frame, int kind);
 void pvl_model_set_frame_decoy(int frame, int length, int gap);
 void pvl_model_set_header_plain(int on);
+void pvl_model_set_frame_overlay(int frame, int offset, double amplitude);
 void pvl_model_set_table_entry(int table, int k, int bits);
 int pvl_model_get_table_entry(int table, int k);
 int pvl_model_build(void);
@@ -62,6 +63,7 @@ int pvl_model_report_expect(int frame, int *status, int64_t *b,
                             int64_t *header, int *gain_code);
 int pvl_model_check_hard(int frame);
 double pvl_model_body_papr_db(int frame, int symbol);
+double pvl_model_body_clip_fraction(int frame, int symbol);
 
 /* Double-precision receiver and analysis */
 void pvl_model_set_rx_timing(int detected);
@@ -121,12 +123,17 @@ enum {
     PVL_FIELD_GUARD = 4
 };
 
-/* Header faults for pvl_model_set_frame_header_error */
+/*
+ * Header faults for pvl_model_set_frame_header_error. MISSING stops the
+ * transmitter after the training. TIMEOUT sends the frame whole but expects
+ * the receiver to miss the header deadline, which the scenario arranges.
+ */
 enum {
     PVL_HDR_GOOD = 0,
     PVL_HDR_CRC_ERR = 1,
     PVL_HDR_FIELD_ERR = 2,
-    PVL_HDR_MISSING = 3
+    PVL_HDR_MISSING = 3,
+    PVL_HDR_TIMEOUT = 4
 };
 
 /* Symbol numbering for spectra, bins and starts */

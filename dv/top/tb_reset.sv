@@ -14,9 +14,7 @@ module tb_reset;
   localparam int CommitClocks = 2100;
   localparam int WatchdogClocks = 700000;
 
-  // Use a lower peak level in the ACO build, because the zero clip lowers the sign
-  // correlation of the training symbol below the reset level
-  localparam logic [31:0] XcorrThresh = AcoBuild ? 32'h0000_3000 : 32'h0000_4000;
+  localparam logic [31:0] XcorrReset = AcoBuild ? 32'(`PVL_XCORR_RESET_ACO) : 32'(`PVL_XCORR_RESET_DCO);
   localparam int Mid = 2048;
   localparam int FrameSymbols = 2;
   localparam int GuardSamples = 5000;
@@ -380,8 +378,8 @@ module tb_reset;
         '{`PVL_REG_BUILD, {16'(LFix), 15'h0, 1'(AcoBuild)}, 32'hFFFF_0001},
         '{`PVL_REG_CTRL, 32'h0, 32'h7},
         '{`PVL_REG_STATUS, 32'h0, 32'h7},
-        '{`PVL_REG_IRQ_STATUS, 32'h0, 32'hFF},
-        '{`PVL_REG_IRQ_ENABLE, 32'h0, 32'hFF},
+        '{`PVL_REG_IRQ_STATUS, 32'h0, 32'h1FF},
+        '{`PVL_REG_IRQ_ENABLE, 32'h0, 32'h1FF},
         '{`PVL_REG_CNT_FRAMES, 32'h0, 32'hFFFF_FFFF},
         '{`PVL_REG_CNT_HDR_ERR, 32'h0, 32'hFFFF_FFFF},
         '{`PVL_REG_CNT_LLR_DROP, 32'h0, 32'hFFFF_FFFF},
@@ -399,7 +397,8 @@ module tb_reset;
         '{`PVL_REG_SCO_RATE, 32'h0, 32'hFFFF_FFFF},
         '{`PVL_REG_FINE_OFFSET, 32'h0, 32'hFFFF_FFFF},
         '{`PVL_REG_STAMP_LO, 32'h0, 32'hFFFF_FFFF},
-        '{`PVL_REG_STAMP_HI, 32'h0, 32'hFFFF_FFFF}
+        '{`PVL_REG_STAMP_HI, 32'h0, 32'hFFFF_FFFF},
+        '{`PVL_REG_CNT_CAND_DROP, 32'h0, 32'hFFFF_FFFF}
     };
     shadow_regs = '{
         '{`PVL_REG_ADC_OFFSET, 32'h0, 32'h0000_0FFF},
@@ -408,7 +407,7 @@ module tb_reset;
         '{`PVL_REG_AGC_TARGET, 32'h0000_0800, 32'h0000_FFFF},
         '{`PVL_REG_AGC_LIMITS, 32'h0010_3F00, 32'hFFFF_3F3F},
         '{`PVL_REG_DET_THRESH, 32'h4000_8000, 32'hFFFF_FFFF},
-        '{`PVL_REG_XCORR_THRESH, 32'h0000_4000, 32'h0000_FFFF},
+        '{`PVL_REG_XCORR_THRESH, XcorrReset, 32'h0000_FFFF},
         '{`PVL_REG_LUT_CTRL, 32'h0, 32'h0000_0003},
         '{`PVL_REG_LUT_BIAS, 32'h0000_8000, 32'h0000_FFFF},
         '{`PVL_REG_FINE_REF, 32'h0000_0800, 32'h0000_FFFF},
@@ -433,6 +432,8 @@ module tb_reset;
       expect_reg(shadow_regs[i].addr, shadow_regs[i].value, shadow_regs[i].mask, {when, ": "});
     for (int g = 0; g < `PVL_TIA_ENTRIES; g++)
       expect_reg(16'(`PVL_WIN_TIA_BASE + 4 * g), 32'h0000_4000, 32'h0000_FFFF, {when, ": TIA "});
+    for (int p = 0; p < `PVL_CAL_ENTRIES; p++)
+      expect_reg(16'(`PVL_WIN_CAL_BASE + 4 * p), 32'h0, 32'h0000_FFFF, {when, ": calibration "});
     if (m_gain_code !== 6'd0) fail($sformatf("%s: gain code %0d after reset", when, m_gain_code));
   endtask
 
@@ -821,7 +822,7 @@ module tb_reset;
     step($sformatf("%s: enabling the receiver", label));
     apb_read(`PVL_REG_CTRL, control);
     apb_write(`PVL_REG_EQ_CTRL, 32'h0);
-    apb_write(`PVL_REG_XCORR_THRESH, XcorrThresh);
+    apb_write(`PVL_REG_XCORR_THRESH, XcorrReset);
     apb_write(`PVL_REG_CTRL, 32'h0000_0005);
     if (control[0]) begin
       wait_commit_clear(label, cycle, CommitClocks + 16);
@@ -843,7 +844,7 @@ module tb_reset;
           shadow_regs[i].addr == `PVL_REG_TABLE_BANK)
         pattern = shadow_regs[i].value;
       if (!random_shadows && shadow_regs[i].addr == `PVL_REG_EQ_CTRL) pattern = 32'h0;
-      if (!random_shadows && shadow_regs[i].addr == `PVL_REG_XCORR_THRESH) pattern = XcorrThresh;
+      if (!random_shadows && shadow_regs[i].addr == `PVL_REG_XCORR_THRESH) pattern = XcorrReset;
       keep_values.push_back(pattern);
       apb_write(shadow_regs[i].addr, pattern);
     end
@@ -851,6 +852,11 @@ module tb_reset;
       pattern = $urandom() & 32'hFFFF;
       keep_values.push_back(pattern);
       apb_write(16'(`PVL_WIN_TIA_BASE + 16 * g + 4), pattern);
+    end
+    for (int p = 0; p < 2; p++) begin
+      pattern = $urandom() & 32'hFFFF;
+      keep_values.push_back(pattern);
+      apb_write(16'(`PVL_WIN_CAL_BASE + 4 * (37 * p + 5)), pattern);
     end
     for (int i = 0; i < 4; i++) begin
       pattern = $urandom();
@@ -862,7 +868,7 @@ module tb_reset;
       keep_values.push_back(pattern);
       apb_write(16'(`PVL_WIN_TABLE_BASE + 4 * (61 * i + 5)), pattern);
     end
-    pattern = $urandom() & 32'hFF;
+    pattern = $urandom() & 32'h1FF;
     keep_values.push_back(pattern);
     apb_write(`PVL_REG_IRQ_ENABLE, pattern);
   endtask
@@ -874,20 +880,23 @@ module tb_reset;
     for (int g = 0; g < 4; g++)
       expect_reg(16'(`PVL_WIN_TIA_BASE + 16 * g + 4), keep_values[n++], 32'hFFFF, {label, ": TIA "
                  });
+    for (int p = 0; p < 2; p++)
+      expect_reg(16'(`PVL_WIN_CAL_BASE + 4 * (37 * p + 5)), keep_values[n++], 32'hFFFF, {
+                 label, ": calibration "});
     for (int i = 0; i < 4; i++)
       expect_reg(16'(`PVL_WIN_LUT_BASE + 4 * (97 * i + 3)), keep_values[n++], 32'hFFFF_FFFF, {
                  label, ": LUT "});
     for (int i = 0; i < 4; i++)
       expect_reg(16'(`PVL_WIN_TABLE_BASE + 4 * (61 * i + 5)), keep_values[n++], 32'hFFFF_FFFF, {
                  label, ": table "});
-    expect_reg(`PVL_REG_IRQ_ENABLE, keep_values[n++], 32'hFF, {label, ": "});
+    expect_reg(`PVL_REG_IRQ_ENABLE, keep_values[n++], 32'h1FF, {label, ": "});
   endtask
 
   task automatic restore_defaults();
     foreach (shadow_regs[i]) apb_write(shadow_regs[i].addr, shadow_regs[i].value);
     apb_write(`PVL_REG_EQ_CTRL, 32'h0);
-    apb_write(`PVL_REG_XCORR_THRESH, XcorrThresh);
     for (int g = 0; g < 4; g++) apb_write(16'(`PVL_WIN_TIA_BASE + 16 * g + 4), 32'h0000_4000);
+    for (int p = 0; p < `PVL_CAL_ENTRIES; p++) apb_write(16'(`PVL_WIN_CAL_BASE + 4 * p), 32'h0);
     apb_write(`PVL_REG_IRQ_ENABLE, 32'h0);
   endtask
 
@@ -938,15 +947,25 @@ module tb_reset;
       apb_write(16'(`PVL_WIN_TIA_BASE + 4 * g), 32'h0000_4000);
     end
 
+    step("link calibration window reads back signed 16-bit phases");
+    for (int p = 0; p < `PVL_CAL_ENTRIES; p += 7) begin
+      pattern = $urandom() & 32'hFFFF;
+      apb_write(16'(`PVL_WIN_CAL_BASE + 4 * p), pattern);
+      expect_reg(16'(`PVL_WIN_CAL_BASE + 4 * p), pattern, 32'hFFFF, "calibration read back: ");
+    end
+    apb_write(`PVL_WIN_CAL_BASE + 16'h00FC, 32'h0000_8001);
+    expect_reg(`PVL_WIN_CAL_BASE + 16'h00FC, 32'h0000_8001, 32'hFFFF, "last calibration entry: ");
+    apb_write(`PVL_WIN_CAL_BASE + 16'h00FC, 32'h0);
+
     step("PSLVERR on unmapped addresses, a refused read returns zero");
     unmapped = '{
         16'h0018,
         16'h001C,
-        16'h0068,
+        16'h006C,
         16'h00FC,
         16'h0148,
         16'h01FC,
-        16'h0300,
+        16'h0400,
         16'h0FFC,
         16'h3FFC,
         16'h5000,
@@ -1061,6 +1080,12 @@ module tb_reset;
     logic [31:0] prior;
     longint start;
     int strobes;
+    logic [31:0] cal_before;
+    step("calibration writes land in the shadow copy before a commit");
+    apb_write(`PVL_WIN_CAL_BASE + 16'h0010, 32'h0000_1357);
+    expect_reg(`PVL_WIN_CAL_BASE + 16'h0010, 32'h0000_1357, 32'hFFFF, "shadow read: ");
+    cal_before = 32'h0000_1357;
+
     step("commit on an idle enabled link, ADC stalled: held until a sample is accepted");
     enable_receiver("idle commit");
     clocks(64);
@@ -1086,11 +1111,14 @@ module tb_reset;
     expect_error(1'b1, `PVL_REG_LLR_SCALE, 32'h0000_0200, 4'hF, "shadow write while pending: ");
     expect_error(1'b1, `PVL_WIN_TIA_BASE + 16'h0008, 32'h0000_1000, 4'hF,
                  "TIA write while pending: ");
+    expect_error(1'b1, `PVL_WIN_CAL_BASE + 16'h0010, 32'h0000_1234, 4'hF,
+                 "calibration write while pending: ");
     expect_error(1'b1, `PVL_WIN_LUT_BASE + 16'h0200, 32'h0, 4'hF, "LUT write while pending: ");
     expect_error(1'b1, `PVL_WIN_TABLE_BASE + 16'h0200, 32'h0, 4'hF, "table write while pending: ");
     expect_reg(`PVL_REG_AGC_CTRL, 32'h0000_0900, 32'h3F01, "after refusal: ");
     expect_reg(`PVL_REG_LLR_SCALE, 32'h0000_0100, 32'hFFFF, "after refusal: ");
     expect_reg(`PVL_WIN_TIA_BASE + 16'h0008, 32'h0000_4000, 32'hFFFF, "after refusal: ");
+    expect_reg(`PVL_WIN_CAL_BASE + 16'h0010, cal_before, 32'hFFFF, "calibration after refusal: ");
     expect_reg(`PVL_WIN_TABLE_BASE + 16'h0040, 32'hAAAA_AAAA, 32'hFFFF_FFFF, "after refusal: ");
     apb_write(`PVL_REG_IRQ_ENABLE, 32'h0000_0001);
     expect_reg(`PVL_REG_IRQ_ENABLE, 32'h0000_0001, 32'hFF, "unshadowed write while pending: ");

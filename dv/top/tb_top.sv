@@ -203,6 +203,9 @@ module tb_top;
   bit check_evm = 1'b0;
   bit check_lfix = 1'b0;
   bit measure_slope = 1'b0;
+  bit count_misses = 1'b0;
+  bit judge_start = 1'b1;
+  int cand_drops = 0;
 
   // Results
   int errors = 0;
@@ -306,7 +309,7 @@ module tb_top;
 
   task automatic apb_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit err,
-                            output int waits);
+                            output int waits, input int limit = 100);
     int guard;
     @(posedge clk);
     s_apb_psel <= 1'b1;
@@ -324,8 +327,8 @@ module tb_top;
     while (!s_apb_pready) begin
       waits++;
       guard++;
-      if (guard > 100) begin
-        fail($sformatf("APB access to 0x%04h: no pready in 100 clocks", addr));
+      if (guard > limit) begin
+        fail($sformatf("APB access to 0x%04h: no pready in %0d clocks", addr, limit));
         break;
       end
       @(posedge clk);
@@ -504,7 +507,10 @@ module tb_top;
     for (int f = llr_frame; f < num_frames; f++) begin
       if (pvl_model_frame_header(f) == m_llr_tdata && frame_llr_mode[f] != LlrNone) begin
         for (int g = llr_frame; g < f; g++)
-          if (frame_llr_mode[g] != LlrNone) fail($sformatf("frame %0d missing on the LLR stream", g));
+          if (frame_llr_mode[g] != LlrNone) begin
+            if (count_misses) note_missed_frame(g);
+            else fail($sformatf("frame %0d missing on the LLR stream", g));
+          end
         llr_frames_done += f - llr_frame;
         llr_frame = f;
         return;
@@ -769,7 +775,10 @@ module tb_top;
       if (longint'(rpt_beats[2][47:16]) - pvl_model_frame_b(f) <= 4 &&
           pvl_model_frame_b(f) - longint'(rpt_beats[2][47:16]) <= 4) begin
         for (int g = rpt_frame; g < f; g++)
-          if (frame_rpt_mode[g] == RptSent) fail($sformatf("report %0d missing", g));
+          if (frame_rpt_mode[g] == RptSent) begin
+            if (count_misses) note_missed_frame(g);
+            else fail($sformatf("report %0d missing", g));
+          end
         reports_seen += f - rpt_frame;
         rpt_frame = f;
         break;
@@ -1008,6 +1017,8 @@ module tb_top;
       $fatal(1, "watchdog: test %s still running after %0d clocks", test_name, cycle);
   end
 
+  `include "tests_frame.svh"
+
   // Scenario set-up
   task automatic setup_scenario();
     int guard = `PVL_GUARD_MIN;
@@ -1186,7 +1197,7 @@ module tb_top;
         channel_name = "sco_plus100ppm";
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 10, 0, f ? 30 : 1, 8704);
       end
-      default: $fatal(1, "unknown test %s", test_name);
+      default: if (!frame_test_setup()) $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("snr=%f", snr_db));
     void'($value$plusargs("channel=%s", channel_name));
@@ -1199,6 +1210,7 @@ module tb_top;
     if (stream_length < 0) $fatal(1, "model build failed: %s", pvl_model_error());
     gain_delay = pvl_model_gain_delay();
     watchdog_limit = stream_length + 200000;
+    frame_test_schedule();
     if (test_name == "top_commit_preamble") begin
       commit_at.push_back(pvl_model_frame_b(1) - 1152 + 100);
       commit_reg.push_back(`PVL_REG_LLR_SCALE);
@@ -1250,8 +1262,8 @@ module tb_top;
       '{`PVL_REG_BUILD, {16'(LFix), 15'h0, 1'(AcoBuild)}, 32'hFFFF_0001},
       '{`PVL_REG_CTRL, 32'h0, 32'h7},
       '{`PVL_REG_STATUS, 32'h0, 32'h7},
-      '{`PVL_REG_IRQ_STATUS, 32'h0, 32'hFF},
-      '{`PVL_REG_IRQ_ENABLE, 32'h0, 32'hFF},
+      '{`PVL_REG_IRQ_STATUS, 32'h0, 32'h1FF},
+      '{`PVL_REG_IRQ_ENABLE, 32'h0, 32'h1FF},
       '{`PVL_REG_CNT_FRAMES, 32'h0, 32'hFFFF_FFFF},
       '{`PVL_REG_CNT_HDR_ERR, 32'h0, 32'hFFFF_FFFF},
       '{`PVL_REG_CNT_LLR_DROP, 32'h0, 32'hFFFF_FFFF},
@@ -1269,7 +1281,8 @@ module tb_top;
       '{`PVL_REG_SCO_RATE, 32'h0, 32'hFFFF_FFFF},
       '{`PVL_REG_FINE_OFFSET, 32'h0, 32'hFFFF_FFFF},
       '{`PVL_REG_STAMP_LO, 32'h0, 32'hFFFF_FFFF},
-      '{`PVL_REG_STAMP_HI, 32'h0, 32'hFFFF_FFFF}
+      '{`PVL_REG_STAMP_HI, 32'h0, 32'hFFFF_FFFF},
+      '{`PVL_REG_CNT_CAND_DROP, 32'h0, 32'hFFFF_FFFF}
     };
     foreach (status_regs[i]) apb_expect(status_regs[i].addr, status_regs[i].value, status_regs[i].mask);
 
@@ -1281,7 +1294,8 @@ module tb_top;
       '{`PVL_REG_AGC_TARGET, 32'h0000_0800, 32'h0000_FFFF},
       '{`PVL_REG_AGC_LIMITS, 32'h0010_3F00, 32'hFFFF_3F3F},
       '{`PVL_REG_DET_THRESH, 32'h4000_8000, 32'hFFFF_FFFF},
-      '{`PVL_REG_XCORR_THRESH, 32'h0000_4000, 32'h0000_FFFF},
+      '{`PVL_REG_XCORR_THRESH, AcoBuild ? 32'(`PVL_XCORR_RESET_ACO) : 32'(`PVL_XCORR_RESET_DCO),
+        32'h0000_FFFF},
       '{`PVL_REG_LUT_CTRL, 32'h0, 32'h0000_0003},
       '{`PVL_REG_LUT_BIAS, 32'h0000_8000, 32'h0000_FFFF},
       '{`PVL_REG_FINE_REF, 32'h0000_0800, 32'h0000_FFFF},
@@ -1319,7 +1333,7 @@ module tb_top;
     apb_write(`PVL_WIN_TIA_BASE + 16'h0004, 32'h0000_4000);
 
     $display("[%0d] PSLVERR on unmapped addresses and read-only registers", cycle);
-    unmapped = '{16'h0018, 16'h001C, 16'h0068, 16'h00FC, 16'h0148, 16'h01FC, 16'h0300, 16'h0FFC,
+    unmapped = '{16'h0018, 16'h001C, 16'h006C, 16'h00FC, 16'h0148, 16'h01FC, 16'h0400, 16'h0FFC,
                  16'h3FFC, 16'h5000, 16'h7FFC, 16'h8400, 16'hC000, 16'hFFFC};
     foreach (unmapped[i]) begin
       apb_expect_error(1'b0, unmapped[i]);
@@ -1465,6 +1479,7 @@ module tb_top;
         end
       end
     end
+    if (count_misses) return;
     if (llr_frames_done < num_frames)
       fail($sformatf("only %0d of %0d frames completed on the LLR stream", llr_frames_done,
                      num_frames));
@@ -1489,6 +1504,8 @@ module tb_top;
       if (frame_rpt_mode[f] == RptDiscard) report_drops++;
       if (frame_status_extra[f][`PVL_ST_NO_STATS]) no_stats++;
     end
+    // A dropped candidate leaves no report either, but it is no reject
+    rejects -= cand_drops;
     if (header_errors) events[1] = 1'b1;
     if (llr_drops) events[2] = 1'b1;
     if (report_drops) events[3] = 1'b1;
@@ -1514,6 +1531,8 @@ module tb_top;
     apb_expect(`PVL_REG_STAMP_LO, last_stamp[31:0]);
     apb_expect(`PVL_REG_STAMP_HI, last_stamp[63:32]);
     apb_expect(`PVL_REG_IRQ_STATUS, 32'(events), 32'h0000_00EF);
+    apb_expect(`PVL_REG_CNT_CAND_DROP, 32'(cand_drops));
+    apb_expect(`PVL_REG_IRQ_STATUS, cand_drops ? 32'h100 : 32'h0, 32'h0000_0100);
     if (irq !== 1'b1) fail("irq low with FRAME_DONE set and enabled");
     apb_expect(`PVL_REG_SAT_TOTAL, 32'(pvl_model_saturated_total()));
     apb_read(`PVL_REG_CNT_FALSE, data);
@@ -1580,7 +1599,7 @@ module tb_top;
                  pvl_model_bitexact_unit(unit) ? "partly" : "not", pvl_model_bitexact_name(unit),
                  pvl_model_bitexact_note(unit));
     // The start target is a 99% figure, so it is judged only over 100 frames or more
-    if (fine_checked >= 100 && fine_misses * 100 > fine_checked)
+    if (judge_start && fine_checked >= 100 && fine_misses * 100 > fine_checked)
       fail($sformatf("%0d of %0d frame starts outside 1/64 sample", fine_misses, fine_checked));
     if (errors == 0) $display("TEST PASSED: %s", test_name);
     else $error("TEST FAILED: %s with %0d errors", test_name, errors);
@@ -1613,9 +1632,11 @@ module tb_top;
       program_receiver();
       fork
         run_commits();
+        frame_test_stimulus();
       join_none
       wait_outputs();
-      check_counters();
+      if (!count_misses) check_counters();
+      frame_test_check();
     end
     summary();
     $finish;

@@ -1,0 +1,302 @@
+// Frame-control top-level tests
+
+  import "DPI-C" function real pvl_model_body_papr_db(input int frame, input int symbol);
+  import "DPI-C" function real pvl_model_body_clip_fraction(input int frame, input int symbol);
+  import "DPI-C" function int pvl_model_fixed_header(input int frame, output longint header);
+  import "DPI-C" function void pvl_model_set_frame_overlay(input int frame, input int offset,
+                                                          input real amplitude);
+
+  localparam int HdrMissing = 3;
+  localparam int HdrTimeout = 4;
+  localparam int SymHeader = 2;
+  localparam int SymData0 = 3;
+  localparam int HdrDeadline = 9216;
+  localparam int LutMarkIndex = 1000;
+  localparam int LutSwapReads = 4000;
+  localparam int LutHeldLimit = CommitClocks + 64;
+  localparam real MissRateLimit = 0.01;
+
+  // Intended clipped share of a body: 5% over both rails in the DCO build, the same
+  // 2.5% at the upper rail in the ACO build, whose zero clip is part of the modulation
+  localparam real ClipShareDco = 0.05;
+  localparam real ClipShareAco = 0.025;
+
+  int missed_frames[$];
+  longint timeout_commit_at = -1;
+  longint lut_swap_at[$];
+  int lut_mark[2];
+  int lut_swap_waits_max = 0;
+  int lut_swap_phases[3];
+  real header_clip_sum = 0.0;
+
+  // Set up the frame-control scenarios, and return 0 for an unknown test
+  function automatic bit frame_test_setup();
+    int guard = `PVL_GUARD_MIN;
+    case (test_name)
+      "top_hdr_missing": begin
+        // Frame 1 stops after its training, then frame 2 follows after a full guard
+        num_frames = 3;
+        for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 4, 0, 2, 8704);
+        pvl_model_set_frame_header_error(1, HdrMissing);
+        frame_hdr_error[1] = HdrCrcError;
+        frame_llr_mode[1] = LlrNone;
+      end
+      "top_hdr_timeout": begin
+        // Frame 1 stops after its training. Frame 2 starts 1500 samples later, is accepted
+        // while the header of frame 1 is pending, never reaches the resampler and times out.
+        num_frames = 4;
+        for (int f = 0; f < 4; f++) pvl_model_set_frame(f, 4, 0, 2, 8704);
+        pvl_model_set_frame(2, 4, 0, 1, 1500);
+        pvl_model_set_frame_header_error(1, HdrMissing);
+        frame_hdr_error[1] = HdrCrcError;
+        frame_llr_mode[1] = LlrNone;
+        pvl_model_set_frame_header_error(2, HdrTimeout);
+        frame_hdr_error[2] = HdrCrcError;
+        frame_llr_mode[2] = LlrNone;
+      end
+      "top_cand_drop": begin
+        // Frames 1 and 2 are sent over the data of frame 0, 12 dB above it. Frame 1 is
+        // accepted before the header of frame 0 passes, never reaches the resampler and
+        // times out. Frame 2 comes after frame 1 and finds both records in use.
+        num_frames = 4;
+        pvl_model_set_frame(0, 2, 0, 14, 8704);
+        pvl_model_set_frame(1, 2, 0, 1, 0);
+        pvl_model_set_frame(2, 2, 0, 1, 0);
+        pvl_model_set_frame(3, 4, 0, 2, 8704);
+        pvl_model_set_frame_overlay(0, 0, 0.25);
+        pvl_model_set_frame_overlay(1, 6000, 1.0);
+        pvl_model_set_frame_overlay(2, 6600, 1.0);
+        frame_judge_hard[0] = 1'b0;
+        pvl_model_set_frame_header_error(1, HdrTimeout);
+        frame_hdr_error[1] = HdrCrcError;
+        frame_llr_mode[1] = LlrNone;
+        frame_llr_mode[2] = LlrNone;
+        frame_rpt_mode[2] = RptNone;
+        cand_drops = 1;
+      end
+      "top_hdr_clip": begin
+        num_frames = 4;
+        snr_db = 30.0;
+        channel_name = "clip_five_percent";
+        for (int f = 0; f < 4; f++) pvl_model_set_frame(f, 2, 0, 2, 8704);
+      end
+      "top_lut_swap": begin
+        num_frames = 4;
+        uses_lut = 1;
+        for (int f = 0; f < 4; f++) pvl_model_set_frame(f, 4, 0, 3, 8704);
+      end
+      "top_detect_rate": begin
+        num_frames = 200;
+        snr_db = 15.0;
+        count_misses = 1'b1;
+        judge_start = 1'b0;
+        void'($value$plusargs("frames=%d", num_frames));
+        pvl_model_set_frame_jitter(1);
+        for (int f = 0; f < num_frames; f++) pvl_model_set_frame(f, 2, 0, 1, guard);
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // Derive the stimulus times once the model has laid out the stream
+  task automatic frame_test_schedule();
+    real clip;
+    case (test_name)
+      "top_hdr_timeout": begin
+        // Request a commit while frame 2 waits for its header, so that it must drain
+        timeout_commit_at = pvl_model_frame_b(2) + 2000;
+        $display("  frame 2: header deadline at sample %0d", pvl_model_frame_b(2) + HdrDeadline);
+      end
+      "top_cand_drop": begin
+        for (int f = 1; f < 3; f++)
+          $display("  frame %0d: B %0d samples after B of frame 0", f,
+                   pvl_model_frame_b(f) - pvl_model_frame_b(0));
+      end
+      "top_hdr_clip": begin
+        for (int f = 0; f < num_frames; f++) begin
+          clip = pvl_model_body_clip_fraction(f, SymHeader);
+          header_clip_sum += clip;
+          $display("  frame %0d: header peak-to-average %.1f dB, %.2f%% of its samples clipped; data %.1f dB, %.2f%%",
+                   f, pvl_model_body_papr_db(f, SymHeader), 100.0 * clip,
+                   pvl_model_body_papr_db(f, SymData0),
+                   100.0 * pvl_model_body_clip_fraction(f, SymData0));
+        end
+      end
+      "top_lut_swap": begin
+        for (int f = 0; f < 3; f++) lut_swap_at.push_back(pvl_model_frame_end(f) - 1500);
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Frame-control stimulus that runs beside the output checkers
+  task automatic frame_test_stimulus();
+    case (test_name)
+      "top_hdr_timeout": timeout_commit();
+      "top_lut_swap": lut_swap_reads();
+      default: ;
+    endcase
+  endtask
+
+  // Commit while a frame waits for a header that never comes
+  task automatic timeout_commit();
+    logic [31:0] status;
+    longint deadline = pvl_model_frame_b(2) + HdrDeadline;
+    longint start;
+    while (adc_driven < timeout_commit_at) @(posedge clk);
+    $display("[%0d] commit of LLR_SCALE 0x00C0 at sample %0d, frame 2 waits for its header", cycle,
+             adc_driven);
+    write_config(`PVL_REG_LLR_SCALE, 32'h0000_00C0);
+    apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+    pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
+    start = cycle;
+
+    // Nothing is in a gap before the deadline, so the commit must stay pending
+    while (adc_driven < deadline - 64) begin
+      apb_read(`PVL_REG_STATUS, status);
+      if (!status[0]) begin
+        fail($sformatf("commit taken at sample %0d, before the header deadline %0d of frame 2",
+                       adc_driven, deadline));
+        return;
+      end
+      repeat (200) @(posedge clk);
+    end
+    do begin
+      apb_read(`PVL_REG_STATUS, status);
+      if (adc_driven > deadline + CommitClocks + 64) begin
+        fail($sformatf("COMMIT_PENDING still set at sample %0d, deadline %0d", adc_driven,
+                       deadline));
+        return;
+      end
+    end while (status[0]);
+    $display("[%0d] commit drained at sample %0d, %0d samples after the header deadline", cycle,
+             adc_driven, adc_driven - deadline);
+  endtask
+
+  // Read the marked LUT entry on back-to-back APB accesses across each bank swap
+  task automatic lut_swap_reads();
+    int active = 1;
+    int old_word;
+    int new_word;
+    int count_before;
+    int count_after;
+    logic [31:0] word;
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    logic [15:0] addr = 16'(`PVL_WIN_LUT_BASE + 4 * LutMarkIndex);
+
+    // Fill bank 0 like bank 1, with one entry outside the signal range marked
+    lut_mark[1] = pvl_model_lut_word(LutMarkIndex);
+    lut_mark[0] = ~lut_mark[1];
+    $display("[%0d] LED LUT into bank 0, entry %0d marked 0x%08h (bank 1 holds 0x%08h)", cycle,
+             LutMarkIndex, lut_mark[0], lut_mark[1]);
+    for (int i = 0; i < `PVL_LUT_ENTRIES; i++) begin
+      word = i == LutMarkIndex ? 32'(lut_mark[0]) : 32'(pvl_model_lut_word(i));
+      apb_write(16'(`PVL_WIN_LUT_BASE + 4 * i), word);
+    end
+    apb_expect(addr, 32'(lut_mark[0]));
+
+    foreach (lut_swap_at[s]) begin
+      while (adc_driven < lut_swap_at[s]) @(posedge clk);
+      old_word = lut_mark[1-active];
+      new_word = lut_mark[active];
+      active = 1 - active;
+      $display("[%0d] swap %0d: LUT_BANK to %0d at sample %0d, reads start after %0d idle clocks",
+               cycle, s, active, adc_driven, s % 3);
+      write_config(`PVL_REG_LUT_CTRL, {30'h0, 1'(active), 1'b1});
+      apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+      pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
+      repeat (s % 3) @(posedge clk);
+      count_before = 0;
+      count_after = 0;
+      for (int r = 0; r < LutSwapReads && count_after < 8; r++) begin
+        apb_access(1'b0, addr, 32'h0, 4'h0, rdata, err, waits, LutHeldLimit);
+        if (err) fail($sformatf("swap %0d read %0d: PSLVERR", s, r));
+        if (waits < 1 || waits > LutHeldLimit)
+          fail($sformatf("swap %0d read %0d: %0d wait states", s, r, waits));
+        if (waits > lut_swap_waits_max) lut_swap_waits_max = waits;
+        if (rdata === 32'(new_word)) begin
+          if (count_after == 0) begin
+            $display("[%0d] swap %0d: read %0d returns the other bank after %0d wait states (sample %0d)",
+                     cycle, s, r, waits, adc_driven);
+            lut_swap_phases[int'(cycle % 3)]++;
+          end
+          count_after++;
+        end else if (rdata === 32'(old_word) && count_after == 0) begin
+          count_before++;
+        end else begin
+          fail($sformatf("swap %0d read %0d: 0x%08h after %0d wait states, expected 0x%08h or 0x%08h",
+                         s, r, rdata, waits, old_word, new_word));
+        end
+      end
+      if (count_before == 0 || count_after == 0)
+        fail($sformatf("swap %0d: %0d reads of the old window bank and %0d of the new one", s,
+                       count_before, count_after));
+      wait_commit(30000);
+    end
+  endtask
+
+  function automatic void note_missed_frame(input int frame);
+    foreach (missed_frames[i]) if (missed_frames[i] == frame) return;
+    missed_frames.push_back(frame);
+  endfunction
+
+  // Checks that follow the run
+  task automatic frame_test_check();
+    case (test_name)
+      "top_hdr_clip": check_clip_share();
+      "top_lut_swap": begin
+        $display("  LUT window reads: at most %0d wait states, first new-bank read in clock phase %0d/%0d/%0d",
+                 lut_swap_waits_max, lut_swap_phases[0], lut_swap_phases[1], lut_swap_phases[2]);
+      end
+      "top_detect_rate": check_detect_rate();
+      default: ;
+    endcase
+  endtask
+
+  // The stimulus must clip the header as intended, or the test proves nothing
+  task automatic check_clip_share();
+    real share = header_clip_sum / num_frames;
+    real intended = AcoBuild ? ClipShareAco : ClipShareDco;
+    $display("  header samples clipped: %.2f%% on average, %.1f%% intended", 100.0 * share,
+             100.0 * intended);
+    if (share < 0.5 * intended)
+      fail($sformatf("the headers clip %.2f%% of their samples, %.1f%% intended", 100.0 * share,
+                     100.0 * intended));
+  endtask
+
+  // Compare every frame's detection with the bit-exact model and judge the miss rate
+  task automatic check_detect_rate();
+    longint boundary;
+    int background;
+    int fine_gain;
+    int ambient;
+    int model_misses = 0;
+    logic [31:0] data;
+    real rate;
+    for (int f = rpt_frame; f < num_frames; f++) note_missed_frame(f);
+    for (int f = 0; f < num_frames; f++) begin
+      bit model_found = pvl_model_fixed_frame(f, boundary, background, fine_gain, ambient) == 0;
+      bit missed = 1'b0;
+      foreach (missed_frames[i]) if (missed_frames[i] == f) missed = 1'b1;
+      if (!model_found) model_misses++;
+      if (missed && model_found)
+        fail($sformatf("frame %0d missed, the bit-exact detection finds B %0d", f, boundary));
+      if (!missed && !model_found)
+        fail($sformatf("frame %0d received, the bit-exact detection misses it", f));
+    end
+    rate = real'(missed_frames.size()) / num_frames;
+    apb_read(`PVL_REG_CNT_FALSE, data);
+    $display("  detection, %s build, channel %s, %.1f dB, XCORR_THRESH 0x%04h at reset: %0d of %0d frames missed (%.1f%%), the model misses %0d, %0d false alarms",
+             AcoBuild ? "ACO" : "DCO", channel_name, snr_db,
+             AcoBuild ? `PVL_XCORR_RESET_ACO : `PVL_XCORR_RESET_DCO, missed_frames.size(),
+             num_frames, 100.0 * rate, model_misses, data);
+    apb_expect(`PVL_REG_CNT_FRAMES, 32'(num_frames - missed_frames.size()));
+    apb_expect(`PVL_REG_CNT_CAND_DROP, 32'h0);
+    // A missed frame has no start, so the 99% frame-start target allows at most 1% misses
+    if (rate > MissRateLimit)
+      fail($sformatf("%0d of %0d frames missed, at most %.0f%% allowed", missed_frames.size(),
+                     num_frames, 100.0 * MissRateLimit));
+  endtask
