@@ -761,6 +761,7 @@ module tb_top;
     real miss;
     bit fixed;
     longint fixed_boundary;
+    longint later_boundary;
     int background;
     int fine_gain;
     int ambient;
@@ -790,6 +791,9 @@ module tb_top;
     void'(pvl_model_report_expect(rpt_frame, status, boundary, header, gain_code));
     status |= frame_status_extra[rpt_frame];
     fixed = pvl_model_fixed_frame(rpt_frame, fixed_boundary, background, fine_gain, ambient) == 0;
+    if (fixed && ambient_source(rpt_frame) != rpt_frame)
+      void'(pvl_model_fixed_frame(ambient_source(rpt_frame), later_boundary, background, fine_gain,
+                                  ambient));
     if (fixed) begin
       last_background = background;
       last_ambient = ambient;

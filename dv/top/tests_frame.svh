@@ -15,6 +15,8 @@
   localparam int LutSwapReads = 4000;
   localparam int LutHeldLimit = CommitClocks + 64;
   localparam real MissRateLimit = 0.01;
+  localparam int DecideSamples = 1217;
+  localparam int DecideClocks = 30;
 
   // Intended clipped share of a body: 5% over both rails in the DCO build, the same
   // 2.5% at the upper rail in the ACO build, whose zero clip is part of the modulation
@@ -237,6 +239,17 @@
       wait_commit(30000);
     end
   endtask
+
+  // The AFE's ambient belongs to the latest frame start, which can be a frame that was
+  // accepted after this one when frames overlap or a header is pending
+  function automatic int ambient_source(input int frame);
+    int source = frame;
+    for (int g = frame + 1; g < num_frames; g++)
+      if (frame_rpt_mode[g] != RptNone &&
+          accept_cycle(pvl_model_frame_b(g) + DecideSamples) + DecideClocks < longint'(cycle))
+        source = g;
+    return source;
+  endfunction
 
   function automatic void note_missed_frame(input int frame);
     foreach (missed_frames[i]) if (missed_frames[i] == frame) return;
