@@ -110,17 +110,17 @@ Every fixed BPSK sequence comes from one 9-bit LFSR: state s[8:0], output bit
 s[8], next state {s[7:0], s[8] ^ s[4]}. A bit b maps to the BPSK value
 1 - 2b. The sequence with seed S is the output bits from the seeded state on.
 
-================  ======  ===================================================
-Sequence          Seed    Use
-================  ======  ===================================================
-Short preamble    0x1FF   bit m on k = 4m + 2, m = 0 to 127
-Training          0x0B5   bit j on the j-th active subcarrier in ascending k
-Pilots            0x155   bit 16s + m on pilot m of symbol s (header s = 0,
-                          data symbol n has s = n + 1); the sequence repeats
-                          every 511 bits
-Header scrambling 0x1A3   bit j on the j-th data subcarrier of the header
-                          symbol, j = 0 to 64C - 1
-================  ======  ===================================================
+=================  ======  ===================================================
+Sequence           Seed    Use
+=================  ======  ===================================================
+Short preamble     0x1FF   bit m on k = 4m + 2, m = 0 to 127
+Training           0x0B5   bit j on the j-th active subcarrier in ascending k
+Pilots             0x155   bit 16s + m on pilot m of symbol s (header s = 0,
+                           data symbol n has s = n + 1); the sequence repeats
+                           every 511 bits
+Header scrambling  0x1A3   bit j on the j-th data subcarrier of the header
+                           symbol, j = 0 to 64C - 1
+=================  ======  ===================================================
 
 The short preamble uses k = 2 mod 4 in both builds, so its two halves repeat
 at lag 512 and each 256-sample quarter is the negation of the one before.
@@ -158,6 +158,54 @@ Because p does not repeat within 64C bits, every copy of the header carries
 its own sign pattern, and the header symbol has a peak-to-average ratio
 close to that of a data symbol instead of the large peaks of 7 (or 3)
 identical copies. The receiver removes p before it combines the copies.
+
+Header deadline
+~~~~~~~~~~~~~~~
+
+The header of every validated frame is decided by raw sample B + D, with
+the header deadline D = 9216 samples in both builds. A frame whose header
+has not been decided when sample B + D reaches the AFE input ends as a
+header error: its report carries HDR_TIMEOUT (with CRC_ERR and FIELD_ERR
+zero and header bits zero), ``CNT_HDR_ERR`` counts it and
+``IRQ_STATUS.HDR_ERR`` is set. Nothing is sent on the LLR stream for it,
+its frame record is freed, the receiver is in a gap from then on as after a
+failed header, and a pending commit can drain. The deadline counts raw
+samples accepted at the ADC port, not clocks.
+
+With a sample accepted in every clock the header body ends at B + 4288 at
+the ADC, and the header is decided at these raw samples:
+
+=====  ================  =======================  ==========================
+Build  First header LLR  Header decided           Margin to B + D (samples)
+=====  ================  =======================  ==========================
+DCO    B + 7638          B + 8218                 998
+ACO    B + 7638          B + 8152                 1064
+=====  ================  =======================  ==========================
+
+Samples accepted in fewer clocks make the decision earlier in raw samples,
+because the pipeline behind the sample buffer runs on clocks, and slips and
+inserts move it by a few samples, so a frame that passed through the
+receiver always meets the deadline. The training boundary of a later frame
+is at least B + 4288, so its first header LLR comes no earlier than
+B + 11926, 2710 samples after the deadline, and the header of one frame is
+never taken for another's.
+
+Only a frame that never reached the resampler misses the deadline. The
+resampler processes one frame at a time and holds one more. A held frame
+whose sample B - 64 has passed the resampler by the time the earlier frame
+ends is dropped there, and its header never arrives. This happens to a
+candidate that was accepted before the header of the frame ahead of it was
+decided, and whose training starts inside that frame: a preamble within the
+data of a frame whose header then passes, or a guard much shorter than 4352
+samples after a header that then fails. Before the deadline existed, such a
+frame held its record until a soft reset, kept the receiver out of a gap,
+stalled a pending commit and took the next frame's fine offset and header
+as its own.
+
+When the ADC port stalls, neither the header nor the deadline advances,
+because the sample buffer releases a sample only when one is accepted. The
+header is decided as usual once samples arrive again, and a stall that never
+ends holds the frame until a soft reset or disable.
 
 Data symbols and bit loading
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -257,18 +305,18 @@ Beat  Bits           Field
 
 Subcarrier 0 and inactive subcarriers report zero.
 
-======  ==========  ============================================================
-Bit     Name        Meaning
-======  ==========  ============================================================
-0       HDR_OK      header CRC and fields passed
-1       CRC_ERR     header CRC failed
-2       FIELD_ERR   header CRC passed and a field is out of range
-3       LLR_DROP    the LLR buffer overflowed and the frame was dropped
-4       ABORTED     soft reset or disable ended the frame
-5       NO_STATS    no statistics bank was free; SNR and EVM fields are zero
-6       HDR_TIMEOUT the header was not decided by its deadline; CRC_ERR and
-                    FIELD_ERR are zero and the frame ends as a header error
-======  ==========  ============================================================
+======  ===========  ============================================================
+Bit     Name         Meaning
+======  ===========  ============================================================
+0       HDR_OK       header CRC and fields passed
+1       CRC_ERR      header CRC failed
+2       FIELD_ERR    header CRC passed and a field is out of range
+3       LLR_DROP     the LLR buffer overflowed and the frame was dropped
+4       ABORTED      soft reset or disable ended the frame
+5       NO_STATS     no statistics bank was free; SNR and EVM fields are zero
+6       HDR_TIMEOUT  the header was not decided by its deadline (Header deadline);
+                     CRC_ERR and FIELD_ERR are zero
+======  ===========  ============================================================
 
 A report that is open when a soft reset or disable arrives ends at once with
 an abort beat: ``tdata`` zero, ``tuser`` 1 and ``tlast`` set. When a report
@@ -280,7 +328,8 @@ Registers
 ---------
 
 All registers are 32 bits wide at word addresses. Register accesses complete
-with zero wait states. RAM window accesses complete with one wait state.
+with zero wait states. RAM window accesses complete with one wait state,
+except a LUT window read that meets the datapath (Requests that meet).
 ``PSLVERR`` is returned for an unmapped address, a write to a read-only
 register, a write to a shadowed register or an inactive bank while
 ``COMMIT_PENDING`` is set, a ``COMMIT`` request while ``COMMIT_PENDING`` is
@@ -308,7 +357,7 @@ Offset   Register          Type  Reset       Fields
 0x010    IRQ_STATUS        W1C   0           sticky events, below
 0x014    IRQ_ENABLE        RW    0           one enable per IRQ_STATUS bit
 0x020    CNT_FRAMES        RO    0           frames whose header passed
-0x024    CNT_HDR_ERR       RO    0           frames whose header failed
+0x024    CNT_HDR_ERR       RO    0           frames whose header failed or timed out
 0x028    CNT_LLR_DROP      RO    0           frames dropped on LLR overflow
 0x02C    CNT_RPT_DROP      RO    0           reports discarded
 0x030    CNT_FALSE         RO    0           trigger windows without a training pair
@@ -326,8 +375,8 @@ Offset   Register          Type  Reset       Fields
 0x05C    FINE_OFFSET       RO    0           last fine offset, 1/64 sample
 0x060    STAMP_LO          RO    0           last frame timestamp, bits 31:0
 0x064    STAMP_HI          RO    0           last frame timestamp, bits 63:32
-0x068    CNT_CAND_DROP     RO    0           candidates dropped because two frames were
-                                             already in flight
+0x068    CNT_CAND_DROP     RO    0           candidates dropped because no frame record
+                                             was free (two frames in flight)
 =======  ================  ====  ==========  ================================================
 
 Counters are 32 bits, saturate at their maximum and are cleared by ``rst_n``
@@ -338,14 +387,14 @@ datapath.
 Bit    Name          Set when
 =====  ============  ====================================================
 0      FRAME_DONE    a report is produced (or discarded) for a frame
-1      HDR_ERR       a header fails
+1      HDR_ERR       a header fails or times out
 2      LLR_DROP      a frame is dropped on LLR overflow
 3      RPT_DROP      a report is discarded
 4      FALSE_ALARM   a trigger window closes without a training pair
 5      COMMIT_DONE   ``COMMIT_PENDING`` clears
 6      REJECT        a candidate is rejected
 7      NO_STATS      a frame finds no free statistics bank
-8      CAND_DROP     a candidate is dropped while two frames are in flight
+8      CAND_DROP     a candidate is dropped because no frame record is free
 =====  ============  ====================================================
 
 Shadowed configuration
@@ -400,7 +449,9 @@ Offset         Type        Content
                            ``TABLE_BANK`` of the committed configuration does not select
 =============  ==========  ===========================================================
 
-The calibration table is used only while ``CHEST_CTRL.CAL_EN`` is set. The
+The TIA gain and calibration windows behave like shadowed registers: zero
+wait states, byte strobes honoured, bits 31:16 ignored on write and read as
+zero. The calibration table is used only while ``CHEST_CTRL.CAL_EN`` is set. The
 phase at active subcarrier k is interpolated linearly between the entries
 at the two multiples of 8 around k, with a phase of 0 at k = 0, and is
 subtracted from the phase of every received bin before the fine-offset fit.
@@ -455,8 +506,19 @@ still reads the addressed bank         datapath has left that bank, then returns
                                        of the committed configuration does not select
 Third candidate while two frames are   the candidate is dropped, ``CNT_CAND_DROP``
 in flight                              counts it and ``IRQ_STATUS.CAND_DROP`` is set
+Header decided in the clock of its     the decision stands and the deadline has no
+deadline                               effect
 Counter increment and read             the read returns the value before the increment
 =====================================  ===============================================
+
+A LUT window read that meets the datapath gets one wait state for every
+clock in which the datapath reads the addressed bank. The word is read in
+the first clock in which the datapath does not read that bank and returned
+in the clock after it. After a commit that swaps banks, with a sample
+accepted in every clock, the read therefore waits until the last sample of
+the old epoch has passed the LUT, at most about 2,100 clocks. A read of the
+other bank, or a read while the datapath reads neither, takes its usual
+single wait state.
 
 Gain control
 ------------

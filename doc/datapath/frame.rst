@@ -20,11 +20,15 @@ accepted when all of these hold in clock t + 2:
 
 An accepted candidate gives ``frame_start`` in clock t + 3 with
 ``frame_boundary = cand_boundary`` and ``frame_id`` one above the previous one
-(modulo 4, starting at 0 after reset). A rejected candidate leaves no trace.
+(modulo 4, starting at 0 after reset). A candidate that meets the first and
+the third condition but finds no free record (two records in use, or the
+record of the next ``frame_id`` not yet free) is dropped and counted:
+``ev_cand_drop`` pulses in clock t + 3. Any other rejected candidate leaves no
+trace.
 
 The span limit belongs to the newest accepted frame. It is set to B + 4288
 (the end of the header body) when the frame is accepted and moved to the
-frame's ``frame_end_index`` when its header passes. A failed header leaves it
+frame's ``frame_end_index`` when its header passes. A failed or timed-out header leaves it
 at B + 4288. It is cleared by ``flush`` and by an ``ev_llr_drop`` that ends
 the newest frame.
 
@@ -32,11 +36,23 @@ Header decoding
 ~~~~~~~~~~~~~~~
 
 Header LLRs are taken while a record waits for its header. They belong to
-the oldest such record. Sixty-four signed sums S[i] start at zero and add
-``hdr_llr`` at ``hdr_llr_index`` = i without saturation. They are 11 bits
-wide in the DCO build and 10 bits in the ACO build, which holds the C copies
-of -127 to 127 exactly. After ``hdr_llr_last`` the decided header is
-h[63 - i] = 1 when S[i] < 0, else 0, and every S[i] returns to zero.
+the oldest such record. The LLRs of one header arrive in the order of the
+header's data subcarriers, so the j-th LLR taken since the last decision
+(j from 0) belongs to data subcarrier j, and ``hdr_llr_index`` is j mod 64.
+The decoder first removes the scrambling sequence of the interface
+specification (Header): with p[j] the j-th bit of the PN generator from
+seed 0x1A3 (``PVL_HDR_SCRAMBLE_SEED``), the descrambled LLR is::
+
+    L[j] = hdr_llr        when p[j] = 0
+    L[j] = -hdr_llr       when p[j] = 1
+
+Sixty-four signed sums S[i] start at zero and add L[j] at
+``hdr_llr_index`` = i without saturation. They are 11 bits wide in the DCO
+build and 10 bits in the ACO build, which holds the C copies of -127 to 127
+exactly. After ``hdr_llr_last`` the decided header is h[63 - i] = 1 when
+S[i] < 0, else 0, every S[i] returns to zero and the sequence restarts at
+p[0] for the next header. ``flush``, reset and a header timeout (below) also
+clear the sums and restart the sequence.
 
 The CRC register starts at 0xFFFF. For each bit b of h[63] down to h[16],
 f = crc[15] ^ b, crc = (crc << 1) mod 2^16, and crc ^= 0x1021 when f is 1. The
@@ -62,6 +78,27 @@ passes. ``ev_frame_ok`` or ``ev_hdr_err`` pulses in the same clock.
 both modulo 2^32 and both the index of the first raw sample after the part
 of the frame that was received.
 
+Header deadline
+~~~~~~~~~~~~~~~
+
+Every record has the header deadline of the interface specification
+(Header deadline), raw sample B + D. When the oldest record
+that waits for its header sees an ``afe_valid`` sample in clock t whose
+``afe_index`` is at or beyond B + D (signed 32-bit difference), its header
+times out in clock t + 2, unless ``hdr_done`` for that record comes in
+clock t + 2 or earlier. A timeout
+
+* pulses ``ev_hdr_err`` in clock t + 2 and ``frame_end`` three clocks later
+  with ``frame_end_index`` = B + 4288, as for a failed header,
+* finishes the record in clock t + 2 with status HDR_TIMEOUT, so it
+  reports in clock t + 36 with ``fr_header`` zero,
+* ends the frame at the ADC input (see Gap and commit drain),
+* clears the header sums and restarts the scrambling sequence, which
+  discards the header LLRs taken for the record so far.
+
+``hdr_done`` does not pulse on a timeout, because the units after the
+sequencer never began the frame.
+
 Frame end and record
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -70,7 +107,8 @@ clock t when one of these happens:
 
 * ``dm_valid`` and ``dm_last`` with a DATA tag whose frame is this record
   and whose symbol number is N - 1,
-* its header fails (t is the clock of ``hdr_done``).
+* its header fails (t is the clock of ``hdr_done``),
+* its header times out (t is the clock of the timeout).
 
 A finished record stays open for 32 more clocks, so that a late
 ``ev_llr_drop`` or ``fine_valid`` still reaches it, and then ends. A record
@@ -93,7 +131,7 @@ fine offset came.
 =============  =========================================================
 Output         Value at ``fr_valid``
 =============  =========================================================
-fr_status      status bits of the interface specification, bits 15:6
+fr_status      status bits of the interface specification, bits 15:7
                zero, NO_STATS never set here
 fr_timestamp   ``cand_timestamp`` of the accepted candidate
 fr_boundary    ``cand_boundary`` (B)
@@ -108,6 +146,7 @@ last data symbol at the demapper            HDR_OK
 CRC failed                                  CRC_ERR
 CRC passed, field out of range              FIELD_ERR
 ``ev_llr_drop``                             HDR_OK, LLR_DROP
+header deadline passed                      HDR_TIMEOUT
 ``flush`` before the header was decoded     ABORTED
 ``flush`` after a good header               HDR_OK, ABORTED
 ==========================================  ============================
@@ -119,7 +158,7 @@ Gap and commit drain
 ~~~~~~~~~~~~~~~~~~~~
 
 A frame is in flight at the ADC input from ``frame_start`` until its header
-fails, it is dropped or flushed, or an ``afe_valid`` sample carries an
+fails or times out, it is dropped or flushed, or an ``afe_valid`` sample carries an
 ``afe_index`` at or beyond its ``frame_end_index`` (signed 32-bit
 difference). ``gap_open`` is high in clock t + 1 when, in clock t,
 ``rx_enable`` is low, or ``det_busy`` is low, no candidate is being checked
