@@ -7,6 +7,7 @@ module pvl_hdr_decode #(
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     flush,
+    input  wire                     s_abort,
     input  wire                     s_valid,
     input  wire [   `PVL_LLR_W-1:0] s_llr,
     input  wire [              5:0] s_index,
@@ -24,6 +25,8 @@ module pvl_hdr_decode #(
   localparam [15:0] CRC_INIT = 16'hFFFF;
   localparam [3:0] MAX_MOD = 4'd10;
   localparam [10:0] MAX_NSYM = `PVL_MAX_DATA_SYMBOLS;
+  localparam integer PN_W = 9;
+  localparam [PN_W-1:0] PN_SEED = `PVL_HDR_SCRAMBLE_SEED;
 
   // Header fields
   localparam integer VER_MSB = 63;
@@ -51,6 +54,7 @@ module pvl_hdr_decode #(
     end
   endfunction
 
+  reg [PN_W-1:0] pn_reg;
   reg in_valid_reg;
   reg in_last_reg;
   reg [LLR_W-1:0] in_llr_reg;
@@ -67,9 +71,21 @@ module pvl_hdr_decode #(
 
   wire [SUM_W-1:0] llr_extended = {{(SUM_W - LLR_W) {in_llr_reg[LLR_W-1]}}, in_llr_reg};
 
-  // Register the input beat
+  // Step the scrambling sequence once per header LLR
+  wire clear = !rst_n || flush || s_abort;
+  wire scramble_bit = pn_reg[PN_W-1];
+
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (clear || (s_valid && s_last)) begin
+      pn_reg <= PN_SEED;
+    end else if (s_valid) begin
+      pn_reg <= {pn_reg[PN_W-2:0], pn_reg[PN_W-1] ^ pn_reg[4]};
+    end
+  end
+
+  // Register the descrambled input beat
+  always @(posedge clk) begin
+    if (clear) begin
       in_valid_reg <= 1'b0;
       in_last_reg  <= 1'b0;
     end else begin
@@ -79,7 +95,7 @@ module pvl_hdr_decode #(
   end
 
   always @(posedge clk) begin
-    in_llr_reg   <= s_llr;
+    in_llr_reg   <= scramble_bit ? -s_llr : s_llr;
     in_index_reg <= s_index;
   end
 
@@ -90,7 +106,7 @@ module pvl_hdr_decode #(
   generate
     for (g = 0; g < NUM_BITS; g = g + 1) begin : g_sum
       always @(posedge clk) begin
-        if (!rst_n || flush) begin
+        if (clear) begin
           sum_reg[g] <= {SUM_W{1'b0}};
         end else if (decide_reg) begin
           sum_reg[g] <= index_hit[g] ? llr_extended : {SUM_W{1'b0}};
@@ -103,7 +119,7 @@ module pvl_hdr_decode #(
 
   // Decide on the sign of each sum
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (clear) begin
       decide_reg <= 1'b0;
       check_reg  <= 1'b0;
     end else begin
@@ -130,7 +146,7 @@ module pvl_hdr_decode #(
   wire fields_pass = version_pass && mod_pass && nsym_pass;
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (clear) begin
       done_reg        <= 1'b0;
       ok_reg          <= 1'b0;
       crc_error_reg   <= 1'b0;

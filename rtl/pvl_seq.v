@@ -55,7 +55,8 @@ module pvl_seq #(
     output wire [  `PVL_HDR_BITS-1:0] fr_header,
     output wire                       seq_busy,
     output wire                       ev_frame_ok,
-    output wire                       ev_hdr_err
+    output wire                       ev_hdr_err,
+    output wire                       ev_cand_drop
 );
 
   localparam integer NUM_RECORDS = 4;
@@ -64,7 +65,7 @@ module pvl_seq #(
   localparam integer HALF_W = INDEX_W / 2;
   localparam integer STAMP_W = `PVL_TIMEBASE_W;
   localparam integer HDR_W = `PVL_HDR_BITS;
-  localparam integer STATUS_W = 6;
+  localparam integer STATUS_W = 7;
   localparam integer SYMBOL_W = `PVL_SYMNUM_W;
   localparam integer OFFSET_W = 22;
   localparam integer HOLD_W = 5;
@@ -80,14 +81,16 @@ module pvl_seq #(
 
   // Offsets from the first training body
   localparam [OFFSET_W-1:0] HDR_BODY_END = 22'd4288;
+  localparam [HALF_W-1:0] HDR_DEADLINE = 16'd9216;
   localparam [HOLD_W-1:0] END_HOLD_LAST = 5'd31;
 
   // Status bits
-  localparam [STATUS_W-1:0] ST_HDR_OK = 6'b000001 << `PVL_ST_HDR_OK;
-  localparam [STATUS_W-1:0] ST_CRC_ERR = 6'b000001 << `PVL_ST_CRC_ERR;
-  localparam [STATUS_W-1:0] ST_FIELD_ERR = 6'b000001 << `PVL_ST_FIELD_ERR;
-  localparam [STATUS_W-1:0] ST_LLR_DROP = 6'b000001 << `PVL_ST_LLR_DROP;
-  localparam [STATUS_W-1:0] ST_ABORTED = 6'b000001 << `PVL_ST_ABORTED;
+  localparam [STATUS_W-1:0] ST_HDR_OK = 7'b0000001 << `PVL_ST_HDR_OK;
+  localparam [STATUS_W-1:0] ST_CRC_ERR = 7'b0000001 << `PVL_ST_CRC_ERR;
+  localparam [STATUS_W-1:0] ST_FIELD_ERR = 7'b0000001 << `PVL_ST_FIELD_ERR;
+  localparam [STATUS_W-1:0] ST_LLR_DROP = 7'b0000001 << `PVL_ST_LLR_DROP;
+  localparam [STATUS_W-1:0] ST_ABORTED = 7'b0000001 << `PVL_ST_ABORTED;
+  localparam [STATUS_W-1:0] ST_HDR_TIMEOUT = 7'b0000001 << `PVL_ST_HDR_TIMEOUT;
 
   integer                   i;
   integer                   age;
@@ -101,6 +104,7 @@ module pvl_seq #(
   reg     [     HOLD_W-1:0] rec_hold_reg        [0:NUM_RECORDS-1];
   reg     [   STATUS_W-1:0] rec_status_reg      [0:NUM_RECORDS-1];
   reg     [    INDEX_W-1:0] rec_boundary_reg    [0:NUM_RECORDS-1];
+  reg     [    INDEX_W-1:0] rec_deadline_reg    [0:NUM_RECORDS-1];
   reg     [    STAMP_W-1:0] rec_timestamp_reg   [0:NUM_RECORDS-1];
   reg     [           15:0] rec_fine_reg        [0:NUM_RECORDS-1];
   reg     [      HDR_W-1:0] rec_header_reg      [0:NUM_RECORDS-1];
@@ -164,11 +168,13 @@ module pvl_seq #(
   reg [HALF_W-1:0] c1_limit_high_reg;
   reg c1_span_set_reg;
   reg [HALF_W:0] c1_end_low_reg;
+  reg [HALF_W:0] c1_deadline_low_reg;
   reg c2_valid_reg;
   reg [INDEX_W-1:0] c2_boundary_reg;
   reg [STAMP_W-1:0] c2_timestamp_reg;
   reg c2_inside_reg;
   reg [INDEX_W-1:0] c2_limit_reg;
+  reg [INDEX_W-1:0] c2_deadline_reg;
   reg span_set_reg;
   reg [INDEX_W-1:0] span_limit_reg;
   reg [ID_W-1:0] span_id_reg;
@@ -177,9 +183,13 @@ module pvl_seq #(
       {{(HALF_W - 1) {1'b0}}, c1_diff_low_reg[HALF_W]};
   wire [HALF_W-1:0] c1_end_high = c1_boundary_reg[INDEX_W-1:HALF_W] +
       {{(HALF_W - 1) {1'b0}}, c1_end_low_reg[HALF_W]};
+  wire [HALF_W-1:0] c1_deadline_high = c1_boundary_reg[INDEX_W-1:HALF_W] +
+      {{(HALF_W - 1) {1'b0}}, c1_deadline_low_reg[HALF_W]};
 
-  wire accept = c2_valid_reg && !c2_inside_reg && rx_enable && !flush &&
-      in_use_count < MAX_IN_FLIGHT && rec_state_reg[next_id_reg] == REC_FREE;
+  wire record_free = in_use_count < MAX_IN_FLIGHT && rec_state_reg[next_id_reg] == REC_FREE;
+  wire admissible = c2_valid_reg && !c2_inside_reg && rx_enable && !flush;
+  wire accept = admissible && record_free;
+  wire cand_drop = admissible && !record_free;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -197,9 +207,11 @@ module pvl_seq #(
     c1_diff_low_reg   <= {1'b0, cand_boundary[HALF_W-1:0]} - {1'b0, span_limit_reg[HALF_W-1:0]};
     c1_limit_high_reg <= span_limit_reg[INDEX_W-1:HALF_W];
     c1_end_low_reg    <= {1'b0, cand_boundary[HALF_W-1:0]} + {1'b0, HDR_BODY_END[HALF_W-1:0]};
+    c1_deadline_low_reg <= {1'b0, cand_boundary[HALF_W-1:0]} + {1'b0, HDR_DEADLINE};
     c2_boundary_reg   <= c1_boundary_reg;
     c2_timestamp_reg  <= c1_timestamp_reg;
     c2_limit_reg      <= {c1_end_high, c1_end_low_reg[HALF_W-1:0]};
+    c2_deadline_reg   <= {c1_deadline_high, c1_deadline_low_reg[HALF_W-1:0]};
   end
 
   always @(posedge clk) begin
@@ -212,8 +224,50 @@ module pvl_seq #(
     end
   end
 
+  // Header deadline of the oldest record that waits for its header
+  reg               deadline_valid_reg;
+  reg [   ID_W-1:0] deadline_id_reg;
+  reg [INDEX_W-1:0] deadline_index_reg;
+  reg               d1_valid_reg;
+  reg [   ID_W-1:0] d1_id_reg;
+  reg [   HALF_W:0] d1_diff_low_reg;
+  reg [ HALF_W-1:0] d1_index_high_reg;
+  reg [ HALF_W-1:0] d1_deadline_high_reg;
+  reg               timeout_reg;
+  reg [   ID_W-1:0] timeout_id_reg;
+  wire              decode_done;
+  wire              timeout_fire;
+
+  wire [HALF_W-1:0] d1_diff_high = d1_index_high_reg - d1_deadline_high_reg -
+      {{(HALF_W - 1) {1'b0}}, d1_diff_low_reg[HALF_W]};
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      deadline_valid_reg <= 1'b0;
+      d1_valid_reg       <= 1'b0;
+      timeout_reg        <= 1'b0;
+    end else begin
+      deadline_valid_reg <= header_target_valid;
+      d1_valid_reg       <= afe_valid && deadline_valid_reg;
+      timeout_reg        <= d1_valid_reg && !d1_diff_high[HALF_W-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    deadline_id_reg      <= header_target;
+    deadline_index_reg   <= rec_deadline_reg[header_target];
+    d1_id_reg            <= deadline_id_reg;
+    d1_diff_low_reg      <= {1'b0, afe_index[HALF_W-1:0]} - {1'b0, deadline_index_reg[HALF_W-1:0]};
+    d1_index_high_reg    <= afe_index[INDEX_W-1:HALF_W];
+    d1_deadline_high_reg <= deadline_index_reg[INDEX_W-1:HALF_W];
+    timeout_id_reg       <= d1_id_reg;
+  end
+
+  // A decision in the clock of the deadline wins
+  assign timeout_fire = timeout_reg && header_target_valid && header_target == timeout_id_reg &&
+      !decode_done && !flush;
+
   // Header decoder
-  wire             decode_done;
   wire             decode_ok;
   wire             decode_crc_error;
   wire             decode_field_error;
@@ -225,6 +279,7 @@ module pvl_seq #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush),
+      .s_abort      (timeout_fire),
       .s_valid      (hdr_llr_valid && header_target_valid),
       .s_llr        (hdr_llr),
       .s_index      (hdr_llr_index),
@@ -267,7 +322,7 @@ module pvl_seq #(
       e2_valid_reg  <= 1'b0;
       frame_end_reg <= 1'b0;
     end else begin
-      e1_valid_reg  <= decode_done;
+      e1_valid_reg  <= decode_done || timeout_fire;
       e2_valid_reg  <= e1_valid_reg;
       frame_end_reg <= e2_valid_reg;
     end
@@ -347,6 +402,14 @@ module pvl_seq #(
         end
       end
 
+      // End a record whose header missed its deadline
+      if (timeout_fire) begin
+        rec_hdr_known_reg[header_target] <= 1'b1;
+        rec_status_reg[header_target]    <= ST_HDR_TIMEOUT;
+        rec_holding_reg[header_target]   <= 1'b1;
+        rec_hold_reg[header_target]      <= END_HOLD_LAST;
+      end
+
       // Take the fine offset
       if (fine_valid && fine_target_valid) begin
         rec_fine_seen_reg[fine_target] <= 1'b1;
@@ -387,6 +450,7 @@ module pvl_seq #(
   always @(posedge clk) begin
     if (accept) begin
       rec_boundary_reg[next_id_reg]  <= c2_boundary_reg;
+      rec_deadline_reg[next_id_reg]  <= c2_deadline_reg;
       rec_timestamp_reg[next_id_reg] <= c2_timestamp_reg;
       rec_fine_reg[next_id_reg]      <= 16'd0;
       rec_header_reg[next_id_reg]    <= {HDR_W{1'b0}};
@@ -437,6 +501,8 @@ module pvl_seq #(
   end
 
   // Gap, busy and commit drain
+  wire header_fail = (decode_done && !decode_ok) || timeout_fire;
+
   pvl_seq_gap u_gap (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -453,7 +519,7 @@ module pvl_seq #(
       .s_candidate   (cand_valid || c1_valid_reg || c2_valid_reg),
       .s_accept      (accept),
       .s_accept_id   (next_id_reg),
-      .s_fail        (decode_done && !decode_ok),
+      .s_fail        (header_fail),
       .s_fail_id     (header_target),
       .s_drop        (drop_hit),
       .s_drop_id     (drop_target),
@@ -474,14 +540,17 @@ module pvl_seq #(
   reg [        15:0] fr_fine_reg;
   reg [   HDR_W-1:0] fr_header_reg;
   reg                rs_stop_reg;
+  reg                cand_drop_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fr_valid_reg <= 1'b0;
-      rs_stop_reg  <= 1'b0;
+      fr_valid_reg  <= 1'b0;
+      rs_stop_reg   <= 1'b0;
+      cand_drop_reg <= 1'b0;
     end else begin
-      fr_valid_reg <= report_pick_valid;
-      rs_stop_reg  <= ev_llr_drop;
+      fr_valid_reg  <= report_pick_valid;
+      rs_stop_reg   <= ev_llr_drop;
+      cand_drop_reg <= cand_drop;
     end
   end
 
@@ -511,6 +580,7 @@ module pvl_seq #(
   assign fr_fine         = fr_fine_reg;
   assign fr_header       = fr_header_reg;
   assign ev_frame_ok     = decode_done && decode_ok;
-  assign ev_hdr_err      = decode_done && !decode_ok;
+  assign ev_hdr_err      = header_fail;
+  assign ev_cand_drop    = cand_drop_reg;
 
 endmodule

@@ -7,6 +7,9 @@ module pvl_seq_checker (
     input logic                   flush,
     input logic                   hdr_done,
     input logic                   hdr_ok,
+    input logic                   timeout,
+    input logic                   cand_drop,
+    input logic                   frame_start,
     input logic                   frame_end,
     input logic                   ev_frame_ok,
     input logic                   ev_hdr_err,
@@ -27,14 +30,20 @@ module pvl_seq_checker (
   endclocking
   default disable iff (!rst_n);
 
-  // Header decisions
+  // Header decisions and deadlines
   a_frame_end_follows :
-  assert property (hdr_done && !flush ##1 !flush ##1 !flush |=> frame_end);
+  assert property ((hdr_done || timeout) && !flush ##1 !flush ##1 !flush |=> frame_end);
   a_frame_end_cause :
-  assert property (frame_end |-> $past(hdr_done, 3));
+  assert property (frame_end |-> $past(hdr_done || timeout, 3));
   a_header_events :
-  assert property ((ev_frame_ok || ev_hdr_err) |-> hdr_done && (ev_frame_ok != ev_hdr_err) &&
-                                    (ev_frame_ok == hdr_ok));
+  assert property ((ev_frame_ok || ev_hdr_err) |-> (hdr_done || timeout) &&
+                                    (ev_frame_ok != ev_hdr_err) && (ev_frame_ok == (hdr_done && hdr_ok)));
+  a_timeout_alone :
+  assert property (timeout |-> !hdr_done && !flush);
+
+  // A candidate either starts a frame, is dropped for want of a record, or leaves no trace
+  a_cand_drop_alone :
+  assert property (cand_drop |-> !frame_start);
 
   // The header is decoded before the first data symbol reaches the demapper
   a_header_before_data :
@@ -56,6 +65,9 @@ bind pvl_seq pvl_seq_checker u_seq_checker (
     .flush(flush),
     .hdr_done(hdr_done),
     .hdr_ok(hdr_ok),
+    .timeout(timeout_fire),
+    .cand_drop(ev_cand_drop),
+    .frame_start(frame_start),
     .frame_end(frame_end),
     .ev_frame_ok(ev_frame_ok),
     .ev_hdr_err(ev_hdr_err),

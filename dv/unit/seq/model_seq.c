@@ -46,6 +46,19 @@ int model_seq_status(uint64_t header)
     return 1;
 }
 
+/* Bit j of the header scrambling sequence: 9-bit LFSR from seed 0x1A3,
+   output s[8], next state {s[7:0], s[8] ^ s[4]} */
+int model_seq_scramble(int j)
+{
+    unsigned state = 0x1A3;
+    int bit = 0;
+    for (int step = 0; step <= j; step++) {
+        bit = (int)((state >> 8) & 1u);
+        state = ((state << 1) & 0x1FEu) | (((state >> 8) ^ (state >> 4)) & 1u);
+    }
+    return bit;
+}
+
 /* Index of the first raw sample after the received part of the frame */
 unsigned model_seq_end_index(unsigned boundary, uint64_t header)
 {

@@ -6,6 +6,7 @@ module tb_seq;
 
   import "DPI-C" function int model_seq_crc(input longint unsigned header);
   import "DPI-C" function int model_seq_status(input longint unsigned header);
+  import "DPI-C" function int model_seq_scramble(input int j);
   import "DPI-C" function int unsigned model_seq_end_index(
     input int unsigned boundary,
     input longint unsigned header
@@ -20,12 +21,14 @@ module tb_seq;
 `endif
   localparam longint WATCHDOG_CYCLES = 400000;
   localparam int HOLD_DELAY = 34;
+  localparam int HDR_DEADLINE = 9216;
 
   localparam logic [15:0] ST_OK = 16'h0001;
   localparam logic [15:0] ST_CRC = 16'h0002;
   localparam logic [15:0] ST_FIELD = 16'h0004;
   localparam logic [15:0] ST_DROP = 16'h0008;
   localparam logic [15:0] ST_ABORT = 16'h0010;
+  localparam logic [15:0] ST_TIMEOUT = 16'h0040;
 
   // Clock and stimulus
   logic clk = 1'b0;
@@ -76,6 +79,7 @@ module tb_seq;
   wire                        seq_busy;
   wire                        ev_frame_ok;
   wire                        ev_hdr_err;
+  wire                        ev_cand_drop;
 
   pvl_seq #(
       .ACO_BUILD(ACO_BUILD)
@@ -125,7 +129,8 @@ module tb_seq;
       .fr_header      (fr_header),
       .seq_busy       (seq_busy),
       .ev_frame_ok    (ev_frame_ok),
-      .ev_hdr_err     (ev_hdr_err)
+      .ev_hdr_err     (ev_hdr_err),
+      .ev_cand_drop   (ev_cand_drop)
   );
 
   // Cycle count and watchdog
@@ -137,18 +142,40 @@ module tb_seq;
       $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG_CYCLES);
   end
 
-  // Free-running AFE and LUT indexes
+  // Free-running AFE and LUT indexes, which a test can stall or move on
   logic [31:0] afe_next;
   logic [31:0] watch_index;
   longint watch_cycle;
+  logic afe_stall = 1'b0;
+  logic afe_jump = 1'b0;
+  logic [31:0] afe_jump_target;
   always @(negedge clk) begin
-    afe_valid <= 1'b1;
-    afe_index <= afe_next;
-    if (afe_next == watch_index) watch_cycle = cyc;
-    afe_next  <= afe_next + 1;
+    if (afe_jump) begin
+      afe_valid <= 1'b1;
+      afe_index <= afe_jump_target;
+      if (afe_jump_target == watch_index) watch_cycle = cyc;
+      afe_next <= afe_jump_target + 1;
+      afe_jump = 1'b0;
+    end else if (afe_stall) begin
+      afe_valid <= 1'b0;
+      afe_index <= 'x;
+    end else begin
+      afe_valid <= 1'b1;
+      afe_index <= afe_next;
+      if (afe_next == watch_index) watch_cycle = cyc;
+      afe_next <= afe_next + 1;
+    end
     lin_valid <= 1'b1;
     lin_index <= afe_next - 2060;
   end
+
+  // Move the AFE index on to a later sample
+  task automatic jump_afe(input logic [31:0] target);
+    @(posedge clk);
+    afe_jump_target = target;
+    afe_jump = 1'b1;
+    step(2);
+  endtask
 
   // Expected events
   typedef struct {
@@ -180,6 +207,8 @@ module tb_seq;
   report_t exp_report[$];
   longint  exp_drained[$];
   longint  exp_stop[$];
+  longint  exp_timeout[$];
+  longint  exp_cand_drop[$];
 
   // Compare every output event with the next expected one
   always @(posedge clk) begin
@@ -211,9 +240,24 @@ module tb_seq;
             errors++;
           end
         end
-      end else if (ev_frame_ok || ev_hdr_err) begin
-        $error("cycle %0d: header event without hdr_done", cyc);
+      end else if (ev_frame_ok) begin
+        $error("cycle %0d: ev_frame_ok without hdr_done", cyc);
         errors++;
+      end else if (ev_hdr_err) begin
+        if (exp_timeout.size() == 0 || exp_timeout[0] != cyc) begin
+          $error("cycle %0d: unexpected header timeout (next expected %0d)", cyc,
+                 exp_timeout.size() ? exp_timeout[0] : -1);
+          errors++;
+        end
+        if (exp_timeout.size() != 0) void'(exp_timeout.pop_front());
+      end
+      if (ev_cand_drop) begin
+        if (exp_cand_drop.size() == 0 || exp_cand_drop[0] != cyc) begin
+          $error("cycle %0d: unexpected ev_cand_drop (next expected %0d)", cyc,
+                 exp_cand_drop.size() ? exp_cand_drop[0] : -1);
+          errors++;
+        end
+        if (exp_cand_drop.size() != 0) void'(exp_cand_drop.pop_front());
       end
       if (frame_end) begin
         if (exp_end.size() == 0) begin
@@ -279,11 +323,11 @@ module tb_seq;
 
   task automatic check_idle_queues(input string where);
     if (exp_start.size() || exp_header.size() || exp_end.size() || exp_report.size() || exp_drained.size() ||
-        exp_stop.size()) begin
+        exp_stop.size() || exp_timeout.size() || exp_cand_drop.size()) begin
       $error(
-          "%s: expected events missing: start %0d header %0d end %0d report %0d drained %0d stop %0d",
+          "%s: expected events missing: start %0d header %0d end %0d report %0d drained %0d stop %0d timeout %0d drop %0d",
           where, exp_start.size(), exp_header.size(), exp_end.size(), exp_report.size(),
-          exp_drained.size(), exp_stop.size());
+          exp_drained.size(), exp_stop.size(), exp_timeout.size(), exp_cand_drop.size());
       errors++;
       exp_start.delete();
       exp_header.delete();
@@ -291,6 +335,8 @@ module tb_seq;
       exp_report.delete();
       exp_drained.delete();
       exp_stop.delete();
+      exp_timeout.delete();
+      exp_cand_drop.delete();
     end
   endtask
 
@@ -352,6 +398,7 @@ module tb_seq;
     for (int i = 0; i < 64; i++) sums[i] = 0;
     for (int j = 0; j < 64 * COPIES; j++) begin
       int value;
+      int flip = model_seq_scramble(j) ? -1 : 1;
       int sign = h[63-(j%64)] ? -1 : 1;
       if (($urandom % 100) < flip_percent) value = -sign * int'($urandom % 60);
       else value = sign * int'(10 + $urandom % 118);
@@ -362,7 +409,7 @@ module tb_seq;
       end
       @(negedge clk);
       hdr_llr_valid = 1'b1;
-      hdr_llr = 8'(value);
+      hdr_llr = 8'(flip * value);
       hdr_llr_index = 6'(j % 64);
       hdr_llr_last = (j == 64 * COPIES - 1);
       sums[j%64] += value;
@@ -479,6 +526,63 @@ module tb_seq;
     rst_n = 1'b1;
   endtask
 
+  // A candidate that is admissible but finds no free record
+  task automatic candidate_dropped(input logic [31:0] boundary);
+    @(negedge clk);
+    cand_valid = 1'b1;
+    cand_boundary = boundary;
+    cand_timestamp = {$urandom, $urandom};
+    exp_cand_drop.push_back(cyc + 3);
+    @(negedge clk);
+    cand_valid = 1'b0;
+    cand_boundary = 'x;
+  endtask
+
+  // Leave every earlier span behind and return a boundary whose deadline comes in lead samples
+  task automatic deadline_base(input int lead, output logic [31:0] boundary);
+    jump_afe(afe_next + 32'd20000);
+    boundary = afe_next + 32'(lead) - HDR_DEADLINE;
+  endtask
+
+  // Wait until the AFE presents the given index; watch_cycle is its clock
+  task automatic wait_watch(input logic [31:0] index);
+    watch_index = index;
+    watch_cycle = -1;
+    while (watch_cycle < 0) step();
+  endtask
+
+  // Expect the header of a record to time out in clock t + 2
+  task automatic expect_timeout(input logic [1:0] id, input longint sample_cycle);
+    end_t f;
+    exp_timeout.push_back(sample_cycle + 2);
+    f.cycle = sample_cycle + 5;
+    f.index = model_boundary[id] + 4288;
+    exp_end.push_back(f);
+    model_header[id] = 64'd0;
+    model_status[id] = ST_TIMEOUT;
+    model_end[id] = f.index;
+    expect_report(id, sample_cycle + 2 + HOLD_DELAY);
+  endtask
+
+  // Send the first count LLRs of a clean scrambled header, one a clock from the given clock
+  task automatic send_header_at(input logic [63:0] h, input longint first_cycle, input int count);
+    while (cyc < first_cycle) @(negedge clk);
+    if (cyc != first_cycle) begin
+      $error("header start cycle %0d missed, now %0d", first_cycle, cyc);
+      errors++;
+    end
+    for (int j = 0; j < count; j++) begin
+      hdr_llr_valid = 1'b1;
+      hdr_llr = 8'((model_seq_scramble(j) ? -1 : 1) * (h[63-(j%64)] ? -100 : 100));
+      hdr_llr_index = 6'(j % 64);
+      hdr_llr_last = (j == 64 * COPIES - 1);
+      @(negedge clk);
+    end
+    hdr_llr_valid = 1'b0;
+    hdr_llr_last = 1'b0;
+    hdr_llr = 'x;
+  endtask
+
   // Frame with a good header of N symbols, left in its data phase
   task automatic good_frame(input logic [31:0] boundary, input int nsym, output logic [1:0] id);
     logic [63:0] decided;
@@ -542,18 +646,20 @@ module tb_seq;
     check_idle_queues("idle commit");
 
     $display("[%0d] good headers, N = 1, N = 2000 and random N", cyc);
-    base = afe_next - 32'h4000_0000;
     for (int n = 0; n < 6; n++) begin
       automatic int nsym = (n == 0) ? 1 : (n == 1) ? 2000 : 1 + $urandom % 2000;
+      base = afe_next - 32'(2000 + $urandom % 1000);
       good_frame(base, nsym, id_a);
       give_fine(id_a, 16'($urandom), 1'b1);
       give_fine(id_a, 16'($urandom), 1'b0);
-      check_gap(1'b1, "frame passed the ADC long ago");
+      jump_afe(model_end[id_a] + 32'(3000 + $urandom % 100));
+      step(4);
+      check_gap(1'b1, "frame passed the ADC");
       finish_frame(id_a);
       step(40);
       check_idle_queues("good frame");
-      base = model_end[id_a] + 32'(5000 + $urandom % 1000);
     end
+    base = afe_next + 32'd20000;
 
     $display("[%0d] noisy headers", cyc);
     ok_count   = 0;
@@ -617,7 +723,7 @@ module tb_seq;
     step(2);
     candidate(base + 4288, 1'b1, id_b);
     step(2);
-    candidate(base + 9000, 1'b0, id_c);
+    candidate_dropped(base + 9000);
     step(4);
     send_header(make_header(4'd1, 4'd2, 2'd0, 11'd5), id_a, 0, 1'b1, decided);
     step(10);
@@ -774,6 +880,137 @@ module tb_seq;
       check_idle_queues("frame after flush");
       base = base + 32'd100000;
     end
+
+    $display("[%0d] header deadline with no header", cyc);
+    // Move the AFE beyond the span of every earlier frame
+    jump_afe(base + 32'd200000);
+    deadline_base(300, base);
+    candidate(base, 1'b1, id_a);
+    step(5);
+    check_gap(1'b0, "record waiting for its header");
+    wait_watch(base + HDR_DEADLINE);
+    expect_timeout(id_a, watch_cycle);
+    step(2);
+    check_gap(1'b0, "timeout pipeline");
+    step(4);
+    check_gap(1'b1, "header timed out");
+    step(40);
+    check_idle_queues("deadline");
+
+    $display("[%0d] header decided in the clock of its deadline", cyc);
+    for (int late = 0; late < 2; late++) begin
+      automatic logic [63:0] h = make_header(4'd1, 4'd2, 2'd0, 11'd3);
+      automatic longint deadline_cycle;
+      deadline_base(1000, base);
+      candidate(base, 1'b1, id_a);
+      wait_watch(base + HDR_DEADLINE - 600);
+      deadline_cycle = watch_cycle + 600;
+      if (late == 0) begin
+        header_t e;
+        end_t f;
+        e.cycle = deadline_cycle + 2;
+        e.ok = 1'b1;
+        e.bits = h;
+        exp_header.push_back(e);
+        f.cycle = deadline_cycle + 5;
+        f.index = model_seq_end_index(model_boundary[id_a], h);
+        exp_end.push_back(f);
+        model_header[id_a] = h;
+        model_status[id_a] = ST_OK;
+        model_end[id_a] = f.index;
+        send_header_at(h, deadline_cycle - 1 - 64 * COPIES, 64 * COPIES);
+        step(10);
+        finish_frame(id_a);
+      end else begin
+        expect_timeout(id_a, deadline_cycle);
+        send_header_at(h, deadline_cycle - 64 * COPIES, 64 * COPIES);
+      end
+      step(50);
+      check_idle_queues($sformatf("decision at the deadline, late %0d", late));
+    end
+
+    $display("[%0d] timeout in the middle of a header, next header from clean sums", cyc);
+    deadline_base(400, base);
+    candidate(base, 1'b1, id_a);
+    wait_watch(base + HDR_DEADLINE - 200);
+    expect_timeout(id_a, watch_cycle + 200);
+    send_header_at(make_header(4'd1, 4'd9, 2'd0, 11'd4), watch_cycle + 100, 64 * COPIES - 5);
+    step(60);
+    check_idle_queues("timeout in a header");
+    good_frame(afe_next + 32'd1000, 5, id_a);
+    finish_frame(id_a);
+    step(40);
+    check_idle_queues("frame after a timeout");
+
+    $display("[%0d] oldest record times out, the next one takes its header", cyc);
+    deadline_base(500, base);
+    candidate(base, 1'b1, id_a);
+    step(2);
+    candidate(base + 4288, 1'b1, id_b);
+    wait_watch(base + HDR_DEADLINE);
+    expect_timeout(id_a, watch_cycle);
+    step(50);
+    send_header(make_header(4'd1, 4'd7, 2'd1, 11'd6), id_b, 0, 1'b1, decided);
+    step(10);
+    finish_frame(id_b);
+    step(40);
+    check_idle_queues("second record after a timeout");
+
+    $display("[%0d] the deadline counts samples, not clocks", cyc);
+    deadline_base(100, base);
+    candidate(base, 1'b1, id_a);
+    @(negedge clk);
+    afe_stall = 1'b1;
+    step(3000);
+    check_gap(1'b0, "ADC stalled");
+    watch_index = base + HDR_DEADLINE;
+    watch_cycle = -1;
+    afe_stall = 1'b0;
+    while (watch_cycle < 0) step();
+    expect_timeout(id_a, watch_cycle);
+    step(60);
+    check_idle_queues("stall");
+
+    $display("[%0d] commit drain behind a record that times out", cyc);
+    deadline_base(400, base);
+    candidate(base, 1'b1, id_a);
+    step(5);
+    @(negedge clk);
+    cfg_epoch = ~cfg_epoch;
+    step(3);
+    lin_epoch = cfg_epoch;
+    wait_watch(base + HDR_DEADLINE);
+    expect_timeout(id_a, watch_cycle);
+    exp_drained.push_back(watch_cycle + 2 + HOLD_DELAY + 1);
+    step(60);
+    check_idle_queues("drain behind a timeout");
+
+    $display("[%0d] third candidate while two frames are in flight", cyc);
+    base = afe_next + 32'd20000;
+    good_frame(base, 30, id_a);
+    candidate(model_end[id_a], 1'b1, id_b);
+    step(3);
+    candidate(model_end[id_a] + 4287, 1'b0, id_c);
+    step(3);
+    candidate_dropped(model_end[id_a] + 4288);
+    step(1);
+    candidate_dropped(model_end[id_a] + 50000);
+    step(2);
+    rx_enable = 1'b0;
+    candidate(model_end[id_a] + 60000, 1'b0, id_c);
+    step(3);
+    rx_enable = 1'b1;
+    finish_frame(id_a);
+    step(40);
+    send_header(make_header(4'd1, 4'd2, 2'd0, 11'd4), id_b, 0, 1'b1, decided);
+    step(10);
+    candidate(model_end[id_b] + 100, 1'b1, id_c);
+    step(3);
+    finish_frame(id_b);
+    step(40);
+    do_flush('{id_c});
+    step(6);
+    check_idle_queues("third candidate");
 
     $display("[%0d] gap_open timing", cyc);
     begin
