@@ -202,6 +202,19 @@ frame held its record until a soft reset, kept the receiver out of a gap,
 stalled a pending commit and took the next frame's fine offset and header
 as its own.
 
+A transmitter that cuts a frame short shows the case at the pins. Frame 1
+is sent up to the end of its header body (B1 + 4288) with a header that
+passes and announces more data symbols, and the short preamble of frame 2
+follows at once, so B2 = B1 + 5440. Detection decides frame 2 near
+B2 + 1250 = B1 + 6690, before the header of frame 1 is decided near
+B1 + 8218, so frame 2 is accepted against the span limit B1 + 4288. The
+resampler is then still in the data of frame 1, and frame 2 misses its
+deadline at B2 + 9216: frame 1 ends normally after its announced symbols
+and frame 2 reports HDR_TIMEOUT. A third frame cut the same way, at
+B3 = B2 + 5440, is decided near B2 + 6690 while frames 1 and 2 both hold
+their records, so its candidate is dropped and counted in
+``CNT_CAND_DROP``.
+
 When the ADC port stalls, neither the header nor the deadline advances,
 because the sample buffer releases a sample only when one is accepted. The
 header is decided as usual once samples arrive again, and a stall that never
@@ -425,7 +438,9 @@ Offset   Register      Reset       Fields
 0x128    BACKOFF       0x00000008  [5:0] body start before the nominal CP end, samples
 0x12C    SCO_GAINS     0x00400400  [15:0] KP, [31:16] KI (datapath specification)
 0x130    CHEST_CTRL    0x00000002  [2:0] smoothing half-width, [8] CAL_EN
-0x134    CLIP_LEVELS   0x7FFF8000  [15:0] lower rail, [31:16] upper rail, signed
+0x134    CLIP_LEVELS   0x7FFF8000  [15:0] lower rail, [31:16] upper rail, signed,
+                                   LUT output units; the lower rail is not used
+                                   in the ACO build
 0x138    BIAS          0           [15:0] bias level, signed, LUT output units
 0x13C    LLR_SCALE     0x00000100  [15:0] global LLR scale, unsigned Q8.8
 0x140    TABLE_BANK    0           [0] loading-table bank

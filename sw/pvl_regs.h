@@ -110,7 +110,7 @@
 #define PVL_IRQ_REJECT              0x00000040u
 #define PVL_IRQ_NO_STATS            0x00000080u
 #define PVL_IRQ_CAND_DROP           0x00000100u
-#define PVL_IRQ_ALL                 0x000000FFu
+#define PVL_IRQ_ALL                 0x000001FFu
 
 #define PVL_ADC_OFFSET_SHIFT        0
 #define PVL_ADC_OFFSET_MASK         0x00000FFFu
@@ -167,6 +167,7 @@
 #define PVL_CAL_EN_SHIFT            8
 #define PVL_CAL_EN_MASK             0x00000100u
 
+/* Both rails in LUT output units; the ACO build does not use the lower rail */
 #define PVL_CLIP_LOW_SHIFT          0
 #define PVL_CLIP_LOW_MASK           0x0000FFFFu
 #define PVL_CLIP_HIGH_SHIFT         16
@@ -189,6 +190,10 @@
 #define PVL_TIA_GAIN_SHIFT          0
 #define PVL_TIA_GAIN_MASK           0x0000FFFFu
 
+/* Signed phase, 2^16 per turn */
+#define PVL_CAL_PHASE_SHIFT         0
+#define PVL_CAL_PHASE_MASK          0x0000FFFFu
+
 #define PVL_LUT_VALUE_SHIFT         0
 #define PVL_LUT_VALUE_MASK          0x0000FFFFu
 #define PVL_LUT_SLOPE_SHIFT         16
@@ -197,6 +202,18 @@
 /* Loading-table entry e of a word, 4 bits each */
 #define PVL_TABLE_ENTRY_SHIFT(e)    (4u * (e))
 #define PVL_TABLE_ENTRY_MASK(e)     (0xFu << (4u * (e)))
+
+/* Report status, beat 0 bits 15:0 */
+#define PVL_RPT_HDR_OK              0x0001u
+#define PVL_RPT_CRC_ERR             0x0002u
+#define PVL_RPT_FIELD_ERR           0x0004u
+#define PVL_RPT_LLR_DROP            0x0008u
+#define PVL_RPT_ABORTED             0x0010u
+#define PVL_RPT_NO_STATS            0x0020u
+#define PVL_RPT_HDR_TIMEOUT         0x0040u
+
+/* Header deadline after the training boundary B, raw samples */
+#define PVL_HDR_DEADLINE            9216u
 
 /* Field helpers */
 #define PVL_FIELD_GET(value, name)  (((value) & name##_MASK) >> name##_SHIFT)
