@@ -130,8 +130,7 @@ typedef struct {
     int hdr_error;
     int decoy_length;
     int decoy_gap;
-    int overlay_offset;
-    double amplitude;
+    int cut;
     int seq;
     uint64_t header;
     int64_t tx_b;
@@ -217,9 +216,6 @@ static struct {
     uint8_t tables[NUM_TABLES][NHALF];
     segment_t *segments;
     int nsegments;
-    segment_t *overlay;
-    int noverlay;
-    int to_overlay;
     int64_t tx_length;
     double ratio;
     double phase;
@@ -624,7 +620,6 @@ void pvl_model_reset(void)
     initialized = 1;
     free_frames();
     free(model.segments);
-    free(model.overlay);
     free(model.analog);
     free(model.codes);
     free(model.gain_codes);
@@ -659,7 +654,6 @@ void pvl_model_reset(void)
         model.frames[i].nsym = 4;
         model.frames[i].guard = GUARD_MIN;
         model.frames[i].gain = UNITY_GAIN_CODE;
-        model.frames[i].amplitude = 1.0;
     }
     default_tables();
 }
@@ -760,13 +754,11 @@ void pvl_model_set_frame_decoy(int frame, int length, int gap)
     }
 }
 
-void pvl_model_set_frame_overlay(int frame, int offset, double amplitude)
+void pvl_model_set_frame_cut(int frame, int on)
 {
     ensure_init();
-    if (frame >= 0 && frame < MAX_FRAMES) {
-        model.frames[frame].overlay_offset = offset;
-        model.frames[frame].amplitude = amplitude;
-    }
+    if (frame >= 0 && frame < MAX_FRAMES)
+        model.frames[frame].cut = on ? 1 : 0;
 }
 
 void pvl_model_set_table_entry(int table, int k, int bits)
@@ -935,8 +927,7 @@ static int build_frame(int index, uint64_t *rng)
 
 static void add_segment(int64_t start, int64_t length, int64_t body, int frame, int spec)
 {
-    segment_t *s = model.to_overlay ? &model.overlay[model.noverlay++]
-                                    : &model.segments[model.nsegments++];
+    segment_t *s = &model.segments[model.nsegments++];
     s->start = start;
     s->end = start + length;
     s->body = body;
@@ -1076,9 +1067,6 @@ int pvl_model_build(void)
         max_segments += 8 + model.frames[i].nsym;
     model.segments = calloc(max_segments, sizeof(segment_t));
     model.nsegments = 0;
-    free(model.overlay);
-    model.overlay = calloc(max_segments, sizeof(segment_t));
-    model.noverlay = 0;
     int64_t pos = 0;
     add_segment(pos, model.lead_in, 0, -1, -1);
     pos += model.lead_in;
@@ -1086,13 +1074,7 @@ int pvl_model_build(void)
         frame_t *f = &model.frames[i];
         if (build_frame(i, rng))
             return -1;
-
-        /* Send an overlaid frame over the stream, B at the offset from the frame before */
-        int64_t resume = pos;
-        model.to_overlay = i > 0 && f->overlay_offset > 0;
-        if (model.to_overlay)
-            pos = model.frames[i - 1].tx_b + f->overlay_offset - OFS_PREAMBLE;
-        else if (f->decoy_length > 0 && f->decoy_length + f->decoy_gap < f->guard) {
+        if (f->decoy_length > 0 && f->decoy_length + f->decoy_gap < f->guard) {
             int64_t quiet = f->guard - f->decoy_length - f->decoy_gap;
             add_segment(pos, quiet, 0, i, -1);
             add_segment(pos + quiet, f->decoy_length, pos + quiet, i, 3 + f->nsym);
@@ -1100,8 +1082,7 @@ int pvl_model_build(void)
         } else {
             add_segment(pos, f->guard, 0, i, -1);
         }
-        if (!model.to_overlay)
-            pos += f->guard;
+        pos += f->guard;
         add_segment(pos, SYM_LEN, pos + CP_LEN, i, 0);
         f->tx_b = pos + OFS_PREAMBLE;
         pos += SYM_LEN;
@@ -1112,14 +1093,13 @@ int pvl_model_build(void)
         if (f->hdr_error != PVL_HDR_MISSING) {
             add_segment(pos, HDR_SLOT, pos + HDR_EXT, i, 2);
             pos += HDR_SLOT;
-            for (int n = 0; n < f->nsym; n++) {
+
+            /* A cut frame announces its symbols but stops after the header */
+            for (int n = 0; n < f->nsym && !f->cut; n++) {
                 add_segment(pos, SYM_LEN, pos + CP_LEN, i, 3 + n);
                 pos += SYM_LEN;
             }
         }
-        if (model.to_overlay)
-            pos = resume;
-        model.to_overlay = 0;
         f->shift = model.frame_jitter ? rng_uniform(rng) : 0.0;
         double start = raw_of_tx((double)f->tx_b + f->shift) + model.channel_delay;
         f->true_start = start;
@@ -1150,7 +1130,6 @@ int pvl_model_build(void)
     double bias = model.aco ? 0.0 : 0.5;
     double state = led_curve(bias);
     int seg = 0;
-    int over = 0;
     for (int64_t n = 0; n < model.length; n++) {
         double tau = model.phase + (double)n * model.ratio;
         while (seg + 1 < model.nsegments && tau >= (double)model.segments[seg].end)
@@ -1158,17 +1137,8 @@ int pvl_model_build(void)
         double drive = bias;
         const segment_t *segment = &model.segments[seg];
         double shift = segment->frame >= 0 ? model.frames[segment->frame].shift : 0.0;
-        double gain = segment->frame >= 0 ? model.frames[segment->frame].amplitude : 1.0;
         if (tau >= 0)
-            drive = bias + gain * segment_value(segment, tau - shift);
-
-        /* Add an overlaid frame where one is sent */
-        while (over < model.noverlay && tau >= (double)model.overlay[over].end)
-            over++;
-        if (over < model.noverlay && tau >= (double)model.overlay[over].start) {
-            const frame_t *o = &model.frames[model.overlay[over].frame];
-            drive += o->amplitude * segment_value(&model.overlay[over], tau - o->shift);
-        }
+            drive = bias + segment_value(segment, tau - shift);
         if (drive < 0)
             drive = 0;
         if (drive > 1)

@@ -25,7 +25,7 @@ void pvl_model_set_frame_jitter(int on);
 void pvl_model_set_frame_header_error(int frame, int kind);
 void pvl_model_set_frame_decoy(int frame, int length, int gap);
 void pvl_model_set_header_plain(int on);
-void pvl_model_set_frame_overlay(int frame, int offset, double amplitude);
+void pvl_model_set_frame_cut(int frame, int on);
 void pvl_model_set_table_entry(int table, int k, int bits);
 int pvl_model_get_table_entry(int table, int k);
 int pvl_model_build(void);

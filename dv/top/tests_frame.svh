@@ -3,8 +3,7 @@
   import "DPI-C" function real pvl_model_body_papr_db(input int frame, input int symbol);
   import "DPI-C" function real pvl_model_body_clip_fraction(input int frame, input int symbol);
   import "DPI-C" function int pvl_model_fixed_header(input int frame, output longint header);
-  import "DPI-C" function void pvl_model_set_frame_overlay(input int frame, input int offset,
-                                                          input real amplitude);
+  import "DPI-C" function void pvl_model_set_frame_cut(input int frame, input int on);
 
   localparam int HdrMissing = 3;
   localparam int HdrTimeout = 4;
@@ -57,17 +56,16 @@
         frame_llr_mode[2] = LlrNone;
       end
       "top_cand_drop": begin
-        // Frames 1 and 2 are sent over the data of frame 0, 12 dB above it. Frame 1 is
-        // accepted before the header of frame 0 passes, never reaches the resampler and
-        // times out. Frame 2 comes after frame 1 and finds both records in use.
+        // Frames 0 to 2 are cut after their header bodies, each followed at once by the
+        // next. Frame 1 is accepted before the header of frame 0 passes, never reaches the
+        // resampler and times out. Frame 2 is decided while frames 0 and 1 hold their
+        // records. Frame 0 announces five symbols, so its record ends between the two.
         num_frames = 4;
-        pvl_model_set_frame(0, 2, 0, 14, 8704);
-        pvl_model_set_frame(1, 2, 0, 1, 0);
-        pvl_model_set_frame(2, 2, 0, 1, 0);
+        pvl_model_set_frame(0, 2, 0, 5, 8704);
+        pvl_model_set_frame(1, 2, 0, 8, 0);
+        pvl_model_set_frame(2, 2, 0, 8, 0);
         pvl_model_set_frame(3, 4, 0, 2, 8704);
-        pvl_model_set_frame_overlay(0, 0, 0.25);
-        pvl_model_set_frame_overlay(1, 6000, 1.0);
-        pvl_model_set_frame_overlay(2, 6600, 1.0);
+        for (int f = 0; f < 3; f++) pvl_model_set_frame_cut(f, 1);
         frame_judge_hard[0] = 1'b0;
         pvl_model_set_frame_header_error(1, HdrTimeout);
         frame_hdr_error[1] = HdrCrcError;
