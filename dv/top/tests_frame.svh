@@ -238,13 +238,28 @@
     end
   endtask
 
-  // The AFE's ambient belongs to the latest frame start, which can be a frame that was
-  // accepted after this one when frames overlap or a header is pending
+  // Clock in which a frame's report is captured: the end of its last symbol for a good
+  // header, the header decision of the interface specification's table for a failed one,
+  // the deadline for a timeout
+  function automatic longint capture_cycle(input int frame);
+    int status;
+    longint boundary;
+    longint header;
+    int gain_code;
+    longint b = pvl_model_frame_b(frame);
+    void'(pvl_model_report_expect(frame, status, boundary, header, gain_code));
+    if (status == 1 << `PVL_ST_HDR_TIMEOUT) return accept_cycle(b + HdrDeadline);
+    if (status != 1 << `PVL_ST_HDR_OK) return accept_cycle(b + (AcoBuild ? 8152 : 8218));
+    return accept_cycle(pvl_model_frame_end(frame)) + LFix;
+  endfunction
+
+  // The AFE's ambient belongs to the latest frame start before the report is captured,
+  // which can be a later frame when frames are cut short or a header is pending
   function automatic int ambient_source(input int frame);
     int source = frame;
     for (int g = frame + 1; g < num_frames; g++)
       if (frame_rpt_mode[g] != RptNone &&
-          accept_cycle(pvl_model_frame_b(g) + DecideSamples) + DecideClocks < longint'(cycle))
+          accept_cycle(pvl_model_frame_b(g) + DecideSamples) + DecideClocks < capture_cycle(frame))
         source = g;
     return source;
   endfunction
