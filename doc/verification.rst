@@ -224,6 +224,52 @@ top_lut_ambient_step,      as top_lut_curve on ``led_curve_strong_step``, with a
 top_lut_ambient_step_aco   ambient step of 0.05 in the middle of data symbol 2 of
                            frame 0. In addition, every symbol of frame 0 after the
                            step must decide with a bit error rate of at most 2e-3
+top_hdr_missing,           three 16-QAM frames. Frame 1 stops after its training, so
+top_hdr_missing_aco        its header slot holds the guard level. Its report has
+                           ``CRC_ERR`` and the header that the bit-exact chain decodes
+                           from that slot, it sends no LLR beat, and frame 2 after a
+                           full guard is received whole
+top_hdr_timeout,           four frames. Frame 1 stops after its training and frame 2
+top_hdr_timeout_aco        starts 1500 samples later, so it is accepted while the
+                           header of frame 1 is pending and never reaches the
+                           resampler. A commit of ``LLR_SCALE`` is written 2000
+                           samples after B of frame 2. It must stay pending until
+                           the deadline B + 9216 and clear within 2164 samples of it.
+                           Frame 2 reports ``HDR_TIMEOUT`` with header and fine
+                           offset zero and no LLR beat, ``CNT_HDR_ERR`` counts frames
+                           1 and 2, and frame 3 is demapped bit for bit with the new
+                           scale
+top_cand_drop,             frames 0 to 2 are cut after their header bodies, each
+top_cand_drop_aco          followed at once by the next (B spacing 5440). Frame 0
+                           announces five QPSK symbols and passes, frame 1 times out,
+                           and frame 2 is decided while both records are in use: it
+                           gets no report, ``CNT_CAND_DROP`` reads 1, ``IRQ_STATUS``
+                           bit 8 is set and ``CNT_REJECT`` stays 0. The LLRs of frame 0,
+                           demapped from what followed its header, are checked bit for
+                           bit, and frame 3 is clean
+top_hdr_clip,              four QPSK frames at 30 dB on ``clip_five_percent``, whose
+top_hdr_clip_aco           drive clips 5% of the samples over both rails in the DCO
+                           build and 2.5% at the upper rail in the ACO build. Every
+                           header must pass with the bits as sent, and the headers of
+                           the run must clip at least half the intended share
+top_lut_swap,              identity LUT in both banks except entry 1000, which holds a
+top_lut_swap_aco           different word in each bank and lies outside the signal
+                           range. Three commits swap ``LUT_BANK`` 1500 samples before
+                           the end of frames 0 to 2, and back-to-back APB reads of
+                           entry 1000 start 0, 1 and 2 clocks after each commit write.
+                           Every read must return the word of the bank that the
+                           committed select does not use: the old inactive bank
+                           before the swap, the other one from then on, never back,
+                           never another word, with 1 to 2164 wait states
+top_detect_rate_*          200 QPSK frames of one symbol at the minimum guard and
+                           15 dB with a random fractional start, on ``flat``,
+                           ``sco_plus100ppm`` and ``sco_minus100ppm``, in both builds,
+                           with ``XCORR_THRESH`` at its reset value. Every frame must
+                           be detected exactly when the bit-exact detection of the
+                           model detects it, and at most 1% of the frames may be
+                           missed, because a missed frame has no start and the
+                           frame-start target asks for 99% of frames. The
+                           frame-start figures are printed but not judged here
 =========================  ===========================================================
 
 The LUT scenarios program bank 1 with the inverse of the channel's power-current
@@ -256,6 +302,70 @@ the guard ambient whatever ``LUT_EN`` is, so the LUT scenarios judge hard
 decisions only on the frames that pass the LUT, and the frames without it are
 checked by their bit-exact LLRs.
 
+Header scrambling
+-----------------
+
+The model's transmitter sends the header bit h[63 - (j mod 64)] XOR p[j] on
+the j-th data subcarrier, with p from seed 0x1A3, and its bit-exact chain
+flips each header LLR where p[j] is 1 before it sums the copies, so the
+decided header and the report's header field are compared bit for bit.
+``dv/model/check_tx.py`` rebuilds the header symbol with NumPy and measures
+the peak-to-average power ratio of the bipolar body, before the LED and the
+zero clip, over 100 frames in each build. The plain header is the same frame
+sent without scrambling.
+
+=====  ================  =======  ===============  =======
+Build  Body              Median   99th percentile  Worst
+=====  ================  =======  ===============  =======
+DCO    plain header      21.1 dB  24.5 dB          24.5 dB
+DCO    scrambled header  10.0 dB  12.0 dB          12.3 dB
+DCO    QPSK data         10.5 dB  12.4 dB          12.7 dB
+ACO    plain header      17.4 dB  20.8 dB          20.8 dB
+ACO    scrambled header  9.7 dB   11.6 dB          11.9 dB
+ACO    QPSK data         10.0 dB  12.1 dB          12.5 dB
+=====  ================  =======  ===============  =======
+
+Every frame of every model-driven test depends on the scrambling, so the
+model change, the descrambling decoder and the channel estimator's header
+replay must land together. With the decoder's branch merged and the replay
+not yet changed, all existing model-driven frame tests passed apart from
+the register read of ``CNT_CAND_DROP``, which the register file does not map
+yet. The fine offsets matched the bit-exact chain in every test with SCO
+off, and the frame-start counts of ``top_timestamp_*`` were those listed in
+the known issues.
+
+Detection threshold per build
+-----------------------------
+
+The bit-exact detection of the model was run over 200 QPSK frames at 15 dB
+with a random fractional start for a range of ``XCORR_THRESH`` values. Each
+figure is the number of missed frames, and a dash is a value that was not
+run.
+
+=====  ========  ======  ======  ======  ======  ======  ======  ======  ======  ======
+Build  Channel   0x0800  0x1000  0x2000  0x2800  0x3000  0x3800  0x4000  0x5000  0x6000
+=====  ========  ======  ======  ======  ======  ======  ======  ======  ======  ======
+DCO    flat      \-      \-      \-      \-      0       \-      0       0       10
+DCO    +100 ppm  \-      \-      \-      \-      0       \-      0       0       26
+DCO    -100 ppm  \-      \-      \-      \-      0       \-      0       0       16
+ACO    flat      200     0       0       0       7       24      35      \-      \-
+ACO    +100 ppm  200     0       0       0       9       37      59      \-      \-
+ACO    -100 ppm  200     0       0       0       1       24      50      \-      \-
+=====  ========  ======  ======  ======  ======  ======  ======  ======  ======  ======
+
+0x1800 was also run in the ACO build and missed no frame on any of the
+three channels. Both reset values lie inside the range without a miss: the
+DCO value 0x4000 between 0x3000 and 0x5000 (values below 0x3000 were not
+run), the ACO value 0x1800 between 0x1000 and 0x2800. At 0x0800 the ACO
+detection pairs noise marks and misses every frame.
+
+The ``top_detect_rate_*`` tests repeat the measurement at the top. With the
+decoder's branch merged, the DCO build missed none of 200 frames on each
+channel, in agreement with the model. The ACO register file there still
+reset ``XCORR_THRESH`` to 0x4000 and missed 24 (flat), 48 (+100 ppm) and 50
+(-100 ppm) frames that the model at 0x1800 detects, so the three ACO tests
+fail until the reset value changes.
+
 Top-level reset and register tests
 ----------------------------------
 
@@ -267,25 +377,28 @@ random initial state. The scenarios run in this order:
    clock after release, and of the saturated codes presented up to and
    including that clock only the one in the second clock may be counted in
    ``SAT_TOTAL``.
-#. Reset values of every register and TIA table entry, the gain code after
+#. Reset values of every register, TIA table entry and calibration table
+   entry (``XCORR_THRESH`` per build), the gain code after
    reset, access types (SH, RW, RO, W1C, W1S), byte strobes, ``PSLVERR`` on
    unmapped and unaligned addresses with a zero read, one wait state on the
    LUT and table windows and none on registers, refused partial-strobe window
-   writes and loading-table entries above 10.
+   writes and loading-table entries above 10. Calibration entries read back
+   what was written, in bits 15:0.
 #. LUT and table windows in the bank that the committed selects do not use,
    across commits that swap the banks and one that keeps them.
 #. Commits while disabled (taken at once, even with the ADC stalled) and on
    an idle enabled link. With the ADC stalled the commit stays pending, the
    committed ``MANUAL_CODE`` does not reach ``m_gain_code``, and a second
-   ``COMMIT``, shadow writes, TIA writes and window writes get ``PSLVERR``
-   and change nothing. Once samples flow, ``COMMIT_PENDING`` must clear
+   ``COMMIT``, shadow writes, TIA and calibration writes and window writes
+   get ``PSLVERR`` and change nothing. A calibration write before the commit
+   reads back at once from its shadow copy. Once samples flow, ``COMMIT_PENDING`` must clear
    within 2100 clocks and the new gain code appears with one strobe.
 #. A soft reset with a commit pending, and ``SOFT_RESET`` with ``COMMIT`` in
    one write.
 #. Soft reset and disable on an idle link. Every sample presented around the
    request must be accepted, the first APB access after it must complete, and
-   the shadow registers, TIA entries, window contents and ``IRQ_ENABLE`` keep
-   their values.
+   the shadow registers, TIA and calibration entries, window contents and
+   ``IRQ_ENABLE`` keep their values.
 #. A clean frame, then soft reset, disable, and soft reset with a commit
    pending while a frame is in flight. Each frame flushed before its header
    gets one report with the ``ABORTED`` status and sends no LLR beat.
@@ -328,6 +441,13 @@ LLR buffer overflow during a 1024-QAM symbol                   llr_out_directed,
 Report stream stalled across three frames                      stats_report_directed,
                                                                top_rpt_stall
 Header CRC error and header field error                        top_hdr_crc, top_hdr_field
+Header slot without a header                                   top_hdr_missing,
+                                                               top_hdr_missing_aco
+Header deadline passed, with a commit pending                  top_hdr_timeout,
+                                                               top_hdr_timeout_aco
+Third candidate while two records are in use                   top_cand_drop, top_cand_drop_aco
+Header clipped at both rails                                   top_hdr_clip, top_hdr_clip_aco
+LUT window read across a bank swap                             top_lut_swap, top_lut_swap_aco
 Commit inside a short preamble and between frames              top_commit_preamble,
                                                                top_commit_scale
 Slips and inserts around the half-sample boundary              resampler_frames

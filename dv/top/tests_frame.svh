@@ -301,6 +301,7 @@
     int ambient;
     int model_misses = 0;
     logic [31:0] data;
+    logic [31:0] threshold;
     real rate;
     for (int f = rpt_frame; f < num_frames; f++) note_missed_frame(f);
     for (int f = 0; f < num_frames; f++) begin
@@ -314,9 +315,10 @@
         fail($sformatf("frame %0d received, the bit-exact detection misses it", f));
     end
     rate = real'(missed_frames.size()) / num_frames;
+    apb_read(`PVL_REG_XCORR_THRESH, threshold);
     apb_read(`PVL_REG_CNT_FALSE, data);
-    $display("  detection, %s build, channel %s, %.1f dB, XCORR_THRESH 0x%04h at reset: %0d of %0d frames missed (%.1f%%), the model misses %0d, %0d false alarms",
-             AcoBuild ? "ACO" : "DCO", channel_name, snr_db,
+    $display("  detection, %s build, channel %s, %.1f dB, XCORR_THRESH 0x%04h (reset value, specified 0x%04h): %0d of %0d frames missed (%.1f%%), the model misses %0d, %0d false alarms",
+             AcoBuild ? "ACO" : "DCO", channel_name, snr_db, threshold[15:0],
              AcoBuild ? `PVL_XCORR_RESET_ACO : `PVL_XCORR_RESET_DCO, missed_frames.size(),
              num_frames, 100.0 * rate, model_misses, data);
     apb_expect(`PVL_REG_CNT_FRAMES, 32'(num_frames - missed_frames.size()));
