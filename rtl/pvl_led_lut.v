@@ -18,6 +18,7 @@ module pvl_led_lut (
     input  wire [  `PVL_SAMPLE_W-1:0] lutp_fine_gain,
     input  wire                       lut_wr,
     input  wire                       lut_rd,
+    output wire                       lut_rd_ready,
     input  wire [`PVL_LUT_ADDR_W-1:0] lut_addr,
     input  wire [`PVL_LUT_DATA_W-1:0] lut_wdata,
     output wire [`PVL_LUT_DATA_W-1:0] lut_rdata,
@@ -268,9 +269,11 @@ module pvl_led_lut (
 
   // Read the active bank
   // The datapath wins a bank over the window. They meet only in the clocks after a bank
-  // swap, while the register file refuses window writes.
+  // swap, while the register file refuses window writes and holds a window read until
+  // lut_rd_ready.
   assign lut_read = valid_reg[5] && enable_reg[5];
   assign apb_bank = ~cfg_new[`PVL_CFG_LUT_BANK];
+  assign lut_rd_ready = !(lut_read && (bank_reg[5] == apb_bank));
 
   genvar b;
   generate
@@ -302,7 +305,7 @@ module pvl_led_lut (
   endgenerate
 
   always @(posedge clk) begin
-    if (lut_rd) begin
+    if (lut_rd && lut_rd_ready) begin
       apb_read_bank_reg <= apb_bank;
     end
   end

@@ -21,6 +21,8 @@ module pvl_regs #(
     output wire                         cfg_epoch,
     output wire [   `PVL_TIA_BUS_W-1:0] tia_new,
     output wire [   `PVL_TIA_BUS_W-1:0] tia_old,
+    output wire [   `PVL_CAL_BUS_W-1:0] cal_new,
+    output wire [   `PVL_CAL_BUS_W-1:0] cal_old,
     output wire                         rx_enable,
     output wire                         flush,
     output wire                         commit_req,
@@ -28,6 +30,7 @@ module pvl_regs #(
     input  wire                         commit_drained,
     output wire                         lut_wr,
     output wire                         lut_rd,
+    input  wire                         lut_rd_ready,
     output wire [  `PVL_LUT_ADDR_W-1:0] lut_addr,
     output wire [  `PVL_LUT_DATA_W-1:0] lut_wdata,
     input  wire [  `PVL_LUT_DATA_W-1:0] lut_rdata,
@@ -44,6 +47,7 @@ module pvl_regs #(
     input  wire                         ev_false_alarm,
     input  wire                         ev_reject,
     input  wire                         ev_no_stats,
+    input  wire                         ev_cand_drop,
     input  wire                         ev_slip,
     input  wire                         ev_insert,
     input  wire [                 31:0] sat_total,
@@ -62,6 +66,8 @@ module pvl_regs #(
   localparam USED_CFG_W = `PVL_CFG_SCO_EN + 1;
   localparam TIA_BUS_W = `PVL_TIA_BUS_W;
   localparam TIA_W = `PVL_TIA_W;
+  localparam CAL_BUS_W = `PVL_CAL_BUS_W;
+  localparam CAL_W = `PVL_CAL_W;
   localparam ADDR_W = `PVL_APB_ADDR_W;
 
   // CTRL fields
@@ -70,7 +76,7 @@ module pvl_regs #(
   localparam CTRL_COMMIT = 2;
 
   // Interrupt bits
-  localparam IRQ_W = 8;
+  localparam IRQ_W = 9;
   localparam IRQ_FRAME_DONE = 0;
   localparam IRQ_HDR_ERR = 1;
   localparam IRQ_LLR_DROP = 2;
@@ -79,9 +85,10 @@ module pvl_regs #(
   localparam IRQ_COMMIT_DONE = 5;
   localparam IRQ_REJECT = 6;
   localparam IRQ_NO_STATS = 7;
+  localparam IRQ_CAND_DROP = 8;
 
   // Event counters
-  localparam COUNTERS = 9;
+  localparam COUNTERS = 10;
   localparam COUNT_FRAMES = 0;
   localparam COUNT_HDR_ERR = 1;
   localparam COUNT_LLR_DROP = 2;
@@ -91,6 +98,7 @@ module pvl_regs #(
   localparam COUNT_NO_STATS = 6;
   localparam COUNT_SLIPS = 7;
   localparam COUNT_INSERTS = 8;
+  localparam COUNT_CAND_DROP = 9;
   localparam HALF_W = 16;
   localparam [HALF_W-1:0] HALF_BELOW_MAX = 16'hFFFE;
 
@@ -99,6 +107,7 @@ module pvl_regs #(
   localparam TABLE_ENTRIES_PER_WORD = 8;
 
   localparam [15:0] TIA_RESET = 16'h4000;
+  localparam [15:0] CAL_RESET = 16'h0000;
   localparam [15:0] L_FIX = `PVL_L_FIX;
 
   // Reset values of the shadowed registers
@@ -108,7 +117,9 @@ module pvl_regs #(
   localparam [31:0] RESET_AGC_TARGET = 32'h0000_0800;
   localparam [31:0] RESET_AGC_LIMITS = 32'h0010_3F00;
   localparam [31:0] RESET_DET_THRESH = 32'h4000_8000;
-  localparam [31:0] RESET_XCORR_THRESH = 32'h0000_4000;
+  localparam [31:0] RESET_XCORR_THRESH = {
+    16'h0000, (ACO_BUILD != 0) ? `PVL_XCORR_RESET_ACO : `PVL_XCORR_RESET_DCO
+  };
   localparam [31:0] RESET_LUT_CTRL = 32'h0000_0000;
   localparam [31:0] RESET_LUT_BIAS = 32'h0000_8000;
   localparam [31:0] RESET_FINE_REF = 32'h0000_0800;
@@ -274,6 +285,7 @@ module pvl_regs #(
   wire              in_lut_window;
   wire              in_table_window;
   wire              in_tia_window;
+  wire              in_cal_window;
   wire              in_window;
   wire              is_shadow;
   wire              is_ctrl;
@@ -281,14 +293,17 @@ module pvl_regs #(
   wire              is_irq_enable;
   wire              is_read_only;
   wire [       5:0] tia_index;
+  wire [       5:0] cal_index;
 
   assign address = s_apb_paddr;
   assign aligned = (address[1:0] == 2'b00);
   assign in_lut_window = aligned && (address[15:12] == 4'h4);
   assign in_table_window = aligned && (address[15:10] == 6'b1000_00);
   assign in_tia_window = aligned && (address[15:8] == 8'h02);
+  assign in_cal_window = aligned && (address[15:8] == 8'h03);
   assign in_window = in_lut_window || in_table_window;
   assign tia_index = address[7:2];
+  assign cal_index = address[7:2];
   assign is_ctrl = (address == `PVL_REG_CTRL);
   assign is_irq_status = (address == `PVL_REG_IRQ_STATUS);
   assign is_irq_enable = (address == `PVL_REG_IRQ_ENABLE);
@@ -301,7 +316,8 @@ module pvl_regs #(
       `PVL_REG_CNT_LLR_DROP, `PVL_REG_CNT_RPT_DROP, `PVL_REG_CNT_FALSE, `PVL_REG_CNT_REJECT,
       `PVL_REG_CNT_NO_STATS, `PVL_REG_SAT_TOTAL, `PVL_REG_SAT_FRAME, `PVL_REG_SLIPS,
       `PVL_REG_INSERTS, `PVL_REG_GAIN_NOW, `PVL_REG_BACKGROUND, `PVL_REG_AMBIENT,
-      `PVL_REG_SCO_RATE, `PVL_REG_FINE_OFFSET, `PVL_REG_STAMP_LO, `PVL_REG_STAMP_HI:
+      `PVL_REG_SCO_RATE, `PVL_REG_FINE_OFFSET, `PVL_REG_STAMP_LO, `PVL_REG_STAMP_HI,
+      `PVL_REG_CNT_CAND_DROP:
       is_read_only_decode = 1'b1;
       default: is_read_only_decode = 1'b0;
     endcase
@@ -310,7 +326,7 @@ module pvl_regs #(
 
   wire mapped;
   assign mapped = is_read_only || is_ctrl || is_irq_status || is_irq_enable || is_shadow
-      || in_tia_window || in_window;
+      || in_tia_window || in_cal_window || in_window;
 
   // Byte-lane mask of the write
   wire [31:0] strobe_mask;
@@ -332,6 +348,9 @@ module pvl_regs #(
   reg  [      TIA_BUS_W-1:0] tia_shadow_reg;
   reg  [      TIA_BUS_W-1:0] tia_new_reg;
   reg  [      TIA_BUS_W-1:0] tia_old_reg;
+  reg  [      CAL_BUS_W-1:0] cal_shadow_reg;
+  reg  [      CAL_BUS_W-1:0] cal_new_reg;
+  reg  [      CAL_BUS_W-1:0] cal_old_reg;
   reg  [          IRQ_W-1:0] irq_status_reg;
   reg  [          IRQ_W-1:0] irq_enable_reg;
   reg                        irq_reg;
@@ -364,14 +383,21 @@ module pvl_regs #(
 
   assign access_error = !mapped
       || (s_apb_pwrite && (is_read_only
-      || ((is_shadow || in_tia_window || in_window) && pending_reg)
+      || ((is_shadow || in_tia_window || in_cal_window || in_window) && pending_reg)
       || (write_commit && pending_reg)
       || (in_window && (s_apb_pstrb != 4'hF))
       || (in_table_window && table_entry_too_large)));
 
-  // Windows take one wait state, registers none
+  // Windows take one wait state, registers none. A LUT read repeats its strobe
+  // while the datapath reads the addressed bank, and completes in the clock
+  // after the LUT has taken it.
+  wire window_start;
+  wire lut_read_held;
+
   assign complete = access && (!in_window || window_wait_reg);
   assign register_write = complete && s_apb_pwrite && !access_error;
+  assign window_start = access && in_window && !window_wait_reg && !access_error;
+  assign lut_read_held = window_start && in_lut_window && !s_apb_pwrite && !lut_rd_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -379,13 +405,11 @@ module pvl_regs #(
       window_wait_reg <= 1'b0;
     end else begin
       active_reg <= 1'b1;
-      window_wait_reg <= access && in_window && !window_wait_reg;
+      window_wait_reg <= access && in_window && !window_wait_reg && !lut_read_held;
     end
   end
 
   // Window strobes in the first access clock
-  wire window_start;
-  assign window_start = access && in_window && !window_wait_reg && !access_error;
   assign lut_wr = window_start && in_lut_window && s_apb_pwrite;
   assign lut_rd = window_start && in_lut_window && !s_apb_pwrite;
   assign tbl_wr = window_start && in_table_window && s_apb_pwrite;
@@ -428,6 +452,8 @@ module pvl_regs #(
       cfg_old_reg <= CFG_RESET;
       tia_new_reg <= {`PVL_TIA_ENTRIES{TIA_RESET}};
       tia_old_reg <= {`PVL_TIA_ENTRIES{TIA_RESET}};
+      cal_new_reg <= {`PVL_CAL_ENTRIES{CAL_RESET}};
+      cal_old_reg <= {`PVL_CAL_ENTRIES{CAL_RESET}};
     end else begin
       enable_reg <= enable_next;
       flush_reg  <= request_flush;
@@ -450,6 +476,8 @@ module pvl_regs #(
         cfg_new_reg <= shadow_reg;
         tia_old_reg <= tia_new_reg;
         tia_new_reg <= tia_shadow_reg;
+        cal_old_reg <= cal_new_reg;
+        cal_new_reg <= cal_shadow_reg;
       end
     end
   end
@@ -457,14 +485,17 @@ module pvl_regs #(
   // Shadow copies
   wire [31:0] shadow_view;
   wire [31:0] tia_view;
+  wire [31:0] cal_view;
 
   assign shadow_view = load_field(shadow_reg[USED_CFG_W-1:0], address);
   assign tia_view = {{(32 - TIA_W) {1'b0}}, tia_shadow_reg[tia_index*TIA_W+:TIA_W]};
+  assign cal_view = {{(32 - CAL_W) {1'b0}}, cal_shadow_reg[cal_index*CAL_W+:CAL_W]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       shadow_reg <= CFG_RESET;
       tia_shadow_reg <= {`PVL_TIA_ENTRIES{TIA_RESET}};
+      cal_shadow_reg <= {`PVL_CAL_ENTRIES{CAL_RESET}};
     end else if (register_write) begin
       if (is_shadow) begin
         shadow_reg <= store_field(shadow_reg, address,
@@ -473,6 +504,10 @@ module pvl_regs #(
       if (in_tia_window) begin
         tia_shadow_reg[tia_index*TIA_W+:TIA_W] <= (tia_view[TIA_W-1:0] & ~strobe_mask[TIA_W-1:0])
             | (s_apb_pwdata[TIA_W-1:0] & strobe_mask[TIA_W-1:0]);
+      end
+      if (in_cal_window) begin
+        cal_shadow_reg[cal_index*CAL_W+:CAL_W] <= (cal_view[CAL_W-1:0] & ~strobe_mask[CAL_W-1:0])
+            | (s_apb_pwdata[CAL_W-1:0] & strobe_mask[CAL_W-1:0]);
       end
     end
   end
@@ -490,6 +525,7 @@ module pvl_regs #(
   assign irq_events[IRQ_COMMIT_DONE] = commit_done;
   assign irq_events[IRQ_REJECT] = ev_reject;
   assign irq_events[IRQ_NO_STATS] = ev_no_stats;
+  assign irq_events[IRQ_CAND_DROP] = ev_cand_drop;
   assign irq_clear = (register_write && is_irq_status) ? (s_apb_pwdata[IRQ_W-1:0] & strobe_mask[IRQ_W-1:0]) : {IRQ_W{1'b0}};
   assign irq_status_next = (irq_status_reg & ~irq_clear) | irq_events;
 
@@ -536,6 +572,7 @@ module pvl_regs #(
   assign count_events[COUNT_NO_STATS] = ev_no_stats;
   assign count_events[COUNT_SLIPS] = ev_slip;
   assign count_events[COUNT_INSERTS] = ev_insert;
+  assign count_events[COUNT_CAND_DROP] = ev_cand_drop;
 
   always @(posedge clk) begin
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
@@ -563,6 +600,8 @@ module pvl_regs #(
       read_mux = shadow_view;
     end else if (in_tia_window) begin
       read_mux = tia_view;
+    end else if (in_cal_window) begin
+      read_mux = cal_view;
     end else begin
       case (address)
         `PVL_REG_ID: read_mux = `PVL_ID_VALUE;
@@ -593,6 +632,8 @@ module pvl_regs #(
         `PVL_REG_FINE_OFFSET: read_mux = {{16{fine_offset_reg[15]}}, fine_offset_reg};
         `PVL_REG_STAMP_LO: read_mux = stamp_reg[31:0];
         `PVL_REG_STAMP_HI: read_mux = stamp_reg[63:32];
+        `PVL_REG_CNT_CAND_DROP:
+        read_mux = {count_high_reg[COUNT_CAND_DROP], count_low_reg[COUNT_CAND_DROP]};
         default: read_mux = 32'd0;
       endcase
     end
@@ -629,6 +670,8 @@ module pvl_regs #(
   assign cfg_epoch = epoch_reg;
   assign tia_new = tia_new_reg;
   assign tia_old = tia_old_reg;
+  assign cal_new = cal_new_reg;
+  assign cal_old = cal_old_reg;
   assign rx_enable = enable_reg;
   assign flush = flush_reg;
   assign commit_req = pending_reg && !taken_reg;

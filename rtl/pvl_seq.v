@@ -404,10 +404,10 @@ module pvl_seq #(
 
       // End a record whose header missed its deadline
       if (timeout_fire) begin
-        rec_hdr_known_reg[header_target] <= 1'b1;
-        rec_status_reg[header_target]    <= ST_HDR_TIMEOUT;
-        rec_holding_reg[header_target]   <= 1'b1;
-        rec_hold_reg[header_target]      <= END_HOLD_LAST;
+        rec_hdr_known_reg[timeout_id_reg] <= 1'b1;
+        rec_status_reg[timeout_id_reg]    <= ST_HDR_TIMEOUT;
+        rec_holding_reg[timeout_id_reg]   <= 1'b1;
+        rec_hold_reg[timeout_id_reg]      <= END_HOLD_LAST;
       end
 
       // Take the fine offset

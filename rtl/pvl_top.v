@@ -54,6 +54,11 @@ module pvl_top #(
   wire                           cfg_epoch;
   wire [`PVL_TIA_BUS_W-1:0]      tia_new;
   wire [`PVL_TIA_BUS_W-1:0]      tia_old;
+  // The channel estimator does not take the calibration table yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`PVL_CAL_BUS_W-1:0]      cal_new;
+  wire [`PVL_CAL_BUS_W-1:0]      cal_old;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                           rx_enable;
   wire                           flush;
   wire                           commit_req;
@@ -64,6 +69,7 @@ module pvl_top #(
   // RAM windows
   wire                           lut_wr;
   wire                           lut_rd;
+  wire                           lut_rd_ready;
   wire [`PVL_LUT_ADDR_W-1:0]     lut_addr;
   wire [`PVL_LUT_DATA_W-1:0]     lut_wdata;
   wire [`PVL_LUT_DATA_W-1:0]     lut_rdata;
@@ -130,6 +136,7 @@ module pvl_top #(
   wire                           seq_busy;
   wire                           ev_frame_ok;
   wire                           ev_hdr_err;
+  wire                           ev_cand_drop;
 
   // Resampler and SCO
   wire                           body_valid;
@@ -240,6 +247,8 @@ module pvl_top #(
       .cfg_epoch       (cfg_epoch),
       .tia_new         (tia_new),
       .tia_old         (tia_old),
+      .cal_new         (cal_new),
+      .cal_old         (cal_old),
       .rx_enable       (rx_enable),
       .flush           (flush),
       .commit_req      (commit_req),
@@ -247,6 +256,7 @@ module pvl_top #(
       .commit_drained  (commit_drained),
       .lut_wr          (lut_wr),
       .lut_rd          (lut_rd),
+      .lut_rd_ready    (lut_rd_ready),
       .lut_addr        (lut_addr),
       .lut_wdata       (lut_wdata),
       .lut_rdata       (lut_rdata),
@@ -258,6 +268,7 @@ module pvl_top #(
       .seq_busy        (seq_busy),
       .ev_frame_ok     (ev_frame_ok),
       .ev_hdr_err      (ev_hdr_err),
+      .ev_cand_drop    (ev_cand_drop),
       .ev_llr_drop     (ev_llr_drop),
       .ev_rpt_discard  (ev_rpt_discard),
       .ev_false_alarm  (det_false_alarm),
@@ -354,6 +365,7 @@ module pvl_top #(
       .lutp_fine_gain  (lutp_fine_gain),
       .lut_wr          (lut_wr),
       .lut_rd          (lut_rd),
+      .lut_rd_ready    (lut_rd_ready),
       .lut_addr        (lut_addr),
       .lut_wdata       (lut_wdata),
       .lut_rdata       (lut_rdata),
@@ -437,7 +449,8 @@ module pvl_top #(
       .fr_header       (fr_header),
       .seq_busy        (seq_busy),
       .ev_frame_ok     (ev_frame_ok),
-      .ev_hdr_err      (ev_hdr_err)
+      .ev_hdr_err      (ev_hdr_err),
+      .ev_cand_drop    (ev_cand_drop)
   );
 
   // Resampler

@@ -9,7 +9,13 @@ module pvl_led_lut_checker (
     input logic       lutp_valid,
     input logic [2:0] queue_level,
     input logic       queue_push,
-    input logic       queue_pop
+    input logic       queue_pop,
+    input logic       lut_wr,
+    input logic       lut_rd,
+    input logic       lut_rd_ready,
+    input logic       datapath_read,
+    input logic       datapath_bank,
+    input logic       apb_bank
 );
 
   localparam LATENCY = `PVL_LAT_LUT;
@@ -39,6 +45,21 @@ module pvl_led_lut_checker (
   assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> $past(s_valid, LATENCY))
   else $error("LUT output without an input");
 
+  // The window and the datapath never share a bank in one clock
+  wire datapath_in_apb_bank = datapath_read && (datapath_bank == apb_bank);
+
+  assert property (@(posedge clk) disable iff (!rst_n) lut_rd && lut_rd_ready |-> !datapath_in_apb_bank)
+  else $error("LUT window read taken while the datapath reads that bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lut_rd && !lut_rd_ready |-> datapath_in_apb_bank)
+  else $error("LUT window read held while the datapath leaves that bank alone");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lut_wr |-> !datapath_in_apb_bank)
+  else $error("LUT window write while the datapath reads that bank");
+
+  // Held window reads are visible in coverage
+  cover property (@(posedge clk) disable iff (!rst_n) lut_rd && !lut_rd_ready);
+
   // Dropped entries are visible in coverage
   cover property (@(posedge clk) disable iff (!rst_n) lutp_valid && !queue_push);
 
@@ -52,5 +73,11 @@ bind pvl_led_lut pvl_led_lut_checker u_led_lut_checker (
     .lutp_valid (lutp_valid),
     .queue_level(queue_level_reg),
     .queue_push (queue_push),
-    .queue_pop  (queue_pop)
+    .queue_pop  (queue_pop),
+    .lut_wr     (lut_wr),
+    .lut_rd     (lut_rd),
+    .lut_rd_ready(lut_rd_ready),
+    .datapath_read(lut_read),
+    .datapath_bank(bank_reg[5]),
+    .apb_bank   (apb_bank)
 );

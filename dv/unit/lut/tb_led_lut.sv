@@ -23,6 +23,7 @@ module tb_led_lut;
   logic [  `PVL_SAMPLE_W-1:0] lutp_fine_gain;
   logic                       lut_wr;
   logic                       lut_rd;
+  logic                       lut_rd_ready;
   logic [`PVL_LUT_ADDR_W-1:0] lut_addr;
   logic [`PVL_LUT_DATA_W-1:0] lut_wdata;
   logic [`PVL_LUT_DATA_W-1:0] lut_rdata;
@@ -48,6 +49,7 @@ module tb_led_lut;
       .lutp_fine_gain (lutp_fine_gain),
       .lut_wr         (lut_wr),
       .lut_rd         (lut_rd),
+      .lut_rd_ready   (lut_rd_ready),
       .lut_addr       (lut_addr),
       .lut_wdata      (lut_wdata),
       .lut_rdata      (lut_rdata),
@@ -93,8 +95,21 @@ module tb_led_lut;
   int errors = 0;
   int checked = 0;
   int activations = 0;
-  int read_due = -1;
-  logic [31:0] read_expect;
+  typedef struct {
+    int          due;
+    logic [31:0] word;
+  } read_t;
+  read_t read_queue[$];
+  bit read_taken = 1'b0;
+  int reads_taken = 0;
+  int reads_held = 0;
+
+  // Bank read by the datapath in each of the last clocks, newest first
+  typedef struct {
+    logic       read;
+    logic       bank;
+  } bank_use_t;
+  bank_use_t bank_use[8];
 
   // Stimulus state
   logic [31:0] next_index = 32'hFFFF_F000;
@@ -132,7 +147,8 @@ module tb_led_lut;
     pending.present = 1'b0;
     active_background = 16'd0;
     active_fine_gain = 16'h4000;
-    read_due = -1;
+    read_queue.delete();
+    foreach (bank_use[k]) bank_use[k].read = 1'b0;
   endtask
 
   // Reference model, clocked on the inputs of each clock
@@ -184,10 +200,33 @@ module tb_led_lut;
       end
       if (flush) queue_model.delete();
 
+      // The datapath reads the bank of a sample five clocks after it is presented, and a
+      // window read waits exactly while that bank is the window's bank
+      begin
+        logic window_bank;
+        logic expect_ready;
+        window_bank = ~cfg_new[`PVL_CFG_LUT_BANK];
+        expect_ready = !(bank_use[4].read && bank_use[4].bank == window_bank);
+        if (lut_rd_ready !== expect_ready) begin
+          $error("cycle %0d: lut_rd_ready %b, expected %b", cycle, lut_rd_ready, expect_ready);
+          errors++;
+        end
+        for (int k = 7; k > 0; k--) bank_use[k] = bank_use[k-1];
+        bank_use[0].read = s_valid && epoch_cfg[s_epoch][`PVL_CFG_LUT_EN];
+        bank_use[0].bank = epoch_cfg[s_epoch][`PVL_CFG_LUT_BANK];
+      end
+
       // Window accesses
-      if (lut_rd) begin
-        read_due = cycle + 1;
-        read_expect = bank_model[~cfg_new[`PVL_CFG_LUT_BANK]][lut_addr];
+      read_taken = 1'b0;
+      if (lut_rd && lut_rd_ready) begin
+        read_t r;
+        r.due = cycle + 1;
+        r.word = bank_model[~cfg_new[`PVL_CFG_LUT_BANK]][lut_addr];
+        read_queue.push_back(r);
+        read_taken = 1'b1;
+        reads_taken++;
+      end else if (lut_rd) begin
+        reads_held++;
       end
       if (lut_wr) bank_model[~cfg_new[`PVL_CFG_LUT_BANK]][lut_addr] = lut_wdata;
     end
@@ -196,9 +235,13 @@ module tb_led_lut;
   // Output checker
   always @(posedge clk) begin
     if (rst_n) begin
-      if (read_due == cycle && lut_rdata !== read_expect) begin
-        $error("window read in cycle %0d: got %h, expected %h", cycle, lut_rdata, read_expect);
-        errors++;
+      if (read_queue.size() != 0 && read_queue[0].due == cycle) begin
+        read_t r;
+        r = read_queue.pop_front();
+        if (lut_rdata !== r.word) begin
+          $error("window read in cycle %0d: got %h, expected %h", cycle, lut_rdata, r.word);
+          errors++;
+        end
       end
       while (expect_queue.size() != 0 && expect_queue[0].due < cycle) begin
         $error("output due in cycle %0d is missing", expect_queue[0].due);
@@ -254,6 +297,21 @@ module tb_led_lut;
     flush = 1'b0;
   endtask
 
+  // One window read as the register file makes it: the strobe repeats until the LUT takes it
+  task automatic window_read(input logic [9:0] address, output int waits);
+    waits = 0;
+    forever begin
+      drive_clock(1'b0, 1'b1, address, 32'd0);
+      if (read_taken) break;
+      waits++;
+      if (waits > 5000) begin
+        $error("window read of %h never taken", address);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
   task automatic run_clocks(input int count);
     repeat (count) drive_clock(1'b0, 1'b0, 10'd0, 32'd0);
   endtask
@@ -275,7 +333,10 @@ module tb_led_lut;
     a = $urandom_range(2000, 200);
     b = $urandom_range(400);
     for (int i = 0; i < ENTRIES; i++) drive_clock(1'b1, 1'b0, 10'(i), curve_word(kind, i, a, b));
-    for (int i = 0; i < 64; i++) drive_clock(1'b0, 1'b1, 10'($urandom_range(ENTRIES - 1)), 32'd0);
+    for (int i = 0; i < 64; i++) begin
+      int waits;
+      window_read(10'($urandom_range(ENTRIES - 1)), waits);
+    end
   endtask
 
   // Commit a new configuration, with the stream switching epoch a few clocks later
@@ -350,7 +411,10 @@ module tb_led_lut;
       end
       for (int k = 0; k < 100; k++)
       drive_clock($urandom_range(1), 1'b0, 10'($urandom()), $urandom());
-      for (int k = 0; k < 20; k++) drive_clock(1'b0, 1'b1, 10'($urandom()), 32'd0);
+      for (int k = 0; k < 20; k++) begin
+        int waits;
+        window_read(10'($urandom()), waits);
+      end
       if ($urandom_range(2) == 0) begin
         commit($urandom_range(5) != 0, ~cfg_new[`PVL_CFG_LUT_BANK], 16'($urandom()));
       end else begin
@@ -363,6 +427,41 @@ module tb_led_lut;
         apply_reset($urandom_range(5, 1));
       end
     end
+
+    $display("tb_led_lut: window reads in every clock around bank swaps");
+    for (int swap = 0; swap < 12; swap++) begin
+      logic [`PVL_CFG_W-1:0] cfg;
+      int lead;
+      int held_before;
+      logic [9:0] address;
+      valid_percent = (swap % 3 == 2) ? 70 : 100;
+      cfg = cfg_new;
+      cfg[`PVL_CFG_LUT_EN] = (swap % 4 != 3);
+      cfg[`PVL_CFG_LUT_BANK] = ~cfg_new[`PVL_CFG_LUT_BANK];
+      address = 10'($urandom());
+      held_before = reads_held;
+      // Reads before the swap
+      for (int k = 0; k < 20; k++) begin
+        drive_clock(1'b0, 1'b1, address, 32'd0);
+        if (read_taken) address = 10'($urandom());
+      end
+      cfg_old = cfg_new;
+      cfg_new = cfg;
+      cfg_epoch = ~cfg_epoch;
+      epoch_cfg[cfg_epoch] = cfg;
+      // Old-epoch samples keep coming for a while, then the stream switches
+      lead = $urandom_range(30, 1);
+      for (int k = 0; k < lead + LATENCY + 20; k++) begin
+        if (k == lead) stream_epoch = cfg_epoch;
+        drive_clock(1'b0, 1'b1, address, 32'd0);
+        if (read_taken) address = 10'($urandom());
+      end
+      if (valid_percent == 100 && epoch_cfg[~cfg_epoch][`PVL_CFG_LUT_EN] && reads_held == held_before) begin
+        $error("swap %0d: no window read was held after the swap", swap);
+        errors++;
+      end
+    end
+    $display("tb_led_lut: %0d window reads taken, %0d clocks held", reads_taken, reads_held);
 
     $display("tb_led_lut: back-to-back entries");
     valid_percent = 100;

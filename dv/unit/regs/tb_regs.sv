@@ -8,6 +8,9 @@ module tb_regs #(
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int CFG_W = `PVL_CFG_W;
   localparam int TIA_BUS_W = `PVL_TIA_BUS_W;
+  localparam int CAL_BUS_W = `PVL_CAL_BUS_W;
+  localparam int COUNTER_COUNT = 10;
+  localparam logic [15:0] XCORR_RESET = (ACO_BUILD != 0) ? 16'h1800 : 16'h4000;
   localparam int SHADOW_COUNT = 18;
   localparam int IRQ_COMMIT_DONE = 5;
 
@@ -32,6 +35,8 @@ module tb_regs #(
   logic cfg_epoch;
   logic [TIA_BUS_W-1:0] tia_new;
   logic [TIA_BUS_W-1:0] tia_old;
+  logic [CAL_BUS_W-1:0] cal_new;
+  logic [CAL_BUS_W-1:0] cal_old;
   logic rx_enable;
   logic flush;
   logic commit_req;
@@ -41,6 +46,8 @@ module tb_regs #(
   // Windows
   logic lut_wr;
   logic lut_rd;
+  logic lut_rd_ready = 1'b1;
+  int lut_busy_percent = 0;
   logic [`PVL_LUT_ADDR_W-1:0] lut_addr;
   logic [31:0] lut_wdata;
   logic [31:0] lut_rdata = '0;
@@ -52,7 +59,7 @@ module tb_regs #(
 
   // Status inputs
   logic seq_busy = 1'b0;
-  logic [8:0] events = '0;
+  logic [9:0] events = '0;
   logic [31:0] sat_total = '0;
   logic [15:0] sat_frame = '0;
   logic [5:0] gain_code = '0;
@@ -86,6 +93,8 @@ module tb_regs #(
       .cfg_epoch     (cfg_epoch),
       .tia_new       (tia_new),
       .tia_old       (tia_old),
+      .cal_new       (cal_new),
+      .cal_old       (cal_old),
       .rx_enable     (rx_enable),
       .flush         (flush),
       .commit_req    (commit_req),
@@ -93,6 +102,7 @@ module tb_regs #(
       .commit_drained(commit_drained),
       .lut_wr        (lut_wr),
       .lut_rd        (lut_rd),
+      .lut_rd_ready  (lut_rd_ready),
       .lut_addr      (lut_addr),
       .lut_wdata     (lut_wdata),
       .lut_rdata     (lut_rdata),
@@ -109,6 +119,7 @@ module tb_regs #(
       .ev_false_alarm(events[4]),
       .ev_reject     (events[5]),
       .ev_no_stats   (events[6]),
+      .ev_cand_drop  (events[9]),
       .ev_slip       (events[7]),
       .ev_insert     (events[8]),
       .sat_total     (sat_total),
@@ -162,7 +173,7 @@ module tb_regs #(
       32'h800,
       32'h00103F00,
       32'h40008000,
-      32'h4000,
+      {16'h0, XCORR_RESET},
       32'h0,
       32'h8000,
       32'h800,
@@ -199,6 +210,9 @@ module tb_regs #(
   // Reference state kept by the testbench
   logic [31:0] shadow_model[SHADOW_COUNT];
   logic [15:0] tia_model[64];
+  logic [15:0] cal_model[64];
+  logic [CAL_BUS_W-1:0] expected_cal_new;
+  logic [CAL_BUS_W-1:0] expected_cal_old;
   logic [CFG_W-1:0] expected_new;
   logic [CFG_W-1:0] expected_old;
   logic [TIA_BUS_W-1:0] expected_tia_new;
@@ -248,6 +262,12 @@ module tb_regs #(
     return bus;
   endfunction
 
+  function automatic logic [CAL_BUS_W-1:0] build_cal();
+    logic [CAL_BUS_W-1:0] bus;
+    for (int entry = 0; entry < 64; entry++) bus[16*entry+:16] = cal_model[entry];
+    return bus;
+  endfunction
+
   function automatic logic [31:0] lane_merge(input logic [31:0] old_value, input logic [31:0] value,
                                              input logic [3:0] strobe);
     logic [31:0] merged;
@@ -261,17 +281,33 @@ module tb_regs #(
   int window_strobes = 0;
   int strobe_clock_error = 0;
   bit access_waiting = 1'b0;
+  bit held_read_waiting = 1'b0;
 
+  function automatic bit in_lut_read();
+    return !pwrite && paddr[15:12] == 4'h4 && paddr[1:0] == 2'b00;
+  endfunction
+
+  // A held LUT read repeats its strobe until the LUT takes it
+  int held_reads = 0;
+  int lut_read_errors = 0;
+  bit lut_read_taken = 1'b0;
   always @(posedge clk) begin
-    if (lut_wr || lut_rd || tbl_wr || tbl_rd) begin
+    if (lut_wr || (lut_rd && lut_rd_ready) || tbl_wr || tbl_rd) begin
       window_strobes++;
-      // A strobe belongs to the first clock of the access phase
-      if (!(psel && penable) || access_waiting) strobe_clock_error++;
+      // A strobe belongs to the first clock of the access phase or follows a held read
+      if (!(psel && penable) || (access_waiting && !held_read_waiting)) strobe_clock_error++;
     end
+    if (lut_rd && !lut_rd_ready) held_reads++;
+    // The access completes in the clock after the LUT took the read, and not before
+    if (psel && penable && pready && in_lut_read() && !lut_read_taken) lut_read_errors++;
+    if (psel && penable && !pready && lut_read_taken && rst_n) lut_read_errors++;
+    lut_read_taken <= lut_rd && lut_rd_ready;
+    held_read_waiting <= lut_rd && !lut_rd_ready;
     access_waiting <= psel && penable && !pready && rst_n;
+    lut_rd_ready <= ($urandom_range(99) >= lut_busy_percent);
     if (lut_wr) lut_model[lut_addr] <= lut_wdata;
     if (tbl_wr) table_model[tbl_addr] <= tbl_wdata;
-    if (lut_rd) lut_rdata <= lut_model[lut_addr];
+    if (lut_rd && lut_rd_ready) lut_rdata <= lut_model[lut_addr];
     else lut_rdata <= $urandom();
     if (tbl_rd) tbl_rdata <= table_model[tbl_addr];
     else tbl_rdata <= $urandom();
@@ -308,7 +344,7 @@ module tb_regs #(
       @(posedge clk);
       if (pready) break;
       waits++;
-      if (waits > 20) begin
+      if (waits > 20 + (lut_busy_percent != 0 ? 2000 : 0)) begin
         $error("APB access to %h never completed", address);
         errors++;
         break;
@@ -352,8 +388,10 @@ module tb_regs #(
     check(error == expect_error, $sformatf(
           "read of %h: pslverr %0d, expected %0d", address, error, expect_error));
     check(value === expected, $sformatf("read of %h: %h, expected %h", address, value, expected));
-    check(waits == (is_window(address) ? 1 : 0), $sformatf(
-          "read of %h: %0d wait states", address, waits));
+    if (lut_busy_percent == 0 || address[15:12] != 4'h4) begin
+      check(waits == (is_window(address) ? 1 : 0), $sformatf(
+            "read of %h: %0d wait states", address, waits));
+    end
   endtask
 
   task automatic read_value(input logic [15:0] address, output logic [31:0] value);
@@ -374,10 +412,13 @@ module tb_regs #(
     repeat (3) @(posedge clk);
     for (int index = 0; index < SHADOW_COUNT; index++) shadow_model[index] = shadow_reset[index];
     for (int entry = 0; entry < 64; entry++) tia_model[entry] = 16'h4000;
+    for (int entry = 0; entry < 64; entry++) cal_model[entry] = 16'h0000;
     expected_new = build_cfg(shadow_reset);
     expected_old = expected_new;
     expected_tia_new = build_tia();
     expected_tia_old = expected_tia_new;
+    expected_cal_new = build_cal();
+    expected_cal_old = expected_cal_new;
     expected_epoch = 1'b0;
     rst_n <= 1'b1;
   endtask
@@ -387,6 +428,8 @@ module tb_regs #(
     check(cfg_old === expected_old, {when, ": cfg_old differs"});
     check(tia_new === expected_tia_new, {when, ": tia_new differs"});
     check(tia_old === expected_tia_old, {when, ": tia_old differs"});
+    check(cal_new === expected_cal_new, {when, ": cal_new differs"});
+    check(cal_old === expected_cal_old, {when, ": cal_old differs"});
     check(cfg_epoch === expected_epoch, {when, ": cfg_epoch differs"});
   endtask
 
@@ -396,10 +439,12 @@ module tb_regs #(
     expected_new = build_cfg(shadow_model);
     expected_tia_old = expected_tia_new;
     expected_tia_new = build_tia();
+    expected_cal_old = expected_cal_new;
+    expected_cal_new = build_cal();
     expected_epoch = !expected_epoch;
   endtask
 
-  task automatic pulse_events(input logic [8:0] pattern);
+  task automatic pulse_events(input logic [9:0] pattern);
     events <= pattern;
     @(posedge clk);
     events <= '0;
@@ -441,6 +486,14 @@ module tb_regs #(
       write_expect(16'h200 + 16'(4 * entry), value, strobe, 1'b0);
       tia_model[entry] = 16'(lane_merge({16'h0, tia_model[entry]}, value, strobe));
     end
+    for (int entry = $urandom_range(4); entry < 64; entry += 5) begin
+      logic [31:0] value;
+      logic [ 3:0] strobe;
+      value  = $urandom();
+      strobe = 4'($urandom_range(15));
+      write_expect(16'h300 + 16'(4 * entry), value, strobe, 1'b0);
+      cal_model[entry] = 16'(lane_merge({16'h0, cal_model[entry]}, value, strobe));
+    end
   endtask
 
   task automatic check_shadows();
@@ -449,10 +502,12 @@ module tb_regs #(
     end
     for (int entry = 0; entry < 64; entry++)
       read_expect(16'h200 + 16'(4 * entry), {16'h0, tia_model[entry]}, 1'b0);
+    for (int entry = 0; entry < 64; entry++)
+      read_expect(16'h300 + 16'(4 * entry), {16'h0, cal_model[entry]}, 1'b0);
   endtask
 
   // Read-only registers and their expected values
-  task automatic check_read_only(input logic [31:0] counters[9]);
+  task automatic check_read_only(input logic [31:0] counters[COUNTER_COUNT]);
     read_expect(16'h000, 32'h50564C01, 1'b0);
     read_expect(16'h004, {16'(`PVL_L_FIX), 15'd0, 1'(ACO_BUILD)}, 1'b0);
     read_expect(16'h020, counters[0], 1'b0);
@@ -464,9 +519,10 @@ module tb_regs #(
     read_expect(16'h038, counters[6], 1'b0);
     read_expect(16'h044, counters[7], 1'b0);
     read_expect(16'h048, counters[8], 1'b0);
+    read_expect(16'h068, counters[9], 1'b0);
   endtask
 
-  logic [15:0] read_only_address[21] = '{
+  logic [15:0] read_only_address[22] = '{
       16'h000,
       16'h004,
       16'h00C,
@@ -487,16 +543,17 @@ module tb_regs #(
       16'h058,
       16'h05C,
       16'h060,
-      16'h064
+      16'h064,
+      16'h068
   };
   logic [15:0] unmapped_address[12] = '{
       16'h018,
       16'h01C,
-      16'h068,
+      16'h06C,
       16'h0FC,
       16'h148,
       16'h1FC,
-      16'h300,
+      16'h400,
       16'h1000,
       16'h3FFC,
       16'h5000,
@@ -504,14 +561,14 @@ module tb_regs #(
       16'hFFFC
   };
 
-  logic [31:0] zero_counters[9] = '{default: 32'd0};
+  logic [31:0] zero_counters[COUNTER_COUNT] = '{default: 32'd0};
 
   initial begin
     logic [31:0] value;
     bit error;
     int waits;
     int pulses_before;
-    logic [31:0] counters[9];
+    logic [31:0] counters[COUNTER_COUNT];
 
     foreach (lut_model[index]) lut_model[index] = $urandom();
     foreach (table_model[index]) table_model[index] = $urandom();
@@ -522,10 +579,13 @@ module tb_regs #(
     repeat (3) @(posedge clk);
     for (int index = 0; index < SHADOW_COUNT; index++) shadow_model[index] = shadow_reset[index];
     for (int entry = 0; entry < 64; entry++) tia_model[entry] = 16'h4000;
+    for (int entry = 0; entry < 64; entry++) cal_model[entry] = 16'h0000;
     expected_new = build_cfg(shadow_reset);
     expected_old = expected_new;
     expected_tia_new = build_tia();
     expected_tia_old = expected_tia_new;
+    expected_cal_new = build_cal();
+    expected_cal_old = expected_cal_new;
     expected_epoch = 1'b0;
     check(!pready && !irq && !flush && !commit_req && !rx_enable, "outputs not idle in reset");
     psel   <= 1'b1;
@@ -626,6 +686,8 @@ module tb_regs #(
     write_expect(16'h100, 32'h123, 4'hF, 1'b1);
     write_expect(16'h144, 32'h0, 4'hF, 1'b1);
     write_expect(16'h204, 32'h1, 4'hF, 1'b1);
+    write_expect(16'h304, 32'h1, 4'hF, 1'b1);
+    write_expect(16'h3FC, 32'h1, 4'h1, 1'b1);
     write_expect(16'h4010, 32'h1, 4'hF, 1'b1);
     write_expect(16'h8010, 32'h1, 4'hF, 1'b1);
     write_expect(16'h008, 32'h5, 4'h1, 1'b1);
@@ -741,21 +803,41 @@ module tb_regs #(
     read_expect(16'h800C, 32'hAAAA_AAAA, 1'b0);
     check(strobe_clock_error == 0, "window strobe outside the first access clock");
 
+    $display("regs: LUT window reads held while the datapath reads the bank");
+    held_reads = 0;
+    lut_busy_percent = 70;
+    for (int index = 0; index < 100; index++) begin
+      logic [15:0] address;
+      address = 16'h4000 + 16'(4 * $urandom_range(1023));
+      read_expect(address, lut_model[address[11:2]], 1'b0);
+      if (index % 10 == 0) begin
+        read_expect(16'h000, 32'h50564C01, 1'b0);
+        address = 16'h8000 + 16'(4 * $urandom_range(255));
+        read_expect(address, table_model[address[9:2]], 1'b0);
+      end
+    end
+    lut_busy_percent = 0;
+    @(posedge clk);
+    check(held_reads > 50, $sformatf("only %0d LUT window read clocks held", held_reads));
+    check(lut_read_errors == 0, $sformatf(
+          "%0d LUT window reads completed out of step with the LUT", lut_read_errors));
+    check(strobe_clock_error == 0, "window strobe outside its access clock");
+
     $display("regs: counters and interrupts");
     counters = zero_counters;
-    write_expect(16'h014, 32'hFF, 4'hF, 1'b0);
-    write_expect(16'h010, 32'hFF, 4'hF, 1'b0);
+    write_expect(16'h014, 32'h1FF, 4'hF, 1'b0);
+    write_expect(16'h010, 32'h1FF, 4'hF, 1'b0);
     for (int step = 0; step < 300; step++) begin
-      logic [8:0] pattern;
-      pattern = 9'($urandom());
+      logic [9:0] pattern;
+      pattern = 10'($urandom());
       events <= pattern;
       @(posedge clk);
-      for (int counter = 0; counter < 9; counter++) counters[counter] += pattern[counter];
+      for (int counter = 0; counter < COUNTER_COUNT; counter++) counters[counter] += pattern[counter];
     end
     events <= '0;
     @(posedge clk);
     check_read_only(counters);
-    read_expect(16'h010, 32'h000000DE, 1'b0);
+    read_expect(16'h010, 32'h000001DE, 1'b0);
     check(irq, "irq not raised by events");
 
     // Clear and set of one bit in the same clock: the set wins
@@ -763,22 +845,35 @@ module tb_regs #(
       write_expect(16'h010, 32'h2, 4'hF, 1'b0);
       begin
         @(posedge clk);
-        events <= 9'h002;
+        events <= 10'h002;
         @(posedge clk);
         events <= '0;
       end
     join
-    read_expect(16'h010, 32'h000000DE, 1'b0);
+    read_expect(16'h010, 32'h000001DE, 1'b0);
     write_expect(16'h014, 32'h0, 4'hF, 1'b0);
     repeat (2) @(posedge clk);
     check(!irq, "irq raised with every source disabled");
-    write_expect(16'h010, 32'hFF, 4'hF, 1'b0);
+    write_expect(16'h010, 32'h1FF, 4'hF, 1'b0);
     write_expect(16'h014, 32'h1, 4'hF, 1'b0);
     pulse(PULSE_FRAME);
     check(!irq, "irq not registered");
     @(posedge clk);
     @(posedge clk);
     check(irq, "irq missing for FRAME_DONE");
+
+    $display("regs: candidate drops");
+    write_expect(16'h010, 32'h1FF, 4'hF, 1'b0);
+    read_value(16'h068, value);
+    pulse_events(10'h200);
+    read_expect(16'h068, value + 1, 1'b0);
+    read_expect(16'h010, 32'h100, 1'b0);
+    write_expect(16'h014, 32'h100, 4'hF, 1'b0);
+    repeat (2) @(posedge clk);
+    check(irq, "irq missing for CAND_DROP");
+    write_expect(16'h010, 32'h100, 4'h2, 1'b0);
+    read_expect(16'h010, 32'h0, 1'b0);
+    write_expect(16'h014, 32'h0, 4'hF, 1'b0);
 
     $display("regs: counter carry and saturation");
     dut.count_low_reg[0] = 16'hFFFE;
@@ -790,12 +885,12 @@ module tb_regs #(
     dut.count_high_reg[7] = 16'hFFFF;
     dut.high_max_reg[7] = 1'b1;
     @(posedge clk);
-    pulse_events(9'h081);
+    pulse_events(10'h081);
     read_expect(16'h020, 32'h0000FFFF, 1'b0);
-    pulse_events(9'h081);
-    pulse_events(9'h081);
+    pulse_events(10'h081);
+    pulse_events(10'h081);
     read_expect(16'h020, 32'h00010001, 1'b0);
-    repeat (6) pulse_events(9'h080);
+    repeat (6) pulse_events(10'h080);
     read_expect(16'h044, 32'hFFFFFFFF, 1'b0);
 
     $display("regs: reset in mid-traffic");
@@ -815,7 +910,7 @@ module tb_regs #(
       end
       begin
         @(posedge clk);
-        events <= 9'h1FF;
+        events <= 10'h3FF;
       end
     join
     reset_all();
