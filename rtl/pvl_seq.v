@@ -123,6 +123,7 @@ module pvl_seq #(
   reg                       report_pick_valid;
   reg     [NUM_RECORDS-1:0] in_use;
   reg     [            2:0] in_use_count;
+  reg                       oldest_seen;
 
   always @(*) begin
     header_target       = {ID_W{1'b0}};
@@ -135,6 +136,7 @@ module pvl_seq #(
     report_pick_valid   = 1'b0;
     in_use              = {NUM_RECORDS{1'b0}};
     in_use_count        = 3'd0;
+    oldest_seen         = 1'b0;
     for (age = 0; age < NUM_RECORDS; age = age + 1) begin
       age_id = next_id_reg + age[ID_W-1:0];
       if (rec_state_reg[age_id] == REC_ACTIVE && !rec_hdr_known_reg[age_id] && !header_target_valid) begin
@@ -149,9 +151,11 @@ module pvl_seq #(
         fine_target       = age_id;
         fine_target_valid = 1'b1;
       end
-      if (rec_state_reg[age_id] == REC_DONE && !report_pick_valid) begin
+      // Report strictly in the order the records were opened
+      if (rec_state_reg[age_id] != REC_FREE && !oldest_seen) begin
+        oldest_seen       = 1'b1;
         report_pick       = age_id;
-        report_pick_valid = 1'b1;
+        report_pick_valid = rec_state_reg[age_id] == REC_DONE;
       end
       if (rec_state_reg[age] != REC_FREE) begin
         in_use[age]  = 1'b1;

@@ -119,10 +119,15 @@ ends at once on
   record exists.
 * ``flush`` in clock t, which ends every open record.
 
-Ended records give one ``fr_valid`` a clock, oldest first. A frame finished
-in clock t reports in clock t + 34, a dropped or flushed one in clock t + 2
-(t + 3 for the second of two flushed frames). The record is free again in
-the clock of its ``fr_valid``.
+Ended records give one ``fr_valid`` a clock, in the order in which the
+records were opened: an ended record reports only once every older record
+has reported. With no older record open, a frame finished in clock t
+reports in clock t + 34, a dropped or flushed one in clock t + 2 (t + 3 for
+the second of two flushed frames). The record is free again in the clock of
+its ``fr_valid``. A record whose header fails or times out can end while an
+older frame is still in its data symbols, and the strict order keeps its
+report behind that frame's, because the report generator stops collecting
+statistics at the next ``fr_valid``.
 
 ``fine_valid`` applies to the oldest open record that has not yet taken a
 fine offset, and is ignored when there is none. ``fr_fine`` is zero when no

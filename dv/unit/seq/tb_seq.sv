@@ -770,6 +770,24 @@ module tb_seq;
     check_idle_queues("header behind a frame in its data phase");
     base = base + 32'd100000;
 
+    $display("[%0d] a younger frame that fails reports after the older frame", cyc);
+    good_frame(base, 40, id_a);
+    candidate(model_end[id_a] + 5000, 1'b1, id_b);
+    step(3);
+    begin
+      logic [63:0] h;
+      h = make_header(4'd1, 4'd3, 2'd2, 11'd6);
+      h[0] = ~h[0];
+      send_header(h, id_b, 0, 1'b1, decided);
+    end
+    void'(exp_report.pop_back());
+    step(80);
+    finish_frame(id_a);
+    expect_report(id_b, exp_report[$].cycle + 1);
+    step(40);
+    check_idle_queues("younger frame reports after the older one");
+    base = base + 32'd100000;
+
     $display("[%0d] header LLRs in the data phase with no frame waiting are ignored", cyc);
     good_frame(base, 20, id_a);
     dm_group(id_a, 2, 1'b1, `PVL_TYPE_DATA);
