@@ -97,8 +97,7 @@ module pvl_led_lut (
   reg     [         DIFF_W-1:0] diff_reg;
   reg     [       SAMPLE_W-1:0] gain_reg;
   reg     [       SAMPLE_W-1:0] bias_reg              [            2:4];
-  reg     [      PRODUCT_W-1:0] product_reg;
-  reg     [      PRODUCT_W-1:0] product_delay_reg;
+  wire    [      PRODUCT_W-1:0] product;
   reg     [     POSITION_W-1:0] position_reg;
   reg     [     FRACTION_W-1:0] fraction_reg          [            6:7];
   reg     [       SAMPLE_W-1:0] value_reg;
@@ -251,15 +250,22 @@ module pvl_led_lut (
   end
 
   // Apply the fine gain
-  always @(posedge clk) begin
-    product_reg       <= $signed(diff_reg) * $signed({1'b0, gain_reg});
-    product_delay_reg <= product_reg;
-  end
+  pvl_mult #(
+      .A_W   (DIFF_W),
+      .B_W   (DIFF_W),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_gain_mult (
+      .clk    (clk),
+      .a      (diff_reg),
+      .b      ({1'b0, gain_reg}),
+      .product(product)
+  );
 
   // Form the LUT position
-  assign level = product_delay_reg[PRODUCT_W-1:GAIN_SHIFT];
+  assign level = product[PRODUCT_W-1:GAIN_SHIFT];
   assign position_sum = {level[LEVEL_W-1], level} + {{(SUM_W - SAMPLE_W) {1'b0}}, bias_reg[4]} +
-      {{(SUM_W - 1) {1'b0}}, product_delay_reg[GAIN_SHIFT-1]};
+      {{(SUM_W - 1) {1'b0}}, product[GAIN_SHIFT-1]};
   assign position_clamped = position_sum[SUM_W-1] ? {POSITION_W{1'b0}} :
       (|position_sum[SUM_W-2:POSITION_W]) ? POSITION_MAX : position_sum[POSITION_W-1:0];
 
