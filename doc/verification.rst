@@ -113,13 +113,47 @@ mutant is killed when that test fails. Only the units named in
 ``dv/mutants/enabled_units.list`` are run, because a unit joins when its own
 tests first pass.
 
-The table holds 30 rows, 15 drawn from control logic and 15 from the
+The first 30 rows were drawn, 15 from control logic and 15 from the
 datapath. With every unit enabled, ``make mutants`` kills 27 of them. Two
 (M17, M25) are proved equivalent to the RTL by ``eqy`` in
 ``dv/mutants/prove_equivalent.py``, which runs again on every ``make
 mutants``, and one (M16) is waived with its reason in the table. Eight rows
 survived the first run, and five of them were then killed by new directed
 cases in the detection, channel-estimation, sequencer and AFE testbenches.
+Rows M31 to M36 were written by hand for the header descrambling, the header
+deadline, the candidate-drop count, held LUT window reads and the
+calibration commit. Run with the other rows of their units (seq, hdr, regs,
+led_lut, eleven rows), all eleven are killed. The whole table has not been
+run since they were added.
+
+Frame-control unit tests
+------------------------
+
+``seq_directed``, ``seq_seed2`` and ``seq_aco`` send every header through the
+scrambling sequence of ``model_seq.c``, which is written from the PN
+generator of the interface specification, so every decoded header also
+checks the descrambling. The header deadline is checked to the clock: a
+record with no header times out two clocks after the AFE presents sample
+B + 9216, with ``ev_hdr_err``, ``frame_end`` at B + 4288 and a report with
+HDR_TIMEOUT 34 clocks later. A header decided in the deadline clock
+stands, one decided a clock later is discarded, and a header cut off by
+the deadline leaves clean sums for the next frame. The deadline does not
+move while the ADC stalls for 3,000 clocks, the next record takes its own
+header after the oldest times out, and a commit drain completes behind a
+timed-out record. A third admissible candidate while two records are in use
+gives ``ev_cand_drop`` three clocks later, and a candidate inside the span
+or while disabled gives none. A younger frame whose header fails reports
+after the older frame that is still in its data symbols.
+
+``regs_directed`` and ``regs_dco_seed2`` check the ``XCORR_THRESH`` reset of
+each build, the calibration window (reads, byte-strobe writes, ``PSLVERR``
+while a commit is pending, ``cal_new`` and ``cal_old`` after each commit),
+``CNT_CAND_DROP`` with ``IRQ_STATUS.CAND_DROP``, and LUT window reads whose
+LUT is busy in 70% of the clocks: every read must complete in the clock
+after the LUT took it, never before, and return that word. ``lut_random``
+and ``lut_seed2`` issue a window read in every clock around twelve bank
+swaps and check ``lut_rd_ready`` in every clock against the bank that the
+testbench's own pipeline model says the datapath reads.
 
 Model-driven top-level tests
 ----------------------------
@@ -328,6 +362,11 @@ LLR buffer overflow during a 1024-QAM symbol                   llr_out_directed,
 Report stream stalled across three frames                      stats_report_directed,
                                                                top_rpt_stall
 Header CRC error and header field error                        top_hdr_crc, top_hdr_field
+Header deadline with no header, a partial header, an ADC       seq_directed, seq_seed2,
+stall and a pending commit, decision in the deadline clock     seq_aco
+Third candidate while two frame records are in use             seq_directed, regs_directed
+LUT window read in every clock around a bank swap              lut_random, lut_seed2,
+                                                               regs_directed
 Commit inside a short preamble and between frames              top_commit_preamble,
                                                                top_commit_scale
 Slips and inserts around the half-sample boundary              resampler_frames

@@ -22,7 +22,8 @@ These work today and are covered by the tests named in `doc/verification.rst`.
   `GAIN_DELAY` samples after the gain strobe, AGC with gain changes only in
   gaps, guard background and per-symbol background tracking, fine gain.
 - Two-bank piecewise-linear LED post-distortion LUT loaded over APB, with
-  bypass as the reset default.
+  bypass as the reset default, and window reads that wait while the datapath
+  reads the addressed bank.
 - Delayed-autocorrelation trigger with hysteresis, training cross-correlation,
   first-pair acceptance, timebase capture of the integer frame boundary.
 - Resampler with CP removal, slips and inserts inside the CP, and an 8-tap
@@ -39,10 +40,13 @@ These work today and are covered by the tests named in `doc/verification.rst`.
   loading tables in two banks.
 - LLR stream with header beat, symbol markers, a 640-beat buffer, the last beat
   of every symbol released at a fixed latency, and a clean drop on overflow.
-- Header decoding with soft combining and CRC, frame records for two frames in
-  flight, back-to-back frames, report stream with per-subcarrier SNR and EVM.
-- APB4 register file with shadow registers committed at a gap sample and
-  carried as an epoch tag, so no configuration swap lands inside a frame.
+- Header descrambling, soft combining and CRC, a header deadline at B + 9216
+  that ends a frame whose header never comes, frame records for two frames in
+  flight with a count of dropped candidates, back-to-back frames, report
+  stream with per-subcarrier SNR and EVM.
+- APB4 register file with shadow registers, the TIA gain table and the link
+  calibration table committed at a gap sample and carried as an epoch tag, so
+  no configuration swap lands inside a frame.
 
 ## Documents
 
