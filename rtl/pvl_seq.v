@@ -123,6 +123,7 @@ module pvl_seq #(
   reg                       report_pick_valid;
   reg     [NUM_RECORDS-1:0] in_use;
   reg     [            2:0] in_use_count;
+  reg                       oldest_seen;
 
   always @(*) begin
     header_target       = {ID_W{1'b0}};
@@ -135,6 +136,7 @@ module pvl_seq #(
     report_pick_valid   = 1'b0;
     in_use              = {NUM_RECORDS{1'b0}};
     in_use_count        = 3'd0;
+    oldest_seen         = 1'b0;
     for (age = 0; age < NUM_RECORDS; age = age + 1) begin
       age_id = next_id_reg + age[ID_W-1:0];
       if (rec_state_reg[age_id] == REC_ACTIVE && !rec_hdr_known_reg[age_id] && !header_target_valid) begin
@@ -149,9 +151,11 @@ module pvl_seq #(
         fine_target       = age_id;
         fine_target_valid = 1'b1;
       end
-      if (rec_state_reg[age_id] == REC_DONE && !report_pick_valid) begin
+      // Report strictly in the order the records were opened
+      if (rec_state_reg[age_id] != REC_FREE && !oldest_seen) begin
+        oldest_seen       = 1'b1;
         report_pick       = age_id;
-        report_pick_valid = 1'b1;
+        report_pick_valid = rec_state_reg[age_id] == REC_DONE;
       end
       if (rec_state_reg[age] != REC_FREE) begin
         in_use[age]  = 1'b1;
@@ -404,10 +408,10 @@ module pvl_seq #(
 
       // End a record whose header missed its deadline
       if (timeout_fire) begin
-        rec_hdr_known_reg[header_target] <= 1'b1;
-        rec_status_reg[header_target]    <= ST_HDR_TIMEOUT;
-        rec_holding_reg[header_target]   <= 1'b1;
-        rec_hold_reg[header_target]      <= END_HOLD_LAST;
+        rec_hdr_known_reg[timeout_id_reg] <= 1'b1;
+        rec_status_reg[timeout_id_reg]    <= ST_HDR_TIMEOUT;
+        rec_holding_reg[timeout_id_reg]   <= 1'b1;
+        rec_hold_reg[timeout_id_reg]      <= END_HOLD_LAST;
       end
 
       // Take the fine offset
