@@ -361,12 +361,10 @@ ACO    QPSK data         10.0 dB  12.1 dB          12.5 dB
 
 Every frame of every model-driven test depends on the scrambling, so the
 model change, the descrambling decoder and the channel estimator's header
-replay must land together. With the decoder's branch merged and the replay
-not yet changed, all existing model-driven frame tests passed apart from
-the register read of ``CNT_CAND_DROP``, which the register file does not map
-yet. The fine offsets matched the bit-exact chain in every test with SCO
-off, and the frame-start counts of ``top_timestamp_*`` were those listed in
-the known issues.
+replay must land together. With the decoder merged and the replay not yet
+changed, every earlier model-driven frame test passed. The fine offsets
+matched the bit-exact chain in every test with SCO off, and the frame-start
+counts of ``top_timestamp_*`` were those listed in the known issues.
 
 Detection threshold per build
 -----------------------------
@@ -393,12 +391,14 @@ DCO value 0x4000 between 0x3000 and 0x5000 (values below 0x3000 were not
 run), the ACO value 0x1800 between 0x1000 and 0x2800. At 0x0800 the ACO
 detection pairs noise marks and misses every frame.
 
-The ``top_detect_rate_*`` tests repeat the measurement at the top. With the
-decoder's branch merged, the DCO build missed none of 200 frames on each
-channel, in agreement with the model. The ACO register file there still
-reset ``XCORR_THRESH`` to 0x4000 and missed 24 (flat), 48 (+100 ppm) and 50
-(-100 ppm) frames that the model at 0x1800 detects, so the three ACO tests
-fail until the reset value changes.
+The ``top_detect_rate_*`` tests repeat the measurement at the top with the
+reset values. Both builds missed none of 200 frames on each of the three
+channels, in agreement with the model. An earlier register file that still
+reset ``XCORR_THRESH`` to 0x4000 in the ACO build missed 24 (flat), 48
+(+100 ppm) and 50 (-100 ppm) frames there. The same runs print the frame
+starts outside 1/64 sample without judging them: 2, 33 and 37 of 200 in the
+DCO build and 8, 58 and 49 of 200 in the ACO build (flat, +100 ppm,
+-100 ppm).
 
 Top-level reset and register tests
 ----------------------------------
