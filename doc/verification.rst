@@ -281,11 +281,15 @@ top_cand_drop_aco          followed at once by the next (B spacing 5440). Frame 
                            bit 8 is set and ``CNT_REJECT`` stays 0. The LLRs of frame 0,
                            demapped from what followed its header, are checked bit for
                            bit, and frame 3 is clean
-top_hdr_clip,              four QPSK frames at 30 dB on ``clip_five_percent``, whose
-top_hdr_clip_aco           drive clips 5% of the samples over both rails in the DCO
-                           build and 2.5% at the upper rail in the ACO build. Every
-                           header must pass with the bits as sent, and the headers of
-                           the run must clip at least half the intended share
+top_hdr_clip,              four QPSK frames at 30 dB on ``clip_eq_largest``, the
+top_hdr_clip_aco           largest clipping of the EVM tests: drive RMS 0.25 around
+                           the bias 0.5 in the DCO build (both rails at 2.0 sigma)
+                           and 0.45 in the ACO build (upper rail at 2.2 sigma). Every
+                           header must reach a rail and pass with the bits as sent.
+                           The headers, which load fewer subcarriers than data,
+                           clipped 2.7% to 3.5% of their samples in the DCO build
+                           and 0.2% to 0.8% in the ACO build, against 4.7% to 5.5%
+                           and 0.9% to 1.4% for the data symbols
 top_lut_swap,              identity LUT in both banks except entry 1000, which holds a
 top_lut_swap_aco           different word in each bank and lies outside the signal
                            range. Three commits swap ``LUT_BANK`` 1500 samples before

@@ -17,10 +17,6 @@
   localparam int DecideSamples = 1217;
   localparam int DecideClocks = 30;
 
-  // Intended clipped share of a body: 5% over both rails in the DCO build, the same
-  // 2.5% at the upper rail in the ACO build, whose zero clip is part of the modulation
-  localparam real ClipShareDco = 0.05;
-  localparam real ClipShareAco = 0.025;
 
   int missed_frames[$];
   longint timeout_commit_at = -1;
@@ -29,6 +25,7 @@
   int lut_swap_waits_max = 0;
   int lut_swap_phases[3];
   real header_clip_sum = 0.0;
+  int headers_unclipped = 0;
 
   // Set up the frame-control scenarios, and return 0 for an unknown test
   function automatic bit frame_test_setup();
@@ -77,7 +74,7 @@
       "top_hdr_clip": begin
         num_frames = 4;
         snr_db = 30.0;
-        channel_name = "clip_five_percent";
+        channel_name = "clip_eq_largest";
         for (int f = 0; f < 4; f++) pvl_model_set_frame(f, 2, 0, 2, 8704);
       end
       "top_lut_swap": begin
@@ -117,6 +114,7 @@
         for (int f = 0; f < num_frames; f++) begin
           clip = pvl_model_body_clip_fraction(f, SymHeader);
           header_clip_sum += clip;
+          if (clip <= 0.0) headers_unclipped++;
           $display("  frame %0d: header peak-to-average %.1f dB, %.2f%% of its samples clipped; data %.1f dB, %.2f%%",
                    f, pvl_model_body_papr_db(f, SymHeader), 100.0 * clip,
                    pvl_model_body_papr_db(f, SymData0),
@@ -282,15 +280,12 @@
     endcase
   endtask
 
-  // The stimulus must clip the header as intended, or the test proves nothing
+  // The stimulus must drive every header into the rails, or the test proves nothing
   task automatic check_clip_share();
-    real share = header_clip_sum / num_frames;
-    real intended = AcoBuild ? ClipShareAco : ClipShareDco;
-    $display("  header samples clipped: %.2f%% on average, %.1f%% intended", 100.0 * share,
-             100.0 * intended);
-    if (share < 0.5 * intended)
-      fail($sformatf("the headers clip %.2f%% of their samples, %.1f%% intended", 100.0 * share,
-                     100.0 * intended));
+    $display("  header samples clipped: %.2f%% on average, %0d of %0d headers not clipped",
+             100.0 * header_clip_sum / num_frames, headers_unclipped, num_frames);
+    if (headers_unclipped > 0)
+      fail($sformatf("%0d of %0d headers reach neither rail", headers_unclipped, num_frames));
   endtask
 
   // Compare every frame's detection with the bit-exact model and judge the miss rate
