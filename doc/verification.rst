@@ -298,7 +298,9 @@ top_lut_swap_aco           different word in each bank and lies outside the sign
                            Every read must return the word of the bank that the
                            committed select does not use: the old inactive bank
                            before the swap, the other one from then on, never back,
-                           never another word, with 1 to 2164 wait states
+                           never another word. Every read takes one wait state except
+                           the first read of the other bank, which may be held for
+                           up to 2164
 top_detect_rate_*          200 QPSK frames of one symbol at the minimum guard and
                            15 dB with a random fractional start, on ``flat``,
                            ``sco_plus100ppm`` and ``sco_minus100ppm``, in both builds,
@@ -421,7 +423,8 @@ random initial state. The scenarios run in this order:
    unmapped and unaligned addresses with a zero read, one wait state on the
    LUT and table windows and none on registers, refused partial-strobe window
    writes and loading-table entries above 10. Calibration entries read back
-   what was written, in bits 15:0.
+   what was written, in bits 15:0. The TIA and calibration windows read bits
+   31:16 as zero, honour byte strobes and take no wait state.
 #. LUT and table windows in the bank that the committed selects do not use,
    across commits that swap the banks and one that keeps them.
 #. Commits while disabled (taken at once, even with the ADC stalled) and on

@@ -957,6 +957,20 @@ module tb_reset;
     expect_reg(`PVL_WIN_CAL_BASE + 16'h00FC, 32'h0000_8001, 32'hFFFF, "last calibration entry: ");
     apb_write(`PVL_WIN_CAL_BASE + 16'h00FC, 32'h0);
 
+    step("TIA and calibration windows: upper bits read zero, byte strobes, no wait state");
+    apb_write(`PVL_WIN_CAL_BASE + 16'h0020, 32'hFFFF_1234);
+    expect_reg(`PVL_WIN_CAL_BASE + 16'h0020, 32'h0000_1234, 32'hFFFF_FFFF, "calibration: ");
+    apb_write(`PVL_WIN_CAL_BASE + 16'h0020, 32'h0000_AB00, 4'b0010);
+    expect_reg(`PVL_WIN_CAL_BASE + 16'h0020, 32'h0000_AB34, 32'hFFFF_FFFF, "calibration strobe: ");
+    apb_write(`PVL_WIN_TIA_BASE + 16'h0020, 32'hFFFF_2345);
+    expect_reg(`PVL_WIN_TIA_BASE + 16'h0020, 32'h0000_2345, 32'hFFFF_FFFF, "TIA: ");
+    apb_write(`PVL_WIN_TIA_BASE + 16'h0020, 32'h0000_0067, 4'b0001);
+    expect_reg(`PVL_WIN_TIA_BASE + 16'h0020, 32'h0000_2367, 32'hFFFF_FFFF, "TIA strobe: ");
+    expect_waits(1'b1, `PVL_WIN_CAL_BASE + 16'h0020, 32'h0, 0, "calibration write");
+    expect_waits(1'b0, `PVL_WIN_CAL_BASE + 16'h0020, 32'h0, 0, "calibration read");
+    expect_waits(1'b1, `PVL_WIN_TIA_BASE + 16'h0020, 32'h0000_4000, 0, "TIA write");
+    expect_waits(1'b0, `PVL_WIN_TIA_BASE + 16'h0020, 32'h0, 0, "TIA read");
+
     step("PSLVERR on unmapped addresses, a refused read returns zero");
     unmapped = '{
         16'h0018,

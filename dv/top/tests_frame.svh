@@ -212,7 +212,9 @@
       for (int r = 0; r < LutSwapReads && count_after < 8; r++) begin
         apb_access(1'b0, addr, 32'h0, 4'h0, rdata, err, waits, LutHeldLimit);
         if (err) fail($sformatf("swap %0d read %0d: PSLVERR", s, r));
-        if (waits < 1 || waits > LutHeldLimit)
+        // Only the read that meets the datapath in the swapped bank may wait longer
+        if (waits < 1 || waits > LutHeldLimit || (waits > 1 && !(rdata === 32'(new_word) &&
+                                                                count_after == 0)))
           fail($sformatf("swap %0d read %0d: %0d wait states", s, r, waits));
         if (waits > lut_swap_waits_max) lut_swap_waits_max = waits;
         if (rdata === 32'(new_word)) begin
