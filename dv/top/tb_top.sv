@@ -508,7 +508,7 @@ module tb_top;
       if (pvl_model_frame_header(f) == m_llr_tdata && frame_llr_mode[f] != LlrNone) begin
         for (int g = llr_frame; g < f; g++)
           if (frame_llr_mode[g] != LlrNone) begin
-            if (count_misses) note_missed_frame(g);
+            if (count_misses) note_llr_missing(g);
             else fail($sformatf("frame %0d missing on the LLR stream", g));
           end
         llr_frames_done += f - llr_frame;

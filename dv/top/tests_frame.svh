@@ -2,7 +2,6 @@
 
   import "DPI-C" function real pvl_model_body_papr_db(input int frame, input int symbol);
   import "DPI-C" function real pvl_model_body_clip_fraction(input int frame, input int symbol);
-  import "DPI-C" function int pvl_model_fixed_header(input int frame, output longint header);
   import "DPI-C" function void pvl_model_set_frame_cut(input int frame, input int on);
 
   localparam int HdrMissing = 3;
@@ -17,8 +16,8 @@
   localparam int DecideSamples = 1217;
   localparam int DecideClocks = 30;
 
-
   int missed_frames[$];
+  int llr_missing_frames[$];
   longint timeout_commit_at = -1;
   longint lut_swap_at[$];
   int lut_mark[2];
@@ -141,14 +140,12 @@
   task automatic timeout_commit();
     logic [31:0] status;
     longint deadline = pvl_model_frame_b(2) + HdrDeadline;
-    longint start;
     while (adc_driven < timeout_commit_at) @(posedge clk);
     $display("[%0d] commit of LLR_SCALE 0x00C0 at sample %0d, frame 2 waits for its header", cycle,
              adc_driven);
     write_config(`PVL_REG_LLR_SCALE, 32'h0000_00C0);
     apb_write(`PVL_REG_CTRL, 32'h0000_0005);
     pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
-    start = cycle;
 
     // Nothing is in a gap before the deadline, so the commit must stay pending
     while (adc_driven < deadline - 64) begin
@@ -269,6 +266,11 @@
     missed_frames.push_back(frame);
   endfunction
 
+  // A frame that reports but sends no LLRs failed its header, which is no detection miss
+  function automatic void note_llr_missing(input int frame);
+    llr_missing_frames.push_back(frame);
+  endfunction
+
   // Checks that follow the run
   task automatic frame_test_check();
     case (test_name)
@@ -301,6 +303,12 @@
     logic [31:0] threshold;
     real rate;
     for (int f = rpt_frame; f < num_frames; f++) note_missed_frame(f);
+    foreach (llr_missing_frames[i]) begin
+      bit reported = 1'b1;
+      foreach (missed_frames[j]) if (missed_frames[j] == llr_missing_frames[i]) reported = 1'b0;
+      if (reported)
+        fail($sformatf("frame %0d reported but sent no LLRs", llr_missing_frames[i]));
+    end
     for (int f = 0; f < num_frames; f++) begin
       bit model_found = pvl_model_fixed_frame(f, boundary, background, fine_gain, ambient) == 0;
       bit missed = 1'b0;
