@@ -72,16 +72,21 @@ stream with ``pvl_model_build`` and then takes one ADC sample per clock from
 ``pvl_model_next_adc``. The testbench reports every gain strobe back with
 ``pvl_model_gain_apply`` and every shadow write with
 ``pvl_model_set_register``, and reads the expected LLR beats, report fields,
-frame starts and latencies back from the model. The model states for each
-unit whether its fixed-point path is bit-exact, and ``tb_top`` prints that
-summary at the end of each test. The Python scripts in ``dv/model``
+frame starts and latencies back from the model. A frame can carry a header
+fault (``pvl_model_set_frame_header_error``): a wrong CRC, a field out of
+range, a transmitter that stops after the training, or a frame that the
+scenario arranges to miss its header deadline, which the model then expects
+to report ``HDR_TIMEOUT``. ``pvl_model_set_frame_cut`` sends a frame only up
+to its header body, so that the next frame follows at once. The model states
+for each unit whether its fixed-point path is bit-exact, and ``tb_top``
+prints that summary at the end of each test. The Python scripts in ``dv/model``
 (``check_fft.py``, ``check_chest.py``, ``check_bussgang.py`` and others)
 cross-check the model's FFT, channel estimates and Bussgang figures with
 NumPy and SciPy.
 
 ``tb_reset`` needs no model. It builds its own test frame from the frame
-format of the interface specification (PN sequences, header with CRC, BPSK
-data on every data subcarrier) and checks only what follows from the
+format of the interface specification (PN sequences, scrambled header with
+CRC, BPSK data on every data subcarrier) and checks only what follows from the
 specification alone: markers, counts, the hard decisions of a near-noiseless
 frame, report status, frame count, boundary and timestamp, and the register
 behaviour.

@@ -88,7 +88,7 @@ static const struct {
     {"Datapath: channel estimation", 1, "rate and bulk zero (SCO_EN 0); no CAL_EN"},
     {"Datapath: equalizer", 2, "zero-forcing release"},
     {"Datapath: soft demapper", 2, "LLRs, header LLRs, error energy"},
-    {"Datapath: frame sequencer", 1, "header decision and checks only"},
+    {"Datapath: frame sequencer", 1, "header descrambling, decision and checks only"},
     {"Datapath: statistics and report", 1, "report fields, per-subcarrier SNR and EVM, means; "
                                            "no bank or drop handling"},
 };
