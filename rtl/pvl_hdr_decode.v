@@ -55,6 +55,7 @@ module pvl_hdr_decode #(
   endfunction
 
   reg [PN_W-1:0] pn_reg;
+  reg abort_reg;
   reg in_valid_reg;
   reg in_last_reg;
   reg [LLR_W-1:0] in_llr_reg;
@@ -71,8 +72,20 @@ module pvl_hdr_decode #(
 
   wire [SUM_W-1:0] llr_extended = {{(SUM_W - LLR_W) {in_llr_reg[LLR_W-1]}}, in_llr_reg};
 
-  // Step the scrambling sequence once per header LLR
+  // Clear the control at once and the 64 sums a clock later, which also drops
+  // the LLR still in the input register.
   wire clear = !rst_n || flush || s_abort;
+  wire clear_sums = !rst_n || flush || abort_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_reg <= 1'b0;
+    end else begin
+      abort_reg <= s_abort;
+    end
+  end
+
+  // Step the scrambling sequence once per header LLR
   wire scramble_bit = pn_reg[PN_W-1];
 
   always @(posedge clk) begin
@@ -106,7 +119,7 @@ module pvl_hdr_decode #(
   generate
     for (g = 0; g < NUM_BITS; g = g + 1) begin : g_sum
       always @(posedge clk) begin
-        if (clear) begin
+        if (clear_sums) begin
           sum_reg[g] <= {SUM_W{1'b0}};
         end else if (decide_reg) begin
           sum_reg[g] <= index_hit[g] ? llr_extended : {SUM_W{1'b0}};
