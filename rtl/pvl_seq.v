@@ -320,6 +320,10 @@ module pvl_seq #(
       {{(HALF_W - 1) {1'b0}}, e2_low_reg[HALF_W]};
   wire [INDEX_W-1:0] e2_end_index = {e2_high, e2_low_reg[HALF_W-1:0]};
 
+  // The AFE follows only the frame it started last, so the end of an older
+  // frame is not sent once a newer one has been accepted.
+  wire e2_newest = span_set_reg && e2_id_reg == span_id_reg && !accept;
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       e1_valid_reg  <= 1'b0;
@@ -328,7 +332,7 @@ module pvl_seq #(
     end else begin
       e1_valid_reg  <= decode_done || timeout_fire;
       e2_valid_reg  <= e1_valid_reg;
-      frame_end_reg <= e2_valid_reg;
+      frame_end_reg <= e2_valid_reg && e2_newest;
     end
   end
 

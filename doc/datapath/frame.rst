@@ -76,7 +76,11 @@ passes. ``ev_frame_ok`` or ``ev_hdr_err`` pulses in the same clock.
 * ``frame_end_index`` = B + 4288 for a failed one,
 
 both modulo 2^32 and both the index of the first raw sample after the part
-of the frame that was received.
+of the frame that was received. ``frame_end`` is sent only for the newest
+record: it does not pulse when a later candidate has been accepted, up to
+and including the second clock after ``hdr_done``. The AFE follows only the
+frame that it started last, and the end of an older frame would close the
+newer frame's window.
 
 Header deadline
 ~~~~~~~~~~~~~~~
@@ -89,7 +93,8 @@ times out in clock t + 2, unless ``hdr_done`` for that record comes in
 clock t + 2 or earlier. A timeout
 
 * pulses ``ev_hdr_err`` in clock t + 2 and ``frame_end`` three clocks later
-  with ``frame_end_index`` = B + 4288, as for a failed header,
+  with ``frame_end_index`` = B + 4288, as for a failed header (and, as there,
+  only for the newest record),
 * finishes the record in clock t + 2 with status HDR_TIMEOUT, so it
   reports in clock t + 36 with ``fr_header`` zero,
 * ends the frame at the ADC input (see Gap and commit drain),

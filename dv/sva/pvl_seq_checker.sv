@@ -10,6 +10,8 @@ module pvl_seq_checker (
     input logic                   timeout,
     input logic                   cand_drop,
     input logic                   frame_start,
+    input logic                   accept,
+    input logic                   decided_newest,
     input logic                   frame_end,
     input logic                   ev_frame_ok,
     input logic                   ev_hdr_err,
@@ -32,7 +34,10 @@ module pvl_seq_checker (
 
   // Header decisions and deadlines
   a_frame_end_follows :
-  assert property ((hdr_done || timeout) && !flush ##1 !flush ##1 !flush |=> frame_end);
+  assert property ((hdr_done || timeout) && decided_newest && !flush && !accept ##1 !flush && !accept
+                   ##1 !flush && !accept |=> frame_end);
+  a_frame_end_newest :
+  assert property ((hdr_done || timeout) && !decided_newest |-> ##3 !frame_end);
   a_frame_end_cause :
   assert property (frame_end |-> $past(hdr_done || timeout, 3));
   a_header_events :
@@ -68,6 +73,8 @@ bind pvl_seq pvl_seq_checker u_seq_checker (
     .timeout(timeout_fire),
     .cand_drop(ev_cand_drop),
     .frame_start(frame_start),
+    .accept(accept),
+    .decided_newest(span_set_reg && header_target == span_id_reg),
     .frame_end(frame_end),
     .ev_frame_ok(ev_frame_ok),
     .ev_hdr_err(ev_hdr_err),
