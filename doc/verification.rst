@@ -143,7 +143,9 @@ header after the oldest times out, and a commit drain completes behind a
 timed-out record. A third admissible candidate while two records are in use
 gives ``ev_cand_drop`` three clocks later, and a candidate inside the span
 or while disabled gives none. A younger frame whose header fails reports
-after the older frame that is still in its data symbols.
+after the older frame that is still in its data symbols, and a header
+decided or timed out after a newer record was accepted gives no
+``frame_end``.
 
 ``regs_directed`` and ``regs_dco_seed2`` check the ``XCORR_THRESH`` reset of
 each build, the calibration window (reads, byte-strobe writes, ``PSLVERR``
