@@ -240,6 +240,10 @@ static void fixed_reset(void);
 static void fixed_sample(int64_t n, int code, int gain);
 static int masked(int64_t n);
 
+static void timing_reset(void);
+static void timing_register(int addr, int value);
+static int timing_calibrated(void);
+
 /* Random numbers */
 static uint64_t splitmix(uint64_t *state)
 {
@@ -621,6 +625,7 @@ void pvl_model_reset(void)
     free(model.gain_codes);
     free(model.gains);
     memset(&model, 0, sizeof(model));
+    timing_reset();
     channel_defaults(&model.channel, "flat");
     model.snr_db = 40.0;
     model.seed = 1;
@@ -2093,6 +2098,7 @@ static struct {
 void pvl_model_set_register(int addr, int value)
 {
     ensure_init();
+    timing_register(addr, value);
     switch (addr) {
     case 0x100:
         model.adc_offset = ((value & 0xFFF) ^ 0x800) - 0x800;
@@ -3461,7 +3467,7 @@ static int chain_ready_index(int frame)
 int pvl_model_fixed_fine(int frame, int *fine)
 {
     frame_t *f = frame_of(frame);
-    if (!f || !chain_ready(f))
+    if (!f || timing_calibrated() || !chain_ready(f))
         return -1;
     *fine = f->chain_fine;
     return 0;
@@ -3512,4 +3518,97 @@ int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int 
     *eq_re = (int)eq.re;
     *eq_im = (int)eq.im;
     return (int)snr;
+}
+
+/* Link calibration and frame-start timestamp */
+#define CAL_ENTRIES 64
+#define CAL_SPACING 8
+
+static struct {
+    int cal_en;
+} timing;
+
+static void timing_reset(void)
+{
+    memset(&timing, 0, sizeof(timing));
+}
+
+static void timing_register(int addr, int value)
+{
+    if (addr == 0x130)
+        timing.cal_en = (value >> 8) & 1;
+}
+
+/* The bit-exact chain does not subtract a calibration, so it holds only for a zero table */
+static int timing_calibrated(void)
+{
+    if (!timing.cal_en)
+        return 0;
+    for (int entry = 0; entry < CAL_ENTRIES; entry++)
+        if (pvl_model_cal_entry(entry) != 0)
+            return 1;
+    return 0;
+}
+
+/*
+ * Link response at subcarrier k: the LED one-pole, which the channel runs at
+ * the receiver's sample rate. The model's front end samples the light
+ * directly and adds no phase of its own.
+ */
+static cplx link_response(int k)
+{
+    double corner = model.channel.led_corner;
+    if (corner <= 0)
+        return 1.0;
+    double alpha = 1.0 - exp(-2.0 * M_PI * corner);
+    return alpha / (1.0 - (1.0 - alpha) * cexp(-I * 2.0 * M_PI * k / NFFT));
+}
+
+double pvl_model_link_phase(int k)
+{
+    return carg(link_response(k));
+}
+
+/* Quantize the phase at k = 8 (entry + 1) as the calibration window holds it */
+int pvl_model_cal_entry(int entry)
+{
+    if (entry < 0 || entry >= CAL_ENTRIES)
+        return 0;
+    double turns = pvl_model_link_phase(CAL_SPACING * (entry + 1)) / (2.0 * M_PI);
+    int64_t value = (int64_t)floor(turns * 65536.0 + 0.5) & 0xFFFF;
+    return (int)(value >= 0x8000 ? value - 0x10000 : value);
+}
+
+/* Phase that the receiver subtracts at k, interpolated from the quantized entries */
+double pvl_model_cal_phase(int k)
+{
+    if (k <= 0 || k > CAL_SPACING * CAL_ENTRIES)
+        return 0.0;
+    int upper = (k + CAL_SPACING - 1) / CAL_SPACING;
+    int lower = upper - 1;
+    double high = pvl_model_cal_entry(upper - 1);
+    double low = lower > 0 ? pvl_model_cal_entry(lower - 1) : 0.0;
+    double weight = (double)(k - CAL_SPACING * lower) / CAL_SPACING;
+    return (low + weight * (high - low)) * 2.0 * M_PI / 65536.0;
+}
+
+/*
+ * True arrival of the frame's first sample (the first short-preamble
+ * sample) in receiver samples: the transmitted start mapped through the
+ * channel's clock and the frame's own shift. The link's phase response is
+ * left out, because the calibration table removes it; the channel set has
+ * no flat delay.
+ */
+double pvl_model_true_first(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f)
+        return 0.0;
+    return raw_of_tx((double)(f->tx_b - OFS_PREAMBLE) + f->shift);
+}
+
+/* Drift since the first training body at raw offset t from it, in samples */
+double pvl_model_drift(double offset)
+{
+    return model.built ? offset * (1.0 / model.ratio - 1.0) : 0.0;
 }

@@ -50,6 +50,13 @@ int64_t pvl_model_eos_sample(int frame, int symbol);
 int64_t pvl_model_slips_before(int frame, int symbol);
 double pvl_model_symbol_start(int frame, int symbol);
 
+/* Link calibration and frame-start timestamp */
+double pvl_model_link_phase(int k);
+int pvl_model_cal_entry(int entry);
+double pvl_model_cal_phase(int k);
+double pvl_model_true_first(int frame);
+double pvl_model_drift(double offset);
+
 /* Expected outputs */
 int64_t pvl_model_frame_header(int frame);
 int pvl_model_frame_field(int frame, int field);

@@ -497,6 +497,7 @@ module tb_top;
     slip_track[llr_frame] = net;
     slip_tracked[llr_frame] = 1'b1;
     slip_checked++;
+    note_net_slips(llr_frame, symbol, net);
   endtask
 
   // Skip to the frame whose header arrived, and report the frames passed over
@@ -750,9 +751,7 @@ module tb_top;
     int gain_code;
     longint got_boundary;
     int count;
-    real fine;
     real start;
-    real miss;
     bit fixed;
     longint fixed_boundary;
     int background;
@@ -805,7 +804,6 @@ module tb_top;
     last_stamp = rpt_beats[1];
     count = int'(rpt_beats[0][63:32]);
     got_boundary = longint'(rpt_beats[2][47:16]);
-    fine = real'($signed(rpt_beats[2][15:0])) / 64.0;
     start = pvl_model_true_start(rpt_frame);
     $display("[%0d] report %0d: status 0x%04h count %0d B %0d fine %0d/64 gain %0d header 0x%016h",
              cycle, rpt_frame, rpt_beats[0][15:0], count, got_boundary,
@@ -828,15 +826,7 @@ module tb_top;
     if (rpt_beats[1] !== adc_first_timebase + 64'(got_boundary))
       fail($sformatf("report %0d: timestamp 0x%016h, expected 0x%016h for sample %0d", rpt_frame,
                      rpt_beats[1], adc_first_timebase + 64'(got_boundary), got_boundary));
-    miss = real'(got_boundary) + fine - start;
-    if (miss < 0) miss = -miss;
-    if (miss > fine_worst) fine_worst = miss;
-    fine_checked++;
-    if (miss > 1.0 / 64.0 + 1e-9) begin
-      fine_misses++;
-      $display("[%0d] report %0d: frame start %.4f is %.4f samples from the true %.4f", cycle,
-               rpt_frame, real'(got_boundary) + fine, miss, start);
-    end
+    check_frame_start(got_boundary, int'($signed(rpt_beats[2][15:0])));
     if (rpt_beats[2][53:48] !== 6'(gain_code))
       fail($sformatf("report %0d: gain code %0d, expected %0d", rpt_frame, rpt_beats[2][53:48],
                      gain_code));
@@ -975,6 +965,8 @@ module tb_top;
                      without_lut - with_lut, LutGainDb));
   endtask
 
+  `include "tests_time.svh"
+
   // Protocol assertions
   property stream_holds(valid, ready, payload);
     @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);
@@ -1060,6 +1052,7 @@ module tb_top;
         num_frames = 100;
         snr_db = 15.0;
         void'($value$plusargs("frames=%d", num_frames));
+        calibrate = 1'b1;
         pvl_model_set_frame_jitter(1);
         for (int f = 0; f < num_frames; f++) pvl_model_set_frame(f, 2, 0, 1, guard);
       end
@@ -1186,7 +1179,7 @@ module tb_top;
         channel_name = "sco_plus100ppm";
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 10, 0, f ? 30 : 1, 8704);
       end
-      default: $fatal(1, "unknown test %s", test_name);
+      default: if (!time_scenario()) $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("snr=%f", snr_db));
     void'($value$plusargs("channel=%s", channel_name));
@@ -1440,6 +1433,7 @@ module tb_top;
         apb_expect(16'(`PVL_WIN_LUT_BASE + 4 * i), 32'(pvl_model_lut_word(i)));
       write_config(`PVL_REG_LUT_CTRL, 32'h0000_0003);
     end
+    if (calibrate) program_calibration();
     apb_write(`PVL_REG_CTRL, 32'h0000_0005);
     pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
     wait_commit(CommitClocks + 200);
@@ -1574,6 +1568,7 @@ module tb_top;
                        $sqrt(slope_square / slope_symbols)));
     end
     if (lut_curve) check_lut_gain();
+    time_summary();
     for (int unit = 0; pvl_model_bitexact_unit(unit) >= 0; unit++)
       if (pvl_model_bitexact_unit(unit) < 2)
         $display("  model %s bit-exact for %s (%s)",
@@ -1607,6 +1602,9 @@ module tb_top;
       adc_running <= 1'b1;
       register_smoke();
       repeat (64) @(posedge clk);
+    end else if (test_name == "top_time_target") begin
+      repeat (3) @(posedge clk);
+      run_time_target();
     end else begin
       repeat (3) @(posedge clk);
       adc_running <= 1'b1;
