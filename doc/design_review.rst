@@ -111,3 +111,13 @@ says "no test yet" is not covered today.
      - Medium
      - Leakage subtraction in the second pass from the measured rate. Not built yet.
      - no test yet (not built)
+   * - DR-15
+     - The training slopes give the delay at the centre of the first training window, while the timebase is captured at the boundary sample B. At 100 ppm the two differ by 511.5 x 1e-4 = 0.051 sample, and the frame's first sample 1,152 samples earlier adds more (0.166 sample in all), so every frame at +/-100 ppm missed 1/64 sample.
+     - High
+     - The specification names the stamped sample once, the frame's first sample, and the estimate is moved from the window centre to that sample with the end-of-frame rate. The model compares at the same sample.
+     - ``top_time_target``, ``top_time_target_aco`` (the channels at +100 and -100 ppm; listed as known issues)
+   * - DR-16
+     - At N = 1 the loop's rate at the end of the frame is the training rate, so referring TRAIN2 with it gave back the first delay, and the fit with equal weights was worse than TRAIN1 alone (about 88% of stamps within 1/64 sample on an fs/8 LED at 15 dB, against 99.8% for TRAIN1 alone).
+     - Medium
+     - Offset and rate are fitted jointly over both training symbols and the header, and the loop's end-of-frame rate enters only with a weight set by its own variance.
+     - ``top_time_target``, ``top_time_target_aco`` (one-symbol frames on the fs/8 LED channel and at +/-100 ppm, with their share printed apart; listed as known issues)

@@ -256,6 +256,91 @@ the guard ambient whatever ``LUT_EN`` is, so the LUT scenarios judge hard
 decisions only on the frames that pass the LUT, and the frames without it are
 checked by their bit-exact LLRs.
 
+Timestamp and sampling-clock tests
+----------------------------------
+
+The report stamps the frame's first sample (the first sample of the short
+preamble) at receiver sample B - 1152 + fine / 64. For every report the
+testbench forms that value and compares it with the model's true arrival of
+the same sample, which is the transmitted start mapped through the
+channel's sampling clock and the frame's own fractional shift. The phase
+response of the link is not part of the true start, because the receiver
+removes it with the link calibration, and the channel set has no flat delay.
+
+The model computes the calibration table from its own link: the LED
+one-pole, which the channel runs at the receiver's sample rate, and a front
+end that samples the light directly and adds no phase. Entry p holds the
+phase of that response at k = 8(p + 1), rounded to 2^16 per turn as the
+window holds it. Every timestamp test writes the 64 entries to the window at
+0x300, reads a few back, and sets ``CHEST_CTRL.CAL_EN`` before the commit
+that starts the run. A flat link gives a table of zeros, which is the reset
+value, so it is not written. After the linear interpolation of the interface
+specification, the quantized table leaves at most 3.3e-4 rad of phase error
+and 0.005/64 sample of delay on the fs/8 LED channel. The model's bit-exact
+fine offset does not subtract a calibration, so it is not compared while the
+table is not zero. Every stamp is still compared with the true start.
+
+The slip tests read the net shift D_n of each data symbol from the clock of
+its EOS beat, with ``tready`` always high, as every SCO test does. Each
+change of D_n from one symbol to the next (and from zero before data symbol
+0) is one commanded slip (+1) or insert (-1), and a larger change fails the
+test. The slips and inserts counted this way must equal those of the
+frame's report exactly, and their sums over the run must equal ``SLIPS``
+and ``INSERTS``. D_n must stay within 0.5 + 4/32 sample of the drift since
+the first training body, (4352 + 1088 n) times the SCO, which allows four
+times the RMS residual timing error of the SCO target. A run without any
+slip or insert fails.
+
+============================  ===================================================================
+Test                          Scenario
+============================  ===================================================================
+top_time_target,              the frame-start target in one run per build: 84 QPSK frames at the
+top_time_target_aco           minimum guard and 15 dB on each of six channels (``flat``,
+                              ``led_corner_fs8``, ``led_corner_fs4``, ``ambient_flicker`` with
+                              100 and 120 Hz flicker, ``sco_plus100ppm``, ``sco_minus100ppm``),
+                              504 frames in all. The design is reset and the model rebuilt with
+                              the next seed between channels. Frame lengths cycle through 1, 3,
+                              1, 8, 1 and 20 data symbols, so half the frames of every channel
+                              have one data symbol. The test prints the share of stamps within
+                              1/64 sample for each channel, for its one-symbol frames and for all
+                              frames, and fails when fewer than 99% of all stamps are within
+                              1/64 sample or a frame of a channel has no report
+top_timestamp_*               100 one-symbol frames on one channel each at 15 dB, with the
+                              calibration programmed, judged at 99% of their own frames
+top_slip_cp_first,            four QPSK frames of 24 data symbols at 30 dB. The SCO is chosen so
+top_slip_cp_last,             that the drift since the first training body reaches half a sample
+top_insert_cp_first,          exactly at the first sample (+93.006 ppm) or the last sample
+top_insert_cp_last,           (+91.929 ppm) of the CP of data symbol 1, with the opposite sign for
+top_slip_cp_first_aco,        inserts. The decision for that symbol is then as close to the
+top_insert_cp_last_aco        boundary as the loop allows. Slips and inserts are counted as
+                              above, in the DCO build and for one case of each kind in the ACO
+                              build
+top_sco_sweep_*_flicker,      the SCO sweep at +100 and -100 ppm with the flicker of
+top_sco_sweep_*_step          ``ambient_flicker``, or with an ambient step of 0.05 in the middle
+                              of data symbol 1000
+============================  ===================================================================
+
+Results of the last run, on the design without the link calibration and
+with the fine offset still referred to B:
+
+=============================  ==========================  ==========================
+Channel (84 frames each)       DCO, within 1/64 sample     ACO, within 1/64 sample
+=============================  ==========================  ==========================
+flat                           83                          69 of 74 received
+LED corner at fs/8             76                          59 of 67 received
+LED corner at fs/4             81                          68 of 72 received
+flicker at 100 and 120 Hz      82                          68 of 69 received
++100 ppm                       0                           0 of 66 received
+-100 ppm                       0                           0 of 70 received
+all                            322 of 504 (63.9%)          264 of 418 received (63.2%)
+=============================  ==========================  ==========================
+
+The four slip and insert cases pass in the DCO build, each with 12 slips or
+inserts counted exactly, and the ACO insert case passes. In the ACO slip case
+frame 1 is not detected at 30 dB. The SCO sweeps with flicker and with the
+ambient step give an RMS residual timing error of 0.0087 to 0.0098 sample
+after equalization and 0.0086 to 0.0091 sample at the loop input.
+
 Top-level reset and register tests
 ----------------------------------
 
@@ -358,21 +443,27 @@ Target: fixed latency                   top_clean_mod2, top_mod_sweep, top_table
                                         top_sco_sweep_plus100ppm,                     read from the EOS times at L_FIX follow
                                         top_sco_sweep_minus100ppm                     the true timing and match the report.
                                                                                       Partly: SCO in the DCO build only
-Target: frame-start timestamp           no test yet                                   the top tests compare each frame start
-                                                                                      with the true start on a flat channel,
-                                                                                      but the 500-frame run at 15 dB is missing
+Target: frame-start timestamp           top_time_target, top_time_target_aco,         stamp of the first sample within 1/64
+                                        top_timestamp_*                               sample of the true start in 99% of 504
+                                                                                      frames at 15 dB over six channels with
+                                                                                      the link calibration programmed, in both
+                                                                                      builds (both listed as known issues)
 Target: SCO tracking                    sco_loop, top_sco_sweep_plus100ppm,           loop outputs against the reference loop,
-                                        top_sco_sweep_minus100ppm                     and at the top the RMS residual timing
+                                        top_sco_sweep_minus100ppm,                    and at the top the RMS residual timing
                                                                                       error over a 2,000-symbol frame at
-                                                                                      +/-100 ppm below 1/32 sample, as the
-                                                                                      pilots measure it at the loop input and
-                                                                                      after equalization
+                                        top_sco_sweep_*_flicker,                      +/-100 ppm below 1/32 sample, as the
+                                        top_sco_sweep_*_step                          pilots measure it at the loop input and
+                                                                                      after equalization, also with flicker
+                                                                                      and with an ambient step
 Target: EVM                             top_evm_clip                                  report mean EVM within 0.5 dB of the
                                                                                       double-precision model at 30 dB with
                                                                                       clipping at both rails. Partly: both are
                                                                                       zero forcing, MMSE terms not built
-Invariant: no sample lost or            resampler_frames, resampler_gaps              every output sample against the reference,
-duplicated through the resampler                                                      with bound count assertions
+Invariant: no sample lost or            resampler_frames, resampler_gaps,             every output sample against the reference,
+duplicated through the resampler        top_slip_cp_first, top_slip_cp_last,          with bound count assertions, and at the
+                                        top_insert_cp_first, top_insert_cp_last,      top every change of a body's position
+                                        top_slip_cp_first_aco,                        matched by a slip or insert of the report
+                                        top_insert_cp_last_aco                        and the counters
 Invariant: no swap inside a frame       afe_front_random, lut_random, demapper_dco,   commits at random clocks and bank swaps
                                         top_reset, top_reset_aco                      by epoch at unit level, and a commit
                                                                                       requested inside a frame not taken at
@@ -380,8 +471,12 @@ Invariant: no swap inside a frame       afe_front_random, lut_random, demapper_d
 Invariant: equalized error within the   equalizer_dco, equalizer_aco                  each bin within the bound of a
 model's bound                                                                         double-precision reference. Partly: not
                                                                                       at the top over channels
-Corner: slip on a CP boundary           resampler_frames                              slips on and past the half-sample
-                                                                                      boundary, sample by sample
+Corner: slip on a CP boundary           resampler_frames, top_slip_cp_first,          slips on and past the half-sample
+                                        top_slip_cp_last, top_insert_cp_first,        boundary, sample by sample, and at the
+                                        top_insert_cp_last, top_slip_cp_first_aco,    top a drift that reaches half a sample on
+                                        top_insert_cp_last_aco                        the first or last sample of a CP, with
+                                                                                      slips and inserts counted exactly
+                                                                                      (the ACO slip case is a known issue)
 Corner: false alarm before a preamble   detect_frames, detect_aco, top_false_alarm    fake preamble 300 samples before a frame,
                                                                                       and at the top bursts that repeat at lag
                                                                                       512 ending 300 and 3000 samples before
@@ -412,8 +507,9 @@ DR-05                                   top_sco_qam1024                         
                                                                                       symbols at +100 ppm, hard-decision
                                                                                       error rate within the model's limit.
                                                                                       Partly: EVM of data symbol 1 not checked
-DR-06                                   chest_dco, chest_dco_seed2                    fine offset against a known delay at unit
-                                                                                      level. Partly: the 500-frame run is missing
+DR-06                                   chest_dco, chest_dco_seed2, top_time_target,  fine offset against a known delay at unit
+                                        top_time_target_aco                           level, and the 504-frame run at the top
+                                                                                      (a known issue)
 DR-07                                   top_lut_curve, top_lut_curve_aco,             LUT enabled on a channel with LED
                                         top_lut_ambient_step,                         curvature 0.35 at 30 dB in both builds,
                                         top_lut_ambient_step_aco                      LLRs bit for bit against the model's
@@ -455,6 +551,15 @@ R2-2                                    top_reset, top_reset_aco, top_commit_sca
 R2-3                                    detect_frames, afe_front_random               candidate with a gain change in its
                                                                                       preamble rejected, gain switch inside the
                                                                                       short preamble
-R2-4                                    no test yet                                   not built
+R2-4                                    top_time_target, top_time_target_aco,         the model's calibration table programmed
+                                        top_timestamp_led_corner_fs8                  on LED corners at fs/8 and fs/4 and the
+                                                                                      stamp compared without the LED's delay
+                                                                                      (known issues: the window is not built)
 R2-5                                    no test yet                                   not built
+DR-15                                   top_time_target, top_time_target_aco          stamps at +100 and -100 ppm compared at
+                                                                                      the first sample (known issues: 0 of 84
+                                                                                      within 1/64 sample on the current design)
+DR-16                                   top_time_target, top_time_target_aco          one-symbol frames on the fs/8 LED channel
+                                                                                      and at +/-100 ppm, with their share
+                                                                                      printed apart (known issues)
 ======================================  ============================================  ===========================================
