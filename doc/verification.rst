@@ -277,8 +277,10 @@ that starts the run. A flat link gives a table of zeros, which is the reset
 value, so it is not written. After the linear interpolation of the interface
 specification, the quantized table leaves at most 3.3e-4 rad of phase error
 and 0.005/64 sample of delay on the fs/8 LED channel. The model's bit-exact
-fine offset does not subtract a calibration, so it is not compared while the
-table is not zero. Every stamp is still compared with the true start.
+fine offset follows the fine-offset arithmetic of the datapath specification,
+the calibration and the header replay included, and is compared in every
+frame that runs with ``SCO_EN`` clear. Every stamp is also compared with the
+true start.
 
 The slip tests read the net shift D_n of each data symbol from the clock of
 its EOS beat, with ``tready`` always high, as every SCO test does. Each
@@ -298,15 +300,19 @@ top_time_target,              the frame-start target in one run per build: 84 QP
 top_time_target_aco           minimum guard and 15 dB on each of six channels (``flat``,
                               ``led_corner_fs8``, ``led_corner_fs4``, ``ambient_flicker`` with
                               100 and 120 Hz flicker, ``sco_plus100ppm``, ``sco_minus100ppm``),
-                              504 frames in all. The design is reset and the model rebuilt with
-                              the next seed between channels. Frame lengths cycle through 1, 3,
+                              504 frames in all. ``SCO_EN`` is set on the two channels with
+                              a clock offset and clear on the others, as in every ``tb_top``
+                              test. The design is reset and the model rebuilt with the next
+                              seed between channels. Frame lengths cycle through 1, 3,
                               1, 8, 1 and 20 data symbols, so half the frames of every channel
                               have one data symbol. The test prints the share of stamps within
                               1/64 sample for each channel, for its one-symbol frames and for all
                               frames, and fails when fewer than 99% of all stamps are within
                               1/64 sample or a frame of a channel has no report
 top_timestamp_*               100 one-symbol frames on one channel each at 15 dB, with the
-                              calibration programmed, judged at 99% of their own frames
+                              calibration programmed, judged at 99% of their own frames.
+                              ``top_timestamp_flat_loop`` runs the flat channel with
+                              ``SCO_EN`` set, as software that always enables the loop would
 top_slip_cp_first,            four QPSK frames of 24 data symbols at 30 dB. The SCO is chosen so
 top_slip_cp_last,             that the drift since the first training body reaches half a sample
 top_insert_cp_first,          exactly at the first sample (+93.006 ppm) or the last sample
@@ -320,20 +326,26 @@ top_sco_sweep_*_step          ``ambient_flicker``, or with an ambient step of 0.
                               of data symbol 1000
 ============================  ===================================================================
 
-Results of the last run, on the design without the link calibration and
-with the fine offset still referred to B:
+Results of the last run, on the design with the joint fine-offset fit and
+the header scrambling but without the link calibration window (every write
+to 0x300 gets ``PSLVERR``):
 
 =============================  ==========================  ==========================
 Channel (84 frames each)       DCO, within 1/64 sample     ACO, within 1/64 sample
 =============================  ==========================  ==========================
-flat                           83                          69 of 74 received
-LED corner at fs/8             76                          59 of 67 received
-LED corner at fs/4             81                          68 of 72 received
-flicker at 100 and 120 Hz      82                          68 of 69 received
-+100 ppm                       0                           0 of 66 received
--100 ppm                       0                           0 of 70 received
-all                            322 of 504 (63.9%)          264 of 418 received (63.2%)
+flat                           63                          42 of 74 received
+LED corner at fs/8             0                           0 of 67 received
+LED corner at fs/4             11                          3 of 72 received
+flicker at 100 and 120 Hz      68                          56 of 69 received
++100 ppm                       67                          44 of 66 received
+-100 ppm                       69                          52 of 70 received
+all                            278 of 504 (55.2%)          197 of 418 received (47.1%)
 =============================  ==========================  ==========================
+
+Before the joint fit, with the fine offset referred to B by the training
+rate, the DCO run gave 322 of 504 (flat 83, fs/8 76, fs/4 81, flicker 82 and
+0 at +/-100 ppm). In the ACO build 86 of the 504 frames are not detected at
+15 dB.
 
 The four slip and insert cases pass in the DCO build, each with 12 slips or
 inserts counted exactly, and the ACO insert case passes. In the ACO slip case

@@ -84,7 +84,7 @@ static const struct {
     {"Datapath: SCO loop", 0, "not modelled bit for bit"},
     {"Datapath: DC-bias removal", 2, "centering and mean"},
     {"Datapath: FFT", 2, "pipeline, reorder and split"},
-    {"Datapath: channel estimation", 1, "rate and bulk zero (SCO_EN 0); no CAL_EN"},
+    {"Datapath: channel estimation", 1, "rate and bulk zero (SCO_EN 0)"},
     {"Datapath: equalizer", 2, "zero-forcing release"},
     {"Datapath: soft demapper", 2, "LLRs, header LLRs, error energy"},
     {"Datapath: frame sequencer", 1, "header decision and checks only"},
@@ -2907,20 +2907,6 @@ static ival_t cconj(ival_t a)
     return out;
 }
 
-static ival_t lag_corr(const ival_t *y, const int *known, int lag)
-{
-    ival_t sum = {0, 0};
-    for (int k = lag + 1; k < NHALF; k++) {
-        if (!known[k] || !known[k - lag])
-            continue;
-        ival_t term = cmul(y[k], cconj(y[k - lag]));
-        int64_t sign = (int64_t)known[k] * known[k - lag];
-        sum.re += sign * term.re;
-        sum.im += sign * term.im;
-    }
-    return sum;
-}
-
 /*
  * LED post-distortion of one frame. Each body sample takes the background
  * entry whose index it has reached, as the LUT queue activates them.
@@ -3243,6 +3229,11 @@ int pvl_model_fixed_report_beat(int frame, int beat, int64_t *data)
     return 0;
 }
 
+static ival_t cal_corr32(const ival_t *y, const int *known);
+static ival_t cal_corr256(const ival_t *y, const int *known);
+static int timing_fine(const ival_t *y1, const ival_t *y2, const ival_t *yh, const int *known,
+                       uint64_t header, int hdr_ok);
+
 static int chain_run(frame_t *f)
 {
     int index = (int)(f - model.frames);
@@ -3302,10 +3293,8 @@ static int chain_run(frame_t *f)
         }
     const ival_t *y1 = bins;
     const ival_t *y2 = bins + NHALF;
-    ival_t p1 = lag_corr(y1, known, 32);
-    ival_t p2 = lag_corr(y2, known, 32);
-    int64_t a1 = fx_angle(p1);
-    int64_t d = wrap16(fx_angle(lag_corr(y2, known, 256)) - fx_angle(lag_corr(y1, known, 256)));
+    int64_t a1 = fx_angle(cal_corr32(y1, known));
+    int64_t d = wrap16(fx_angle(cal_corr256(y2, known)) - fx_angle(cal_corr256(y1, known)));
     int64_t init_rate = sat(rnd_shift(-964 * d, 4), 24);
     ival_t hd[NHALF];
     int64_t nd[NHALF];
@@ -3381,28 +3370,8 @@ static int chain_run(frame_t *f)
     int hdr_ok = pvl_model_crc16(header >> 16) == (header & 0xFFFF) && (header >> 60) == 1 &&
                  mod <= 10 && ((header >> 43) & 0x7FF) == (uint64_t)nsym;
 
-    /* Measure the fine offset on the training pair, coarse at lag 32 and fine at lag 256 */
-    int64_t rate = hdr_ok ? 0 : init_rate;
-    ival_t r1 = lag_corr(y1, known, 256);
-    ival_t r2 = lag_corr(y2, known, 256);
-    int u = bit_length(ones(p1.re) | ones(p1.im) | ones(p2.re) | ones(p2.im)) - 15;
-    if (u < 0)
-        u = 0;
-    int v = bit_length(ones(r1.re) | ones(r1.im) | ones(r2.re) | ones(r2.im)) - 15;
-    if (v < 0)
-        v = 0;
-    ival_t p2r = fx_rot((ival_t){p2.re >> u, p2.im >> u}, wrap16(rnd_shift(17 * rate, 13)));
-    ival_t coarse = {(p1.re >> u) + p2r.re, (p1.im >> u) + p2r.im};
-    int64_t ac = fx_angle(coarse);
-    ival_t r2r = fx_rot((ival_t){r2.re >> v, r2.im >> v}, wrap16(rnd_shift(17 * rate, 10)));
-    ival_t fine = {(r1.re >> v) + r2r.re, (r1.im >> v) + r2r.im};
-    int64_t b = fx_angle(fine);
-    int64_t e = wrap16(b - 8 * ac);
-    int64_t c = e - (e >> 3);
-    int64_t t = (8 * ac + c + 16384 * (int64_t)model.backoff) & 0x7FFFF;
-    if (t >= 0x40000)
-        t -= 0x80000;
-    f->chain_fine = (int)rnd_shift(-t, 8);
+    /* Fit the delay of the frame's first sample */
+    f->chain_fine = timing_fine(y1, y2, yh, known, header, hdr_ok);
 
     /* Demap the data symbols */
     int per_symbol = 0;
@@ -3467,7 +3436,7 @@ static int chain_ready_index(int frame)
 int pvl_model_fixed_fine(int frame, int *fine)
 {
     frame_t *f = frame_of(frame);
-    if (!f || timing_calibrated() || !chain_ready(f))
+    if (!f || !chain_ready(f))
         return -1;
     *fine = f->chain_fine;
     return 0;
@@ -3523,6 +3492,7 @@ int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int 
 /* Link calibration and frame-start timestamp */
 #define CAL_ENTRIES 64
 #define CAL_SPACING 8
+#define HEADER_SCRAMBLE_SEED 0x1A3
 
 static struct {
     int cal_en;
@@ -3539,7 +3509,7 @@ static void timing_register(int addr, int value)
         timing.cal_en = (value >> 8) & 1;
 }
 
-/* The bit-exact chain does not subtract a calibration, so it holds only for a zero table */
+/* The calibration acts while CAL_EN is set and the link has a table other than zero */
 static int timing_calibrated(void)
 {
     if (!timing.cal_en)
@@ -3611,4 +3581,115 @@ double pvl_model_true_first(int frame)
 double pvl_model_drift(double offset)
 {
     return model.built ? offset * (1.0 / model.ratio - 1.0) : 0.0;
+}
+
+/* Calibration phase of subcarrier k as the estimator interpolates it, 2^16 per turn */
+static int64_t cal_theta(int k)
+{
+    if (!timing_calibrated())
+        return 0;
+    int p = k / CAL_SPACING;
+    int f = k % CAL_SPACING;
+    int64_t low = p > 0 ? pvl_model_cal_entry(p - 1) : 0;
+    int64_t high = p < CAL_ENTRIES ? pvl_model_cal_entry(p) : 0;
+    return wrap16(low + rnd_shift(f * wrap16(high - low), 3));
+}
+
+/* Lag-32 correlation with both bins calibrated */
+static ival_t cal_corr32(const ival_t *y, const int *known)
+{
+    ival_t sum = {0, 0};
+    for (int k = 33; k < NHALF; k++) {
+        if (!known[k] || !known[k - 32])
+            continue;
+        ival_t newer = timing_calibrated() ? fx_rot(y[k], wrap16(-cal_theta(k))) : y[k];
+        ival_t older = timing_calibrated() ? fx_rot(y[k - 32], wrap16(-cal_theta(k - 32))) : y[k - 32];
+        ival_t term = cmul(newer, cconj(older));
+        int64_t sign = (int64_t)known[k] * known[k - 32];
+        sum.re += sign * term.re;
+        sum.im += sign * term.im;
+    }
+    return sum;
+}
+
+/* Lag-256 correlation with the newer bin turned by the difference of the two phases */
+static ival_t cal_corr256(const ival_t *y, const int *known)
+{
+    ival_t sum = {0, 0};
+    for (int k = 257; k < NHALF; k++) {
+        if (!known[k] || !known[k - 256])
+            continue;
+        ival_t newer = y[k];
+        if (timing_calibrated())
+            newer = fx_rot(y[k], wrap16(-wrap16(cal_theta(k) - cal_theta(k - 256))));
+        ival_t term = cmul(newer, cconj(y[k - 256]));
+        int64_t sign = (int64_t)known[k] * known[k - 256];
+        sum.re += sign * term.re;
+        sum.im += sign * term.im;
+    }
+    return sum;
+}
+
+static int64_t wrap_bits(int64_t value, int bits)
+{
+    int64_t span = (int64_t)1 << bits;
+    value &= span - 1;
+    return value >= span / 2 ? value - span : value;
+}
+
+/* Training angle of one symbol: lag 256 unwrapped around the lag-32 angle and blended */
+static int64_t training_angle(const ival_t *y, const int *known)
+{
+    int64_t a = fx_angle(cal_corr32(y, known));
+    int64_t b = fx_angle(cal_corr256(y, known));
+    int64_t e = wrap16(b - 8 * a);
+    int64_t c = e - (e >> 3);
+    return wrap_bits(8 * a + c, 19);
+}
+
+/*
+ * Fine offset of the frame's first sample in 1/64 sample, from the joint fit
+ * over both training symbols and the header replay. The chain runs only with
+ * SCO_EN clear, where the loop's rate is zero with full weight.
+ */
+static int timing_fine(const ival_t *y1, const ival_t *y2, const ival_t *yh, const int *known,
+                       uint64_t header, int hdr_ok)
+{
+    int64_t y_1 = training_angle(y1, known);
+    int64_t y_2 = training_angle(y2, known);
+    int64_t t_1 = wrap_bits(-y_1 - 16384 * (int64_t)model.backoff, 19);
+    int64_t d_2 = wrap_bits(y_1 - y_2, 19);
+    int64_t d_3 = wrap_bits(3 * d_2, 19);
+    if (hdr_ok) {
+        /* Replay the header with its decided, scrambled bits as the known values */
+        int values[NHALF];
+        uint8_t pilots[511];
+        uint8_t scramble[511];
+        pn_sequence(SEED_PILOTS, 511, pilots);
+        pn_sequence(HEADER_SCRAMBLE_SEED, 511, scramble);
+        int copies = model.aco ? HDR_COPIES_ACO : HDR_COPIES_DCO;
+        memset(values, 0, sizeof(values));
+        int j = 0;
+        for (int k = 1; k < NHALF; k++) {
+            if (is_pilot(k)) {
+                values[k] = 1 - 2 * pilots[pilot_index(k) % 511];
+            } else if (is_data(k)) {
+                if (j < 64 * copies) {
+                    int bit = (int)((header >> (63 - (j % 64))) & 1) ^ scramble[j];
+                    values[k] = 1 - 2 * bit;
+                }
+                j++;
+            }
+        }
+        int64_t y_3 = wrap_bits(8 * (int64_t)fx_angle(cal_corr32(yh, values)), 19);
+        d_3 = wrap_bits(y_1 - y_3, 19);
+    }
+    int64_t u = 3 * d_2 + 10 * d_3;
+    int64_t fit_rate = sat(rnd_shift(119622 * u, 16), 22);
+    int64_t loop_rate = 0;
+    int64_t weight = 32768;
+    int64_t rate = fit_rate + rnd_shift(weight * (loop_rate - fit_rate), 15);
+    int64_t centroid = 32 * t_1 + 14 * d_2 + 4 * d_3;
+    int64_t referral = (rate * (5095 - 2 * (int64_t)model.backoff)) >> 12;
+    return (int)rnd_shift(wrap_bits(centroid - referral, 24), 13);
 }

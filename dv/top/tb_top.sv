@@ -1053,6 +1053,7 @@ module tb_top;
         snr_db = 15.0;
         void'($value$plusargs("frames=%d", num_frames));
         calibrate = 1'b1;
+        loop_always = $test$plusargs("loop_on");
         pvl_model_set_frame_jitter(1);
         for (int f = 0; f < num_frames; f++) pvl_model_set_frame(f, 2, 0, 1, guard);
       end
@@ -1402,7 +1403,7 @@ module tb_top;
     if (llr_scale != 32'h100) write_config(`PVL_REG_LLR_SCALE, 32'(llr_scale));
 
     // Turn the SCO loop off on channels without SCO, so the model can follow every LLR
-    sco_enabled = pvl_model_sco_ppm() != 0.0;
+    sco_enabled = pvl_model_sco_ppm() != 0.0 || loop_always;
     write_config(`PVL_REG_EQ_CTRL, sco_enabled ? 32'h0000_0002 : 32'h0);
     apb_write(`PVL_REG_IRQ_ENABLE, 32'h0000_00FF);
     if (uses_tables) begin

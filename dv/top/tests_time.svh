@@ -25,6 +25,7 @@
   int target_lengths[6] = '{1, 3, 1, 8, 1, 20};
 
   bit calibrate = 1'b0;
+  bit loop_always = 1'b0;
   int target_segment = 0;
   int target_frames = TargetFrames;
   int segment_checked[TargetChannels];
