@@ -280,17 +280,20 @@ Step               Value
 =================  =============================================================
 fit rate           ``u = 3 d_2 + 10 d_3``,
                    ``r_f = sat22(rnd(119622 u, 16))`` in 2^-30 samples per sample
-loop rate          ``r_l = sat22(sco_rate)``, sampled as described below
-weight             ``W = WEIGHT[min(N, 63)]`` when the header passed and
-                   ``SCO_EN`` is set in the configuration of the frame's epoch,
-                   otherwise 0
+loop rate          ``r_l = sat22(sco_rate)``, sampled as described below,
+                   and 0 when ``SCO_EN`` is clear
+weight             with ``SCO_EN`` set in the configuration of the frame's
+                   epoch, ``W = WEIGHT[min(N, 63)]`` when the header passed
+                   and 0 when it failed; with ``SCO_EN`` clear, W = 32768
 rate               ``r = r_f + rnd(W (r_l - r_f), 15)``
 centroid           ``m = 32 t_1 + 14 d_2 + 4 d_3`` in 2^-19 sample
 referral           ``g = floor(r (5095 - 2 BACKOFF) / 2^12)``
 result             ``fine_offset = rnd(wrap24(m - g), 13)`` in 1/64 sample
 =================  =============================================================
 
-N is the header's NSYM. m is 32 times the fitted delay at the centroid, which
+N is the header's NSYM. With ``SCO_EN`` clear the receiver runs at rate
+zero, which assumes that the transmitter shares its sampling clock, so the
+fit takes that rate as exact and W = 32768 gives r = 0. m is 32 times the fitted delay at the centroid, which
 lies ``2547.5 - BACKOFF`` samples after the frame's first sample (1152 +
 511.5 - BACKOFF to the TRAIN1 window centre, and 884 more), and g is the
 delay that the rate r adds over that distance, so ``m - g`` is the delay of
@@ -311,7 +314,7 @@ best ones, but the result stays unbiased.
 The fine offset is given once per frame on ``fine_valid``:
 
 * When ``hdr_done`` comes with ``hdr_ok`` low, the value with the header
-  failed (d_3 from d_2, W = 0) is given two clocks later. It is computed as
+  failed (d_3 from d_2, and W as above) is given two clocks later. It is computed as
   soon as the training angles are known.
 * When the header passed, the value is given after both of the following
   have happened: the header replay has ended and its angle a_3 is known, and
@@ -320,17 +323,22 @@ The fine offset is given once per frame on ``fine_valid``:
   which the second of these happens, and ``fine_valid`` follows within 64
   clocks. The loop's rate does not change between the start of DATA N - 1
   and the next frame, so it is the rate that the report gives.
+* When the first TRAIN1 bin of the next frame comes before the pilot pass of
+  DATA N - 1 (a frame cut short), that bin ends the frame instead, so every
+  frame whose header passed still gets one fine offset before the next
+  frame's. sco_rate is sampled as above and may then already be the next
+  frame's.
 
 The replay starts at ``hdr_done``, or, when ``hdr_done`` comes before the
 header's last bin (as in the ACO build, where the header is decided before
 all its bins are in), in the clock after that bin is stored. A ``hdr_done``
 that comes before ``sco_init_valid`` of the frame is ignored.
 
-Accuracy
-^^^^^^^^
+Spread
+^^^^^^
 
-With a well-tracked rate (W = 1) the fit's delay has about 0.44 times the
-variance of one training symbol's delay. At N = 1 the rate comes from the
+With a well-tracked or known rate (W = 32768) the fit's delay has about
+0.44 times the variance of one training symbol's delay. At N = 1 the rate comes from the
 frame's own three symbols, and carrying it over 2,540 samples raises the
 variance to about 3.1 times that of one training symbol (about 8.7 for
 the two training symbols alone). Short frames therefore have the widest
@@ -354,8 +362,8 @@ Path                                        Clocks
 bin in to bin out                           3
 last pilot bin to ``pg_valid`` (DATA)       59
 first pilot bin to ``pg_valid`` (HEADER)    6
-last TRAIN2 bin to ``sco_init_valid``       64
-last TRAIN2 bin to channel RAM written      615 (DCO), 360 (ACO)
+last TRAIN2 bin to ``sco_init_valid``       74
+last TRAIN2 bin to channel RAM written      625 (DCO), 370 (ACO)
 ``hdr_done`` to ``fine_valid``              2 (header failed)
 ==========================================  ============================
 
@@ -373,7 +381,18 @@ to 511 must lie within 1 dB of the true noise variance divided by 16. The
 initial rate must lie within 8 ppm, the pilot gain and slope within
 ``0.01 + 1.5 / sqrt(SNR)`` (gain as a complex number, slope in samples), and
 on a flat channel the fine offset within 1/64 sample of the applied delay at
-B, for delays of up to 3.4 samples either way and rates of up to 120 ppm
-either way. Over 24 flat-channel frames at 15 dB, a third each at 0, +100
-and -100 ppm with the rate known, the RMS error of the fine offset must stay
-under 0.5/64 sample (0.65/64 in the ACO build).
+the frame's first sample, for delays of up to 3.4 samples either way and
+rates of up to 120 ppm either way, and with a link phase of
+``pi (k / 512)^2`` and its calibration table loaded. Over 24 flat-channel
+frames at 15 dB, a third each at 0, +100 and -100 ppm, each of 63 DATA
+symbols with ``SCO_EN`` set and the rate known, the RMS error of the fine
+offset must stay under 0.5/64 sample (0.65/64 in the ACO build).
+
+A second testbench drives the fit alone with correlations made for chosen
+delays, rates, loop weights and BACKOFF values, and compares each fine
+offset with the same fit in double precision. Rounding once allows half a
+unit, and the angle unit's error of up to 2 angle units moves the result by
+less than 0.1/64, so the fine offset must lie within 0.6/64 sample of the
+double-precision value. It must come once per frame, in the clock after
+``s_fit`` for a failed header, and for a passed header within 64 clocks of
+the later of the header angle and the end pulse.
