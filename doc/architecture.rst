@@ -121,20 +121,59 @@ loading, build and sampling-clock offset. The budget is dominated by the
 Memories
 --------
 
-================  ===================  ===========================================
-Memory            Size                 Use
-================  ===================  ===========================================
-Sample buffer     2048 x 17            one write and one read per clock
-Detection delay   512 x 24, 256 x 8    delayed autocorrelation and its gate
-LED LUT           2 x 1024 x 32        datapath reads one bank, APB the other
-FFT delay lines   256 and 128 stages   SDF feedback
-Reorder buffer    2 x 512 x 36         one symbol written while one is read
-Channel           512 x 32, 512 x 16   H and noise, written in the second pass
-Training stash    2 x 512 x 36         both training symbols
-Loading tables    2 x 256 x 32         datapath reads one bank, APB the other
-LLR buffer        640 beats            one symbol of 1024-QAM with header and abort
-Statistics        2 x 512 x 32         read-modify-write per clock
-================  ===================  ===========================================
+Arrays of 4,096 bits or less are built from flip-flops. Larger arrays sit on
+the ASAP7 one-port macros, which take a read or a write in each clock and have
+no write mask. No wrapper uses what a macro returns for a read and a write of
+one address in the same clock, because a one-port macro never gets both, and
+the checkers of ``dv/sva/pvl_ram_checker.sv`` and ``pvl_fft_checker`` assert
+it. The wrappers tile each array with the shape that takes the least placed
+area, counting the 2 um halo around each macro.
+
+======================  ==============================================================
+Wrapper                 Construction
+======================  ==============================================================
+``pvl_ram_1p``          one port, tiles of one macro shape
+``pvl_ram_stream``      one read and one write per clock for reads and writes that
+                        each step through the addresses one by one (delay lines and
+                        rings). A macro word holds an even and an odd word. A read of
+                        an even address fetches the pair, a write of an odd address
+                        stores it, and a pair write that meets a fetch waits one clock.
+                        Words not yet in the macro are forwarded to a fetch.
+``pvl_ram_1r1w``        one read and one write per clock at any addresses, on two
+                        full copies and a table of one bit per word that names the
+                        copy holding the latest word. The read goes to that copy and
+                        the write to the other, so a read of the word being written
+                        returns the old word.
+======================  ==============================================================
+
+================  ===================  ==================  ================================  ==========================================
+Memory            Size                 Wrapper             Macros                            Use
+================  ===================  ==================  ================================  ==========================================
+Sample buffer     2048 x 17            ``pvl_ram_stream``  4 x fakeram7_256x34 (100 %)       one write and one read per clock
+Detection delay   512 x 24             ``pvl_ram_stream``  1 x fakeram_256x64 (75 %)         delayed autocorrelation
+Detection gate    256 x 8              flip-flops                                            the half-lag gate
+LED LUT           2 x 1024 x 32        ``pvl_ram_1p``      8 x fakeram7_256x32 (100 %)       datapath reads one bank, APB the other
+FFT delay lines   256 x 36, 128 x 36   ``pvl_ram_stream``  9 x fakeram7_64x25 (96 %)         SDF feedback of the first two stages
+Reorder buffer    2 x 512 x 36         ``pvl_ram_1p``      4 x fakeram_256x64 (56 %)         one symbol written while one is read
+Channel           512 x 32, 512 x 16   ``pvl_ram_1r1w``    4 x fakeram7_256x32, 4 x          H and noise, written in the second pass
+                                                           fakeram_512x8, both copies
+Training stash    2 x 512 x 32         ``pvl_ram_1r1w``    8 x fakeram7_256x32, both copies  both training symbols
+Loading tables    2 x 256 x 32         ``pvl_ram_1p``      2 x fakeram7_256x32 (100 %)       datapath reads one bank, APB the other
+LLR buffer        640 x 76             ``pvl_ram_stream``  9 x fakeram7_128x64 (66 %)        one symbol of 1024-QAM with header and abort
+Statistics        2 x 512 x 25,        ``pvl_ram_1r1w``    8 x fakeram7_256x32, 8 x          read-modify-write per clock
+                  2 x 512 x 16                             fakeram_512x8, both copies
+================  ===================  ==================  ================================  ==========================================
+
+The reorder buffer keeps one bank per symbol and splits each bank into two
+macros by the top bit of k. The split stage reads bins k and 512 - k in the
+same clock, and these always lie in opposite halves or are the same word
+(k = 256), so each half macro takes one read per clock. The FFT writes a
+symbol into one bank while the other bank is read, which the FFT checker
+asserts.
+
+The copies of ``pvl_ram_1r1w`` double the macro area of the channel
+estimator and the statistics banks, whose reads and writes do not step
+through the addresses in order. The design holds 62 macros in each build.
 
 Builds
 ------

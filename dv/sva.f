@@ -11,6 +11,7 @@ sva/pvl_fft_checker.sv
 sva/pvl_fifo_checker.sv
 sva/pvl_led_lut_checker.sv
 sva/pvl_llr_out_checker.sv
+sva/pvl_ram_checker.sv
 sva/pvl_resampler_checker.sv
 sva/pvl_sample_buffer_checker.sv
 sva/pvl_sco_checker.sv

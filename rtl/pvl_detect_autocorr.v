@@ -88,11 +88,12 @@ module pvl_detect_autocorr (
     end
   end
 
-  pvl_ram_1r1w #(
+  pvl_ram_stream #(
       .DEPTH(LAG),
       .WIDTH(3 * 8)
   ) u_delay (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (valid_reg[2]),
       .wr_addr(write_pointer_reg),
       .wr_data({u_gated, y_gated, x_reg[2]}),

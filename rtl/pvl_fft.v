@@ -29,7 +29,8 @@ module pvl_fft (
   localparam POS_W = 9;
   localparam STORE_W = 18;
   localparam WORD_W = 2 * STORE_W;
-  localparam BUFFER_DEPTH = 1024;
+  localparam HALF_DEPTH = 256;
+  localparam HALF_ADDR_W = 8;
   localparam TAGS = 4;
   localparam TAG_PTR_W = 2;
   localparam SIDE_W = K_W + 3;
@@ -545,38 +546,56 @@ module pvl_fft (
       .busy      (busy)
   );
 
-  // Reorder buffer, one copy for each of the pair reads
+  // Reorder buffer, one bank per symbol and one macro per half bank
+  // Bins k and 512 - k always lie in opposite halves or are the same word, so
+  // both words of a pair read come from the two halves in one clock. A bank
+  // is written only while the other one is read.
   wire [WORD_W-1:0] upper_word;
   wire [WORD_W-1:0] mirror_word;
   wire [   K_W-1:0] mirror_k;
+  wire [WORD_W-1:0] half_word         [0:3];
+  reg               read_bank_out_reg;
+  reg               upper_half_reg;
+  reg               mirror_half_reg;
 
   assign mirror_k = {K_W{1'b0}} - read_k;
 
-  pvl_ram_1r1w #(
-      .DEPTH(BUFFER_DEPTH),
-      .WIDTH(WORD_W)
-  ) u_buffer_upper (
-      .clk    (clk),
-      .wr_en  (store_valid_reg),
-      .wr_addr({store_bank, store_addr}),
-      .wr_data(store_word_reg),
-      .rd_en  (read_valid),
-      .rd_addr({read_bank_reg, read_k}),
-      .rd_data(upper_word)
-  );
+  genvar h;
+  generate
+    for (h = 0; h < 4; h = h + 1) begin : g_half
+      wire half_write;
+      wire half_read;
+      wire [HALF_ADDR_W-1:0] half_read_addr;
 
-  pvl_ram_1r1w #(
-      .DEPTH(BUFFER_DEPTH),
-      .WIDTH(WORD_W)
-  ) u_buffer_mirror (
-      .clk    (clk),
-      .wr_en  (store_valid_reg),
-      .wr_addr({store_bank, store_addr}),
-      .wr_data(store_word_reg),
-      .rd_en  (read_valid),
-      .rd_addr({read_bank_reg, mirror_k}),
-      .rd_data(mirror_word)
-  );
+      assign half_write = store_valid_reg && (store_bank == h[1]) && (store_addr[POS_W-1] == h[0]);
+      assign half_read = read_valid && (read_bank_reg == h[1]);
+      assign half_read_addr = (read_k[K_W-1] == h[0]) ? read_k[HALF_ADDR_W-1:0]
+          : mirror_k[HALF_ADDR_W-1:0];
+
+      pvl_ram_1p #(
+          .DEPTH(HALF_DEPTH),
+          .WIDTH(WORD_W)
+      ) u_half (
+          .clk  (clk),
+          .en   (half_write || half_read),
+          .we   (half_write),
+          .addr (half_write ? store_addr[HALF_ADDR_W-1:0] : half_read_addr),
+          .wdata(store_word_reg),
+          .rdata(half_word[h])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (read_valid) begin
+      read_bank_out_reg <= read_bank_reg;
+      upper_half_reg    <= read_k[K_W-1];
+      mirror_half_reg   <= mirror_k[K_W-1];
+    end
+  end
+
+  assign upper_word  = half_word[{read_bank_out_reg, upper_half_reg}];
+  assign mirror_word = half_word[{read_bank_out_reg, mirror_half_reg}];
 
   // Register the read pair
   reg              pair_read1_reg;

@@ -150,11 +150,12 @@ module pvl_fft_stage #(
         end
       end
 
-      pvl_ram_1r1w #(
+      pvl_ram_stream #(
           .DEPTH(HALF),
           .WIDTH(LINE_W)
       ) u_line (
           .clk    (clk),
+          .rst_n  (rst_n),
           .wr_en  (write_reg),
           .wr_addr(write_addr_reg),
           .wr_data(write_data_reg),

@@ -242,11 +242,12 @@ module pvl_llr_out (
   reg               read_flight_reg;
   reg  [ QUEUE_W:0] queue_level_reg;
 
-  pvl_ram_1r1w #(
+  pvl_ram_stream #(
       .DEPTH(DEPTH),
       .WIDTH(WORD_W)
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (buffer_write),
       .wr_addr(write_addr_reg),
       .wr_data(write_word),

@@ -12,24 +12,22 @@ module pvl_ram_1r1w #(
     output wire [        WIDTH-1:0] rd_data
 );
 
-  localparam ADDR_W = $clog2(DEPTH);
   localparam FLOP_LIMIT_BITS = 4096;
   localparam USE_FLOPS = (DEPTH * WIDTH <= FLOP_LIMIT_BITS);
 
-  // Register file tiles
-  localparam TILE_DEPTH = 128;
-  localparam TILE_WIDTH = 64;
-  localparam TILE_ADDR_W = 7;
-  localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-  localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam FULL_ADDR_W = TILE_ADDR_W + ROW_W;
-  localparam PADDED_WIDTH = COLUMNS * TILE_WIDTH;
+  // Accesses of each one-port copy, watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] copy_read;
+  wire [1:0] copy_write;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     if (USE_FLOPS) begin : g_flops
       reg [WIDTH-1:0] memory      [0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_reg;
+
+      assign copy_read  = 2'b00;
+      assign copy_write = 2'b00;
 
       always @(posedge clk) begin
         if (wr_en) begin
@@ -41,75 +39,61 @@ module pvl_ram_1r1w #(
       end
 
       assign rd_data = rd_data_reg;
-    end else begin : g_macro
-      wire [ FULL_ADDR_W-1:0] wr_addr_full;
-      wire [ FULL_ADDR_W-1:0] rd_addr_full;
-      wire [       ROW_W-1:0] wr_row;
-      wire [       ROW_W-1:0] rd_row;
-      wire [PADDED_WIDTH-1:0] wr_data_padded;
-      wire [PADDED_WIDTH-1:0] row_data       [0:(1<<ROW_W)-1];
-      reg  [       ROW_W-1:0] read_row_reg;
+    end else begin : g_copies
+      // Keep two one-port copies and a table of the copy that holds each
+      // word. The read goes to the copy named by the table and the write to
+      // the other one, so no macro is read and written in the same clock, and
+      // a read of the word being written returns the old word.
+      reg              live_reg      [0:DEPTH-1];
+      reg              read_copy;
+      wire             write_copy;
+      reg              read_copy_reg;
+      wire [WIDTH-1:0] copy_rdata    [      0:1];
 
-      // Split the addresses into tile row and word
-      if (FULL_ADDR_W > ADDR_W) begin : g_addr_pad
-        assign wr_addr_full = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
-        assign rd_addr_full = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
-      end else begin : g_addr_exact
-        assign wr_addr_full = wr_addr;
-        assign rd_addr_full = rd_addr;
-      end
-      assign wr_row = wr_addr_full[FULL_ADDR_W-1:TILE_ADDR_W];
-      assign rd_row = rd_addr_full[FULL_ADDR_W-1:TILE_ADDR_W];
-
-      // Pad the last column with zeros
-      if (PADDED_WIDTH > WIDTH) begin : g_data_pad
-        assign wr_data_padded = {{(PADDED_WIDTH - WIDTH) {1'b0}}, wr_data};
-      end else begin : g_data_exact
-        assign wr_data_padded = wr_data;
+      // Choose the copies
+      // An unwritten word has no defined table bit. The read then takes copy 0
+      // so that the write still lands in a defined copy.
+      always @(*) begin
+        read_copy = 1'b0;
+        if (live_reg[rd_addr]) begin
+          read_copy = 1'b1;
+        end
       end
 
-      // Remember the row being read
+      assign write_copy = !read_copy;
+
+      // Record the copy of each write
+      always @(posedge clk) begin
+        if (wr_en) begin
+          live_reg[wr_addr] <= write_copy;
+        end
+      end
+
       always @(posedge clk) begin
         if (rd_en) begin
-          read_row_reg <= rd_row;
+          read_copy_reg <= read_copy;
         end
       end
 
-      genvar r, c;
-      for (r = 0; r < ROWS; r = r + 1) begin : g_row
-        wire row_write;
-        wire row_read;
+      genvar c;
+      for (c = 0; c < 2; c = c + 1) begin : g_copy
+        assign copy_read[c]  = rd_en && (read_copy == c);
+        assign copy_write[c] = wr_en && (write_copy == c);
 
-        assign row_write = wr_en && (wr_row == r);
-        assign row_read  = rd_en && (rd_row == r);
-
-        for (c = 0; c < COLUMNS; c = c + 1) begin : g_column
-          fakeregfile_128x64 u_macro (
-              .wclk     (clk),
-              .wen_in   (row_write),
-              .waddr_in (wr_addr_full[TILE_ADDR_W-1:0]),
-              .wdata_in (wr_data_padded[c*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (row_read),
-              .raddr_in (rd_addr_full[TILE_ADDR_W-1:0]),
-              .rdata_out(row_data[r][c*TILE_WIDTH+:TILE_WIDTH])
-          );
-        end
+        pvl_ram_1p #(
+            .DEPTH(DEPTH),
+            .WIDTH(WIDTH)
+        ) u_copy (
+            .clk  (clk),
+            .en   (copy_read[c] || copy_write[c]),
+            .we   (copy_write[c]),
+            .addr (copy_write[c] ? wr_addr : rd_addr),
+            .wdata(wr_data),
+            .rdata(copy_rdata[c])
+        );
       end
 
-      // Rows past the last tile read as zero
-      for (r = ROWS; r < (1 << ROW_W); r = r + 1) begin : g_unused_row
-        assign row_data[r] = {PADDED_WIDTH{1'b0}};
-      end
-
-      // Select the row read in the previous clock
-      // The pad bits of the last column are written as zero and never read.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [PADDED_WIDTH-1:0] selected;
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign selected = row_data[read_row_reg];
-      assign rd_data  = selected[WIDTH-1:0];
+      assign rd_data = copy_rdata[read_copy_reg];
     end
   endgenerate
 

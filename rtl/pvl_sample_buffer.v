@@ -33,11 +33,12 @@ module pvl_sample_buffer (
 
   // Ring of samples and epochs
   // Read the word that this write replaces, which the RAM returns as old data.
-  pvl_ram_1r1w #(
+  pvl_ram_stream #(
       .DEPTH(DEPTH),
       .WIDTH(WORD_W)
   ) u_ring (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (s_valid),
       .wr_addr(pointer_reg),
       .wr_data({s_epoch, s_sample}),

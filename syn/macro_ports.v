@@ -10,6 +10,16 @@ module fakeram7_256x32 (
 );
 endmodule
 
+module fakeram7_256x34 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 7:0] addr_in,
+    input  wire [33:0] wd_in,
+    output wire [33:0] rd_out
+);
+endmodule
+
 module fakeram_512x8 (
     input  wire       clk,
     input  wire       ce_in,
@@ -20,15 +30,32 @@ module fakeram_512x8 (
 );
 endmodule
 
-module fakeregfile_128x64 (
-    input  wire        wclk,
-    input  wire        wen_in,
-    input  wire [ 6:0] waddr_in,
-    input  wire [63:0] wdata_in,
-    input  wire [63:0] wmask_in,
-    input  wire        rclk,
-    input  wire        ren_in,
-    input  wire [ 6:0] raddr_in,
-    output wire [63:0] rdata_out
+module fakeram_256x64 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 7:0] addr_in,
+    input  wire [63:0] wd_in,
+    output wire [63:0] rd_out
+);
+endmodule
+
+module fakeram7_128x64 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 6:0] addr_in,
+    input  wire [63:0] wd_in,
+    output wire [63:0] rd_out
+);
+endmodule
+
+module fakeram7_64x25 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 5:0] addr_in,
+    input  wire [24:0] wd_in,
+    output wire [24:0] rd_out
 );
 endmodule

@@ -22,7 +22,11 @@ module pvl_fft_checker (
     input wire [            2:0] tag_count_reg,
     input wire                   block_end,
     input wire                   head_has_bins,
-    input wire                   busy
+    input wire                   busy,
+    input wire                   store_valid_reg,
+    input wire                   store_bank,
+    input wire                   read_valid,
+    input wire                   read_bank_reg
 );
 
   localparam PILOT_GAP = 64;
@@ -111,31 +115,41 @@ module pvl_fft_checker (
   assert property (m_valid && !flush && !m_last |=> m_tag == $past(m_tag))
   else $error("pvl_fft: tag changed within a pass");
 
+  // The reorder bank being read is never written
+  a_bank_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(store_valid_reg && read_valid && store_bank == read_bank_reg))
+  else $error("pvl_fft: reorder bank read and written in the same clock");
+
   c_pass_done :
   cover property (m_valid && m_last);
 
 endmodule
 
 bind pvl_fft pvl_fft_checker u_pvl_fft_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .flush        (flush),
-    .s_valid      (s_valid),
-    .s_first      (s_first),
-    .s_last       (s_last),
-    .m_valid      (m_valid),
-    .m_k          (m_k),
-    .m_pilot      (m_pilot),
-    .m_first      (m_first),
-    .m_last       (m_last),
-    .m_tag        (m_tag),
-    .in_valid_reg (in_valid_reg),
-    .in_first_reg (in_first_reg),
-    .in_count_reg (in_count_reg),
-    .tag_push     (tag_push),
-    .tag_pop      (tag_pop),
-    .tag_count_reg(tag_count_reg),
-    .block_end    (block_end),
-    .head_has_bins(head_has_bins),
-    .busy         (busy)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .s_valid        (s_valid),
+    .s_first        (s_first),
+    .s_last         (s_last),
+    .m_valid        (m_valid),
+    .m_k            (m_k),
+    .m_pilot        (m_pilot),
+    .m_first        (m_first),
+    .m_last         (m_last),
+    .m_tag          (m_tag),
+    .in_valid_reg   (in_valid_reg),
+    .in_first_reg   (in_first_reg),
+    .in_count_reg   (in_count_reg),
+    .tag_push       (tag_push),
+    .tag_pop        (tag_pop),
+    .tag_count_reg  (tag_count_reg),
+    .block_end      (block_end),
+    .head_has_bins  (head_has_bins),
+    .busy           (busy),
+    .store_valid_reg(store_valid_reg),
+    .store_bank     (store_bank),
+    .read_valid     (read_valid),
+    .read_bank_reg  (read_bank_reg)
 );

@@ -187,17 +187,140 @@ module ram_1r1w_harness #(
 
 endmodule
 
+module ram_stream_harness #(
+    parameter int DEPTH  = 256,
+    parameter int WIDTH  = 32,
+    parameter int LAG    = 0,
+    parameter int CYCLES = 30000
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
+
+  localparam int ADDR_W = $clog2(DEPTH);
+
+  logic rst_n = 1'b0;
+  logic wr_en = 1'b0;
+  logic [ADDR_W-1:0] wr_addr = '0;
+  logic [WIDTH-1:0] wr_data = '0;
+  logic rd_en = 1'b0;
+  logic [ADDR_W-1:0] rd_addr = '0;
+  logic [WIDTH-1:0] rd_data;
+
+  pvl_ram_stream #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+  logic [WIDTH-1:0] model[DEPTH];
+  bit written[DEPTH];
+  logic [WIDTH-1:0] last_read;
+  bit last_known = 1'b0;
+  int reads = 0;
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32)
+    word = (word << 32) | WIDTH'($urandom());
+    return word;
+  endfunction
+
+  // Held read data against a model with old data on a same-word write
+  always @(posedge clk) begin
+    if (last_known && rd_data !== last_read) begin
+      $error("stream %0dx%0d lag %0d: rd_data %h, expected %h", DEPTH, WIDTH, LAG, rd_data,
+             last_read);
+      errors++;
+    end
+    if (rd_en) begin
+      last_known <= written[rd_addr];
+      last_read <= model[rd_addr];
+      reads <= reads + 1;
+    end
+    if (wr_en) begin
+      model[wr_addr]   <= wr_data;
+      written[wr_addr] <= 1'b1;
+    end
+  end
+
+  // Delay line: each step reads a word and writes it LAG clocks later, or a
+  // FIFO when LAG is negative
+  initial begin
+    int level;
+    logic [ADDR_W-1:0] write_pointer;
+    logic [ADDR_W-1:0] read_pointer;
+    bit step_queue[$];
+    errors = 0;
+    done   = 1'b0;
+    level = 0;
+    write_pointer = '0;
+    read_pointer = '0;
+    $display("ram stream %0dx%0d lag %0d: random steps", DEPTH, WIDTH, LAG);
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (CYCLES) begin
+      bit step;
+      bit push;
+      bit pop;
+      @(posedge clk);
+      if (LAG >= 0) begin
+        step = ($urandom_range(4) != 0);
+        step_queue.push_back(step);
+        rd_en <= step;
+        rd_addr <= read_pointer;
+        if (step) read_pointer = ADDR_W'((read_pointer + 1) % DEPTH);
+        push = (step_queue.size() > LAG) ? step_queue.pop_front() : 1'b0;
+        wr_en <= push;
+        wr_addr <= write_pointer;
+        wr_data <= random_word();
+        if (push) write_pointer = ADDR_W'((write_pointer + 1) % DEPTH);
+      end else begin
+        push = (level < DEPTH) && ($urandom_range(3) != 0);
+        pop = (level > 0) && ($urandom_range(3) != 0);
+        wr_en <= push;
+        wr_addr <= write_pointer;
+        wr_data <= random_word();
+        rd_en <= pop;
+        rd_addr <= read_pointer;
+        if (push) write_pointer = ADDR_W'((write_pointer + 1) % DEPTH);
+        if (pop) read_pointer = ADDR_W'((read_pointer + 1) % DEPTH);
+        level += int'(push) - int'(pop);
+      end
+    end
+    @(posedge clk);
+    wr_en <= 1'b0;
+    rd_en <= 1'b0;
+    repeat (2) @(posedge clk);
+    $display("ram stream %0dx%0d lag %0d: %0d reads checked", DEPTH, WIDTH, LAG, reads);
+    done = 1'b1;
+  end
+
+endmodule
+
 module tb_ram;
 
   localparam int SHAPES_1P = 5;
   localparam int SHAPES_1R1W = 7;
+  localparam int SHAPES_STREAM = 6;
   localparam int WATCHDOG_CYCLES = 200_000;
 
   logic clk = 1'b0;
   logic [SHAPES_1P-1:0] done_1p;
   logic [SHAPES_1R1W-1:0] done_1r1w;
+  logic [SHAPES_STREAM-1:0] done_stream;
   int errors_1p[SHAPES_1P];
   int errors_1r1w[SHAPES_1R1W];
+  int errors_stream[SHAPES_STREAM];
 
   always #1 clk = ~clk;
 
@@ -300,12 +423,69 @@ module tb_ram;
       .errors(errors_1r1w[6])
   );
 
+  // Streams as the units use them
+  ram_stream_harness #(
+      .DEPTH(2048),
+      .WIDTH(17),
+      .LAG  (0)
+  ) u_stream_buffer (
+      .clk(clk),
+      .done(done_stream[0]),
+      .errors(errors_stream[0])
+  );
+  ram_stream_harness #(
+      .DEPTH(512),
+      .WIDTH(24),
+      .LAG  (2)
+  ) u_stream_detect (
+      .clk(clk),
+      .done(done_stream[1]),
+      .errors(errors_stream[1])
+  );
+  ram_stream_harness #(
+      .DEPTH(256),
+      .WIDTH(36),
+      .LAG  (1)
+  ) u_stream_line (
+      .clk(clk),
+      .done(done_stream[2]),
+      .errors(errors_stream[2])
+  );
+  ram_stream_harness #(
+      .DEPTH(128),
+      .WIDTH(36),
+      .LAG  (1)
+  ) u_stream_line_short (
+      .clk(clk),
+      .done(done_stream[3]),
+      .errors(errors_stream[3])
+  );
+  ram_stream_harness #(
+      .DEPTH(640),
+      .WIDTH(76),
+      .LAG  (-1)
+  ) u_stream_llr (
+      .clk(clk),
+      .done(done_stream[4]),
+      .errors(errors_stream[4])
+  );
+  ram_stream_harness #(
+      .DEPTH(128),
+      .WIDTH(36),
+      .LAG  (-1)
+  ) u_stream_fifo_short (
+      .clk(clk),
+      .done(done_stream[5]),
+      .errors(errors_stream[5])
+  );
+
   initial begin
     int errors;
-    wait (&done_1p && &done_1r1w);
+    wait (&done_1p && &done_1r1w && &done_stream);
     errors = 0;
     foreach (errors_1p[index]) errors += errors_1p[index];
     foreach (errors_1r1w[index]) errors += errors_1r1w[index];
+    foreach (errors_stream[index]) errors += errors_stream[index];
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;
