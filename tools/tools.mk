@@ -27,8 +27,11 @@ SYNTH_LIBS    := $(addprefix $(ASAP7_LIB_DIR)/, \
                    asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                    asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
                    fakeram7_256x32.lib \
+                   fakeram7_256x34.lib \
                    fakeram_512x8.lib \
-                   fakeregfile_128x64.lib)
+                   fakeram_256x64.lib \
+                   fakeram7_128x64.lib \
+                   fakeram7_64x25.lib)
 SYNTH_DIR     := build/synth
 SYNTH_SDC     := syn/$(TOP).sdc
 
