@@ -116,7 +116,7 @@ clocks after the ADC accepted the last raw sample that the symbol used. The
 release time travels in the symbol tag, so the latency is the same for every
 loading, build and sampling-clock offset. The budget is dominated by the
 2048-sample buffer and by the FFT, whose last bin of a symbol leaves about
-1,850 clocks after the symbol's last sample.
+1,852 clocks after the symbol's last sample.
 
 Memories
 --------

@@ -93,8 +93,7 @@ module pvl_afe_front #(
   reg  [        GAIN_W-1:0] gain_code_reg;
   reg  [      CENTER_W-1:0] center_reg;
   reg  [         TIA_W-1:0] compensation_reg;
-  reg  [     PRODUCT_W-1:0] product_reg;
-  reg  [     PRODUCT_W-1:0] product_delay_reg;
+  wire [     PRODUCT_W-1:0] product;
   wire [      CENTER_W-1:0] center;
   wire [         ADC_W-1:0] adc_offset;
   wire [       LEVEL_W-1:0] level;
@@ -254,14 +253,20 @@ module pvl_afe_front #(
   end
 
   // Stages 3 and 4 multiply by the inverse gain
-  always @(posedge clk) begin
-    product_reg       <= $signed(center_reg) * $signed({1'b0, compensation_reg});
-    product_delay_reg <= product_reg;
-  end
+  pvl_mult #(
+      .A_W   (CENTER_W),
+      .B_W   (TIA_W + 1),
+      .STAGES(2)
+  ) u_product (
+      .clk    (clk),
+      .a      (center_reg),
+      .b      ({1'b0, compensation_reg}),
+      .product(product)
+  );
 
   // Stage 5 rounds and saturates
-  assign rounded = {product_delay_reg[PRODUCT_W-1], product_delay_reg[PRODUCT_W-1:COMP_SHIFT]} +
-      {{(ROUNDED_W - 1) {1'b0}}, product_delay_reg[COMP_SHIFT-1]};
+  assign rounded = {product[PRODUCT_W-1], product[PRODUCT_W-1:COMP_SHIFT]} +
+      {{(ROUNDED_W - 1) {1'b0}}, product[COMP_SHIFT-1]};
   assign converted = (rounded[ROUNDED_W-1] && !(&rounded[ROUNDED_W-2:SAMPLE_W-1])) ? SAMPLE_MIN :
       (!rounded[ROUNDED_W-1] && (|rounded[ROUNDED_W-2:SAMPLE_W-1])) ? SAMPLE_MAX :
       rounded[SAMPLE_W-1:0];

@@ -107,9 +107,9 @@ module pvl_afe_guard #(
   reg  [                     GEN_W-1:0] accumulate_gen_reg;
   // The square keeps only the bits above the block-sum shift
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [                  SQUARE_W-1:0] square_reg;
+  wire [                  SQUARE_W-1:0] square;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [             SQUARE_TERM_W-1:0] square_delay_reg;
+  wire [             SQUARE_TERM_W-1:0] square_term_product;
   reg  [                     GEN_W-1:0] gen_reg;
   reg                                   last_epoch_reg;
   reg  [                   SUM_X_W-1:0] block_x_reg;
@@ -156,8 +156,7 @@ module pvl_afe_guard #(
   reg  [                  SAMPLE_W-1:0] w_reg;
   reg  [                 OPERAND_W-1:0] operand_a_reg;
   reg  [                 OPERAND_W-1:0] operand_b_reg;
-  reg  [                 PRODUCT_W-1:0] product_reg;
-  reg  [                 PRODUCT_W-1:0] product_delay_reg;
+  wire [                 PRODUCT_W-1:0] product;
   wire [                    WORD_W-1:0] read_word;
   wire                                  read_enable;
   wire [            HISTORY_ADDR_W-1:0] read_addr;
@@ -207,13 +206,24 @@ module pvl_afe_guard #(
     end
   end
 
+  pvl_mult #(
+      .A_W   (SAMPLE_W),
+      .B_W   (SAMPLE_W),
+      .STAGES(2)
+  ) u_square (
+      .clk    (clk),
+      .a      (s_sample),
+      .b      (s_sample),
+      .product(square)
+  );
+
+  assign square_term_product = square[SQUARE_W-2:SQUARE_SHIFT];
+
   always @(posedge clk) begin
-    square_reg            <= $signed(s_sample) * $signed(s_sample);
     square_sample_reg     <= s_sample;
     square_index_reg      <= s_index[BLOCK_SHIFT+HISTORY_ADDR_W-1:0];
     square_mask_reg       <= s_mask;
     square_gen_reg        <= sample_gen;
-    square_delay_reg      <= square_reg[SQUARE_W-2:SQUARE_SHIFT];
     accumulate_sample_reg <= square_sample_reg;
     accumulate_index_reg  <= square_index_reg;
     accumulate_mask_reg   <= square_mask_reg;
@@ -221,7 +231,7 @@ module pvl_afe_guard #(
   end
 
   // Sum aligned blocks of 64
-  assign square_term = square_delay_reg;
+  assign square_term = square_term_product;
   assign block_first = (accumulate_index_reg[BLOCK_SHIFT-1:0] == {BLOCK_SHIFT{1'b0}});
   assign block_x_next = (block_first ? {SUM_X_W{1'b0}} : block_x_reg) +
       {{(SUM_X_W - SAMPLE_W) {accumulate_sample_reg[SAMPLE_W-1]}}, accumulate_sample_reg};
@@ -368,20 +378,26 @@ module pvl_afe_guard #(
   assign seed = seed_lookup(norm_reg[NORM_W-1-:6]);
 
   // Shared multiplier
-  always @(posedge clk) begin
-    product_reg       <= $signed(operand_a_reg) * $signed(operand_b_reg);
-    product_delay_reg <= product_reg;
-  end
+  pvl_mult #(
+      .A_W   (OPERAND_W),
+      .B_W   (OPERAND_W),
+      .STAGES(2)
+  ) u_product (
+      .clk    (clk),
+      .a      (operand_a_reg),
+      .b      (operand_b_reg),
+      .product(product)
+  );
 
   // Newton terms
-  assign q_value = product_delay_reg[QUOTIENT_W+GAIN_SHIFT-1:GAIN_SHIFT];
-  assign y_next = {1'b0, product_delay_reg[SAMPLE_W+Y_SHIFT:Y_SHIFT]};
-  assign reference_shifted = product_delay_reg >> (REFERENCE_SHIFT - {1'b0, shift_reg[SHIFT_W-1:1]});
+  assign q_value = product[QUOTIENT_W+GAIN_SHIFT-1:GAIN_SHIFT];
+  assign y_next = {1'b0, product[SAMPLE_W+Y_SHIFT:Y_SHIFT]};
+  assign reference_shifted = product >> (REFERENCE_SHIFT - {1'b0, shift_reg[SHIFT_W-1:1]});
   assign gain_rounded = reference_shifted[GAIN_TOP:1] + {{(GAIN_TOP - 1) {1'b0}}, reference_shifted[0]};
 
   // Ambient from the background in LUT index units
-  assign ambient_sum = {{(AMBIENT_SUM_W - PRODUCT_W + GAIN_SHIFT) {product_delay_reg[PRODUCT_W-1]}}, product_delay_reg[PRODUCT_W-1:GAIN_SHIFT]} +
-      {{(AMBIENT_SUM_W - 1) {1'b0}}, product_delay_reg[GAIN_SHIFT-1]} -
+  assign ambient_sum = {{(AMBIENT_SUM_W - PRODUCT_W + GAIN_SHIFT) {product[PRODUCT_W-1]}}, product[PRODUCT_W-1:GAIN_SHIFT]} +
+      {{(AMBIENT_SUM_W - 1) {1'b0}}, product[GAIN_SHIFT-1]} -
       {{(AMBIENT_SUM_W - SAMPLE_W) {1'b0}}, frame_cfg[`PVL_CFG_LUT_BIAS]};
   assign ambient_saturated = (ambient_sum[AMBIENT_SUM_W-1] &&
       !(&ambient_sum[AMBIENT_SUM_W-2:SAMPLE_W-1])) ? 16'h8000 :
@@ -539,7 +555,7 @@ module pvl_afe_guard #(
       if (wait_reg == WAIT_RESULT) begin
         case (step_reg)
           STEP_VY: begin
-            p_reg    <= product_delay_reg[2*SAMPLE_W-1:SAMPLE_W];
+            p_reg    <= product[2*SAMPLE_W-1:SAMPLE_W];
             step_reg <= STEP_PY;
           end
           STEP_PY: begin

@@ -139,19 +139,24 @@ module pvl_dc_bias (
   end
 
   // Square of x, two product stages
-  reg  [      SQ_W-1:0] square2_reg;
-  reg  [      SQ_W-1:0] square3_reg;
+  wire [      SQ_W-1:0] square3;
   // The square of a 16-bit value never sets bit 31
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*SAMPLE_W-1:0] square1;
+  wire [2*SAMPLE_W-1:0] square;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign square1 = $signed(sample1_reg) * $signed(sample1_reg);
+  pvl_mult #(
+      .A_W   (SAMPLE_W),
+      .B_W   (SAMPLE_W),
+      .STAGES(2)
+  ) u_square (
+      .clk    (clk),
+      .a      (sample1_reg),
+      .b      (sample1_reg),
+      .product(square)
+  );
 
-  always @(posedge clk) begin
-    square2_reg <= square1[SQ_W-1:0];
-    square3_reg <= square2_reg;
-  end
+  assign square3 = square[SQ_W-1:0];
 
   // Window sum of x^2 in two registered halves
   reg  [SQ_LO_W-1:0] square_lo_reg;
@@ -161,10 +166,10 @@ module pvl_dc_bias (
   wire [SQ_HI_W-1:0] square_hi_next;
 
   assign square_lo_next = (first3_reg ? {(SQ_LO_W + 1) {1'b0}} : {1'b0, square_lo_reg})
-      + {1'b0, square3_reg[SQ_LO_W-1:0]};
+      + {1'b0, square3[SQ_LO_W-1:0]};
   assign square_hi_next = (first3_reg ? {SQ_HI_W{1'b0}}
       : square_hi_reg + {{(SQ_HI_W - 1) {1'b0}}, square_carry_reg})
-      + {{(SQ_HI_W - (SQ_W - SQ_LO_W)) {1'b0}}, square3_reg[SQ_W-1:SQ_LO_W]};
+      + {{(SQ_HI_W - (SQ_W - SQ_LO_W)) {1'b0}}, square3[SQ_W-1:SQ_LO_W]};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -262,19 +267,24 @@ module pvl_dc_bias (
   end
 
   // Square of the mean, two product stages
-  reg  [30:0] mean_square5_reg;
-  reg  [30:0] mean_square6_reg;
+  wire [30:0] mean_square6;
   // The square of a 16-bit value never sets bit 31
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] mean_square4;
+  wire [31:0] mean_square;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mean_square4 = $signed(mean_reg) * $signed(mean_reg);
+  pvl_mult #(
+      .A_W   (SAMPLE_W),
+      .B_W   (SAMPLE_W),
+      .STAGES(2)
+  ) u_mean_square (
+      .clk    (clk),
+      .a      (mean_reg),
+      .b      (mean_reg),
+      .product(mean_square)
+  );
 
-  always @(posedge clk) begin
-    mean_square5_reg <= mean_square4[30:0];
-    mean_square6_reg <= mean_square5_reg;
-  end
+  assign mean_square6 = mean_square[30:0];
 
   // Subtract in two registered halves and clamp at zero
   reg  [  VAR_LO_W:0] var_lo_reg;
@@ -284,9 +294,9 @@ module pvl_dc_bias (
 
   always @(posedge clk) begin
     if (done7_reg) begin
-      var_lo_reg <= {1'b0, power_reg[VAR_LO_W-1:0]} - {1'b0, mean_square6_reg[VAR_LO_W-1:0]};
+      var_lo_reg <= {1'b0, power_reg[VAR_LO_W-1:0]} - {1'b0, mean_square6[VAR_LO_W-1:0]};
       power_hi_reg <= power_reg[30:VAR_LO_W];
-      mean_square_hi_reg <= mean_square6_reg[30:VAR_LO_W];
+      mean_square_hi_reg <= mean_square6[30:VAR_LO_W];
     end
   end
 

@@ -245,18 +245,36 @@ module pvl_detect_autocorr (
   // The correlation square is taken two bits higher, which compares it with
   // the mean of the two window energies.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [2*NORM_W-1:0] cross_square1_reg;
-  reg [2*NORM_W-1:0] energy_square1_reg;
+  wire [2*NORM_W-1:0] cross_square_full;
+  wire [2*NORM_W-1:0] energy_square_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [  NORM_W-1:0] cross_square_reg;
-  reg [  NORM_W-1:0] energy_square_reg;
+  wire [  NORM_W-1:0] cross_square;
+  wire [  NORM_W-1:0] energy_square;
 
-  always @(posedge clk) begin
-    cross_square1_reg  <= cross_norm_reg * cross_norm_reg;
-    energy_square1_reg <= energy_norm_reg * energy_norm_reg;
-    cross_square_reg   <= cross_square1_reg[NORM_W+11:12];
-    energy_square_reg  <= energy_square1_reg[NORM_W+13:14];
-  end
+  pvl_mult #(
+      .A_W   (NORM_W),
+      .B_W   (NORM_W),
+      .STAGES(2)
+  ) u_cross_square (
+      .clk    (clk),
+      .a      (cross_norm_reg),
+      .b      (cross_norm_reg),
+      .product(cross_square_full)
+  );
+
+  pvl_mult #(
+      .A_W   (NORM_W),
+      .B_W   (NORM_W),
+      .STAGES(2)
+  ) u_energy_square (
+      .clk    (clk),
+      .a      (energy_norm_reg),
+      .b      (energy_norm_reg),
+      .product(energy_square_full)
+  );
+
+  assign cross_square  = cross_square_full[NORM_W+11:12];
+  assign energy_square = energy_square_full[NORM_W+13:14];
 
   // Scale the energy by both levels
   wire stage_epoch = epoch_reg[10];
@@ -268,31 +286,49 @@ module pvl_detect_autocorr (
     level_off_reg <= (stage_epoch == cfg_epoch) ? cfg_new[`PVL_CFG_DET_RELEASE] : cfg_old[`PVL_CFG_DET_RELEASE];
   end
 
-  reg [2*NORM_W-1:0] on_product1_reg;
-  reg [2*NORM_W-1:0] off_product1_reg;
-  reg [2*NORM_W-1:0] on_product_reg;
-  reg [2*NORM_W-1:0] off_product_reg;
+  wire [2*NORM_W-1:0] on_product;
+  wire [2*NORM_W-1:0] off_product;
   reg [NORM_W-1:0] cross_square_hold_reg[12:13];
   reg [13:13] energy_zero_reg;
   reg energy_zero12_reg;
 
+  pvl_mult #(
+      .A_W   (NORM_W),
+      .B_W   (NORM_W),
+      .SIGNED(0),
+      .STAGES(2)
+  ) u_on_product (
+      .clk    (clk),
+      .a      (level_on_reg),
+      .b      (energy_square),
+      .product(on_product)
+  );
+
+  pvl_mult #(
+      .A_W   (NORM_W),
+      .B_W   (NORM_W),
+      .SIGNED(0),
+      .STAGES(2)
+  ) u_off_product (
+      .clk    (clk),
+      .a      (level_off_reg),
+      .b      (energy_square),
+      .product(off_product)
+  );
+
   always @(posedge clk) begin
-    on_product1_reg           <= level_on_reg * energy_square_reg;
-    off_product1_reg          <= level_off_reg * energy_square_reg;
-    on_product_reg            <= on_product1_reg;
-    off_product_reg           <= off_product1_reg;
-    cross_square_hold_reg[12] <= cross_square_reg;
+    cross_square_hold_reg[12] <= cross_square;
     cross_square_hold_reg[13] <= cross_square_hold_reg[12];
-    energy_zero12_reg         <= (energy_square_reg == {NORM_W{1'b0}});
+    energy_zero12_reg         <= (energy_square == {NORM_W{1'b0}});
     energy_zero_reg[13]       <= energy_zero12_reg;
   end
 
   // Compare against the scaled energy
   wire [NORM_W-1:0] metric = cross_square_hold_reg[13];
-  wire on_pass = (metric > on_product_reg[2*NORM_W-1:NORM_W]) ||
-      (metric == on_product_reg[2*NORM_W-1:NORM_W] && on_product_reg[NORM_W-1:0] == {NORM_W{1'b0}});
-  wire off_fail = (metric < off_product_reg[2*NORM_W-1:NORM_W]) ||
-      (metric == off_product_reg[2*NORM_W-1:NORM_W] && off_product_reg[NORM_W-1:0] != {NORM_W{1'b0}});
+  wire on_pass = (metric > on_product[2*NORM_W-1:NORM_W]) ||
+      (metric == on_product[2*NORM_W-1:NORM_W] && on_product[NORM_W-1:0] == {NORM_W{1'b0}});
+  wire off_fail = (metric < off_product[2*NORM_W-1:NORM_W]) ||
+      (metric == off_product[2*NORM_W-1:NORM_W] && off_product[NORM_W-1:0] != {NORM_W{1'b0}});
   reg on_reg;
   reg off_reg;
 

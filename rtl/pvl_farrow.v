@@ -69,10 +69,23 @@ module pvl_farrow (
   reg signed [`PVL_SAMPLE_W-1:0] center_reg[1:14];
   // Product bits below each rounding point fall away in the next stage.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [U_PRODUCT_W-1:0] u_product1_reg;
+  wire [U_PRODUCT_W-1:0] u_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [U_PRODUCT_W-12:0] u_product2_reg;
+  wire signed [U_PRODUCT_W-12:0] u_product2 = u_product[U_PRODUCT_W-1:11];
   wire signed [11:0] position_offset = $signed({1'b0, s_position, 1'b0}) - 12'sd1023;
+
+  // Put the wider operand second, so the sum stage stays 24 bits wide
+  pvl_mult #(
+      .A_W   (12),
+      .B_W   (24),
+      .STAGES(2)
+  ) u_rate_product (
+      .clk    (clk),
+      .a      (position_offset),
+      .b      (s_rate),
+      .product(u_product)
+  );
+
 
   always @(posedge clk) begin
     for (t = 1; t <= HALF_TAPS; t = t + 1) begin
@@ -83,8 +96,6 @@ module pvl_farrow (
     for (t = 2; t <= 14; t = t + 1) begin
       center_reg[t] <= center_reg[t-1];
     end
-    u_product1_reg <= $signed(s_rate) * position_offset;
-    u_product2_reg <= u_product1_reg[U_PRODUCT_W-1:11];
   end
 
   // Subfilter products, two stages
@@ -161,7 +172,7 @@ module pvl_farrow (
     end
   endgenerate
 
-  wire signed [U_PRODUCT_W-12:0] u_rounded = (u_product2_reg + ONE_U) >>> 1;
+  wire signed [U_PRODUCT_W-12:0] u_rounded = (u_product2 + ONE_U) >>> 1;
 
   always @(posedge clk) begin
     for (t = 1; t <= HALF_TAPS; t = t + 1) begin
@@ -220,11 +231,11 @@ module pvl_farrow (
   localparam integer M_NARROW_W = U_W + NARROW_W;
   localparam integer M_WIDE_W = U_W + WIDE_W;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [M_NARROW_W-1:0] m3_stage1_reg;
+  wire [M_NARROW_W-1:0] m3_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [M_NARROW_W-15:0] m3_stage2_reg;
+  wire signed [M_NARROW_W-15:0] m3_stage2 = m3_product[M_NARROW_W-1:14];
   reg signed [NARROW_W-1:0] h2_reg;
-  wire signed [M_NARROW_W-15:0] m3_shifted = m3_stage2_reg;
+  wire signed [M_NARROW_W-15:0] m3_shifted = m3_stage2;
   localparam signed [M_NARROW_W-14:0] ONE_H2 = 1;
   wire signed [M_NARROW_W-14:0] v2_wide = {
     {(M_NARROW_W - 13 - NARROW_W) {v2_reg[8][NARROW_W-1]}}, v2_reg[8]
@@ -237,19 +248,28 @@ module pvl_farrow (
   wire signed [M_NARROW_W-14:0] h2_half = h2_sum >>> 1;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  pvl_mult #(
+      .A_W   (U_W),
+      .B_W   (NARROW_W),
+      .STAGES(2)
+  ) u_m3_product (
+      .clk    (clk),
+      .a      (u_reg[6]),
+      .b      (v3_reg),
+      .product(m3_product)
+  );
+
   always @(posedge clk) begin
-    m3_stage1_reg <= u_reg[6] * v3_reg;
-    m3_stage2_reg <= m3_stage1_reg[M_NARROW_W-1:14];
     h2_reg <= h2_half[NARROW_W-1:0];
   end
 
   // Horner step on subfilter 2
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [M_NARROW_W-1:0] m2_stage1_reg;
+  wire [M_NARROW_W-1:0] m2_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [M_NARROW_W-15:0] m2_stage2_reg;
+  wire signed [M_NARROW_W-15:0] m2_stage2 = m2_product[M_NARROW_W-1:14];
   reg signed [WIDE_W-1:0] h1_reg;
-  wire signed [M_NARROW_W-15:0] m2_shifted = m2_stage2_reg;
+  wire signed [M_NARROW_W-15:0] m2_shifted = m2_stage2;
   localparam signed [WIDE_W+1:0] ONE_H1 = 1;
   wire signed [WIDE_W+1:0] v1_wide = {{2{v1_reg[11][WIDE_W-1]}}, v1_reg[11]};
   wire signed [WIDE_W+1:0] m2_wide = {
@@ -260,9 +280,18 @@ module pvl_farrow (
   wire signed [WIDE_W+1:0] h1_half = h1_sum >>> 1;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  pvl_mult #(
+      .A_W   (U_W),
+      .B_W   (NARROW_W),
+      .STAGES(2)
+  ) u_m2_product (
+      .clk    (clk),
+      .a      (u_reg[9]),
+      .b      (h2_reg),
+      .product(m2_product)
+  );
+
   always @(posedge clk) begin
-    m2_stage1_reg <= u_reg[9] * h2_reg;
-    m2_stage2_reg <= m2_stage1_reg[M_NARROW_W-1:14];
     h1_reg <= h1_half[WIDE_W-1:0];
   end
 
@@ -271,12 +300,12 @@ module pvl_farrow (
   localparam signed [SUM_W-1:0] SAMPLE_MAX = 32767;
   localparam signed [SUM_W-1:0] SAMPLE_MIN = -32768;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [M_WIDE_W-1:0] m1_stage1_reg;
+  wire [M_WIDE_W-1:0] m1_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [M_WIDE_W-19:0] m1_stage2_reg;
+  wire signed [M_WIDE_W-19:0] m1_stage2 = m1_product[M_WIDE_W-1:18];
   reg signed [SUM_W-1:0] y_sum_reg;
   reg signed [`PVL_SAMPLE_W-1:0] y_reg;
-  wire signed [M_WIDE_W-19:0] m1_shifted = m1_stage2_reg;
+  wire signed [M_WIDE_W-19:0] m1_shifted = m1_stage2;
   localparam signed [SUM_W:0] ONE_Y = 1;
   wire signed [SUM_W:0] center_wide = {
     {(SUM_W + 1 - `PVL_SAMPLE_W) {center_reg[14][`PVL_SAMPLE_W-1]}}, center_reg[14]
@@ -287,9 +316,18 @@ module pvl_farrow (
   wire signed [SUM_W:0] y_half = y_sum >>> 1;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  pvl_mult #(
+      .A_W   (U_W),
+      .B_W   (WIDE_W),
+      .STAGES(2)
+  ) u_m1_product (
+      .clk    (clk),
+      .a      (u_reg[12]),
+      .b      (h1_reg),
+      .product(m1_product)
+  );
+
   always @(posedge clk) begin
-    m1_stage1_reg <= u_reg[12] * h1_reg;
-    m1_stage2_reg <= m1_stage1_reg[M_WIDE_W-1:18];
     y_sum_reg <= y_half[SUM_W-1:0];
   end
 

@@ -29,7 +29,7 @@ module pvl_fft_rotate #(
   wire [STEP_W-1:0] offset_single;
   wire [STEP_W-1:0] offset_double;
   reg  [STEP_W-1:0] step;
-  reg  [       9:0] exponent_reg;
+  wire [       9:0] exponent;
 
   assign offset        = s_pos[HALF_W-1:0];
   assign quarter       = s_pos[HALF_W+1:HALF_W];
@@ -45,16 +45,14 @@ module pvl_fft_rotate #(
     endcase
   end
 
-  always @(posedge clk) begin
-    exponent_reg <= {step, {SHIFT{1'b0}}};
-  end
+  assign exponent = {step, {SHIFT{1'b0}}};
 
   wire [15:0] cos_value;
   wire [15:0] sin_value;
 
   pvl_fft_twiddle u_twiddle (
       .clk      (clk),
-      .index    (exponent_reg),
+      .index    (exponent),
       .cos_value(cos_value),
       .sin_value(sin_value)
   );
@@ -84,41 +82,75 @@ module pvl_fft_rotate #(
   reg [WIDTH-1:0] im1_reg;
   reg [WIDTH-1:0] re2_reg;
   reg [WIDTH-1:0] im2_reg;
-  reg [WIDTH-1:0] re3_reg;
-  reg [WIDTH-1:0] im3_reg;
 
   always @(posedge clk) begin
     re1_reg <= s_re;
     im1_reg <= s_im;
     re2_reg <= re1_reg;
     im2_reg <= im1_reg;
-    re3_reg <= re2_reg;
-    im3_reg <= im2_reg;
   end
 
-  // Products, two stages
+  // Products, three stages
   // Products are floored to two fraction bits, and the value bounds clear the top bit
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [PRODUCT_W-1:0] re_cos4_reg;
-  reg [PRODUCT_W-1:0] im_sin4_reg;
-  reg [PRODUCT_W-1:0] im_cos4_reg;
-  reg [PRODUCT_W-1:0] re_sin4_reg;
+  wire [PRODUCT_W-1:0] re_cos;
+  wire [PRODUCT_W-1:0] im_sin;
+  wire [PRODUCT_W-1:0] im_cos;
+  wire [PRODUCT_W-1:0] re_sin;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [    SUM_W-1:0] re_cos5_reg;
-  reg [    SUM_W-1:0] im_sin5_reg;
-  reg [    SUM_W-1:0] im_cos5_reg;
-  reg [    SUM_W-1:0] re_sin5_reg;
+  wire [    SUM_W-1:0] re_cos_term;
+  wire [    SUM_W-1:0] im_sin_term;
+  wire [    SUM_W-1:0] im_cos_term;
+  wire [    SUM_W-1:0] re_sin_term;
 
-  always @(posedge clk) begin
-    re_cos4_reg <= $signed(re3_reg) * $signed(cos_value);
-    im_sin4_reg <= $signed(im3_reg) * $signed(sin_value);
-    im_cos4_reg <= $signed(im3_reg) * $signed(cos_value);
-    re_sin4_reg <= $signed(re3_reg) * $signed(sin_value);
-    re_cos5_reg <= re_cos4_reg[SUM_W+11:12];
-    im_sin5_reg <= im_sin4_reg[SUM_W+11:12];
-    im_cos5_reg <= im_cos4_reg[SUM_W+11:12];
-    re_sin5_reg <= re_sin4_reg[SUM_W+11:12];
-  end
+  pvl_mult #(
+      .A_W   (WIDTH),
+      .B_W   (16),
+      .STAGES(3)
+  ) u_re_cos (
+      .clk    (clk),
+      .a      (re2_reg),
+      .b      (cos_value),
+      .product(re_cos)
+  );
+
+  pvl_mult #(
+      .A_W   (WIDTH),
+      .B_W   (16),
+      .STAGES(3)
+  ) u_im_sin (
+      .clk    (clk),
+      .a      (im2_reg),
+      .b      (sin_value),
+      .product(im_sin)
+  );
+
+  pvl_mult #(
+      .A_W   (WIDTH),
+      .B_W   (16),
+      .STAGES(3)
+  ) u_im_cos (
+      .clk    (clk),
+      .a      (im2_reg),
+      .b      (cos_value),
+      .product(im_cos)
+  );
+
+  pvl_mult #(
+      .A_W   (WIDTH),
+      .B_W   (16),
+      .STAGES(3)
+  ) u_re_sin (
+      .clk    (clk),
+      .a      (re2_reg),
+      .b      (sin_value),
+      .product(re_sin)
+  );
+
+  assign re_cos_term = re_cos[SUM_W+11:12];
+  assign im_sin_term = im_sin[SUM_W+11:12];
+  assign im_cos_term = im_cos[SUM_W+11:12];
+  assign re_sin_term = re_sin[SUM_W+11:12];
 
   // Sum at two fraction bits and round
   // The rounding drops two bits, and the guard bit is a sign copy within the bounds
@@ -127,8 +159,8 @@ module pvl_fft_rotate #(
   wire [SUM_W-1:0] sum_im;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign sum_re = re_cos5_reg + im_sin5_reg + {{(SUM_W - 2) {1'b0}}, 2'd2};
-  assign sum_im = im_cos5_reg - re_sin5_reg + {{(SUM_W - 2) {1'b0}}, 2'd2};
+  assign sum_re = re_cos_term + im_sin_term + {{(SUM_W - 2) {1'b0}}, 2'd2};
+  assign sum_im = im_cos_term - re_sin_term + {{(SUM_W - 2) {1'b0}}, 2'd2};
 
   always @(posedge clk) begin
     m_re  <= sum_re[WIDTH+1:2];

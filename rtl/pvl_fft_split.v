@@ -23,7 +23,7 @@ module pvl_fft_split #(
   localparam TERM_W = 23;
   localparam TURN_W = 24;
   localparam OUT_SUM_W = 24;
-  localparam DEPTH = 5;
+  localparam DEPTH = 6;
 
   // Valid and sideband pipeline
   reg [DEPTH-1:0] valid_pipe_reg;
@@ -87,55 +87,91 @@ module pvl_fft_split #(
     diff_im2_reg <= diff_im1_reg;
   end
 
-  // Products, two stages
-  reg [PRODUCT_W-1:0] re_cos3_reg;
-  reg [PRODUCT_W-1:0] im_sin3_reg;
-  reg [PRODUCT_W-1:0] im_cos3_reg;
-  reg [PRODUCT_W-1:0] re_sin3_reg;
-  reg [PRODUCT_W-1:0] re_cos4_reg;
-  reg [PRODUCT_W-1:0] im_sin4_reg;
-  reg [PRODUCT_W-1:0] im_cos4_reg;
-  reg [PRODUCT_W-1:0] re_sin4_reg;
-  reg [   PAIR_W-1:0] sum_re3_reg;
-  reg [   PAIR_W-1:0] sum_im3_reg;
-  reg [   PAIR_W-1:0] sum_re4_reg;
-  reg [   PAIR_W-1:0] sum_im4_reg;
-  reg [   PAIR_W-1:0] sum_re5_reg;
-  reg [   PAIR_W-1:0] sum_im5_reg;
+  // Products, three stages because the operands are 19 by 16 bits
+  wire [PRODUCT_W-1:0] re_cos;
+  wire [PRODUCT_W-1:0] im_sin;
+  wire [PRODUCT_W-1:0] im_cos;
+  wire [PRODUCT_W-1:0] re_sin;
+  reg  [   PAIR_W-1:0] sum_re3_reg;
+  reg  [   PAIR_W-1:0] sum_im3_reg;
+  reg  [   PAIR_W-1:0] sum_re4_reg;
+  reg  [   PAIR_W-1:0] sum_im4_reg;
+  reg  [   PAIR_W-1:0] sum_re5_reg;
+  reg  [   PAIR_W-1:0] sum_im5_reg;
+  reg  [   PAIR_W-1:0] sum_re6_reg;
+  reg  [   PAIR_W-1:0] sum_im6_reg;
+
+  pvl_mult #(
+      .A_W   (PAIR_W),
+      .B_W   (16),
+      .STAGES(3)
+  ) u_re_cos (
+      .clk    (clk),
+      .a      (diff_re2_reg),
+      .b      (cos_value),
+      .product(re_cos)
+  );
+
+  pvl_mult #(
+      .A_W   (PAIR_W),
+      .B_W   (16),
+      .STAGES(3)
+  ) u_im_sin (
+      .clk    (clk),
+      .a      (diff_im2_reg),
+      .b      (sin_value),
+      .product(im_sin)
+  );
+
+  pvl_mult #(
+      .A_W   (PAIR_W),
+      .B_W   (16),
+      .STAGES(3)
+  ) u_im_cos (
+      .clk    (clk),
+      .a      (diff_im2_reg),
+      .b      (cos_value),
+      .product(im_cos)
+  );
+
+  pvl_mult #(
+      .A_W   (PAIR_W),
+      .B_W   (16),
+      .STAGES(3)
+  ) u_re_sin (
+      .clk    (clk),
+      .a      (diff_re2_reg),
+      .b      (sin_value),
+      .product(re_sin)
+  );
 
   always @(posedge clk) begin
-    re_cos3_reg <= $signed(diff_re2_reg) * $signed(cos_value);
-    im_sin3_reg <= $signed(diff_im2_reg) * $signed(sin_value);
-    im_cos3_reg <= $signed(diff_im2_reg) * $signed(cos_value);
-    re_sin3_reg <= $signed(diff_re2_reg) * $signed(sin_value);
-    re_cos4_reg <= re_cos3_reg;
-    im_sin4_reg <= im_sin3_reg;
-    im_cos4_reg <= im_cos3_reg;
-    re_sin4_reg <= re_sin3_reg;
     sum_re3_reg <= sum_re2_reg;
     sum_im3_reg <= sum_im2_reg;
     sum_re4_reg <= sum_re3_reg;
     sum_im4_reg <= sum_im3_reg;
     sum_re5_reg <= sum_re4_reg;
     sum_im5_reg <= sum_im4_reg;
+    sum_re6_reg <= sum_re5_reg;
+    sum_im6_reg <= sum_im5_reg;
   end
 
   // Rotated difference at two fraction bits
-  reg  [TURN_W-1:0] turn_re5_reg;
-  reg  [TURN_W-1:0] turn_im5_reg;
+  reg  [TURN_W-1:0] turn_re6_reg;
+  reg  [TURN_W-1:0] turn_im6_reg;
   wire [TURN_W-1:0] re_cos_term;
   wire [TURN_W-1:0] im_sin_term;
   wire [TURN_W-1:0] im_cos_term;
   wire [TURN_W-1:0] re_sin_term;
 
-  assign re_cos_term = {re_cos4_reg[PRODUCT_W-1], re_cos4_reg[TERM_W+11:12]};
-  assign im_sin_term = {im_sin4_reg[PRODUCT_W-1], im_sin4_reg[TERM_W+11:12]};
-  assign im_cos_term = {im_cos4_reg[PRODUCT_W-1], im_cos4_reg[TERM_W+11:12]};
-  assign re_sin_term = {re_sin4_reg[PRODUCT_W-1], re_sin4_reg[TERM_W+11:12]};
+  assign re_cos_term = {re_cos[PRODUCT_W-1], re_cos[TERM_W+11:12]};
+  assign im_sin_term = {im_sin[PRODUCT_W-1], im_sin[TERM_W+11:12]};
+  assign im_cos_term = {im_cos[PRODUCT_W-1], im_cos[TERM_W+11:12]};
+  assign re_sin_term = {re_sin[PRODUCT_W-1], re_sin[TERM_W+11:12]};
 
   always @(posedge clk) begin
-    turn_re5_reg <= re_cos_term + im_sin_term;
-    turn_im5_reg <= im_cos_term - re_sin_term;
+    turn_re6_reg <= re_cos_term + im_sin_term;
+    turn_im6_reg <= im_cos_term - re_sin_term;
   end
 
   // Combine, round and saturate
@@ -149,10 +185,10 @@ module pvl_fft_split #(
   wire [OUT_SUM_W-4:0] shifted_re;
   wire [OUT_SUM_W-4:0] shifted_im;
 
-  assign four_sum_re = {{(OUT_SUM_W - PAIR_W - 2) {sum_re5_reg[PAIR_W-1]}}, sum_re5_reg, 2'b00};
-  assign four_sum_im = {{(OUT_SUM_W - PAIR_W - 2) {sum_im5_reg[PAIR_W-1]}}, sum_im5_reg, 2'b00};
-  assign out_re = four_sum_re + turn_im5_reg + {{(OUT_SUM_W - 3) {1'b0}}, 3'd4};
-  assign out_im = four_sum_im - turn_re5_reg + {{(OUT_SUM_W - 3) {1'b0}}, 3'd4};
+  assign four_sum_re = {{(OUT_SUM_W - PAIR_W - 2) {sum_re6_reg[PAIR_W-1]}}, sum_re6_reg, 2'b00};
+  assign four_sum_im = {{(OUT_SUM_W - PAIR_W - 2) {sum_im6_reg[PAIR_W-1]}}, sum_im6_reg, 2'b00};
+  assign out_re = four_sum_re + turn_im6_reg + {{(OUT_SUM_W - 3) {1'b0}}, 3'd4};
+  assign out_im = four_sum_im - turn_re6_reg + {{(OUT_SUM_W - 3) {1'b0}}, 3'd4};
   assign shifted_re = out_re[OUT_SUM_W-1:3];
   assign shifted_im = out_im[OUT_SUM_W-1:3];
 

@@ -76,13 +76,13 @@ module pvl_sco (
   reg signed [ERROR_W-1:0] error_reg;
   reg [GAIN_W-1:0] gain_p_reg;
   reg [GAIN_W-1:0] gain_i_reg;
-  reg signed [PRODUCT_W-1:0] product_p1_reg;
-  // Product bits below the rounding point fall away in the next stage.
+  // The top product bit and the bits below the rounding point fall away.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [PRODUCT_W-1:0] product_i1_reg;
+  wire [PRODUCT_W:0] product_p;
+  wire [PRODUCT_W:0] product_i;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [PRODUCT_W-1:0] product_p2_reg;
-  reg signed [DELTA_W-1:0] product_i2_reg;
+  wire signed [PRODUCT_W-1:0] product_p2;
+  wire signed [DELTA_W-1:0] product_i2;
   reg signed [DELTA_W-1:0] delta_rate_reg;
   reg signed [DELTA_W-1:0] delta_clamped_reg;
   reg signed [RATE_W-1:0] rate_sum_reg;
@@ -108,10 +108,8 @@ module pvl_sco (
 
   // Arithmetic of each step
   localparam signed [DELTA_W-1:0] ONE_DELTA = 1;
-  wire signed [DELTA_W-1:0] delta_rounded = (product_i2_reg + ONE_DELTA) >>> 1;
-  wire signed [39:0] gain_step = {
-    {(38 - PRODUCT_W) {product_p2_reg[PRODUCT_W-1]}}, product_p2_reg, 2'b00
-  };
+  wire signed [DELTA_W-1:0] delta_rounded = (product_i2 + ONE_DELTA) >>> 1;
+  wire signed [39:0] gain_step = {{(38 - PRODUCT_W) {product_p2[PRODUCT_W-1]}}, product_p2, 2'b00};
   wire signed [39:0] catch_up_step = {{16{rate17_reg[RATE_W-1]}}, rate17_reg} <<< DATA_SHIFT;
   // A late initial rate after DATA 0 has no error, so the proportional slot adds its extra 1088 r.
   wire signed [39:0] first_step = catch_up_reg ? catch_up_step : gain_step;
@@ -239,12 +237,34 @@ module pvl_sco (
     end
   end
 
+  // Gain products, two stages
+  pvl_mult #(
+      .A_W   (GAIN_W + 1),
+      .B_W   (ERROR_W),
+      .STAGES(2)
+  ) u_product_p (
+      .clk    (clk),
+      .a      ({1'b0, gain_p_reg}),
+      .b      (error_reg),
+      .product(product_p)
+  );
+
+  pvl_mult #(
+      .A_W   (GAIN_W + 1),
+      .B_W   (ERROR_W),
+      .STAGES(2)
+  ) u_product_i (
+      .clk    (clk),
+      .a      ({1'b0, gain_i_reg}),
+      .b      (error_reg),
+      .product(product_i)
+  );
+
+  assign product_p2 = product_p[PRODUCT_W-1:0];
+  assign product_i2 = product_i[PRODUCT_W-1:8];
+
   // Datapath steps
   always @(posedge clk) begin
-    product_p1_reg <= $signed({1'b0, gain_p_reg}) * error_reg;
-    product_i1_reg <= $signed({1'b0, gain_i_reg}) * error_reg;
-    product_p2_reg <= product_p1_reg;
-    product_i2_reg <= product_i1_reg[PRODUCT_W-1:8];
     delta_rate_reg <= delta_rounded;
     if (delta_rate_reg > DELTA_HIGH) begin
       delta_clamped_reg <= DELTA_HIGH;

@@ -170,7 +170,7 @@ A symbol's bins are available once the pipeline has pushed all 512 values
 of its z into the reorder RAM. The pipeline advances only on input pairs,
 so this happens while the next symbol enters, and the last symbol of a frame
 is pushed out by the FLUSH symbol. The first pilot bin of a symbol leaves
-exactly 48 clocks after the clock of the input sample x[1021] of the symbol
+exactly 49 clocks after the clock of the input sample x[1021] of the symbol
 that follows it, however the input samples are spaced.
 
 Every TRAIN1, TRAIN2, HEADER and DATA symbol then gets one output pass,
@@ -193,8 +193,8 @@ two completions guarantee.
 ===========================================  ===========  =========
 Input spacing                                First pilot  k = 511
 ===========================================  ===========  =========
-every clock, no gap between bodies           1070         1787
-every clock, 64 empty clocks between bodies  1134         1851
+every clock, no gap between bodies           1071         1788
+every clock, 64 empty clocks between bodies  1135         1852
 ===========================================  ===========  =========
 
 The latencies are in clocks from the last input sample of the symbol.

@@ -22,8 +22,8 @@ module tb_fft;
   localparam real NUMPY_RMS_TOLERANCE = 1.0;
   // Latencies stated in the datapath specification (64-clock CP gaps)
   localparam CP_GAP = 64;
-  localparam LATENCY_FIRST_PILOT = 1134;
-  localparam LATENCY_LAST_BIN = 1851;
+  localparam LATENCY_FIRST_PILOT = 1135;
+  localparam LATENCY_LAST_BIN = 1852;
 
   reg                      clk = 1'b0;
   reg                      rst_n = 1'b0;
@@ -102,7 +102,7 @@ module tb_fft;
   end
 
   // Clock of the latest input sample x[1021], which completes the symbol before
-  localparam COMPLETE_TO_PILOT = 48;
+  localparam COMPLETE_TO_PILOT = 49;
   longint complete_cycle = 0;
   int     input_index = 0;
 
