@@ -9,7 +9,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 # Netlist from synthesis and the shared constraints
 export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/synth/$(DESIGN_NAME)/$(DESIGN_NAME).v
-export SDC_FILE            = $(SYN_DIR)/pvl_top.sdc
+export SDC_FILE            = $(SYN_DIR)/pvl_unit.sdc
 
 # Memory macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
@@ -38,3 +38,6 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
+
+# Repair hold with margin, because routed wires lower some of the repaired slack
+export HOLD_SLACK_MARGIN = 20
