@@ -78,10 +78,23 @@ module pvl_cordic #(
     end
   endfunction
 
+  // Count the common sign bits of both inputs
+  wire [SHIFT_W-1:0] x_sign_bits;
+  wire [SHIFT_W-1:0] y_sign_bits;
+  reg  [SHIFT_W-1:0] normal_shift_reg;
+  reg  [INPUT_W-1:0] x_input_reg;
+  reg  [INPUT_W-1:0] y_input_reg;
+
+  assign x_sign_bits = sign_bits(s_x);
+  assign y_sign_bits = sign_bits(s_y);
+
+  always @(posedge clk) begin
+    normal_shift_reg <= (x_sign_bits < y_sign_bits) ? x_sign_bits : y_sign_bits;
+    x_input_reg      <= s_x;
+    y_input_reg      <= s_y;
+  end
+
   // Normalize both inputs by their common sign bits
-  wire        [SHIFT_W-1:0] x_sign_bits;
-  wire        [SHIFT_W-1:0] y_sign_bits;
-  wire        [SHIFT_W-1:0] normal_shift;
   wire signed [INPUT_W-1:0] x_normal;
   wire signed [INPUT_W-1:0] y_normal;
   wire signed [  INPUT_W:0] x_wide;
@@ -90,13 +103,10 @@ module pvl_cordic #(
   reg signed  [  INPUT_W:0] y_rotated;
   reg signed  [ANGLE_W-1:0] z_rotated;
 
-  assign x_sign_bits = sign_bits(s_x);
-  assign y_sign_bits = sign_bits(s_y);
-  assign normal_shift = (x_sign_bits < y_sign_bits) ? x_sign_bits : y_sign_bits;
-  assign x_normal = s_x << normal_shift;
-  assign y_normal = s_y << normal_shift;
-  assign x_wide = {x_normal[INPUT_W-1], x_normal};
-  assign y_wide = {y_normal[INPUT_W-1], y_normal};
+  assign x_normal = x_input_reg << normal_shift_reg;
+  assign y_normal = y_input_reg << normal_shift_reg;
+  assign x_wide   = {x_normal[INPUT_W-1], x_normal};
+  assign y_wide   = {y_normal[INPUT_W-1], y_normal};
 
   // Rotate the left half-plane by a quarter turn
   always @(*) begin
@@ -126,7 +136,7 @@ module pvl_cordic #(
     x_reg[0] <= {x_rotated[INPUT_W], x_rotated, {GUARD_BITS{1'b0}}};
     y_reg[0] <= {y_rotated[INPUT_W], y_rotated, {GUARD_BITS{1'b0}}};
     z_reg[0] <= z_rotated;
-    shift_reg[0] <= normal_shift;
+    shift_reg[0] <= normal_shift_reg;
 
     for (iteration = 0; iteration < ITERATIONS; iteration = iteration + 1) begin
       if (!y_reg[iteration][XY_W-1]) begin

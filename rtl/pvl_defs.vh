@@ -205,6 +205,6 @@
 `define PVL_LAT_BUF           2
 `define PVL_LAT_LUT           9
 `define PVL_RECIP_LAT         6
-`define PVL_CORDIC_LAT        18
+`define PVL_CORDIC_LAT        19
 
 `endif
