@@ -34,9 +34,8 @@ module pvl_farrow (
   localparam signed [TOP1_W-1:0] ONE_TOP1 = 1;
   localparam signed [TOP2_W-1:0] ONE_TOP2 = 1;
   localparam signed [TOP3_W-1:0] ONE_TOP3 = 1;
-  localparam signed [U_PRODUCT_W-12:0] ONE_U = 1;
-  localparam signed [U_PRODUCT_W-12:0] U_HIGH = 32767;
-  localparam signed [U_PRODUCT_W-12:0] U_LOW = -32767;
+  localparam signed [U_PRODUCT_W-13:0] U_HIGH = 32767;
+  localparam signed [U_PRODUCT_W-13:0] U_LOW = -32767;
 
   integer t;
 
@@ -144,7 +143,7 @@ module pvl_farrow (
   reg signed [WIDE_W-1:0] r1_reg[1:HALF_TAPS];
   reg signed [NARROW_W-1:0] r2_reg[0:HALF_TAPS];
   reg signed [NARROW_W-1:0] r3_reg[1:HALF_TAPS];
-  reg signed [U_PRODUCT_W-12:0] u_round_reg;
+  reg signed [U_PRODUCT_W-13:0] u_round_reg;
   reg signed [U_W-1:0] u_reg[4:12];
 
   wire signed [TOP1_W-1:0] p1_rounded[1:HALF_TAPS];
@@ -172,7 +171,10 @@ module pvl_farrow (
     end
   endgenerate
 
-  wire signed [U_PRODUCT_W-12:0] u_rounded = (u_product2 + ONE_U) >>> 1;
+  // Round half up as the halved value plus the dropped bit. The rate product
+  // stays below 2^22 in magnitude, so the result fits 24 bits.
+  wire signed [U_PRODUCT_W-13:0] u_rounded = u_product2[U_PRODUCT_W-12:1]
+      + {{(U_PRODUCT_W - 13) {1'b0}}, u_product2[0]};
 
   always @(posedge clk) begin
     for (t = 1; t <= HALF_TAPS; t = t + 1) begin

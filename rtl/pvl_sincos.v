@@ -13,7 +13,9 @@ module pvl_sincos (
   localparam SUM_W = 26;
   localparam OUT_W = 16;
   localparam [INDEX_W-1:0] QUARTER_INDEX = 10'd512;
-  localparam [SUM_W-1:0] ROUND_HALF = 26'd512;
+  localparam STEP_W = FINE_W + SLOPE_W;
+  localparam HIGH_W = SUM_W - 8;
+  localparam [HIGH_W-1:0] ROUND_HIGH = 18'd2;
   localparam [1:0] QUADRANT_FIRST = 2'd0;
   localparam [1:0] QUADRANT_SECOND = 2'd1;
   localparam [1:0] QUADRANT_THIRD = 2'd2;
@@ -49,17 +51,28 @@ module pvl_sincos (
   end
 
   // Stage 2: first-order correction, rounding and quadrant
-  wire [SUM_W-1:0] sine_sum;
-  wire [SUM_W-1:0] cosine_sum;
-  wire [OUT_W-1:0] sine_quarter;
-  wire [OUT_W-1:0] cosine_quarter;
-  reg  [OUT_W-1:0] sin_reg;
-  reg  [OUT_W-1:0] cos_reg;
+  wire [ SUM_W-1:0] sine_sum;
+  wire [ SUM_W-1:0] cosine_sum;
+  wire [ OUT_W-1:0] sine_quarter;
+  wire [ OUT_W-1:0] cosine_quarter;
+  reg  [ OUT_W-1:0] sin_reg;
+  reg  [ OUT_W-1:0] cos_reg;
 
-  assign sine_sum = {1'b0, sine_reg, 8'd0} + ROUND_HALF
-      + {{(SUM_W - FINE_W - SLOPE_W) {1'b0}}, fine_reg} * {{(SUM_W - SLOPE_W) {1'b0}}, cosine_slope_reg};
-  assign cosine_sum = {1'b0, cosine_reg, 8'd0} + ROUND_HALF
-      - {{(SUM_W - FINE_W - SLOPE_W) {1'b0}}, fine_reg} * {{(SUM_W - SLOPE_W) {1'b0}}, sine_slope_reg};
+  // Add the step above its low byte, which the table value leaves clear, so
+  // the carry chain stays 18 bits long. The cosine borrows when the byte is
+  // not zero.
+  wire [STEP_W-1:0] sine_step;
+  wire [STEP_W-1:0] cosine_step;
+  wire [HIGH_W-1:0] sine_high;
+  wire [HIGH_W-1:0] cosine_high;
+
+  assign sine_step = fine_reg * cosine_slope_reg;
+  assign cosine_step = fine_reg * sine_slope_reg;
+  assign sine_high = {1'b0, sine_reg} + {{(HIGH_W - 8) {1'b0}}, sine_step[STEP_W-1:8]} + ROUND_HIGH;
+  assign cosine_high = {1'b0, cosine_reg} + ROUND_HIGH
+      - {{(HIGH_W - 8) {1'b0}}, cosine_step[STEP_W-1:8]} - {{(HIGH_W - 1) {1'b0}}, |cosine_step[7:0]};
+  assign sine_sum = {sine_high, sine_step[7:0]};
+  assign cosine_sum = {cosine_high, 8'd0 - cosine_step[7:0]};
   assign sine_quarter = sine_sum[OUT_W+9:10];
   assign cosine_quarter = cosine_sum[OUT_W+9:10];
 
