@@ -22,20 +22,28 @@ module pvl_demapper_axis (
   localparam LLR_DIST_W = 22;
 
   // Scale the coordinate
-  reg signed [PRODUCT_W-1:0] product_reg;
-  reg signed [PRODUCT_W-1:0] product_hold_reg;
-  reg        [          3:0] fraction_d1_reg;
-  reg        [          3:0] fraction_d2_reg;
-  reg        [          2:0] bits_d1_reg;
-  reg        [          2:0] bits_d2_reg;
+  wire signed [PRODUCT_W-1:0] product_hold;
+  reg         [          3:0] fraction_d1_reg;
+  reg         [          3:0] fraction_d2_reg;
+  reg         [          2:0] bits_d1_reg;
+  reg         [          2:0] bits_d2_reg;
+
+  pvl_mult #(
+      .A_W   (16),
+      .B_W   (17),
+      .STAGES(2)
+  ) u_product (
+      .clk    (clk),
+      .a      (s_x),
+      .b      ({1'b0, s_scale}),
+      .product(product_hold)
+  );
 
   always @(posedge clk) begin
-    product_reg      <= $signed(s_x) * $signed({1'b0, s_scale});
-    product_hold_reg <= product_reg;
-    fraction_d1_reg  <= s_fraction;
-    fraction_d2_reg  <= fraction_d1_reg;
-    bits_d1_reg      <= s_bits;
-    bits_d2_reg      <= bits_d1_reg;
+    fraction_d1_reg <= s_fraction;
+    fraction_d2_reg <= fraction_d1_reg;
+    bits_d1_reg     <= s_bits;
+    bits_d2_reg     <= bits_d1_reg;
   end
 
   // Round to the grid scale
@@ -47,7 +55,7 @@ module pvl_demapper_axis (
   reg         [          3:0] fraction_d3_reg;
   reg         [          2:0] bits_d3_reg;
 
-  assign y_rounded = (product_hold_reg + 33'sd16384) >>> 15;
+  assign y_rounded = (product_hold + 33'sd16384) >>> 15;
 
   always @(posedge clk) begin
     y_reg           <= y_rounded[15:0];

@@ -164,26 +164,35 @@ module pvl_detect_xcorr #(
   end
   reg [2*MAG_W-1:0] mag_square1_reg;
   reg [2*MAG_W-1:0] mag_square_reg;
-  reg [31:0] limit1_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [31:0] limit_reg;
+  wire [31:0] limit;
   /* verilator lint_on UNUSEDSIGNAL */
   reg energy_zero7_reg;
   reg energy_zero8_reg;
   reg energy_zero9_reg;
 
+  pvl_mult #(
+      .A_W   (16),
+      .B_W   (16),
+      .SIGNED(0),
+      .STAGES(2)
+  ) u_limit (
+      .clk    (clk),
+      .a      (level_reg),
+      .b      (energy_scaled_reg),
+      .product(limit)
+  );
+
   always @(posedge clk) begin
     mag_square1_reg  <= magnitude_reg[6] * magnitude_reg[6];
     mag_square_reg   <= mag_square1_reg;
-    limit1_reg       <= level_reg * energy_scaled_reg;
-    limit_reg        <= limit1_reg;
     energy_zero7_reg <= (energy_scaled_reg == 16'd0);
     energy_zero8_reg <= energy_zero7_reg;
     energy_zero9_reg <= energy_zero8_reg;
   end
 
   // Compare in two halves
-  wire [2*MAG_W-1:0] limit_shifted = limit_reg[31:4];
+  wire [2*MAG_W-1:0] limit_shifted = limit[31:4];
   reg above_high_reg;
   reg equal_high_reg;
   reg above_low_reg;
