@@ -175,6 +175,29 @@ The copies of ``pvl_ram_1r1w`` double the macro area of the channel
 estimator and the statistics banks, whose reads and writes do not step
 through the addresses in order. The design holds 62 macros in each build.
 
+Timing rules
+------------
+
+The design is closed at 533.33 MHz (1.875 ns) on the ASAP7 slow corner, with
+hold met at the fast corner. At the slow corner a 16 x 16 multiply takes
+about 1.5 ns and a 32-bit add about 1.1 ns, so the RTL keeps to these rules:
+
+* Every multiply of 16 x 16 bits or wider goes through ``pvl_mult``, which
+  forms partial products in its first stage and sums them in its second.
+  Products wider than 16 x 16 bits, such as the FFT's 19 x 16 and 21 x 16
+  twiddle products, take the three-stage form, whose sum is split into
+  registered halves with the carry between them.
+* No adder, accumulator, counter or magnitude comparison has a carry chain
+  longer than 24 bits in one stage. Longer sums are taken in registered
+  halves. ``scripts/add_chain_audit.py`` lists every longer carry chain by
+  source line and fails on the files it is given.
+* A pipeline stage added for timing never changes a value. Where it adds a
+  clock, the clock is counted in the unit's latency and in the ``L_FIX``
+  budget, which stays at 4096 clocks.
+* Unit layouts take ``syn/pvl_unit.sdc``, which leaves the hold check of
+  unit inputs to the full layout, because the driving registers of the
+  neighbouring unit are not part of a unit layout.
+
 Builds
 ------
 

@@ -9,48 +9,59 @@ presented to the clock in which the result is on the outputs.
 Memories
 ~~~~~~~~
 
-Every RAM of the design sits behind ``pvl_ram_1p`` or ``pvl_ram_1r1w``.
+Every RAM of the design sits behind ``pvl_ram_1p``, ``pvl_ram_1r1w`` or
+``pvl_ram_stream``.
 
-================  =====================================================
-Wrapper           Behaviour
-================  =====================================================
-``pvl_ram_1p``    ``en & we`` writes ``wdata`` at ``addr``. ``en & !we``
-                  reads ``addr``, and ``rdata`` shows the word in the next
-                  clock and holds it until the next read. A write leaves
-                  ``rdata`` unchanged.
-``pvl_ram_1r1w``  ``wr_en`` writes ``wr_data`` at ``wr_addr``. ``rd_en``
-                  reads ``rd_addr``, and ``rd_data`` shows the word in the
-                  next clock and holds it until the next read. A read of the
-                  address written in the same clock returns the old word.
-================  =====================================================
+==================  =====================================================
+Wrapper             Behaviour
+==================  =====================================================
+``pvl_ram_1p``      ``en & we`` writes ``wdata`` at ``addr``. ``en & !we``
+                    reads ``addr``, and ``rdata`` shows the word in the next
+                    clock and holds it until the next read. A write leaves
+                    ``rdata`` unchanged.
+``pvl_ram_1r1w``    ``wr_en`` writes ``wr_data`` at ``wr_addr``. ``rd_en``
+                    reads ``rd_addr``, and ``rd_data`` shows the word in the
+                    next clock and holds it until the next read. A read of the
+                    address written in the same clock returns the old word.
+``pvl_ram_stream``  The ports and timing of ``pvl_ram_1r1w``, for a user
+                    whose reads step through the addresses one by one
+                    (wrapping at ``DEPTH``, which must be even), and whose
+                    writes do the same. An odd address must be written right
+                    after the even address below it. The checker
+                    ``pvl_ram_stream_checker`` asserts both rules.
+==================  =====================================================
 
 Contents are not reset, and a word that was never written reads as
 unknown. You must register ``rdata`` once more before any arithmetic on it.
 That register keeps the clock-to-output time of the macro (218 ps in its
-Liberty view) and the row multiplexer out of the arithmetic path.
+Liberty view) and the output multiplexer out of the arithmetic path.
 
 An array of at most 4,096 bits is built from flip-flops. A larger one is
-tiled from ASAP7 macros, with the tile row chosen by the high address bits
-and the read row registered for the output multiplexer.
+tiled from the ASAP7 one-port macros ``fakeram7_256x32``,
+``fakeram7_256x34``, ``fakeram_512x8``, ``fakeram_256x64``,
+``fakeram7_128x64`` and ``fakeram7_64x25``. Each array takes the shape whose
+tiling has the least placed area, counting a 2 um halo around every macro.
+The tile row comes from the high address bits, and the read row is
+registered for the output multiplexer. A one-port macro takes a read or a
+write in each clock, never both, so no wrapper depends on what a macro
+returns when one address is read and written in the same clock, which
+their Liberty views do not state.
 
-================  ====================  ==========================================
-Wrapper           Condition             Tile
-================  ====================  ==========================================
-``pvl_ram_1p``    width up to 16 bits   ``fakeram_512x8``, 512 words of 8 bits
-``pvl_ram_1p``    width above 16 bits   ``fakeram7_256x32``, 256 words of 32 bits
-``pvl_ram_1r1w``  any width             ``fakeregfile_128x64``, 128 words of 64
-                                        bits, one read and one write port, write
-                                        mask tied to all ones
-================  ====================  ==========================================
+``pvl_ram_1r1w`` keeps two full copies and a table of one bit per word that
+names the copy holding the latest word. A read goes to that copy and a
+write in the same clock to the other copy, whose table bit it then sets.
+The table has no reset. A read of a word that was never written takes copy
+0, so a simulation from unknown values still writes a defined copy.
 
-A one-read-one-write memory uses register-file tiles rather than a
-double-width one-port RAM that alternates read and write clocks. The
-alternating scheme only works when reads and writes walk the same
-addresses in pairs, and the reorder buffer and the statistics RAM read in
-an order that differs from their write order. The Liberty views of the
-macros give no read-during-write behaviour. The simulation models in
-``dv/ram_models`` return the old word, which is the wrapper rule above, and
-that behaviour of the register-file macro must be confirmed before tape-out.
+``pvl_ram_stream`` stores an even and an odd word in one macro word of
+twice the width. A read of an even address fetches the pair, and the odd
+word is served from a register. A write of an even address waits in a
+register for its odd partner, and the pair is then written. A pair write
+that meets a fetch in the same clock waits one clock, which the two-clock
+spacing of fetches always allows. A fetch takes the words written earlier
+that are not yet in the macro from these registers, and a write to the odd
+word of the held pair updates it, so the read data are those of a true
+one-read one-write RAM.
 
 FIFO
 ~~~~
