@@ -54,11 +54,8 @@ module pvl_top #(
   wire                           cfg_epoch;
   wire [`PVL_TIA_BUS_W-1:0]      tia_new;
   wire [`PVL_TIA_BUS_W-1:0]      tia_old;
-  // The channel estimator does not take the calibration table yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [`PVL_CAL_BUS_W-1:0]      cal_new;
   wire [`PVL_CAL_BUS_W-1:0]      cal_old;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                           rx_enable;
   wire                           flush;
   wire                           commit_req;
@@ -564,8 +561,8 @@ module pvl_top #(
       .cfg_new        (cfg_new),
       .cfg_old        (cfg_old),
       .cfg_epoch      (cfg_epoch),
-      .cal_new        ({`PVL_CAL_BUS_W{1'b0}}),
-      .cal_old        ({`PVL_CAL_BUS_W{1'b0}}),
+      .cal_new        (cal_new),
+      .cal_old        (cal_old),
       .hdr_done       (hdr_done),
       .hdr_ok         (hdr_ok),
       .hdr_bits       (hdr_bits),
