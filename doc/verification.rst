@@ -99,6 +99,18 @@ the first clock after it. ``top_reset`` and ``top_reset_aco`` list every
 unit checker among their sources, so the unit invariants are also checked
 with the whole datapath running.
 
+The RAM wrappers are checked in ``shared_ram``, which drives every wrapper
+shape the units use against a behavioural model that returns the old word
+on a read of the word written in the same clock. It drives
+``pvl_ram_stream`` with the orders the units use: a delay line that reads
+and writes one address in the same clock (the sample buffer), delay lines
+whose writes trail their reads by one or two clocks (the FFT and detection),
+and FIFO rings with random push and pop (the LLR buffer). The checkers in
+``dv/sva/pvl_ram_checker.sv`` assert that no one-port macro is read and
+written in the same clock and that the stream wrapper's address rules hold,
+and ``pvl_fft_checker`` asserts that the reorder bank being read is never
+written.
+
 Mutants
 -------
 
