@@ -72,16 +72,21 @@ stream with ``pvl_model_build`` and then takes one ADC sample per clock from
 ``pvl_model_next_adc``. The testbench reports every gain strobe back with
 ``pvl_model_gain_apply`` and every shadow write with
 ``pvl_model_set_register``, and reads the expected LLR beats, report fields,
-frame starts and latencies back from the model. The model states for each
-unit whether its fixed-point path is bit-exact, and ``tb_top`` prints that
-summary at the end of each test. The Python scripts in ``dv/model``
+frame starts and latencies back from the model. A frame can carry a header
+fault (``pvl_model_set_frame_header_error``): a wrong CRC, a field out of
+range, a transmitter that stops after the training, or a frame that the
+scenario arranges to miss its header deadline, which the model then expects
+to report ``HDR_TIMEOUT``. ``pvl_model_set_frame_cut`` sends a frame only up
+to its header body, so that the next frame follows at once. The model states
+for each unit whether its fixed-point path is bit-exact, and ``tb_top``
+prints that summary at the end of each test. The Python scripts in ``dv/model``
 (``check_fft.py``, ``check_chest.py``, ``check_bussgang.py`` and others)
 cross-check the model's FFT, channel estimates and Bussgang figures with
 NumPy and SciPy.
 
 ``tb_reset`` needs no model. It builds its own test frame from the frame
-format of the interface specification (PN sequences, header with CRC, BPSK
-data on every data subcarrier) and checks only what follows from the
+format of the interface specification (PN sequences, scrambled header with
+CRC, BPSK data on every data subcarrier) and checks only what follows from the
 specification alone: markers, counts, the hard decisions of a near-noiseless
 frame, report status, frame count, boundary and timestamp, and the register
 behaviour.
@@ -125,13 +130,49 @@ mutant is killed when that test fails. Only the units named in
 ``dv/mutants/enabled_units.list`` are run, because a unit joins when its own
 tests first pass.
 
-The table holds 30 rows, 15 drawn from control logic and 15 from the
+The first 30 rows were drawn, 15 from control logic and 15 from the
 datapath. With every unit enabled, ``make mutants`` kills 27 of them. Two
 (M17, M25) are proved equivalent to the RTL by ``eqy`` in
 ``dv/mutants/prove_equivalent.py``, which runs again on every ``make
 mutants``, and one (M16) is waived with its reason in the table. Eight rows
 survived the first run, and five of them were then killed by new directed
 cases in the detection, channel-estimation, sequencer and AFE testbenches.
+Rows M31 to M36 were written by hand for the header descrambling, the header
+deadline, the candidate-drop count, held LUT window reads and the
+calibration commit. Run with the other rows of their units (seq, hdr, regs,
+led_lut, eleven rows), all eleven are killed. The whole table has not been
+run since they were added.
+
+Frame-control unit tests
+------------------------
+
+``seq_directed``, ``seq_seed2`` and ``seq_aco`` send every header through the
+scrambling sequence of ``model_seq.c``, which is written from the PN
+generator of the interface specification, so every decoded header also
+checks the descrambling. The header deadline is checked to the clock: a
+record with no header times out two clocks after the AFE presents sample
+B + 9216, with ``ev_hdr_err``, ``frame_end`` at B + 4288 and a report with
+HDR_TIMEOUT 34 clocks later. A header decided in the deadline clock
+stands, one decided a clock later is discarded, and a header cut off by
+the deadline leaves clean sums for the next frame. The deadline does not
+move while the ADC stalls for 3,000 clocks, the next record takes its own
+header after the oldest times out, and a commit drain completes behind a
+timed-out record. A third admissible candidate while two records are in use
+gives ``ev_cand_drop`` three clocks later, and a candidate inside the span
+or while disabled gives none. A younger frame whose header fails reports
+after the older frame that is still in its data symbols, and a header
+decided or timed out after a newer record was accepted gives no
+``frame_end``.
+
+``regs_directed`` and ``regs_dco_seed2`` check the ``XCORR_THRESH`` reset of
+each build, the calibration window (reads, byte-strobe writes, ``PSLVERR``
+while a commit is pending, ``cal_new`` and ``cal_old`` after each commit),
+``CNT_CAND_DROP`` with ``IRQ_STATUS.CAND_DROP``, and LUT window reads whose
+LUT is busy in 70% of the clocks: every read must complete in the clock
+after the LUT took it, never before, and return that word. ``lut_random``
+and ``lut_seed2`` issue a window read in every clock around twelve bank
+swaps and check ``lut_rd_ready`` in every clock against the bank that the
+testbench's own pipeline model says the datapath reads.
 
 Model-driven top-level tests
 ----------------------------
@@ -236,6 +277,58 @@ top_lut_ambient_step,      as top_lut_curve on ``led_curve_strong_step``, with a
 top_lut_ambient_step_aco   ambient step of 0.05 in the middle of data symbol 2 of
                            frame 0. In addition, every symbol of frame 0 after the
                            step must decide with a bit error rate of at most 2e-3
+top_hdr_missing,           three 16-QAM frames. Frame 1 stops after its training, so
+top_hdr_missing_aco        its header slot holds the guard level. Its report has
+                           ``CRC_ERR`` and the header that the bit-exact chain decodes
+                           from that slot, it sends no LLR beat, and frame 2 after a
+                           full guard is received whole
+top_hdr_timeout,           four frames. Frame 1 stops after its training and frame 2
+top_hdr_timeout_aco        starts 1500 samples later, so it is accepted while the
+                           header of frame 1 is pending and never reaches the
+                           resampler. A commit of ``LLR_SCALE`` is written 2000
+                           samples after B of frame 2. It must stay pending until
+                           the deadline B + 9216 and clear within 2164 samples of it.
+                           Frame 2 reports ``HDR_TIMEOUT`` with header and fine
+                           offset zero and no LLR beat, ``CNT_HDR_ERR`` counts frames
+                           1 and 2, and frame 3 is demapped bit for bit with the new
+                           scale
+top_cand_drop,             frames 0 to 2 are cut after their header bodies, each
+top_cand_drop_aco          followed at once by the next (B spacing 5440). Frame 0
+                           announces five QPSK symbols and passes, frame 1 times out,
+                           and frame 2 is decided while both records are in use: it
+                           gets no report, ``CNT_CAND_DROP`` reads 1, ``IRQ_STATUS``
+                           bit 8 is set and ``CNT_REJECT`` stays 0. The LLRs of frame 0,
+                           demapped from what followed its header, are checked bit for
+                           bit, and frame 3 is clean
+top_hdr_clip,              four QPSK frames at 30 dB on ``clip_eq_largest``, the
+top_hdr_clip_aco           largest clipping of the EVM tests: drive RMS 0.25 around
+                           the bias 0.5 in the DCO build (both rails at 2.0 sigma)
+                           and 0.45 in the ACO build (upper rail at 2.2 sigma). Every
+                           header must reach a rail and pass with the bits as sent.
+                           The headers, which load fewer subcarriers than data,
+                           clipped 2.7% to 3.5% of their samples in the DCO build
+                           and 0.2% to 0.8% in the ACO build, against 4.7% to 5.5%
+                           and 0.9% to 1.4% for the data symbols
+top_lut_swap,              identity LUT in both banks except entry 1000, which holds a
+top_lut_swap_aco           different word in each bank and lies outside the signal
+                           range. Three commits swap ``LUT_BANK`` 1500 samples before
+                           the end of frames 0 to 2, and back-to-back APB reads of
+                           entry 1000 start 0, 1 and 2 clocks after each commit write.
+                           Every read must return the word of the bank that the
+                           committed select does not use: the old inactive bank
+                           before the swap, the other one from then on, never back,
+                           never another word. Every read takes one wait state except
+                           the first read of the other bank, which may be held for
+                           up to 2164
+top_detect_rate_*          200 QPSK frames of one symbol at the minimum guard and
+                           15 dB with a random fractional start, on ``flat``,
+                           ``sco_plus100ppm`` and ``sco_minus100ppm``, in both builds,
+                           with ``XCORR_THRESH`` at its reset value. Every frame must
+                           be detected exactly when the bit-exact detection of the
+                           model detects it, and at most 1% of the frames may be
+                           missed, because a missed frame has no start and the
+                           frame-start target asks for 99% of frames. The
+                           frame-start figures are printed but not judged here
 =========================  ===========================================================
 
 The LUT scenarios program bank 1 with the inverse of the channel's power-current
@@ -268,6 +361,166 @@ the guard ambient whatever ``LUT_EN`` is, so the LUT scenarios judge hard
 decisions only on the frames that pass the LUT, and the frames without it are
 checked by their bit-exact LLRs.
 
+Header scrambling
+-----------------
+
+The model's transmitter sends the header bit h[63 - (j mod 64)] XOR p[j] on
+the j-th data subcarrier, with p from seed 0x1A3, and its bit-exact chain
+flips each header LLR where p[j] is 1 before it sums the copies, so the
+decided header and the report's header field are compared bit for bit.
+``dv/model/check_tx.py`` rebuilds the header symbol with NumPy and measures
+the peak-to-average power ratio of the bipolar body, before the LED and the
+zero clip, over 100 frames in each build. The plain header is the same frame
+sent without scrambling.
+
+=====  ================  =======  ===============  =======
+Build  Body              Median   99th percentile  Worst
+=====  ================  =======  ===============  =======
+DCO    plain header      21.1 dB  24.5 dB          24.5 dB
+DCO    scrambled header  10.0 dB  12.0 dB          12.3 dB
+DCO    QPSK data         10.5 dB  12.4 dB          12.7 dB
+ACO    plain header      17.4 dB  20.8 dB          20.8 dB
+ACO    scrambled header  9.7 dB   11.6 dB          11.9 dB
+ACO    QPSK data         10.0 dB  12.1 dB          12.5 dB
+=====  ================  =======  ===============  =======
+
+Every frame of every model-driven test depends on the scrambling, so the
+model change, the descrambling decoder and the channel estimator's header
+replay must land together. With the decoder merged and the replay not yet
+changed, every earlier model-driven frame test passed. The fine offsets
+matched the bit-exact chain in every test with SCO off, and the frame-start
+counts of ``top_timestamp_*`` were those listed in the known issues.
+
+Detection threshold per build
+-----------------------------
+
+The bit-exact detection of the model was run over 200 QPSK frames at 15 dB
+with a random fractional start for a range of ``XCORR_THRESH`` values. Each
+figure is the number of missed frames, and a dash is a value that was not
+run.
+
+=====  ========  ======  ======  ======  ======  ======  ======  ======  ======  ======
+Build  Channel   0x0800  0x1000  0x2000  0x2800  0x3000  0x3800  0x4000  0x5000  0x6000
+=====  ========  ======  ======  ======  ======  ======  ======  ======  ======  ======
+DCO    flat      \-      \-      \-      \-      0       \-      0       0       10
+DCO    +100 ppm  \-      \-      \-      \-      0       \-      0       0       26
+DCO    -100 ppm  \-      \-      \-      \-      0       \-      0       0       16
+ACO    flat      200     0       0       0       7       24      35      \-      \-
+ACO    +100 ppm  200     0       0       0       9       37      59      \-      \-
+ACO    -100 ppm  200     0       0       0       1       24      50      \-      \-
+=====  ========  ======  ======  ======  ======  ======  ======  ======  ======  ======
+
+0x1800 was also run in the ACO build and missed no frame on any of the
+three channels. Both reset values lie inside the range without a miss: the
+DCO value 0x4000 between 0x3000 and 0x5000 (values below 0x3000 were not
+run), the ACO value 0x1800 between 0x1000 and 0x2800. At 0x0800 the ACO
+detection pairs noise marks and misses every frame.
+
+The ``top_detect_rate_*`` tests repeat the measurement at the top with the
+reset values. Both builds missed none of 200 frames on each of the three
+channels, in agreement with the model. An earlier register file that still
+reset ``XCORR_THRESH`` to 0x4000 in the ACO build missed 24 (flat), 48
+(+100 ppm) and 50 (-100 ppm) frames there. The same runs print the frame
+starts outside 1/64 sample without judging them: 2, 33 and 37 of 200 in the
+DCO build and 8, 58 and 49 of 200 in the ACO build (flat, +100 ppm,
+-100 ppm).
+Timestamp and sampling-clock tests
+----------------------------------
+
+The report stamps the frame's first sample (the first sample of the short
+preamble) at receiver sample B - 1152 + fine / 64. For every report the
+testbench forms that value and compares it with the model's true arrival of
+the same sample, which is the transmitted start mapped through the
+channel's sampling clock and the frame's own fractional shift. The phase
+response of the link is not part of the true start, because the receiver
+removes it with the link calibration, and the channel set has no flat delay.
+
+The model computes the calibration table from its own link: the LED
+one-pole, which the channel runs at the receiver's sample rate, and a front
+end that samples the light directly and adds no phase. Entry p holds the
+phase of that response at k = 8(p + 1), rounded to 2^16 per turn as the
+window holds it. Every timestamp test writes the 64 entries to the window at
+0x300, reads a few back, and sets ``CHEST_CTRL.CAL_EN`` before the commit
+that starts the run. A flat link gives a table of zeros, which is the reset
+value, so it is not written. After the linear interpolation of the interface
+specification, the quantized table leaves at most 3.3e-4 rad of phase error
+and 0.005/64 sample of delay on the fs/8 LED channel. The model's bit-exact
+fine offset follows the fine-offset arithmetic of the datapath specification,
+the calibration and the header replay included, and is compared in every
+frame that runs with ``SCO_EN`` clear. Every stamp is also compared with the
+true start.
+
+The slip tests read the net shift D_n of each data symbol from the clock of
+its EOS beat, with ``tready`` always high, as every SCO test does. Each
+change of D_n from one symbol to the next (and from zero before data symbol
+0) is one commanded slip (+1) or insert (-1), and a larger change fails the
+test. The slips and inserts counted this way must equal those of the
+frame's report exactly, and their sums over the run must equal ``SLIPS``
+and ``INSERTS``. D_n must stay within 0.5 + 4/32 sample of the drift since
+the first training body, (4352 + 1088 n) times the SCO, which allows four
+times the RMS residual timing error of the SCO target. A run without any
+slip or insert fails.
+
+============================  ===================================================================
+Test                          Scenario
+============================  ===================================================================
+top_time_target,              the frame-start target in one run per build: 84 QPSK frames at the
+top_time_target_aco           minimum guard and 15 dB on each of six channels (``flat``,
+                              ``led_corner_fs8``, ``led_corner_fs4``, ``ambient_flicker`` with
+                              100 and 120 Hz flicker, ``sco_plus100ppm``, ``sco_minus100ppm``),
+                              504 frames in all. ``SCO_EN`` is set on the two channels with
+                              a clock offset and clear on the others, as in every ``tb_top``
+                              test. The design is reset and the model rebuilt with the next
+                              seed between channels. Frame lengths cycle through 1, 3,
+                              1, 8, 1 and 20 data symbols, so half the frames of every channel
+                              have one data symbol. The test prints the share of stamps within
+                              1/64 sample for each channel, for its one-symbol frames and for all
+                              frames, and fails when fewer than 99% of all stamps are within
+                              1/64 sample or a frame of a channel has no report
+top_timestamp_*               100 one-symbol frames on one channel each at 15 dB, with the
+                              calibration programmed, judged at 99% of their own frames.
+                              ``top_timestamp_flat_loop`` runs the flat channel with
+                              ``SCO_EN`` set, as software that always enables the loop would
+top_slip_cp_first,            four QPSK frames of 24 data symbols at 30 dB. The SCO is chosen so
+top_slip_cp_last,             that the drift since the first training body reaches half a sample
+top_insert_cp_first,          exactly at the first sample (+93.006 ppm) or the last sample
+top_insert_cp_last,           (+91.929 ppm) of the CP of data symbol 1, with the opposite sign for
+top_slip_cp_first_aco,        inserts. The decision for that symbol is then as close to the
+top_insert_cp_last_aco        boundary as the loop allows. Slips and inserts are counted as
+                              above, in the DCO build and for one case of each kind in the ACO
+                              build
+top_sco_sweep_*_flicker,      the SCO sweep at +100 and -100 ppm with the flicker of
+top_sco_sweep_*_step          ``ambient_flicker``, or with an ambient step of 0.05 in the middle
+                              of data symbol 1000
+============================  ===================================================================
+
+Results of the last run, on the design with the joint fine-offset fit and
+the header scrambling but without the link calibration window (every write
+to 0x300 gets ``PSLVERR``):
+
+=============================  ==========================  ==========================
+Channel (84 frames each)       DCO, within 1/64 sample     ACO, within 1/64 sample
+=============================  ==========================  ==========================
+flat                           63                          42 of 74 received
+LED corner at fs/8             0                           0 of 67 received
+LED corner at fs/4             11                          3 of 72 received
+flicker at 100 and 120 Hz      68                          56 of 69 received
++100 ppm                       67                          44 of 66 received
+-100 ppm                       69                          52 of 70 received
+all                            278 of 504 (55.2%)          197 of 418 received (47.1%)
+=============================  ==========================  ==========================
+
+Before the joint fit, with the fine offset referred to B by the training
+rate, the DCO run gave 322 of 504 (flat 83, fs/8 76, fs/4 81, flicker 82 and
+0 at +/-100 ppm). In the ACO build 86 of the 504 frames are not detected at
+15 dB.
+
+The four slip and insert cases pass in the DCO build, each with 12 slips or
+inserts counted exactly, and the ACO insert case passes. In the ACO slip case
+frame 1 is not detected at 30 dB. The SCO sweeps with flicker and with the
+ambient step give an RMS residual timing error of 0.0087 to 0.0098 sample
+after equalization and 0.0086 to 0.0091 sample at the loop input.
+
 Top-level reset and register tests
 ----------------------------------
 
@@ -279,25 +532,29 @@ random initial state. The scenarios run in this order:
    clock after release, and of the saturated codes presented up to and
    including that clock only the one in the second clock may be counted in
    ``SAT_TOTAL``.
-#. Reset values of every register and TIA table entry, the gain code after
+#. Reset values of every register, TIA table entry and calibration table
+   entry (``XCORR_THRESH`` per build), the gain code after
    reset, access types (SH, RW, RO, W1C, W1S), byte strobes, ``PSLVERR`` on
    unmapped and unaligned addresses with a zero read, one wait state on the
    LUT and table windows and none on registers, refused partial-strobe window
-   writes and loading-table entries above 10.
+   writes and loading-table entries above 10. Calibration entries read back
+   what was written, in bits 15:0. The TIA and calibration windows read bits
+   31:16 as zero, honour byte strobes and take no wait state.
 #. LUT and table windows in the bank that the committed selects do not use,
    across commits that swap the banks and one that keeps them.
 #. Commits while disabled (taken at once, even with the ADC stalled) and on
    an idle enabled link. With the ADC stalled the commit stays pending, the
    committed ``MANUAL_CODE`` does not reach ``m_gain_code``, and a second
-   ``COMMIT``, shadow writes, TIA writes and window writes get ``PSLVERR``
-   and change nothing. Once samples flow, ``COMMIT_PENDING`` must clear
+   ``COMMIT``, shadow writes, TIA and calibration writes and window writes
+   get ``PSLVERR`` and change nothing. A calibration write before the commit
+   reads back at once from its shadow copy. Once samples flow, ``COMMIT_PENDING`` must clear
    within 2100 clocks and the new gain code appears with one strobe.
 #. A soft reset with a commit pending, and ``SOFT_RESET`` with ``COMMIT`` in
    one write.
 #. Soft reset and disable on an idle link. Every sample presented around the
    request must be accepted, the first APB access after it must complete, and
-   the shadow registers, TIA entries, window contents and ``IRQ_ENABLE`` keep
-   their values.
+   the shadow registers, TIA and calibration entries, window contents and
+   ``IRQ_ENABLE`` keep their values.
 #. A clean frame, then soft reset, disable, and soft reset with a commit
    pending while a frame is in flight. Each frame flushed before its header
    gets one report with the ``ABORTED`` status and sends no LLR beat.
@@ -340,6 +597,17 @@ LLR buffer overflow during a 1024-QAM symbol                   llr_out_directed,
 Report stream stalled across three frames                      stats_report_directed,
                                                                top_rpt_stall
 Header CRC error and header field error                        top_hdr_crc, top_hdr_field
+Header slot without a header                                   top_hdr_missing,
+                                                               top_hdr_missing_aco
+Header deadline with no header, a partial header, an ADC       seq_directed, seq_seed2,
+stall and a pending commit, decision in the deadline clock     seq_aco, top_hdr_timeout,
+                                                               top_hdr_timeout_aco
+Third candidate while two frame records are in use             seq_directed, regs_directed,
+                                                               top_cand_drop, top_cand_drop_aco
+LUT window read in every clock around a bank swap              lut_random, lut_seed2,
+                                                               regs_directed, top_lut_swap,
+                                                               top_lut_swap_aco
+Header clipped at both rails                                   top_hdr_clip, top_hdr_clip_aco
 Commit inside a short preamble and between frames              top_commit_preamble,
                                                                top_commit_scale
 Slips and inserts around the half-sample boundary              resampler_frames
@@ -370,21 +638,27 @@ Target: fixed latency                   top_clean_mod2, top_mod_sweep, top_table
                                         top_sco_sweep_plus100ppm,                     read from the EOS times at L_FIX follow
                                         top_sco_sweep_minus100ppm                     the true timing and match the report.
                                                                                       Partly: SCO in the DCO build only
-Target: frame-start timestamp           no test yet                                   the top tests compare each frame start
-                                                                                      with the true start on a flat channel,
-                                                                                      but the 500-frame run at 15 dB is missing
+Target: frame-start timestamp           top_time_target, top_time_target_aco,         stamp of the first sample within 1/64
+                                        top_timestamp_*                               sample of the true start in 99% of 504
+                                                                                      frames at 15 dB over six channels with
+                                                                                      the link calibration programmed, in both
+                                                                                      builds (both listed as known issues)
 Target: SCO tracking                    sco_loop, top_sco_sweep_plus100ppm,           loop outputs against the reference loop,
-                                        top_sco_sweep_minus100ppm                     and at the top the RMS residual timing
+                                        top_sco_sweep_minus100ppm,                    and at the top the RMS residual timing
                                                                                       error over a 2,000-symbol frame at
-                                                                                      +/-100 ppm below 1/32 sample, as the
-                                                                                      pilots measure it at the loop input and
-                                                                                      after equalization
+                                        top_sco_sweep_*_flicker,                      +/-100 ppm below 1/32 sample, as the
+                                        top_sco_sweep_*_step                          pilots measure it at the loop input and
+                                                                                      after equalization, also with flicker
+                                                                                      and with an ambient step
 Target: EVM                             top_evm_clip                                  report mean EVM within 0.5 dB of the
                                                                                       double-precision model at 30 dB with
                                                                                       clipping at both rails. Partly: both are
                                                                                       zero forcing, MMSE terms not built
-Invariant: no sample lost or            resampler_frames, resampler_gaps              every output sample against the reference,
-duplicated through the resampler                                                      with bound count assertions
+Invariant: no sample lost or            resampler_frames, resampler_gaps,             every output sample against the reference,
+duplicated through the resampler        top_slip_cp_first, top_slip_cp_last,          with bound count assertions, and at the
+                                        top_insert_cp_first, top_insert_cp_last,      top every change of a body's position
+                                        top_slip_cp_first_aco,                        matched by a slip or insert of the report
+                                        top_insert_cp_last_aco                        and the counters
 Invariant: no swap inside a frame       afe_front_random, lut_random, demapper_dco,   commits at random clocks and bank swaps
                                         top_reset, top_reset_aco                      by epoch at unit level, and a commit
                                                                                       requested inside a frame not taken at
@@ -392,8 +666,12 @@ Invariant: no swap inside a frame       afe_front_random, lut_random, demapper_d
 Invariant: equalized error within the   equalizer_dco, equalizer_aco                  each bin within the bound of a
 model's bound                                                                         double-precision reference. Partly: not
                                                                                       at the top over channels
-Corner: slip on a CP boundary           resampler_frames                              slips on and past the half-sample
-                                                                                      boundary, sample by sample
+Corner: slip on a CP boundary           resampler_frames, top_slip_cp_first,          slips on and past the half-sample
+                                        top_slip_cp_last, top_insert_cp_first,        boundary, sample by sample, and at the
+                                        top_insert_cp_last, top_slip_cp_first_aco,    top a drift that reaches half a sample on
+                                        top_insert_cp_last_aco                        the first or last sample of a CP, with
+                                                                                      slips and inserts counted exactly
+                                                                                      (the ACO slip case is a known issue)
 Corner: false alarm before a preamble   detect_frames, detect_aco, top_false_alarm    fake preamble 300 samples before a frame,
                                                                                       and at the top bursts that repeat at lag
                                                                                       512 ending 300 and 3000 samples before
@@ -424,8 +702,9 @@ DR-05                                   top_sco_qam1024                         
                                                                                       symbols at +100 ppm, hard-decision
                                                                                       error rate within the model's limit.
                                                                                       Partly: EVM of data symbol 1 not checked
-DR-06                                   chest_dco, chest_dco_seed2                    fine offset against a known delay at unit
-                                                                                      level. Partly: the 500-frame run is missing
+DR-06                                   chest_dco, chest_dco_seed2, top_time_target,  fine offset against a known delay at unit
+                                        top_time_target_aco                           level, and the 504-frame run at the top
+                                                                                      (a known issue)
 DR-07                                   top_lut_curve, top_lut_curve_aco,             LUT enabled on a channel with LED
                                         top_lut_ambient_step,                         curvature 0.35 at 30 dB in both builds,
                                         top_lut_ambient_step_aco                      LLRs bit for bit against the model's
@@ -467,6 +746,15 @@ R2-2                                    top_reset, top_reset_aco, top_commit_sca
 R2-3                                    detect_frames, afe_front_random               candidate with a gain change in its
                                                                                       preamble rejected, gain switch inside the
                                                                                       short preamble
-R2-4                                    no test yet                                   not built
+R2-4                                    top_time_target, top_time_target_aco,         the model's calibration table programmed
+                                        top_timestamp_led_corner_fs8                  on LED corners at fs/8 and fs/4 and the
+                                                                                      stamp compared without the LED's delay
+                                                                                      (known issues: the window is not built)
 R2-5                                    no test yet                                   not built
+DR-15                                   top_time_target, top_time_target_aco          stamps at +100 and -100 ppm compared at
+                                                                                      the first sample (known issues: 0 of 84
+                                                                                      within 1/64 sample on the current design)
+DR-16                                   top_time_target, top_time_target_aco          one-symbol frames on the fs/8 LED channel
+                                                                                      and at +/-100 ppm, with their share
+                                                                                      printed apart (known issues)
 ======================================  ============================================  ===========================================

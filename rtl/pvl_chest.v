@@ -7,12 +7,14 @@ module pvl_chest #(
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     flush,
-    // Only SMOOTH and BACKOFF are used. CAL_EN is not built yet.
+    // Only the channel-estimation fields and SCO_EN are used.
     // verilator lint_off UNUSEDSIGNAL
     input  wire [   `PVL_CFG_W-1:0] cfg_new,
     input  wire [   `PVL_CFG_W-1:0] cfg_old,
     // verilator lint_on UNUSEDSIGNAL
     input  wire                     cfg_epoch,
+    input  wire [`PVL_CAL_BUS_W-1:0] cal_new,
+    input  wire [`PVL_CAL_BUS_W-1:0] cal_old,
     input  wire                     hdr_done,
     input  wire                     hdr_ok,
     input  wire [`PVL_HDR_BITS-1:0] hdr_bits,
@@ -44,7 +46,8 @@ module pvl_chest #(
     output wire                     sco_init_valid,
     output wire [             23:0] sco_init_rate,
     output wire                     fine_valid,
-    output wire [             15:0] fine_offset
+    output wire [             15:0] fine_offset,
+    output reg  [              1:0] fine_frame
 );
 
   localparam DEPTH = `PVL_NHALF;
@@ -61,6 +64,13 @@ module pvl_chest #(
   localparam signed [11:0] BULK_SLOPE_GAIN = 12'sd1024;
   localparam [15:0] UNITY_GAIN = 16'd16384;
   localparam [`PVL_K_W-1:0] PILOT_LAST_K = `PVL_PILOT_FIRST + (`PVL_NUM_PILOTS - 1) * `PVL_PILOT_SPACING;
+  localparam [8:0] SCRAMBLE_SEED = `PVL_HDR_SCRAMBLE_SEED;
+  localparam WEIGHT_ENTRIES = 64;
+  localparam [15:0] WEIGHT_ONE = 16'd32768;
+  localparam NSYM_W = `PVL_SYMNUM_W;
+  localparam NSYM_LOW = 43;
+
+`include "pvl_chest_weights.vh"
 
   // Slope sources
   localparam [1:0] SOURCE_TRAIN1 = 2'd0;
@@ -111,8 +121,6 @@ module pvl_chest #(
   reg trained_reg;
   reg channel_ready_reg;
   reg header_stored_reg;
-  reg [15:0] header_bulk_reg;
-  reg [23:0] rate_reg;
   reg fit_reg;
   reg [8:0] next_pilot_pn_reg;
   reg [15:0] pilot_bits_reg;
@@ -140,6 +148,7 @@ module pvl_chest #(
   reg [`PVL_K_W-1:0] replay_k_reg;
   reg [8:0] replay_index_reg;
   reg [READ_LAT-1:0] replay_valid_reg;
+  reg [8:0] scramble_reg;
   reg [READ_LAT-1:0] replay_known_reg;
   reg [READ_LAT-1:0] replay_negative_reg;
   reg [READ_LAT-1:0] replay_last_reg;
@@ -160,6 +169,31 @@ module pvl_chest #(
   wire epoch_new = (frame_epoch_reg == cfg_epoch);
   wire [2:0] smooth_width = epoch_new ? cfg_new[`PVL_CFG_SMOOTH] : cfg_old[`PVL_CFG_SMOOTH];
   wire [5:0] backoff = epoch_new ? cfg_new[`PVL_CFG_BACKOFF] : cfg_old[`PVL_CFG_BACKOFF];
+  wire sco_enable = epoch_new ? cfg_new[`PVL_CFG_SCO_EN] : cfg_old[`PVL_CFG_SCO_EN];
+  wire [NSYM_W-1:0] header_nsym = hdr_bits[NSYM_LOW+:NSYM_W];
+  wire [5:0] weight_index = (header_nsym >= WEIGHT_ENTRIES - 1) ? 6'd63 : header_nsym[5:0];
+  wire frame_first_bin = train_bin && in_train1 && (s_k == 9'd1);
+  reg header_passed_reg;
+  reg [NSYM_W-1:0] data_count_reg;
+  reg [NSYM_W-1:0] nsym_reg;
+  reg frame_end_reg;
+  reg [15:0] rate_weight_reg;
+  reg loop_off_reg;
+  reg [1:0] frame_id_reg;
+  wire cal_enable = epoch_new ? cfg_new[`PVL_CFG_CAL_EN] : cfg_old[`PVL_CFG_CAL_EN];
+  wire cal_valid;
+  wire cal_span;
+  wire [`PVL_K_W-1:0] cal_k;
+  wire [15:0] cal_re;
+  wire [15:0] cal_im;
+  wire [15:0] cal_span_re;
+  wire [15:0] cal_span_im;
+  wire cal_known;
+  wire cal_negative;
+  wire cal_old_negative;
+  wire cal_last;
+  wire cal_train1;
+  wire cal_train2;
   wire stream_bit;
   wire [8:0] stream_state;
   wire replay_issue;
@@ -251,14 +285,14 @@ module pvl_chest #(
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (flush),
-      .s_valid       (train_bin),
-      .s_k           (s_k),
-      .s_re          (s_re),
-      .s_im          (s_im),
-      .s_known       (active_k),
-      .s_negative    (stream_bit),
-      .s_old_negative(lag_bit),
-      .s_last        (s_last),
+      .s_valid       (cal_span),
+      .s_k           (cal_k),
+      .s_re          (cal_span_re),
+      .s_im          (cal_span_im),
+      .s_known       (cal_known),
+      .s_negative    (cal_negative),
+      .s_old_negative(cal_old_negative),
+      .s_last        (cal_last),
       .ram_rd_en     (span_rd_en),
       .ram_rd_addr   (span_rd_addr),
       .ram_rd_data   (span_from_y2_reg ? y2_rdata : y1_rdata),
@@ -268,7 +302,7 @@ module pvl_chest #(
   );
 
   always @(posedge clk) begin
-    span_from_y2_reg <= in_train2;
+    span_from_y2_reg <= cal_train2;
   end
 
   // Accept only passes that started after a flush
@@ -289,8 +323,6 @@ module pvl_chest #(
       source_reg        <= SOURCE_TRAIN1;
       trained_reg       <= 1'b0;
       header_stored_reg <= 1'b0;
-      header_bulk_reg   <= 16'd0;
-      rate_reg          <= 24'd0;
       fit_reg           <= 1'b0;
       channel_ready_reg <= 1'b0;
     end else begin
@@ -305,12 +337,8 @@ module pvl_chest #(
       if (train_bin) source_reg <= in_train1 ? SOURCE_TRAIN1 : SOURCE_TRAIN2;
       if (replay_issue) source_reg <= SOURCE_HEADER;
       if (angles_valid) trained_reg <= 1'b1;
-      if (forward_bin && in_header) begin
-        header_bulk_reg <= s_tag[`PVL_STAG_BULK];
-        if (s_last) header_stored_reg <= 1'b1;
-      end
+      if (forward_bin && in_header && s_last) header_stored_reg <= 1'b1;
       if (hdr_done && trained_reg) begin
-        rate_reg    <= sco_rate;
         trained_reg <= 1'b0;
         if (!hdr_ok) fit_reg <= 1'b1;
       end
@@ -350,8 +378,12 @@ module pvl_chest #(
         replay_busy_reg  <= 1'b1;
         replay_k_reg     <= 9'd1;
         replay_index_reg <= 9'd0;
+        scramble_reg     <= SCRAMBLE_SEED;
       end else if (replay_busy_reg) begin
-        if (replay_data) replay_index_reg <= replay_index_reg + 9'd1;
+        if (replay_data) begin
+          replay_index_reg <= replay_index_reg + 9'd1;
+          scramble_reg     <= pn_step(scramble_reg);
+        end
         if (replay_k_reg == K_LAST) replay_busy_reg <= 1'b0;
         else replay_k_reg <= replay_k_reg + 9'd1;
       end
@@ -361,7 +393,7 @@ module pvl_chest #(
   always @(posedge clk) begin
     replay_known_reg[0] <= replay_pilot || (replay_data && replay_index_reg < HEADER_KNOWN);
     replay_negative_reg[0] <= replay_pilot ? HEADER_PILOT_BITS[replay_k_reg[8:5]]
-                                           : hdr_bits[6'd63-replay_index_reg[5:0]];
+                                           : hdr_bits[6'd63-replay_index_reg[5:0]] ^ scramble_reg[8];
     replay_last_reg[0] <= (replay_k_reg == K_LAST);
     replay_k_pipe_reg[0] <= replay_k_reg;
     replay_known_reg[1] <= replay_known_reg[0];
@@ -380,21 +412,91 @@ module pvl_chest #(
   assign slope_in_negative = replay_valid_reg[READ_LAT-1] ? replay_negative_reg[READ_LAT-1] : stream_bit;
   assign slope_in_last = replay_valid_reg[READ_LAT-1] ? replay_last_reg[READ_LAT-1] : s_last;
 
+  // Calibrate the correlator inputs
+  pvl_chest_cal u_cal (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .s_enable      (cal_enable),
+      .s_table       (epoch_new ? cal_new : cal_old),
+      .s_valid       (slope_in_valid),
+      .s_span        (train_bin),
+      .s_k           (slope_in_k),
+      .s_re          (slope_in_re),
+      .s_im          (slope_in_im),
+      .s_known       (slope_in_known),
+      .s_negative    (slope_in_negative),
+      .s_old_negative(lag_bit),
+      .s_last        (slope_in_last),
+      .s_train1      (in_train1),
+      .s_train2      (in_train2),
+      .m_valid       (cal_valid),
+      .m_span        (cal_span),
+      .m_k           (cal_k),
+      .m_re          (cal_re),
+      .m_im          (cal_im),
+      .m_span_re     (cal_span_re),
+      .m_span_im     (cal_span_im),
+      .m_known       (cal_known),
+      .m_negative    (cal_negative),
+      .m_old_negative(cal_old_negative),
+      .m_last        (cal_last),
+      .m_train1      (cal_train1),
+      .m_train2      (cal_train2)
+  );
+
   pvl_chest_slope u_slope (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .s_valid   (slope_in_valid),
-      .s_k       (slope_in_k),
-      .s_re      (slope_in_re),
-      .s_im      (slope_in_im),
-      .s_known   (slope_in_known),
-      .s_negative(slope_in_negative),
-      .s_last    (slope_in_last),
+      .s_valid   (cal_valid),
+      .s_k       (cal_k),
+      .s_re      (cal_re),
+      .s_im      (cal_im),
+      .s_known   (cal_known),
+      .s_negative(cal_negative),
+      .s_last    (cal_last),
       .m_valid   (slope_valid),
       .m_re      (slope_re),
       .m_im      (slope_im)
   );
+
+  // Find the frame's last DATA symbol for the loop's end-of-frame rate
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      header_passed_reg <= 1'b0;
+      data_count_reg    <= {NSYM_W{1'b0}};
+      nsym_reg          <= {NSYM_W{1'b0}};
+      frame_end_reg     <= 1'b0;
+      rate_weight_reg   <= 16'd0;
+      loop_off_reg      <= 1'b0;
+      frame_id_reg      <= 2'd0;
+      fine_frame        <= 2'd0;
+    end else begin
+      frame_end_reg <= 1'b0;
+      // Close a frame whose last DATA symbol never came, so that it still
+      // gets its one fine offset before the next frame's
+      if (frame_first_bin) begin
+        header_passed_reg <= 1'b0;
+        data_count_reg    <= {NSYM_W{1'b0}};
+        frame_end_reg     <= header_passed_reg;
+      end else if (pilot_bin && s_first && in_data && data_count_reg != {NSYM_W{1'b1}}) begin
+        data_count_reg <= data_count_reg + 1'b1;
+      end
+      if (hdr_done && trained_reg) fine_frame <= frame_id_reg;
+      if (frame_first_bin) frame_id_reg <= s_tag[`PVL_STAG_FRAME];
+      if (hdr_done && trained_reg && hdr_ok) begin
+        header_passed_reg <= 1'b1;
+        nsym_reg          <= header_nsym;
+        rate_weight_reg   <= sco_enable ? RATE_WEIGHTS[weight_index*16+:16] : WEIGHT_ONE;
+        loop_off_reg      <= !sco_enable;
+      end
+      if (header_passed_reg && data_count_reg >= nsym_reg) begin
+        header_passed_reg <= 1'b0;
+        frame_end_reg     <= 1'b1;
+      end
+    end
+  end
 
   pvl_chest_fine u_fine (
       .clk           (clk),
@@ -408,8 +510,10 @@ module pvl_chest #(
       .s_span_re     (span_re),
       .s_span_im     (span_im),
       .s_fit         (fit_reg),
-      .s_rate        (rate_reg),
-      .s_header_bulk (header_bulk_reg),
+      .s_end         (frame_end_reg),
+      .s_rate        (loop_off_reg ? 24'd0 : sco_rate),
+      .s_weight      (rate_weight_reg),
+      .s_train_weight(sco_enable ? 16'd0 : WEIGHT_ONE),
       .s_backoff     (backoff),
       .m_angles_valid(angles_valid),
       .m_angle1      (angle1),
@@ -445,10 +549,10 @@ module pvl_chest #(
 
   // Training and header bins
   assign y1_we   = train_bin && in_train1 || forward_bin && in_header;
-  assign y1_re   = pass_rd_en || replay_issue || span_rd_en && in_train1;
+  assign y1_re   = pass_rd_en || replay_issue || span_rd_en && cal_train1;
   assign y1_addr = replay_issue ? replay_k_reg : (span_rd_en ? span_rd_addr : pass_rd_addr);
   assign y2_we   = train_bin && in_train2;
-  assign y2_re   = pass_rd_en || span_rd_en && in_train2;
+  assign y2_re   = pass_rd_en || span_rd_en && cal_train2;
   assign y2_addr = span_rd_en ? span_rd_addr : pass_rd_addr;
 
   pvl_ram_1r1w #(

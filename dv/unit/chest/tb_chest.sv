@@ -9,7 +9,7 @@ module tb_chest;
 `else
   localparam ACO_BUILD = 0;
 `endif
-  localparam WATCHDOG_CYCLES = 400000;
+  localparam WATCHDOG_CYCLES = 1000000;
   localparam SYMBOL_CLOCKS = 1088;
   localparam BACKOFF = 8;
   localparam real PI = 3.14159265358979323846;
@@ -23,6 +23,8 @@ module tb_chest;
   logic                   rst_n = 1'b0;
   logic                   flush = 1'b0;
   logic [ `PVL_CFG_W-1:0] cfg = '0;
+  logic [`PVL_CAL_BUS_W-1:0] cal_table = '0;
+  bit                     link_phase = 1'b0;
   logic                   hdr_done = 1'b0;
   logic                   hdr_ok = 1'b0;
   logic [           63:0] hdr_bits = '0;
@@ -55,6 +57,8 @@ module tb_chest;
   wire  [           23:0] sco_init_rate;
   wire                    fine_valid;
   wire  [           15:0] fine_offset;
+  wire  [            1:0] fine_frame;
+  logic [            1:0] frame_tag = 2'd0;
 
   always #0.9375 clk = ~clk;
 
@@ -66,6 +70,8 @@ module tb_chest;
       .flush         (flush),
       .cfg_new       (cfg),
       .cfg_old       (cfg),
+      .cal_new       (cal_table),
+      .cal_old       (cal_table),
       .cfg_epoch     (1'b0),
       .hdr_done      (hdr_done),
       .hdr_ok        (hdr_ok),
@@ -98,7 +104,8 @@ module tb_chest;
       .sco_init_valid(sco_init_valid),
       .sco_init_rate (sco_init_rate),
       .fine_valid    (fine_valid),
-      .fine_offset   (fine_offset)
+      .fine_offset   (fine_offset),
+      .fine_frame    (fine_frame)
   );
 
   int errors = 0;
@@ -165,12 +172,26 @@ module tb_chest;
   real chan_im[512];
   real sigma2;
 
+  // Link phase pi (k/512)^2, a group delay of -k/256 samples, and its
+  // calibration table at k = 8(p + 1)
+  function automatic real link_angle(input int k);
+    return link_phase ? PI * (k / 512.0) ** 2 : 0.0;
+  endfunction
+
+  task automatic set_link_phase(input bit enable);
+    link_phase = enable;
+    for (int p = 0; p < `PVL_CAL_ENTRIES; p++) begin
+      cal_table[16*p+:16] = 16'($rtoi($floor(PI * ((8.0 * (p + 1)) / 512.0) ** 2 * 65536.0 / (2.0 * PI
+                                                                                        ) + 0.5)));
+    end
+  endtask
+
   task automatic make_channel(input bit flat);
     real taps_re[4], taps_im[4], power;
     if (flat) begin
       for (int k = 0; k < 512; k++) begin
-        chan_re[k] = AMPLITUDE * $cos(0.7);
-        chan_im[k] = AMPLITUDE * $sin(0.7);
+        chan_re[k] = AMPLITUDE * $cos(0.7 + link_angle(k));
+        chan_im[k] = AMPLITUDE * $sin(0.7 + link_angle(k));
       end
       return;
     end
@@ -236,6 +257,7 @@ module tb_chest;
     tag[`PVL_STAG_TYPE] = kind;
     tag[`PVL_STAG_SYMBOL] = number[10:0];
     tag[`PVL_STAG_BULK] = bulk;
+    tag[`PVL_STAG_FRAME] = frame_tag;
     for (int m = 0; m < 16; m++) begin
       // Odd symbols get their pilots at four in five clocks
       if (number % 2 == 1 && m % 4 == 1) begin
@@ -271,6 +293,31 @@ module tb_chest;
     while (cycle < start + SYMBOL_CLOCKS) @(negedge clk);
   endtask
 
+  // Pilot pass alone, for the symbols that only lengthen a frame
+  task automatic drive_pilots(input int number, input logic [15:0] bulk);
+    logic [`PVL_STAG_W-1:0] tag;
+    tag = '0;
+    tag[`PVL_STAG_TYPE] = `PVL_TYPE_DATA;
+    tag[`PVL_STAG_SYMBOL] = number[10:0];
+    tag[`PVL_STAG_BULK] = bulk;
+    tag[`PVL_STAG_FRAME] = frame_tag;
+    for (int m = 0; m < 16; m++) begin
+      s_valid = 1'b1;
+      s_pilot = 1'b1;
+      s_k     = 9'(17 + 32 * m);
+      s_re    = sym_re[17+32*m];
+      s_im    = sym_im[17+32*m];
+      s_first = (m == 0);
+      s_last  = 1'b0;
+      s_tag   = tag;
+      @(negedge clk);
+    end
+    s_valid = 1'b0;
+    s_pilot = 1'b0;
+    s_first = 1'b0;
+    repeat (200) @(negedge clk);
+  endtask
+
   // Outputs of the frame
   real out_h_re[512], out_h_im[512], out_noise[512];
   int forwarded = 0;
@@ -280,6 +327,7 @@ module tb_chest;
   bit init_seen = 1'b0;
   int fine = 0;
   bit fine_seen = 1'b0;
+  int fine_pulses = 0;
   int expect_k = 1;
   bit stale_header = 1'b0;
   longint last_pilot_cycle = 0;
@@ -332,6 +380,11 @@ module tb_chest;
     if (fine_valid) begin
       fine = $signed(fine_offset);
       fine_seen = 1'b1;
+      fine_pulses++;
+      if (fine_frame !== frame_tag) begin
+        $error("fine offset for frame %0d, expected frame %0d", fine_frame, frame_tag);
+        errors++;
+      end
     end
     if (m_valid) begin
       if (m_k != expect_k) begin
@@ -375,13 +428,32 @@ module tb_chest;
     return $atan2(p_im, p_re);
   endfunction
 
+  // Calibration phase in radians, interpolated between the table entries
+  function automatic real calibration_angle(input int k);
+    real low, high;
+    if (!link_phase) return 0.0;
+    low  = (k / 8 == 0) ? 0.0 : $signed(cal_table[16*(k/8-1)+:16]);
+    high = $signed(cal_table[16*(k/8)+:16]);
+    return (low + (high - low) * (k % 8) / 8.0) * 2.0 * PI / 65536.0;
+  endfunction
+
   task automatic reference_estimate(input int width);
     real theta1, difference, d_re[512], d_im[512], n_d[512];
+    real c1_re[512], c1_im[512], c2_re[512], c2_im[512];
     int index [512];
     int count;
-    theta1 = slope_angle(y1_re, y1_im, 32);
+    // The slopes are measured on the calibrated bins
+    for (int k = 0; k < 512; k++) begin
+      real phase;
+      phase = -calibration_angle(k);
+      c1_re[k] = y1_re[k] * $cos(phase) - y1_im[k] * $sin(phase);
+      c1_im[k] = y1_re[k] * $sin(phase) + y1_im[k] * $cos(phase);
+      c2_re[k] = y2_re[k] * $cos(phase) - y2_im[k] * $sin(phase);
+      c2_im[k] = y2_re[k] * $sin(phase) + y2_im[k] * $cos(phase);
+    end
+    theta1 = slope_angle(c1_re, c1_im, 32);
     // Training 2 follows training 1 by the lag-256 slope difference
-    difference = slope_angle(y2_re, y2_im, 256) - slope_angle(y1_re, y1_im, 256);
+    difference = slope_angle(c2_re, c2_im, 256) - slope_angle(c1_re, c1_im, 256);
     if (difference > PI) difference -= 2.0 * PI;
     if (difference < -PI) difference += 2.0 * PI;
     count = 0;
@@ -429,12 +501,17 @@ module tb_chest;
   real train_im[512];
   real header_x[512], header_im[512], data_x_re[512], data_x_im[512];
   logic [63:0] header_word;
+  int filler_symbols = 0;
+  int missing_symbols = 0;
 
-  task automatic build_header();
+  task automatic build_header(input int symbols);
     int j;
     int copies;
+    logic [8:0] scramble;
     copies = (ACO_BUILD != 0) ? 3 : 7;
     header_word = {$urandom(), $urandom()};
+    header_word[53:43] = 11'(symbols);
+    scramble = 9'h1A3;
     j = 0;
     for (int k = 0; k < 512; k++) begin
       header_x[k]  = 0.0;
@@ -442,7 +519,8 @@ module tb_chest;
       if (k == 0 || !active(k)) continue;
       if (is_pilot(k)) header_x[k] = pilot_value(0, k / 32);
       else begin
-        if (j < 64 * copies) header_x[k] = header_word[63-(j%64)] ? -1.0 : 1.0;
+        if (j < 64 * copies) header_x[k] = (header_word[63-(j%64)] ^ scramble[8]) ? -1.0 : 1.0;
+        scramble = lfsr_step(scramble);
         j++;
       end
     end
@@ -480,6 +558,11 @@ module tb_chest;
   real gains_im[3] = '{0.0, 0.31, -0.25};
   real residual[3] = '{0.0, 0.05, -0.03};
 
+  // Delay of the frame's first sample, 1152 samples before the boundary
+  function automatic real start_delay(input frame_t f);
+    return f.delay - 1152.0 * f.ppm * 1.0e-6;
+  endfunction
+
   task automatic run_frame(input frame_t f);
     real tau1, rate;
     real signal_power;
@@ -487,9 +570,13 @@ module tb_chest;
     int worst_k;
     real worst;
     $display("frame: %s", f.name);
+    frame_tag = frame_tag + 2'd1;
     cfg = '0;
     cfg[`PVL_CFG_SMOOTH] = 3'(f.width);
     cfg[`PVL_CFG_BACKOFF] = 6'(BACKOFF);
+    // Frames with a sampling-clock offset run the loop, as the receiver must
+    cfg[`PVL_CFG_SCO_EN] = (filler_symbols > 0) || (f.ppm != 0.0);
+    cfg[`PVL_CFG_CAL_EN] = link_phase;
     make_channel(f.flat);
     signal_power = AMPLITUDE * AMPLITUDE;
     sigma2 = signal_power / (10.0 ** (f.snr_db / 10.0));
@@ -500,6 +587,7 @@ module tb_chest;
     tau1 = BACKOFF + f.delay + rate * (511.5 - BACKOFF);
     init_seen = 1'b0;
     fine_seen = 1'b0;
+    fine_pulses = 0;
     pg_gain_log_re.delete();
     pg_gain_log_im.delete();
     pg_slope_log.delete();
@@ -551,7 +639,7 @@ module tb_chest;
 
     // Header pass one symbol period after training 2, while the second pass
     // still runs
-    build_header();
+    build_header(f.data_symbols + filler_symbols + missing_symbols);
     // The header is resampled at rate zero and carries no bulk fraction
     make_symbol(header_x, header_im, 1.0, 0.0, tau1 + 3264.0 * rate);
     drive_symbol(`PVL_TYPE_HEADER, 0, 16'd0);
@@ -585,7 +673,34 @@ module tb_chest;
         drive_symbol(`PVL_TYPE_DATA, n, bulk);
       end
     end
+    for (int n = f.data_symbols; n < f.data_symbols + filler_symbols; n++) begin
+      build_data(n);
+      bulk = quantize(16384.0 * ($urandom_range(16000) / 16000.0 - 0.5));
+      make_symbol(data_x_re, data_x_im, gains_re[n%3], gains_im[n%3], tau1 + $itor($signed(bulk)
+                  ) / 16384.0 + residual[n%3]);
+      drive_pilots(n, bulk);
+    end
     repeat (3000) @(negedge clk);
+
+    // A frame cut short gets its fine offset at the next frame's first bin
+    if (missing_symbols > 0) begin
+      if (fine_pulses != 1) begin
+        $error("%0d fine offsets before the frame's last DATA symbol, expected the one with the header",
+               fine_pulses);
+        errors++;
+      end
+      make_symbol(train_x, train_im, 1.0, 0.0, tau1);
+      fork
+        drive_symbol(`PVL_TYPE_TRAIN1, 0, 16'd0);
+        begin
+          repeat (100) @(negedge clk);
+          if (fine_pulses != 2) begin
+            $error("no final fine offset at the next frame's first TRAIN1 bin");
+            errors++;
+          end
+        end
+      join
+    end
 
     // Initial rate
     if (!init_seen) begin
@@ -664,8 +779,9 @@ module tb_chest;
     end
 
     // Pilot gain and slope of the header and data symbols
-    if (pg_gain_log_re.size() != f.data_symbols + 1) begin
-      $error("%0d pilot estimates for %0d symbols", pg_gain_log_re.size(), f.data_symbols + 1);
+    if (pg_gain_log_re.size() != f.data_symbols + filler_symbols + 1) begin
+      $error("%0d pilot estimates for %0d symbols", pg_gain_log_re.size(),
+             f.data_symbols + filler_symbols + 1);
       errors++;
     end else begin
       for (int s = 0; s < pg_gain_log_re.size(); s++) begin
@@ -695,10 +811,15 @@ module tb_chest;
     if (!fine_seen) begin
       $error("no fine offset");
       errors++;
+    end else if (fine_pulses != (f.header_good ? 2 : 1)) begin
+      $error("%0d fine offsets for the frame", fine_pulses);
+      errors++;
     end else begin
-      $display("  fine offset %0d/64, delay %0.3f (%0.1f/64)", fine, f.delay, 64.0 * f.delay);
-      if (f.check_fine && (fine - 64.0 * f.delay > 1.0 || 64.0 * f.delay - fine > 1.0)) begin
-        $error("fine offset %0d/64 for a delay of %0.2f/64", fine, 64.0 * f.delay);
+      $display("  fine offset %0d/64, delay at the first sample %0.3f (%0.1f/64)", fine,
+               start_delay(f), 64.0 * start_delay(f));
+      if (f.check_fine && (fine - 64.0 * start_delay(f) > 1.0 || 64.0 * start_delay(f) - fine > 1.0))
+          begin
+        $error("fine offset %0d/64 for a delay of %0.2f/64", fine, 64.0 * start_delay(f));
         errors++;
       end
     end
@@ -755,7 +876,7 @@ module tb_chest;
     make_channel(1'b0);
     sigma2 = 1000.0;
     if (kind == `PVL_TYPE_HEADER) begin
-      build_header();
+      build_header(1);
       make_symbol(header_x, header_im, 1.0, 0.0, 8.0);
     end else begin
       build_data(0);
@@ -799,7 +920,7 @@ module tb_chest;
     $display("frame: header without training");
     make_channel(1'b0);
     sigma2 = 1000.0;
-    build_header();
+    build_header(1);
     make_symbol(header_x, header_im, 1.0, 0.0, 8.0);
     drive_symbol(`PVL_TYPE_HEADER, 0, 16'd0);
     repeat (100) @(negedge clk);
@@ -864,6 +985,24 @@ module tb_chest;
         1'b0
     };
     run_frame(f);
+    // A calibrated link phase leaves the fine offset of a pure delay
+    set_link_phase(1'b1);
+    f = '{
+        "flat channel, calibrated link phase",
+        1'b1,
+        30.0,
+        70.0,
+        0.21,
+        0,
+        1'b1,
+        2,
+        1'b1,
+        1'b1,
+        1'b1,
+        1'b0
+    };
+    run_frame(f);
+    set_link_phase(1'b0);
     f = '{
         "flat channel, failed header",
         1'b1,
@@ -995,18 +1134,21 @@ module tb_chest;
     };
     run_frame(f);
 
-    // Measure the spread of the fine offset at 15 dB
+    // Measure the spread of the fine offset at 15 dB, with frames long
+    // enough for the fit to take the loop's rate
     begin
       real error_sum;
       real rms;
       error_sum = 0.0;
+      filler_symbols = 62;
       for (int trial = 0; trial < SPREAD_FRAMES; trial++) begin
         f = '{"flat channel, 15 dB", 1'b1, 15.0, 0.0, 0.0, 2, 1'b1, 1, 1'b0, 1'b0, 1'b0, 0};
         f.delay = $urandom_range(1000) / 1000.0 - 0.5;
         f.ppm = 100.0 * (trial % 3 - 1);
         run_frame(f);
-        error_sum += (fine - 64.0 * f.delay) ** 2;
+        error_sum += (fine - 64.0 * start_delay(f)) ** 2;
       end
+      filler_symbols = 0;
       rms = $sqrt(error_sum / SPREAD_FRAMES);
       $display("fine offset at 15 dB: %0.3f/64 RMS over %0d frames", rms, SPREAD_FRAMES);
       if (rms > SPREAD_LIMIT) begin
@@ -1014,6 +1156,25 @@ module tb_chest;
         errors++;
       end
     end
+
+    // A frame whose last DATA symbols never come
+    missing_symbols = 3;
+    f = '{
+        "flat channel, frame cut three symbols short",
+        1'b1,
+        30.0,
+        0.0,
+        -0.12,
+        2,
+        1'b1,
+        2,
+        1'b0,
+        1'b0,
+        1'b1,
+        1'b0
+    };
+    run_frame(f);
+    missing_symbols = 0;
 
     // Ignore a header decision that comes after the first TRAIN1 bin
     train_without_header();
