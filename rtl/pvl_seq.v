@@ -33,6 +33,7 @@ module pvl_seq #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       fine_valid,
     input  wire [               15:0] fine_offset,
+    input  wire [                1:0] fine_frame,
     input  wire                       ev_llr_drop,
     input  wire                       llr_idle,
     input  wire                       rpt_idle,
@@ -99,7 +100,6 @@ module pvl_seq #(
   reg     [            1:0] rec_state_reg       [0:NUM_RECORDS-1];
   reg                       rec_hdr_known_reg   [0:NUM_RECORDS-1];
   reg                       rec_hdr_good_reg    [0:NUM_RECORDS-1];
-  reg                       rec_fine_seen_reg   [0:NUM_RECORDS-1];
   reg                       rec_holding_reg     [0:NUM_RECORDS-1];
   reg     [     HOLD_W-1:0] rec_hold_reg        [0:NUM_RECORDS-1];
   reg     [   STATUS_W-1:0] rec_status_reg      [0:NUM_RECORDS-1];
@@ -117,8 +117,6 @@ module pvl_seq #(
   reg                       header_target_valid;
   reg     [       ID_W-1:0] drop_target;
   reg                       drop_target_valid;
-  reg     [       ID_W-1:0] fine_target;
-  reg                       fine_target_valid;
   reg     [       ID_W-1:0] report_pick;
   reg                       report_pick_valid;
   reg     [NUM_RECORDS-1:0] in_use;
@@ -130,8 +128,6 @@ module pvl_seq #(
     header_target_valid = 1'b0;
     drop_target         = {ID_W{1'b0}};
     drop_target_valid   = 1'b0;
-    fine_target         = {ID_W{1'b0}};
-    fine_target_valid   = 1'b0;
     report_pick         = {ID_W{1'b0}};
     report_pick_valid   = 1'b0;
     in_use              = {NUM_RECORDS{1'b0}};
@@ -146,10 +142,6 @@ module pvl_seq #(
       if (rec_state_reg[age_id] == REC_ACTIVE && rec_hdr_good_reg[age_id] && !drop_target_valid) begin
         drop_target       = age_id;
         drop_target_valid = 1'b1;
-      end
-      if (rec_state_reg[age_id] == REC_ACTIVE && !rec_fine_seen_reg[age_id] && !fine_target_valid) begin
-        fine_target       = age_id;
-        fine_target_valid = 1'b1;
       end
       // Report strictly in the order the records were opened
       if (rec_state_reg[age_id] != REC_FREE && !oldest_seen) begin
@@ -371,7 +363,6 @@ module pvl_seq #(
         rec_state_reg[i]     <= REC_FREE;
         rec_hdr_known_reg[i] <= 1'b0;
         rec_hdr_good_reg[i]  <= 1'b0;
-        rec_fine_seen_reg[i] <= 1'b0;
         rec_holding_reg[i]   <= 1'b0;
         rec_hold_reg[i]      <= {HOLD_W{1'b0}};
         rec_status_reg[i]    <= {STATUS_W{1'b0}};
@@ -393,7 +384,6 @@ module pvl_seq #(
         rec_state_reg[next_id_reg]     <= REC_ACTIVE;
         rec_hdr_known_reg[next_id_reg] <= 1'b0;
         rec_hdr_good_reg[next_id_reg]  <= 1'b0;
-        rec_fine_seen_reg[next_id_reg] <= 1'b0;
         rec_holding_reg[next_id_reg]   <= 1'b0;
         rec_status_reg[next_id_reg]    <= {STATUS_W{1'b0}};
         next_id_reg                    <= next_id_reg + 1'b1;
@@ -416,11 +406,6 @@ module pvl_seq #(
         rec_status_reg[timeout_id_reg]    <= ST_HDR_TIMEOUT;
         rec_holding_reg[timeout_id_reg]   <= 1'b1;
         rec_hold_reg[timeout_id_reg]      <= END_HOLD_LAST;
-      end
-
-      // Take the fine offset
-      if (fine_valid && fine_target_valid) begin
-        rec_fine_seen_reg[fine_target] <= 1'b1;
       end
 
       // Start the hold after the last data symbol
@@ -467,8 +452,9 @@ module pvl_seq #(
       rec_header_reg[header_target]   <= decode_bits;
       rec_last_sym_reg[header_target] <= decode_nsym - 1'b1;
     end
-    if (fine_valid && fine_target_valid) begin
-      rec_fine_reg[fine_target] <= fine_offset;
+    // Every fine offset of an open record replaces the one before
+    if (fine_valid && rec_state_reg[fine_frame] == REC_ACTIVE) begin
+      rec_fine_reg[fine_frame] <= fine_offset;
     end
   end
 

@@ -192,6 +192,10 @@ module pvl_top #(
   wire [23:0]                    sco_init_rate;
   wire                           fine_valid;
   wire [15:0]                    fine_offset;
+  // The channel estimator does not drive the frame of its fine offset yet.
+  /* verilator lint_off UNDRIVEN */
+  wire [1:0]                     fine_frame;
+  /* verilator lint_on UNDRIVEN */
 
   // Equalizer
   wire                           eq_valid;
@@ -427,6 +431,7 @@ module pvl_top #(
       .dm_tag          (dm_tag),
       .fine_valid      (fine_valid),
       .fine_offset     (fine_offset),
+      .fine_frame      (fine_frame),
       .ev_llr_drop     (ev_llr_drop),
       .llr_idle        (llr_idle),
       .rpt_idle        (rpt_idle),

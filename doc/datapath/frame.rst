@@ -134,9 +134,11 @@ older frame is still in its data symbols, and the strict order keeps its
 report behind that frame's, because the report generator stops collecting
 statistics at the next ``fr_valid``.
 
-``fine_valid`` applies to the oldest open record that has not yet taken a
-fine offset, and is ignored when there is none. ``fr_fine`` is zero when no
-fine offset came.
+``fine_valid`` writes ``fine_offset`` into the record of ``fine_frame``
+(the frame id of the fine offset) while that record is open, its end hold
+included, and is ignored otherwise. Every pulse replaces the value before
+it, so a frame that is dropped keeps the value it had when it ended.
+``fr_fine`` is zero when no fine offset came.
 
 =============  =========================================================
 Output         Value at ``fr_valid``
@@ -145,7 +147,7 @@ fr_status      status bits of the interface specification, bits 15:7
                zero, NO_STATS never set here
 fr_timestamp   ``cand_timestamp`` of the accepted candidate
 fr_boundary    ``cand_boundary`` (B)
-fr_fine        the frame's fine offset, or zero
+fr_fine        the frame's last fine offset, or zero
 fr_header      h as decided, or zero when the header was never decoded
 =============  =========================================================
 

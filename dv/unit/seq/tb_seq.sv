@@ -56,6 +56,7 @@ module tb_seq;
   logic [    `PVL_STAG_W-1:0] dm_tag;
   logic                       fine_valid;
   logic [               15:0] fine_offset;
+  logic [                1:0] fine_frame;
   logic                       ev_llr_drop;
   logic                       llr_idle;
   logic                       rpt_idle;
@@ -107,6 +108,7 @@ module tb_seq;
       .dm_tag         (dm_tag),
       .fine_valid     (fine_valid),
       .fine_offset    (fine_offset),
+      .fine_frame     (fine_frame),
       .ev_llr_drop    (ev_llr_drop),
       .llr_idle       (llr_idle),
       .rpt_idle       (rpt_idle),
@@ -473,6 +475,7 @@ module tb_seq;
     @(negedge clk);
     fine_valid  = 1'b1;
     fine_offset = value;
+    fine_frame  = id;
     if (taken) model_fine[id] = value;
     @(negedge clk);
     fine_valid = 1'b0;
@@ -627,6 +630,7 @@ module tb_seq;
     dm_tag = '0;
     fine_valid = 1'b0;
     fine_offset = '0;
+    fine_frame = '0;
     ev_llr_drop = 1'b0;
     llr_idle = 1'b1;
     rpt_idle = 1'b1;
@@ -651,7 +655,7 @@ module tb_seq;
       base = afe_next - 32'(2000 + $urandom % 1000);
       good_frame(base, nsym, id_a);
       give_fine(id_a, 16'($urandom), 1'b1);
-      give_fine(id_a, 16'($urandom), 1'b0);
+      give_fine(id_a, 16'($urandom), 1'b1);
       jump_afe(model_end[id_a] + 32'(3000 + $urandom % 100));
       step(4);
       check_gap(1'b1, "frame passed the ADC");
@@ -741,13 +745,19 @@ module tb_seq;
     check_idle_queues("span");
     base = base + 32'd100000;
 
-    $display("[%0d] two frames in flight, fine offsets oldest first", cyc);
+    $display("[%0d] two frames in flight, fine offsets by frame", cyc);
     good_frame(base, 40, id_a);
     candidate(model_end[id_a] + 5000, 1'b1, id_b);
     step(3);
-    give_fine(id_a, 16'h1234, 1'b1);
     give_fine(id_b, 16'h5678, 1'b1);
+    give_fine(id_a, 16'h1234, 1'b1);
+    give_fine(id_a, 16'h4321, 1'b1);
+    give_fine(id_b + 2'd1, 16'hDEAD, 1'b0);
     finish_frame(id_a);
+    step(5);
+    // A fine offset in the end hold still replaces the last one
+    give_fine(id_a, 16'h2468, 1'b1);
+    exp_report[$].fine = 16'h2468;
     step(40);
     send_header(make_header(4'd1, 4'd6, 2'd0, 11'd9), id_b, 0, 1'b1, decided);
     step(10);
@@ -801,7 +811,10 @@ module tb_seq;
     $display("[%0d] LLR drop in the data phase and in the end hold", cyc);
     good_frame(base, 100, id_a);
     dm_group(id_a, 3, 1'b1, `PVL_TYPE_DATA);
+    give_fine(id_a, 16'h0042, 1'b1);
     drop(id_a, 1'b1);
+    // A dropped record is no longer open
+    give_fine(id_a, 16'hBEEF, 1'b0);
     step(3);
     candidate(base + 6000, 1'b1, id_b);
     step(4);
