@@ -145,7 +145,10 @@ gives ``ev_cand_drop`` three clocks later, and a candidate inside the span
 or while disabled gives none. A younger frame whose header fails reports
 after the older frame that is still in its data symbols, and a header
 decided or timed out after a newer record was accepted gives no
-``frame_end``.
+``frame_end``. Fine offsets are written by frame id: two open records each
+keep their own, a later pulse replaces an earlier one (also in the end
+hold), and a pulse for a record that is not open or has been dropped
+changes nothing.
 
 ``regs_directed`` and ``regs_dco_seed2`` check the ``XCORR_THRESH`` reset of
 each build, the calibration window (reads, byte-strobe writes, ``PSLVERR``
