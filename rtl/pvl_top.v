@@ -54,11 +54,8 @@ module pvl_top #(
   wire                           cfg_epoch;
   wire [`PVL_TIA_BUS_W-1:0]      tia_new;
   wire [`PVL_TIA_BUS_W-1:0]      tia_old;
-  // The channel estimator does not take the calibration table yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [`PVL_CAL_BUS_W-1:0]      cal_new;
   wire [`PVL_CAL_BUS_W-1:0]      cal_old;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                           rx_enable;
   wire                           flush;
   wire                           commit_req;
@@ -192,10 +189,7 @@ module pvl_top #(
   wire [23:0]                    sco_init_rate;
   wire                           fine_valid;
   wire [15:0]                    fine_offset;
-  // The channel estimator does not drive the frame of its fine offset yet.
-  /* verilator lint_off UNDRIVEN */
   wire [1:0]                     fine_frame;
-  /* verilator lint_on UNDRIVEN */
 
   // Equalizer
   wire                           eq_valid;
@@ -565,6 +559,8 @@ module pvl_top #(
       .cfg_new        (cfg_new),
       .cfg_old        (cfg_old),
       .cfg_epoch      (cfg_epoch),
+      .cal_new        (cal_new),
+      .cal_old        (cal_old),
       .hdr_done       (hdr_done),
       .hdr_ok         (hdr_ok),
       .hdr_bits       (hdr_bits),
@@ -596,7 +592,8 @@ module pvl_top #(
       .sco_init_valid (sco_init_valid),
       .sco_init_rate  (sco_init_rate),
       .fine_valid     (fine_valid),
-      .fine_offset    (fine_offset)
+      .fine_offset    (fine_offset),
+      .fine_frame     (fine_frame)
   );
 
   // Equalizer
