@@ -189,10 +189,7 @@ module pvl_top #(
   wire [23:0]                    sco_init_rate;
   wire                           fine_valid;
   wire [15:0]                    fine_offset;
-  // The sequencer does not take the frame of the fine offset yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0]                     fine_frame;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Equalizer
   wire                           eq_valid;
@@ -428,6 +425,7 @@ module pvl_top #(
       .dm_tag          (dm_tag),
       .fine_valid      (fine_valid),
       .fine_offset     (fine_offset),
+      .fine_frame      (fine_frame),
       .ev_llr_drop     (ev_llr_drop),
       .llr_idle        (llr_idle),
       .rpt_idle        (rpt_idle),
