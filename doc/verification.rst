@@ -288,6 +288,13 @@ top_cand_drop_aco          followed at once by the next (B spacing 5440). Frame 
                            bit 8 is set and ``CNT_REJECT`` stays 0. The LLRs of frame 0,
                            demapped from what followed its header, are checked bit for
                            bit, and frame 3 is clean
+top_adc_stall,             three 16-QAM frames, ``tready`` always high. ``s_adc_valid``
+top_adc_stall_aco          is held low for 20000 clocks from sample B + 3800 of frame
+                           1, inside its header body. The deadline counts samples, so
+                           the header must be decided as usual: every frame is
+                           received bit for bit, every EOS beat after the pause comes
+                           exactly ``L_FIX`` after its last sample, and the timestamps
+                           of the frames after the pause carry the lost clocks
 top_hdr_clip,              four QPSK frames at 30 dB on ``clip_eq_largest``, the
 top_hdr_clip_aco           largest clipping of the EVM tests: drive RMS 0.25 around
                            the bias 0.5 in the DCO build (both rails at 2.0 sigma)
@@ -493,7 +500,8 @@ Header slot without a header                                   top_hdr_missing,
                                                                top_hdr_missing_aco
 Header deadline with no header, a partial header, an ADC       seq_directed, seq_seed2,
 stall and a pending commit, decision in the deadline clock     seq_aco, top_hdr_timeout,
-                                                               top_hdr_timeout_aco
+                                                               top_hdr_timeout_aco,
+                                                               top_adc_stall, top_adc_stall_aco
 Third candidate while two frame records are in use             seq_directed, regs_directed,
                                                                top_cand_drop, top_cand_drop_aco
 LUT window read in every clock around a bank swap              lut_random, lut_seed2,

@@ -251,11 +251,13 @@ module tb_top;
     $error("[%0d] %s", cycle, message);
   endtask
 
-  // ADC driver: one sample per clock from the model, never stalled
+  // ADC driver: one sample per clock from the model, stalled only where a scenario pauses it
   logic adc_running = 1'b0;
   longint adc_driven = 0;
   longint adc_first_cycle = -1;
   logic [63:0] adc_first_timebase;
+  longint adc_stall_index = -1;
+  longint adc_stall_clocks = 0;
 
   always @(posedge clk) begin
     if (adc_running) begin
@@ -265,19 +267,30 @@ module tb_top;
         adc_first_cycle <= cycle + 1;
         adc_first_timebase <= timebase + 64'd1;
       end
+
+      // Note the sample that resumes the stream after a pause and the clocks lost
+      if (adc_driven > 0 && adc_stall_index < 0 &&
+          longint'(cycle) + 1 > adc_first_cycle + adc_driven) begin
+        adc_stall_index <= adc_driven;
+        adc_stall_clocks <= longint'(cycle) + 1 - adc_first_cycle - adc_driven;
+      end
       adc_driven <= adc_driven + 1;
     end else begin
       s_adc_valid <= 1'b0;
     end
   end
 
-  // Sample i is accepted at cycle adc_first_cycle + i, with timebase adc_first_timebase + i.
+  // Sample i is accepted at cycle adc_first_cycle + i, later by the clocks of a pause before it,
+  // with the timebase of that clock.
   function automatic longint accept_cycle(input longint index);
+    if (adc_stall_index >= 0 && index >= adc_stall_index) return adc_first_cycle + index + adc_stall_clocks;
     return adc_first_cycle + index;
   endfunction
 
   // Index of the sample accepted at the current edge
   function automatic longint accepted_now();
+    if (adc_stall_index >= 0 && longint'(cycle) >= accept_cycle(adc_stall_index))
+      return longint'(cycle) - adc_first_cycle - adc_stall_clocks;
     return longint'(cycle) - adc_first_cycle;
   endfunction
 
@@ -838,9 +851,10 @@ module tb_top;
                                       real'(boundary) - start > 0.375))
       fail($sformatf("report %0d: B %0d, expected %0d (true start %.4f)", rpt_frame, got_boundary,
                      boundary, start));
-    if (rpt_beats[1] !== adc_first_timebase + 64'(got_boundary))
+    if (rpt_beats[1] !== adc_first_timebase + 64'(accept_cycle(got_boundary) - adc_first_cycle))
       fail($sformatf("report %0d: timestamp 0x%016h, expected 0x%016h for sample %0d", rpt_frame,
-                     rpt_beats[1], adc_first_timebase + 64'(got_boundary), got_boundary));
+                     rpt_beats[1], adc_first_timebase + 64'(accept_cycle(got_boundary) - adc_first_cycle),
+                     got_boundary));
     miss = real'(got_boundary) + fine - start;
     if (miss < 0) miss = -miss;
     if (miss > fine_worst) fine_worst = miss;

@@ -19,6 +19,8 @@
   int missed_frames[$];
   int llr_missing_frames[$];
   longint timeout_commit_at = -1;
+  longint adc_pause_at = -1;
+  int adc_pause_clocks = 20000;
   longint lut_swap_at[$];
   int lut_mark[2];
   int lut_swap_waits_max = 0;
@@ -70,6 +72,12 @@
         frame_rpt_mode[2] = RptNone;
         cand_drops = 1;
       end
+      "top_adc_stall": begin
+        // The ADC port pauses in the header body of frame 1 for longer than the deadline
+        num_frames = 3;
+        llr_ready_pct = 100;
+        for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 4, 0, 3, 8704);
+      end
       "top_hdr_clip": begin
         num_frames = 4;
         snr_db = 30.0;
@@ -104,6 +112,11 @@
         timeout_commit_at = pvl_model_frame_b(2) + 2000;
         $display("  frame 2: header deadline at sample %0d", pvl_model_frame_b(2) + HdrDeadline);
       end
+      "top_adc_stall": begin
+        adc_pause_at = pvl_model_frame_b(1) + 3800;
+        $display("  ADC paused for %0d clocks before sample %0d, deadline of frame 1 at sample %0d",
+                 adc_pause_clocks, adc_pause_at, pvl_model_frame_b(1) + HdrDeadline);
+      end
       "top_cand_drop": begin
         for (int f = 1; f < 3; f++)
           $display("  frame %0d: B %0d samples after B of frame 0", f,
@@ -132,6 +145,7 @@
     case (test_name)
       "top_hdr_timeout": timeout_commit();
       "top_lut_swap": lut_swap_reads();
+      "top_adc_stall": pause_adc();
       default: ;
     endcase
   endtask
@@ -167,6 +181,21 @@
     end while (status[0]);
     $display("[%0d] commit drained at sample %0d, %0d samples after the header deadline", cycle,
              adc_driven, adc_driven - deadline);
+  endtask
+
+  // Hold s_adc_valid low inside a header body, which must neither time out nor shift anything
+  task automatic pause_adc();
+    while (adc_driven < adc_pause_at) @(posedge clk);
+    adc_running <= 1'b0;
+    repeat (adc_pause_clocks) @(posedge clk);
+    adc_running <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    $display("[%0d] ADC resumed at sample %0d after %0d clocks without a sample", cycle,
+             adc_stall_index, adc_stall_clocks);
+    if (adc_stall_clocks < adc_pause_clocks)
+      fail($sformatf("the ADC paused for %0d clocks, %0d intended", adc_stall_clocks,
+                     adc_pause_clocks));
   endtask
 
   // Read the marked LUT entry on back-to-back APB accesses across each bank swap
