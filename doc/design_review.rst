@@ -44,7 +44,7 @@ says "no test yet" is not covered today.
    * - DR-06
      - A fine offset from the mean of the training slopes refers to their midpoint, off by 544 x rate.
      - High
-     - Slope fit over both training symbols from their lag-256 correlation, unwrapped with the lag-32 estimate, referred to the first training body by the loop's rate and rounded once. The header is left out of the fit, because its repeated bits clip and made the fit noisier.
+     - Delay and rate fitted jointly over both training symbols (lag-256 angles unwrapped with the lag-32 angles) and the descrambled header, with the loop's end-of-frame rate weighted by its variance, carried to the frame's first sample and rounded once.
      - ``chest_dco``, ``top_timestamp_*`` (five channels, 100 frames each; listed as known issues)
    * - DR-07
      - The per-symbol window mean contains the signal's own mean, which made the LUT clamp in the ACO build.
@@ -104,10 +104,25 @@ says "no test yet" is not covered today.
    * - R2-4
      - The fine offset includes the LED's phase delay, up to 1.27 samples for a corner at fs/8, against a 1/64-sample target.
      - High
-     - A per-subcarrier channel phase calibration (CAL_EN) is reserved in the register map. Not built yet.
+     - A per-subcarrier link phase calibration table (CAL_EN, 64 entries at 0x300) rotates every bin that enters the fine-offset correlations.
      - no test yet (not built)
    * - R2-5
      - At 100 ppm the drift inside each training body leaks about -21 dB at k = 511 into the channel estimate, identically in both symbols.
      - Medium
      - Leakage subtraction in the second pass from the measured rate. Not built yet.
      - no test yet (not built)
+   * - DR-15
+     - The training slopes give the delay at the centre of the first training window, while the timebase is captured at the boundary sample B. At 100 ppm the two differ by 511.5 x 1e-4 = 0.051 sample, and the frame's first sample 1,152 samples earlier adds more (0.166 sample in all), so every frame at +/-100 ppm missed 1/64 sample.
+     - High
+     - The specification names the stamped sample once, the frame's first sample, and the estimate is moved from the window centre to that sample with the end-of-frame rate. The model compares at the same sample.
+     - ``top_time_target``, ``top_time_target_aco`` (the channels at +100 and -100 ppm; listed as known issues)
+   * - DR-16
+     - At N = 1 the loop's rate at the end of the frame is the training rate, so referring TRAIN2 with it gave back the first delay, and the fit with equal weights was worse than TRAIN1 alone (about 88% of stamps within 1/64 sample on an fs/8 LED at 15 dB, against 99.8% for TRAIN1 alone).
+     - Medium
+     - Offset and rate are fitted jointly over both training symbols and the header, and the loop's end-of-frame rate enters only with a weight set by its own variance.
+     - ``top_time_target``, ``top_time_target_aco`` (one-symbol frames on the fs/8 LED channel and at +/-100 ppm, with their share printed apart; listed as known issues)
+   * - DR-18
+     - A multiply wider than 16 x 16 bits in two stages (the split stage's 19 x 16, the rotations' 19 x 16 and 21 x 16) leaves a sum of 27 to 29 bits in one stage, against about 1.1 ns for a 32-bit add at the slow corner and a 1.875 ns clock.
+     - Medium
+     - These products use the three-stage form of ``pvl_mult``, whose sum is taken in registered halves. The split stage's extra clock is counted in the FFT latency (49 clocks from x[1021] of the next body to the first pilot, 1,852 clocks to bin 511) and in the ``L_FIX`` budget. The rotations fetch their twiddle a clock earlier and keep their latency. Values are unchanged.
+     - add-chain audit of the elaborated RTL (``scripts/add_chain_audit.py``), per-unit layout runs (``make pnr-unit UNIT=pvl_fft``), ``fft_cp_latency``, ``fft_numpy``, ``top_lfix``

@@ -1,6 +1,7 @@
 +incdir+.
 pvl_ram_1p.v
 pvl_ram_1r1w.v
+pvl_ram_stream.v
 pvl_sync_fifo.v
 pvl_recip.v
 pvl_cordic.v
@@ -37,6 +38,7 @@ pvl_chest_smooth.v
 pvl_chest_pass.v
 pvl_chest_pilot.v
 pvl_chest_fine.v
+pvl_chest_cal.v
 pvl_chest.v
 pvl_equalizer.v
 pvl_demapper_constants.v
