@@ -416,9 +416,11 @@ reset values. Both builds missed none of 200 frames on each of the three
 channels, in agreement with the model. An earlier register file that still
 reset ``XCORR_THRESH`` to 0x4000 in the ACO build missed 24 (flat), 48
 (+100 ppm) and 50 (-100 ppm) frames there. The same runs print the frame
-starts outside 1/64 sample without judging them: 2, 33 and 37 of 200 in the
-DCO build and 8, 58 and 49 of 200 in the ACO build (flat, +100 ppm,
--100 ppm).
+starts outside 1/64 sample without judging them: 3, 48 and 50 of 200 in the
+DCO build and 8, 66 and 62 of 200 in the ACO build (flat, +100 ppm,
+-100 ppm). ``top_time_target_aco`` received all 504 frames of its channel
+set (flat, LED corners at fs/8 and fs/4, flicker, +/-100 ppm) at the ACO
+reset value 0x1800.
 Timestamp and sampling-clock tests
 ----------------------------------
 
