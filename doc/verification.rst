@@ -303,6 +303,13 @@ top_cand_drop_aco          followed at once by the next (B spacing 5440). Frame 
                            bit 8 is set and ``CNT_REJECT`` stays 0. The LLRs of frame 0,
                            demapped from what followed its header, are checked bit for
                            bit, and frame 3 is clean
+top_adc_stall,             three 16-QAM frames, ``tready`` always high. ``s_adc_valid``
+top_adc_stall_aco          is held low for 20000 clocks from sample B + 3800 of frame
+                           1, inside its header body. The deadline counts samples, so
+                           the header must be decided as usual: every frame is
+                           received bit for bit, every EOS beat after the pause comes
+                           exactly ``L_FIX`` after its last sample, and the timestamps
+                           of the frames after the pause carry the lost clocks
 top_hdr_clip,              four QPSK frames at 30 dB on ``clip_eq_largest``, the
 top_hdr_clip_aco           largest clipping of the EVM tests: drive RMS 0.25 around
                            the bias 0.5 in the DCO build (both rails at 2.0 sigma)
@@ -424,9 +431,11 @@ reset values. Both builds missed none of 200 frames on each of the three
 channels, in agreement with the model. An earlier register file that still
 reset ``XCORR_THRESH`` to 0x4000 in the ACO build missed 24 (flat), 48
 (+100 ppm) and 50 (-100 ppm) frames there. The same runs print the frame
-starts outside 1/64 sample without judging them: 2, 33 and 37 of 200 in the
-DCO build and 8, 58 and 49 of 200 in the ACO build (flat, +100 ppm,
--100 ppm).
+starts outside 1/64 sample without judging them: 3, 48 and 50 of 200 in the
+DCO build and 8, 66 and 62 of 200 in the ACO build (flat, +100 ppm,
+-100 ppm). ``top_time_target_aco`` received all 504 frames of its channel
+set (flat, LED corners at fs/8 and fs/4, flicker, +/-100 ppm) at the ACO
+reset value 0x1800.
 Timestamp and sampling-clock tests
 ----------------------------------
 
@@ -604,7 +613,8 @@ Header slot without a header                                   top_hdr_missing,
                                                                top_hdr_missing_aco
 Header deadline with no header, a partial header, an ADC       seq_directed, seq_seed2,
 stall and a pending commit, decision in the deadline clock     seq_aco, top_hdr_timeout,
-                                                               top_hdr_timeout_aco
+                                                               top_hdr_timeout_aco,
+                                                               top_adc_stall, top_adc_stall_aco
 Third candidate while two frame records are in use             seq_directed, regs_directed,
                                                                top_cand_drop, top_cand_drop_aco
 LUT window read in every clock around a bank swap              lut_random, lut_seed2,
