@@ -326,30 +326,33 @@ top_sco_sweep_*_step          ``ambient_flicker``, or with an ambient step of 0.
                               of data symbol 1000
 ============================  ===================================================================
 
-Results of the last run, on the design with the joint fine-offset fit and
-the header scrambling but without the link calibration window (every write
-to 0x300 gets ``PSLVERR``):
+Results of the last run, on the design with the joint fine-offset fit, the
+calibration window and the header scrambling in the transmitter model:
 
 =============================  ==========================  ==========================
 Channel (84 frames each)       DCO, within 1/64 sample     ACO, within 1/64 sample
 =============================  ==========================  ==========================
-flat                           63                          42 of 74 received
-LED corner at fs/8             0                           0 of 67 received
-LED corner at fs/4             11                          3 of 72 received
-flicker at 100 and 120 Hz      68                          56 of 69 received
-+100 ppm                       67                          44 of 66 received
--100 ppm                       69                          52 of 70 received
-all                            278 of 504 (55.2%)          197 of 418 received (47.1%)
+flat                           83                          81
+LED corner at fs/8             8                           4
+LED corner at fs/4             83                          76
+flicker at 100 and 120 Hz      84                          82
++100 ppm                       67                          54
+-100 ppm                       69                          64
+all                            394 of 504 (78.2%)          361 of 504 (71.6%)
 =============================  ==========================  ==========================
 
-Before the joint fit, with the fine offset referred to B by the training
-rate, the DCO run gave 322 of 504 (flat 83, fs/8 76, fs/4 81, flicker 82 and
-0 at +/-100 ppm). In the ACO build 86 of the 504 frames are not detected at
-15 dB.
+The fine offsets and LLRs of the LED frames equal those of the fit without
+calibration, so the programmed table does not take effect, and the stamps
+on those channels are 0.02 to 0.04 sample late. At +/-100 ppm the misses
+are as often early as late, on frames of every length from 1 to 20 data
+symbols. Before the joint fit, with the fine offset referred to B by the
+training rate, the DCO run gave 322 of 504 (flat 83, fs/8 76, fs/4 81,
+flicker 82 and 0 at +/-100 ppm).
 
 The four slip and insert cases pass in the DCO build, each with 12 slips or
-inserts counted exactly, and the ACO insert case passes. In the ACO slip case
-frame 1 is not detected at 30 dB. The SCO sweeps with flicker and with the
+inserts counted exactly, and both ACO cases pass once the model uses the
+ACO detection level. Without it frame 1 of the ACO slip case is not
+detected at 30 dB. The SCO sweeps with flicker and with the
 ambient step give an RMS residual timing error of 0.0087 to 0.0098 sample
 after equalization and 0.0086 to 0.0091 sample at the loop input.
 
