@@ -1057,6 +1057,7 @@ module tb_top;
         pvl_model_set_frame_jitter(1);
         for (int f = 0; f < num_frames; f++) pvl_model_set_frame(f, 2, 0, 1, guard);
       end
+      "top_time_target", "top_slip_cp": void'(time_scenario());
       "top_back_to_back": begin
         num_frames = 5;
         for (int f = 0; f < 5; f++) pvl_model_set_frame(f, 4, 0, 1 + f % 3, guard);
@@ -1180,7 +1181,7 @@ module tb_top;
         channel_name = "sco_plus100ppm";
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 10, 0, f ? 30 : 1, 8704);
       end
-      default: if (!time_scenario()) $fatal(1, "unknown test %s", test_name);
+      default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("snr=%f", snr_db));
     void'($value$plusargs("channel=%s", channel_name));
