@@ -40,6 +40,7 @@
 #define SEED_PREAMBLE 0x1FF
 #define SEED_TRAINING 0x0B5
 #define SEED_PILOTS 0x155
+#define SEED_HDR_SCRAMBLE 0x1A3
 
 /*
  * Bit-exact coverage by section of the datapath specification: 2 follows the
@@ -87,7 +88,7 @@ static const struct {
     {"Datapath: channel estimation", 1, "rate and bulk zero (SCO_EN 0)"},
     {"Datapath: equalizer", 2, "zero-forcing release"},
     {"Datapath: soft demapper", 2, "LLRs, header LLRs, error energy"},
-    {"Datapath: frame sequencer", 1, "header decision and checks only"},
+    {"Datapath: frame sequencer", 1, "header descrambling, decision and checks only"},
     {"Datapath: statistics and report", 1, "report fields, per-subcarrier SNR and EVM, means; "
                                            "no bank or drop handling"},
 };
@@ -129,6 +130,7 @@ typedef struct {
     int hdr_error;
     int decoy_length;
     int decoy_gap;
+    int cut;
     int seq;
     uint64_t header;
     int64_t tx_b;
@@ -156,6 +158,7 @@ typedef struct {
     int chain_done;
     int chain_ok;
     uint64_t chain_header;
+    int chain_header_done;
     int chain_fine;
     int chain_per_symbol;
     int lut_on;
@@ -205,6 +208,7 @@ static struct {
     int enable_known;
     int rx_detected;
     int frame_jitter;
+    int hdr_plain;
     int64_t tia_from;
     int64_t saturated;
     int nframes;
@@ -669,6 +673,7 @@ void pvl_model_set_build(int aco_build)
 {
     ensure_init();
     model.aco = aco_build ? 1 : 0;
+    model.xcorr_thresh = model.aco ? 0x1800 : 0x4000;
 }
 
 void pvl_model_set_snr(double snr_db)
@@ -754,6 +759,13 @@ void pvl_model_set_frame_decoy(int frame, int length, int gap)
     }
 }
 
+void pvl_model_set_frame_cut(int frame, int on)
+{
+    ensure_init();
+    if (frame >= 0 && frame < MAX_FRAMES)
+        model.frames[frame].cut = on ? 1 : 0;
+}
+
 void pvl_model_set_table_entry(int table, int k, int bits)
 {
     ensure_init();
@@ -786,6 +798,14 @@ static void spectrum_to_body(const cplx *spec, double scale, double *body)
     fft_complex(full, NFFT, 1);
     for (int t = 0; t < NFFT; t++)
         body[t] = creal(full[t]);
+}
+
+/* Header scrambling sequence, all zero when the header is sent plain */
+static void header_scramble(int copies, uint8_t *out)
+{
+    pn_sequence(SEED_HDR_SCRAMBLE, 64 * copies, out);
+    if (model.hdr_plain)
+        memset(out, 0, (size_t)64 * copies);
 }
 
 static int build_frame(int index, uint64_t *rng)
@@ -858,6 +878,8 @@ static int build_frame(int index, uint64_t *rng)
     uint8_t pilots[511];
     pn_sequence(SEED_PILOTS, 511, pilots);
     int copies = model.aco ? HDR_COPIES_ACO : HDR_COPIES_DCO;
+    uint8_t scramble[64 * HDR_COPIES_DCO];
+    header_scramble(copies, scramble);
     cplx *hdr = f->spec + 2 * NHALF;
     j = 0;
     for (int k = 1; k < NHALF; k++) {
@@ -865,7 +887,7 @@ static int build_frame(int index, uint64_t *rng)
             hdr[k] = 1.0 - 2.0 * pilots[pilot_index(k) % 511];
         } else if (is_data(k)) {
             if (j < 64 * copies) {
-                int bit = (int)((f->header >> (63 - (j % 64))) & 1);
+                int bit = (int)((f->header >> (63 - (j % 64))) & 1) ^ scramble[j];
                 hdr[k] = 1.0 - 2.0 * bit;
             }
             j++;
@@ -1011,6 +1033,7 @@ int pvl_model_build(void)
         f->chain_llrs = NULL;
         f->chain_done = 0;
         f->chain_ok = 0;
+        f->chain_header_done = 0;
         f->symbol_bits = NULL;
         f->bit_offset = NULL;
         f->bits = NULL;
@@ -1072,17 +1095,23 @@ int pvl_model_build(void)
         pos += SYM_LEN;
         add_segment(pos, SYM_LEN, pos + CP_LEN, i, 1);
         pos += SYM_LEN;
-        add_segment(pos, HDR_SLOT, pos + HDR_EXT, i, 2);
-        pos += HDR_SLOT;
-        for (int n = 0; n < f->nsym; n++) {
-            add_segment(pos, SYM_LEN, pos + CP_LEN, i, 3 + n);
-            pos += SYM_LEN;
+        if (f->hdr_error != PVL_HDR_MISSING) {
+            add_segment(pos, HDR_SLOT, pos + HDR_EXT, i, 2);
+            pos += HDR_SLOT;
+
+            /* A cut frame announces its symbols but stops after the header */
+            for (int n = 0; n < f->nsym && !f->cut; n++) {
+                add_segment(pos, SYM_LEN, pos + CP_LEN, i, 3 + n);
+                pos += SYM_LEN;
+            }
         }
         f->shift = model.frame_jitter ? rng_uniform(rng) : 0.0;
         double start = raw_of_tx((double)f->tx_b + f->shift) + model.channel_delay;
         f->true_start = start;
         f->b = (int64_t)floor(start + 0.5);
         f->end = f->b + OFS_DATA0 + (int64_t)SYM_LEN * f->nsym - 65;
+        if (f->hdr_error == PVL_HDR_MISSING)
+            f->end = f->b + OFS_DATA0 - 65;
     }
     add_segment(pos, TRAIL_SAMPLES, 0, -1, -1);
     pos += TRAIL_SAMPLES;
@@ -1502,9 +1531,17 @@ int pvl_model_report_expect(int frame, int *status, int64_t *b,
         return -1;
     *status = f->hdr_error == PVL_HDR_CRC_ERR     ? 2
               : f->hdr_error == PVL_HDR_FIELD_ERR ? 4
+              : f->hdr_error == PVL_HDR_MISSING   ? 2
+              : f->hdr_error == PVL_HDR_TIMEOUT   ? 0x40
                                                   : 1;
     *b = f->b;
-    *header = (int64_t)f->header;
+    *header = f->hdr_error == PVL_HDR_TIMEOUT ? 0 : (int64_t)f->header;
+
+    /* A header slot without a header decodes as whatever the noise gives */
+    if (f->hdr_error == PVL_HDR_MISSING) {
+        uint64_t decided;
+        *header = pvl_model_fixed_header(frame, &decided) ? 0 : (int64_t)decided;
+    }
     *gain_code = gain_at(f->b);
     return 0;
 }
@@ -2086,6 +2123,8 @@ static struct {
     int decided;
     int64_t span_limit;
     int span_set;
+    int64_t span_move_at;
+    int64_t span_move_to;
     int false_alarms;
     int rejects;
     int background;
@@ -2329,11 +2368,22 @@ static void accept_pair(int64_t boundary, int64_t n)
         fx.rejects++;
         return;
     }
+    if (fx.span_set && fx.span_move_at >= 0 && n >= fx.span_move_at) {
+        fx.span_limit = fx.span_move_to;
+        fx.span_move_at = -1;
+    }
     if (fx.span_set && boundary < fx.span_limit)
         return;
     c->accepted = 1;
-    fx.span_limit = span_end(boundary);
+
+    /*
+     * Hold the limit at the end of the header body until the header is decided,
+     * at the raw sample that the interface specification gives for each build
+     */
+    fx.span_limit = boundary + 4288;
     fx.span_set = 1;
+    fx.span_move_to = span_end(boundary);
+    fx.span_move_at = fx.span_move_to != fx.span_limit ? boundary + (model.aco ? 8152 : 8218) : -1;
     frame_levels(c);
 }
 
@@ -3243,7 +3293,7 @@ static int chain_run(frame_t *f)
     f->chain_ok = 0;
     f->lut_on = -1;
     f->lut_clamped = -1;
-    if (model.sco_en)
+    if (model.sco_en || f->hdr_error == PVL_HDR_TIMEOUT)
         return -1;
     if (pvl_model_fixed_frame(index, &boundary, &background, &fine_gain, &ambient))
         return -1;
@@ -3259,9 +3309,9 @@ static int chain_run(frame_t *f)
     f->lut_on = model.lut_en;
     f->lut_clamped = 0;
     lut_clamp_count = 0;
+    int nsym = f->hdr_error == PVL_HDR_MISSING ? 0 : f->nsym;
     if (model.lut_en)
-        lut_frame(boundary, background, fine_gain, f->nsym);
-    int nsym = f->nsym;
+        lut_frame(boundary, background, fine_gain, nsym);
     int nspec = 3 + nsym;
     ival_t *bins = calloc((size_t)nspec * NHALF, sizeof(ival_t));
 
@@ -3339,6 +3389,8 @@ static int chain_run(frame_t *f)
 
     /* Decode the header */
     int copies = model.aco ? HDR_COPIES_ACO : HDR_COPIES_DCO;
+    uint8_t scramble[64 * HDR_COPIES_DCO];
+    header_scramble(copies, scramble);
     const ival_t *yh = bins + 2 * NHALF;
     pilot_t pg;
     pg.gain.re = 16384;
@@ -3356,7 +3408,7 @@ static int chain_run(frame_t *f)
             int8_t llr[10];
             chain_equalize(k, yh[k], h[k], noise[k], pg, &eq, &snr);
             demap_group(1, eq.re, eq.im, snr, llr, &energy);
-            sums[j % 64] += -llr[0];
+            sums[j % 64] += scramble[j] ? llr[0] : -llr[0];
         }
         j++;
     }
@@ -3365,6 +3417,7 @@ static int chain_run(frame_t *f)
         if (sums[i] < 0)
             header |= (uint64_t)1 << (63 - i);
     f->chain_header = header;
+    f->chain_header_done = 1;
     int mod = (int)((header >> 56) & 15);
     int table = (int)((header >> 54) & 3);
     int hdr_ok = pvl_model_crc16(header >> 16) == (header & 0xFFFF) && (header >> 60) == 1 &&
@@ -3440,6 +3493,64 @@ int pvl_model_fixed_fine(int frame, int *fine)
         return -1;
     *fine = f->chain_fine;
     return 0;
+}
+
+int pvl_model_fixed_header(int frame, uint64_t *header)
+{
+    frame_t *f = frame_of(frame);
+    if (!f)
+        return -1;
+    chain_ready(f);
+    if (!f->chain_header_done)
+        return -1;
+    *header = f->chain_header;
+    return 0;
+}
+
+void pvl_model_set_header_plain(int on)
+{
+    ensure_init();
+    model.hdr_plain = on ? 1 : 0;
+}
+
+/* Peak-to-average power ratio of a transmitted body before the LED and the clip */
+double pvl_model_body_papr_db(int frame, int symbol)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !f->body || symbol < PVL_SYM_PREAMBLE || symbol >= 3 + f->nsym)
+        return -1.0;
+    int spec = symbol == PVL_SYM_PREAMBLE                               ? 0
+               : symbol == PVL_SYM_TRAIN1 || symbol == PVL_SYM_TRAIN2 ? 1
+                                                                       : symbol;
+    const double *body = f->body + (size_t)spec * NFFT;
+    double peak = 0;
+    double power = 0;
+    for (int t = 0; t < NFFT; t++) {
+        double p = body[t] * body[t];
+        power += p;
+        if (p > peak)
+            peak = p;
+    }
+    return power > 0 ? 10.0 * log10(peak * NFFT / power) : -1.0;
+}
+
+/*
+ * Share of a body's drive samples beyond the rails. The ACO build counts only
+ * the upper rail, because its zero clip is part of the modulation.
+ */
+double pvl_model_body_clip_fraction(int frame, int symbol)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !f->body || symbol < PVL_SYM_HEADER || symbol >= 3 + f->nsym)
+        return -1.0;
+    const double *body = f->body + (size_t)symbol * NFFT;
+    double bias = model.aco ? 0.0 : 0.5;
+    int clipped = 0;
+    for (int t = 0; t < NFFT; t++) {
+        double drive = bias + body[t];
+        clipped += drive > 1.0 || (!model.aco && drive < 0.0);
+    }
+    return (double)clipped / NFFT;
 }
 
 int pvl_model_fixed_llr(int frame, int symbol, int index)
