@@ -483,7 +483,7 @@ top_sco_sweep_*_step          ``ambient_flicker``, or with an ambient step of 0.
 ============================  ===================================================================
 
 Results of the last run, on the design with the joint fine-offset fit, the
-calibration window and the header scrambling in the transmitter model:
+calibration window and the header scrambling:
 
 =============================  ==========================  ==========================
 Channel (84 frames each)       DCO, within 1/64 sample     ACO, within 1/64 sample
@@ -492,9 +492,9 @@ flat                           83                          81
 LED corner at fs/8             8                           4
 LED corner at fs/4             83                          76
 flicker at 100 and 120 Hz      84                          82
-+100 ppm                       67                          54
--100 ppm                       69                          64
-all                            394 of 504 (78.2%)          361 of 504 (71.6%)
++100 ppm                       64                          55
+-100 ppm                       70                          65
+all                            392 of 504 (77.8%)          363 of 504 (72.0%)
 =============================  ==========================  ==========================
 
 The fine offsets and LLRs of the LED frames equal those of the fit without
@@ -506,9 +506,7 @@ training rate, the DCO run gave 322 of 504 (flat 83, fs/8 76, fs/4 81,
 flicker 82 and 0 at +/-100 ppm).
 
 The four slip and insert cases pass in the DCO build, each with 12 slips or
-inserts counted exactly, and both ACO cases pass once the model uses the
-ACO detection level. Without it frame 1 of the ACO slip case is not
-detected at 30 dB. The SCO sweeps with flicker and with the
+inserts counted exactly, and both ACO cases pass. The SCO sweeps with flicker and with the
 ambient step give an RMS residual timing error of 0.0087 to 0.0098 sample
 after equalization and 0.0086 to 0.0091 sample at the loop input.
 
@@ -662,7 +660,6 @@ Corner: slip on a CP boundary           resampler_frames, top_slip_cp_first,    
                                         top_insert_cp_last, top_slip_cp_first_aco,    top a drift that reaches half a sample on
                                         top_insert_cp_last_aco                        the first or last sample of a CP, with
                                                                                       slips and inserts counted exactly
-                                                                                      (the ACO slip case is a known issue)
 Corner: false alarm before a preamble   detect_frames, detect_aco, top_false_alarm    fake preamble 300 samples before a frame,
                                                                                       and at the top bursts that repeat at lag
                                                                                       512 ending 300 and 3000 samples before

@@ -10,6 +10,7 @@
   localparam real StampShare = 0.99;
   localparam int TargetChannels = 6;
   localparam int TargetFrames = 84;
+  localparam int LengthCycle = 6;
   localparam real TargetSnrDb = 15.0;
   localparam real ResidualRms = 1.0 / 32.0;
   localparam int SlipSymbols = 24;
@@ -22,7 +23,7 @@
   };
 
   // Frame lengths of the target run; every other frame has one data symbol
-  int target_lengths[6] = '{1, 3, 1, 8, 1, 20};
+  int target_lengths[LengthCycle] = '{1, 3, 1, 8, 1, 20};
 
   bit calibrate = 1'b0;
   bit loop_always = 1'b0;
@@ -64,7 +65,7 @@
         pvl_model_set_seed(model_seed + target_segment);
         pvl_model_set_frame_jitter(1);
         for (int f = 0; f < num_frames; f++)
-          pvl_model_set_frame(f, 2, 0, target_lengths[f % 6], guard);
+          pvl_model_set_frame(f, 2, 0, target_lengths[f % LengthCycle], guard);
         return 1'b1;
       end
       "top_slip_cp": begin
