@@ -104,6 +104,7 @@
     for (int p = 0; p < CalEntries && !flat; p += 21)
       apb_expect(16'(`PVL_WIN_CAL_BASE + 4 * p), {16'h0, 16'(pvl_model_cal_entry(p))}, 32'h0000_FFFF);
     write_config(`PVL_REG_CHEST_CTRL, 32'h0000_0102);
+    apb_expect(`PVL_REG_CHEST_CTRL, 32'h0000_0102, 32'h0000_0107);
   endtask
 
   // Compare the stamped sample with the model's true arrival of the frame's first sample
