@@ -486,26 +486,27 @@ top_sco_sweep_*_step          ``ambient_flicker``, or with an ambient step of 0.
 ============================  ===================================================================
 
 Results of the last run, on the design with the joint fine-offset fit, the
-calibration window and the header scrambling:
+calibration table wired to the channel estimator and the header scrambling:
 
 =============================  ==========================  ==========================
 Channel (84 frames each)       DCO, within 1/64 sample     ACO, within 1/64 sample
 =============================  ==========================  ==========================
 flat                           83                          81
-LED corner at fs/8             8                           4
-LED corner at fs/4             83                          76
+LED corner at fs/8             83                          84
+LED corner at fs/4             83                          84
 flicker at 100 and 120 Hz      84                          82
-+100 ppm                       64                          55
--100 ppm                       70                          65
-all                            392 of 504 (77.8%)          363 of 504 (72.0%)
++100 ppm                       67                          54
+-100 ppm                       69                          64
+all                            469 of 504 (93.1%)          449 of 504 (89.1%)
 =============================  ==========================  ==========================
 
-The fine offsets and LLRs of the LED frames equal those of the fit without
-calibration, so the programmed table does not take effect, and the stamps
-on those channels are 0.02 to 0.04 sample late. At +/-100 ppm the misses
-are as often early as late, on frames of every length from 1 to 20 data
-symbols. Before the joint fit, with the fine offset referred to B by the
-training rate, the DCO run gave 322 of 504 (flat 83, fs/8 76, fs/4 81,
+At +/-100 ppm the misses are as often early as late, on frames of every
+length from 1 to 20 data symbols. Every fine offset of the frames with
+``SCO_EN`` clear equals the bit-exact chain. On the fs/8 LED channel, frame
+0 has LLRs and report SNR and EVM one step off the model in both builds,
+and two DCO frames exceed the model's hard-decision limit. Before the joint
+fit, with the fine offset referred to B by the training rate and no
+calibration, the DCO run gave 322 of 504 (flat 83, fs/8 76, fs/4 81,
 flicker 82 and 0 at +/-100 ppm).
 
 The four slip and insert cases pass in the DCO build, each with 12 slips or

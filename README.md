@@ -88,7 +88,7 @@ requirements' own figures.
 |---|---|---|---|
 | `L_FIX`, last raw sample of a data symbol to its last LLR beat | fixed, the same for every loading, build and SCO | 4096 clocks for MOD 0 to 10 in both builds and with SCO on | `make test` (`top_lfix`, `top_lfix_aco`, `top_lfix_sco`) |
 | Residual timing error at +/-100 ppm over 2,000 symbols | under 1/32 sample RMS | 0.0085 and 0.0089 sample RMS, 0.0087 to 0.0098 with flicker or an ambient step | `make test` (`top_sco_sweep_*`) |
-| Frame-start timestamp at 15 dB, 504 frames over six channels | within 1/64 sample in 99% of 500 frames | 77.8% in the DCO build and 72.0% in the ACO build (missed: the calibration does not take effect at the top, and frames at +/-100 ppm are too noisy) | `make test` (`top_time_target`, `top_time_target_aco`) |
+| Frame-start timestamp at 15 dB, 504 frames over six channels | within 1/64 sample in 99% of 500 frames | 93.1% in the DCO build and 89.1% in the ACO build (missed, mostly at +/-100 ppm) | `make test` (`top_time_target`, `top_time_target_aco`) |
 | Equalized EVM against the double-precision model at 30 dB | within 0.5 dB with clipping at both rails | 0.11 dB, zero-forcing on both sides; the clipping-aware case is not measured | `make test` (`top_evm_clip`) |
 | LLRs against the reference model's fixed-point path | bit-exact | every LLR of the frame tests with the sampling-clock offset off | `make test` (`top_clean_mod2`, `top_mod_sweep`, `top_table`, `top_qam1024`) |
 | Synthesis, DCO build | 533.33 MHz | 278,295 cells, 67,042 um2 with macros, +13 ps slack by the layout estimate at the slow corner | `make synth` |
@@ -105,8 +105,8 @@ been proved equal to the RTL.
 ## Known issues
 
 Every known issue stands in `dv/known_issues.list`, one line and a reason
-each. In short: the frame-start target is missed on the dispersive LED
-channel and at +/-100 ppm, the clipping-aware MMSE equalizer and the Bussgang
+each. In short: the frame-start target is missed, mostly at +/-100 ppm,
+the clipping-aware MMSE equalizer and the Bussgang
 terms are not built yet (the equalizer is zero-forcing), the training
 leakage subtraction is not built, the
 register-file macro tiles do not route clean in the FFT's layout, and
