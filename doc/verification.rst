@@ -506,30 +506,32 @@ top_sco_sweep_*_step          ``ambient_flicker``, or with an ambient step of 0.
                               of data symbol 1000
 ============================  ===================================================================
 
-Results of the last run, on the design with the joint fine-offset fit and
-the header scrambling but without the link calibration window (every write
-to 0x300 gets ``PSLVERR``):
+Results of the last run, on the design with the joint fine-offset fit, the
+calibration table wired to the channel estimator and the header scrambling:
 
 =============================  ==========================  ==========================
 Channel (84 frames each)       DCO, within 1/64 sample     ACO, within 1/64 sample
 =============================  ==========================  ==========================
-flat                           63                          42 of 74 received
-LED corner at fs/8             0                           0 of 67 received
-LED corner at fs/4             11                          3 of 72 received
-flicker at 100 and 120 Hz      68                          56 of 69 received
-+100 ppm                       67                          44 of 66 received
--100 ppm                       69                          52 of 70 received
-all                            278 of 504 (55.2%)          197 of 418 received (47.1%)
+flat                           83                          81
+LED corner at fs/8             83                          84
+LED corner at fs/4             83                          84
+flicker at 100 and 120 Hz      84                          82
++100 ppm                       67                          54
+-100 ppm                       69                          64
+all                            469 of 504 (93.1%)          449 of 504 (89.1%)
 =============================  ==========================  ==========================
 
-Before the joint fit, with the fine offset referred to B by the training
-rate, the DCO run gave 322 of 504 (flat 83, fs/8 76, fs/4 81, flicker 82 and
-0 at +/-100 ppm). In the ACO build 86 of the 504 frames are not detected at
-15 dB.
+At +/-100 ppm the misses are as often early as late, on frames of every
+length from 1 to 20 data symbols. Every fine offset of the frames with
+``SCO_EN`` clear equals the bit-exact chain. On the fs/8 LED channel, frame
+0 has LLRs and report SNR and EVM one step off the model in both builds,
+and two DCO frames exceed the model's hard-decision limit. Before the joint
+fit, with the fine offset referred to B by the training rate and no
+calibration, the DCO run gave 322 of 504 (flat 83, fs/8 76, fs/4 81,
+flicker 82 and 0 at +/-100 ppm).
 
 The four slip and insert cases pass in the DCO build, each with 12 slips or
-inserts counted exactly, and the ACO insert case passes. In the ACO slip case
-frame 1 is not detected at 30 dB. The SCO sweeps with flicker and with the
+inserts counted exactly, and both ACO cases pass. The SCO sweeps with flicker and with the
 ambient step give an RMS residual timing error of 0.0087 to 0.0098 sample
 after equalization and 0.0086 to 0.0091 sample at the loop input.
 
@@ -684,7 +686,6 @@ Corner: slip on a CP boundary           resampler_frames, top_slip_cp_first,    
                                         top_insert_cp_last, top_slip_cp_first_aco,    top a drift that reaches half a sample on
                                         top_insert_cp_last_aco                        the first or last sample of a CP, with
                                                                                       slips and inserts counted exactly
-                                                                                      (the ACO slip case is a known issue)
 Corner: false alarm before a preamble   detect_frames, detect_aco, top_false_alarm    fake preamble 300 samples before a frame,
                                                                                       and at the top bursts that repeat at lag
                                                                                       512 ending 300 and 3000 samples before
