@@ -4,7 +4,9 @@ Channel estimation
 The channel estimator (``pvl_chest``) stores the bins of both training
 symbols, measures the phase slope of each symbol as it streams in, and
 builds the channel and noise estimate in a second pass during the header
-slot. For every header and data symbol it measures the common gain and the
+slot. The second pass removes the leakage that the sampling drift inside
+each training body puts on neighbouring bins. For every header and data
+symbol it measures the common gain and the
 residual timing slope on the pilots, and then forwards k = 1 to 511 with the
 received bin Y, the channel estimate H and the noise. It also gives the
 initial SCO rate and the fine frame offset.
@@ -74,22 +76,122 @@ in 2^-30 samples per sample (964 / 16 approximates 2^16 / 1088).
 Second pass
 ~~~~~~~~~~~
 
-The second pass starts with ``sco_init_valid`` and processes the active
-subcarriers in ascending k, one per clock. For each active k:
+The second pass starts with ``sco_init_valid`` and reads every bin k = 1 to
+511 of both RAMs in ascending k, one per clock, in both builds. Here
+``rate`` is ``sco_init_rate``, and ``rot17(v, phi)`` is ``rot(v, phi)`` for
+an 18-bit v with each component saturated to 17 bits instead of 16. For
+every k:
 
 ==============  ===========================================================
 Step            Value
 ==============  ===========================================================
-angles          ``phi1 = rnd(-k a1, 5)``, ``phi2 = phi1 + rnd(-k d, 8)``
-rotation        ``Y1r = rot(Y1[k], phi1)``, ``Y2r = rot(Y2[k], phi2)``
-sum, diff       ``S = Y1r + Y2r``, ``D = Y1r - Y2r`` (17 bits, exact)
+angles          ``phi1 = rnd(-k a1, 5)``, ``phi21 = rnd(-k d, 8)``
+align           ``Y2t = rot(Y2[k], phi21)``
+sum, diff       ``A = Y1[k] + Y2t``, ``D = Y1[k] - Y2t`` (17 bits, exact)
+drift           ``e[k] = sat16(rnd(k rate, 12))`` (2^-18 per sample)
+source          ``P[k] = sat16(rnd(A e[k], 17))`` per component
+==============  ===========================================================
+
+phi21 moves TRAIN2 onto the timing of TRAIN1, so A is twice the average of
+the two symbols and D is their difference, both still carrying the slope of
+TRAIN1. P[k] is the drift of bin k over the body times A, in units of half
+an LSB of A. Bins outside 1 to 511 have ``P = 0``.
+
+The leakage correction of bin k uses the sources of its 48 neighbours on
+either side:
+
+==============  ===========================================================
+Step            Value
+==============  ===========================================================
+pairs           ``E[t] = P[k + t] - P[k - t]`` for t = 1 to 48 (17 bits)
+taps            ``F[t] = rnd(c[t] E[t], 12)`` per component (18 bits)
+kernel          ``T = sum F[t]`` over t = 1 to 48 (24 bits, exact)
+corrected       ``A' = sat18(A + rnd(T, 1))``
+slope removed   ``S = rot17(A', phi1)``
+==============  ===========================================================
+
+For each active k the pass then forms:
+
+==============  ===========================================================
+Step            Value
+==============  ===========================================================
 LS estimate     ``Hd = sat16(X[k] rnd(S, 1))``
 noise           ``Nd = usat16(rnd(Dr^2 + Di^2, 5))``
 ==============  ===========================================================
 
-phi1 removes the slope of TRAIN1 and phi2 moves TRAIN2 onto the timing of
-TRAIN1 with the same slope removed, so Hd is the slope-free LS estimate and
-Nd is the noise variance of Y divided by 16 (``|D|^2 / 2 / 16``).
+so Hd is the slope-free LS estimate with the drift leakage removed, and Nd
+is the noise variance of Y divided by 16 (``|D|^2 / 2 / 16``). The leakage
+is the same in both symbols, so it cancels in D and needs no correction
+there. In the ACO build the inactive bins enter the kernel through P but
+give no Hd or Nd.
+
+The coefficients are ``c[t] = floor(4096 (pi / 1024) cot(pi t / 1024) +
+1/2)``, unsigned Q0.12:
+
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+t     c[t]   t     c[t]   t     c[t]   t     c[t]   t     c[t]   t     c[t]
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+1     4096   9     455    17    241    25    164    33    124    41    99
+2     2048   10    409    18    227    26    157    34    120    42    97
+3     1365   11    372    19    215    27    151    35    117    43    95
+4     1024   12    341    20    205    28    146    36    113    44    93
+5     819    13    315    21    195    29    141    37    110    45    90
+6     683    14    292    22    186    30    136    38    107    46    88
+7     585    15    273    23    178    31    132    39    105    47    87
+8     512    16    256    24    170    32    128    40    102    48    85
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+
+Drift leakage
+~~~~~~~~~~~~~
+
+The resampler places the training symbols at rate zero, so within each
+training body the delay grows by ``rate`` per sample, about 0.1 sample over
+the body at 100 ppm. With W[m] the bin that a drift-free body with the delay
+of the body centre would give, bin k receives
+
+``Y[k] = sum_m W[m] K(m - k, m rate)``, with
+``K(t, x) = exp(j pi x (N - 1) / N) D(t - x)``
+
+where N = 1024, ``D(y) = (1/N) sum_n exp(j 2 pi y n / N)`` over n = 0 to
+N - 1, and the sum runs over the positive and the mirrored negative
+frequencies of the real signal. To first order in ``x = m rate`` the
+off-diagonal terms are
+
+``K(t, x) = -x (pi / N) (cot(pi t / N) - j)``
+
+which is the kernel above applied to ``P = x A`` with the sign reversed.
+Without correction the leakage is -23 dB at k = 400 and -21 dB near
+k = 511 at 100 ppm. Both symbols carry it identically, so averaging keeps
+it. The kernel takes A of every neighbour, odd and even, because A
+estimates H times the transmitted value directly. In the ACO build the
+zero-clipped training puts about 0.36 of the odd-bin power on the even
+bins, and a kernel built from the training values and the LS estimate
+would miss that part.
+
+The residual after the correction comes from three parts: the taps beyond
+48, which carry ``sum_{|t| > L} 1 / t^2`` of the leakage power (about 2/L
+against ``pi^2 / 3`` for all taps), the constant imaginary part of the
+kernel, which is left out, and the second-order terms, which set a floor
+near -45 dB at k = 400. The expected residual power relative to ``|W|^2``
+at 100 ppm, summed exactly over all sources with unit power and the
+quantized coefficients, is:
+
+=====  ===============  ===============  ===============
+L      k = 256 (DCO)    k = 400 (DCO)    k = 399 (ACO)
+=====  ===============  ===============  ===============
+0      -26.6 dB         -22.8 dB         -25.7 dB
+16     -40.5 dB         -37.0 dB         -38.7 dB
+32     -42.9 dB         -39.7 dB         -41.4 dB
+40     -43.7 dB         -40.6 dB         -42.3 dB
+48     -44.3 dB         -41.3 dB         -43.0 dB
+=====  ===============  ===============  ===============
+
+The residual grows with k, so k = 400 is the worst bin of the range, and
+L = 48 is the shortest kernel in steps of eight below -40 dB there in both
+builds. Above k = 400 the kernel is cut at the band edge and misses the
+mirrored frequencies, and the residual rises to about -29 dB at k = 511.
+An error in ``sco_init_rate`` scales the subtracted leakage, so an error of
+r ppm adds a residual of ``-23 + 20 log10(r / 100)`` dB at k = 400.
 
 Smoothing then runs over the active-subcarrier index i (0 to Na - 1, where
 Na is 511 in the DCO build and 256 in the ACO build). With W = ``SMOOTH``
@@ -121,16 +223,16 @@ over the 16 pilots.
 Pilot estimate
 ~~~~~~~~~~~~~~
 
-For every DATA symbol, pilot m (k = 17 + 32m) has the pilot value Xp[m]
-of symbol s (s = 0 for the header, n + 1 for data symbol n). The pilot
-sequence position follows the HEADER and DATA symbols of the frame in
-order. For each pilot, with H read from the channel RAM:
+For every HEADER and DATA symbol, pilot m (k = 17 + 32m) has the pilot
+value Xp[m] of symbol s (s = 0 for the header, n + 1 for data symbol n).
+The pilot sequence position follows the HEADER and DATA symbols of the
+frame in order. For each pilot, with H read from the channel RAM:
 
 ``Z[m] = Y' conj(H)`` (full precision), where ``Y' = Y`` for Xp[m] = +1
 and ``Y' = sat16(-Y)`` for Xp[m] = -1, ``Zn[m] = sat16(Z[m] >>> sp)`` per
 component, and ``E = sum |H|^2`` over the 16 pilots.
 
-Then:
+Then, with rho the clip ratio of the symbol (below):
 
 ==========  ===================================================================
 Step        Value
@@ -139,39 +241,52 @@ slope       ``ap = angle(sum_{m=8..15} Zn[m] conj(Zn[m-8]))``
 timing      ``tau = -ap`` (2^-14 samples, the delay of Y against H)
 pg_slope    ``sat16(tau - bulk)``, where bulk is the tag's bulk fraction
 derotate    ``Gs = sum_m rot(Zn[m], rnd(-(17 + 32m) ap, 8))`` (20 bits)
-reciprocal  ``t = max(0, bitlen(E) - 24)``, ``pvl_recip`` of ``E >> t`` gives
-            r and sh
-pg_gain     ``sat16(rnd(Gs r, sh + t + 1 - sp))`` per component (Q2.14)
+power       ``t = max(0, bitlen(E) - 24)``, ``e = E >> t`` (24 bits)
+ratio       ``q = rnd(e rho, 14)`` (26 bits), ``u = max(0, bitlen(q) - 24)``
+reciprocal  ``pvl_recip`` of ``q >> u`` gives r and sh
+pg_gain     ``sat16(rnd(Gs r, v))`` per component (Q2.14), with
+            ``v = max(1, sh + u + t + 1 - sp)``
 ==========  ===================================================================
 
 The pilots eight apart (256 subcarriers) give the slope, so tau is
 measured without ambiguity for delays within plus or minus 2 samples of the
 first training symbol. The header (placed at rate zero, about 0.33 sample
 late at 100 ppm) and the bulk fraction and residual error of a tracked data
-symbol stay well inside that range. The gain shift
-``sh + t + 1 - sp`` is at least 12 for any channel written by the second
-pass. When E is zero the gain is zero.
+symbol stay well inside that range. With rho = 1 the shift v is at least 12
+for any channel written by the second pass. When E or q is zero the gain is
+zero.
+
+The gain is measured against rho H, where rho is the Bussgang ratio
+``alpha_data / alpha_train`` of the symbol, so the equalizer uses
+``rho pg_gain H`` as the effective channel and applies rho once. The ratio
+arrives on ``clip_valid`` with ``clip_ratio`` (unsigned Q2.14) and
+``clip_tag`` (the symbol tag) before the symbol's pilot bins. The last ratio
+received is used for a pilot pass whose tag has the same type and symbol
+number as ``clip_tag``. Any other pilot pass, and every pass after reset or
+``flush`` until a ratio arrives, uses rho = 16384 (1.0), which gives exactly
+the gain without the ratio.
 
 In the receiver the header pass starts two symbol periods (2176 clocks)
 after the TRAIN2 pass, because the resampler places a FLUSH body in the
-header's cyclic extension. The second pass has then finished. The unit must
-also accept a header pass one symbol period after the TRAIN2 pass, about 370
-clocks after the last TRAIN2 bin, while the second pass is still writing the
-channel RAM. The header therefore always gets predicted pilot values, 6
-clocks after its first pilot bin:
-``pg_gain`` = 16384 (unity) and
+header's cyclic extension, and the second pass has then finished. The
+header pilots are measured like data pilots when the second pass of the
+frame has written its last bin before the header's first pilot bin. The
+unit must also accept a header pass one symbol period after the TRAIN2
+pass, about 370 clocks after the last TRAIN2 bin, while the second pass is
+still writing the channel RAM. Such a header gets predicted pilot values
+instead, 6 clocks after its first pilot bin: ``pg_gain`` = 16384 (unity) and
 
 ``pg_slope = sat16(rnd(51 sco_init_rate - 1024 bulk, 10))``
 
 which is the delay of 3264 samples at the initial rate, less the bulk
-fraction of the header tag, in 2^-14 samples.
+fraction of the header tag, in 2^-14 samples. A header before any second
+pass since reset or ``flush`` is also predicted.
 
 ``sco_err`` equals ``pg_slope`` and is pulsed on ``sco_err_valid`` in the
 same clock as ``pg_valid``, for the header and every data symbol.
-``pg_valid`` comes 59 clocks after the last pilot bin, so it is ahead of
-the first forwarded bin whenever the data pass starts at least 64 clocks
-after the pilots. The Bussgang ratio of the data symbol is not applied to
-H yet (zero-forcing build).
+``pg_valid`` comes 59 clocks after the last pilot bin of a measured
+symbol, so it is ahead of the first forwarded bin whenever the data pass
+starts at least 64 clocks after the pilots.
 
 Forwarding
 ~~~~~~~~~~
@@ -288,7 +403,8 @@ Accuracy
 ~~~~~~~~
 
 The unit testbench compares H and the noise of every active subcarrier
-with a double-precision estimate made from the same bins. H must lie within
+with a double-precision estimate made from the same bins, with the same
+leakage correction in double precision. H must lie within
 ``4 + |H| (1.5e-3 + 6e-6 k)`` FFT units, which covers the quantized slope
 angles. At plus or minus 100 ppm and 30 dB SNR the mean noise over k = 256
 to 511 must lie within 1 dB of the true noise variance divided by 16. The
@@ -296,6 +412,24 @@ initial rate must lie within 8 ppm, the pilot gain and slope within
 ``0.01 + 1.5 / sqrt(SNR)`` (gain as a complex number, slope in samples), and
 on a flat channel the fine offset within 1/64 sample of the applied delay at
 B, for delays of up to 3.4 samples either way and rates of up to 120 ppm
-either way. Over 24 flat-channel frames at 15 dB, a third each at 0, +100
+either way.
+
+The training symbols of the testbench drift inside their bodies at the
+frame's rate, with the mirrored frequencies included. At plus or minus
+100 ppm and 35 dB SNR with ``SMOOTH`` = 0, H is also compared with a
+double-precision LS estimate made from drift-free training bins with the
+same noise. Over every block of 64 subcarriers from k = 1 to 400, the mean
+power of the difference must lie below -40 dB of the mean ``|H|^2`` of the
+block, in both builds. Without the correction the block from 337 to 400
+shows about -23 dB.
+
+The header pilot gain and slope are measured and checked like those of a
+data symbol, with the header's gain of 1 and its delay of 3264 samples at
+the frame's rate. A frame whose header comes one symbol period after
+TRAIN2 checks the predicted values instead. A data symbol with a clip
+ratio of 0.8 (13107) must give a gain of ``g / 0.8`` within the same
+limit, where g is the applied gain.
+
+Over 24 flat-channel frames at 15 dB, a third each at 0, +100
 and -100 ppm with the rate known, the RMS error of the fine offset must stay
 under 0.5/64 sample (0.65/64 in the ACO build).
