@@ -141,6 +141,33 @@ t     c[t]   t     c[t]   t     c[t]   t     c[t]   t     c[t]   t     c[t]
 8     512    16    256    24    170    32    128    40    102    48    85
 ====  =====  ====  =====  ====  =====  ====  =====  ====  =====  ====  =====
 
+Smoothing then runs over the active-subcarrier index i (0 to Na - 1, where
+Na is 511 in the DCO build and 256 in the ACO build). With W = ``SMOOTH``
+the window is every j with ``|j - i| <= W`` and ``0 <= j < Na``, so it
+shrinks and becomes one-sided at the band edges. With c the number of
+subcarriers in the window:
+
+``Hs = sat16(rnd(R[c] sum Hd[j], 15))`` per component,
+``Ns = usat16(rnd(R[c] sum Nd[j], 15))``
+
+where ``R[c] = floor(32768 / c + 1/2)``:
+
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+c     R[c]   c     R[c]   c     R[c]   c     R[c]   c     R[c]
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+1     32768  4     8192   7     4681   10    3277   13    2521
+2     16384  5     6554   8     4096   11    2979   14    2341
+3     10923  6     5461   9     3641   12    2731   15    2185
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+
+The slope of TRAIN1 is restored, ``H[k] = rot(Hs, -phi1)``, and H[k] and
+Ns are written to the channel RAM. In the ACO build the even addresses are
+never written and the forwarded H and noise of even bins are zero.
+
+The pass also records the pilot scaling ``sp = max(0, 2 bitlen(M) - 13)``,
+where M is the bitwise OR of ``ones(Hr)`` and ``ones(Hi)`` of the written H
+over the 16 pilots.
+
 Drift leakage
 ~~~~~~~~~~~~~
 
@@ -150,16 +177,19 @@ the body at 100 ppm. With W[m] the bin that a drift-free body with the delay
 of the body centre would give, bin k receives
 
 ``Y[k] = sum_m W[m] K(m - k, m rate)``, with
-``K(t, x) = exp(j pi x (N - 1) / N) D(t - x)``
+``K(t, x) = exp(j pi x (N - 1) / N) B(t - x)``
 
-where N = 1024, ``D(y) = (1/N) sum_n exp(j 2 pi y n / N)`` over n = 0 to
+where N = 1024, ``B(y) = (1/N) sum_n exp(j 2 pi y n / N)`` over n = 0 to
 N - 1, and the sum runs over the positive and the mirrored negative
 frequencies of the real signal. To first order in ``x = m rate`` the
-off-diagonal terms are
+terms with t other than 0 are
 
 ``K(t, x) = -x (pi / N) (cot(pi t / N) - j)``
 
-which is the kernel above applied to ``P = x A`` with the sign reversed.
+so the leakage into bin k is the negative of this kernel applied to
+``x W[k + t]``. The correction adds back the real part of the kernel
+(c[t] / 4096 approximates ``(pi / N) cot(pi t / N)``), applied to P, which
+stands for ``x W`` with A in place of W.
 Without correction the leakage is -23 dB at k = 400 and -21 dB near
 k = 511 at 100 ppm. Both symbols carry it identically, so averaging keeps
 it. The kernel takes A of every neighbour, odd and even, because A
@@ -192,33 +222,6 @@ builds. Above k = 400 the kernel is cut at the band edge and misses the
 mirrored frequencies, and the residual rises to about -29 dB at k = 511.
 An error in ``sco_init_rate`` scales the subtracted leakage, so an error of
 r ppm adds a residual of ``-23 + 20 log10(r / 100)`` dB at k = 400.
-
-Smoothing then runs over the active-subcarrier index i (0 to Na - 1, where
-Na is 511 in the DCO build and 256 in the ACO build). With W = ``SMOOTH``
-the window is every j with ``|j - i| <= W`` and ``0 <= j < Na``, so it
-shrinks and becomes one-sided at the band edges. With c the number of
-subcarriers in the window:
-
-``Hs = sat16(rnd(R[c] sum Hd[j], 15))`` per component,
-``Ns = usat16(rnd(R[c] sum Nd[j], 15))``
-
-where ``R[c] = floor(32768 / c + 1/2)``:
-
-====  =====  ====  =====  ====  =====  ====  =====  ====  =====
-c     R[c]   c     R[c]   c     R[c]   c     R[c]   c     R[c]
-====  =====  ====  =====  ====  =====  ====  =====  ====  =====
-1     32768  4     8192   7     4681   10    3277   13    2521
-2     16384  5     6554   8     4096   11    2979   14    2341
-3     10923  6     5461   9     3641   12    2731   15    2185
-====  =====  ====  =====  ====  =====  ====  =====  ====  =====
-
-The slope of TRAIN1 is restored, ``H[k] = rot(Hs, -phi1)``, and H[k] and
-Ns are written to the channel RAM. In the ACO build the even addresses are
-never written and the forwarded H and noise of even bins are zero.
-
-The pass also records the pilot scaling ``sp = max(0, 2 bitlen(M) - 13)``,
-where M is the bitwise OR of ``ones(Hr)`` and ``ones(Hi)`` of the written H
-over the 16 pilots.
 
 Pilot estimate
 ~~~~~~~~~~~~~~
