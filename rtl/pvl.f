@@ -34,6 +34,7 @@ pvl_chest_angle.v
 pvl_chest_slope.v
 pvl_chest_span.v
 pvl_chest_smooth.v
+pvl_chest_leak.v
 pvl_chest_pass.v
 pvl_chest_pilot.v
 pvl_chest_fine.v

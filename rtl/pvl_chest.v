@@ -17,6 +17,9 @@ module pvl_chest #(
     input  wire                     hdr_ok,
     input  wire [`PVL_HDR_BITS-1:0] hdr_bits,
     input  wire [             23:0] sco_rate,
+    input  wire                     clip_valid,
+    input  wire [             15:0] clip_ratio,
+    input  wire [  `PVL_STAG_W-1:0] clip_tag,
     input  wire                     s_valid,
     input  wire [     `PVL_K_W-1:0] s_k,
     input  wire [   `PVL_BIN_W-1:0] s_re,
@@ -60,6 +63,7 @@ module pvl_chest #(
   localparam signed [11:0] HEADER_SLOPE_GAIN = 12'sd51;
   localparam signed [11:0] BULK_SLOPE_GAIN = 12'sd1024;
   localparam [15:0] UNITY_GAIN = 16'd16384;
+  localparam [15:0] UNITY_RATIO = 16'd16384;
   localparam [`PVL_K_W-1:0] PILOT_LAST_K = `PVL_PILOT_FIRST + (`PVL_NUM_PILOTS - 1) * `PVL_PILOT_SPACING;
 
   // Slope sources
@@ -194,10 +198,19 @@ module pvl_chest #(
   wire [ADDR_W-1:0] pass_wr_addr;
   wire [Y_W-1:0] pass_wr_h;
   wire [15:0] pass_wr_noise;
-  // The end of the second pass is watched by the checker only.
-  // verilator lint_off UNUSEDSIGNAL
   wire pass_done;
+  reg channel_written_reg;
+  reg measure_header_reg;
+  reg clip_held_reg;
+  reg [15:0] clip_ratio_reg;
+  reg [`PVL_STAG_W-1:0] clip_tag_reg;
+  reg [15:0] symbol_ratio_reg;
+  wire [15:0] latest_ratio;
+  // Only the type and the symbol number of the clip tag are matched.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [`PVL_STAG_W-1:0] latest_tag;
   // verilator lint_on UNUSEDSIGNAL
+  wire ratio_match;
   wire measured_valid;
   wire [15:0] measured_gain_re;
   wire [15:0] measured_gain_im;
@@ -431,6 +444,7 @@ module pvl_chest #(
       .s_width      (smooth_width),
       .s_angle1     (angle1),
       .s_delta      (delta),
+      .s_rate       (sco_init_rate),
       .ram_rd_en    (pass_rd_en),
       .ram_rd_addr  (pass_rd_addr),
       .ram_y1_data  (y1_rdata),
@@ -569,12 +583,51 @@ module pvl_chest #(
     m_tag   <= tag_pipe_reg[READ_LAT-1];
   end
 
+  // Measure the header pilots once the second pass has written the channel
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      channel_written_reg <= 1'b0;
+      measure_header_reg  <= 1'b0;
+    end else begin
+      if (train_bin && in_train1 && s_k == 9'd1) channel_written_reg <= 1'b0;
+      else if (pass_done) channel_written_reg <= 1'b1;
+      if (pilot_bin && s_first) measure_header_reg <= in_header && channel_written_reg;
+    end
+  end
+
+  // Clip ratio of the symbol
+  assign latest_ratio = clip_valid ? clip_ratio : clip_ratio_reg;
+  assign latest_tag = clip_valid ? clip_tag : clip_tag_reg;
+  assign ratio_match = (clip_valid || clip_held_reg)
+      && (latest_tag[`PVL_STAG_TYPE] == in_type)
+      && (latest_tag[`PVL_STAG_SYMBOL] == s_tag[`PVL_STAG_SYMBOL]);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      clip_held_reg    <= 1'b0;
+      symbol_ratio_reg <= UNITY_RATIO;
+    end else begin
+      // Use a ratio for one pass only, and drop it when a frame begins
+      if (pilot_bin && s_first && ratio_match) clip_held_reg <= 1'b0;
+      else if (train_bin && in_train1 && s_k == 9'd1) clip_held_reg <= clip_valid;
+      else if (clip_valid) clip_held_reg <= 1'b1;
+      if (pilot_bin && s_first) symbol_ratio_reg <= ratio_match ? latest_ratio : UNITY_RATIO;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clip_valid) begin
+      clip_ratio_reg <= clip_ratio;
+      clip_tag_reg   <= clip_tag;
+    end
+  end
+
   // Pilot estimate
   pvl_chest_pilot u_pilot (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .s_valid   (pilot_valid_reg[READ_LAT-1] && !pilot_header_reg[READ_LAT-1]),
+      .s_valid   (pilot_valid_reg[READ_LAT-1] && (!pilot_header_reg[READ_LAT-1] || measure_header_reg)),
       .s_index   (k_pipe_reg[READ_LAT-1][8:5]),
       .s_negative(pilot_bits_reg[k_pipe_reg[READ_LAT-1][8:5]]),
       .s_y_re    (y_pipe_reg[READ_LAT-1][31:16]),
@@ -583,6 +636,7 @@ module pvl_chest #(
       .s_h_im    (h_reg[15:0]),
       .s_scale   (pilot_scale),
       .s_bulk    (pilot_bulk_reg),
+      .s_ratio   (symbol_ratio_reg),
       .m_valid   (measured_valid),
       .m_gain_re (measured_gain_re),
       .m_gain_im (measured_gain_im),
@@ -590,15 +644,17 @@ module pvl_chest #(
   );
 
   // Predict the header pilot values from the training
-  // The header bins follow the second training symbol by one symbol period,
-  // before the second pass has written the pilot channel, so the header
+  // A header that follows the second training symbol by one symbol period
+  // arrives before the second pass has written the pilot channel, so it
   // gets unity gain and the slope that the initial rate predicts.
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       predict_pipe_reg  <= {PREDICT_LAT{1'b0}};
       predict_valid_reg <= 1'b0;
     end else begin
-      predict_pipe_reg  <= {predict_pipe_reg[PREDICT_LAT-2:0], pilot_bin && in_header && s_first};
+      predict_pipe_reg  <= {
+        predict_pipe_reg[PREDICT_LAT-2:0], pilot_bin && in_header && s_first && !channel_written_reg
+      };
       predict_valid_reg <= predict_pipe_reg[PREDICT_LAT-1];
     end
   end

@@ -5,7 +5,8 @@ module pvl_chest_mac2 #(
     parameter SUBTRACT = 0,
     parameter SHIFT = 14,
     parameter OUT_W = 16,
-    parameter UNSIGNED_OUT = 0
+    parameter UNSIGNED_OUT = 0,
+    parameter MULT_STAGES = 2
 ) (
     input  wire                    clk,
     input  wire signed [  A_W-1:0] a,
@@ -25,10 +26,8 @@ module pvl_chest_mac2 #(
   localparam signed [SHIFTED_W-1:0] MIN_SIGNED = ~MAX_SIGNED;
   localparam signed [SHIFTED_W-1:0] MAX_UNSIGNED = {{(SHIFTED_W - OUT_W) {1'b0}}, {OUT_W{1'b1}}};
 
-  reg signed  [PRODUCT_W-1:0] product_ab_reg;
-  reg signed  [PRODUCT_W-1:0] product_cd_reg;
-  reg signed  [PRODUCT_W-1:0] hold_ab_reg;
-  reg signed  [PRODUCT_W-1:0] hold_cd_reg;
+  wire signed [PRODUCT_W-1:0] product_ab;
+  wire signed [PRODUCT_W-1:0] product_cd;
   reg signed  [    LOW_W+2:0] low_reg;
   reg signed  [   HIGH_W-1:0] high_reg;
 
@@ -43,19 +42,36 @@ module pvl_chest_mac2 #(
   // verilator lint_on UNUSEDSIGNAL
   wire signed [SHIFTED_W-1:0] shifted;
 
-  // Register the products twice
-  always @(posedge clk) begin
-    product_ab_reg <= a * b;
-    product_cd_reg <= c * d;
-    hold_ab_reg    <= product_ab_reg;
-    hold_cd_reg    <= product_cd_reg;
-  end
+  // Form the products
+  pvl_mult #(
+      .A_W   (A_W),
+      .B_W   (B_W),
+      .SIGNED(1),
+      .STAGES(MULT_STAGES)
+  ) u_product_ab (
+      .clk    (clk),
+      .a      (a),
+      .b      (b),
+      .product(product_ab)
+  );
+
+  pvl_mult #(
+      .A_W   (A_W),
+      .B_W   (B_W),
+      .SIGNED(1),
+      .STAGES(MULT_STAGES)
+  ) u_product_cd (
+      .clk    (clk),
+      .a      (c),
+      .b      (d),
+      .product(product_cd)
+  );
 
   // Add the low and high halves apart
-  assign low_ab  = {3'b000, hold_ab_reg[LOW_W-1:0]};
-  assign low_cd  = {3'b000, hold_cd_reg[LOW_W-1:0]};
-  assign high_ab = {hold_ab_reg[PRODUCT_W-1], hold_ab_reg[PRODUCT_W-1:LOW_W]};
-  assign high_cd = {hold_cd_reg[PRODUCT_W-1], hold_cd_reg[PRODUCT_W-1:LOW_W]};
+  assign low_ab  = {3'b000, product_ab[LOW_W-1:0]};
+  assign low_cd  = {3'b000, product_cd[LOW_W-1:0]};
+  assign high_ab = {product_ab[PRODUCT_W-1], product_ab[PRODUCT_W-1:LOW_W]};
+  assign high_cd = {product_cd[PRODUCT_W-1], product_cd[PRODUCT_W-1:LOW_W]};
 
   always @(posedge clk) begin
     if (SUBTRACT != 0) begin

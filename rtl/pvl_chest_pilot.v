@@ -14,6 +14,7 @@ module pvl_chest_pilot (
     input  wire [15:0] s_h_im,
     input  wire [ 5:0] s_scale,
     input  wire [15:0] s_bulk,
+    input  wire [15:0] s_ratio,
     output reg         m_valid,
     output reg  [15:0] m_gain_re,
     output reg  [15:0] m_gain_im,
@@ -34,6 +35,7 @@ module pvl_chest_pilot (
   localparam [3:0] LAST_INDEX = 4'd15;
   localparam [3:0] LAST_STEP = 4'd7;
   localparam [4:0] ROTATE_DRAIN = ISSUE_LAT + ROTATE_LAT;
+  localparam RATIO_LAT = 8;
 
   // Control state
   localparam [2:0] STATE_COLLECT = 3'd0;
@@ -74,15 +76,21 @@ module pvl_chest_pilot (
   reg                                    power_zero_reg;
   reg         [                    15:0] recip_reg;
   reg signed  [            LENGTH_W+1:0] gain_shift_reg;
-  reg signed  [      GAIN_PRODUCT_W-1:0] gain_product_re_reg;
-  reg signed  [      GAIN_PRODUCT_W-1:0] gain_product_im_reg;
-  reg signed  [      GAIN_PRODUCT_W-1:0] gain_hold_re_reg;
-  reg signed  [      GAIN_PRODUCT_W-1:0] gain_hold_im_reg;
+  wire signed [      GAIN_PRODUCT_W-1:0] gain_product_re;
+  wire signed [      GAIN_PRODUCT_W-1:0] gain_product_im;
   reg signed  [                    17:0] gain_half_re_reg;
   reg signed  [                    17:0] gain_half_im_reg;
   reg         [                    15:0] bulk_reg;
   reg                                    gain_zero_reg;
-  reg                                    recip_issue_reg;
+  reg         [                    15:0] ratio_reg;
+  reg         [                    23:0] power_value_reg;
+  reg         [                    24:0] scaled_low_reg;
+  reg         [                     1:0] scaled_high_reg;
+  reg         [                    25:0] scaled_reg;
+  reg         [                    25:0] scaled_hold_reg;
+  reg         [                     1:0] ratio_shift_reg;
+  reg                                    scaled_zero_reg;
+  reg         [           RATIO_LAT-1:0] recip_delay_reg;
 
   wire        [                 Z_W-1:0] z_re;
   wire        [                 Z_W-1:0] z_im;
@@ -105,6 +113,12 @@ module pvl_chest_pilot (
   // The power shift leaves at most 24 significant bits.
   // verilator lint_off UNUSEDSIGNAL
   wire        [               SUM_W-1:0] power_shifted;
+  // verilator lint_on UNUSEDSIGNAL
+  // The product fits 26 bits after the rounding shift, and the low
+  // bits only decide the rounding.
+  // verilator lint_off UNUSEDSIGNAL
+  wire        [                    39:0] ratio_product;
+  wire        [                    25:0] recip_wide;
   // verilator lint_on UNUSEDSIGNAL
   wire        [                    23:0] recip_value;
   wire        [                    15:0] partner_re;
@@ -437,20 +451,50 @@ module pvl_chest_pilot (
     end
   end
 
-  // Reciprocal of the pilot channel power
+  // Scale the pilot channel power by the clip ratio
   always @(posedge clk) begin
     if (recip_start_reg) begin
       power_shift_reg <= (bit_length40(power_sum) > 24) ? bit_length40(power_sum) - 6'd24 : 6'd0;
       power_zero_reg  <= (power_sum == {SUM_W{1'b0}});
+      ratio_reg       <= s_ratio;
     end
   end
 
   assign power_shifted = power_sum >> power_shift_reg;
-  assign recip_value   = power_zero_reg ? 24'd1 : power_shifted[23:0];
 
   always @(posedge clk) begin
-    if (!rst_n || flush) recip_issue_reg <= 1'b0;
-    else recip_issue_reg <= recip_start_reg;
+    power_value_reg <= power_shifted[23:0];
+  end
+
+  pvl_mult #(
+      .A_W   (24),
+      .B_W   (16),
+      .SIGNED(0),
+      .STAGES(3)
+  ) u_ratio (
+      .clk    (clk),
+      .a      (power_value_reg),
+      .b      (ratio_reg),
+      .product(ratio_product)
+  );
+
+  // Round by 14 bits, carrying into the top bits a clock later
+  always @(posedge clk) begin
+    scaled_low_reg  <= {1'b0, ratio_product[37:14]} + {24'd0, ratio_product[13]};
+    scaled_high_reg <= ratio_product[39:38];
+    scaled_reg      <= {scaled_high_reg + {1'b0, scaled_low_reg[24]}, scaled_low_reg[23:0]};
+    ratio_shift_reg <= scaled_reg[25] ? 2'd2 : {1'b0, scaled_reg[24]};
+    scaled_zero_reg <= power_zero_reg || (scaled_reg == 26'd0);
+    scaled_hold_reg <= scaled_reg;
+  end
+
+  assign recip_wide  = scaled_hold_reg >> ratio_shift_reg;
+  assign recip_value = scaled_zero_reg ? 24'd1 : recip_wide[23:0];
+
+  // Reciprocal of the scaled power
+  always @(posedge clk) begin
+    if (!rst_n || flush) recip_delay_reg <= {RATIO_LAT{1'b0}};
+    else recip_delay_reg <= {recip_delay_reg[RATIO_LAT-2:0], recip_start_reg};
   end
 
   pvl_recip #(
@@ -458,9 +502,9 @@ module pvl_chest_pilot (
   ) u_recip (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(recip_issue_reg),
+      .s_valid(recip_delay_reg[RATIO_LAT-1]),
       .s_value(recip_value),
-      .s_tag  (power_zero_reg),
+      .s_tag  (scaled_zero_reg),
       .m_valid(recip_valid),
       .m_recip(recip),
       .m_shift(recip_shift),
@@ -474,6 +518,8 @@ module pvl_chest_pilot (
           {3'b000, recip_shift}
       ) + $signed(
           {2'b00, power_shift_reg}
+      ) + $signed(
+          {6'b000000, ratio_shift_reg}
       ) + 8'sd1 - $signed(
           {2'b00, s_scale}
       );
@@ -482,16 +528,36 @@ module pvl_chest_pilot (
   end
 
   // Scale the derotated sum to the gain
+  pvl_mult #(
+      .A_W   (GAIN_SUM_W),
+      .B_W   (RECIP_W),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_gain_re (
+      .clk    (clk),
+      .a      (gain_sum_re_reg),
+      .b      ({1'b0, recip_reg}),
+      .product(gain_product_re)
+  );
+
+  pvl_mult #(
+      .A_W   (GAIN_SUM_W),
+      .B_W   (RECIP_W),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_gain_im (
+      .clk    (clk),
+      .a      (gain_sum_im_reg),
+      .b      ({1'b0, recip_reg}),
+      .product(gain_product_im)
+  );
+
   always @(posedge clk) begin
-    gain_product_re_reg <= gain_sum_re_reg * $signed({1'b0, recip_reg});
-    gain_product_im_reg <= gain_sum_im_reg * $signed({1'b0, recip_reg});
-    gain_hold_re_reg <= gain_product_re_reg;
-    gain_hold_im_reg <= gain_product_im_reg;
     gain_half_re_reg <= shift_clamp18(
-        gain_hold_re_reg, (gain_shift_reg < 1) ? 8'd1 : gain_shift_reg
+        gain_product_re, (gain_shift_reg < 1) ? 8'd1 : gain_shift_reg
     );
     gain_half_im_reg <= shift_clamp18(
-        gain_hold_im_reg, (gain_shift_reg < 1) ? 8'd1 : gain_shift_reg
+        gain_product_im, (gain_shift_reg < 1) ? 8'd1 : gain_shift_reg
     );
   end
 

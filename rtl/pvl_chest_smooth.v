@@ -6,6 +6,7 @@ module pvl_chest_smooth (
     input  wire                rst_n,
     input  wire                flush,
     input  wire [         2:0] width,
+    input  wire                s_advance,
     input  wire                s_valid,
     input  wire [`PVL_K_W-1:0] s_k,
     input  wire [        15:0] s_h_re,
@@ -28,6 +29,7 @@ module pvl_chest_smooth (
   localparam META_LAT = 1 + MAC_LAT;
   localparam ENTRY_W = `PVL_K_W + 48;
 
+  reg                       advanced_reg;
   reg        [    TAPS-1:0] line_valid_reg;
   reg        [ ENTRY_W-1:0] line_reg           [    0:TAPS-1];
   reg signed [        15:0] masked_re_reg      [    0:TAPS-1];
@@ -60,18 +62,22 @@ module pvl_chest_smooth (
   integer                   tap;
   integer                   group;
 
-  // Shift the window every clock
+  // Shift the window on every advance
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       line_valid_reg <= {TAPS{1'b0}};
+      advanced_reg   <= 1'b0;
     end else begin
-      line_valid_reg <= {line_valid_reg[TAPS-2:0], s_valid};
+      if (s_advance) line_valid_reg <= {line_valid_reg[TAPS-2:0], s_valid};
+      advanced_reg <= s_advance;
     end
   end
 
   always @(posedge clk) begin
-    line_reg[0] <= {s_k, s_h_re, s_h_im, s_noise};
-    for (tap = 1; tap < TAPS; tap = tap + 1) line_reg[tap] <= line_reg[tap-1];
+    if (s_advance) begin
+      line_reg[0] <= {s_k, s_h_re, s_h_im, s_noise};
+      for (tap = 1; tap < TAPS; tap = tap + 1) line_reg[tap] <= line_reg[tap-1];
+    end
   end
 
   // Mask the taps outside the window or the band
@@ -104,7 +110,7 @@ module pvl_chest_smooth (
       center_valid_a_reg <= 1'b0;
       center_valid_b_reg <= 1'b0;
     end else begin
-      center_valid_a_reg <= line_valid_reg[{1'b0, width}];
+      center_valid_a_reg <= line_valid_reg[{1'b0, width}] && advanced_reg;
       center_valid_b_reg <= center_valid_a_reg;
     end
   end

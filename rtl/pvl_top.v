@@ -551,6 +551,10 @@ module pvl_top #(
       .hdr_ok         (hdr_ok),
       .hdr_bits       (hdr_bits),
       .sco_rate       (sco_rate),
+      // No clip ratio is delivered yet, so every symbol uses rho = 1.0
+      .clip_valid     (1'b0),
+      .clip_ratio     (16'd16384),
+      .clip_tag       ({`PVL_STAG_W{1'b0}}),
       .s_valid        (fft_valid),
       .s_k            (fft_k),
       .s_re           (fft_re),

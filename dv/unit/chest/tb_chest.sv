@@ -9,7 +9,7 @@ module tb_chest;
 `else
   localparam ACO_BUILD = 0;
 `endif
-  localparam WATCHDOG_CYCLES = 400000;
+  localparam WATCHDOG_CYCLES = 700000;
   localparam SYMBOL_CLOCKS = 1088;
   localparam BACKOFF = 8;
   localparam real PI = 3.14159265358979323846;
@@ -27,6 +27,9 @@ module tb_chest;
   logic                   hdr_ok = 1'b0;
   logic [           63:0] hdr_bits = '0;
   logic [           23:0] sco_rate = '0;
+  logic                   clip_valid = 1'b0;
+  logic [           15:0] clip_ratio = '0;
+  logic [`PVL_STAG_W-1:0] clip_tag = '0;
   logic                   s_valid = 1'b0;
   logic [   `PVL_K_W-1:0] s_k = '0;
   logic [           15:0] s_re = '0;
@@ -71,6 +74,9 @@ module tb_chest;
       .hdr_ok        (hdr_ok),
       .hdr_bits      (hdr_bits),
       .sco_rate      (sco_rate),
+      .clip_valid    (clip_valid),
+      .clip_ratio    (clip_ratio),
+      .clip_tag      (clip_tag),
       .s_valid       (s_valid),
       .s_k           (s_k),
       .s_re          (s_re),
@@ -125,16 +131,37 @@ module tb_chest;
   endfunction
 
   real train_x[512];
+  real train_even_re[512];
+  real train_even_im[512];
+  real kernel[1:96];
   initial begin
     logic [8:0] state;
+    real wave[1024];
     state = 9'h0B5;
     for (int k = 0; k < 512; k++) begin
       train_x[k] = 0.0;
+      train_even_re[k] = 0.0;
+      train_even_im[k] = 0.0;
       if (k >= 1 && active(k)) begin
         train_x[k] = state[8] ? -1.0 : 1.0;
         state = lfsr_step(state);
       end
     end
+    // Clipping the ACO training at zero halves the odd bins and puts the
+    // spectrum of |x| / 2 on the even bins, relative to odd bins of +/-1
+    if (ACO_BUILD != 0) begin
+      for (int n = 0; n < 1024; n++) begin
+        wave[n] = 0.0;
+        for (int k = 1; k < 512; k += 2) wave[n] += 2.0 * train_x[k] * $cos(2.0 * PI * ((k * n) % 1024) / 1024.0);
+      end
+      for (int k = 2; k < 512; k += 2) begin
+        for (int n = 0; n < 1024; n++) begin
+          train_even_re[k] += $sqrt(wave[n] ** 2) * $cos(2.0 * PI * ((k * n) % 1024) / 1024.0) / 1024.0;
+          train_even_im[k] -= $sqrt(wave[n] ** 2) * $sin(2.0 * PI * ((k * n) % 1024) / 1024.0) / 1024.0;
+        end
+      end
+    end
+    for (int t = 1; t <= 96; t++) kernel[t] = PI / 1024.0 / $tan(PI * t / 1024.0);
   end
 
   function automatic real pilot_value(input int s, input int m);
@@ -202,29 +229,90 @@ module tb_chest;
     end
   endtask
 
-  // One received symbol: gain g, delay tau in samples, values x
+  // One received symbol: gain g, delay tau in samples at the body centre,
+  // values x, and a delay that grows by eps per sample inside the body. The
+  // drift-free bins with the same noise are kept beside.
   logic [15:0] sym_re[512];
   logic [15:0] sym_im[512];
+  logic [15:0] free_re[512];
+  logic [15:0] free_im[512];
   real y1_re[512], y1_im[512], y2_re[512], y2_im[512];
+  real f1_re[512], f1_im[512], f2_re[512], f2_im[512];
 
   task automatic make_symbol(input real x_re[512], input real x_im[512], input real g_re,
-                             input real g_im, input real tau);
+                             input real g_im, input real tau, input real eps = 0.0);
+    real w_re[512], w_im[512], v_re[512], v_im[512];
     for (int k = 0; k < 512; k++) begin
-      real angle, h_re, h_im, v_re, v_im, a_re, a_im;
+      real angle, h_re, h_im, a_re, a_im;
       angle = -2.0 * PI * k * tau / 1024.0;
       h_re  = chan_re[k] * $cos(angle) - chan_im[k] * $sin(angle);
       h_im  = chan_re[k] * $sin(angle) + chan_im[k] * $cos(angle);
       a_re  = g_re * h_re - g_im * h_im;
       a_im  = g_re * h_im + g_im * h_re;
-      v_re  = a_re * x_re[k] - a_im * x_im[k] + gauss() * $sqrt(sigma2 / 2.0);
-      v_im  = a_re * x_im[k] + a_im * x_re[k] + gauss() * $sqrt(sigma2 / 2.0);
-      if (k == 0) begin
-        v_re = 0.0;
-        v_im = 0.0;
-      end
-      sym_re[k] = quantize(v_re);
-      sym_im[k] = quantize(v_im);
+      w_re[k] = (k == 0) ? 0.0 : a_re * x_re[k] - a_im * x_im[k];
+      w_im[k] = (k == 0) ? 0.0 : a_re * x_im[k] + a_im * x_re[k];
+      v_re[k] = w_re[k];
+      v_im[k] = w_im[k];
     end
+    if (eps != 0.0) drift(w_re, w_im, eps, v_re, v_im);
+    for (int k = 0; k < 512; k++) begin
+      real n_re, n_im;
+      n_re = gauss() * $sqrt(sigma2 / 2.0);
+      n_im = gauss() * $sqrt(sigma2 / 2.0);
+      if (k == 0) begin
+        n_re = 0.0;
+        n_im = 0.0;
+      end
+      sym_re[k]  = quantize(v_re[k] + n_re);
+      sym_im[k]  = quantize(v_im[k] + n_im);
+      free_re[k] = quantize(w_re[k] + n_re);
+      free_im[k] = quantize(w_im[k] + n_im);
+    end
+  endtask
+
+  // Bins of a body whose delay grows by eps per sample around its centre,
+  // from the positive and the mirrored negative frequencies of the real signal
+  task automatic drift(input real w_re[512], input real w_im[512], input real eps,
+                       output real v_re[512], output real v_im[512]);
+    real step_cos[512], step_sin[512];
+    for (int k = 0; k < 512; k++) begin
+      step_cos[k] = $cos(2.0 * PI * k / 1024.0);
+      step_sin[k] = $sin(2.0 * PI * k / 1024.0);
+      v_re[k] = 0.0;
+      v_im[k] = 0.0;
+    end
+    for (int m = 1; m < 512; m++) begin
+      for (int side = 0; side < 2; side++) begin
+        real f, s_re, s_im, turn, top_re, top_im, p_re, p_im, f_cos, f_sin;
+        // Source at frequency +/- m (1 - eps) with the centred phase
+        f = (side == 0) ? m * (1.0 - eps) : -m * (1.0 - eps);
+        s_re = w_re[m];
+        s_im = (side == 0) ? w_im[m] : -w_im[m];
+        turn = PI * ((side == 0) ? m : -m) * eps * 1023.0 / 1024.0;
+        p_re = s_re * $cos(turn) - s_im * $sin(turn);
+        p_im = s_re * $sin(turn) + s_im * $cos(turn);
+        // (1 - exp(j 2 pi f)) / N, the numerator of the Dirichlet sum
+        top_re = (1.0 - $cos(2.0 * PI * f)) / 1024.0;
+        top_im = -$sin(2.0 * PI * f) / 1024.0;
+        f_cos = $cos(2.0 * PI * f / 1024.0);
+        f_sin = $sin(2.0 * PI * f / 1024.0);
+        for (int k = 0; k < 512; k++) begin
+          real r_re, r_im, d_re, d_im, q_re, q_im, mag;
+          // 1 - exp(j 2 pi (f - k) / N)
+          r_re = f_cos * step_cos[k] + f_sin * step_sin[k];
+          r_im = f_sin * step_cos[k] - f_cos * step_sin[k];
+          d_re = 1.0 - r_re;
+          d_im = -r_im;
+          mag  = d_re * d_re + d_im * d_im;
+          q_re = (top_re * d_re + top_im * d_im) / mag;
+          q_im = (top_im * d_re - top_re * d_im) / mag;
+          v_re[k] += p_re * q_re - p_im * q_im;
+          v_im[k] += p_re * q_im + p_im * q_re;
+        end
+      end
+    end
+    v_re[0] = 0.0;
+    v_im[0] = 0.0;
   endtask
 
   // Drive one symbol: pilot pass, gap, data pass at four bins in five clocks
@@ -292,6 +380,7 @@ module tb_chest;
   longint latency_init = 0;
   longint latency_fine = 0;
   longint latency_pass = 0;
+  longint header_pg_delay = -1;
 
   // Measure the latencies that the datapath specification states
   always @(posedge clk) begin
@@ -301,6 +390,8 @@ module tb_chest;
       header_pilot_cycle = cycle;
     if (pg_valid && last_pilot_cycle < header_pilot_cycle && cycle - header_pilot_cycle > latency_header)
       latency_header = cycle - header_pilot_cycle;
+    if (pg_valid && last_pilot_cycle < header_pilot_cycle && header_pg_delay < 0)
+      header_pg_delay = cycle - header_pilot_cycle;
     if (s_valid && !s_pilot && s_last && s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_TRAIN2)
       last_train2_cycle = cycle;
     if (hdr_done) header_done_cycle = cycle;
@@ -375,28 +466,57 @@ module tb_chest;
     return $atan2(p_im, p_re);
   endfunction
 
-  task automatic reference_estimate(input int width);
-    real theta1, difference, d_re[512], d_im[512], n_d[512];
+  // With free set, the estimate is made from the drift-free bins without the
+  // leakage correction
+  task automatic reference_estimate(input int width, input bit free = 1'b0,
+                                    input bit correct = 1'b1);
+    real theta1, difference, rate, d_re[512], d_im[512], n_d[512];
+    real u1_re[512], u1_im[512], u2_re[512], u2_im[512];
+    real a_re[512], a_im[512], p_re[512], p_im[512], e_re[512], e_im[512];
     int index [512];
     int count;
-    theta1 = slope_angle(y1_re, y1_im, 32);
+    for (int k = 0; k < 512; k++) begin
+      u1_re[k] = free ? f1_re[k] : y1_re[k];
+      u1_im[k] = free ? f1_im[k] : y1_im[k];
+      u2_re[k] = free ? f2_re[k] : y2_re[k];
+      u2_im[k] = free ? f2_im[k] : y2_im[k];
+    end
+    theta1 = slope_angle(u1_re, u1_im, 32);
     // Training 2 follows training 1 by the lag-256 slope difference
-    difference = slope_angle(y2_re, y2_im, 256) - slope_angle(y1_re, y1_im, 256);
+    difference = slope_angle(u2_re, u2_im, 256) - slope_angle(u1_re, u1_im, 256);
     if (difference > PI) difference -= 2.0 * PI;
     if (difference < -PI) difference += 2.0 * PI;
+    // The lag-256 angle is -pi/2 times the delay, over 1088 samples
+    rate = (free || !correct) ? 0.0 : -2.0 * difference / PI / 1088.0;
+
+    // Sum on the timing of training 1, and the leakage sources
+    for (int k = 0; k < 512; k++) begin
+      real a2;
+      a2 = -k * difference / 256.0;
+      a_re[k] = u1_re[k] + u2_re[k] * $cos(a2) - u2_im[k] * $sin(a2);
+      a_im[k] = u1_im[k] + u2_re[k] * $sin(a2) + u2_im[k] * $cos(a2);
+      e_re[k] = u1_re[k] - u2_re[k] * $cos(a2) + u2_im[k] * $sin(a2);
+      e_im[k] = u1_im[k] - u2_re[k] * $sin(a2) - u2_im[k] * $cos(a2);
+      p_re[k] = (k == 0) ? 0.0 : k * rate * a_re[k];
+      p_im[k] = (k == 0) ? 0.0 : k * rate * a_im[k];
+    end
+
     count = 0;
     for (int k = 1; k < 512; k++) begin
-      real a1, a2, r1_re, r1_im, r2_re, r2_im;
+      real a1, c_re, c_im, r_re, r_im;
       if (!active(k)) continue;
-      a1    = -k * theta1 / 32.0;
-      a2    = -k * theta1 / 32.0 - k * difference / 256.0;
-      r1_re = y1_re[k] * $cos(a1) - y1_im[k] * $sin(a1);
-      r1_im = y1_re[k] * $sin(a1) + y1_im[k] * $cos(a1);
-      r2_re = y2_re[k] * $cos(a2) - y2_im[k] * $sin(a2);
-      r2_im = y2_re[k] * $sin(a2) + y2_im[k] * $cos(a2);
-      d_re[count]  = train_x[k] * (r1_re + r2_re) / 2.0;
-      d_im[count]  = train_x[k] * (r1_im + r2_im) / 2.0;
-      n_d[count]   = ((r1_re - r2_re) ** 2 + (r1_im - r2_im) ** 2) / 32.0;
+      c_re = a_re[k];
+      c_im = a_im[k];
+      for (int t = 1; t <= 96; t++) begin
+        c_re += kernel[t] * (((k + t < 512) ? p_re[k+t] : 0.0) - ((k - t > 0) ? p_re[k-t] : 0.0));
+        c_im += kernel[t] * (((k + t < 512) ? p_im[k+t] : 0.0) - ((k - t > 0) ? p_im[k-t] : 0.0));
+      end
+      a1   = -k * theta1 / 32.0;
+      r_re = c_re * $cos(a1) - c_im * $sin(a1);
+      r_im = c_re * $sin(a1) + c_im * $cos(a1);
+      n_d[count]   = (e_re[k] ** 2 + e_im[k] ** 2) / 32.0;
+      d_re[count]  = train_x[k] * r_re / 2.0;
+      d_im[count]  = train_x[k] * r_im / 2.0;
       if (n_d[count] > 65535.0) n_d[count] = 65535.0;
       index[count] = k;
       count++;
@@ -426,7 +546,7 @@ module tb_chest;
   endtask
 
   // Frame stimulus
-  real train_im[512];
+  real train_re[512], train_im[512];
   real header_x[512], header_im[512], data_x_re[512], data_x_im[512];
   logic [63:0] header_word;
 
@@ -474,8 +594,12 @@ module tb_chest;
     bit    check_noise;
     bit    check_fine;
     int    cut_in_train2;
+    int    header_slots;
+    bit    check_leak;
+    int    clip_symbol;
   } frame_t;
 
+  localparam real CLIP_RATIO = 13107.0;
   real gains_re[3] = '{1.0, 0.72, 1.15};
   real gains_im[3] = '{0.0, 0.31, -0.25};
   real residual[3] = '{0.0, 0.05, -0.03};
@@ -503,13 +627,20 @@ module tb_chest;
     pg_gain_log_re.delete();
     pg_gain_log_im.delete();
     pg_slope_log.delete();
-    for (int k = 0; k < 512; k++) train_im[k] = 0.0;
+    header_pg_delay = -1;
+    for (int k = 0; k < 512; k++) begin
+      train_re[k] = train_x[k] + train_even_re[k];
+      train_im[k] = train_even_im[k];
+    end
 
-    // Training symbols, the second later by the sampling offset
-    make_symbol(train_x, train_im, 1.0, 0.0, tau1);
+    // Training symbols, the second later by the sampling offset, both
+    // drifting inside their bodies
+    make_symbol(train_re, train_im, 1.0, 0.0, tau1, rate);
     for (int k = 0; k < 512; k++) begin
       y1_re[k] = $itor($signed(sym_re[k]));
       y1_im[k] = $itor($signed(sym_im[k]));
+      f1_re[k] = $itor($signed(free_re[k]));
+      f1_im[k] = $itor($signed(free_im[k]));
     end
     if (stale_header) begin
       fork
@@ -522,10 +653,12 @@ module tb_chest;
 
     // The header's cyclic extension delays the training 2 pass by one slot
     repeat (SYMBOL_CLOCKS) @(negedge clk);
-    make_symbol(train_x, train_im, 1.0, 0.0, tau1 + 1088.0 * rate);
+    make_symbol(train_re, train_im, 1.0, 0.0, tau1 + 1088.0 * rate, rate);
     for (int k = 0; k < 512; k++) begin
       y2_re[k] = $itor($signed(sym_re[k]));
       y2_im[k] = $itor($signed(sym_im[k]));
+      f2_re[k] = $itor($signed(free_re[k]));
+      f2_im[k] = $itor($signed(free_im[k]));
     end
     if (f.cut_in_train2 != 0) begin
       fork
@@ -549,11 +682,12 @@ module tb_chest;
     end
     drive_symbol(`PVL_TYPE_TRAIN2, 0, 16'd0);
 
-    // Header pass one symbol period after training 2, while the second pass
-    // still runs
+    // Header pass two symbol periods after training 2, as the receiver
+    // places it, or one period after it while the second pass still runs
     build_header();
     // The header is resampled at rate zero and carries no bulk fraction
-    make_symbol(header_x, header_im, 1.0, 0.0, tau1 + 3264.0 * rate);
+    make_symbol(header_x, header_im, 1.0, 0.0, tau1 + 3264.0 * rate, rate);
+    if (f.header_slots > 1) repeat (SYMBOL_CLOCKS) @(negedge clk);
     drive_symbol(`PVL_TYPE_HEADER, 0, 16'd0);
 
     // Data symbols with a common-gain step and a residual timing error
@@ -562,6 +696,16 @@ module tb_chest;
       bulk = quantize(16384.0 * ($urandom_range(16000) / 16000.0 - 0.5));
       make_symbol(data_x_re, data_x_im, gains_re[n%3], gains_im[n%3], tau1 + $itor($signed(bulk)
                   ) / 16384.0 + residual[n%3]);
+      // Give the symbol its clip ratio ahead of its pilots
+      if (n == f.clip_symbol) begin
+        clip_tag = '0;
+        clip_tag[`PVL_STAG_TYPE] = `PVL_TYPE_DATA;
+        clip_tag[`PVL_STAG_SYMBOL] = n[10:0];
+        clip_ratio = CLIP_RATIO;
+        clip_valid = 1'b1;
+        @(negedge clk);
+        clip_valid = 1'b0;
+      end
       if (n == 0) begin
         fork
           drive_symbol(`PVL_TYPE_DATA, n, bulk);
@@ -672,6 +816,11 @@ module tb_chest;
         real g_re, g_im, slope_want, gain_err;
         g_re       = (s == 0) ? 1.0 : gains_re[(s-1)%3];
         g_im       = (s == 0) ? 0.0 : gains_im[(s-1)%3];
+        // The gain is measured against rho H
+        if (f.clip_symbol >= 0 && s - 1 == f.clip_symbol) begin
+          g_re = g_re * 16384.0 / CLIP_RATIO;
+          g_im = g_im * 16384.0 / CLIP_RATIO;
+        end
         slope_want = (s == 0) ? 3264.0 * rate : residual[(s-1)%3];
         gain_err   = $sqrt((pg_gain_log_re[s] - g_re) ** 2 + (pg_gain_log_im[s] - g_im) ** 2);
         $display("  symbol %0d: gain %0.4f %0.4f (want %0.3f %0.3f), slope %0.4f (want %0.3f)", s,
@@ -686,6 +835,48 @@ module tb_chest;
                 10.0 ** (f.snr_db / 10.0)
             )) begin
           $error("pilot slope of symbol %0d off", s);
+          errors++;
+        end
+      end
+    end
+
+    // The header pilots are measured once the second pass has ended, and
+    // predicted 6 clocks after the first pilot otherwise
+    if (f.header_slots > 1 && header_pg_delay < 59) begin
+      $error("header pilot values after %0d clocks, not measured", header_pg_delay);
+      errors++;
+    end
+    if (f.header_slots == 1 && header_pg_delay != 6) begin
+      $error("header pilot values after %0d clocks, not predicted", header_pg_delay);
+      errors++;
+    end
+
+    // Leakage left in H against the drift-free LS estimate, in blocks of 64
+    if (f.check_leak) begin
+      real plain_re[512], plain_im[512];
+      reference_estimate(0, 1'b0, 1'b0);
+      plain_re = ref_h_re;
+      plain_im = ref_h_im;
+      reference_estimate(0, 1'b1);
+      for (int block = 0; block < 7; block++) begin
+        real error_power, power, ratio_db, plain_power;
+        int first;
+        first = (block < 6) ? 1 + 64 * block : 337;
+        error_power = 0.0;
+        plain_power = 0.0;
+        power = 0.0;
+        for (int k = first; k < first + 64; k++) begin
+          if (!active(k)) continue;
+          error_power += (out_h_re[k] - ref_h_re[k]) ** 2 + (out_h_im[k] - ref_h_im[k]) ** 2;
+          plain_power += (plain_re[k] - ref_h_re[k]) ** 2 + (plain_im[k] - ref_h_im[k]) ** 2;
+          power += ref_h_re[k] ** 2 + ref_h_im[k] ** 2;
+        end
+        ratio_db = 10.0 * $log10(error_power / power);
+        $display("  leakage k=%0d..%0d: %0.1f dB, %0.1f dB without the correction, power %0.1f dB",
+                 first, first + 63, ratio_db, 10.0 * $log10(plain_power / power),
+                 10.0 * $log10(power / 64.0 / AMPLITUDE ** 2));
+        if (ratio_db > -40.0) begin
+          $error("leakage of %0.1f dB in k=%0d..%0d, limit -40 dB", ratio_db, first, first + 63);
           errors++;
         end
       end
@@ -818,7 +1009,7 @@ module tb_chest;
     end
 
     f = '{
-        "random channel, 30 dB, no smoothing",
+        "random channel, 30 dB, no smoothing, header one period after training 2",
         1'b0,
         30.0,
         0.0,
@@ -829,10 +1020,13 @@ module tb_chest;
         1'b1,
         1'b1,
         1'b0,
-        1'b0
+        1'b0,
+        1,
+        1'b0,
+        -1
     };
     run_frame(f);
-    f = '{"smoothing 2, +100 ppm", 1'b0, 30.0, 100.0, -0.2, 2, 1'b1, 2, 1'b1, 1'b1, 1'b0, 0};
+    f = '{"smoothing 2, +100 ppm", 1'b0, 30.0, 100.0, -0.2, 2, 1'b1, 2, 1'b1, 1'b1, 1'b0, 0, 2, 1'b0, -1};
     run_frame(f);
     f = '{
         "smoothing 7, -100 ppm, gain steps",
@@ -846,7 +1040,47 @@ module tb_chest;
         1'b1,
         1'b1,
         1'b0,
-        1'b0
+        1'b0,
+        2,
+        1'b0,
+        -1
+    };
+    run_frame(f);
+    // Drift leakage at the largest rates, against the drift-free estimate
+    f = '{
+        "leakage at +100 ppm, clip ratio on data symbol 1",
+        1'b0,
+        35.0,
+        100.0,
+        0.3,
+        0,
+        1'b1,
+        3,
+        1'b1,
+        1'b1,
+        1'b0,
+        0,
+        2,
+        1'b1,
+        1
+    };
+    run_frame(f);
+    f = '{
+        "leakage at -100 ppm",
+        1'b0,
+        35.0,
+        -100.0,
+        -0.25,
+        0,
+        1'b1,
+        2,
+        1'b1,
+        1'b1,
+        1'b0,
+        0,
+        2,
+        1'b1,
+        -1
     };
     run_frame(f);
     f = '{
@@ -861,7 +1095,10 @@ module tb_chest;
         1'b0,
         1'b0,
         1'b1,
-        1'b0
+        1'b0,
+        2,
+        1'b0,
+        -1
     };
     run_frame(f);
     f = '{
@@ -876,7 +1113,10 @@ module tb_chest;
         1'b0,
         1'b0,
         1'b1,
-        1'b0
+        1'b0,
+        2,
+        1'b0,
+        -1
     };
     run_frame(f);
     f = '{
@@ -891,10 +1131,29 @@ module tb_chest;
         1'b0,
         1'b0,
         1'b0,
-        1'b1
+        1'b1,
+        2,
+        1'b0,
+        -1
     };
     run_frame(f);
-    f = '{"frame after the flush", 1'b0, 30.0, 40.0, 0.1, 1, 1'b1, 2, 1'b1, 1'b1, 1'b0, 0};
+    f = '{
+        "frame after the flush, header one period after training 2",
+        1'b0,
+        30.0,
+        40.0,
+        0.1,
+        1,
+        1'b1,
+        2,
+        1'b1,
+        1'b1,
+        1'b0,
+        0,
+        1,
+        1'b0,
+        -1
+    };
     run_frame(f);
     flush_with_bin(`PVL_TYPE_HEADER, 9'd299);
     flush_with_bin(`PVL_TYPE_DATA, 9'd402);
@@ -910,7 +1169,10 @@ module tb_chest;
         1'b1,
         1'b1,
         1'b0,
-        0
+        0,
+        2,
+        1'b0,
+        -1
     };
     run_frame(f);
     f = '{
@@ -925,10 +1187,13 @@ module tb_chest;
         1'b0,
         1'b0,
         1'b0,
-        2
+        2,
+        2,
+        1'b0,
+        -1
     };
     run_frame(f);
-    f = '{"frame after the reset", 1'b1, 30.0, -30.0, -0.15, 3, 1'b1, 2, 1'b1, 1'b1, 1'b1, 0};
+    f = '{"frame after the reset", 1'b1, 30.0, -30.0, -0.15, 3, 1'b1, 2, 1'b1, 1'b1, 1'b1, 0, 2, 1'b0, -1};
     run_frame(f);
 
     // Refer the fine offset to the boundary at the largest rates
@@ -944,7 +1209,10 @@ module tb_chest;
         1'b0,
         1'b0,
         1'b1,
-        0
+        0,
+        2,
+        1'b0,
+        -1
     };
     run_frame(f);
     f = '{
@@ -959,7 +1227,10 @@ module tb_chest;
         1'b0,
         1'b0,
         1'b1,
-        0
+        0,
+        2,
+        1'b0,
+        -1
     };
     run_frame(f);
 
@@ -976,7 +1247,10 @@ module tb_chest;
         1'b0,
         1'b0,
         1'b1,
-        0
+        0,
+        2,
+        1'b0,
+        -1
     };
     run_frame(f);
     f = '{
@@ -991,7 +1265,10 @@ module tb_chest;
         1'b0,
         1'b0,
         1'b1,
-        1'b0
+        1'b0,
+        2,
+        1'b0,
+        -1
     };
     run_frame(f);
 
@@ -1001,7 +1278,7 @@ module tb_chest;
       real rms;
       error_sum = 0.0;
       for (int trial = 0; trial < SPREAD_FRAMES; trial++) begin
-        f = '{"flat channel, 15 dB", 1'b1, 15.0, 0.0, 0.0, 2, 1'b1, 1, 1'b0, 1'b0, 1'b0, 0};
+        f = '{"flat channel, 15 dB", 1'b1, 15.0, 0.0, 0.0, 2, 1'b1, 1, 1'b0, 1'b0, 1'b0, 0, 2, 1'b0, -1};
         f.delay = $urandom_range(1000) / 1000.0 - 0.5;
         f.ppm = 100.0 * (trial % 3 - 1);
         run_frame(f);
@@ -1030,7 +1307,10 @@ module tb_chest;
         1'b1,
         1'b1,
         1'b0,
-        0
+        0,
+        2,
+        1'b0,
+        -1
     };
     run_frame(f);
     stale_header = 1'b0;

@@ -1,0 +1,114 @@
+// Drift-leakage kernel
+module pvl_chest_leak (
+    input  wire        clk,
+    input  wire [14:0] s_p_re,
+    input  wire [14:0] s_p_im,
+    output wire [23:0] m_t_re,
+    output wire [23:0] m_t_im
+);
+
+`include "pvl_chest_leak_coeffs.vh"
+
+  localparam SOURCE_W = 15;
+  localparam LINE = 2 * LEAK_HALF + 1;
+  localparam PAIR_W = SOURCE_W + 1;
+  localparam COEFF_W = 13;
+  localparam PRODUCT_W = PAIR_W + COEFF_W;
+  localparam TAP_W = 17;
+  localparam L1 = LEAK_HALF / 2;
+  localparam L2 = L1 / 2;
+  localparam L3 = L2 / 2;
+  localparam L4 = L3 / 2;
+  localparam L5 = L4 / 2;
+
+  reg signed [SOURCE_W-1:0] line_re_reg[0:LINE-1];
+  reg signed [SOURCE_W-1:0] line_im_reg[0:LINE-1];
+  reg signed [PAIR_W-1:0] pair_re_reg[1:LEAK_HALF];
+  reg signed [PAIR_W-1:0] pair_im_reg[1:LEAK_HALF];
+  // Bits below the rounding position only decide the rounding.
+  // verilator lint_off UNUSEDSIGNAL
+  reg signed [PRODUCT_W-1:0] product_re_reg[1:LEAK_HALF];
+  reg signed [PRODUCT_W-1:0] product_im_reg[1:LEAK_HALF];
+  // verilator lint_on UNUSEDSIGNAL
+  reg signed [TAP_W-1:0] tap_re_reg[1:LEAK_HALF];
+  reg signed [TAP_W-1:0] tap_im_reg[1:LEAK_HALF];
+  reg signed [TAP_W:0] sum1_re_reg[0:L1-1];
+  reg signed [TAP_W:0] sum1_im_reg[0:L1-1];
+  reg signed [TAP_W+1:0] sum2_re_reg[0:L2-1];
+  reg signed [TAP_W+1:0] sum2_im_reg[0:L2-1];
+  reg signed [TAP_W+2:0] sum3_re_reg[0:L3-1];
+  reg signed [TAP_W+2:0] sum3_im_reg[0:L3-1];
+  reg signed [TAP_W+3:0] sum4_re_reg[0:L4-1];
+  reg signed [TAP_W+3:0] sum4_im_reg[0:L4-1];
+  reg signed [TAP_W+4:0] sum5_re_reg[0:L5-1];
+  reg signed [TAP_W+4:0] sum5_im_reg[0:L5-1];
+  reg signed [23:0] total_re_reg;
+  reg signed [23:0] total_im_reg;
+  integer tap;
+
+  // Shift the sources every clock
+  always @(posedge clk) begin
+    line_re_reg[0] <= s_p_re;
+    line_im_reg[0] <= s_p_im;
+    for (tap = 1; tap < LINE; tap = tap + 1) begin
+      line_re_reg[tap] <= line_re_reg[tap-1];
+      line_im_reg[tap] <= line_im_reg[tap-1];
+    end
+  end
+
+  // Pair the sources above and below the centre
+  always @(posedge clk) begin
+    for (tap = 1; tap <= LEAK_HALF; tap = tap + 1) begin
+      pair_re_reg[tap] <= {line_re_reg[LEAK_HALF-tap][SOURCE_W-1], line_re_reg[LEAK_HALF-tap]}
+                        - {line_re_reg[LEAK_HALF+tap][SOURCE_W-1], line_re_reg[LEAK_HALF+tap]};
+      pair_im_reg[tap] <= {line_im_reg[LEAK_HALF-tap][SOURCE_W-1], line_im_reg[LEAK_HALF-tap]}
+                        - {line_im_reg[LEAK_HALF+tap][SOURCE_W-1], line_im_reg[LEAK_HALF+tap]};
+    end
+  end
+
+  // Weight each pair and round to half an LSB of the sum
+  always @(posedge clk) begin
+    for (tap = 1; tap <= LEAK_HALF; tap = tap + 1) begin
+      product_re_reg[tap] <= pair_re_reg[tap] * $signed({1'b0, leak_coefficient(tap)});
+      product_im_reg[tap] <= pair_im_reg[tap] * $signed({1'b0, leak_coefficient(tap)});
+      tap_re_reg[tap] <= product_re_reg[tap][PRODUCT_W-1:12]
+          + {{(TAP_W - 1) {1'b0}}, product_re_reg[tap][11]};
+      tap_im_reg[tap] <= product_im_reg[tap][PRODUCT_W-1:12]
+          + {{(TAP_W - 1) {1'b0}}, product_im_reg[tap][11]};
+    end
+  end
+
+  // Add the taps in a registered tree
+  always @(posedge clk) begin
+    for (tap = 0; tap < L1; tap = tap + 1) begin
+      sum1_re_reg[tap] <= tap_re_reg[2*tap+1] + tap_re_reg[2*tap+2];
+      sum1_im_reg[tap] <= tap_im_reg[2*tap+1] + tap_im_reg[2*tap+2];
+    end
+    for (tap = 0; tap < L2; tap = tap + 1) begin
+      sum2_re_reg[tap] <= sum1_re_reg[2*tap] + sum1_re_reg[2*tap+1];
+      sum2_im_reg[tap] <= sum1_im_reg[2*tap] + sum1_im_reg[2*tap+1];
+    end
+    for (tap = 0; tap < L3; tap = tap + 1) begin
+      sum3_re_reg[tap] <= sum2_re_reg[2*tap] + sum2_re_reg[2*tap+1];
+      sum3_im_reg[tap] <= sum2_im_reg[2*tap] + sum2_im_reg[2*tap+1];
+    end
+    for (tap = 0; tap < L4; tap = tap + 1) begin
+      sum4_re_reg[tap] <= sum3_re_reg[2*tap] + sum3_re_reg[2*tap+1];
+      sum4_im_reg[tap] <= sum3_im_reg[2*tap] + sum3_im_reg[2*tap+1];
+    end
+    for (tap = 0; tap < L5; tap = tap + 1) begin
+      sum5_re_reg[tap] <= sum4_re_reg[2*tap] + sum4_re_reg[2*tap+1];
+      sum5_im_reg[tap] <= sum4_im_reg[2*tap] + sum4_im_reg[2*tap+1];
+    end
+    total_re_reg <= {{2{sum5_re_reg[0][TAP_W+4]}}, sum5_re_reg[0]}
+                  + {{2{sum5_re_reg[1][TAP_W+4]}}, sum5_re_reg[1]}
+                  + {{2{sum5_re_reg[2][TAP_W+4]}}, sum5_re_reg[2]};
+    total_im_reg <= {{2{sum5_im_reg[0][TAP_W+4]}}, sum5_im_reg[0]}
+                  + {{2{sum5_im_reg[1][TAP_W+4]}}, sum5_im_reg[1]}
+                  + {{2{sum5_im_reg[2][TAP_W+4]}}, sum5_im_reg[2]};
+  end
+
+  assign m_t_re = total_re_reg;
+  assign m_t_im = total_im_reg;
+
+endmodule
