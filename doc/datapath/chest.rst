@@ -89,7 +89,7 @@ angles          ``phi1 = rnd(-k a1, 5)``, ``phi21 = rnd(-k d, 8)``
 align           ``Y2t = rot(Y2[k], phi21)``
 sum, diff       ``A = Y1[k] + Y2t``, ``D = Y1[k] - Y2t`` (17 bits, exact)
 drift           ``e[k] = sat16(rnd(k rate, 12))`` (2^-18 per sample)
-source          ``P[k] = sat16(rnd(A e[k], 17))`` per component
+source          ``P[k] = sat15(rnd(A e[k], 17))`` per component
 ==============  ===========================================================
 
 phi21 moves TRAIN2 onto the timing of TRAIN1, so A is twice the average of
@@ -97,15 +97,15 @@ the two symbols and D is their difference, both still carrying the slope of
 TRAIN1. P[k] is the drift of bin k over the body times A, in units of half
 an LSB of A. Bins outside 1 to 511 have ``P = 0``.
 
-The leakage correction of bin k uses the sources of its 48 neighbours on
+The leakage correction of bin k uses the sources of its 96 neighbours on
 either side:
 
 ==============  ===========================================================
 Step            Value
 ==============  ===========================================================
-pairs           ``E[t] = P[k + t] - P[k - t]`` for t = 1 to 48 (17 bits)
-taps            ``F[t] = rnd(c[t] E[t], 12)`` per component (18 bits)
-kernel          ``T = sum F[t]`` over t = 1 to 48 (24 bits, exact)
+pairs           ``E[t] = P[k + t] - P[k - t]`` for t = 1 to 96 (16 bits)
+taps            ``F[t] = rnd(c[t] E[t], 12)`` per component (17 bits)
+kernel          ``T = sum F[t]`` over t = 1 to 96 (24 bits, exact)
 corrected       ``A' = sat18(A + rnd(T, 1))``
 slope removed   ``S = rot17(A', phi1)``
 ==============  ===========================================================
@@ -126,47 +126,28 @@ there. In the ACO build the inactive bins enter the kernel through P but
 give no Hd or Nd.
 
 The coefficients are ``c[t] = floor(4096 (pi / 1024) cot(pi t / 1024) +
-1/2)``, unsigned Q0.12:
+1/2)``, unsigned Q0.12, written to the RTL by ``scripts/gen_leak_coeffs.py``:
 
 ====  =====  ====  =====  ====  =====  ====  =====  ====  =====  ====  =====
 t     c[t]   t     c[t]   t     c[t]   t     c[t]   t     c[t]   t     c[t]
 ====  =====  ====  =====  ====  =====  ====  =====  ====  =====  ====  =====
-1     4096   9     455    17    241    25    164    33    124    41    99
-2     2048   10    409    18    227    26    157    34    120    42    97
-3     1365   11    372    19    215    27    151    35    117    43    95
-4     1024   12    341    20    205    28    146    36    113    44    93
-5     819    13    315    21    195    29    141    37    110    45    90
-6     683    14    292    22    186    30    136    38    107    46    88
-7     585    15    273    23    178    31    132    39    105    47    87
-8     512    16    256    24    170    32    128    40    102    48    85
+1     4096   17    241    33    124    49    83     65    62     81    50
+2     2048   18    227    34    120    50    81     66    61     82    49
+3     1365   19    215    35    117    51    80     67    60     83    48
+4     1024   20    205    36    113    52    78     68    59     84    48
+5     819    21    195    37    110    53    77     69    58     85    47
+6     683    22    186    38    107    54    75     70    58     86    47
+7     585    23    178    39    105    55    74     71    57     87    46
+8     512    24    170    40    102    56    72     72    56     88    45
+9     455    25    164    41    99     57    71     73    55     89    45
+10    409    26    157    42    97     58    70     74    54     90    44
+11    372    27    151    43    95     59    69     75    54     91    44
+12    341    28    146    44    93     60    67     76    53     92    43
+13    315    29    141    45    90     61    66     77    52     93    43
+14    292    30    136    46    88     62    65     78    52     94    42
+15    273    31    132    47    87     63    64     79    51     95    42
+16    256    32    128    48    85     64    63     80    50     96    41
 ====  =====  ====  =====  ====  =====  ====  =====  ====  =====  ====  =====
-
-Smoothing then runs over the active-subcarrier index i (0 to Na - 1, where
-Na is 511 in the DCO build and 256 in the ACO build). With W = ``SMOOTH``
-the window is every j with ``|j - i| <= W`` and ``0 <= j < Na``, so it
-shrinks and becomes one-sided at the band edges. With c the number of
-subcarriers in the window:
-
-``Hs = sat16(rnd(R[c] sum Hd[j], 15))`` per component,
-``Ns = usat16(rnd(R[c] sum Nd[j], 15))``
-
-where ``R[c] = floor(32768 / c + 1/2)``:
-
-====  =====  ====  =====  ====  =====  ====  =====  ====  =====
-c     R[c]   c     R[c]   c     R[c]   c     R[c]   c     R[c]
-====  =====  ====  =====  ====  =====  ====  =====  ====  =====
-1     32768  4     8192   7     4681   10    3277   13    2521
-2     16384  5     6554   8     4096   11    2979   14    2341
-3     10923  6     5461   9     3641   12    2731   15    2185
-====  =====  ====  =====  ====  =====  ====  =====  ====  =====
-
-The slope of TRAIN1 is restored, ``H[k] = rot(Hs, -phi1)``, and H[k] and
-Ns are written to the channel RAM. In the ACO build the even addresses are
-never written and the forwarded H and noise of even bins are zero.
-
-The pass also records the pilot scaling ``sp = max(0, 2 bitlen(M) - 13)``,
-where M is the bitwise OR of ``ones(Hr)`` and ``ones(Hi)`` of the written H
-over the 16 pilots.
 
 Drift leakage
 ~~~~~~~~~~~~~
@@ -199,7 +180,7 @@ bins, and a kernel built from the training values and the LS estimate
 would miss that part.
 
 The residual after the correction comes from three parts: the taps beyond
-48, which carry ``sum_{|t| > L} 1 / t^2`` of the leakage power (about 2/L
+L, which carry ``sum_{|t| > L} 1 / t^2`` of the leakage power (about 2/L
 against ``pi^2 / 3`` for all taps), the constant imaginary part of the
 kernel, which is left out, and the second-order terms, which set a floor
 near -45 dB at k = 400. The expected residual power relative to ``|W|^2``
@@ -212,14 +193,36 @@ L      k = 256 (DCO)    k = 400 (DCO)    k = 399 (ACO)
 0      -26.6 dB         -22.8 dB         -25.7 dB
 16     -40.5 dB         -37.0 dB         -38.7 dB
 32     -42.9 dB         -39.7 dB         -41.4 dB
-40     -43.7 dB         -40.6 dB         -42.3 dB
 48     -44.3 dB         -41.3 dB         -43.0 dB
+64     -45.2 dB         -42.4 dB         -44.1 dB
+96     -46.3 dB         -44.0 dB         -45.5 dB
 =====  ===============  ===============  ===============
 
-The residual grows with k, so k = 400 is the worst bin of the range, and
-L = 48 is the shortest kernel in steps of eight below -40 dB there in both
-builds. Above k = 400 the kernel is cut at the band edge and misses the
-mirrored frequencies, and the residual rises to about -29 dB at k = 511.
+The expected value reaches -40 dB at k = 400 with L = 40, but it is not
+enough. The missing taps stand for the jump of the drift ramp at the edges
+of the body, so the residual is the signal near those edges seen through a
+slowly varying kernel. It is strongly correlated across neighbouring bins,
+and for a given training sequence, channel and delay a block of bins can
+lie well above the expected value. The table gives the worst mean residual
+over the 64-bin blocks from k = 1 to 400, for the actual training sequence
+at plus or minus 100 ppm, over 33 delays from 4 to 12 samples, on a flat
+channel and on the four-tap channel of the unit testbench:
+
+=====  ===============  ===============
+L      DCO              ACO
+=====  ===============  ===============
+48     -37.4 dB         -41.3 dB
+64     -38.8 dB         -41.7 dB
+80     -40.3 dB         -42.3 dB
+96     -40.7 dB         -42.4 dB
+128    -41.6 dB
+=====  ===============  ===============
+
+L = 80 is the shortest kernel, in steps of 16, whose worst block lies
+below -40 dB in both builds, and L = 96 leaves another 0.4 dB for the
+quantization, the noise and the error of the initial rate. Above k = 400 the kernel is cut at the band
+edge and misses the mirrored frequencies, and the residual rises to about
+-29 dB at k = 511.
 An error in ``sco_init_rate`` scales the subtracted leakage, so an error of
 r ppm adds a residual of ``-23 + 20 log10(r / 100)`` dB at k = 400.
 
@@ -264,10 +267,10 @@ The gain is measured against rho H, where rho is the Bussgang ratio
 ``rho pg_gain H`` as the effective channel and applies rho once. The ratio
 arrives on ``clip_valid`` with ``clip_ratio`` (unsigned Q2.14) and
 ``clip_tag`` (the symbol tag) before the symbol's pilot bins. The last ratio
-received is used for a pilot pass whose tag has the same type and symbol
-number as ``clip_tag``. Any other pilot pass, and every pass after reset or
-``flush`` until a ratio arrives, uses rho = 16384 (1.0), which gives exactly
-the gain without the ratio.
+received is used for the next pilot pass whose tag has the same type and
+symbol number as ``clip_tag``, and is then dropped. The first TRAIN1 bin of
+a frame, reset and ``flush`` also drop it. Every other pilot pass uses
+rho = 16384 (1.0), which gives exactly the gain without the ratio.
 
 In the receiver the header pass starts two symbol periods (2176 clocks)
 after the TRAIN2 pass, because the resampler places a FLUSH body in the
@@ -391,16 +394,19 @@ Latency
 Path                                        Clocks
 ==========================================  ============================
 bin in to bin out                           3
-last pilot bin to ``pg_valid`` (DATA)       59
-first pilot bin to ``pg_valid`` (HEADER)    6
+last pilot bin to ``pg_valid`` (measured)   59
+first pilot bin to ``pg_valid`` (predicted) 6
 last TRAIN2 bin to ``sco_init_valid``       64
-last TRAIN2 bin to channel RAM written      615 (DCO), 360 (ACO)
+last TRAIN2 bin to channel RAM written      730 (DCO), 737 (ACO)
 ``hdr_done`` to ``fine_valid``              586 (header passed), 2 (header
                                             failed)
 ==========================================  ============================
 
-A ``flush`` returns the estimator to idle and abandons any pass in
-progress. The RAM contents are kept.
+In the receiver the header's first pilot bin comes about 1450 clocks after
+the last TRAIN2 bin, so the second pass ends some 700 clocks before it. The
+leakage kernel and the wide rotation add 115 clocks to the pass, and the
+ACO build now reads every bin as well. A ``flush`` returns the estimator to
+idle and abandons any pass in progress. The RAM contents are kept.
 
 Accuracy
 ~~~~~~~~
