@@ -148,3 +148,73 @@ bind pvl_chest pvl_chest_checker u_pvl_chest_checker (
     .fine_valid    (fine_valid),
     .fine_offset   (fine_offset)
 );
+
+// Second-pass checker
+module pvl_chest_pass_checker (
+    input wire                clk,
+    input wire                rst_n,
+    input wire                flush,
+    input wire                s_start,
+    input wire                m_done,
+    input wire                issue,
+    input wire                bin_valid,
+    input wire [`PVL_K_W-1:0] bin_k,
+    input wire                smooth_in_valid,
+    input wire                smooth_advance,
+    input wire                ram_wr_en
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  // Bins leave the delay RAM in the order they were issued
+  a_bin_order :
+  assert property (bin_valid && $past(bin_valid) |-> bin_k == $past(bin_k) + 9'd1)
+  else $error("pvl_chest_pass: bin k=%0d after k=%0d at the kernel output", bin_k, $past(bin_k));
+
+  a_first_bin :
+  assert property (bin_valid && !$past(bin_valid) |-> bin_k == 9'd1)
+  else $error("pvl_chest_pass: first bin of a pass at the kernel output is k=%0d", bin_k);
+
+  // The smoothing window takes a bin only on an advance
+  a_smooth_advance :
+  assert property (smooth_in_valid |-> smooth_advance)
+  else $error("pvl_chest_pass: bin offered to the smoothing without an advance");
+
+  // Every bin is read once and every pass ends once
+  reg busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) busy_reg <= 1'b0;
+    else if (s_start) busy_reg <= 1'b1;
+    else if (m_done) busy_reg <= 1'b0;
+  end
+
+  a_done_once :
+  assert property (m_done |-> busy_reg)
+  else $error("pvl_chest_pass: end of a pass that was not started");
+
+  a_issue_in_pass :
+  assert property (issue |-> busy_reg)
+  else $error("pvl_chest_pass: RAM read outside a pass");
+
+  a_write_in_pass :
+  assert property (ram_wr_en |-> busy_reg)
+  else $error("pvl_chest_pass: channel RAM written outside a pass");
+
+endmodule
+
+bind pvl_chest_pass pvl_chest_pass_checker u_pvl_chest_pass_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .s_start        (s_start),
+    .m_done         (m_done),
+    .issue          (issue),
+    .bin_valid      (front_valid_reg[FRONT_LAT-1]),
+    .bin_k          (hold_k_reg[HOLD_LAT-1]),
+    .smooth_in_valid(smooth_in_valid),
+    .smooth_advance (smooth_advance),
+    .ram_wr_en      (ram_wr_en)
+);
