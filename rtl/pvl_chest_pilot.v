@@ -33,7 +33,10 @@ module pvl_chest_pilot (
   localparam LANES = 2;
   localparam ISSUE_LAT = 3;
   localparam [3:0] LAST_INDEX = 4'd15;
-  localparam [3:0] LAST_STEP = 4'd7;
+  // Pilots above k = 384 carry the largest interpolation error of the
+  // resampler, so the gain and the slope use pilots 0 to 11 only
+  localparam [3:0] GAIN_PILOTS = 4'd12;
+  localparam [3:0] LAST_STEP = GAIN_PILOTS / 2 - 1;
   localparam [4:0] ROTATE_DRAIN = ISSUE_LAT + ROTATE_LAT;
   localparam RATIO_LAT = 8;
 
@@ -236,7 +239,7 @@ module pvl_chest_pilot (
   ) u_power_sum (
       .clk     (clk),
       .clear   (clear_reg),
-      .add     (input_pipe_reg[MAC_LAT]),
+      .add     (input_pipe_reg[MAC_LAT] && (index_pipe_reg[MAC_LAT] < GAIN_PILOTS)),
       .subtract(1'b0),
       .value   (power),
       .sum     (power_sum)
@@ -348,7 +351,9 @@ module pvl_chest_pilot (
       input_pipe_reg <= {input_pipe_reg[MAC_LAT:0], s_valid};
       last_pipe_reg <= {last_pipe_reg[MAC_LAT-1:0], s_valid && (s_index == LAST_INDEX)};
       diff_pipe_reg <= {
-        diff_pipe_reg[MAC_LAT-2:0], input_pipe_reg[MAC_LAT+1] && index_pipe_reg[MAC_LAT+1][3]
+        diff_pipe_reg[MAC_LAT-2:0],
+        input_pipe_reg[MAC_LAT+1] && (index_pipe_reg[MAC_LAT+1] >= 4'd8)
+            && (index_pipe_reg[MAC_LAT+1] < GAIN_PILOTS)
       };
       angle_start_reg <= 1'b0;
       recip_start_reg <= 1'b0;

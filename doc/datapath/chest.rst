@@ -236,17 +236,17 @@ frame in order. For each pilot, with H read from the channel RAM:
 
 ``Z[m] = Y' conj(H)`` (full precision), where ``Y' = Y`` for Xp[m] = +1
 and ``Y' = sat16(-Y)`` for Xp[m] = -1, ``Zn[m] = sat16(Z[m] >>> sp)`` per
-component, and ``E = sum |H|^2`` over the 16 pilots.
+component, and ``E = sum |H|^2`` over pilots m = 0 to 11.
 
 Then, with rho the clip ratio of the symbol (below):
 
 ==========  ===================================================================
 Step        Value
 ==========  ===================================================================
-slope       ``ap = angle(sum_{m=8..15} Zn[m] conj(Zn[m-8]))``
+slope       ``ap = angle(sum_{m=8..11} Zn[m] conj(Zn[m-8]))``
 timing      ``tau = -ap`` (2^-14 samples, the delay of Y against H)
 pg_slope    ``sat16(tau - bulk)``, where bulk is the tag's bulk fraction
-derotate    ``Gs = sum_m rot(Zn[m], rnd(-(17 + 32m) ap, 8))`` (20 bits)
+derotate    ``Gs = sum_{m=0..11} rot(Zn[m], rnd(-(17 + 32m) ap, 8))`` (20 bits)
 power       ``t = max(0, bitlen(E) - 24)``, ``e = E >> t`` (24 bits)
 ratio       ``q = rnd(e rho, 14)`` (26 bits), ``u = max(0, bitlen(q) - 24)``
 reciprocal  ``pvl_recip`` of ``q >> u`` gives r and sh
@@ -254,7 +254,11 @@ pg_gain     ``sat16(rnd(Gs r, v))`` per component (Q2.14), with
             ``v = max(1, sh + u + t + 1 - sp)``
 ==========  ===================================================================
 
-The pilots eight apart (256 subcarriers) give the slope, so tau is
+Pilots 12 to 15 (k = 401 to 497) are left out of the gain and the slope.
+At 100 ppm the resampler's interpolation error of a data symbol reaches
+-34, -42, -31 and -21 dB on them (mean over the fractional delay), against
+-37 dB or better on pilots 0 to 11, and the gain error lands on every
+subcarrier. The pilots eight apart (256 subcarriers) give the slope, so tau is
 measured without ambiguity for delays within plus or minus 2 samples of the
 first training symbol. The header (placed at rate zero, about 0.33 sample
 late at 100 ppm) and the bulk fraction and residual error of a tracked data
@@ -288,9 +292,15 @@ which is the delay of 3264 samples at the initial rate, less the bulk
 fraction of the header tag, in 2^-14 samples. A header before any second
 pass since reset or ``flush`` is also predicted.
 
+The header is placed at rate zero, so its body drifts like a training body
+and its pilots carry the leakage of their neighbours, which nothing removes
+from them. With the leakage power ``3.29 (k rate)^2`` of pilot k from the
+table above, the measured header gain is off by about ``116 |rate|`` RMS
+(0.012 at 100 ppm) and the slope by about ``135 |rate|`` samples RMS.
+
 ``sco_err`` equals ``pg_slope`` and is pulsed on ``sco_err_valid`` in the
 same clock as ``pg_valid``, for the header and every data symbol.
-``pg_valid`` comes 59 clocks after the last pilot bin of a measured
+``pg_valid`` comes 57 clocks after the last pilot bin of a measured
 symbol, so it is ahead of the first forwarded bin whenever the data pass
 starts at least 64 clocks after the pilots.
 
@@ -394,7 +404,7 @@ Latency
 Path                                        Clocks
 ==========================================  ============================
 bin in to bin out                           3
-last pilot bin to ``pg_valid`` (measured)   59
+last pilot bin to ``pg_valid`` (measured)   57
 first pilot bin to ``pg_valid`` (predicted) 6
 last TRAIN2 bin to ``sco_init_valid``       64
 last TRAIN2 bin to channel RAM written      730 (DCO), 737 (ACO)
@@ -434,7 +444,8 @@ shows about -23 dB.
 
 The header pilot gain and slope are measured and checked like those of a
 data symbol, with the header's gain of 1 and its delay of 3264 samples at
-the frame's rate. A frame whose header comes one symbol period after
+the frame's rate, and three times the RMS error of its own leakage added
+to the limits. A frame whose header comes one symbol period after
 TRAIN2 checks the predicted values instead. A data symbol with a clip
 ratio of 0.8 (13107) must give a gain of ``g / 0.8`` within the same
 limit, where g is the applied gain.
