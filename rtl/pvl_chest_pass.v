@@ -28,8 +28,8 @@ module pvl_chest_pass #(
   localparam ACTIVE_COUNT = (ACO_BUILD != 0) ? 256 : 511;
   localparam COUNT_W = 9;
   localparam [8:0] TRAIN_SEED = 9'h0B5;
-  localparam ROTATE_LAT = 6;
-  localparam WIDE_ROTATE_LAT = 7;
+  localparam ROTATE_LAT = 7;
+  localparam WIDE_ROTATE_LAT = 8;
   localparam MULT_LAT = 3;
   localparam LEAK_LAT = 106;
   localparam BACK_LAT = 3 + ROTATE_LAT;
@@ -276,7 +276,9 @@ module pvl_chest_pass #(
   end
 
   // Move the second symbol onto the timing of the first
-  pvl_chest_rotate u_align (
+  pvl_chest_rotate #(
+      .RETIME(1)
+  ) u_align (
       .clk    (clk),
       .s_angle(phase21_reg),
       .s_re   (y2_hold_reg[31:16]),
@@ -420,7 +422,8 @@ module pvl_chest_pass #(
   pvl_chest_rotate #(
       .IN_W       (18),
       .OUT_W      (17),
-      .MULT_STAGES(MULT_LAT)
+      .MULT_STAGES(MULT_LAT),
+      .RETIME     (1)
   ) u_rotate (
       .clk    (clk),
       .s_angle(corrected_phase_reg),
@@ -504,7 +507,9 @@ module pvl_chest_pass #(
     end
   end
 
-  pvl_chest_rotate u_restore (
+  pvl_chest_rotate #(
+      .RETIME(1)
+  ) u_restore (
       .clk    (clk),
       .s_angle(restore_phase_reg),
       .s_re   (smooth_re_reg[2]),

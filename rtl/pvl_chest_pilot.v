@@ -23,7 +23,7 @@ module pvl_chest_pilot (
 
   localparam PILOTS = `PVL_NUM_PILOTS;
   localparam MAC_LAT = 4;
-  localparam ROTATE_LAT = 6;
+  localparam ROTATE_LAT = 7;
   localparam Z_W = 33;
   localparam SUM_W = 40;
   localparam GAIN_SUM_W = 20;
@@ -112,7 +112,7 @@ module pvl_chest_pilot (
   wire        [                     4:0] recip_shift;
   wire                                   recip_zero;
   wire signed [                    19:0] slope_wide;
-  wire        [                    31:0] partner;
+  reg         [                    31:0] partner_reg;
   // The power shift leaves at most 24 significant bits.
   // verilator lint_off UNUSEDSIGNAL
   wire        [               SUM_W-1:0] power_shifted;
@@ -185,11 +185,15 @@ module pvl_chest_pilot (
   endfunction
 
   // Apply the pilot value
+  // Load only with a pilot, so synthesis keeps these registers apart from
+  // the forwarded channel, whose fan-out would slow the products.
   always @(posedge clk) begin
-    y_re_reg <= s_negative ? negate_sat(s_y_re) : s_y_re;
-    y_im_reg <= s_negative ? negate_sat(s_y_im) : s_y_im;
-    h_re_reg <= s_h_re;
-    h_im_reg <= s_h_im;
+    if (s_valid) begin
+      y_re_reg <= s_negative ? negate_sat(s_y_re) : s_y_re;
+      y_im_reg <= s_negative ? negate_sat(s_y_im) : s_y_im;
+      h_re_reg <= s_h_re;
+      h_im_reg <= s_h_im;
+    end
   end
 
   // Pilot against the channel
@@ -257,9 +261,13 @@ module pvl_chest_pilot (
   end
 
   // Phase differences eight pilots apart
-  assign partner    = zn_store_reg[index_pipe_reg[MAC_LAT+1]-4'd8];
-  assign partner_re = partner[31:16];
-  assign partner_im = partner[15:0];
+  // Read the partner a clock ahead, as it was stored eight pilots earlier
+  always @(posedge clk) begin
+    partner_reg <= zn_store_reg[index_pipe_reg[MAC_LAT]-4'd8];
+  end
+
+  assign partner_re = partner_reg[31:16];
+  assign partner_im = partner_reg[15:0];
 
   pvl_chest_mac2 #(
       .SUBTRACT(0),
@@ -433,7 +441,9 @@ module pvl_chest_pilot (
   genvar rotate_lane;
   generate
     for (rotate_lane = 0; rotate_lane < LANES; rotate_lane = rotate_lane + 1) begin : g_lane
-      pvl_chest_rotate u_rotate (
+      pvl_chest_rotate #(
+          .RETIME(1)
+      ) u_rotate (
           .clk    (clk),
           .s_angle(phase_reg[rotate_lane]),
           .s_re   (issue_value_reg[rotate_lane][ISSUE_LAT-1][31:16]),

@@ -2,7 +2,8 @@
 module pvl_chest_rotate #(
     parameter IN_W = 16,
     parameter OUT_W = 16,
-    parameter MULT_STAGES = 2
+    parameter MULT_STAGES = 2,
+    parameter RETIME = 0
 ) (
     input  wire             clk,
     input  wire [     15:0] s_angle,
@@ -13,11 +14,14 @@ module pvl_chest_rotate #(
 );
 
   localparam SINCOS_LAT = 2;
+  localparam DELAY_LAT = SINCOS_LAT + RETIME;
 
   wire [15:0] sine;
   wire [15:0] cosine;
-  reg [IN_W-1:0] re_delay_reg[0:SINCOS_LAT-1];
-  reg [IN_W-1:0] im_delay_reg[0:SINCOS_LAT-1];
+  wire [15:0] sine_in;
+  wire [15:0] cosine_in;
+  reg [IN_W-1:0] re_delay_reg[0:DELAY_LAT-1];
+  reg [IN_W-1:0] im_delay_reg[0:DELAY_LAT-1];
   integer stage;
 
   pvl_sincos u_sincos (
@@ -31,11 +35,30 @@ module pvl_chest_rotate #(
   always @(posedge clk) begin
     re_delay_reg[0] <= s_re;
     im_delay_reg[0] <= s_im;
-    for (stage = 1; stage < SINCOS_LAT; stage = stage + 1) begin
+    for (stage = 1; stage < DELAY_LAT; stage = stage + 1) begin
       re_delay_reg[stage] <= re_delay_reg[stage-1];
       im_delay_reg[stage] <= im_delay_reg[stage-1];
     end
   end
+
+  // Register the table output once more when the products need the time
+  generate
+    if (RETIME != 0) begin : g_retime
+      reg [15:0] sine_reg;
+      reg [15:0] cosine_reg;
+
+      always @(posedge clk) begin
+        sine_reg   <= sine;
+        cosine_reg <= cosine;
+      end
+
+      assign sine_in   = sine_reg;
+      assign cosine_in = cosine_reg;
+    end else begin : g_direct
+      assign sine_in   = sine;
+      assign cosine_in = cosine;
+    end
+  endgenerate
 
   // Multiply by cos + j sin
   pvl_chest_mac2 #(
@@ -47,10 +70,10 @@ module pvl_chest_rotate #(
       .MULT_STAGES(MULT_STAGES)
   ) u_real (
       .clk   (clk),
-      .a     (re_delay_reg[SINCOS_LAT-1]),
-      .b     (cosine),
-      .c     (im_delay_reg[SINCOS_LAT-1]),
-      .d     (sine),
+      .a     (re_delay_reg[DELAY_LAT-1]),
+      .b     (cosine_in),
+      .c     (im_delay_reg[DELAY_LAT-1]),
+      .d     (sine_in),
       .result(m_re)
   );
 
@@ -63,10 +86,10 @@ module pvl_chest_rotate #(
       .MULT_STAGES(MULT_STAGES)
   ) u_imag (
       .clk   (clk),
-      .a     (re_delay_reg[SINCOS_LAT-1]),
-      .b     (sine),
-      .c     (im_delay_reg[SINCOS_LAT-1]),
-      .d     (cosine),
+      .a     (re_delay_reg[DELAY_LAT-1]),
+      .b     (sine_in),
+      .c     (im_delay_reg[DELAY_LAT-1]),
+      .d     (cosine_in),
       .result(m_im)
   );
 

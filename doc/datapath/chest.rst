@@ -300,7 +300,7 @@ table above, the measured header gain is off by about ``116 |rate|`` RMS
 
 ``sco_err`` equals ``pg_slope`` and is pulsed on ``sco_err_valid`` in the
 same clock as ``pg_valid``, for the header and every data symbol.
-``pg_valid`` comes 57 clocks after the last pilot bin of a measured
+``pg_valid`` comes 58 clocks after the last pilot bin of a measured
 symbol, so it is ahead of the first forwarded bin whenever the data pass
 starts at least 64 clocks after the pilots.
 
@@ -404,17 +404,17 @@ Latency
 Path                                        Clocks
 ==========================================  ============================
 bin in to bin out                           3
-last pilot bin to ``pg_valid`` (measured)   57
+last pilot bin to ``pg_valid`` (measured)   58
 first pilot bin to ``pg_valid`` (predicted) 6
 last TRAIN2 bin to ``sco_init_valid``       64
-last TRAIN2 bin to channel RAM written      730 (DCO), 737 (ACO)
+last TRAIN2 bin to channel RAM written      733 (DCO), 740 (ACO)
 ``hdr_done`` to ``fine_valid``              586 (header passed), 2 (header
                                             failed)
 ==========================================  ============================
 
 In the receiver the header's first pilot bin comes about 1450 clocks after
 the last TRAIN2 bin, so the second pass ends some 700 clocks before it. The
-leakage kernel and the wide rotation add 115 clocks to the pass, and the
+leakage kernel and the wide rotation add 118 clocks to the pass, and the
 ACO build now reads every bin as well. A ``flush`` returns the estimator to
 idle and abandons any pass in progress. The RAM contents are kept.
 

@@ -846,7 +846,7 @@ module tb_chest;
 
     // The header pilots are measured once the second pass has ended, and
     // predicted 6 clocks after the first pilot otherwise
-    if (f.header_slots > 1 && header_pg_delay < 57) begin
+    if (f.header_slots > 1 && header_pg_delay < 58) begin
       $error("header pilot values after %0d clocks, not measured", header_pg_delay);
       errors++;
     end
