@@ -85,7 +85,7 @@ says "no test yet" is not covered today.
      - The equalizer applied the data symbol's Bussgang ratio twice.
      - Medium
      - The pilot gain is measured against H scaled by the Bussgang ratio.
-     - no test yet (not built)
+     - ``chest_dco``, ``chest_dco_seed2``, ``chest_aco`` (the ratio is tied to 1.0 at the top until the clip unit is wired)
    * - R2-1
      - COMMIT_PENDING never cleared when no frame followed a commit, and every shadow write was then refused.
      - High
@@ -109,5 +109,5 @@ says "no test yet" is not covered today.
    * - R2-5
      - At 100 ppm the drift inside each training body leaks about -21 dB at k = 511 into the channel estimate, identically in both symbols.
      - Medium
-     - Leakage subtraction in the second pass from the measured rate. Not built yet.
-     - no test yet (not built)
+     - Leakage subtraction in the second pass from the initial rate, with a 96-tap kernel on the averaged bins of every neighbour, odd and even, before smoothing.
+     - ``chest_dco``, ``chest_dco_seed2``, ``chest_aco``

@@ -444,7 +444,11 @@ DR-12                                   stats_report_directed, top_rpt_stall    
 DR-13                                   chest_dco, chest_dco_seed2, chest_aco         bound assertion that the first data bin
                                                                                       follows the pilot estimate, common-gain
                                                                                       step
-DR-14                                   no test yet
+DR-14                                   chest_dco, chest_dco_seed2, chest_aco         a data symbol with a clip ratio of 0.8
+                                                                                      gives the applied gain over 0.8, and the
+                                                                                      ratio is not used by the next frame.
+                                                                                      Partly: the ratio is tied to 1.0 at the top
+                                                                                      until the clip unit is wired
 R2-1                                    top_reset, top_reset_aco, seq_directed        commit on an idle link clears within
                                                                                       2100 clocks
 R2-2                                    top_reset, top_reset_aco, top_commit_scale    windows follow the committed bank
@@ -456,5 +460,11 @@ R2-3                                    detect_frames, afe_front_random         
                                                                                       preamble rejected, gain switch inside the
                                                                                       short preamble
 R2-4                                    no test yet                                   not built
-R2-5                                    no test yet                                   not built
+R2-5                                    chest_dco, chest_dco_seed2, chest_aco         H at +/-100 ppm from drifting training
+                                                                                      bodies against a drift-free double-
+                                                                                      precision LS estimate, every 64-bin block
+                                                                                      from k = 1 to 400 below -40 dB, measured
+                                                                                      header pilots with their own leakage
+                                                                                      allowed. Partly: no top-level check of the
+                                                                                      leakage
 ======================================  ============================================  ===========================================

@@ -102,7 +102,7 @@ Every known issue stands in `dv/known_issues.list`, one line and a reason
 each. In short: the frame-start target is missed on the dispersive LED
 channel and at +/-100 ppm, the clipping-aware MMSE equalizer and the Bussgang
 terms are not built yet (the equalizer is zero-forcing), the channel phase
-calibration and the training leakage subtraction are not built, the
+calibration is not built, the
 register-file macro tiles do not route clean in the FFT's layout, and
 coverage, formal proofs, equivalence checks and the full layout have not been
 run. The test runner reports the listed failing tests as `KNOWN` and does
