@@ -33,9 +33,9 @@ module pvl_chest_pilot (
   localparam LANES = 2;
   localparam ISSUE_LAT = 3;
   localparam [3:0] LAST_INDEX = 4'd15;
-  // Pilots above k = 384 carry the largest interpolation error of the
-  // resampler, so the gain and the slope use pilots 0 to 11 only
-  localparam [3:0] GAIN_PILOTS = 4'd12;
+  // Pilots 14 and 15 carry the largest interpolation error of the
+  // resampler, so the gain and the slope use pilots 0 to 13 only
+  localparam [3:0] GAIN_PILOTS = 4'd14;
   localparam [3:0] LAST_STEP = GAIN_PILOTS / 2 - 1;
   localparam [4:0] ROTATE_DRAIN = ISSUE_LAT + ROTATE_LAT;
   localparam RATIO_LAT = 8;

@@ -149,6 +149,33 @@ t     c[t]   t     c[t]   t     c[t]   t     c[t]   t     c[t]   t     c[t]
 16    256    32    128    48    85     64    63     80    50     96    41
 ====  =====  ====  =====  ====  =====  ====  =====  ====  =====  ====  =====
 
+Smoothing then runs over the active-subcarrier index i (0 to Na - 1, where
+Na is 511 in the DCO build and 256 in the ACO build). With W = ``SMOOTH``
+the window is every j with ``|j - i| <= W`` and ``0 <= j < Na``, so it
+shrinks and becomes one-sided at the band edges. With c the number of
+subcarriers in the window:
+
+``Hs = sat16(rnd(R[c] sum Hd[j], 15))`` per component,
+``Ns = usat16(rnd(R[c] sum Nd[j], 15))``
+
+where ``R[c] = floor(32768 / c + 1/2)``:
+
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+c     R[c]   c     R[c]   c     R[c]   c     R[c]   c     R[c]
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+1     32768  4     8192   7     4681   10    3277   13    2521
+2     16384  5     6554   8     4096   11    2979   14    2341
+3     10923  6     5461   9     3641   12    2731   15    2185
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+
+The slope of TRAIN1 is restored, ``H[k] = rot(Hs, -phi1)``, and H[k] and
+Ns are written to the channel RAM. In the ACO build the even addresses are
+never written and the forwarded H and noise of even bins are zero.
+
+The pass also records the pilot scaling ``sp = max(0, 2 bitlen(M) - 13)``,
+where M is the bitwise OR of ``ones(Hr)`` and ``ones(Hi)`` of the written H
+over the 16 pilots.
+
 Drift leakage
 ~~~~~~~~~~~~~
 
@@ -236,17 +263,17 @@ frame in order. For each pilot, with H read from the channel RAM:
 
 ``Z[m] = Y' conj(H)`` (full precision), where ``Y' = Y`` for Xp[m] = +1
 and ``Y' = sat16(-Y)`` for Xp[m] = -1, ``Zn[m] = sat16(Z[m] >>> sp)`` per
-component, and ``E = sum |H|^2`` over pilots m = 0 to 11.
+component, and ``E = sum |H|^2`` over pilots m = 0 to 13.
 
 Then, with rho the clip ratio of the symbol (below):
 
 ==========  ===================================================================
 Step        Value
 ==========  ===================================================================
-slope       ``ap = angle(sum_{m=8..11} Zn[m] conj(Zn[m-8]))``
+slope       ``ap = angle(sum_{m=8..13} Zn[m] conj(Zn[m-8]))``
 timing      ``tau = -ap`` (2^-14 samples, the delay of Y against H)
 pg_slope    ``sat16(tau - bulk)``, where bulk is the tag's bulk fraction
-derotate    ``Gs = sum_{m=0..11} rot(Zn[m], rnd(-(17 + 32m) ap, 8))`` (20 bits)
+derotate    ``Gs = sum_{m=0..13} rot(Zn[m], rnd(-(17 + 32m) ap, 8))`` (20 bits)
 power       ``t = max(0, bitlen(E) - 24)``, ``e = E >> t`` (24 bits)
 ratio       ``q = rnd(e rho, 14)`` (26 bits), ``u = max(0, bitlen(q) - 24)``
 reciprocal  ``pvl_recip`` of ``q >> u`` gives r and sh
@@ -254,11 +281,13 @@ pg_gain     ``sat16(rnd(Gs r, v))`` per component (Q2.14), with
             ``v = max(1, sh + u + t + 1 - sp)``
 ==========  ===================================================================
 
-Pilots 12 to 15 (k = 401 to 497) are left out of the gain and the slope.
-At 100 ppm the resampler's interpolation error of a data symbol reaches
--34, -42, -31 and -21 dB on them (mean over the fractional delay), against
--37 dB or better on pilots 0 to 11, and the gain error lands on every
-subcarrier. The pilots eight apart (256 subcarriers) give the slope, so tau is
+Pilots 14 and 15 (k = 465 and 497) are left out of the gain and the
+slope. At 100 ppm the resampler's interpolation error of a data symbol
+reaches -31 and -21 dB on them (mean over the fractional delay), against
+-33.6 dB or better on pilots 0 to 13, and an error of the gain lands on
+every subcarrier. With 14 pilots the interpolation error leaves about
+-54 dB in the gain, and the six slope pairs keep the noise of the slope
+1.2 dB above that of all eight. The pilots eight apart (256 subcarriers) give the slope, so tau is
 measured without ambiguity for delays within plus or minus 2 samples of the
 first training symbol. The header (placed at rate zero, about 0.33 sample
 late at 100 ppm) and the bulk fraction and residual error of a tracked data
@@ -295,12 +324,12 @@ pass since reset or ``flush`` is also predicted.
 The header is placed at rate zero, so its body drifts like a training body
 and its pilots carry the leakage of their neighbours, which nothing removes
 from them. With the leakage power ``3.29 (k rate)^2`` of pilot k from the
-table above, the measured header gain is off by about ``116 |rate|`` RMS
-(0.012 at 100 ppm) and the slope by about ``135 |rate|`` samples RMS.
+table above, the measured header gain is off by about ``126 |rate|`` RMS
+(0.013 at 100 ppm) and the slope by about ``125 |rate|`` samples RMS.
 
 ``sco_err`` equals ``pg_slope`` and is pulsed on ``sco_err_valid`` in the
 same clock as ``pg_valid``, for the header and every data symbol.
-``pg_valid`` comes 58 clocks after the last pilot bin of a measured
+``pg_valid`` comes 59 clocks after the last pilot bin of a measured
 symbol, so it is ahead of the first forwarded bin whenever the data pass
 starts at least 64 clocks after the pilots.
 
@@ -404,7 +433,7 @@ Latency
 Path                                        Clocks
 ==========================================  ============================
 bin in to bin out                           3
-last pilot bin to ``pg_valid`` (measured)   58
+last pilot bin to ``pg_valid`` (measured)   59
 first pilot bin to ``pg_valid`` (predicted) 6
 last TRAIN2 bin to ``sco_init_valid``       64
 last TRAIN2 bin to channel RAM written      733 (DCO), 740 (ACO)

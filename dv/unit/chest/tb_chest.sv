@@ -829,8 +829,8 @@ module tb_chest;
         gain_limit  = 0.01 + 1.5 / $sqrt(10.0 ** (f.snr_db / 10.0));
         slope_limit = gain_limit;
         if (s == 0) begin
-          gain_limit  += 3.0 * 116.0 * $sqrt(rate ** 2);
-          slope_limit += 3.0 * 135.0 * $sqrt(rate ** 2);
+          gain_limit  += 3.0 * 126.0 * $sqrt(rate ** 2);
+          slope_limit += 3.0 * 125.0 * $sqrt(rate ** 2);
         end
         if (gain_err > gain_limit) begin
           $error("pilot gain of symbol %0d off by %0.4f", s, gain_err);
@@ -846,7 +846,7 @@ module tb_chest;
 
     // The header pilots are measured once the second pass has ended, and
     // predicted 6 clocks after the first pilot otherwise
-    if (f.header_slots > 1 && header_pg_delay < 58) begin
+    if (f.header_slots > 1 && header_pg_delay < 59) begin
       $error("header pilot values after %0d clocks, not measured", header_pg_delay);
       errors++;
     end
