@@ -370,6 +370,7 @@ module tb_chest;
   bit fine_seen = 1'b0;
   int expect_k = 1;
   bit stale_header = 1'b0;
+  bit stale_clip = 1'b0;
   longint last_pilot_cycle = 0;
   longint last_train2_cycle = 0;
   longint header_done_cycle = 0;
@@ -631,6 +632,17 @@ module tb_chest;
     for (int k = 0; k < 512; k++) begin
       train_re[k] = train_x[k] + train_even_re[k];
       train_im[k] = train_even_im[k];
+    end
+
+    // A ratio left over from the previous frame must not reach this one
+    if (stale_clip) begin
+      clip_tag = '0;
+      clip_tag[`PVL_STAG_TYPE] = `PVL_TYPE_DATA;
+      clip_tag[`PVL_STAG_SYMBOL] = 11'd1;
+      clip_ratio = CLIP_RATIO;
+      clip_valid = 1'b1;
+      @(negedge clk);
+      clip_valid = 1'b0;
     end
 
     // Training symbols, the second later by the sampling offset, both
@@ -1070,7 +1082,7 @@ module tb_chest;
     };
     run_frame(f);
     f = '{
-        "leakage at -100 ppm",
+        "leakage at -100 ppm, clip ratio left from the previous frame",
         1'b0,
         35.0,
         -100.0,
@@ -1086,7 +1098,9 @@ module tb_chest;
         1'b1,
         -1
     };
+    stale_clip = 1'b1;
     run_frame(f);
+    stale_clip = 1'b0;
     f = '{
         "flat channel, fine offset with the header",
         1'b1,
