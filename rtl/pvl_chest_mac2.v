@@ -22,9 +22,8 @@ module pvl_chest_mac2 #(
   localparam FULL_W = PRODUCT_W + 1;
   localparam SHIFTED_W = FULL_W - SHIFT;
   localparam [63:0] ROUND = (SHIFT > 0) ? (64'd1 << (SHIFT - 1)) : 64'd0;
-  localparam signed [SHIFTED_W-1:0] MAX_SIGNED = {1'b0, {(SHIFTED_W - 1) {1'b1}}} >> (SHIFTED_W - OUT_W);
-  localparam signed [SHIFTED_W-1:0] MIN_SIGNED = ~MAX_SIGNED;
-  localparam signed [SHIFTED_W-1:0] MAX_UNSIGNED = {{(SHIFTED_W - OUT_W) {1'b0}}, {OUT_W{1'b1}}};
+  localparam [OUT_W-1:0] MAX_SIGNED = {1'b0, {(OUT_W - 1) {1'b1}}};
+  localparam [OUT_W-1:0] MIN_SIGNED = {1'b1, {(OUT_W - 1) {1'b0}}};
 
   wire signed [PRODUCT_W-1:0] product_ab;
   wire signed [PRODUCT_W-1:0] product_cd;
@@ -41,6 +40,10 @@ module pvl_chest_mac2 #(
   wire signed [   FULL_W-1:0] full_sum;
   // verilator lint_on UNUSEDSIGNAL
   wire signed [SHIFTED_W-1:0] shifted;
+  wire        [  SHIFTED_W:0] extended;
+  wire                        fits_signed;
+  wire                        negative;
+  wire                        above_unsigned;
 
   // Form the products
   pvl_mult #(
@@ -88,15 +91,21 @@ module pvl_chest_mac2 #(
   assign full_sum = {high_sum, low_reg[LOW_W-1:0]};
   assign shifted  = full_sum[FULL_W-1:SHIFT];
 
+  // Test the range by the bits above the result, to avoid wide compares
+  assign extended       = {shifted[SHIFTED_W-1], shifted};
+  assign fits_signed    = (&extended[SHIFTED_W:OUT_W-1]) || !(|extended[SHIFTED_W:OUT_W-1]);
+  assign negative       = extended[SHIFTED_W];
+  assign above_unsigned = |extended[SHIFTED_W:OUT_W];
+
   always @(posedge clk) begin
     if (UNSIGNED_OUT != 0) begin
-      if (shifted < 0) result <= {OUT_W{1'b0}};
-      else if (shifted > MAX_UNSIGNED) result <= {OUT_W{1'b1}};
+      if (negative) result <= {OUT_W{1'b0}};
+      else if (above_unsigned) result <= {OUT_W{1'b1}};
       else result <= shifted[OUT_W-1:0];
     end else begin
-      if (shifted > MAX_SIGNED) result <= MAX_SIGNED[OUT_W-1:0];
-      else if (shifted < MIN_SIGNED) result <= MIN_SIGNED[OUT_W-1:0];
-      else result <= shifted[OUT_W-1:0];
+      if (fits_signed) result <= shifted[OUT_W-1:0];
+      else if (negative) result <= MIN_SIGNED;
+      else result <= MAX_SIGNED;
     end
   end
 

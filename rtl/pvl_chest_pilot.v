@@ -144,9 +144,9 @@ module pvl_chest_pilot (
     reg signed [Z_W-1:0] shifted;
     begin
       shifted = $signed(value) >>> shift;
-      if (shifted > 32767) shift_sat16 = 16'h7FFF;
-      else if (shifted < -32768) shift_sat16 = 16'h8000;
-      else shift_sat16 = shifted[15:0];
+      if ((&shifted[Z_W-1:15]) || !(|shifted[Z_W-1:15])) shift_sat16 = shifted[15:0];
+      else if (shifted[Z_W-1]) shift_sat16 = 16'h8000;
+      else shift_sat16 = 16'h7FFF;
     end
   endfunction
 
@@ -157,9 +157,10 @@ module pvl_chest_pilot (
     reg signed [GAIN_PRODUCT_W-1:0] shifted;
     begin
       shifted = $signed(value) >>> (shift - 1'b1);
-      if (shifted > 131071) shift_clamp18 = 18'h1FFFF;
-      else if (shifted < -131072) shift_clamp18 = 18'h20000;
-      else shift_clamp18 = shifted[17:0];
+      if ((&shifted[GAIN_PRODUCT_W-1:17]) || !(|shifted[GAIN_PRODUCT_W-1:17]))
+        shift_clamp18 = shifted[17:0];
+      else if (shifted[GAIN_PRODUCT_W-1]) shift_clamp18 = 18'h20000;
+      else shift_clamp18 = 18'h1FFFF;
     end
   endfunction
 
