@@ -194,10 +194,10 @@ terms with t other than 0 are
 
 ``K(t, x) = -x (pi / N) (cot(pi t / N) - j)``
 
-so the leakage into bin k is the negative of this kernel applied to
-``x W[k + t]``. The correction adds back the real part of the kernel
-(c[t] / 4096 approximates ``(pi / N) cot(pi t / N)``), applied to P, which
-stands for ``x W`` with A in place of W.
+so the leakage that bin k receives is ``(pi / N) (cot(pi t / N) - j)``
+applied to ``x W[k + t]`` with the sign reversed. The correction adds back
+the real part of that kernel applied to P, which stands for ``x W`` with A
+in place of W (c[t] / 4096 approximates ``(pi / N) cot(pi t / N)``).
 Without correction the leakage is -23 dB at k = 400 and -21 dB near
 k = 511 at 100 ppm. Both symbols carry it identically, so averaging keeps
 it. The kernel takes A of every neighbour, odd and even, because A
