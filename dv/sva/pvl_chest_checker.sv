@@ -10,6 +10,9 @@ module pvl_chest_checker (
     input wire                pass_done,
     input wire                pilot_bin,
     input wire                in_data,
+    input wire                in_header,
+    input wire                first_pilot,
+    input wire                frame_start,
     input wire                m_valid,
     input wire [`PVL_K_W-1:0] m_k,
     input wire                m_first,
@@ -102,6 +105,23 @@ module pvl_chest_checker (
   assert property (pilot_bin && in_data |-> !pass_active_reg)
   else $error("pvl_chest: data pilots arrived before the second pass ended");
 
+  // Header pilots measured once the channel is written, predicted before
+  reg written_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) written_reg <= 1'b0;
+    else if (frame_start) written_reg <= 1'b0;
+    else if (pass_done) written_reg <= 1'b1;
+  end
+
+  a_header_predicted :
+  assert property (pilot_bin && in_header && first_pilot && !written_reg |-> ##6 pg_valid)
+  else $error("pvl_chest: no predicted header estimate 6 clocks after its first pilot");
+
+  a_header_measured :
+  assert property (pilot_bin && in_header && first_pilot && written_reg |-> ##1 (!pg_valid) [* 20])
+  else $error("pvl_chest: header estimate predicted although the channel was written");
+
   // Known values on every output
   a_known :
   assert property (m_valid |-> !$isunknown({m_h_re, m_h_im, m_noise}))
@@ -130,6 +150,9 @@ bind pvl_chest pvl_chest_checker u_pvl_chest_checker (
     .pass_done     (pass_done),
     .pilot_bin     (pilot_bin),
     .in_data       (in_data),
+    .in_header     (in_header),
+    .first_pilot   (s_first),
+    .frame_start   (train_bin && in_train1 && s_k == 9'd1),
     .m_valid       (m_valid),
     .m_k           (m_k),
     .m_first       (m_first),
