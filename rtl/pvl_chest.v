@@ -211,6 +211,8 @@ module pvl_chest #(
   wire [`PVL_STAG_W-1:0] latest_tag;
   // verilator lint_on UNUSEDSIGNAL
   wire ratio_match;
+  wire pilot_measure;
+  wire predict_start;
   wire measured_valid;
   wire [15:0] measured_gain_re;
   wire [15:0] measured_gain_im;
@@ -623,11 +625,14 @@ module pvl_chest #(
   end
 
   // Pilot estimate
+  assign pilot_measure = pilot_valid_reg[READ_LAT-1]
+      && (!pilot_header_reg[READ_LAT-1] || measure_header_reg);
+
   pvl_chest_pilot u_pilot (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .s_valid   (pilot_valid_reg[READ_LAT-1] && (!pilot_header_reg[READ_LAT-1] || measure_header_reg)),
+      .s_valid   (pilot_measure),
       .s_index   (k_pipe_reg[READ_LAT-1][8:5]),
       .s_negative(pilot_bits_reg[k_pipe_reg[READ_LAT-1][8:5]]),
       .s_y_re    (y_pipe_reg[READ_LAT-1][31:16]),
@@ -647,14 +652,14 @@ module pvl_chest #(
   // A header that follows the second training symbol by one symbol period
   // arrives before the second pass has written the pilot channel, so it
   // gets unity gain and the slope that the initial rate predicts.
+  assign predict_start = pilot_bin && in_header && s_first && !channel_written_reg;
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       predict_pipe_reg  <= {PREDICT_LAT{1'b0}};
       predict_valid_reg <= 1'b0;
     end else begin
-      predict_pipe_reg  <= {
-        predict_pipe_reg[PREDICT_LAT-2:0], pilot_bin && in_header && s_first && !channel_written_reg
-      };
+      predict_pipe_reg  <= {predict_pipe_reg[PREDICT_LAT-2:0], predict_start};
       predict_valid_reg <= predict_pipe_reg[PREDICT_LAT-1];
     end
   end

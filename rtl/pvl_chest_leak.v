@@ -7,7 +7,7 @@ module pvl_chest_leak (
     output wire [23:0] m_t_im
 );
 
-`include "pvl_chest_leak_coeffs.vh"
+  `include "pvl_chest_leak_coeffs.vh"
 
   localparam SOURCE_W = 15;
   localparam LINE = 2 * LEAK_HALF + 1;

@@ -87,9 +87,9 @@ module pvl_chest_mac2 #(
   end
 
   // Join the halves, shift and saturate
-  assign high_sum = high_reg + {{(HIGH_W - 3) {low_reg[LOW_W+2]}}, low_reg[LOW_W+2:LOW_W]};
-  assign full_sum = {high_sum, low_reg[LOW_W-1:0]};
-  assign shifted  = full_sum[FULL_W-1:SHIFT];
+  assign high_sum       = high_reg + {{(HIGH_W - 3) {low_reg[LOW_W+2]}}, low_reg[LOW_W+2:LOW_W]};
+  assign full_sum       = {high_sum, low_reg[LOW_W-1:0]};
+  assign shifted        = full_sum[FULL_W-1:SHIFT];
 
   // Test the range by the bits above the result, to avoid wide compares
   assign extended       = {shifted[SHIFTED_W-1], shifted};

@@ -50,90 +50,90 @@ module pvl_chest_pass #(
   localparam HOLD_LAT = STAGE_LS - STAGE_KERNEL;
 
   // Issue state
-  reg                          busy_reg;
-  reg         [  `PVL_K_W-1:0] issue_k_reg;
-  reg         [           8:0] lfsr_reg;
-  reg         [     COUNT_W:0] write_count_reg;
-  reg         [          15:0] pilot_or_reg;
+  reg                            busy_reg;
+  reg         [    `PVL_K_W-1:0] issue_k_reg;
+  reg         [             8:0] lfsr_reg;
+  reg         [       COUNT_W:0] write_count_reg;
+  reg         [            15:0] pilot_or_reg;
 
   // Front pipeline
-  reg         [ FRONT_LAT-1:0] front_valid_reg;
-  reg         [  `PVL_K_W-1:0] front_k_reg           [0:STAGE_SOURCE-1];
+  reg         [   FRONT_LAT-1:0] front_valid_reg;
+  reg         [    `PVL_K_W-1:0] front_k_reg         [          0:STAGE_SOURCE-1];
   reg         [STAGE_SOURCE-1:0] front_negative_reg;
   reg         [STAGE_SOURCE-1:0] front_active_reg;
   // Angles wrap modulo 2^16, so the high product bits and the rounding
   // bits below the result are not used.
   // verilator lint_off UNUSEDSIGNAL
-  reg signed  [ PRODUCT_W-1:0] product1_reg;
-  reg signed  [ PRODUCT_W-1:0] product2_reg;
-  reg signed  [ PRODUCT_W-1:0] product1_hold_reg;
-  reg signed  [ PRODUCT_W-1:0] product2_hold_reg;
-  reg signed  [ PRODUCT_W-1:0] restore_product_reg;
-  reg signed  [ PRODUCT_W-1:0] restore_hold_reg;
-  wire        [          33:0] drift_product;
-  wire        [          32:0] source_product_re;
-  wire        [          32:0] source_product_im;
+  reg signed  [   PRODUCT_W-1:0] product1_reg;
+  reg signed  [   PRODUCT_W-1:0] product2_reg;
+  reg signed  [   PRODUCT_W-1:0] product1_hold_reg;
+  reg signed  [   PRODUCT_W-1:0] product2_hold_reg;
+  reg signed  [   PRODUCT_W-1:0] restore_product_reg;
+  reg signed  [   PRODUCT_W-1:0] restore_hold_reg;
+  wire        [            33:0] drift_product;
+  wire        [            32:0] source_product_re;
+  wire        [            32:0] source_product_im;
   // verilator lint_on UNUSEDSIGNAL
-  reg         [          31:0] y1_reg;
-  reg         [          31:0] y2_reg;
-  reg         [          31:0] y1_delay_reg          [0:ROTATE_LAT];
-  reg         [          31:0] y2_hold_reg;
-  reg         [          15:0] phase1_reg            [0:STAGE_SOURCE-STAGE_PHASE];
-  reg         [          15:0] phase21_reg;
-  reg signed  [          16:0] sum_re_reg            [0:MULT_LAT+1];
-  reg signed  [          16:0] sum_im_reg            [0:MULT_LAT+1];
-  reg signed  [          16:0] diff_re_reg;
-  reg signed  [          16:0] diff_im_reg;
-  reg signed  [          15:0] drift_reg;
-  reg signed  [          14:0] source_re_reg;
-  reg signed  [          14:0] source_im_reg;
+  reg         [            31:0] y1_reg;
+  reg         [            31:0] y2_reg;
+  reg         [            31:0] y1_delay_reg        [              0:ROTATE_LAT];
+  reg         [            31:0] y2_hold_reg;
+  reg         [            15:0] phase1_reg          [0:STAGE_SOURCE-STAGE_PHASE];
+  reg         [            15:0] phase21_reg;
+  reg signed  [            16:0] sum_re_reg          [              0:MULT_LAT+1];
+  reg signed  [            16:0] sum_im_reg          [              0:MULT_LAT+1];
+  reg signed  [            16:0] diff_re_reg;
+  reg signed  [            16:0] diff_im_reg;
+  reg signed  [            15:0] drift_reg;
+  reg signed  [            14:0] source_re_reg;
+  reg signed  [            14:0] source_im_reg;
   reg         [DELAY_ADDR_W-1:0] delay_write_reg;
 
   // Kernel and slope removal
-  reg         [  `PVL_K_W-1:0] hold_k_reg            [0:HOLD_LAT-1];
-  reg         [  HOLD_LAT-1:0] hold_negative_reg;
-  reg         [  HOLD_LAT-1:0] hold_active_reg;
-  reg         [          15:0] hold_noise_reg        [0:HOLD_LAT-1];
-  reg         [          15:0] corrected_phase_reg;
-  reg signed  [          17:0] corrected_re_reg;
-  reg signed  [          17:0] corrected_im_reg;
-  reg signed  [          15:0] ls_re_reg;
-  reg signed  [          15:0] ls_im_reg;
-  reg                          advance_reg;
+  reg         [    `PVL_K_W-1:0] hold_k_reg          [              0:HOLD_LAT-1];
+  reg         [    HOLD_LAT-1:0] hold_negative_reg;
+  reg         [    HOLD_LAT-1:0] hold_active_reg;
+  reg         [            15:0] hold_noise_reg      [              0:HOLD_LAT-1];
+  reg         [            15:0] corrected_phase_reg;
+  reg signed  [            17:0] corrected_re_reg;
+  reg signed  [            17:0] corrected_im_reg;
+  reg signed  [            15:0] ls_re_reg;
+  reg signed  [            15:0] ls_im_reg;
+  reg                            advance_reg;
 
   // Back pipeline
-  reg         [  BACK_LAT-1:0] back_valid_reg;
-  reg         [  `PVL_K_W-1:0] back_k_reg            [ 0:BACK_LAT-1];
-  reg         [          15:0] back_noise_reg        [ 0:BACK_LAT-1];
-  reg         [          15:0] smooth_re_reg         [           0:2];
-  reg         [          15:0] smooth_im_reg         [           0:2];
-  reg         [          15:0] restore_phase_reg;
+  reg         [    BACK_LAT-1:0] back_valid_reg;
+  reg         [    `PVL_K_W-1:0] back_k_reg          [              0:BACK_LAT-1];
+  reg         [            15:0] back_noise_reg      [              0:BACK_LAT-1];
+  reg         [            15:0] smooth_re_reg       [                       0:2];
+  reg         [            15:0] smooth_im_reg       [                       0:2];
+  reg         [            15:0] restore_phase_reg;
 
-  wire        [          15:0] y2_align_re;
-  wire        [          15:0] y2_align_im;
-  wire        [          15:0] noise;
-  wire        [          23:0] kernel_re;
-  wire        [          23:0] kernel_im;
-  wire        [   DELAY_W-1:0] delay_in;
-  wire        [   DELAY_W-1:0] delay_out;
-  wire signed [          16:0] delayed_sum_re;
-  wire signed [          16:0] delayed_sum_im;
-  wire        [          15:0] delayed_phase;
-  wire        [          16:0] slope_free_re;
-  wire        [          16:0] slope_free_im;
-  wire                         smooth_in_valid;
-  wire                         smooth_advance;
-  wire                         smooth_valid;
-  wire        [  `PVL_K_W-1:0] smooth_k;
-  wire        [          15:0] smooth_re;
-  wire        [          15:0] smooth_im;
-  wire        [          15:0] smooth_noise;
-  wire        [          15:0] restored_re;
-  wire        [          15:0] restored_im;
-  wire                         issue;
-  wire                         issue_active;
-  wire                         write_pilot;
-  integer                      stage;
+  wire        [            15:0] y2_align_re;
+  wire        [            15:0] y2_align_im;
+  wire        [            15:0] noise;
+  wire        [            23:0] kernel_re;
+  wire        [            23:0] kernel_im;
+  wire        [     DELAY_W-1:0] delay_in;
+  wire        [     DELAY_W-1:0] delay_out;
+  wire signed [            16:0] delayed_sum_re;
+  wire signed [            16:0] delayed_sum_im;
+  wire        [            15:0] delayed_phase;
+  wire        [            16:0] slope_free_re;
+  wire        [            16:0] slope_free_im;
+  wire                           smooth_in_valid;
+  wire                           smooth_advance;
+  wire                           smooth_valid;
+  wire        [    `PVL_K_W-1:0] smooth_k;
+  wire        [            15:0] smooth_re;
+  wire        [            15:0] smooth_im;
+  wire        [            15:0] smooth_noise;
+  wire        [            15:0] restored_re;
+  wire        [            15:0] restored_im;
+  wire                           issue;
+  wire                           issue_active;
+  wire                           write_pilot;
+  integer                        stage;
 
   // Saturate to 15, 16 and 18 bits
   function signed [14:0] sat15;
@@ -328,7 +328,12 @@ module pvl_chest_pass #(
   );
 
   always @(posedge clk) begin
-    drift_reg <= sat16($signed({{2{drift_product[33]}}, drift_product[33:12]}) + $signed({23'd0, drift_product[11]}));
+    drift_reg <= sat16(
+        $signed(
+            {{2{drift_product[33]}}, drift_product[33:12]}
+        ) + $signed(
+            {23'd0, drift_product[11]})
+    );
   end
 
   // Leakage sources
@@ -358,10 +363,18 @@ module pvl_chest_pass #(
 
   always @(posedge clk) begin
     if (front_valid_reg[STAGE_SOURCE-2]) begin
-      source_re_reg <= sat15($signed({{8{source_product_re[32]}}, source_product_re[32:17]})
-          + $signed({23'd0, source_product_re[16]}));
-      source_im_reg <= sat15($signed({{8{source_product_im[32]}}, source_product_im[32:17]})
-          + $signed({23'd0, source_product_im[16]}));
+      source_re_reg <= sat15(
+          $signed(
+              {{8{source_product_re[32]}}, source_product_re[32:17]}
+          ) + $signed(
+              {23'd0, source_product_re[16]})
+      );
+      source_im_reg <= sat15(
+          $signed(
+              {{8{source_product_im[32]}}, source_product_im[32:17]}
+          ) + $signed(
+              {23'd0, source_product_im[16]})
+      );
     end else begin
       source_re_reg <= 15'sd0;
       source_im_reg <= 15'sd0;
@@ -411,10 +424,22 @@ module pvl_chest_pass #(
 
   // Subtract the leakage
   always @(posedge clk) begin
-    corrected_re_reg <= sat18($signed({{7{delayed_sum_re[16]}}, delayed_sum_re})
-        + ($signed(kernel_re) >>> 1) + $signed({23'd0, kernel_re[0]}));
-    corrected_im_reg <= sat18($signed({{7{delayed_sum_im[16]}}, delayed_sum_im})
-        + ($signed(kernel_im) >>> 1) + $signed({23'd0, kernel_im[0]}));
+    corrected_re_reg <= sat18(
+        $signed(
+            {{7{delayed_sum_re[16]}}, delayed_sum_re}
+        ) + ($signed(
+            kernel_re
+        ) >>> 1) + $signed(
+            {23'd0, kernel_re[0]})
+    );
+    corrected_im_reg <= sat18(
+        $signed(
+            {{7{delayed_sum_im[16]}}, delayed_sum_im}
+        ) + ($signed(
+            kernel_im
+        ) >>> 1) + $signed(
+            {23'd0, kernel_im[0]})
+    );
     corrected_phase_reg <= delayed_phase;
   end
 
@@ -477,21 +502,21 @@ module pvl_chest_pass #(
   end
 
   pvl_chest_smooth u_smooth (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (flush),
-      .width  (s_width),
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .width    (s_width),
       .s_advance(smooth_advance),
-      .s_valid(smooth_in_valid),
-      .s_k    (hold_k_reg[HOLD_LAT-1]),
-      .s_h_re (ls_re_reg),
-      .s_h_im (ls_im_reg),
-      .s_noise(hold_noise_reg[HOLD_LAT-1]),
-      .m_valid(smooth_valid),
-      .m_k    (smooth_k),
-      .m_h_re (smooth_re),
-      .m_h_im (smooth_im),
-      .m_noise(smooth_noise)
+      .s_valid  (smooth_in_valid),
+      .s_k      (hold_k_reg[HOLD_LAT-1]),
+      .s_h_re   (ls_re_reg),
+      .s_h_im   (ls_im_reg),
+      .s_noise  (hold_noise_reg[HOLD_LAT-1]),
+      .m_valid  (smooth_valid),
+      .m_k      (smooth_k),
+      .m_h_re   (smooth_re),
+      .m_h_im   (smooth_im),
+      .m_noise  (smooth_noise)
   );
 
   // Restore the slope of the first symbol

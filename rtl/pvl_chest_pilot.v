@@ -53,7 +53,7 @@ module pvl_chest_pilot (
   reg         [             1+MAC_LAT:0] input_pipe_reg;
   reg         [               MAC_LAT:0] last_pipe_reg;
   reg         [             MAC_LAT-1:0] diff_pipe_reg;
-  reg         [                     3:0] index_pipe_reg      [0:MAC_LAT+1];
+  reg         [                     3:0] index_pipe_reg   [0:MAC_LAT+1];
   reg         [ISSUE_LAT+ROTATE_LAT-1:0] rotate_pipe_reg;
   reg                                    clear_reg;
   reg                                    angle_start_reg;
@@ -67,12 +67,12 @@ module pvl_chest_pilot (
   reg signed  [                    15:0] h_im_reg;
   reg signed  [                    15:0] zn_re_reg;
   reg signed  [                    15:0] zn_im_reg;
-  reg         [                    31:0] zn_store_reg        [ 0:PILOTS-1];
+  reg         [                    31:0] zn_store_reg     [ 0:PILOTS-1];
   reg         [                    15:0] angle_reg;
-  reg signed  [                    25:0] phase_product_reg   [  0:LANES-1];
-  reg signed  [                    25:0] phase_hold_reg      [  0:LANES-1];
-  reg         [                    15:0] phase_reg           [  0:LANES-1];
-  reg         [                    31:0] issue_value_reg     [  0:LANES-1] [0:ISSUE_LAT-1];
+  reg signed  [                    25:0] phase_product_reg[  0:LANES-1];
+  reg signed  [                    25:0] phase_hold_reg   [  0:LANES-1];
+  reg         [                    15:0] phase_reg        [  0:LANES-1];
+  reg         [                    31:0] issue_value_reg  [  0:LANES-1] [0:ISSUE_LAT-1];
   reg signed  [          GAIN_SUM_W-1:0] gain_sum_re_reg;
   reg signed  [          GAIN_SUM_W-1:0] gain_sum_im_reg;
   reg         [            LENGTH_W-1:0] power_shift_reg;
@@ -105,8 +105,8 @@ module pvl_chest_pilot (
   wire signed [               SUM_W-1:0] power_sum;
   wire                                   angle_valid;
   wire        [                    15:0] angle;
-  wire        [                    15:0] rotated_re          [  0:LANES-1];
-  wire        [                    15:0] rotated_im          [  0:LANES-1];
+  wire        [                    15:0] rotated_re       [  0:LANES-1];
+  wire        [                    15:0] rotated_im       [  0:LANES-1];
   wire                                   recip_valid;
   wire        [                    15:0] recip;
   wire        [                     4:0] recip_shift;
