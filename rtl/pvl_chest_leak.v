@@ -27,8 +27,8 @@ module pvl_chest_leak (
   reg signed [PAIR_W-1:0] pair_im_reg[1:LEAK_HALF];
   // Bits below the rounding position only decide the rounding.
   // verilator lint_off UNUSEDSIGNAL
-  reg signed [PRODUCT_W-1:0] product_re_reg[1:LEAK_HALF];
-  reg signed [PRODUCT_W-1:0] product_im_reg[1:LEAK_HALF];
+  reg signed [PRODUCT_W-1:0] product_re[1:LEAK_HALF];
+  reg signed [PRODUCT_W-1:0] product_im[1:LEAK_HALF];
   // verilator lint_on UNUSEDSIGNAL
   reg signed [TAP_W-1:0] tap_re_reg[1:LEAK_HALF];
   reg signed [TAP_W-1:0] tap_im_reg[1:LEAK_HALF];
@@ -67,14 +67,21 @@ module pvl_chest_leak (
   end
 
   // Weight each pair and round to half an LSB of the sum
+  // The coefficients are constants of at most 13 bits, so each product is a
+  // short shift-and-add and shares its clock with the rounding.
+  always @(*) begin
+    for (tap = 1; tap <= LEAK_HALF; tap = tap + 1) begin
+      product_re[tap] = pair_re_reg[tap] * $signed({1'b0, leak_coefficient(tap)});
+      product_im[tap] = pair_im_reg[tap] * $signed({1'b0, leak_coefficient(tap)});
+    end
+  end
+
   always @(posedge clk) begin
     for (tap = 1; tap <= LEAK_HALF; tap = tap + 1) begin
-      product_re_reg[tap] <= pair_re_reg[tap] * $signed({1'b0, leak_coefficient(tap)});
-      product_im_reg[tap] <= pair_im_reg[tap] * $signed({1'b0, leak_coefficient(tap)});
-      tap_re_reg[tap] <= product_re_reg[tap][PRODUCT_W-1:12]
-          + {{(TAP_W - 1) {1'b0}}, product_re_reg[tap][11]};
-      tap_im_reg[tap] <= product_im_reg[tap][PRODUCT_W-1:12]
-          + {{(TAP_W - 1) {1'b0}}, product_im_reg[tap][11]};
+      tap_re_reg[tap] <= product_re[tap][PRODUCT_W-1:12]
+          + {{(TAP_W - 1) {1'b0}}, product_re[tap][11]};
+      tap_im_reg[tap] <= product_im[tap][PRODUCT_W-1:12]
+          + {{(TAP_W - 1) {1'b0}}, product_im[tap][11]};
     end
   end
 

@@ -31,7 +31,7 @@ module pvl_chest_pass #(
   localparam ROTATE_LAT = 7;
   localparam WIDE_ROTATE_LAT = 8;
   localparam MULT_LAT = 3;
-  localparam LEAK_LAT = 106;
+  localparam LEAK_LAT = 105;
   localparam BACK_LAT = 3 + ROTATE_LAT;
   localparam PRODUCT_W = 26;
   // Stages counted in clocks from the issue of a bin

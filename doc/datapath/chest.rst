@@ -436,14 +436,14 @@ bin in to bin out                           3
 last pilot bin to ``pg_valid`` (measured)   59
 first pilot bin to ``pg_valid`` (predicted) 6
 last TRAIN2 bin to ``sco_init_valid``       64
-last TRAIN2 bin to channel RAM written      733 (DCO), 740 (ACO)
+last TRAIN2 bin to channel RAM written      732 (DCO), 739 (ACO)
 ``hdr_done`` to ``fine_valid``              586 (header passed), 2 (header
                                             failed)
 ==========================================  ============================
 
 In the receiver the header's first pilot bin comes about 1450 clocks after
 the last TRAIN2 bin, so the second pass ends some 700 clocks before it. The
-leakage kernel and the wide rotation add 118 clocks to the pass, and the
+leakage kernel and the wide rotation add 117 clocks to the pass, and the
 ACO build now reads every bin as well. A ``flush`` returns the estimator to
 idle and abandons any pass in progress. The RAM contents are kept.
 
