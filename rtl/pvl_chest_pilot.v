@@ -14,6 +14,7 @@ module pvl_chest_pilot (
     input  wire [15:0] s_h_im,
     input  wire [ 5:0] s_scale,
     input  wire [15:0] s_bulk,
+    input  wire [15:0] s_ratio,
     output reg         m_valid,
     output reg  [15:0] m_gain_re,
     output reg  [15:0] m_gain_im,
@@ -22,7 +23,7 @@ module pvl_chest_pilot (
 
   localparam PILOTS = `PVL_NUM_PILOTS;
   localparam MAC_LAT = 4;
-  localparam ROTATE_LAT = 6;
+  localparam ROTATE_LAT = 7;
   localparam Z_W = 33;
   localparam SUM_W = 40;
   localparam GAIN_SUM_W = 20;
@@ -32,8 +33,12 @@ module pvl_chest_pilot (
   localparam LANES = 2;
   localparam ISSUE_LAT = 3;
   localparam [3:0] LAST_INDEX = 4'd15;
-  localparam [3:0] LAST_STEP = 4'd7;
+  // Pilots 14 and 15 carry the largest interpolation error of the
+  // resampler, so the gain and the slope use pilots 0 to 13 only
+  localparam [3:0] GAIN_PILOTS = 4'd14;
+  localparam [3:0] LAST_STEP = GAIN_PILOTS / 2 - 1;
   localparam [4:0] ROTATE_DRAIN = ISSUE_LAT + ROTATE_LAT;
+  localparam RATIO_LAT = 8;
 
   // Control state
   localparam [2:0] STATE_COLLECT = 3'd0;
@@ -48,7 +53,7 @@ module pvl_chest_pilot (
   reg         [             1+MAC_LAT:0] input_pipe_reg;
   reg         [               MAC_LAT:0] last_pipe_reg;
   reg         [             MAC_LAT-1:0] diff_pipe_reg;
-  reg         [                     3:0] index_pipe_reg      [0:MAC_LAT+1];
+  reg         [                     3:0] index_pipe_reg   [0:MAC_LAT+1];
   reg         [ISSUE_LAT+ROTATE_LAT-1:0] rotate_pipe_reg;
   reg                                    clear_reg;
   reg                                    angle_start_reg;
@@ -62,27 +67,33 @@ module pvl_chest_pilot (
   reg signed  [                    15:0] h_im_reg;
   reg signed  [                    15:0] zn_re_reg;
   reg signed  [                    15:0] zn_im_reg;
-  reg         [                    31:0] zn_store_reg        [ 0:PILOTS-1];
+  reg         [                    31:0] zn_store_reg     [ 0:PILOTS-1];
   reg         [                    15:0] angle_reg;
-  reg signed  [                    25:0] phase_product_reg   [  0:LANES-1];
-  reg signed  [                    25:0] phase_hold_reg      [  0:LANES-1];
-  reg         [                    15:0] phase_reg           [  0:LANES-1];
-  reg         [                    31:0] issue_value_reg     [  0:LANES-1] [0:ISSUE_LAT-1];
+  reg signed  [                    25:0] phase_product_reg[  0:LANES-1];
+  reg signed  [                    25:0] phase_hold_reg   [  0:LANES-1];
+  reg         [                    15:0] phase_reg        [  0:LANES-1];
+  reg         [                    31:0] issue_value_reg  [  0:LANES-1] [0:ISSUE_LAT-1];
   reg signed  [          GAIN_SUM_W-1:0] gain_sum_re_reg;
   reg signed  [          GAIN_SUM_W-1:0] gain_sum_im_reg;
   reg         [            LENGTH_W-1:0] power_shift_reg;
   reg                                    power_zero_reg;
   reg         [                    15:0] recip_reg;
   reg signed  [            LENGTH_W+1:0] gain_shift_reg;
-  reg signed  [      GAIN_PRODUCT_W-1:0] gain_product_re_reg;
-  reg signed  [      GAIN_PRODUCT_W-1:0] gain_product_im_reg;
-  reg signed  [      GAIN_PRODUCT_W-1:0] gain_hold_re_reg;
-  reg signed  [      GAIN_PRODUCT_W-1:0] gain_hold_im_reg;
+  wire signed [      GAIN_PRODUCT_W-1:0] gain_product_re;
+  wire signed [      GAIN_PRODUCT_W-1:0] gain_product_im;
   reg signed  [                    17:0] gain_half_re_reg;
   reg signed  [                    17:0] gain_half_im_reg;
   reg         [                    15:0] bulk_reg;
   reg                                    gain_zero_reg;
-  reg                                    recip_issue_reg;
+  reg         [                    15:0] ratio_reg;
+  reg         [                    23:0] power_value_reg;
+  reg         [                    24:0] scaled_low_reg;
+  reg         [                     1:0] scaled_high_reg;
+  reg         [                    25:0] scaled_reg;
+  reg         [                    25:0] scaled_hold_reg;
+  reg         [                     1:0] ratio_shift_reg;
+  reg                                    scaled_zero_reg;
+  reg         [           RATIO_LAT-1:0] recip_delay_reg;
 
   wire        [                 Z_W-1:0] z_re;
   wire        [                 Z_W-1:0] z_im;
@@ -94,17 +105,23 @@ module pvl_chest_pilot (
   wire signed [               SUM_W-1:0] power_sum;
   wire                                   angle_valid;
   wire        [                    15:0] angle;
-  wire        [                    15:0] rotated_re          [  0:LANES-1];
-  wire        [                    15:0] rotated_im          [  0:LANES-1];
+  wire        [                    15:0] rotated_re       [  0:LANES-1];
+  wire        [                    15:0] rotated_im       [  0:LANES-1];
   wire                                   recip_valid;
   wire        [                    15:0] recip;
   wire        [                     4:0] recip_shift;
   wire                                   recip_zero;
   wire signed [                    19:0] slope_wide;
-  wire        [                    31:0] partner;
+  reg         [                    31:0] partner_reg;
   // The power shift leaves at most 24 significant bits.
   // verilator lint_off UNUSEDSIGNAL
   wire        [               SUM_W-1:0] power_shifted;
+  // verilator lint_on UNUSEDSIGNAL
+  // The product fits 26 bits after the rounding shift, and the low
+  // bits only decide the rounding.
+  // verilator lint_off UNUSEDSIGNAL
+  wire        [                    39:0] ratio_product;
+  wire        [                    25:0] recip_wide;
   // verilator lint_on UNUSEDSIGNAL
   wire        [                    23:0] recip_value;
   wire        [                    15:0] partner_re;
@@ -127,9 +144,9 @@ module pvl_chest_pilot (
     reg signed [Z_W-1:0] shifted;
     begin
       shifted = $signed(value) >>> shift;
-      if (shifted > 32767) shift_sat16 = 16'h7FFF;
-      else if (shifted < -32768) shift_sat16 = 16'h8000;
-      else shift_sat16 = shifted[15:0];
+      if ((&shifted[Z_W-1:15]) || !(|shifted[Z_W-1:15])) shift_sat16 = shifted[15:0];
+      else if (shifted[Z_W-1]) shift_sat16 = 16'h8000;
+      else shift_sat16 = 16'h7FFF;
     end
   endfunction
 
@@ -140,9 +157,10 @@ module pvl_chest_pilot (
     reg signed [GAIN_PRODUCT_W-1:0] shifted;
     begin
       shifted = $signed(value) >>> (shift - 1'b1);
-      if (shifted > 131071) shift_clamp18 = 18'h1FFFF;
-      else if (shifted < -131072) shift_clamp18 = 18'h20000;
-      else shift_clamp18 = shifted[17:0];
+      if ((&shifted[GAIN_PRODUCT_W-1:17]) || !(|shifted[GAIN_PRODUCT_W-1:17]))
+        shift_clamp18 = shifted[17:0];
+      else if (shifted[GAIN_PRODUCT_W-1]) shift_clamp18 = 18'h20000;
+      else shift_clamp18 = 18'h1FFFF;
     end
   endfunction
 
@@ -168,11 +186,15 @@ module pvl_chest_pilot (
   endfunction
 
   // Apply the pilot value
+  // Load only with a pilot, so synthesis keeps these registers apart from
+  // the forwarded channel, whose fan-out would slow the products.
   always @(posedge clk) begin
-    y_re_reg <= s_negative ? negate_sat(s_y_re) : s_y_re;
-    y_im_reg <= s_negative ? negate_sat(s_y_im) : s_y_im;
-    h_re_reg <= s_h_re;
-    h_im_reg <= s_h_im;
+    if (s_valid) begin
+      y_re_reg <= s_negative ? negate_sat(s_y_re) : s_y_re;
+      y_im_reg <= s_negative ? negate_sat(s_y_im) : s_y_im;
+      h_re_reg <= s_h_re;
+      h_im_reg <= s_h_im;
+    end
   end
 
   // Pilot against the channel
@@ -222,7 +244,7 @@ module pvl_chest_pilot (
   ) u_power_sum (
       .clk     (clk),
       .clear   (clear_reg),
-      .add     (input_pipe_reg[MAC_LAT]),
+      .add     (input_pipe_reg[MAC_LAT] && (index_pipe_reg[MAC_LAT] < GAIN_PILOTS)),
       .subtract(1'b0),
       .value   (power),
       .sum     (power_sum)
@@ -240,9 +262,13 @@ module pvl_chest_pilot (
   end
 
   // Phase differences eight pilots apart
-  assign partner    = zn_store_reg[index_pipe_reg[MAC_LAT+1]-4'd8];
-  assign partner_re = partner[31:16];
-  assign partner_im = partner[15:0];
+  // Read the partner a clock ahead, as it was stored eight pilots earlier
+  always @(posedge clk) begin
+    partner_reg <= zn_store_reg[index_pipe_reg[MAC_LAT]-4'd8];
+  end
+
+  assign partner_re = partner_reg[31:16];
+  assign partner_im = partner_reg[15:0];
 
   pvl_chest_mac2 #(
       .SUBTRACT(0),
@@ -334,7 +360,9 @@ module pvl_chest_pilot (
       input_pipe_reg <= {input_pipe_reg[MAC_LAT:0], s_valid};
       last_pipe_reg <= {last_pipe_reg[MAC_LAT-1:0], s_valid && (s_index == LAST_INDEX)};
       diff_pipe_reg <= {
-        diff_pipe_reg[MAC_LAT-2:0], input_pipe_reg[MAC_LAT+1] && index_pipe_reg[MAC_LAT+1][3]
+        diff_pipe_reg[MAC_LAT-2:0],
+        input_pipe_reg[MAC_LAT+1] && (index_pipe_reg[MAC_LAT+1] >= 4'd8)
+            && (index_pipe_reg[MAC_LAT+1] < GAIN_PILOTS)
       };
       angle_start_reg <= 1'b0;
       recip_start_reg <= 1'b0;
@@ -414,7 +442,9 @@ module pvl_chest_pilot (
   genvar rotate_lane;
   generate
     for (rotate_lane = 0; rotate_lane < LANES; rotate_lane = rotate_lane + 1) begin : g_lane
-      pvl_chest_rotate u_rotate (
+      pvl_chest_rotate #(
+          .RETIME(1)
+      ) u_rotate (
           .clk    (clk),
           .s_angle(phase_reg[rotate_lane]),
           .s_re   (issue_value_reg[rotate_lane][ISSUE_LAT-1][31:16]),
@@ -437,20 +467,50 @@ module pvl_chest_pilot (
     end
   end
 
-  // Reciprocal of the pilot channel power
+  // Scale the pilot channel power by the clip ratio
   always @(posedge clk) begin
     if (recip_start_reg) begin
       power_shift_reg <= (bit_length40(power_sum) > 24) ? bit_length40(power_sum) - 6'd24 : 6'd0;
       power_zero_reg  <= (power_sum == {SUM_W{1'b0}});
+      ratio_reg       <= s_ratio;
     end
   end
 
   assign power_shifted = power_sum >> power_shift_reg;
-  assign recip_value   = power_zero_reg ? 24'd1 : power_shifted[23:0];
 
   always @(posedge clk) begin
-    if (!rst_n || flush) recip_issue_reg <= 1'b0;
-    else recip_issue_reg <= recip_start_reg;
+    power_value_reg <= power_shifted[23:0];
+  end
+
+  pvl_mult #(
+      .A_W   (24),
+      .B_W   (16),
+      .SIGNED(0),
+      .STAGES(3)
+  ) u_ratio (
+      .clk    (clk),
+      .a      (power_value_reg),
+      .b      (ratio_reg),
+      .product(ratio_product)
+  );
+
+  // Round by 14 bits, carrying into the top bits a clock later
+  always @(posedge clk) begin
+    scaled_low_reg  <= {1'b0, ratio_product[37:14]} + {24'd0, ratio_product[13]};
+    scaled_high_reg <= ratio_product[39:38];
+    scaled_reg      <= {scaled_high_reg + {1'b0, scaled_low_reg[24]}, scaled_low_reg[23:0]};
+    ratio_shift_reg <= scaled_reg[25] ? 2'd2 : {1'b0, scaled_reg[24]};
+    scaled_zero_reg <= power_zero_reg || (scaled_reg == 26'd0);
+    scaled_hold_reg <= scaled_reg;
+  end
+
+  assign recip_wide  = scaled_hold_reg >> ratio_shift_reg;
+  assign recip_value = scaled_zero_reg ? 24'd1 : recip_wide[23:0];
+
+  // Reciprocal of the scaled power
+  always @(posedge clk) begin
+    if (!rst_n || flush) recip_delay_reg <= {RATIO_LAT{1'b0}};
+    else recip_delay_reg <= {recip_delay_reg[RATIO_LAT-2:0], recip_start_reg};
   end
 
   pvl_recip #(
@@ -458,9 +518,9 @@ module pvl_chest_pilot (
   ) u_recip (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(recip_issue_reg),
+      .s_valid(recip_delay_reg[RATIO_LAT-1]),
       .s_value(recip_value),
-      .s_tag  (power_zero_reg),
+      .s_tag  (scaled_zero_reg),
       .m_valid(recip_valid),
       .m_recip(recip),
       .m_shift(recip_shift),
@@ -474,6 +534,8 @@ module pvl_chest_pilot (
           {3'b000, recip_shift}
       ) + $signed(
           {2'b00, power_shift_reg}
+      ) + $signed(
+          {6'b000000, ratio_shift_reg}
       ) + 8'sd1 - $signed(
           {2'b00, s_scale}
       );
@@ -482,16 +544,36 @@ module pvl_chest_pilot (
   end
 
   // Scale the derotated sum to the gain
+  pvl_mult #(
+      .A_W   (GAIN_SUM_W),
+      .B_W   (RECIP_W),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_gain_re (
+      .clk    (clk),
+      .a      (gain_sum_re_reg),
+      .b      ({1'b0, recip_reg}),
+      .product(gain_product_re)
+  );
+
+  pvl_mult #(
+      .A_W   (GAIN_SUM_W),
+      .B_W   (RECIP_W),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_gain_im (
+      .clk    (clk),
+      .a      (gain_sum_im_reg),
+      .b      ({1'b0, recip_reg}),
+      .product(gain_product_im)
+  );
+
   always @(posedge clk) begin
-    gain_product_re_reg <= gain_sum_re_reg * $signed({1'b0, recip_reg});
-    gain_product_im_reg <= gain_sum_im_reg * $signed({1'b0, recip_reg});
-    gain_hold_re_reg <= gain_product_re_reg;
-    gain_hold_im_reg <= gain_product_im_reg;
     gain_half_re_reg <= shift_clamp18(
-        gain_hold_re_reg, (gain_shift_reg < 1) ? 8'd1 : gain_shift_reg
+        gain_product_re, (gain_shift_reg < 1) ? 8'd1 : gain_shift_reg
     );
     gain_half_im_reg <= shift_clamp18(
-        gain_hold_im_reg, (gain_shift_reg < 1) ? 8'd1 : gain_shift_reg
+        gain_product_im, (gain_shift_reg < 1) ? 8'd1 : gain_shift_reg
     );
   end
 

@@ -10,6 +10,9 @@ module pvl_chest_checker (
     input wire                pass_done,
     input wire                pilot_bin,
     input wire                in_data,
+    input wire                in_header,
+    input wire                first_pilot,
+    input wire                frame_start,
     input wire                m_valid,
     input wire [`PVL_K_W-1:0] m_k,
     input wire                m_first,
@@ -102,6 +105,23 @@ module pvl_chest_checker (
   assert property (pilot_bin && in_data |-> !pass_active_reg)
   else $error("pvl_chest: data pilots arrived before the second pass ended");
 
+  // Header pilots measured once the channel is written, predicted before
+  reg written_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) written_reg <= 1'b0;
+    else if (frame_start) written_reg <= 1'b0;
+    else if (pass_done) written_reg <= 1'b1;
+  end
+
+  a_header_predicted :
+  assert property (pilot_bin && in_header && first_pilot && !written_reg |-> ##6 pg_valid)
+  else $error("pvl_chest: no predicted header estimate 6 clocks after its first pilot");
+
+  a_header_measured :
+  assert property (pilot_bin && in_header && first_pilot && written_reg |-> ##1 (!pg_valid) [* 20])
+  else $error("pvl_chest: header estimate predicted although the channel was written");
+
   // Known values on every output
   a_known :
   assert property (m_valid |-> !$isunknown({m_h_re, m_h_im, m_noise}))
@@ -130,6 +150,9 @@ bind pvl_chest pvl_chest_checker u_pvl_chest_checker (
     .pass_done     (pass_done),
     .pilot_bin     (pilot_bin),
     .in_data       (in_data),
+    .in_header     (in_header),
+    .first_pilot   (s_first),
+    .frame_start   (train_bin && in_train1 && s_k == 9'd1),
     .m_valid       (m_valid),
     .m_k           (m_k),
     .m_first       (m_first),
@@ -147,4 +170,74 @@ bind pvl_chest pvl_chest_checker u_pvl_chest_checker (
     .sco_init_rate (sco_init_rate),
     .fine_valid    (fine_valid),
     .fine_offset   (fine_offset)
+);
+
+// Second-pass checker
+module pvl_chest_pass_checker (
+    input wire                clk,
+    input wire                rst_n,
+    input wire                flush,
+    input wire                s_start,
+    input wire                m_done,
+    input wire                issue,
+    input wire                bin_valid,
+    input wire [`PVL_K_W-1:0] bin_k,
+    input wire                smooth_in_valid,
+    input wire                smooth_advance,
+    input wire                ram_wr_en
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  // Bins leave the delay RAM in the order they were issued
+  a_bin_order :
+  assert property (bin_valid && $past(bin_valid) |-> bin_k == $past(bin_k) + 9'd1)
+  else $error("pvl_chest_pass: bin k=%0d after k=%0d at the kernel output", bin_k, $past(bin_k));
+
+  a_first_bin :
+  assert property (bin_valid && !$past(bin_valid) |-> bin_k == 9'd1)
+  else $error("pvl_chest_pass: first bin of a pass at the kernel output is k=%0d", bin_k);
+
+  // The smoothing window takes a bin only on an advance
+  a_smooth_advance :
+  assert property (smooth_in_valid |-> smooth_advance)
+  else $error("pvl_chest_pass: bin offered to the smoothing without an advance");
+
+  // Every bin is read once and every pass ends once
+  reg busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) busy_reg <= 1'b0;
+    else if (s_start) busy_reg <= 1'b1;
+    else if (m_done) busy_reg <= 1'b0;
+  end
+
+  a_done_once :
+  assert property (m_done |-> busy_reg)
+  else $error("pvl_chest_pass: end of a pass that was not started");
+
+  a_issue_in_pass :
+  assert property (issue |-> busy_reg)
+  else $error("pvl_chest_pass: RAM read outside a pass");
+
+  a_write_in_pass :
+  assert property (ram_wr_en |-> busy_reg)
+  else $error("pvl_chest_pass: channel RAM written outside a pass");
+
+endmodule
+
+bind pvl_chest_pass pvl_chest_pass_checker u_pvl_chest_pass_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .s_start        (s_start),
+    .m_done         (m_done),
+    .issue          (issue),
+    .bin_valid      (front_valid_reg[FRONT_LAT-1]),
+    .bin_k          (hold_k_reg[HOLD_LAT-1]),
+    .smooth_in_valid(smooth_in_valid),
+    .smooth_advance (smooth_advance),
+    .ram_wr_en      (ram_wr_en)
 );

@@ -112,6 +112,9 @@ each. In short: the frame-start target is missed, mostly at +/-100 ppm,
 the clipping-aware MMSE equalizer and the Bussgang
 terms are not built yet (the equalizer is zero-forcing), the training
 leakage subtraction is not built, the
+each. In short: the frame-start target is missed on the dispersive LED
+channel and at +/-100 ppm, the clipping-aware MMSE equalizer and the Bussgang
+terms are not built yet (the equalizer is zero-forcing), the
 register-file macro tiles do not route clean in the FFT's layout, and
 coverage, formal proofs, equivalence checks and the full layout have not been
 run. The test runner reports the listed failing tests as `KNOWN` and does
