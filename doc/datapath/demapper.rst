@@ -99,19 +99,29 @@ normalized units.
 Scaling
 ~~~~~~~
 
-The weight is formed once per bin from ``s_snr`` (Q10.6) and ``LLR_SCALE``
-(Q8.8):
+The weight is formed once per bin from ``s_snr`` (the SNR float, EXP and
+FRAC) and ``LLR_SCALE`` (Q8.8):
 
 ==================  ==========================================================
 Step                Value
 ==================  ==========================================================
-product             ``P = snr scale`` (32 bits unsigned)
+product             ``P = (2048 + FRAC) scale`` (28 bits unsigned), P = 0
+                    when EXP is 0
 normalization       ``z`` = leading zeros of P in 32 bits,
                     ``Pm = (P << z) >> 16``, with Pm = 0 and z = 0 when P is 0
 weight              ``K = (Pm GM) >> 16`` (0, or 2^14 to 2^16 - 1)
-shift               ``h = min(z + GE - 19, 38)``
+shift               ``h = z + GE - EXP - 6``
+limits              when h > 38, h = 38; when h < 8 and K is not 0,
+                    K = 65535 and h = 8
 LLR                 ``L = sat(rnd(K D, h))`` with sat to -127 to 127
 ==================  ==========================================================
+
+P is ``snr scale 2^(19 - EXP)``, so the LLR is ``snr scale 2^-8 D 2^(1-F)
+/ E`` within the rounding of K. Below h = 8 every nonzero D saturates
+(``|K D| >= 2^14 |D|``), and the limit keeps that result with a shift the
+lanes support. For an SNR float that equals a former Q10.6 value exactly,
+K and h are those of the Q10.6 weight (``P 2^(EXP - 13)`` is the former
+product), so the zero-forcing LLRs keep their meaning.
 
 The LLRs of a group are the I bits l = 0 to mI - 1 followed by the Q bits
 l = 0 to mQ - 1. LLR i of the group is in ``m_llrs[8i+7:8i]`` and unused

@@ -8,11 +8,36 @@ that scales the LLRs. The transmitter's scale is carried by H, because the
 training BPSK has unit energy, so the output lies on the normalized
 constellation of the interface specification.
 
-This release is zero-forcing. The MMSE weight, the Bussgang attenuation
-and the clipping-noise terms (``MMSE_EN``, ``CLIP_LEVELS``, ``BIAS``,
-``mv_mean`` and ``mv_var``) are not built yet. The datapath has the places
-for them: the weight enters where ``|Heff|^2`` is inverted and the clipping
-noise where the noise is inverted.
+The transmitter clips its drive at both rails (at zero and at the upper
+rail in the ACO build), and the clipping noise passes through the channel
+while the additive noise does not. A data bin is
+
+``Y = Hc (alpha X + C) + N``
+
+where Hc is the channel from the normalized constellation to the FFT
+output, alpha the Bussgang attenuation of the symbol and C its clipping
+noise. The channel estimate carries the training symbols' own attenuation,
+so the clip unit (``pvl_eq_clip``) computes the ratio
+``rho = alpha_data / alpha_train`` of every data symbol and the equalizer
+uses ``Heff = rho G H``, which is ``alpha Hc`` for that symbol.
+
+With one tap per subcarrier the MMSE weight is the zero-forcing weight
+multiplied by a real factor ``snr / (1 + snr)``. The demapper and the EVM
+take the output with that bias removed, which is ``Y / Heff`` in both
+modes. ``EQ_CTRL.MMSE_EN`` therefore changes the output point only through
+rho, and changes the effective SNR through the clipping-noise term and the
+channel-estimation term:
+
+``snr = 1 / (kq + 16 nt / |Heff|^2)``
+
+with ``kq = kc / alpha^2`` the clipping noise of the symbol relative to
+its attenuated signal and nt the noise n of the bin (``s_noise``, the noise
+variance of Y divided by 16) with the estimation error added. With
+``MMSE_EN`` clear, rho is 1, kq is 0 and nt is n, so the SNR is
+``|Heff|^2 / (16 n)`` as in the zero-forcing release. ``MMSE_EN`` and the
+clip fields are read from the configuration of the tag's epoch
+(``cfg_new`` when the epoch equals ``cfg_epoch``, else ``cfg_old``). The
+Farrow interpolation error is not part of the SNR in this release.
 
 Per-symbol values
 ~~~~~~~~~~~~~~~~~
@@ -20,6 +45,12 @@ Per-symbol values
 ``pg_gain`` (G, Q2.14) and ``pg_slope`` are captured at ``pg_valid`` and
 take effect at the next bin with ``s_first``. That bin and every later bin
 of the symbol use them.
+
+The clip unit writes rho (unsigned Q2.14) and kq (unsigned, 36 bits,
+2^-30 units) of a DATA symbol into one of two slots, chosen by bit 0 of
+the symbol number of its tag. A DATA bin uses the slot of its own symbol
+number, taken at the bin with ``s_first``. Every other bin uses rho = 16384
+and kq = 0. Reset and ``flush`` set both slots to rho = 16384 and kq = 0.
 
 Per-bin arithmetic
 ~~~~~~~~~~~~~~~~~~
@@ -29,12 +60,13 @@ Per-bin arithmetic
 ==============  ===============================================================
 Step            Value
 ==============  ===============================================================
+gain            ``Gr' = sat16(rnd(Gr rho, 14))``, ``Gi' = sat16(rnd(Gi rho, 14))``
 timing          ``tau = pg_slope + bulk`` (17 bits, 2^-14 samples), bulk
                 from the bin's tag
 angle           ``theta = rnd(-k tau, 8)`` modulo 2^16
-rotation        ``W = G (c + j s)`` with ``(c, s)`` from ``pvl_sincos`` of
-                theta: ``Wr = sat16(rnd(Gr c - Gi s, 14))``,
-                ``Wi = sat16(rnd(Gr s + Gi c, 14))``
+rotation        ``W = G' (c + j s)`` with ``(c, s)`` from ``pvl_sincos`` of
+                theta: ``Wr = sat16(rnd(Gr' c - Gi' s, 14))``,
+                ``Wi = sat16(rnd(Gr' s + Gi' c, 14))``
 channel         ``Heff = sat16(rnd(H W, 14))`` per component
 scale           ``q = 15 - bitlen(ones(Heffr) | ones(Heffi))``, ``Hn = Heff << q``
                 (16 bits)
@@ -45,31 +77,214 @@ output          ``eq = sat16(rnd(Y I, sh - 5 - q))`` per component (Q4.12),
                 where ``Y I`` is the full complex product
 ==============  ===============================================================
 
-The output shift is always from 1 to 18. The effective SNR uses the noise
-n (``s_noise``, the noise variance of Y divided by 16) and a second
-``pvl_recip`` of n, which gives rn and shn:
+With rho = 16384 the gain step leaves G unchanged. The output shift is
+always from 1 to 18.
 
-``T = (Pn >> 8) rn``, ``e = 2q + shn - 2``
+The effective SNR continues from r, sh and q. Its inverse is formed in
+2^-30 units and inverted by a second ``pvl_recip``:
 
-``eq_snr = 65535`` when e is negative, otherwise ``usat16(rnd(T, e))``
-(``rnd(T, 0)`` is T). This is ``|Heff|^2 / (16 n)`` in unsigned Q10.6.
+==============  ===============================================================
+Step            Value
+==============  ===============================================================
+window          ``i`` = the active index of k (k - 1 in the DCO build,
+                (k - 1) / 2 in the ACO build), ``Na`` = 511 (DCO) or 256
+                (ACO), W = ``SMOOTH``, ``c = min(i, W) + min(Na - 1 - i, W) + 1``
+estimation      ``nt = n + rnd(n R[c], 16)`` with ``MMSE_EN`` set, ``nt = n``
+                with it clear; R[c] is the table of the channel estimation
+                section (``n R[c] / 2^16`` is ``n / 2c``)
+product         ``A = nt r`` (33 bits unsigned)
+alignment       ``v = 2q - sh + 12``; ``Ia = min(A << v, 2^36 - 1)`` when
+                v >= 0, else ``Ia = A >> -v``
+inverse SNR     ``J = min(Ia + kq, 2^36 - 1)``
+normalization   ``t = max(0, bitlen(J) - 24)``, ``pvl_recip`` of ``J >> t``
+                gives r2 and s2
+float           see below
+==============  ===============================================================
 
-The output error against a double-precision Y / Heff (Heff from the same
-inputs) is below ``1 + |eq| (0.75 / |Heff| + 2^-12)`` LSB per component,
-and the SNR error below ``1 + snr (2^-10 + 2.4 / |Heff|)`` LSB, as long as
-neither saturates. The unit testbench checks both bounds.
+``1 / J`` is ``r2 2^(-15 - s2 - t)``, so the SNR is
+``r2 2^(15 - s2 - t)``. It leaves as the unsigned float of the shared
+definitions (``PVL_SNR_EXP``, ``PVL_SNR_FRAC``: zero when EXP is zero,
+otherwise ``(1 + FRAC / 2^11) 2^(EXP - 8)``):
+
+* When r2 is 0x8000, ``EXP = 38 - s2 - t`` and FRAC = 0.
+* Otherwise ``f = (r2[13:0] + 4) >> 3``. When f is 2048,
+  ``EXP = 38 - s2 - t`` and FRAC = 0, else ``EXP = 37 - s2 - t`` and
+  FRAC = f.
+* When EXP is above 31, ``eq_snr`` is 0xFFFF.
+
+EXP is never below 2, so the float covers SNRs from 2^-6 to
+``(2 - 2^-11) 2^23`` (-18 to 72 dB) without saturation.
 
 Special cases:
 
 * When Heff is zero, eq and eq_snr are zero.
-* When n is zero and Heff is not, eq_snr is 65535.
+* When J is zero and Heff is not, eq_snr is 0xFFFF.
 * In the ACO build every even k is forwarded with eq and eq_snr zero.
+
+Zero-forcing case
+~~~~~~~~~~~~~~~~~
+
+With ``MMSE_EN`` clear the point arithmetic is that of the zero-forcing
+release, bit for bit, and J is ``16 n / |Heff|^2`` in 2^-30 units, so the
+SNR is the same quantity as the former Q10.6 value ``|Heff|^2 / (16 n)``,
+carried with 12 significant bits instead of a fixed point that saturated at
+1023.98 (30.1 dB). A Q10.6 value v equals the float with ``EXP = p + 2``
+and FRAC the 11 bits below the leading one of v at bit p, so the
+statistics and the demapper give the same result for both forms of one
+value (see their sections).
+
+Clip unit
+~~~~~~~~~
+
+The clip unit runs once per symbol, with a shared multiplier, one
+``pvl_recip`` and a square root that takes one bit per clock. It works in
+LUT output units, in which the drive of the transmitter has DC gain one,
+with the clip levels L (``CLIP_LEVELS[15:0]``), U (``CLIP_LEVELS[31:16]``)
+and the bias b (``BIAS``), all signed. The symbol's window variance V is
+``mv_var``. The window variance is referred to the transmitter by removing
+the additive noise and dividing by the channel's power gain, both measured
+on the HEADER symbol of the frame.
+
+Frame values. For every bin of the HEADER symbol with active k, in order,
+with H the input ``s_h``:
+
+``E_k = Hr^2 + Hi^2`` (exact), ``S_H = sum E_k``, ``S_1`` = the sum of
+E_k over the first 8 active k (k = 1 to 8 in the DCO build, k = 1 to 15 odd
+in the ACO build), ``S_N = sum n``.
+
+After the HEADER bin with ``s_last``:
+
+==============  ===============================================================
+Step            Value
+==============  ===============================================================
+noise           ``Vn = rnd(S_N, 5)`` (DCO), ``rnd(S_N, 4)`` (ACO)
+reciprocal      ``t1 = max(0, bitlen(S_H) - 24)``, ``pvl_recip`` of
+                ``S_H >> t1`` gives rH and sH
+low band        ``u1 = max(0, bitlen(S_1) - 16)``, ``g = (S_1 >> u1) rH``
+gain            ``Gi = usat16(rnd((g >> 4) NA, sH + t1 + 2 - u1))``
+                (unsigned Q4.12), NA = 511 (DCO) or 751 (ACO)
+==============  ===============================================================
+
+Gi is the inverse power gain ``Na S_1 / (8 S_H)``, which takes the first
+subcarriers as the DC gain. In the ACO build NA also holds the factor
+``2 pi / (pi - 1)`` (751 / 256), by which the zero clip lowers the variance
+of the drive. The frame values are valid when S_H, S_1 and Gi are nonzero.
+
+Training value. ``VT = rnd(V1 + V2, 1)`` from ``mv_var`` of the frame's
+TRAIN1 and TRAIN2 symbols.
+
+Symbol arithmetic. For the training (V = VT, configuration of the HEADER's
+epoch) and for each DATA symbol (V = its ``mv_var``, configuration of its
+own epoch):
+
+==============  ===============================================================
+Step            Value
+==============  ===============================================================
+signal          ``Vd = max(0, V - Vn)``, ``w = max(0, bitlen(Vd) - 16)``,
+                ``Vt = (Vd >> w) Gi`` (32 bits), so sigma^2 is
+                ``Vt 2^(w - 12)``
+square root     ``e = w - 12``; when e is odd ``x = Vt << 1`` and
+                ``e2 = e - 1``, else ``x = Vt`` and ``e2 = e``;
+                ``sq = floor(sqrt(x))``, so sigma is ``sq 2^(e2/2)``
+reciprocal      ``pvl_recip`` of sq gives rS and sS
+distances       ``du = max(0, U - b)``, ``dl = max(0, b - L)`` (17 bits),
+                ``d = min(rnd(dist rS, 3 + sS + e2/2), 32767)`` for each
+                (unsigned Q3.12, the rail's distance in sigma)
+tables          ``i = d >> 8``, ``f = d mod 256``,
+                ``F(d) = F[i] - rnd((F[i] - F[i+1]) f, 8)`` for F = Q, M1, M2
+==============  ===============================================================
+
+When Vt is zero both distances are 32767. A shift below zero in any rnd of
+this section is a left shift by its magnitude.
+
+The tables hold, in 2^-32 units and for ``x = i / 16`` (i = 0 to 128), the
+tail probability ``Q[i] = round(2^32 Q(x))``, ``M1[i] = round(2^32 (phi(x) - x
+Q(x)))`` and ``M2[i] = round(2^32 ((1 + x^2) Q(x) - x phi(x)))``, with phi
+the standard normal density and Q its upper tail. M1 and M2 are the first and second
+moments of the excess beyond the rail. They are generated by
+``scripts/gen_clip_tables.py`` into ``rtl/pvl_eq_clip_table.vh``. Entry 0 of
+Q and of M2 is 2^31 and entry 128 of every table is 0.
+
+Attenuation and clipping noise, with Qu, M1u, M2u at du and Ql, M1l, M2l at
+dl, and ``sq16(x) = (x >> 16)^2``:
+
+=========  =====================================  ==========================================
+Build      alpha (2^-23 units)                    kc (2^-32 units)
+=========  =====================================  ==========================================
+DCO        ``Aa = rnd(2^32 - Qu - Ql, 9)``        ``min(max(0, M2u + M2l - sq16(Qu + Ql)``
+                                                  ``- sq16(|M1u - M1l|)), 2^32 - 1)``
+ACO        ``Aa = rnd(2^31 - Qu, 9)``             ``min(max(0, (M2u >> 1) - sq16(Qu)),
+                                                  2^32 - 1)``
+=========  =====================================  ==========================================
+
+In the DCO build kc is the variance of the clipping noise relative to
+sigma^2, which spreads over every subcarrier as the signal does. In the ACO
+build the zero clip gives exactly one half on the odd subcarriers and puts
+its noise on the even ones, so only the upper rail adds noise, half of its
+excess power, and the lower level is not used.
+
+The training value gives ``At = Aa``, and ``pvl_recip`` of At gives rT and
+sT. A DATA symbol with Aa and kc then gives:
+
+==============  ===============================================================
+Step            Value
+==============  ===============================================================
+ratio           ``rho = usat16(rnd((Aa >> 7) rT, sT - 6))`` (Q2.14)
+reciprocal      ``pvl_recip`` of Aa gives rD and sD, ``rD2 = rnd(rD^2, 15)``
+clip term       ``tk = max(0, bitlen(kc) - 16)``,
+                ``kq = min(rnd((kc >> tk) rD2, 2 sD - 29 - tk), 2^36 - 1)``
+==============  ===============================================================
+
+rho = 16384 and kq = 0 when ``MMSE_EN`` of the DATA symbol is clear, when
+the frame values are not valid, or when At is zero. When Aa is zero and
+``MMSE_EN`` is set, kq is 2^36 - 1.
+
+Clip interface
+~~~~~~~~~~~~~~
+
+The clip unit pulses ``clip_valid`` once for every HEADER and DATA symbol
+with ``clip_ratio`` (rho, unsigned Q2.14) and ``clip_tag`` (the symbol's
+``mv_tag``). The HEADER always carries 16384. The channel estimator's pilot
+unit measures the pilot gain G of a DATA symbol against ``rho H``, so that
+``Heff = rho G H``. It takes the ratio from the last ``clip_valid`` before
+the symbol's first pilot bin, and 16384 when there was none since reset or
+``flush``.
+
+=============================  ================================================
+Event                          ``clip_valid`` of the symbol
+=============================  ================================================
+HEADER ``mv_valid``            2 clocks later
+DATA ``mv_valid`` with valid   at most 120 clocks later
+frame values
+DATA ``mv_valid`` before the   at most 250 clocks after the HEADER's bin with
+HEADER's last bin              ``s_last``
+=============================  ================================================
+
+A DATA symbol's ``mv_valid`` comes at least 1,061 clocks before its first
+pilot bin, and the HEADER's last bin at least 300 clocks before the first
+pilot bin of DATA 0, so every ratio arrives in time. The next symbol's
+ratio can arrive after the first pilot bin of the current one. A TRAIN1
+``mv_valid`` starts a new frame and abandons a DATA symbol still waiting
+for the frame values. Only one DATA symbol waits, and a newer one replaces
+it. ``flush`` clears the frame values and abandons any computation.
+
+Accuracy
+~~~~~~~~
+
+The output error against a double-precision Y / Heff (Heff from the same
+inputs) is below ``1 + |eq| (0.75 / |Heff| + 2^-12)`` LSB per component as
+long as it does not saturate. The SNR lies within ``snr (2^-10 + 2.4 /
+|Heff|)`` of the double-precision ``1 / (kq 2^-30 + 16 nt / |Heff|^2)``
+from the same Heff, nt and kq, from 2^-5 to 2^23. Against the
+double-precision Bussgang terms of a Gaussian drive with the same sigma,
+alpha is within 5e-4 and kc within ``0.02 kc + 2^-30``, and rho within 1e-3
+of the exact ratio. The unit testbench checks these bounds.
 
 Latency
 ~~~~~~~
 
-Every bin leaves exactly 36 clocks after it arrives, with its k, first,
+Every bin leaves exactly 44 clocks after it arrives, with its k, first,
 last and tag unchanged. The equalizer never stalls and does not reorder
 bins. A ``flush`` clears the valid pipeline and the captured pilot values.
 A bin or a ``pg_valid`` presented in the ``flush`` clock is dropped with
-them, and every bin presented after it leaves 36 clocks later.
+them, and every bin presented after it leaves 44 clocks later.

@@ -198,20 +198,28 @@ A difference D in these units becomes quarter dB as
 ``q = clamp((3083 D + 32768) >>> 16, 0, 255)``. For subcarrier k of a report
 with a bank, and n the symbol count:
 
-=====  =====================================  ==================================
-Field  Value                                  Special cases
-=====  =====================================  ==================================
-SNR    q with D = L(snr[k]) - 1536            0 when snr[k] is 0
-EVM    q with D = L(n) - L(sum[k]) + 3072     255 when sum[k] is 0
-=====  =====================================  ==================================
+=====  ========================================  ==================================
+Field  Value                                     Special cases
+=====  ========================================  ==================================
+SNR    q with D = 256 (EXP - 8) + T[FRAC >> 5]   0 when EXP is 0
+EVM    q with D = L(n) - L(sum[k]) + 3072        255 when sum[k] is 0
+=====  ========================================  ==================================
+
+The SNR word is the float of the equalizer (EXP and FRAC), and its field
+is ``256 log2(snr)`` rounded down to the table, the value that
+``L(v) - 1536`` gave for the former Q10.6 word v.
 
 Both fields are zero when the report holds no bank, when k is not touched
 (subcarrier 0, pilots, unloaded and inactive subcarriers), and for even k in
 the ACO build.
 
 The mean fields of beat 5 are taken over the c subcarriers that this rule
-does not force to zero (touched, and odd k in the ACO build). With E the sum
-of their error words and S the sum of their SNR words, both signed 16-bit::
+does not force to zero (touched, and odd k in the ACO build). Each SNR word
+is first turned into a fixed-point value in 2^-6 units,
+``x = (2048 + FRAC) << (EXP - 13)`` for EXP >= 13 and
+``(2048 + FRAC) >> (13 - EXP)`` below (0 when EXP is 0), at most 2^30.
+With E the sum of their error words and S the sum of these x (39 bits),
+both signed 16-bit::
 
     mean EVM = (3083 (L(E) - L(n) - L(c) - 3072) + 32768) >>> 16
     mean SNR = (3083 (L(S) - L(c) - 1536) + 32768) >>> 16
