@@ -1,4 +1,6 @@
 // Demapper LLR weight
+`include "pvl_defs.vh"
+
 module pvl_demapper_weight (
     input  wire        clk,
     input  wire [15:0] s_snr,
@@ -10,20 +12,40 @@ module pvl_demapper_weight (
 );
 
   localparam WEIGHT_W = 32;
-  localparam [6:0] SHIFT_LIMIT = 7'd38;
-  localparam [6:0] SHIFT_BASE = 7'd19;
-  localparam [4:0] SHIFT_FLOOR = 5'd8;
+  localparam SIGNIFICAND_W = `PVL_SNR_FRAC_W + 1;
+  localparam EXP_W = 5;
+  localparam PRODUCT_W = SIGNIFICAND_W + 16;
+  localparam signed [7:0] SHIFT_LIMIT = 8'sd38;
+  localparam signed [7:0] SHIFT_FLOOR = 8'sd8;
+  localparam signed [7:0] SHIFT_BASE = 8'sd6;
   localparam [4:0] SHIFT_LANE_MAX = 5'd30;
+  localparam [15:0] WEIGHT_MAX = 16'hFFFF;
 
-  // Multiply SNR by the LLR scale
+  wire [        EXP_W-1:0] snr_exponent;
+  wire [SIGNIFICAND_W-1:0] significand;
+  wire [    PRODUCT_W-1:0] significand_wide;
+  wire [    PRODUCT_W-1:0] scale_wide;
+
+  assign snr_exponent = s_snr[`PVL_SNR_EXP];
+  assign significand  = (snr_exponent == {EXP_W{1'b0}}) ? {SIGNIFICAND_W{1'b0}} : {1'b1, s_snr[`PVL_SNR_FRAC]};
+  assign significand_wide = {{(PRODUCT_W - SIGNIFICAND_W) {1'b0}}, significand};
+  assign scale_wide = {{(PRODUCT_W - 16) {1'b0}}, s_scale};
+
+  // Multiply the significand by the LLR scale
   reg [WEIGHT_W-1:0] product_reg;
   reg [WEIGHT_W-1:0] product_hold_reg;
   reg [WEIGHT_W-1:0] product_d3_reg;
+  reg [   EXP_W-1:0] exponent_pipe_reg[1:5];
 
+  integer e;
   always @(posedge clk) begin
-    product_reg      <= s_snr * s_scale;
-    product_hold_reg <= product_reg;
-    product_d3_reg   <= product_hold_reg;
+    product_reg          <= {{(WEIGHT_W - PRODUCT_W) {1'b0}}, significand_wide * scale_wide};
+    product_hold_reg     <= product_reg;
+    product_d3_reg       <= product_hold_reg;
+    exponent_pipe_reg[1] <= snr_exponent;
+    for (e = 2; e <= 5; e = e + 1) begin
+      exponent_pipe_reg[e] <= exponent_pipe_reg[e-1];
+    end
   end
 
   // Count the leading zeros
@@ -66,24 +88,40 @@ module pvl_demapper_weight (
   // Apply the constellation factor
   // The weight keeps the top half of the product.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [31:0] scaled_reg;
+  wire        [31:0] scaled;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [15:0] scaled_hold_reg;
-  reg  [15:0] weight_reg      [8:12];
-  reg  [ 4:0] shift_reg       [6:12];
-  wire [ 6:0] shift_total;
-  wire [ 4:0] shift_offset;
-  wire [ 4:0] shift_lane;
+  reg         [15:0] weight_reg       [8:12];
+  reg         [ 4:0] shift_reg        [6:12];
+  reg                saturate_reg     [6:7];
+  wire signed [ 7:0] shift_total;
+  wire        [ 4:0] shift_offset;
+  wire        [ 4:0] shift_lane;
+  wire               shift_low;
 
-  assign shift_total  = {2'b00, zeros_d5_reg} + {1'b0, s_exponent} - SHIFT_BASE;
-  assign shift_offset = shift_total[4:0] - SHIFT_FLOOR;
-  assign shift_lane   = (shift_total > SHIFT_LIMIT) ? SHIFT_LANE_MAX : shift_offset;
+  pvl_mult #(
+      .A_W   (16),
+      .B_W   (16),
+      .SIGNED(0),
+      .STAGES(2)
+  ) u_scaled (
+      .clk    (clk),
+      .a      (normalized_d5_reg),
+      .b      (s_mantissa),
+      .product(scaled)
+  );
+
+  // Clamp the shift; below the floor every nonzero distance saturates
+  assign shift_total = $signed({3'b000, zeros_d5_reg}) + $signed({2'b00, s_exponent}) -
+      $signed({3'b000, exponent_pipe_reg[5]}) - SHIFT_BASE;
+  assign shift_low = shift_total < SHIFT_FLOOR;
+  assign shift_offset = shift_total[4:0] - SHIFT_FLOOR[4:0];
+  assign shift_lane = (shift_total > SHIFT_LIMIT) ? SHIFT_LANE_MAX : shift_low ? 5'd0 : shift_offset;
 
   integer w;
   always @(posedge clk) begin
-    scaled_reg      <= normalized_d5_reg * s_mantissa;
-    scaled_hold_reg <= scaled_reg[31:16];
-    weight_reg[8]   <= scaled_hold_reg;
+    saturate_reg[6] <= shift_low;
+    saturate_reg[7] <= saturate_reg[6];
+    weight_reg[8]   <= (saturate_reg[7] && scaled[31:16] != 16'd0) ? WEIGHT_MAX : scaled[31:16];
     shift_reg[6]    <= shift_lane;
     for (w = 7; w <= 12; w = w + 1) begin
       shift_reg[w] <= shift_reg[w-1];

@@ -85,28 +85,87 @@ int dm_model_search_mismatches(void)
     return search_mismatches;
 }
 
-/* LLR of bit l of axis (0 for I, 1 for Q) */
+/* Weight and shift from the Q10.6 product of the zero-forcing release */
+static void weight_q106(int b, uint32_t snr, uint32_t scale, int64_t *weight, int64_t *shift)
+{
+    uint64_t product = (uint64_t)snr * scale;
+    int zeros = 0;
+    int64_t mantissa = 0;
+    if (product != 0) {
+        while (((product << zeros) & 0x80000000u) == 0)
+            zeros++;
+        mantissa = (int64_t)(((product << zeros) & 0xFFFFFFFFu) >> 16);
+    }
+    *weight = (mantissa * constants[b][4]) >> 16;
+    *shift = zeros + constants[b][3] - 19;
+    if (*shift > 38)
+        *shift = 38;
+}
+
+/* Weight and shift from the SNR float */
+static void weight_float(int b, uint32_t snr, uint32_t scale, int64_t *weight, int64_t *shift)
+{
+    uint32_t exponent = (snr >> 11) & 31;
+    uint32_t fraction = snr & 2047;
+    uint64_t product = exponent ? (uint64_t)(2048 + fraction) * scale : 0;
+    int zeros = 0;
+    int64_t mantissa = 0;
+    if (product != 0) {
+        while (((product << zeros) & 0x80000000u) == 0)
+            zeros++;
+        mantissa = (int64_t)(((product << zeros) & 0xFFFFFFFFu) >> 16);
+    }
+    *weight = (mantissa * constants[b][4]) >> 16;
+    *shift = zeros + constants[b][3] - (int64_t)exponent - 6;
+    if (*shift > 38)
+        *shift = 38;
+    if (*shift < 8 && *weight != 0) {
+        *weight = 65535;
+        *shift = 8;
+    }
+}
+
+static int weight_mismatches;
+
+/* Check the float weight against the Q10.6 weight wherever the SNR is a Q10.6 value */
+static void check_q106(int b, uint32_t snr, uint32_t scale, int64_t weight, int64_t shift, int64_t d)
+{
+    uint32_t exponent = (snr >> 11) & 31;
+    uint32_t fraction = snr & 2047;
+    uint64_t value;
+    if (exponent == 0)
+        value = 0;
+    else if (exponent >= 13)
+        value = (uint64_t)(2048 + fraction) << (exponent - 13);
+    else if (((2048 + fraction) & ((1u << (13 - exponent)) - 1)) == 0)
+        value = (2048 + fraction) >> (13 - exponent);
+    else
+        return;
+    if (value > 65535)
+        return;
+    int64_t old_weight;
+    int64_t old_shift;
+    weight_q106(b, (uint32_t)value, scale, &old_weight, &old_shift);
+    if (clamp(rnd(old_weight * d, (int)old_shift), -127, 127) != clamp(rnd(weight * d, (int)shift), -127, 127))
+        weight_mismatches++;
+}
+
+int dm_model_weight_mismatches(void)
+{
+    return weight_mismatches;
+}
+
+/* LLR of bit l of axis (0 for I, 1 for Q), snr the SNR float */
 int dm_model_llr(int b, int axis, int l, int x, int snr, int scale)
 {
     int m = axis_bits(b, axis);
-    uint64_t product = (uint64_t)(uint32_t)snr * (uint32_t)scale;
-    int zeros = 0;
-    int64_t mantissa = 0;
     int64_t weight;
     int64_t shift;
     int64_t llr;
 
     if (m == 0 || l >= m)
         return 0;
-    if (product != 0) {
-        while (((product << zeros) & 0x80000000u) == 0)
-            zeros++;
-        mantissa = (int64_t)(((product << zeros) & 0xFFFFFFFFu) >> 16);
-    }
-    weight = (mantissa * constants[b][4]) >> 16;
-    shift = zeros + constants[b][3] - 19;
-    if (shift > 38)
-        shift = 38;
+    weight_float(b, (uint32_t)snr & 0xFFFF, (uint32_t)scale & 0xFFFF, &weight, &shift);
     {
         int64_t y;
         int64_t d = distance(b, m, l, x);
@@ -114,6 +173,7 @@ int dm_model_llr(int b, int axis, int l, int x, int snr, int scale)
         (void)slice(b, m, x, &y);
         if (fabs(ldexp((double)d, 1 - f) - searched_difference(m, l, ldexp((double)y, -f))) > 1e-9)
             search_mismatches++;
+        check_q106(b, (uint32_t)snr & 0xFFFF, (uint32_t)scale & 0xFFFF, weight, shift, d);
     }
     llr = rnd(weight * distance(b, m, l, x), (int)shift);
     return (int)clamp(llr, -127, 127);

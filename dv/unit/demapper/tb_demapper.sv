@@ -15,6 +15,7 @@ module tb_demapper;
     input int scale
   );
   import "DPI-C" function int dm_model_search_mismatches();
+  import "DPI-C" function int dm_model_weight_mismatches();
   import "DPI-C" function int dm_model_error(
     input int b,
     input int re,
@@ -219,13 +220,22 @@ module tb_demapper;
     end
   endfunction
 
+  // Convert a Q10.6 SNR to the SNR float (exact below 2^12)
+  function automatic int float_of_q106(int value);
+    int position;
+    if (value == 0) return 0;
+    position = $clog2(value + 1) - 1;
+    if (position <= 11) return ((position + 2) << 11) | ((value << (11 - position)) & 2047);
+    return ((position + 2) << 11) | ((value >> (position - 11)) & 2047);
+  endfunction
+
   function automatic int draw_snr();
     int pick;
     pick = $urandom_range(0, 9);
     if (pick == 0) return ($urandom_range(0, 1) == 0) ? 0 : 65535;
     if (pick < 4) return $urandom_range(0, 65535);
-    if (pick < 7) return $urandom_range(64, 2048);
-    return $urandom_range(1, 64000);
+    if (pick < 7) return float_of_q106($urandom_range(64, 2048));
+    return float_of_q106($urandom_range(1, 4095));
   endfunction
 
   // Expected outputs of one bin
@@ -714,7 +724,12 @@ module tb_demapper;
       $error("%0d distance products differ from the search over every level",
              dm_model_search_mismatches());
     end
-    if (errors == 0 && retries_seen > 0 && dm_model_search_mismatches() == 0) begin
+    if (dm_model_weight_mismatches() != 0) begin
+      $error("%0d LLRs from the SNR float differ from the Q10.6 weight of the same SNR",
+             dm_model_weight_mismatches());
+    end
+    if (errors == 0 && retries_seen > 0 && dm_model_search_mismatches() == 0 &&
+        dm_model_weight_mismatches() == 0) begin
       $display("TEST PASSED");
     end else begin
       if (retries_seen == 0) $error("no window access ever met a datapath read");
