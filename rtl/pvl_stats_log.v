@@ -1,7 +1,10 @@
 // Leading-one logarithm
+`include "pvl_defs.vh"
+
 module pvl_stats_log #(
     parameter integer VALUE_W = 24,
-    parameter integer LOG_W   = 14
+    parameter integer LOG_W   = 14,
+    parameter integer FLOAT   = 0
 ) (
     input  wire               clk,
     input  wire [VALUE_W-1:0] s_value,
@@ -110,17 +113,32 @@ module pvl_stats_log #(
     end
   endfunction
 
-  wire [WIDE_W-1:0] value = {{(WIDE_W - VALUE_W) {1'b0}}, s_value};
-  wire [ POS_W-1:0] position = leading_one(value);
-
   // Normalize, then look up the fraction
   reg  [ POS_W-1:0] position_reg;
   reg  [MANT_W-1:0] mantissa_reg;
 
-  always @(posedge clk) begin
-    position_reg <= position;
-    mantissa_reg <= mantissa_of(value, position);
-  end
+  // A float input already carries its exponent and the bits below the leading one.
+  generate
+    if (FLOAT != 0) begin : g_float
+      // The float leaves the low fraction bits to the table's rounding.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`PVL_SNR_FRAC_W-MANT_W-1:0] fraction_low = s_value[`PVL_SNR_FRAC_W-MANT_W-1:0];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        position_reg <= {1'b0, s_value[`PVL_SNR_EXP]};
+        mantissa_reg <= s_value[`PVL_SNR_FRAC_W-1-:MANT_W];
+      end
+    end else begin : g_integer
+      wire [WIDE_W-1:0] value = {{(WIDE_W - VALUE_W) {1'b0}}, s_value};
+      wire [ POS_W-1:0] position = leading_one(value);
+
+      always @(posedge clk) begin
+        position_reg <= position;
+        mantissa_reg <= mantissa_of(value, position);
+      end
+    end
+  endgenerate
 
   assign m_log = {position_reg, log_fraction(mantissa_reg)};
 

@@ -2,7 +2,7 @@
 module pvl_stats_mean (
     input  wire        clk,
     input  wire [32:0] s_error_total,
-    input  wire [24:0] s_snr_total,
+    input  wire [38:0] s_snr_total,
     input  wire [ 9:0] s_count,
     input  wire [10:0] s_symbols,
     output wire [15:0] m_evm_mean,
@@ -34,7 +34,7 @@ module pvl_stats_mean (
   );
 
   pvl_stats_log #(
-      .VALUE_W(25)
+      .VALUE_W(39)
   ) u_snr_log (
       .clk    (clk),
       .s_value(s_snr_total),
@@ -64,7 +64,7 @@ module pvl_stats_mean (
   always @(posedge clk) begin
     empty_reg      <= {empty_reg[3:1], s_count == 10'd0};
     error_zero_reg <= {error_zero_reg[3:1], s_error_total == 33'd0};
-    snr_zero_reg   <= {snr_zero_reg[3:1], s_snr_total == 25'd0};
+    snr_zero_reg   <= {snr_zero_reg[3:1], s_snr_total == 39'd0};
   end
 
   // Differences in Q.8 log2 units

@@ -2,7 +2,8 @@
 module pvl_stats_qdb #(
     parameter integer        NUM_W  = 24,
     parameter integer        DEN_W  = 24,
-    parameter signed  [15:0] OFFSET = 16'sd0
+    parameter signed  [15:0] OFFSET = 16'sd0,
+    parameter integer        FLOAT  = 0
 ) (
     input  wire             clk,
     input  wire [NUM_W-1:0] s_num,
@@ -26,7 +27,8 @@ module pvl_stats_qdb #(
   reg              s1_high_reg;
 
   pvl_stats_log #(
-      .VALUE_W(NUM_W)
+      .VALUE_W(NUM_W),
+      .FLOAT  (FLOAT)
   ) u_num_log (
       .clk    (clk),
       .s_value(s_num),

@@ -66,9 +66,12 @@ module pvl_stats_report #(
   localparam [3:0] SCAN_TAIL = 4'd9;
   localparam integer ZERO_TAP = 2;
 
-  // Quarter-dB offsets in Q.8 log2 units: Q4.12 error energy and Q10.6 SNR
+  // Quarter-dB offsets in Q.8 log2 units: Q4.12 error energy and SNR float
   localparam signed [15:0] EVM_OFFSET = 16'sd3072;
-  localparam signed [15:0] SNR_OFFSET = -16'sd1536;
+  localparam signed [15:0] SNR_OFFSET = -16'sd2048;
+  localparam integer SNR_FIXED_W = 30;
+  localparam integer SNR_HIGH_W = 23;
+  localparam [4:0] SNR_POINT = 5'd13;
 
   // Bank states
   localparam [1:0] BANK_SCRUB = 2'd0;
@@ -235,7 +238,7 @@ module pvl_stats_report #(
   reg [16:0] error_high_reg;
   reg error_carry_reg;
   reg [15:0] snr_low_reg;
-  reg [8:0] snr_high_reg;
+  reg [SNR_HIGH_W-1:0] snr_high_reg;
   reg snr_carry_reg;
   reg [9:0] scan_count_reg;
   wire [15:0] evm_mean;
@@ -322,12 +325,13 @@ module pvl_stats_report #(
   pvl_stats_qdb #(
       .NUM_W (16),
       .DEN_W (1),
-      .OFFSET(SNR_OFFSET)
+      .OFFSET(SNR_OFFSET),
+      .FLOAT (1)
   ) u_snr_qdb (
       .clk   (clk),
       .s_num (read_snr),
       .s_den (1'b1),
-      .s_zero(lane_zero),
+      .s_zero(lane_zero || read_snr[`PVL_SNR_EXP] == 5'd0),
       .m_qdb (snr_qdb)
   );
 
@@ -372,7 +376,20 @@ module pvl_stats_report #(
   // Scan the bank for the mean fields before beat 5
   wire scan_take = scan_valid_reg[2] && read_touched && !scan_skip_reg[2];
   wire [16:0] error_low_sum = {1'b0, error_low_reg} + {1'b0, read_sum[15:0]};
-  wire [16:0] snr_low_sum = {1'b0, snr_low_reg} + {1'b0, read_snr};
+  wire [SNR_FIXED_W-1:0] snr_fixed = snr_fixed_of(read_snr);
+  wire [16:0] snr_low_sum = {1'b0, snr_low_reg} + {1'b0, snr_fixed[15:0]};
+
+  // Turn the SNR float into 2^-6 units
+  function [SNR_FIXED_W-1:0] snr_fixed_of;
+    input [15:0] snr;
+    reg [SNR_FIXED_W-1:0] significand;
+    begin
+      significand = {{(SNR_FIXED_W - `PVL_SNR_FRAC_W - 1) {1'b0}}, 1'b1, snr[`PVL_SNR_FRAC]};
+      if (snr[`PVL_SNR_EXP] == 5'd0) snr_fixed_of = {SNR_FIXED_W{1'b0}};
+      else if (snr[`PVL_SNR_EXP] >= SNR_POINT) snr_fixed_of = significand << (snr[`PVL_SNR_EXP] - SNR_POINT);
+      else snr_fixed_of = significand >> (SNR_POINT - snr[`PVL_SNR_EXP]);
+    end
+  endfunction
 
   pvl_stats_mean u_mean (
       .clk          (clk),
@@ -407,7 +424,7 @@ module pvl_stats_report #(
       error_high_reg  <= 17'd0;
       error_carry_reg <= 1'b0;
       snr_low_reg     <= 16'd0;
-      snr_high_reg    <= 9'd0;
+      snr_high_reg    <= {SNR_HIGH_W{1'b0}};
       snr_carry_reg   <= 1'b0;
       scan_count_reg  <= 10'd0;
     end else begin
@@ -421,7 +438,8 @@ module pvl_stats_report #(
       error_carry_reg <= scan_take && error_low_sum[16];
       snr_carry_reg <= scan_take && snr_low_sum[16];
       error_high_reg  <= error_high_reg + {9'd0, scan_take ? read_sum[23:16] : 8'd0} + {16'd0, error_carry_reg};
-      snr_high_reg <= snr_high_reg + {8'd0, snr_carry_reg};
+      snr_high_reg <= snr_high_reg + {{(SNR_HIGH_W - SNR_FIXED_W + 16) {1'b0}}, scan_take ? snr_fixed[SNR_FIXED_W-1:16] : 14'd0} +
+          {{(SNR_HIGH_W - 1) {1'b0}}, snr_carry_reg};
       if (scan_take) begin
         error_low_reg  <= error_low_sum[15:0];
         snr_low_reg    <= snr_low_sum[15:0];

@@ -42,12 +42,24 @@ int model_evm_qdb(int count, int sum, int touched)
     return to_qdb(log_q8((unsigned)count) - log_q8((unsigned)sum) + 3072);
 }
 
-/* 4 x SNR in dB from a Q10.6 linear SNR */
+/* 4 x SNR in dB from the SNR float (1 + FRAC / 2^11) 2^(EXP - 8) */
 int model_snr_qdb(int snr, int touched)
 {
-    if (!touched || snr == 0)
+    int exponent = (snr >> 11) & 31;
+    int significand = 2048 + (snr & 2047);
+    if (!touched || exponent == 0)
         return 0;
-    return to_qdb(log_q8((unsigned)snr) - 1536);
+    return to_qdb(log_q8((unsigned)significand) + 256 * (exponent - 19));
+}
+
+/* The SNR float in 2^-6 units, truncated */
+unsigned long long model_snr_fixed(int snr)
+{
+    int exponent = (snr >> 11) & 31;
+    int significand = 2048 + (snr & 2047);
+    if (exponent == 0)
+        return 0;
+    return (unsigned long long)floor(ldexp((double)significand, exponent - 13));
 }
 
 /* Mean EVM, 4 x dB, from the error total over symbols x subcarriers */
@@ -60,7 +72,7 @@ int model_mean_evm(unsigned long long total, int symbols, int count)
     return (int)scale_qdb(log_q8(total) - log_q8((unsigned)symbols) - log_q8((unsigned)count) - 3072);
 }
 
-/* Mean SNR, 4 x dB, from the Q10.6 SNR total over subcarriers */
+/* Mean SNR, 4 x dB, from the SNR total in 2^-6 units over subcarriers */
 int model_mean_snr(unsigned long long total, int count)
 {
     if (count == 0)

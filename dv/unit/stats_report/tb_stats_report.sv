@@ -18,6 +18,7 @@ module tb_stats_report;
     input int symbols,
     input int count
   );
+  import "DPI-C" function longint unsigned model_snr_fixed(input int snr);
   import "DPI-C" function int model_mean_snr(
     input longint unsigned total,
     input int count
@@ -237,7 +238,7 @@ module tb_stats_report;
       for (int k = 0; k < 512; k++) begin
         if (f.touched[k] && (ACO_BUILD == 0 || k % 2 == 1)) begin
           error_total += f.error_sum[k];
-          snr_total += f.snr[k];
+          snr_total += model_snr_fixed(f.snr[k]);
           count++;
         end
       end
@@ -308,7 +309,8 @@ module tb_stats_report;
     for (int k = 1; k < 512; k += stride) begin
       bit loaded = is_data(k) && (k % 7 != 3);
       logic [15:0] energy = ($urandom % 8 == 0) ? 16'($urandom) : 16'($urandom % 400);
-      logic [15:0] snr = 16'($urandom % 65536);
+      logic [15:0] snr = ($urandom % 2 == 0) ? 16'($urandom % 65536) :
+          {5'(6 + $urandom % 25), 11'($urandom % 2048)};
       @(negedge clk);
       eq_valid = 1'b1;
       eq_k = 9'(k);
