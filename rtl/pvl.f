@@ -39,6 +39,7 @@ pvl_chest_pilot.v
 pvl_chest_fine.v
 pvl_chest.v
 pvl_equalizer.v
+pvl_eq_clip.v
 pvl_demapper_constants.v
 pvl_demapper_weight.v
 pvl_demapper_table.v

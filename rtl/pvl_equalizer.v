@@ -1,4 +1,4 @@
-// Zero-forcing equalizer
+// Equalizer with the clipping-aware SNR
 `include "pvl_defs.vh"
 
 module pvl_equalizer #(
@@ -7,17 +7,16 @@ module pvl_equalizer #(
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   flush,
-    // verilator lint_off UNUSEDSIGNAL
-    // The configuration and the window statistics feed the MMSE and
-    // clipping terms, which are not built in the zero-forcing release.
     input  wire [ `PVL_CFG_W-1:0] cfg_new,
     input  wire [ `PVL_CFG_W-1:0] cfg_old,
     input  wire                   cfg_epoch,
     input  wire                   mv_valid,
+    // The clip unit needs the variance only; the mean is removed before the FFT.
+    // verilator lint_off UNUSEDSIGNAL
     input  wire [           15:0] mv_mean,
+    // verilator lint_on UNUSEDSIGNAL
     input  wire [           31:0] mv_var,
     input  wire [`PVL_STAG_W-1:0] mv_tag,
-    // verilator lint_on UNUSEDSIGNAL
     input  wire                   s_valid,
     input  wire [   `PVL_K_W-1:0] s_k,
     input  wire [ `PVL_BIN_W-1:0] s_y_re,
@@ -39,10 +38,13 @@ module pvl_equalizer #(
     output reg  [           15:0] m_snr,
     output reg                    m_first,
     output reg                    m_last,
-    output reg  [`PVL_STAG_W-1:0] m_tag
+    output reg  [`PVL_STAG_W-1:0] m_tag,
+    output wire                   clip_valid,
+    output wire [           15:0] clip_ratio,
+    output wire [`PVL_STAG_W-1:0] clip_tag
 );
 
-  localparam LATENCY = 36;
+  localparam LATENCY = 44;
   localparam META_W = `PVL_K_W + 2 + `PVL_STAG_W;
   localparam PHASE_W = 27;
   localparam MAC_LAT = 4;
@@ -59,8 +61,17 @@ module pvl_equalizer #(
   localparam AT_OUTPUT = AT_RECIP + RECIP_LAT;
   localparam AT_INVERSE = AT_OUTPUT;
   localparam AT_POINT = AT_INVERSE + MAC_LAT;
-  localparam AT_NOISE = 2 + RECIP_LAT;
-  localparam SNR_DELAY = LATENCY - AT_RECIP - 4;
+  localparam AT_NOISE = 5;
+  localparam AT_ALIGN = AT_OUTPUT + 2;
+  localparam AT_SUM = AT_ALIGN + 1;
+  localparam AT_NORMAL = AT_SUM + 2;
+  localparam AT_INVERT = AT_NORMAL + 2;
+  localparam AT_FLOAT = AT_INVERT + RECIP_LAT;
+  localparam SNR_DELAY = LATENCY - 1 - AT_FLOAT;
+  localparam POINT_DELAY = LATENCY - AT_POINT - 6;
+  localparam INVERSE_W = 36;
+  localparam HALF_W = INVERSE_W / 2;
+  localparam [15:0] RATIO_ONE = 16'd16384;
 
   // Pilot values of the symbol
   reg        [              15:0] pending_gain_re_reg;
@@ -75,7 +86,6 @@ module pvl_equalizer #(
   reg        [        META_W-1:0] meta_pipe_reg       [          0:LATENCY-1];
   reg        [              31:0] y_pipe_reg          [         0:AT_POINT-1];
   reg        [              31:0] h_pipe_reg          [       0:AT_CHANNEL-1];
-  reg        [              31:0] gain_pipe_reg       [        0:AT_ROTATE-1];
   reg        [              15:0] noise_reg;
   reg signed [              16:0] timing_reg;
   reg        [      `PVL_K_W-1:0] k_reg;
@@ -94,20 +104,40 @@ module pvl_equalizer #(
   reg        [      LENGTH_W-1:0] scale_pipe_reg      [ AT_SCALE+1:AT_OUTPUT];
   reg        [              31:0] scaled_pipe_reg     [AT_POWER:AT_INVERSE-1];
   reg signed [               5:0] shift_pipe_reg      [        0:MAC_LAT*2-1];
-  reg        [              15:0] noise_recip_pipe_reg[    AT_NOISE:AT_RECIP];
-  reg        [               4:0] noise_shift_pipe_reg[    AT_NOISE:AT_RECIP];
-  reg        [ AT_RECIP:AT_NOISE] noise_zero_pipe_reg;
+  reg        [              31:0] point_pipe_reg      [       0:POINT_DELAY-1];
   reg        [              17:0] eq_half_re_reg;
   reg        [              17:0] eq_half_im_reg;
-  reg        [              31:0] snr_product_reg;
-  reg        [              31:0] snr_hold_reg;
-  reg signed [               6:0] snr_shift_reg;
-  reg signed [               6:0] snr_shift_hold_reg;
-  reg        [              16:0] snr_half_reg;
-  reg                             snr_saturate_reg;
   reg        [              15:0] snr_pipe_reg        [        0:SNR_DELAY-1];
-  reg                             noise_zero_reg;
-  reg                             noise_zero_hold_reg;
+
+  // Clip slots, one per symbol parity
+  reg        [              15:0] slot_ratio_reg      [                   0:1];
+  reg        [     INVERSE_W-1:0] slot_kq_reg         [                   0:1];
+  reg        [      LATENCY-1:0] slot_pipe_reg;
+  reg        [      LATENCY-1:0] data_pipe_reg;
+
+  // Estimation term
+  reg                             mmse_reg;
+  reg        [               2:0] smooth_reg;
+  reg        [              15:0] noise_d2_reg;
+  reg        [              15:0] noise_d3_reg;
+  reg        [              15:0] noise_d4_reg;
+  reg        [              15:0] window_recip_reg;
+  reg        [              16:0] noise_total_reg;
+  reg        [              16:0] noise_pipe_reg      [AT_NOISE+1:AT_OUTPUT];
+
+  // Inverse SNR
+  reg signed [               6:0] align_shift_reg     [AT_OUTPUT+1:AT_ALIGN];
+  reg        [     INVERSE_W-1:0] aligned_reg;
+  reg        [        HALF_W-1:0] sum_high_a_reg;
+  reg        [        HALF_W-1:0] sum_high_b_reg;
+  reg        [          HALF_W:0] sum_low_reg;
+  reg        [     INVERSE_W-1:0] inverse_snr_reg;
+  reg        [     INVERSE_W-1:0] inverse_hold_reg;
+  reg        [               3:0] trim_reg;
+  reg        [               3:0] trim_hold_reg;
+  reg        [              23:0] inverse_trim_reg;
+  reg        [AT_FLOAT:AT_NORMAL+1] infinite_pipe_reg;
+  reg        [               3:0] trim_pipe_reg       [AT_INVERT+1:AT_FLOAT];
 
   wire       [              15:0] bulk;
   wire                            use_pending;
@@ -128,14 +158,40 @@ module pvl_equalizer #(
   // verilator lint_off UNUSEDSIGNAL
   wire                            recip_valid;
   wire                            recip_tag;
-  wire                            noise_recip_valid;
+  wire                            snr_recip_valid;
+  wire                            snr_recip_tag;
   wire       [              23:0] phase_rounded;
+  // The product carries a sign bit above the saturated gain.
+  wire       [              32:0] gain_product_re;
+  wire       [              32:0] gain_product_im;
   // verilator lint_on UNUSEDSIGNAL
   wire       [              15:0] recip;
   wire       [               4:0] recip_shift;
-  wire       [              15:0] noise_recip;
-  wire       [               4:0] noise_shift;
-  wire                            noise_zero;
+  wire       [              15:0] snr_recip;
+  wire       [               4:0] snr_shift;
+  // The rounding keeps the product from bit 15 up.
+  // verilator lint_off UNUSEDSIGNAL
+  wire       [              31:0] window_product;
+  wire       [ `PVL_CFG_W-1:0] cfg_bin;
+  // verilator lint_on UNUSEDSIGNAL
+  wire       [              32:0] noise_product;
+  wire       [              15:0] ratio;
+  wire                            data_bin;
+  // Only the parity of the symbol number selects a slot.
+  // verilator lint_off UNUSEDSIGNAL
+  wire       [`PVL_SYMNUM_W-1:0] bin_symbol;
+  wire       [`PVL_SYMNUM_W-1:0] clip_symbol;
+  // verilator lint_on UNUSEDSIGNAL
+  wire                            bin_parity;
+  wire                            clip_parity;
+  wire                            eq_clip_valid;
+  wire       [              15:0] eq_clip_ratio;
+  wire       [     INVERSE_W-1:0] eq_clip_kq;
+  wire       [`PVL_STAG_W-1:0] eq_clip_tag;
+  reg        [              15:0] gain_scaled_re_reg;
+  reg        [              15:0] gain_scaled_im_reg;
+  reg        [              15:0] gain_re_reg;
+  reg        [              15:0] gain_im_reg;
   wire       [        META_W-1:0] meta_out;
   wire                            even_bin;
   integer                         stage;
@@ -146,6 +202,62 @@ module pvl_equalizer #(
   assign gain_re     = use_pending ? pending_gain_re_reg : active_gain_re_reg;
   assign gain_im     = use_pending ? pending_gain_im_reg : active_gain_im_reg;
   assign slope       = use_pending ? pending_slope_reg : active_slope_reg;
+
+  // Ratio and clip term of a DATA bin come from its symbol's slot
+  assign bin_symbol  = s_tag[`PVL_STAG_SYMBOL];
+  assign clip_symbol = eq_clip_tag[`PVL_STAG_SYMBOL];
+  assign bin_parity  = bin_symbol[0];
+  assign clip_parity = clip_symbol[0];
+  assign data_bin    = s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_DATA;
+  assign ratio       = data_bin ? slot_ratio_reg[bin_parity] : RATIO_ONE;
+  assign cfg_bin     = (s_tag[`PVL_STAG_EPOCH] == cfg_epoch) ? cfg_new : cfg_old;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      slot_ratio_reg[0] <= RATIO_ONE;
+      slot_ratio_reg[1] <= RATIO_ONE;
+      slot_kq_reg[0]    <= {INVERSE_W{1'b0}};
+      slot_kq_reg[1]    <= {INVERSE_W{1'b0}};
+    end else if (eq_clip_valid && eq_clip_tag[`PVL_STAG_TYPE] == `PVL_TYPE_DATA) begin
+      slot_ratio_reg[clip_parity] <= eq_clip_ratio;
+      slot_kq_reg[clip_parity]    <= eq_clip_kq;
+    end
+  end
+
+  always @(posedge clk) begin
+    slot_pipe_reg <= {slot_pipe_reg[LATENCY-2:0], bin_parity};
+    data_pipe_reg <= {data_pipe_reg[LATENCY-2:0], data_bin};
+  end
+
+  // Clip unit
+  pvl_eq_clip #(
+      .ACO_BUILD(ACO_BUILD)
+  ) u_clip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .cfg_new  (cfg_new),
+      .cfg_old  (cfg_old),
+      .cfg_epoch(cfg_epoch),
+      .mv_valid (mv_valid),
+      .mv_var   (mv_var),
+      .mv_tag   (mv_tag),
+      .s_valid  (s_valid),
+      .s_k      (s_k),
+      .s_h_re   (s_h_re),
+      .s_h_im   (s_h_im),
+      .s_noise  (s_noise),
+      .s_last   (s_last),
+      .s_tag    (s_tag),
+      .m_valid  (eq_clip_valid),
+      .m_ratio  (eq_clip_ratio),
+      .m_kq     (eq_clip_kq),
+      .m_tag    (eq_clip_tag)
+  );
+
+  assign clip_valid = eq_clip_valid;
+  assign clip_ratio = eq_clip_ratio;
+  assign clip_tag   = eq_clip_tag;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -199,13 +311,38 @@ module pvl_equalizer #(
 
   assign phase_rounded = 24'd128 - phase_hold_reg[23:0];
 
+  // Scale the common gain by the Bussgang ratio
+  pvl_mult #(
+      .A_W   (16),
+      .B_W   (17),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_gain_re (
+      .clk    (clk),
+      .a      (gain_re),
+      .b      ({1'b0, ratio}),
+      .product(gain_product_re)
+  );
+
+  pvl_mult #(
+      .A_W   (16),
+      .B_W   (17),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_gain_im (
+      .clk    (clk),
+      .a      (gain_im),
+      .b      ({1'b0, ratio}),
+      .product(gain_product_im)
+  );
+
   always @(posedge clk) begin
-    gain_pipe_reg[0] <= {gain_re, gain_im};
-    h_pipe_reg[0]    <= {s_h_re, s_h_im};
-    y_pipe_reg[0]    <= {s_y_re, s_y_im};
-    for (stage = 1; stage < AT_ROTATE; stage = stage + 1) begin
-      gain_pipe_reg[stage] <= gain_pipe_reg[stage-1];
-    end
+    gain_scaled_re_reg <= round_sat16(gain_product_re);
+    gain_scaled_im_reg <= round_sat16(gain_product_im);
+    gain_re_reg        <= gain_scaled_re_reg;
+    gain_im_reg        <= gain_scaled_im_reg;
+    h_pipe_reg[0]      <= {s_h_re, s_h_im};
+    y_pipe_reg[0]      <= {s_y_re, s_y_im};
     for (stage = 1; stage < AT_CHANNEL; stage = stage + 1) begin
       h_pipe_reg[stage] <= h_pipe_reg[stage-1];
     end
@@ -218,8 +355,8 @@ module pvl_equalizer #(
   pvl_chest_rotate u_weight (
       .clk    (clk),
       .s_angle(phase_reg),
-      .s_re   (gain_pipe_reg[AT_ROTATE-1][31:16]),
-      .s_im   (gain_pipe_reg[AT_ROTATE-1][15:0]),
+      .s_re   (gain_re_reg),
+      .s_im   (gain_im_reg),
       .m_re   (weight_re),
       .m_im   (weight_im)
   );
@@ -309,30 +446,77 @@ module pvl_equalizer #(
       .m_tag  (recip_tag)
   );
 
-  pvl_recip #(
-      .TAG_W(1)
-  ) u_recip_noise (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(valid_pipe_reg[0]),
-      .s_value((noise_reg == 16'd0) ? 24'd1 : {8'd0, noise_reg}),
-      .s_tag  (noise_reg == 16'd0),
-      .m_valid(noise_recip_valid),
-      .m_recip(noise_recip),
-      .m_shift(noise_shift),
-      .m_tag  (noise_zero)
-  );
+  // Noise with the estimation error of a window of c subcarriers
+  function [15:0] window_recip;
+    input [3:0] count;
+    begin
+      case (count)
+        4'd1: window_recip = 16'd32768;
+        4'd2: window_recip = 16'd16384;
+        4'd3: window_recip = 16'd10923;
+        4'd4: window_recip = 16'd8192;
+        4'd5: window_recip = 16'd6554;
+        4'd6: window_recip = 16'd5461;
+        4'd7: window_recip = 16'd4681;
+        4'd8: window_recip = 16'd4096;
+        4'd9: window_recip = 16'd3641;
+        4'd10: window_recip = 16'd3277;
+        4'd11: window_recip = 16'd2979;
+        4'd12: window_recip = 16'd2731;
+        4'd13: window_recip = 16'd2521;
+        4'd14: window_recip = 16'd2341;
+        4'd15: window_recip = 16'd2185;
+        default: window_recip = 16'd0;
+      endcase
+    end
+  endfunction
+
+  function [3:0] window_count;
+    input [`PVL_K_W-1:0] k;
+    input [2:0] half_width;
+    reg [`PVL_K_W-1:0] index;
+    reg [`PVL_K_W-1:0] above;
+    reg [3:0] below_count;
+    reg [3:0] above_count;
+    begin
+      if (ACO_BUILD != 0) begin
+        index = {1'b0, k[`PVL_K_W-1:1]};
+        above = 9'd255 - index;
+      end else begin
+        index = k - 1'b1;
+        above = 9'd510 - index;
+      end
+      below_count  = (index < {6'd0, half_width}) ? index[3:0] : {1'b0, half_width};
+      above_count  = (above < {6'd0, half_width}) ? above[3:0] : {1'b0, half_width};
+      window_count = below_count + above_count + 1'b1;
+    end
+  endfunction
 
   always @(posedge clk) begin
-    noise_recip_pipe_reg[AT_NOISE] <= noise_recip;
-    noise_shift_pipe_reg[AT_NOISE] <= noise_shift;
-    noise_zero_pipe_reg[AT_NOISE]  <= noise_zero;
-    for (stage = AT_NOISE + 1; stage <= AT_RECIP; stage = stage + 1) begin
-      noise_recip_pipe_reg[stage] <= noise_recip_pipe_reg[stage-1];
-      noise_shift_pipe_reg[stage] <= noise_shift_pipe_reg[stage-1];
-      noise_zero_pipe_reg[stage]  <= noise_zero_pipe_reg[stage-1];
+    mmse_reg         <= cfg_bin[`PVL_CFG_MMSE_EN];
+    smooth_reg       <= cfg_bin[`PVL_CFG_SMOOTH];
+    window_recip_reg <= mmse_reg ? window_recip(window_count(k_reg, smooth_reg)) : 16'd0;
+    noise_d2_reg     <= noise_reg;
+    noise_d3_reg     <= noise_d2_reg;
+    noise_d4_reg     <= noise_d3_reg;
+    noise_total_reg  <= {1'b0, noise_d4_reg} + {1'b0, window_product[31:16]} + {16'd0, window_product[15]};
+    noise_pipe_reg[AT_NOISE+1] <= noise_total_reg;
+    for (stage = AT_NOISE + 2; stage <= AT_OUTPUT; stage = stage + 1) begin
+      noise_pipe_reg[stage] <= noise_pipe_reg[stage-1];
     end
   end
+
+  pvl_mult #(
+      .A_W   (16),
+      .B_W   (16),
+      .SIGNED(0),
+      .STAGES(2)
+  ) u_window (
+      .clk    (clk),
+      .a      (noise_d2_reg),
+      .b      (window_recip_reg),
+      .product(window_product)
+  );
 
   // Inverse channel
   always @(posedge clk) begin
@@ -412,8 +596,12 @@ module pvl_equalizer #(
   );
 
   always @(posedge clk) begin
-    eq_half_re_reg <= shift_clamp18(point_re, shift_pipe_reg[MAC_LAT*2-1]);
-    eq_half_im_reg <= shift_clamp18(point_im, shift_pipe_reg[MAC_LAT*2-1]);
+    eq_half_re_reg    <= shift_clamp18(point_re, shift_pipe_reg[MAC_LAT*2-1]);
+    eq_half_im_reg    <= shift_clamp18(point_im, shift_pipe_reg[MAC_LAT*2-1]);
+    point_pipe_reg[0] <= {half_sat16(eq_half_re_reg), half_sat16(eq_half_im_reg)};
+    for (stage = 1; stage < POINT_DELAY; stage = stage + 1) begin
+      point_pipe_reg[stage] <= point_pipe_reg[stage-1];
+    end
   end
 
   // Shift right by a count from -1 up and clamp to 18 bits
@@ -441,41 +629,157 @@ module pvl_equalizer #(
     end
   endfunction
 
-  // Effective SNR
+  // Noise over the channel power, 2^-30 units
+  pvl_mult #(
+      .A_W   (17),
+      .B_W   (16),
+      .SIGNED(0),
+      .STAGES(2)
+  ) u_noise_power (
+      .clk    (clk),
+      .a      (noise_pipe_reg[AT_OUTPUT]),
+      .b      (recip),
+      .product(noise_product)
+  );
+
   always @(posedge clk) begin
-    snr_product_reg <= power[23:8] * noise_recip_pipe_reg[AT_RECIP];
-    snr_shift_reg <= $signed(
-        {1'b0, scale_pipe_reg[AT_RECIP-1], 1'b0}
-    ) + $signed(
-        {2'b00, noise_shift_pipe_reg[AT_RECIP]}
-    ) - 7'sd2;
-    noise_zero_reg <= noise_zero_pipe_reg[AT_RECIP];
-    noise_zero_hold_reg <= noise_zero_reg;
-    snr_hold_reg <= snr_product_reg;
-    snr_shift_hold_reg <= snr_shift_reg;
-    snr_saturate_reg <= (snr_shift_hold_reg < 0) || noise_zero_hold_reg;
-    if (snr_shift_hold_reg <= 0)
-      snr_half_reg <= (snr_hold_reg > 32'd65535) ? 17'h1FFFF : {snr_hold_reg[15:0], 1'b0};
-    else snr_half_reg <= usat17(snr_hold_reg >> (snr_shift_hold_reg - 1));
-    snr_pipe_reg[0] <= snr_saturate_reg ? 16'hFFFF : usat16_half(snr_half_reg);
+    align_shift_reg[AT_OUTPUT+1] <= $signed({1'b0, scale_pipe_reg[AT_OUTPUT-1], 1'b0}) -
+        $signed({2'b00, recip_shift}) + 7'sd12;
+    for (stage = AT_OUTPUT + 2; stage <= AT_ALIGN; stage = stage + 1) begin
+      align_shift_reg[stage] <= align_shift_reg[stage-1];
+    end
+    aligned_reg <= align36(noise_product, align_shift_reg[AT_ALIGN]);
+  end
+
+  function [INVERSE_W-1:0] align36;
+    input [32:0] value;
+    input signed [6:0] shift;
+    reg [INVERSE_W+21:0] wide;
+    begin
+      if (shift < 0) begin
+        align36 = {{(INVERSE_W - 33) {1'b0}}, value >> (-shift)};
+      end else begin
+        wide = {{(INVERSE_W - 11) {1'b0}}, value} << shift;
+        if (wide[INVERSE_W+21:INVERSE_W] != 22'd0) align36 = {INVERSE_W{1'b1}};
+        else align36 = wide[INVERSE_W-1:0];
+      end
+    end
+  endfunction
+
+  // Add the clip term in two halves, the carry one clock later
+  always @(posedge clk) begin
+    sum_low_reg <= {1'b0, aligned_reg[HALF_W-1:0]} + {1'b0, slot_kq_reg[slot_pipe_reg[AT_SUM-1]][HALF_W-1:0] &
+        {HALF_W{data_pipe_reg[AT_SUM-1]}}};
+    sum_high_a_reg <= aligned_reg[INVERSE_W-1:HALF_W];
+    sum_high_b_reg <= slot_kq_reg[slot_pipe_reg[AT_SUM-1]][INVERSE_W-1:HALF_W] & {HALF_W{data_pipe_reg[AT_SUM-1]}};
+    inverse_snr_reg <= add_high(sum_high_a_reg, sum_high_b_reg, sum_low_reg);
+  end
+
+  function [INVERSE_W-1:0] add_high;
+    input [HALF_W-1:0] high_a;
+    input [HALF_W-1:0] high_b;
+    input [HALF_W:0] low;
+    reg [HALF_W:0] high;
+    begin
+      high = {1'b0, high_a} + {1'b0, high_b} + {{HALF_W{1'b0}}, low[HALF_W]};
+      if (high[HALF_W]) add_high = {INVERSE_W{1'b1}};
+      else add_high = {high[HALF_W-1:0], low[HALF_W-1:0]};
+    end
+  endfunction
+
+  // Normalize the inverse SNR to 24 bits
+  function [3:0] trim_of;
+    input [INVERSE_W-1:0] value;
+    integer position;
+    begin
+      trim_of = 4'd0;
+      for (position = 24; position < INVERSE_W; position = position + 1) begin
+        if (value[position]) trim_of = position[3:0] + 4'd9;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    inverse_hold_reg <= inverse_snr_reg;
+    trim_reg <= trim_of(inverse_snr_reg);
+    infinite_pipe_reg[AT_NORMAL+1] <= inverse_snr_reg == {INVERSE_W{1'b0}};
+    trim_hold_reg <= trim_reg;
+    inverse_trim_reg <= trim_inverse(inverse_hold_reg, trim_reg);
+    for (stage = AT_NORMAL + 2; stage <= AT_FLOAT; stage = stage + 1) begin
+      infinite_pipe_reg[stage] <= infinite_pipe_reg[stage-1];
+    end
+    trim_pipe_reg[AT_INVERT+1] <= trim_hold_reg;
+    for (stage = AT_INVERT + 2; stage <= AT_FLOAT; stage = stage + 1) begin
+      trim_pipe_reg[stage] <= trim_pipe_reg[stage-1];
+    end
+  end
+
+  // The trim leaves nothing above bit 23.
+  // verilator lint_off UNUSEDSIGNAL
+  function [23:0] trim_inverse;
+    input [INVERSE_W-1:0] value;
+    input [3:0] trim;
+    reg [INVERSE_W-1:0] shifted;
+    begin
+      shifted = value >> trim;
+      trim_inverse = (value == {INVERSE_W{1'b0}}) ? 24'd1 : shifted[23:0];
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  pvl_recip #(
+      .TAG_W(1)
+  ) u_recip_snr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(valid_pipe_reg[AT_INVERT-1]),
+      .s_value(inverse_trim_reg),
+      .s_tag  (1'b0),
+      .m_valid(snr_recip_valid),
+      .m_recip(snr_recip),
+      .m_shift(snr_shift),
+      .m_tag  (snr_recip_tag)
+  );
+
+  // Effective SNR as an unsigned float
+  // Bit 14 of the reciprocal is the leading one, and the rounded fraction stays below 2^12.
+  // verilator lint_off UNUSEDSIGNAL
+  function [15:0] snr_float;
+    input [15:0] recip_value;
+    input [4:0] recip_shift_value;
+    input [3:0] trim;
+    reg [14:0] fraction;
+    reg signed [7:0] exponent;
+    begin
+      fraction = ({1'b0, recip_value[13:0]} + 15'd4) >> 3;
+      if (recip_value[15] || fraction[11]) begin
+        exponent = 8'sd38 - $signed({3'b000, recip_shift_value}) - $signed({4'b0000, trim});
+        fraction = 15'd0;
+      end else begin
+        exponent = 8'sd37 - $signed({3'b000, recip_shift_value}) - $signed({4'b0000, trim});
+      end
+      if (exponent > 8'sd31) snr_float = 16'hFFFF;
+      else snr_float = {exponent[4:0], fraction[10:0]};
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk) begin
+    snr_pipe_reg[0] <= infinite_pipe_reg[AT_FLOAT] ? 16'hFFFF : snr_float(snr_recip, snr_shift, trim_pipe_reg[AT_FLOAT]);
     for (stage = 1; stage < SNR_DELAY; stage = stage + 1) begin
       snr_pipe_reg[stage] <= snr_pipe_reg[stage-1];
     end
   end
 
-  function [16:0] usat17;
-    input [31:0] value;
+  // Round a Q2.14 product to 16 bits
+  function [15:0] round_sat16;
+    input [32:0] value;
+    reg signed [33:0] rounded;
     begin
-      usat17 = (value > 32'h1FFFF) ? 17'h1FFFF : value[16:0];
-    end
-  endfunction
-
-  function [15:0] usat16_half;
-    input [16:0] value;
-    reg [17:0] rounded;
-    begin
-      rounded     = ({1'b0, value} + 18'd1) >> 1;
-      usat16_half = (rounded > 18'd65535) ? 16'hFFFF : rounded[15:0];
+      rounded = ($signed({value[32], value}) + 34'sd8192) >>> 14;
+      if (rounded > 32767) round_sat16 = 16'h7FFF;
+      else if (rounded < -32768) round_sat16 = 16'h8000;
+      else round_sat16 = rounded[15:0];
     end
   endfunction
 
@@ -493,8 +797,8 @@ module pvl_equalizer #(
       m_im  <= 16'd0;
       m_snr <= 16'd0;
     end else begin
-      m_re  <= half_sat16(eq_half_re_reg);
-      m_im  <= half_sat16(eq_half_im_reg);
+      m_re  <= point_pipe_reg[POINT_DELAY-1][31:16];
+      m_im  <= point_pipe_reg[POINT_DELAY-1][15:0];
       m_snr <= snr_pipe_reg[SNR_DELAY-1];
     end
   end

@@ -195,6 +195,12 @@ module pvl_top #(
   wire                           eq_first;
   wire                           eq_last;
   wire [`PVL_STAG_W-1:0]         eq_tag;
+  // The channel estimator takes the clip ratio once its pilot unit has the ports.
+  // verilator lint_off UNUSEDSIGNAL
+  wire                           clip_valid;
+  wire [15:0]                    clip_ratio;
+  wire [`PVL_STAG_W-1:0]         clip_tag;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Demapper
   wire                           dm_valid;
@@ -616,7 +622,10 @@ module pvl_top #(
       .m_snr       (eq_snr),
       .m_first     (eq_first),
       .m_last      (eq_last),
-      .m_tag       (eq_tag)
+      .m_tag       (eq_tag),
+      .clip_valid  (clip_valid),
+      .clip_ratio  (clip_ratio),
+      .clip_tag    (clip_tag)
   );
 
   // Soft demapper

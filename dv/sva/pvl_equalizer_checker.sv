@@ -22,7 +22,7 @@ module pvl_equalizer_checker #(
     input wire [`PVL_STAG_W-1:0] m_tag
 );
 
-  localparam LATENCY = 36;
+  localparam LATENCY = 44;
 
   default clocking cb @(posedge clk);
   endclocking

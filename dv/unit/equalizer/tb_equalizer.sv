@@ -9,7 +9,7 @@ module tb_equalizer;
 `else
   localparam ACO_BUILD = 0;
 `endif
-  localparam LATENCY = 36;
+  localparam LATENCY = 44;
   localparam WATCHDOG_CYCLES = 400000;
   localparam real PI = 3.14159265358979323846;
 
@@ -30,6 +30,10 @@ module tb_equalizer;
   logic [           15:0] pg_gain_re = '0;
   logic [           15:0] pg_gain_im = '0;
   logic [           15:0] pg_slope = '0;
+  logic [ `PVL_CFG_W-1:0] cfg = '0;
+  logic                   clip_valid;
+  logic [           15:0] clip_ratio;
+  logic [`PVL_STAG_W-1:0] clip_tag;
   logic                   m_valid;
   logic [   `PVL_K_W-1:0] m_k;
   logic [           15:0] m_re;
@@ -47,7 +51,7 @@ module tb_equalizer;
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .cfg_new   ('0),
+      .cfg_new   (cfg),
       .cfg_old   ('0),
       .cfg_epoch (1'b0),
       .mv_valid  (1'b0),
@@ -75,7 +79,10 @@ module tb_equalizer;
       .m_snr     (m_snr),
       .m_first   (m_first),
       .m_last    (m_last),
-      .m_tag     (m_tag)
+      .m_tag     (m_tag),
+      .clip_valid(clip_valid),
+      .clip_ratio(clip_ratio),
+      .clip_tag  (clip_tag)
   );
 
   // Expected bins, in order
@@ -114,6 +121,25 @@ module tb_equalizer;
     return $itor($signed(value));
   endfunction
 
+  // Value of the SNR float
+  function automatic real snr_value(input logic [15:0] value);
+    if (value[15:11] == 5'd0) return 0.0;
+    return (1.0 + value[10:0] / 2048.0) * 2.0 ** (int'(value[15:11]) - 8);
+  endfunction
+
+  // Noise with the estimation error of the smoothing window, as specified
+  function automatic longint noise_total(input int k, input logic [15:0] noise);
+    int index, count, width, top;
+    longint recip;
+    if (!cfg[`PVL_CFG_MMSE_EN]) return longint'(noise);
+    width = int'(cfg[`PVL_CFG_SMOOTH]);
+    index = (ACO_BUILD != 0) ? (k - 1) / 2 : k - 1;
+    top   = (ACO_BUILD != 0) ? 255 : 510;
+    count = ((index < width) ? index : width) + (((top - index) < width) ? (top - index) : width) + 1;
+    recip = longint'($floor(32768.0 / count + 0.5));
+    return longint'(noise) + ((longint'(noise) * recip + 32768) >>> 16);
+  endfunction
+
   // Double-precision reference of one bin
   function automatic expect_t reference(
       input int k, input logic [15:0] yr, input logic [15:0] yi, input logic [15:0] hr,
@@ -139,7 +165,7 @@ module tb_equalizer;
     if (!e.zero) begin
       e.eq_re = 4096.0 * (y_re * c_re + y_im * c_im) / power;
       e.eq_im = 4096.0 * (y_im * c_re - y_re * c_im) / power;
-      e.snr   = (noise == 0) ? 1.0e9 : 64.0 * power / (16.0 * noise);
+      e.snr   = (noise == 0) ? 1.0e12 : power / (16.0 * noise_total(k, noise));
     end else begin
       e.eq_re = 0.0;
       e.eq_im = 0.0;
@@ -193,14 +219,23 @@ module tb_equalizer;
             errors++;
           end
           if (bound_eq > 0.0 && (err_re / bound_eq > worst_eq)) worst_eq = err_re / bound_eq;
-          want_snr  = (e.snr > 65535.0) ? 65535.0 : e.snr;
-          bound_snr = 1.0 + e.snr * (2.0 ** -10 + 2.4 / e.heff);
-          if ((m_snr - want_snr) > bound_snr || (want_snr - m_snr) > bound_snr) begin
-            $error("k=%0d snr %0d, reference %f, bound %f", e.k, m_snr, e.snr, bound_snr);
-            errors++;
+          // The float covers 2^-6 to 2^24; the inverse SNR has a 2^-30 LSB.
+          want_snr  = (e.snr > 2.0 ** 24) ? 2.0 ** 24 : (e.snr < 2.0 ** -6) ? 2.0 ** -6 : e.snr;
+          bound_snr = e.snr * (2.0 ** -10 + 2.4 / e.heff) + e.snr * e.snr * 2.0 ** -29;
+          if (e.snr > 2.0 ** 24 * 1.01) begin
+            if (m_snr != 16'hFFFF) begin
+              $error("k=%0d snr %h, reference %e should saturate", e.k, m_snr, e.snr);
+              errors++;
+            end
+          end else if (e.snr >= 2.0 ** -5 && e.snr <= 2.0 ** 23) begin
+            if ((snr_value(m_snr) - want_snr) > bound_snr || (want_snr - snr_value(m_snr)) > bound_snr) begin
+              $error("k=%0d snr %e (%h), reference %e, bound %e", e.k, snr_value(m_snr), m_snr, e.snr,
+                     bound_snr);
+              errors++;
+            end
+            if (bound_snr > 0.0 && ((snr_value(m_snr) - want_snr) / bound_snr > worst_snr))
+              worst_snr = (snr_value(m_snr) - want_snr) / bound_snr;
           end
-          if (bound_snr > 0.0 && ((m_snr - want_snr) / bound_snr > worst_snr))
-            worst_snr = (m_snr - want_snr) / bound_snr;
         end
         checked++;
       end
@@ -232,7 +267,8 @@ module tb_equalizer;
     MODE_RANDOM,
     MODE_WEAK,
     MODE_CONSTELLATION,
-    MODE_SPECIAL
+    MODE_SPECIAL,
+    MODE_SWEEP
   } mode_t;
 
   task automatic send_symbol(input mode_t mode, input logic [15:0] gr, input logic [15:0] gi,
@@ -278,6 +314,18 @@ module tb_equalizer;
             hr = 16'h8000;
             hi = 16'h8000;
           end
+        end
+        MODE_SWEEP: begin
+          // SNR from -5 to 70 dB over the symbol
+          real target, amplitude;
+          target    = 10.0 ** ((75.0 * k / 511.0 - 5.0) / 10.0);
+          amplitude = 300.0 + 40.0 * k;
+          hr        = 16'($rtoi(amplitude));
+          hi        = random16(200);
+          yr        = random16(20000);
+          yi        = random16(20000);
+          c_re      = amplitude * amplitude / (16.0 * target);
+          noise     = (c_re < 1.0) ? 16'd1 : (c_re > 65535.0) ? 16'hFFFF : 16'($rtoi(c_re + 0.5));
         end
         default: begin
           hr    = random16(32767);
@@ -348,6 +396,23 @@ module tb_equalizer;
       send_pilot(gr, gi, slope);
       send_symbol((symbol % 2) ? MODE_RANDOM : MODE_CONSTELLATION, gr, gi, slope, bulk, symbol);
     end
+
+    $display("SNR sweep from -5 to 70 dB");
+    send_pilot(16'd16384, 16'd0, 16'd0);
+    send_symbol(MODE_SWEEP, 16'd16384, 16'd0, 16'd0, 16'd0, 20);
+
+    $display("estimation error of the smoothing window with MMSE_EN set");
+    for (int width = 0; width < 8; width += 3) begin
+      cfg = '0;
+      cfg[`PVL_CFG_MMSE_EN] = 1'b1;
+      cfg[`PVL_CFG_SMOOTH] = 3'(width);
+      send_pilot(16'd16384, 16'd0, 16'd0);
+      send_symbol((width == 3) ? MODE_SWEEP : MODE_RANDOM, 16'd16384, 16'd0, 16'd0, 16'd0, 21 + width);
+    end
+    cfg[`PVL_CFG_SMOOTH] = 3'd7;
+    send_pilot(16'd16384, 16'd0, 16'd0);
+    send_symbol(MODE_CONSTELLATION, 16'd16384, 16'd0, 16'd0, 16'd0, 30);
+    cfg = '0;
 
     $display("weak channel and low noise");
     send_pilot(16'd16384, 16'd0, 16'd0);
