@@ -48,9 +48,12 @@ of the symbol use them.
 
 The clip unit writes rho (unsigned Q2.14) and kq (unsigned, 36 bits,
 2^-30 units) of a DATA symbol into one of two slots, chosen by bit 0 of
-the symbol number of its tag. A DATA bin uses the slot of its own symbol
-number, taken at the bin with ``s_first``. Every other bin uses rho = 16384
-and kq = 0. Reset and ``flush`` set both slots to rho = 16384 and kq = 0.
+the symbol number of its tag. Every DATA bin reads the slot of its own
+symbol number, rho as it arrives and kq 29 clocks later, so a slot must not
+be rewritten while the bins of its symbol pass. The ratio of symbol n + 2
+comes at least 300 clocks after the last bin of symbol n. Every other bin
+uses rho = 16384 and kq = 0. Reset and ``flush`` set both slots to
+rho = 16384 and kq = 0.
 
 Per-bin arithmetic
 ~~~~~~~~~~~~~~~~~~
@@ -191,7 +194,7 @@ distances       ``du = max(0, U - b)``, ``dl = max(0, b - L)`` (17 bits),
                 ``d = min(rnd(dist rS, 3 + sS + e2/2), 32767)`` for each
                 (unsigned Q3.12, the rail's distance in sigma)
 tables          ``i = d >> 8``, ``f = d mod 256``,
-                ``F(d) = F[i] - rnd((F[i] - F[i+1]) f, 8)`` for F = Q, M1, M2
+                ``F(d) = F[i] - (((F[i] - F[i+1]) f) >> 8)`` for F = Q, M1, M2
 ==============  ===============================================================
 
 When Vt is zero both distances are 32767. A shift below zero in any rnd of
@@ -212,7 +215,7 @@ dl, and ``sq16(x) = (x >> 16)^2``:
 Build      alpha (2^-23 units)                    kc (2^-32 units)
 =========  =====================================  ==========================================
 DCO        ``Aa = rnd(2^32 - Qu - Ql, 9)``        ``min(max(0, M2u + M2l - sq16(Qu + Ql)``
-                                                  ``- sq16(|M1u - M1l|)), 2^32 - 1)``
+                                                  ``- sq16(ones(M1u - M1l))), 2^32 - 1)``
 ACO        ``Aa = rnd(2^31 - Qu, 9)``             ``min(max(0, (M2u >> 1) - sq16(Qu)),
                                                   2^32 - 1)``
 =========  =====================================  ==========================================
@@ -254,7 +257,7 @@ the symbol's first pilot bin, and 16384 when there was none since reset or
 Event                          ``clip_valid`` of the symbol
 =============================  ================================================
 HEADER ``mv_valid``            2 clocks later
-DATA ``mv_valid`` with valid   at most 120 clocks later
+DATA ``mv_valid`` with valid   at most 150 clocks later
 frame values
 DATA ``mv_valid`` before the   at most 250 clocks after the HEADER's bin with
 HEADER's last bin              ``s_last``
@@ -277,8 +280,9 @@ long as it does not saturate. The SNR lies within ``snr (2^-10 + 2.4 /
 |Heff|)`` of the double-precision ``1 / (kq 2^-30 + 16 nt / |Heff|^2)``
 from the same Heff, nt and kq, from 2^-5 to 2^23. Against the
 double-precision Bussgang terms of a Gaussian drive with the same sigma,
-alpha is within 5e-4 and kc within ``0.02 kc + 2^-30``, and rho within 1e-3
-of the exact ratio. The unit testbench checks these bounds.
+alpha is within 5e-4 and kc within ``0.02 kc + 2^-30`` when every rail in
+use lies at least one sigma from the bias, and within ``0.02 kc + 1e-3``
+for closer rails, where the linear interpolation of M2 dominates. rho is within 1e-3 of the ratio of the two attenuations. The unit testbench checks these bounds.
 
 Latency
 ~~~~~~~

@@ -4,6 +4,32 @@
 
 module tb_equalizer;
 
+  import "DPI-C" function int eq_clip_frame(
+    input longint power_sum,
+    input longint band_sum,
+    input longint noise_sum,
+    input int aco
+  );
+  import "DPI-C" function int eq_clip_train(
+    input longint variance,
+    input int upper,
+    input int lower,
+    input int bias
+  );
+  import "DPI-C" function void eq_clip_data(
+    input longint variance,
+    input int upper,
+    input int lower,
+    input int bias,
+    input int mmse,
+    output int ratio,
+    output longint kq
+  );
+  import "DPI-C" function int eq_clip_bound_misses();
+  import "DPI-C" function real eq_clip_worst_alpha();
+  import "DPI-C" function real eq_clip_worst_clip();
+  import "DPI-C" function real eq_clip_worst_ratio();
+
 `ifdef PVL_ACO
   localparam ACO_BUILD = 1;
 `else
@@ -30,6 +56,9 @@ module tb_equalizer;
   logic [           15:0] pg_gain_re = '0;
   logic [           15:0] pg_gain_im = '0;
   logic [           15:0] pg_slope = '0;
+  logic                   mv_valid = 1'b0;
+  logic [           31:0] mv_var = '0;
+  logic [`PVL_STAG_W-1:0] mv_tag = '0;
   logic [ `PVL_CFG_W-1:0] cfg = '0;
   logic                   clip_valid;
   logic [           15:0] clip_ratio;
@@ -54,10 +83,10 @@ module tb_equalizer;
       .cfg_new   (cfg),
       .cfg_old   ('0),
       .cfg_epoch (1'b0),
-      .mv_valid  (1'b0),
+      .mv_valid  (mv_valid),
       .mv_mean   (16'd0),
-      .mv_var    (32'd0),
-      .mv_tag    ('0),
+      .mv_var    (mv_var),
+      .mv_tag    (mv_tag),
       .s_valid   (s_valid),
       .s_k       (s_k),
       .s_y_re    (s_y_re),
@@ -102,11 +131,21 @@ module tb_equalizer;
   } expect_t;
 
   expect_t expected        [$];
+  longint  header_power = 0;
+  longint  header_band = 0;
+  longint  header_noise = 0;
+  longint  header_done = 0;
+  int      clip_ratios   [$];
+  longint  clip_terms    [$];
+  longint  clip_cycles   [$];
+  logic [`PVL_STAG_W-1:0] clip_tags[$];
   longint  cycle = 0;
   int      checked = 0;
   int      errors = 0;
   real     worst_eq = 0.0;
   real     worst_snr = 0.0;
+  int      clips_checked = 0;
+  longint  worst_clip_delay = 0;
   bit      cleared = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -144,15 +183,25 @@ module tb_equalizer;
   function automatic expect_t reference(
       input int k, input logic [15:0] yr, input logic [15:0] yi, input logic [15:0] hr,
       input logic [15:0] hi, input logic [15:0] noise, input logic [15:0] gr, input logic [15:0] gi,
-      input logic [15:0] slope, input logic [15:0] bulk);
+      input logic [15:0] slope, input logic [15:0] bulk, input int ratio = 16384,
+      input longint kq = 0);
     expect_t e;
+    longint scaled_re, scaled_im;
     real g_re, g_im, tau, phi, w_re, w_im, c_re, c_im, power, y_re, y_im;
-    g_re = to_signed16(gr) / 16384.0;
-    g_im = to_signed16(gi) / 16384.0;
+    // Scale the gain by the clip ratio exactly as specified
+    scaled_re = (longint'($signed(gr)) * ratio + 8192) >>> 14;
+    scaled_im = (longint'($signed(gi)) * ratio + 8192) >>> 14;
+    scaled_re = (scaled_re > 32767) ? 32767 : (scaled_re < -32768) ? -32768 : scaled_re;
+    scaled_im = (scaled_im > 32767) ? 32767 : (scaled_im < -32768) ? -32768 : scaled_im;
+    g_re = $itor(scaled_re) / 16384.0;
+    g_im = $itor(scaled_im) / 16384.0;
     tau = (to_signed16(slope) + to_signed16(bulk)) / 16384.0;
     phi = -2.0 * PI * k * tau / 1024.0;
     w_re = g_re * $cos(phi) - g_im * $sin(phi);
     w_im = g_re * $sin(phi) + g_im * $cos(phi);
+    // The rotated gain saturates to 16 bits, as specified
+    w_re = (w_re > 32767.0 / 16384.0) ? 32767.0 / 16384.0 : (w_re < -2.0) ? -2.0 : w_re;
+    w_im = (w_im > 32767.0 / 16384.0) ? 32767.0 / 16384.0 : (w_im < -2.0) ? -2.0 : w_im;
     c_re = to_signed16(hr) * w_re - to_signed16(hi) * w_im;
     c_im = to_signed16(hr) * w_im + to_signed16(hi) * w_re;
     power = c_re * c_re + c_im * c_im;
@@ -165,7 +214,8 @@ module tb_equalizer;
     if (!e.zero) begin
       e.eq_re = 4096.0 * (y_re * c_re + y_im * c_im) / power;
       e.eq_im = 4096.0 * (y_im * c_re - y_re * c_im) / power;
-      e.snr   = (noise == 0) ? 1.0e12 : power / (16.0 * noise_total(k, noise));
+      if (noise == 0 && kq == 0) e.snr = 1.0e12;
+      else e.snr = 1.0 / ($itor(kq) * 2.0 ** -30 + 16.0 * noise_total(k, noise) / power);
     end else begin
       e.eq_re = 0.0;
       e.eq_im = 0.0;
@@ -242,6 +292,112 @@ module tb_equalizer;
     end
   end
 
+  // Collect the clip unit's pulses
+  always @(posedge clk) begin
+    if (clip_valid) begin
+      clip_ratios.push_back(int'(clip_ratio));
+      clip_terms.push_back(longint'(dut.eq_clip_kq));
+      clip_cycles.push_back(cycle);
+      clip_tags.push_back(clip_tag);
+    end
+  end
+
+  // Present the window variance of one symbol
+  task automatic send_variance(input logic [2:0] kind, input int symbol, input longint variance);
+    @(negedge clk);
+    mv_valid = 1'b1;
+    mv_var = 32'(variance);
+    mv_tag = '0;
+    mv_tag[`PVL_STAG_TYPE] = kind;
+    mv_tag[`PVL_STAG_SYMBOL] = 11'(symbol);
+    @(negedge clk);
+    mv_valid = 1'b0;
+  endtask
+
+  // Wait for one clip pulse and check it against the model
+  task automatic expect_clip(input logic [2:0] kind, input int symbol, input int ratio,
+                             input longint kq, input longint start, input int limit,
+                             output int got_ratio, output longint got_kq);
+    int waited = 0;
+    while (clip_ratios.size() == 0 && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    got_ratio = 16384;
+    got_kq = 0;
+    if (clip_ratios.size() == 0) begin
+      $error("no clip pulse for symbol %0d", symbol);
+      errors++;
+      return;
+    end
+    got_ratio = clip_ratios.pop_front();
+    got_kq = clip_terms.pop_front();
+    if (clip_tags[0][`PVL_STAG_TYPE] != kind || clip_tags[0][`PVL_STAG_SYMBOL] != 11'(symbol)) begin
+      $error("clip pulse for type %0d symbol %0d, expected %0d %0d", clip_tags[0][`PVL_STAG_TYPE],
+             clip_tags[0][`PVL_STAG_SYMBOL], kind, symbol);
+      errors++;
+    end
+    if (clip_cycles[0] - start > limit) begin
+      $error("clip pulse of symbol %0d %0d clocks after its start, limit %0d", symbol,
+             clip_cycles[0] - start, limit);
+      errors++;
+    end
+    if (clip_cycles[0] - start > worst_clip_delay) worst_clip_delay = clip_cycles[0] - start;
+    void'(clip_tags.pop_front());
+    void'(clip_cycles.pop_front());
+    if (got_ratio != ratio || got_kq != kq) begin
+      $error("symbol %0d: clip ratio %0d term %0d, model %0d %0d", symbol, got_ratio, got_kq, ratio, kq);
+      errors++;
+    end
+    clips_checked++;
+  endtask
+
+  // One frame through the clip unit: training variances, HEADER bins, DATA symbols
+  task automatic clip_frame(input int scale, input int upper, input int lower, input int bias,
+                            input bit mmse, input longint train_var, input longint data_var[],
+                            input bit early_data);
+    int ratio, got_ratio;
+    longint kq, got_kq, start;
+    cfg = '0;
+    cfg[`PVL_CFG_MMSE_EN] = mmse;
+    cfg[`PVL_CFG_SMOOTH] = 3'd2;
+    cfg[`PVL_CFG_CLIP_HIGH] = 16'(upper);
+    cfg[`PVL_CFG_CLIP_LOW] = 16'(lower);
+    cfg[`PVL_CFG_BIAS] = 16'(bias);
+    header_power = 0;
+    header_band = 0;
+    header_noise = 0;
+    send_variance(`PVL_TYPE_TRAIN1, 0, train_var);
+    send_variance(`PVL_TYPE_TRAIN2, 0, train_var + 3);
+    send_variance(`PVL_TYPE_HEADER, 0, train_var * 4);
+    start = cycle;
+    expect_clip(`PVL_TYPE_HEADER, 0, 16384, 0, start, 3, got_ratio, got_kq);
+    send_pilot(16'd16384, 16'd0, 16'd0);
+    fork
+      send_symbol(MODE_CHANNEL, 16'd16384, 16'd0, 16'd0, 16'd0, 0, 16384, 0, `PVL_TYPE_HEADER, scale);
+      if (early_data) begin
+        repeat (300) @(negedge clk);
+        send_variance(`PVL_TYPE_DATA, 0, data_var[0]);
+      end
+    join
+    void'(eq_clip_frame(header_power, header_band, header_noise, ACO_BUILD));
+    void'(eq_clip_train((2 * train_var + 3 + 1) / 2, upper, lower, bias));
+    for (int n = 0; n < data_var.size(); n++) begin
+      if (n > 0 || !early_data) begin
+        send_variance(`PVL_TYPE_DATA, n, data_var[n]);
+        start = cycle;
+      end else begin
+        start = header_done;
+      end
+      eq_clip_data(data_var[n], upper, lower, bias, mmse, ratio, kq);
+      expect_clip(`PVL_TYPE_DATA, n, ratio, kq, start, (n == 0 && early_data) ? 250 : 150, got_ratio,
+                  got_kq);
+      send_pilot(16'd15000, 16'd2000, 16'd40);
+      send_symbol(MODE_RANDOM, 16'd15000, 16'd2000, 16'd40, 16'd0, n, got_ratio, got_kq);
+    end
+    cfg = '0;
+  endtask
+
   // Present the pilot values of the next symbol
   task automatic send_pilot(input logic [15:0] gr, input logic [15:0] gi, input logic [15:0] slope);
     @(negedge clk);
@@ -268,11 +424,14 @@ module tb_equalizer;
     MODE_WEAK,
     MODE_CONSTELLATION,
     MODE_SPECIAL,
-    MODE_SWEEP
+    MODE_SWEEP,
+    MODE_CHANNEL
   } mode_t;
 
   task automatic send_symbol(input mode_t mode, input logic [15:0] gr, input logic [15:0] gi,
-                             input logic [15:0] slope, input logic [15:0] bulk, input int symbol);
+                             input logic [15:0] slope, input logic [15:0] bulk, input int symbol,
+                             input int ratio = 16384, input longint kq = 0,
+                             input logic [2:0] kind = `PVL_TYPE_DATA, input int scale = 0);
     for (int k = 1; k < 512; k++) begin
       expect_t e;
       logic [15:0] yr, yi, hr, hi, noise;
@@ -298,6 +457,8 @@ module tb_equalizer;
           phi = -2.0 * PI * k * (to_signed16(slope) + to_signed16(bulk)) / 16384.0 / 1024.0;
           w_re = g_re * $cos(phi) - g_im * $sin(phi);
           w_im = g_re * $sin(phi) + g_im * $cos(phi);
+          w_re = (w_re > 32767.0 / 16384.0) ? 32767.0 / 16384.0 : (w_re < -2.0) ? -2.0 : w_re;
+          w_im = (w_im > 32767.0 / 16384.0) ? 32767.0 / 16384.0 : (w_im < -2.0) ? -2.0 : w_im;
           c_re = to_signed16(hr) * w_re - to_signed16(hi) * w_im;
           c_im = to_signed16(hr) * w_im + to_signed16(hi) * w_re;
           yr = 16'($rtoi(c_re * x_re - c_im * x_im));
@@ -327,6 +488,14 @@ module tb_equalizer;
           c_re      = amplitude * amplitude / (16.0 * target);
           noise     = (c_re < 1.0) ? 16'd1 : (c_re > 65535.0) ? 16'hFFFF : 16'($rtoi(c_re + 0.5));
         end
+        MODE_CHANNEL: begin
+          // LED low-pass at fs/8 with a fixed noise
+          hr    = 16'($rtoi(scale / $sqrt(1.0 + (k / 128.0) ** 2)));
+          hi    = random16(scale / 64);
+          yr    = random16(scale);
+          yi    = random16(scale);
+          noise = 16'(scale / 100 + 1);
+        end
         default: begin
           hr    = random16(32767);
           hi    = random16(32767);
@@ -347,18 +516,28 @@ module tb_equalizer;
       s_tag                   = '0;
       s_tag[`PVL_STAG_BULK]   = bulk;
       s_tag[`PVL_STAG_SYMBOL] = symbol[10:0];
-      s_tag[`PVL_STAG_TYPE]   = `PVL_TYPE_DATA;
+      s_tag[`PVL_STAG_TYPE]   = kind;
+      if (kind == `PVL_TYPE_HEADER && (ACO_BUILD == 0 || k % 2 == 1)) begin
+        header_power += longint'($signed(hr)) * longint'($signed(hr)) + longint'($signed(hi)) * longint'($signed(hi));
+        header_noise += longint'(noise);
+        if (k <= ((ACO_BUILD != 0) ? 15 : 8))
+          header_band += longint'($signed(hr)) * longint'($signed(hr)) + longint'($signed(hi)) * longint'($signed(hi));
+        if (k == 511) header_done = cycle;
+      end
       // A reset or flush clears the pilot values, so the rest of the
       // symbol sees a zero gain.
       if (cleared) e = reference(k, yr, yi, hr, hi, noise, 16'd0, 16'd0, 16'd0, bulk);
-      else e = reference(k, yr, yi, hr, hi, noise, gr, gi, slope, bulk);
+      else e = reference(k, yr, yi, hr, hi, noise, gr, gi, slope, bulk, ratio, kq);
       e.due   = cycle + LATENCY;
       e.k     = k;
       e.first = (k == 1);
       e.last  = (k == 511);
       e.tag   = s_tag;
-      if (mode == MODE_CONSTELLATION && !e.zero) begin
-        if ((e.eq_re - 4096.0 * x_re) > 40.0 || (4096.0 * x_re - e.eq_re) > 40.0) begin
+      // A point beyond 16 bits wraps in the stimulus, so only the reference checks it.
+      if (mode == MODE_CONSTELLATION && !e.zero && !e.saturated && $abs(c_re * x_re - c_im * x_im) < 32767.0 &&
+          $abs(c_re * x_im + c_im * x_re) < 32767.0) begin
+        // Y is rounded to integers, which moves the point by up to 0.71 / |Heff| per axis.
+        if ($abs(e.eq_re - 4096.0 * x_re) > 40.0 + 4096.0 / e.heff) begin
           $error("reference disagrees with the constellation point at k=%0d", k);
           errors++;
         end
@@ -480,6 +659,30 @@ module tb_equalizer;
     expected.delete();
     send_pilot(16'd16384, 16'd0, 16'd0);
     send_symbol(MODE_CONSTELLATION, 16'd16384, 16'd0, 16'd0, 16'd500, 16);
+
+    $display("clip unit: moderate clipping, data clipped harder than the training");
+    clip_frame(3000, 8192, -8192, 0, 1'b1, 2400000, '{2400000, 4000000, 9000000, 2000000}, 1'b1);
+    $display("clip unit: biased rails, light and heavy clipping");
+    clip_frame(6000, 12000, -6000, 1500, 1'b1, 1000000, '{700000, 20000000, 300, 60000000}, 1'b0);
+    $display("clip unit: MMSE_EN clear");
+    clip_frame(3000, 8192, -8192, 0, 1'b0, 2400000, '{4000000, 9000000}, 1'b1);
+    $display("clip unit: rail on the wrong side and a weak channel");
+    clip_frame(400, -100, -8192, 0, 1'b1, 50000, '{80000, 10}, 1'b0);
+    for (int trial = 0; trial < 6; trial++) begin
+      longint variances[] = new[3];
+      int rail = $urandom_range(2000, 30000);
+      for (int n = 0; n < 3; n++) variances[n] = $urandom_range(1000, 2000000000);
+      $display("clip unit: random frame %0d", trial);
+      clip_frame($urandom_range(200, 20000), rail, -$urandom_range(2000, 30000), $urandom_range(0, 600) - 300,
+                 1'b1, $urandom_range(1000, 200000000), variances, trial % 2);
+    end
+    if (eq_clip_bound_misses() != 0) begin
+      $error("%0d clip terms outside the specified bounds against double precision", eq_clip_bound_misses());
+      errors++;
+    end
+    $display("checked %0d clip pulses, worst delay %0d clocks, worst against bound: alpha %f, kc %f, rho %f",
+             clips_checked, worst_clip_delay, eq_clip_worst_alpha(), eq_clip_worst_clip(),
+             eq_clip_worst_ratio());
 
     repeat (100) @(negedge clk);
     if (expected.size() != 0) begin
