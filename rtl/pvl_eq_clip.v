@@ -86,13 +86,6 @@ module pvl_eq_clip #(
     end
   endfunction
 
-  // Configuration of an epoch
-  function [`PVL_CFG_W-1:0] cfg_of;
-    input epoch;
-    begin
-      cfg_of = (epoch == cfg_epoch) ? cfg_new : cfg_old;
-    end
-  endfunction
 
   // Bits of a value above a width
   function [4:0] trim_of;
@@ -304,8 +297,8 @@ module pvl_eq_clip #(
   wire                  engine_idle = state_reg == ST_IDLE;
   wire                  start_frame = engine_idle && frame_request_reg;
   wire                  start_data = engine_idle && !frame_request_reg && data_request_reg && frame_ready_reg;
-  wire [`PVL_CFG_W-1:0] header_cfg = cfg_of(header_epoch_reg);
-  wire [`PVL_CFG_W-1:0] data_cfg = cfg_of(data_tag_reg[`PVL_STAG_EPOCH]);
+  wire [`PVL_CFG_W-1:0] header_cfg = (header_epoch_reg == cfg_epoch) ? cfg_new : cfg_old;
+  wire [`PVL_CFG_W-1:0] data_cfg = (data_tag_reg[`PVL_STAG_EPOCH] == cfg_epoch) ? cfg_new : cfg_old;
 
   always @(posedge clk) begin
     if (!rst_n || flush || mv_train1) begin
@@ -422,8 +415,8 @@ module pvl_eq_clip #(
   reg signed  [ 7:0] distance_shift_reg;
   reg         [14:0] upper_reg;
   reg         [14:0] lower_reg;
-  reg         [31:0] table_value_reg  [0:5];
-  reg         [31:0] table_point_reg  [0:5];
+  reg         [31:0] table_value_reg  [0:7];
+  reg         [31:0] table_point_reg  [0:7];
   reg         [16:0] tail_sum_reg;
   reg         [23:0] alpha_reg;
   reg         [32:0] moment2_sum_reg;
@@ -816,7 +809,7 @@ module pvl_eq_clip #(
         end
         ST_SQUARE_TAIL: begin
           if (ACO_BUILD != 0) alpha_reg <= add_result_reg[32:9];
-          else moment1_diff_reg <= add_result_reg[32:16];
+          moment1_diff_reg <= add_result_reg[32:16];
           mul_a_reg <= {11'd0, tail_sum_reg};
           mul_b_reg <= {1'b0, tail_sum_reg};
         end
@@ -830,10 +823,10 @@ module pvl_eq_clip #(
             add_a_reg <= {17'd0, moment2_upper[31:1]};
             add_b_reg <= {14'd0, product[33:0]};
           end else begin
-            add_a_reg       <= {15'd0, moment2_sum_reg};
-            add_b_reg       <= {14'd0, square_tail_reg};
-            square_mean_reg <= product[33:0];
+            add_a_reg <= {15'd0, moment2_sum_reg};
+            add_b_reg <= {14'd0, square_tail_reg};
           end
+          square_mean_reg <= product[33:0];
           add_subtract_reg <= 1'b1;
         end
         ST_NOISE_MEAN: begin
