@@ -80,8 +80,8 @@ module pvl_stats_report #(
   localparam [1:0] BANK_HELD = 2'd3;
 
   // Status bits
-  localparam integer STATUS_W = 6;
-  localparam [STATUS_W-1:0] ST_NO_STATS = 6'b000001 << `PVL_ST_NO_STATS;
+  localparam integer STATUS_W = 7;
+  localparam [STATUS_W-1:0] ST_NO_STATS = 7'b0000001 << `PVL_ST_NO_STATS;
 
   // Report descriptor fields
   localparam integer D_STATUS = 0;
@@ -262,7 +262,7 @@ module pvl_stats_report #(
     case (beat_reg[2:0])
       3'd0:
       fixed_beat = {
-        count_high, send_desc_reg[D_COUNT_LOW+:COUNT_W], 26'd0, send_desc_reg[D_STATUS+:STATUS_W]
+        count_high, send_desc_reg[D_COUNT_LOW+:COUNT_W], {(32 - STATUS_W) {1'b0}}, send_desc_reg[D_STATUS+:STATUS_W]
       };
       3'd1: fixed_beat = send_desc_reg[D_STAMP+:64];
       3'd2:

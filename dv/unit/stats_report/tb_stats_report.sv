@@ -38,6 +38,7 @@ module tb_stats_report;
   localparam logic [15:0] ST_DROP = 16'h0008;
   localparam logic [15:0] ST_ABORT = 16'h0010;
   localparam logic [15:0] ST_NO_STATS = 16'h0020;
+  localparam logic [15:0] ST_HDR_TIMEOUT = 16'h0040;
 
   // Clock and stimulus
   logic clk = 1'b0;
@@ -468,6 +469,11 @@ module tb_stats_report;
     f1.status = ST_CRC;
     frame_valid(f1, 1'b1);
     wait_idle("failed header");
+    new_frame(f1);
+    header_done(1'b0, 1'b0);
+    f1.status = ST_HDR_TIMEOUT;
+    frame_valid(f1, 1'b1);
+    wait_idle("header timeout");
     new_frame(f1);
     header_done(1'b1, 1'b0);
     f1.stats = 1'b1;
