@@ -380,6 +380,11 @@ Invariant: no swap inside a frame       afe_front_random, lut_random, demapper_d
 Invariant: equalized error within the   equalizer_dco, equalizer_aco                  each bin within the bound of a
 model's bound                                                                         double-precision reference. Partly: not
                                                                                       at the top over channels
+Invariant: effective SNR from 0 to 60   equalizer_dco, equalizer_aco, demapper_dco,   SNR sweep from -5 to 70 dB within its
+dB without saturation                   demapper_aco, stats_report_directed           bound, LLR weight of the SNR float equal
+                                                                                      to the Q10.6 weight of the same value,
+                                                                                      report fields from the float. Partly:
+                                                                                      not at the top until the model follows
 Corner: slip on a CP boundary           resampler_frames                              slips on and past the half-sample
                                                                                       boundary, sample by sample
 Corner: false alarm before a preamble   detect_frames, detect_aco, top_false_alarm    fake preamble 300 samples before a frame,
@@ -444,7 +449,12 @@ DR-12                                   stats_report_directed, top_rpt_stall    
 DR-13                                   chest_dco, chest_dco_seed2, chest_aco         bound assertion that the first data bin
                                                                                       follows the pilot estimate, common-gain
                                                                                       step
-DR-14                                   no test yet
+DR-14                                   equalizer_dco, equalizer_aco                  data symbols clipped harder than the
+                                                                                      training give a ratio below one, ratio
+                                                                                      and clip term bit for bit against a
+                                                                                      model of the specification. Partly: the
+                                                                                      ratio is not wired to the channel
+                                                                                      estimator at the top yet
 R2-1                                    top_reset, top_reset_aco, seq_directed        commit on an idle link clears within
                                                                                       2100 clocks
 R2-2                                    top_reset, top_reset_aco, top_commit_scale    windows follow the committed bank

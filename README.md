@@ -34,7 +34,10 @@ These work today and are covered by the tests named in `doc/verification.rst`.
 - Least-squares channel estimate with the second pass that aligns the two
   training symbols, edge-aware smoothing, noise estimate, pilot common gain
   and slope, fine offset in 1/64 sample.
-- Zero-forcing equalizer with the effective SNR per subcarrier.
+- Equalizer with the effective SNR per subcarrier as a 16-bit float (-18 to
+  72 dB). With `MMSE_EN` the clip unit adds the Bussgang clip ratio of each
+  data symbol and its clipping noise, from the clip levels, the bias and the
+  window variance, and the SNR takes the channel-estimation error.
 - Max-log LLRs for 1 to 10 bits per subcarrier, modulation codes and four
   loading tables in two banks.
 - LLR stream with header beat, symbol markers, a 640-beat buffer, the last beat
@@ -100,8 +103,8 @@ been proved equal to the RTL.
 
 Every known issue stands in `dv/known_issues.list`, one line and a reason
 each. In short: the frame-start target is missed on the dispersive LED
-channel and at +/-100 ppm, the clipping-aware MMSE equalizer and the Bussgang
-terms are not built yet (the equalizer is zero-forcing), the channel phase
+channel and at +/-100 ppm, the clip ratio is not yet wired from the
+equalizer to the channel estimator (so `MMSE_EN` stays clear), the channel phase
 calibration and the training leakage subtraction are not built, the
 register-file macro tiles do not route clean in the FFT's layout, and
 coverage, formal proofs, equivalence checks and the full layout have not been
