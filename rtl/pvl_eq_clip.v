@@ -291,8 +291,8 @@ module pvl_eq_clip #(
   reg                   data_request_reg;
   reg [           31:0] data_var_reg;
   reg [`PVL_STAG_W-1:0] data_tag_reg;
-  reg [            1:0] header_pulse_reg;
-  reg [`PVL_STAG_W-1:0] header_tag_reg       [1:2];
+  reg                   header_pulse_reg;
+  reg [`PVL_STAG_W-1:0] header_tag_reg;
   reg [            4:0] state_reg;
   wire                  engine_idle = state_reg == ST_IDLE;
   wire                  start_frame = engine_idle && frame_request_reg;
@@ -304,9 +304,9 @@ module pvl_eq_clip #(
     if (!rst_n || flush || mv_train1) begin
       frame_request_reg <= 1'b0;
       data_request_reg  <= 1'b0;
-      header_pulse_reg  <= 2'b00;
+      header_pulse_reg  <= 1'b0;
     end else begin
-      header_pulse_reg <= {header_pulse_reg[0], mv_header};
+      header_pulse_reg <= mv_header;
       if (last_pipe_reg[5]) frame_request_reg <= 1'b1;
       else if (start_frame) frame_request_reg <= 1'b0;
       if (mv_data) data_request_reg <= 1'b1;
@@ -315,8 +315,7 @@ module pvl_eq_clip #(
   end
 
   always @(posedge clk) begin
-    header_tag_reg[1] <= mv_tag;
-    header_tag_reg[2] <= header_tag_reg[1];
+    header_tag_reg <= mv_tag;
     if (mv_data) begin
       data_var_reg <= mv_var;
       data_tag_reg <= mv_tag;
@@ -490,7 +489,7 @@ module pvl_eq_clip #(
       m_valid         <= 1'b0;
     end else begin
       m_valid <= 1'b0;
-      if (header_pulse_reg[1]) begin
+      if (header_pulse_reg) begin
         m_valid <= 1'b1;
       end
 
@@ -625,7 +624,7 @@ module pvl_eq_clip #(
           end
           ST_OUTPUT: begin
             // The HEADER's pulse goes first when both fall in one clock.
-            if (!header_pulse_reg[1]) begin
+            if (!header_pulse_reg) begin
               m_valid   <= 1'b1;
               state_reg <= ST_IDLE;
             end
@@ -661,10 +660,10 @@ module pvl_eq_clip #(
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
-    if (header_pulse_reg[1]) begin
+    if (header_pulse_reg) begin
       m_ratio <= RATIO_ONE;
       m_kq    <= {KQ_W{1'b0}};
-      m_tag   <= header_tag_reg[2];
+      m_tag   <= header_tag_reg;
     end else if (wait_reg == 4'd0 && state_reg == ST_OUTPUT) begin
       m_ratio <= ratio_reg;
       m_kq    <= kq_reg;

@@ -19,7 +19,12 @@ module pvl_equalizer_checker #(
     input wire [           15:0] m_snr,
     input wire                   m_first,
     input wire                   m_last,
-    input wire [`PVL_STAG_W-1:0] m_tag
+    input wire [`PVL_STAG_W-1:0] m_tag,
+    input wire                   mv_valid,
+    input wire [`PVL_STAG_W-1:0] mv_tag,
+    input wire                   clip_valid,
+    input wire [           15:0] clip_ratio,
+    input wire [`PVL_STAG_W-1:0] clip_tag
 );
 
   localparam LATENCY = 44;
@@ -60,6 +65,21 @@ module pvl_equalizer_checker #(
   assert property (m_valid && ACO_BUILD != 0 && !m_k[0] |-> m_re == 16'd0 && m_im == 16'd0 && m_snr == 16'd0)
   else $error("pvl_equalizer: even bin of the ACO build not zero");
 
+  // Clip pulses: one per HEADER and DATA symbol, the HEADER at unity two clocks on
+  a_clip_type :
+  assert property (clip_valid |-> clip_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER ||
+                   clip_tag[`PVL_STAG_TYPE] == `PVL_TYPE_DATA)
+  else $error("pvl_equalizer: clip pulse for a symbol that is neither HEADER nor DATA");
+
+  a_clip_header :
+  assert property (mv_valid && mv_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER ##1 !flush [* 2] |->
+                   clip_valid && clip_ratio == 16'd16384 && clip_tag == $past(mv_tag, 2))
+  else $error("pvl_equalizer: HEADER clip pulse missing or not unity");
+
+  a_clip_known :
+  assert property (clip_valid |-> !$isunknown({clip_ratio, clip_tag}))
+  else $error("pvl_equalizer: unknown clip pulse");
+
 endmodule
 
 bind pvl_equalizer pvl_equalizer_checker #(
@@ -80,5 +100,10 @@ bind pvl_equalizer pvl_equalizer_checker #(
     .m_snr  (m_snr),
     .m_first(m_first),
     .m_last (m_last),
-    .m_tag  (m_tag)
+    .m_tag  (m_tag),
+    .mv_valid  (mv_valid),
+    .mv_tag    (mv_tag),
+    .clip_valid(clip_valid),
+    .clip_ratio(clip_ratio),
+    .clip_tag  (clip_tag)
 );

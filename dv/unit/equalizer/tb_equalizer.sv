@@ -371,7 +371,7 @@ module tb_equalizer;
     send_variance(`PVL_TYPE_TRAIN2, 0, train_var + 3);
     send_variance(`PVL_TYPE_HEADER, 0, train_var * 4);
     start = cycle;
-    expect_clip(`PVL_TYPE_HEADER, 0, 16384, 0, start, 3, got_ratio, got_kq);
+    expect_clip(`PVL_TYPE_HEADER, 0, 16384, 0, start, 2, got_ratio, got_kq);
     send_pilot(16'd16384, 16'd0, 16'd0);
     fork
       send_symbol(MODE_CHANNEL, 16'd16384, 16'd0, 16'd0, 16'd0, 0, 16384, 0, `PVL_TYPE_HEADER, scale);
