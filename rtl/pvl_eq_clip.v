@@ -150,13 +150,15 @@ module pvl_eq_clip #(
 
   wire header_bin = s_valid && s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER &&
       s_k != 9'd0 && (ACO_BUILD == 0 || s_k[0]);
+  reg  [`PVL_BIN_W-1:0] h_re_reg;
+  reg  [`PVL_BIN_W-1:0] h_im_reg;
   wire [31:0] square_re;
   wire [31:0] square_im;
-  reg  [ 2:1] bin_pipe_reg;
-  reg  [ 2:1] first_pipe_reg;
-  reg  [ 2:1] low_band_pipe_reg;
-  reg  [ 5:1] last_pipe_reg;
-  reg  [15:0] noise_pipe_reg    [1:2];
+  reg  [ 3:1] bin_pipe_reg;
+  reg  [ 3:1] first_pipe_reg;
+  reg  [ 3:1] low_band_pipe_reg;
+  reg  [ 6:1] last_pipe_reg;
+  reg  [15:0] noise_pipe_reg    [1:3];
   reg         header_started_reg;
   reg         header_epoch_reg;
 
@@ -167,8 +169,8 @@ module pvl_eq_clip #(
       .STAGES(2)
   ) u_square_re (
       .clk    (clk),
-      .a      (s_h_re),
-      .b      (s_h_re),
+      .a      (h_re_reg),
+      .b      (h_re_reg),
       .product(square_re)
   );
 
@@ -179,28 +181,31 @@ module pvl_eq_clip #(
       .STAGES(2)
   ) u_square_im (
       .clk    (clk),
-      .a      (s_h_im),
-      .b      (s_h_im),
+      .a      (h_im_reg),
+      .b      (h_im_reg),
       .product(square_im)
   );
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      bin_pipe_reg       <= 2'b00;
-      last_pipe_reg      <= 5'd0;
+      bin_pipe_reg       <= 3'b000;
+      last_pipe_reg      <= 6'd0;
       header_started_reg <= 1'b0;
     end else begin
-      bin_pipe_reg  <= {bin_pipe_reg[1], header_bin};
-      last_pipe_reg <= {last_pipe_reg[4:1], header_bin && s_last};
+      bin_pipe_reg  <= {bin_pipe_reg[2:1], header_bin};
+      last_pipe_reg <= {last_pipe_reg[5:1], header_bin && s_last};
       if (header_bin) header_started_reg <= !s_last;
     end
   end
 
   always @(posedge clk) begin
-    first_pipe_reg    <= {first_pipe_reg[1], header_bin && !header_started_reg};
-    low_band_pipe_reg <= {low_band_pipe_reg[1], s_k <= LOW_BAND_K};
+    h_re_reg          <= s_h_re;
+    h_im_reg          <= s_h_im;
+    first_pipe_reg    <= {first_pipe_reg[2:1], header_bin && !header_started_reg};
+    low_band_pipe_reg <= {low_band_pipe_reg[2:1], s_k <= LOW_BAND_K};
     noise_pipe_reg[1] <= s_noise;
     noise_pipe_reg[2] <= noise_pipe_reg[1];
+    noise_pipe_reg[3] <= noise_pipe_reg[2];
     if (header_bin && s_last) header_epoch_reg <= s_tag[`PVL_STAG_EPOCH];
   end
 
@@ -214,16 +219,16 @@ module pvl_eq_clip #(
   reg  [15:0] noise_low_reg;
   reg         noise_carry_reg;
   reg  [ 8:0] noise_high_reg;
-  wire        band_bin = low_band_pipe_reg[2];
-  wire        first_bin = first_pipe_reg[2];
+  wire        band_bin = low_band_pipe_reg[3];
+  wire        first_bin = first_pipe_reg[3];
   wire [21:0] power_low_sum = {2'b00, first_bin ? 20'd0 : power_low_reg} + {2'b00, square_re[19:0]} +
       {2'b00, square_im[19:0]};
   wire [21:0] band_low_sum = {2'b00, first_bin ? 20'd0 : band_low_reg} + {2'b00, square_re[19:0]} +
       {2'b00, square_im[19:0]};
-  wire [16:0] noise_low_sum = {1'b0, first_bin ? 16'd0 : noise_low_reg} + {1'b0, noise_pipe_reg[2]};
+  wire [16:0] noise_low_sum = {1'b0, first_bin ? 16'd0 : noise_low_reg} + {1'b0, noise_pipe_reg[3]};
 
   always @(posedge clk) begin
-    if (bin_pipe_reg[2]) begin
+    if (bin_pipe_reg[3]) begin
       power_low_reg   <= power_low_sum[19:0];
       power_carry_reg <= power_low_sum[21:20];
       power_high_reg  <= (first_bin ? 21'd0 : power_high_reg) + {9'd0, square_re[31:20]} +
@@ -296,9 +301,26 @@ module pvl_eq_clip #(
   reg [            4:0] state_reg;
   wire                  engine_idle = state_reg == ST_IDLE;
   wire                  start_frame = engine_idle && frame_request_reg;
-  wire                  start_data = engine_idle && !frame_request_reg && data_request_reg && frame_ready_reg;
+  reg                   data_settled_reg;
+  wire                  start_data = engine_idle && !frame_request_reg && data_request_reg && data_settled_reg &&
+      frame_ready_reg;
   wire [`PVL_CFG_W-1:0] header_cfg = (header_epoch_reg == cfg_epoch) ? cfg_new : cfg_old;
   wire [`PVL_CFG_W-1:0] data_cfg = (data_tag_reg[`PVL_STAG_EPOCH] == cfg_epoch) ? cfg_new : cfg_old;
+  reg  [            16:0] header_upper_reg;
+  reg  [            16:0] header_lower_reg;
+  reg  [            16:0] data_upper_reg;
+  reg  [            16:0] data_lower_reg;
+  reg                     data_mmse_reg;
+
+  // Take the rail distances a clock ahead of their use
+  always @(posedge clk) begin
+    header_upper_reg <= distance_above(header_cfg);
+    header_lower_reg <= distance_below(header_cfg);
+    data_settled_reg <= !mv_data;
+    data_upper_reg   <= distance_above(data_cfg);
+    data_lower_reg   <= distance_below(data_cfg);
+    data_mmse_reg    <= data_cfg[`PVL_CFG_MMSE_EN];
+  end
 
   always @(posedge clk) begin
     if (!rst_n || flush || mv_train1) begin
@@ -307,7 +329,7 @@ module pvl_eq_clip #(
       header_pulse_reg  <= 1'b0;
     end else begin
       header_pulse_reg <= mv_header;
-      if (last_pipe_reg[5]) frame_request_reg <= 1'b1;
+      if (last_pipe_reg[6]) frame_request_reg <= 1'b1;
       else if (start_frame) frame_request_reg <= 1'b0;
       if (mv_data) data_request_reg <= 1'b1;
       else if (start_data) data_request_reg <= 1'b0;
@@ -674,9 +696,9 @@ module pvl_eq_clip #(
       job_train_reg      <= 1'b0;
       job_var_reg        <= data_var_reg;
       job_tag_reg        <= data_tag_reg;
-      job_mmse_reg       <= data_cfg[`PVL_CFG_MMSE_EN];
-      upper_distance_reg <= distance_above(data_cfg);
-      lower_distance_reg <= distance_below(data_cfg);
+      job_mmse_reg       <= data_mmse_reg;
+      upper_distance_reg <= data_upper_reg;
+      lower_distance_reg <= data_lower_reg;
     end
 
     if (wait_reg == 4'd0) begin
@@ -700,16 +722,17 @@ module pvl_eq_clip #(
         end
         ST_FRAME_GAIN: begin
           gain_reg           <= gain;
-          frame_valid_reg    <= power_sum != 41'd0 && band_sum != 35'd0 && gain != 16'd0;
+          frame_valid_reg    <= power_sum != 41'd0 && band_sum != 35'd0;
           job_train_reg      <= 1'b1;
           job_var_reg        <= train_var_reg;
           job_mmse_reg       <= 1'b1;
-          upper_distance_reg <= distance_above(header_cfg);
-          lower_distance_reg <= distance_below(header_cfg);
+          upper_distance_reg <= header_upper_reg;
+          lower_distance_reg <= header_lower_reg;
         end
 
         // Remove the noise, refer to the transmitter, take the square root
         ST_SIGNAL: begin
+          if (job_train_reg && gain_reg == 16'd0) frame_valid_reg <= 1'b0;
           add_a_reg        <= {16'd0, job_var_reg};
           add_b_reg        <= {27'd0, noise_var_reg};
           add_subtract_reg <= 1'b1;

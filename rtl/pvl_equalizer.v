@@ -190,8 +190,9 @@ module pvl_equalizer #(
   wire       [`PVL_STAG_W-1:0] eq_clip_tag;
   reg        [              15:0] gain_scaled_re_reg;
   reg        [              15:0] gain_scaled_im_reg;
-  reg        [              15:0] gain_re_reg;
-  reg        [              15:0] gain_im_reg;
+  reg        [              15:0] gain_select_re_reg;
+  reg        [              15:0] gain_select_im_reg;
+  reg        [              15:0] ratio_reg;
   wire       [        META_W-1:0] meta_out;
   wire                            even_bin;
   integer                         stage;
@@ -319,8 +320,8 @@ module pvl_equalizer #(
       .STAGES(2)
   ) u_gain_re (
       .clk    (clk),
-      .a      (gain_re),
-      .b      ({1'b0, ratio}),
+      .a      (gain_select_re_reg),
+      .b      ({1'b0, ratio_reg}),
       .product(gain_product_re)
   );
 
@@ -331,16 +332,17 @@ module pvl_equalizer #(
       .STAGES(2)
   ) u_gain_im (
       .clk    (clk),
-      .a      (gain_im),
-      .b      ({1'b0, ratio}),
+      .a      (gain_select_im_reg),
+      .b      ({1'b0, ratio_reg}),
       .product(gain_product_im)
   );
 
   always @(posedge clk) begin
+    gain_select_re_reg <= gain_re;
+    gain_select_im_reg <= gain_im;
+    ratio_reg          <= ratio;
     gain_scaled_re_reg <= round_sat16(gain_product_re);
     gain_scaled_im_reg <= round_sat16(gain_product_im);
-    gain_re_reg        <= gain_scaled_re_reg;
-    gain_im_reg        <= gain_scaled_im_reg;
     h_pipe_reg[0]      <= {s_h_re, s_h_im};
     y_pipe_reg[0]      <= {s_y_re, s_y_im};
     for (stage = 1; stage < AT_CHANNEL; stage = stage + 1) begin
@@ -355,8 +357,8 @@ module pvl_equalizer #(
   pvl_chest_rotate u_weight (
       .clk    (clk),
       .s_angle(phase_reg),
-      .s_re   (gain_re_reg),
-      .s_im   (gain_im_reg),
+      .s_re   (gain_scaled_re_reg),
+      .s_im   (gain_scaled_im_reg),
       .m_re   (weight_re),
       .m_im   (weight_im)
   );
