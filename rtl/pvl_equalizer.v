@@ -31,6 +31,7 @@ module pvl_equalizer #(
     input  wire [           15:0] pg_gain_re,
     input  wire [           15:0] pg_gain_im,
     input  wire [           15:0] pg_slope,
+    input  wire [           23:0] sco_rate,
     output reg                    m_valid,
     output reg  [   `PVL_K_W-1:0] m_k,
     output reg  [           15:0] m_re,
@@ -72,6 +73,12 @@ module pvl_equalizer #(
   localparam INVERSE_W = 36;
   localparam HALF_W = INVERSE_W / 2;
   localparam [15:0] RATIO_ONE = 16'd16384;
+  localparam AT_RATE = 4;
+  localparam AT_TERM = AT_SUM - 4;
+  localparam RATE_SQUARE_W = 18;
+  localparam TERM_W = 26;
+
+  `include "pvl_eq_interp_table.vh"
 
   // Pilot values of the symbol
   reg        [              15:0] pending_gain_re_reg;
@@ -115,6 +122,13 @@ module pvl_equalizer #(
   reg        [      LATENCY-1:0] slot_pipe_reg;
   reg        [      LATENCY-1:0] data_pipe_reg;
 
+  // Interpolation term
+  reg        [              23:0] rate_reg;
+  reg        [   RATE_SQUARE_W-1:0] rate_slot_reg [0:1];
+  reg        [     AT_RATE-1:0] rate_first_pipe_reg;
+  reg        [              23:0] interp_table_reg;
+  reg        [   RATE_SQUARE_W-1:0] interp_rate_reg;
+
   // Estimation term
   reg                             mmse_reg;
   reg        [               2:0] smooth_reg;
@@ -130,7 +144,8 @@ module pvl_equalizer #(
   reg        [     INVERSE_W-1:0] aligned_reg;
   reg        [        HALF_W-1:0] sum_high_a_reg;
   reg        [        HALF_W-1:0] sum_high_b_reg;
-  reg        [          HALF_W:0] sum_low_reg;
+  reg        [        HALF_W+1:0] sum_low_reg;
+  reg        [   TERM_W-HALF_W-1:0] sum_high_c_reg;
   reg        [     INVERSE_W-1:0] inverse_snr_reg;
   reg        [     INVERSE_W-1:0] inverse_hold_reg;
   reg        [               3:0] trim_reg;
@@ -177,6 +192,13 @@ module pvl_equalizer #(
   wire       [              32:0] noise_product;
   wire       [              15:0] ratio;
   wire                            data_bin;
+  wire       [              23:0] rate_magnitude;
+  // The squared rate keeps bits 35 to 18, and the term the product from bit 16 up.
+  // verilator lint_off UNUSEDSIGNAL
+  wire       [              47:0] rate_square;
+  wire       [              41:0] interp_product;
+  // verilator lint_on UNUSEDSIGNAL
+  wire       [        TERM_W-1:0] interp_term;
   // Only the parity of the symbol number selects a slot.
   // verilator lint_off UNUSEDSIGNAL
   wire       [`PVL_SYMNUM_W-1:0] bin_symbol;
@@ -224,6 +246,58 @@ module pvl_equalizer #(
       slot_kq_reg[clip_parity]    <= eq_clip_kq;
     end
   end
+
+  // Squared rate of a DATA symbol, taken at its first bin
+  assign rate_magnitude = sco_rate[23] ? (~sco_rate + 24'd1) : sco_rate;
+
+  always @(posedge clk) begin
+    rate_reg <= (data_bin && s_first && cfg_bin[`PVL_CFG_MMSE_EN] && cfg_bin[`PVL_CFG_SCO_EN]) ?
+        rate_magnitude : 24'd0;
+    rate_first_pipe_reg <= {rate_first_pipe_reg[AT_RATE-2:0], s_valid && data_bin && s_first};
+  end
+
+  pvl_mult #(
+      .A_W   (24),
+      .B_W   (24),
+      .SIGNED(0),
+      .STAGES(3)
+  ) u_rate_square (
+      .clk    (clk),
+      .a      (rate_reg),
+      .b      (rate_reg),
+      .product(rate_square)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      rate_slot_reg[0] <= {RATE_SQUARE_W{1'b0}};
+      rate_slot_reg[1] <= {RATE_SQUARE_W{1'b0}};
+    end else if (rate_first_pipe_reg[AT_RATE-1]) begin
+      rate_slot_reg[slot_pipe_reg[AT_RATE-1]] <= (rate_square[47:36] != 12'd0) ? {RATE_SQUARE_W{1'b1}} :
+          rate_square[35:18];
+    end
+  end
+
+  // Interpolation error of the bin's subcarrier
+  always @(posedge clk) begin
+    interp_table_reg <= interp_error(meta_pipe_reg[AT_TERM-1][META_W-1:META_W-`PVL_K_W]);
+    interp_rate_reg  <= data_pipe_reg[AT_TERM-1] ? rate_slot_reg[slot_pipe_reg[AT_TERM-1]] :
+        {RATE_SQUARE_W{1'b0}};
+  end
+
+  pvl_mult #(
+      .A_W   (24),
+      .B_W   (RATE_SQUARE_W),
+      .SIGNED(0),
+      .STAGES(3)
+  ) u_interp (
+      .clk    (clk),
+      .a      (interp_table_reg),
+      .b      (interp_rate_reg),
+      .product(interp_product)
+  );
+
+  assign interp_term = interp_product[41:16];
 
   always @(posedge clk) begin
     slot_pipe_reg <= {slot_pipe_reg[LATENCY-2:0], bin_parity};
@@ -668,23 +742,28 @@ module pvl_equalizer #(
     end
   endfunction
 
-  // Add the clip term in two halves, the carry one clock later
+  // Add the clip and interpolation terms in two halves, the carries one clock later
+  wire [INVERSE_W-1:0] clip_term = slot_kq_reg[slot_pipe_reg[AT_SUM-1]] & {INVERSE_W{data_pipe_reg[AT_SUM-1]}};
+
   always @(posedge clk) begin
-    sum_low_reg <= {1'b0, aligned_reg[HALF_W-1:0]} + {1'b0, slot_kq_reg[slot_pipe_reg[AT_SUM-1]][HALF_W-1:0] &
-        {HALF_W{data_pipe_reg[AT_SUM-1]}}};
+    sum_low_reg <= {2'b00, aligned_reg[HALF_W-1:0]} + {2'b00, clip_term[HALF_W-1:0]} +
+        {2'b00, interp_term[HALF_W-1:0]};
     sum_high_a_reg <= aligned_reg[INVERSE_W-1:HALF_W];
-    sum_high_b_reg <= slot_kq_reg[slot_pipe_reg[AT_SUM-1]][INVERSE_W-1:HALF_W] & {HALF_W{data_pipe_reg[AT_SUM-1]}};
-    inverse_snr_reg <= add_high(sum_high_a_reg, sum_high_b_reg, sum_low_reg);
+    sum_high_b_reg <= clip_term[INVERSE_W-1:HALF_W];
+    sum_high_c_reg <= interp_term[TERM_W-1:HALF_W];
+    inverse_snr_reg <= add_high(sum_high_a_reg, sum_high_b_reg, sum_high_c_reg, sum_low_reg);
   end
 
   function [INVERSE_W-1:0] add_high;
     input [HALF_W-1:0] high_a;
     input [HALF_W-1:0] high_b;
-    input [HALF_W:0] low;
-    reg [HALF_W:0] high;
+    input [TERM_W-HALF_W-1:0] high_c;
+    input [HALF_W+1:0] low;
+    reg [HALF_W+1:0] high;
     begin
-      high = {1'b0, high_a} + {1'b0, high_b} + {{HALF_W{1'b0}}, low[HALF_W]};
-      if (high[HALF_W]) add_high = {INVERSE_W{1'b1}};
+      high = {2'b00, high_a} + {2'b00, high_b} + {{(HALF_W + 2 - TERM_W + HALF_W) {1'b0}}, high_c} +
+          {{HALF_W{1'b0}}, low[HALF_W+1:HALF_W]};
+      if (high[HALF_W+1:HALF_W] != 2'b00) add_high = {INVERSE_W{1'b1}};
       else add_high = {high[HALF_W-1:0], low[HALF_W-1:0]};
     end
   endfunction

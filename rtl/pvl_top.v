@@ -611,6 +611,7 @@ module pvl_top #(
       .pg_gain_re  (pg_gain_re),
       .pg_gain_im  (pg_gain_im),
       .pg_slope    (pg_slope),
+      .sco_rate    (sco_rate),
       .mv_valid    (mv_valid),
       .mv_mean     (mv_mean),
       .mv_var      (mv_var),

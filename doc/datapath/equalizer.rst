@@ -28,16 +28,16 @@ modes. ``EQ_CTRL.MMSE_EN`` therefore changes the output point only through
 rho, and changes the effective SNR through the clipping-noise term and the
 channel-estimation term:
 
-``snr = 1 / (kq + 16 nt / |Heff|^2)``
+``snr = 1 / (kq + ki + 16 nt / |Heff|^2)``
 
 with ``kq = kc / alpha^2`` the clipping noise of the symbol relative to
-its attenuated signal and nt the noise n of the bin (``s_noise``, the noise
-variance of Y divided by 16) with the estimation error added. With
-``MMSE_EN`` clear, rho is 1, kq is 0 and nt is n, so the SNR is
-``|Heff|^2 / (16 n)`` as in the zero-forcing release. ``MMSE_EN`` and the
-clip fields are read from the configuration of the tag's epoch
-(``cfg_new`` when the epoch equals ``cfg_epoch``, else ``cfg_old``). The
-Farrow interpolation error is not part of the SNR in this release.
+its attenuated signal, ki the Farrow interpolation error of the subcarrier
+at the current sampling-clock rate, and nt the noise n of the bin
+(``s_noise``, the noise variance of Y divided by 16) with the estimation
+error added. With ``MMSE_EN`` clear, rho is 1, kq and ki are 0 and nt is
+n, so the SNR is ``|Heff|^2 / (16 n)`` as in the zero-forcing release. ``MMSE_EN``, ``SCO_EN`` and
+the clip fields are read from the configuration of the tag's epoch
+(``cfg_new`` when the epoch equals ``cfg_epoch``, else ``cfg_old``).
 
 Per-symbol values
 ~~~~~~~~~~~~~~~~~
@@ -49,7 +49,7 @@ of the symbol use them.
 The clip unit writes rho (unsigned Q2.14) and kq (unsigned, 36 bits,
 2^-30 units) of a DATA symbol into one of two slots, chosen by bit 0 of
 the symbol number of its tag. Every DATA bin reads the slot of its own
-symbol number, rho as it arrives and kq 29 clocks later, so a slot must not
+symbol number, rho as it arrives, sr 25 clocks and kq 29 clocks later, so a slot must not
 be rewritten while the bins of its symbol pass. The ratio of symbol n + 2
 comes at least 300 clocks after the last bin of symbol n. Every other bin
 uses rho = 16384 and kq = 0. Reset and ``flush`` set both slots to
@@ -98,11 +98,32 @@ estimation      ``nt = n + rnd(n R[c], 16)`` with ``MMSE_EN`` set, ``nt = n``
 product         ``A = nt r`` (33 bits unsigned)
 alignment       ``v = 2q - sh + 12``; ``Ia = min(A << v, 2^36 - 1)`` when
                 v >= 0, else ``Ia = A >> -v``
-inverse SNR     ``J = min(Ia + kq, 2^36 - 1)``
+interpolation   ``ki = (TI[k] sr) >> 16`` for a DATA bin, 0 for any other
+                (see below)
+inverse SNR     ``J = min(Ia + kq + ki, 2^36 - 1)``
 normalization   ``t = max(0, bitlen(J) - 24)``, ``pvl_recip`` of ``J >> t``
                 gives r2 and s2
 float           see below
 ==============  ===============================================================
+
+The interpolation term uses the rate of the symbol, ``sr = min((|sco_rate|^2)
+>> 18, 2^18 - 1)`` from ``sco_rate`` (2^-30 samples per sample) in the
+clock of the DATA bin with ``s_first``, and sr = 0 when ``MMSE_EN`` or
+``SCO_EN`` of that bin is clear. Like rho and kq, sr is kept in a slot
+chosen by bit 0 of the symbol number, and every DATA bin reads its own.
+TI is the table of ``rtl/pvl_eq_interp_table.vh``, made by
+``scripts/gen_eq_interp.py``:
+
+``TI[k] = round(16 M2 |a1(k)|^2)``, ``a1(k) = R1(k) - j w``,
+``w = 2 pi k / 1024``, ``M2 = (1024^2 - 1) / 12``
+
+where R1(k) is the response of the quantized Farrow subfilter 1 (with its
+``16^-1`` scale undone) at w, so a1 d is the first-order error of the
+interpolator at an offset of d samples, and M2 is the mean square of
+``j - 511.5`` over a body. ki is then ``|a1|^2 r^2 M2`` in 2^-30 units
+for a rate r in samples per sample. The script checks that this first-order
+term stays within 3% plus 2e-6 of the exact mean error over a body at 20,
+100 and 120 ppm.
 
 ``1 / J`` is ``r2 2^(-15 - s2 - t)``, so the SNR is
 ``r2 2^(15 - s2 - t)``. It leaves as the unsigned float of the shared

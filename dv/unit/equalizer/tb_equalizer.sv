@@ -60,6 +60,8 @@ module tb_equalizer;
   logic [           31:0] mv_var = '0;
   logic [`PVL_STAG_W-1:0] mv_tag = '0;
   logic [ `PVL_CFG_W-1:0] cfg = '0;
+  logic [           23:0] sco_rate = '0;
+  longint                 rate_square = 0;
   logic                   clip_valid;
   logic [           15:0] clip_ratio;
   logic [`PVL_STAG_W-1:0] clip_tag;
@@ -101,6 +103,7 @@ module tb_equalizer;
       .pg_gain_re(pg_gain_re),
       .pg_gain_im(pg_gain_im),
       .pg_slope  (pg_slope),
+      .sco_rate  (sco_rate),
       .m_valid   (m_valid),
       .m_k       (m_k),
       .m_re      (m_re),
@@ -145,6 +148,7 @@ module tb_equalizer;
   real     worst_eq = 0.0;
   real     worst_snr = 0.0;
   int      clips_checked = 0;
+  int      test_rates[3] = '{107374, -128849, 21475};
   longint  worst_clip_delay = 0;
   bit      cleared = 1'b0;
 
@@ -164,6 +168,27 @@ module tb_equalizer;
   function automatic real snr_value(input logic [15:0] value);
     if (value[15:11] == 5'd0) return 0.0;
     return (1.0 + value[10:0] / 2048.0) * 2.0 ** (int'(value[15:11]) - 8);
+  endfunction
+
+  // Farrow subfilter 1 of the resampler, to form the interpolation error independently
+  `include "pvl_farrow_coeffs.vh"
+
+  // round(16 M2 |a1(k)|^2) from the quantized subfilter 1
+  function automatic longint interp_entry(input int k);
+    real w, response;
+    w = 2.0 * PI * k / 1024.0;
+    response = 2.0 * 16.0 / (2.0 ** FARROW_FRAC1) * (FARROW_C1_1 * $sin(w) + FARROW_C1_2 * $sin(2.0 * w) +
+                                                    FARROW_C1_3 * $sin(3.0 * w) + FARROW_C1_4 * $sin(4.0 * w));
+    return longint'($floor(16.0 * (1024.0 * 1024.0 - 1.0) / 12.0 * (response - w) * (response - w) + 0.5));
+  endfunction
+
+  // Squared rate of a symbol, as specified
+  function automatic longint square_rate(input logic [23:0] rate);
+    longint magnitude, square;
+    if (!cfg[`PVL_CFG_MMSE_EN] || !cfg[`PVL_CFG_SCO_EN]) return 0;
+    magnitude = (rate[23]) ? -longint'($signed(rate)) : longint'(rate);
+    square = (magnitude * magnitude) >>> 18;
+    return (square > 262143) ? 262143 : square;
   endfunction
 
   // Noise with the estimation error of the smoothing window, as specified
@@ -215,7 +240,8 @@ module tb_equalizer;
       e.eq_re = 4096.0 * (y_re * c_re + y_im * c_im) / power;
       e.eq_im = 4096.0 * (y_im * c_re - y_re * c_im) / power;
       if (noise == 0 && kq == 0) e.snr = 1.0e12;
-      else e.snr = 1.0 / ($itor(kq) * 2.0 ** -30 + 16.0 * noise_total(k, noise) / power);
+      else e.snr = 1.0 / ($itor(kq + ((interp_entry(k) * rate_square) >>> 16)) * 2.0 ** -30 +
+                          16.0 * noise_total(k, noise) / power);
     end else begin
       e.eq_re = 0.0;
       e.eq_im = 0.0;
@@ -517,6 +543,7 @@ module tb_equalizer;
       s_tag[`PVL_STAG_BULK]   = bulk;
       s_tag[`PVL_STAG_SYMBOL] = symbol[10:0];
       s_tag[`PVL_STAG_TYPE]   = kind;
+      if (k == 1) rate_square = (kind == `PVL_TYPE_DATA) ? square_rate(sco_rate) : 0;
       if (kind == `PVL_TYPE_HEADER && (ACO_BUILD == 0 || k % 2 == 1)) begin
         header_power += longint'($signed(hr)) * longint'($signed(hr)) + longint'($signed(hi)) * longint'($signed(hi));
         header_noise += longint'(noise);
@@ -591,6 +618,18 @@ module tb_equalizer;
     cfg[`PVL_CFG_SMOOTH] = 3'd7;
     send_pilot(16'd16384, 16'd0, 16'd0);
     send_symbol(MODE_CONSTELLATION, 16'd16384, 16'd0, 16'd0, 16'd0, 30);
+
+    $display("interpolation error at +100, -120 and +20 ppm, and with SCO_EN clear");
+    cfg[`PVL_CFG_SCO_EN] = 1'b1;
+    foreach (test_rates[i]) begin
+      sco_rate = 24'(test_rates[i]);
+      send_pilot(16'd16384, 16'd0, 16'd0);
+      send_symbol(MODE_SWEEP, 16'd16384, 16'd0, 16'd0, 16'd0, 31 + i);
+    end
+    cfg[`PVL_CFG_SCO_EN] = 1'b0;
+    send_pilot(16'd16384, 16'd0, 16'd0);
+    send_symbol(MODE_SWEEP, 16'd16384, 16'd0, 16'd0, 16'd0, 35);
+    sco_rate = '0;
     cfg = '0;
 
     $display("weak channel and low noise");
