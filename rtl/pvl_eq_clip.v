@@ -119,26 +119,26 @@ module pvl_eq_clip #(
   // Distances from the bias to the rails, zero when a rail is on the wrong side
   // verilator lint_off UNUSEDSIGNAL
   function [16:0] distance_above;
-    input [`PVL_CFG_W-1:0] cfg;
+    input [47:0] rails;
     reg [15:0] rail;
     reg [15:0] bias;
     reg [16:0] difference;
     begin
-      rail = cfg[`PVL_CFG_CLIP_HIGH];
-      bias = cfg[`PVL_CFG_BIAS];
+      rail = rails[47:32];
+      bias = rails[15:0];
       difference = {rail[15], rail} - {bias[15], bias};
       distance_above = difference[16] ? 17'd0 : difference;
     end
   endfunction
 
   function [16:0] distance_below;
-    input [`PVL_CFG_W-1:0] cfg;
+    input [47:0] rails;
     reg [15:0] rail;
     reg [15:0] bias;
     reg [16:0] difference;
     begin
-      rail = cfg[`PVL_CFG_CLIP_LOW];
-      bias = cfg[`PVL_CFG_BIAS];
+      rail = rails[31:16];
+      bias = rails[15:0];
       difference = {bias[15], bias} - {rail[15], rail};
       distance_below = difference[16] ? 17'd0 : difference;
     end
@@ -304,22 +304,31 @@ module pvl_eq_clip #(
   reg                   data_settled_reg;
   wire                  start_data = engine_idle && !frame_request_reg && data_request_reg && data_settled_reg &&
       frame_ready_reg;
+  // Only the clip fields and MMSE_EN of the configuration are used.
+  // verilator lint_off UNUSEDSIGNAL
   wire [`PVL_CFG_W-1:0] header_cfg = (header_epoch_reg == cfg_epoch) ? cfg_new : cfg_old;
   wire [`PVL_CFG_W-1:0] data_cfg = (data_tag_reg[`PVL_STAG_EPOCH] == cfg_epoch) ? cfg_new : cfg_old;
+  // verilator lint_on UNUSEDSIGNAL
+  reg  [            47:0] header_rails_reg;
+  reg  [            47:0] data_rails_reg;
+  reg                     mv_data_hold_reg;
   reg  [            16:0] header_upper_reg;
   reg  [            16:0] header_lower_reg;
   reg  [            16:0] data_upper_reg;
   reg  [            16:0] data_lower_reg;
   reg                     data_mmse_reg;
 
-  // Take the rail distances a clock ahead of their use
+  // Take the rails and then their distances ahead of their use
   always @(posedge clk) begin
-    header_upper_reg <= distance_above(header_cfg);
-    header_lower_reg <= distance_below(header_cfg);
-    data_settled_reg <= !mv_data;
-    data_upper_reg   <= distance_above(data_cfg);
-    data_lower_reg   <= distance_below(data_cfg);
+    mv_data_hold_reg <= mv_data;
+    data_settled_reg <= !mv_data && !mv_data_hold_reg;
+    header_rails_reg <= {header_cfg[`PVL_CFG_CLIP_HIGH], header_cfg[`PVL_CFG_CLIP_LOW], header_cfg[`PVL_CFG_BIAS]};
+    data_rails_reg   <= {data_cfg[`PVL_CFG_CLIP_HIGH], data_cfg[`PVL_CFG_CLIP_LOW], data_cfg[`PVL_CFG_BIAS]};
     data_mmse_reg    <= data_cfg[`PVL_CFG_MMSE_EN];
+    header_upper_reg <= distance_above(header_rails_reg);
+    header_lower_reg <= distance_below(header_rails_reg);
+    data_upper_reg   <= distance_above(data_rails_reg);
+    data_lower_reg   <= distance_below(data_rails_reg);
   end
 
   always @(posedge clk) begin
