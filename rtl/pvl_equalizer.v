@@ -253,7 +253,11 @@ module pvl_equalizer #(
   always @(posedge clk) begin
     rate_reg <= (data_bin && s_first && cfg_bin[`PVL_CFG_MMSE_EN] && cfg_bin[`PVL_CFG_SCO_EN]) ?
         rate_magnitude : 24'd0;
-    rate_first_pipe_reg <= {rate_first_pipe_reg[AT_RATE-2:0], s_valid && data_bin && s_first};
+    if (!rst_n || flush) begin
+      rate_first_pipe_reg <= {AT_RATE{1'b0}};
+    end else begin
+      rate_first_pipe_reg <= {rate_first_pipe_reg[AT_RATE-2:0], s_valid && data_bin && s_first};
+    end
   end
 
   pvl_mult #(
