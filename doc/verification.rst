@@ -449,8 +449,8 @@ DR-12                                   stats_report_directed, top_rpt_stall    
 DR-13                                   chest_dco, chest_dco_seed2, chest_aco         bound assertion that the first data bin
                                                                                       follows the pilot estimate, common-gain
                                                                                       step
-DR-14                                   equalizer_dco, equalizer_aco                  data symbols clipped harder than the
-                                                                                      training give a ratio below one, ratio
+DR-14                                   equalizer_dco, equalizer_aco,                 data symbols clipped harder than the
+                                        equalizer_dco_seed3                           training give a ratio below one, ratio
                                                                                       and clip term bit for bit against a
                                                                                       model of the specification. Partly: the
                                                                                       ratio is not wired to the channel
