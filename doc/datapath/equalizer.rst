@@ -25,8 +25,8 @@ With one tap per subcarrier the MMSE weight is the zero-forcing weight
 multiplied by a real factor ``snr / (1 + snr)``. The demapper and the EVM
 take the output with that bias removed, which is ``Y / Heff`` in both
 modes. ``EQ_CTRL.MMSE_EN`` therefore changes the output point only through
-rho, and changes the effective SNR through the clipping-noise term and the
-channel-estimation term:
+rho, and adds the clipping noise, the interpolation error and the
+channel-estimation error to the effective SNR:
 
 ``snr = 1 / (kq + ki + 16 nt / |Heff|^2)``
 
@@ -35,9 +35,10 @@ its attenuated signal, ki the Farrow interpolation error of the subcarrier
 at the current sampling-clock rate, and nt the noise n of the bin
 (``s_noise``, the noise variance of Y divided by 16) with the estimation
 error added. With ``MMSE_EN`` clear, rho is 1, kq and ki are 0 and nt is
-n, so the SNR is ``|Heff|^2 / (16 n)`` as in the zero-forcing release. ``MMSE_EN``, ``SCO_EN`` and
-the clip fields are read from the configuration of the tag's epoch
-(``cfg_new`` when the epoch equals ``cfg_epoch``, else ``cfg_old``).
+n, so the SNR is ``|Heff|^2 / (16 n)`` as in the zero-forcing release.
+``MMSE_EN``, ``SCO_EN`` and the clip fields are read from the configuration
+of the tag's epoch (``cfg_new`` when the epoch equals ``cfg_epoch``, else
+``cfg_old``).
 
 Per-symbol values
 ~~~~~~~~~~~~~~~~~
@@ -48,12 +49,13 @@ of the symbol use them.
 
 The clip unit writes rho (unsigned Q2.14) and kq (unsigned, 36 bits,
 2^-30 units) of a DATA symbol into one of two slots, chosen by bit 0 of
-the symbol number of its tag. Every DATA bin reads the slot of its own
-symbol number, rho as it arrives, sr 25 clocks and kq 29 clocks later, so a slot must not
-be rewritten while the bins of its symbol pass. The ratio of symbol n + 2
-comes at least 300 clocks after the last bin of symbol n. Every other bin
-uses rho = 16384 and kq = 0. Reset and ``flush`` set both slots to
-rho = 16384 and kq = 0.
+the symbol number of its tag, and the symbol's first bin writes its squared
+rate sr (see below) into a third slot of the same pair. Every DATA bin
+reads the slots of its own symbol number, rho as it arrives, sr 25 clocks
+and kq 29 clocks later, so a slot must not be rewritten while the bins of
+its symbol pass. The ratio of symbol n + 2 comes at least 300 clocks after
+the last bin of symbol n. Every other bin uses rho = 16384, kq = 0 and
+sr = 0. Reset and ``flush`` set every slot to these values.
 
 Per-bin arithmetic
 ~~~~~~~~~~~~~~~~~~
@@ -109,9 +111,7 @@ float           see below
 The interpolation term uses the rate of the symbol, ``sr = min((|sco_rate|^2)
 >> 18, 2^18 - 1)`` from ``sco_rate`` (2^-30 samples per sample) in the
 clock of the DATA bin with ``s_first``, and sr = 0 when ``MMSE_EN`` or
-``SCO_EN`` of that bin is clear. Like rho and kq, sr is kept in a slot
-chosen by bit 0 of the symbol number, and every DATA bin reads its own.
-TI is the table of ``rtl/pvl_eq_interp_table.vh``, made by
+``SCO_EN`` of that bin is clear, kept in the symbol's slot. TI is the table of ``rtl/pvl_eq_interp_table.vh``, made by
 ``scripts/gen_eq_interp.py``:
 
 ``TI[k] = round(16 M2 |a1(k)|^2)``, ``a1(k) = R1(k) - j w``,
