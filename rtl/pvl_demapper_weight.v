@@ -110,7 +110,7 @@ module pvl_demapper_weight (
       .product(scaled)
   );
 
-  // Clamp the shift; below the floor every nonzero distance saturates
+  // Clamp the shift, since below the floor every nonzero distance saturates
   assign shift_total = $signed({3'b000, zeros_d5_reg}) + $signed({2'b00, s_exponent}) -
       $signed({3'b000, exponent_pipe_reg[5]}) - SHIFT_BASE;
   assign shift_low = shift_total < SHIFT_FLOOR;

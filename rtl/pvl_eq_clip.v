@@ -74,7 +74,7 @@ module pvl_eq_clip #(
   localparam [4:0] ST_CLIP_DONE = 5'd27;
   localparam [4:0] ST_OUTPUT = 5'd28;
 
-  // Bit length of a value up to 48 bits
+  // Count the bits of a value up to 48 bits
   function [5:0] bit_length;
     input [47:0] value;
     integer position;
@@ -87,7 +87,7 @@ module pvl_eq_clip #(
   endfunction
 
 
-  // Bits of a value above a width
+  // Count the bits above a width
   function [4:0] trim_of;
     input [47:0] value;
     input [5:0] width;
@@ -116,7 +116,7 @@ module pvl_eq_clip #(
     end
   endfunction
 
-  // Distances from the bias to the rails, zero when a rail is on the wrong side
+  // Measure the rails from the bias, zero when a rail is on the wrong side
   // verilator lint_off UNUSEDSIGNAL
   function [16:0] distance_above;
     input [47:0] rails;
@@ -146,7 +146,7 @@ module pvl_eq_clip #(
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
-  // Frame sums over the HEADER bins
+  // Sum the frame values over the HEADER bins
 
   wire header_bin = s_valid && s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER &&
       s_k != 9'd0 && (ACO_BUILD == 0 || s_k[0]);
@@ -263,7 +263,7 @@ module pvl_eq_clip #(
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
-  // Training variance and requests
+  // Average the training variances and queue the requests
 
   wire       mv_train1 = mv_valid && mv_tag[`PVL_STAG_TYPE] == `PVL_TYPE_TRAIN1;
   wire       mv_train2 = mv_valid && mv_tag[`PVL_STAG_TYPE] == `PVL_TYPE_TRAIN2;
@@ -354,7 +354,7 @@ module pvl_eq_clip #(
   end
 
   // ---------------------------------------------------------------------------
-  // Shared multiplier, adder and reciprocal
+  // Share a multiplier, an adder and a reciprocal
 
   reg  [27:0] mul_a_reg;
   reg  [17:0] mul_b_reg;
@@ -461,7 +461,7 @@ module pvl_eq_clip #(
   reg         [ 4:0] kc_trim_reg;
   reg         [KQ_W-1:0] kq_reg;
 
-  // Rail distances and table positions of the six table items
+  // Select the table items by rail and function
   wire        [ 2:0] item = count_reg[2:0];
   wire        [14:0] item_distance = (item < 3'd3) ? upper_reg : lower_reg;
   wire        [ 6:0] item_index = item_distance[14:8];
@@ -486,7 +486,7 @@ module pvl_eq_clip #(
     endcase
   end
 
-  // Rail distance in sigma from the product of the distance and 1/sigma
+  // Scale a rail distance to sigma units
   function [14:0] distance_of;
     input [47:0] value;
     input signed [7:0] shift;
@@ -502,7 +502,7 @@ module pvl_eq_clip #(
     end
   endfunction
 
-  // Signed differences and squares of the table results
+  // Name the table results
   wire [31:0] tail_upper = table_point_reg[0];
   wire [31:0] moment1_upper = table_point_reg[1];
   wire [31:0] moment2_upper = table_point_reg[2];
@@ -537,7 +537,7 @@ module pvl_eq_clip #(
             end
           end
 
-          // Inverse power gain and noise of the frame
+          // Form the inverse power gain and the noise of the frame
           ST_FRAME_RECIP: begin
             wait_reg  <= RECIP_WAIT;
             state_reg <= ST_FRAME_LOW;
@@ -554,7 +554,7 @@ module pvl_eq_clip #(
             state_reg <= ST_SIGNAL;
           end
 
-          // Transmit-referred variance and its square root
+          // Refer the variance to the transmitter and take its root
           ST_SIGNAL: begin
             wait_reg  <= ADD_WAIT;
             state_reg <= ST_VARIANCE;
@@ -590,7 +590,7 @@ module pvl_eq_clip #(
             if (count_reg == 5'd12) state_reg <= (ACO_BUILD != 0) ? ST_ALPHA : ST_SUM_TAIL;
           end
 
-          // Attenuation and clipping noise
+          // Form the attenuation and the clipping noise
           ST_SUM_TAIL: begin
             wait_reg  <= ADD_WAIT;
             state_reg <= ST_ALPHA;
@@ -628,7 +628,7 @@ module pvl_eq_clip #(
             state_reg <= ST_ATTENUATION;
           end
 
-          // Training reciprocal, or the data symbol's ratio and clip term
+          // Keep the training reciprocal, or form the ratio and clip term
           ST_ATTENUATION: begin
             if (job_train_reg) begin
               frame_ready_reg <= 1'b1;
@@ -666,7 +666,7 @@ module pvl_eq_clip #(
     end
   end
 
-  // Datapath of the engine
+  // Run the engine's datapath
   // Each trim leaves the value within the kept width.
   // verilator lint_off UNUSEDSIGNAL
   wire [ 4:0] power_trim = trim_of({7'd0, power_sum}, 6'd24);
@@ -712,7 +712,7 @@ module pvl_eq_clip #(
 
     if (wait_reg == 4'd0) begin
       case (state_reg)
-        // Reciprocal of the channel power, low-band power and noise
+        // Invert the channel power, trim the low-band power, round the noise
         ST_FRAME_RECIP: begin
           power_trim_reg <= power_trim;
           recip_in_reg   <= power_short[23:0];
@@ -812,7 +812,7 @@ module pvl_eq_clip #(
           end
         end
 
-        // Attenuation
+        // Subtract the tails from one
         ST_SUM_TAIL: begin
           add_a_reg        <= {16'd0, tail_upper};
           add_b_reg        <= {16'd0, tail_lower};
@@ -825,7 +825,7 @@ module pvl_eq_clip #(
           add_subtract_reg <= 1'b1;
         end
 
-        // Clipping noise
+        // Sum the moments and subtract the squares
         ST_MOMENT2: begin
           alpha_reg        <= add_result_reg[32:9];
           add_a_reg        <= {16'd0, moment2_upper};
@@ -872,7 +872,7 @@ module pvl_eq_clip #(
           recip_in_reg <= (alpha_reg == 24'd0) ? 24'd1 : alpha_reg;
         end
 
-        // Training reciprocal, or the ratio and the clip term
+        // Keep the training reciprocal, or form the ratio and clip term
         ST_ATTENUATION: begin
           if (job_train_reg) begin
             train_recip_reg <= recip;

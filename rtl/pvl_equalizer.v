@@ -11,7 +11,7 @@ module pvl_equalizer #(
     input  wire [ `PVL_CFG_W-1:0] cfg_old,
     input  wire                   cfg_epoch,
     input  wire                   mv_valid,
-    // The clip unit needs the variance only; the mean is removed before the FFT.
+    // The clip unit needs the variance only, since the mean is removed before the FFT.
     // verilator lint_off UNUSEDSIGNAL
     input  wire [           15:0] mv_mean,
     // verilator lint_on UNUSEDSIGNAL
@@ -226,7 +226,7 @@ module pvl_equalizer #(
   assign gain_im     = use_pending ? pending_gain_im_reg : active_gain_im_reg;
   assign slope       = use_pending ? pending_slope_reg : active_slope_reg;
 
-  // Ratio and clip term of a DATA bin come from its symbol's slot
+  // Read the ratio of a DATA bin from its symbol's slot
   assign bin_symbol  = s_tag[`PVL_STAG_SYMBOL];
   assign clip_symbol = eq_clip_tag[`PVL_STAG_SYMBOL];
   assign bin_parity  = bin_symbol[0];
@@ -247,7 +247,7 @@ module pvl_equalizer #(
     end
   end
 
-  // Squared rate of a DATA symbol, taken at its first bin
+  // Square the rate at a DATA symbol's first bin
   assign rate_magnitude = sco_rate[23] ? (~sco_rate + 24'd1) : sco_rate;
 
   always @(posedge clk) begin
@@ -282,7 +282,7 @@ module pvl_equalizer #(
     end
   end
 
-  // Interpolation error of the bin's subcarrier
+  // Look up the interpolation error of the subcarrier
   always @(posedge clk) begin
     interp_table_reg <= interp_error(meta_pipe_reg[AT_TERM-1][META_W-1:META_W-`PVL_K_W]);
     interp_rate_reg  <= data_pipe_reg[AT_TERM-1] ? rate_slot_reg[slot_pipe_reg[AT_TERM-1]] :
@@ -308,7 +308,7 @@ module pvl_equalizer #(
     data_pipe_reg <= {data_pipe_reg[LATENCY-2:0], data_bin};
   end
 
-  // Clip unit
+  // Compute the clip terms once per symbol
   pvl_eq_clip #(
       .ACO_BUILD(ACO_BUILD)
   ) u_clip (
@@ -526,7 +526,7 @@ module pvl_equalizer #(
       .m_tag  (recip_tag)
   );
 
-  // Noise with the estimation error of a window of c subcarriers
+  // Add the estimation error of a window of c subcarriers
   function [15:0] window_recip;
     input [3:0] count;
     begin
@@ -709,7 +709,7 @@ module pvl_equalizer #(
     end
   endfunction
 
-  // Noise over the channel power, 2^-30 units
+  // Divide the noise by the channel power, in 2^-30 units
   pvl_mult #(
       .A_W   (17),
       .B_W   (16),
@@ -826,7 +826,7 @@ module pvl_equalizer #(
       .m_tag  (snr_recip_tag)
   );
 
-  // Effective SNR as an unsigned float
+  // Pack the effective SNR as an unsigned float
   // Bit 14 of the reciprocal is the leading one, and the rounded fraction stays below 2^12.
   // verilator lint_off UNUSEDSIGNAL
   function [15:0] snr_float;
