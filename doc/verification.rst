@@ -449,12 +449,7 @@ DR-12                                   stats_report_directed, top_rpt_stall    
 DR-13                                   chest_dco, chest_dco_seed2, chest_aco         bound assertion that the first data bin
                                                                                       follows the pilot estimate, common-gain
                                                                                       step
-DR-14                                   equalizer_dco, equalizer_aco,                 data symbols clipped harder than the
-                                        equalizer_dco_seed3                           training give a ratio below one, ratio
-                                                                                      and clip term bit for bit against a
-                                                                                      model of the specification. Partly: the
-                                                                                      ratio is not wired to the channel
-                                                                                      estimator at the top yet
+DR-14                                   no test yet
 R2-1                                    top_reset, top_reset_aco, seq_directed        commit on an idle link clears within
                                                                                       2100 clocks
 R2-2                                    top_reset, top_reset_aco, top_commit_scale    windows follow the committed bank
