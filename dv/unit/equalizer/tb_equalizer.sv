@@ -703,6 +703,34 @@ module tb_equalizer;
     clip_frame(3000, 8192, -8192, 0, 1'b1, 2400000, '{2400000, 4000000, 9000000, 2000000}, 1'b1);
     $display("clip unit: biased rails, light and heavy clipping");
     clip_frame(6000, 12000, -6000, 1500, 1'b1, 1000000, '{700000, 20000000, 300, 60000000}, 1'b0);
+    $display("clip unit: flush while a data symbol is computed, then a clean frame");
+    begin
+      int got_ratio;
+      longint got_kq;
+      send_variance(`PVL_TYPE_TRAIN1, 0, 2400000);
+      send_variance(`PVL_TYPE_TRAIN2, 0, 2400000);
+      send_variance(`PVL_TYPE_HEADER, 0, 9600000);
+      expect_clip(`PVL_TYPE_HEADER, 0, 16384, 0, cycle, 2, got_ratio, got_kq);
+      cfg[`PVL_CFG_MMSE_EN] = 1'b1;
+      send_pilot(16'd16384, 16'd0, 16'd0);
+      send_symbol(MODE_CHANNEL, 16'd16384, 16'd0, 16'd0, 16'd0, 0, 16384, 0, `PVL_TYPE_HEADER, 3000);
+      send_variance(`PVL_TYPE_DATA, 0, 4000000);
+      repeat (60) @(negedge clk);
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+      repeat (400) @(negedge clk);
+      if (clip_ratios.size() != 0) begin
+        $error("clip pulse after a flush abandoned its computation");
+        errors++;
+        clip_ratios.delete();
+        clip_terms.delete();
+        clip_cycles.delete();
+        clip_tags.delete();
+      end
+      cfg = '0;
+    end
+    clip_frame(3000, 8192, -8192, 0, 1'b1, 2400000, '{4000000, 2400000}, 1'b1);
     $display("clip unit: MMSE_EN clear");
     clip_frame(3000, 8192, -8192, 0, 1'b0, 2400000, '{4000000, 9000000}, 1'b1);
     $display("clip unit: rail on the wrong side and a weak channel");
