@@ -44,35 +44,40 @@ module pvl_eq_clip #(
   localparam [4:0] ROOT_STEPS = 5'd17;
 
   // Engine states
-  localparam [4:0] ST_IDLE = 5'd0;
-  localparam [4:0] ST_FRAME_RECIP = 5'd1;
-  localparam [4:0] ST_FRAME_LOW = 5'd2;
-  localparam [4:0] ST_FRAME_SCALE = 5'd3;
-  localparam [4:0] ST_FRAME_GAIN = 5'd4;
-  localparam [4:0] ST_SIGNAL = 5'd5;
-  localparam [4:0] ST_VARIANCE = 5'd6;
-  localparam [4:0] ST_ROOT_START = 5'd7;
-  localparam [4:0] ST_ROOT = 5'd8;
-  localparam [4:0] ST_ROOT_RECIP = 5'd9;
-  localparam [4:0] ST_UPPER = 5'd10;
-  localparam [4:0] ST_LOWER = 5'd11;
-  localparam [4:0] ST_LOWER_DONE = 5'd12;
-  localparam [4:0] ST_TABLE = 5'd13;
-  localparam [4:0] ST_SUM_TAIL = 5'd14;
-  localparam [4:0] ST_ALPHA = 5'd15;
-  localparam [4:0] ST_MOMENT2 = 5'd16;
-  localparam [4:0] ST_MOMENT1 = 5'd17;
-  localparam [4:0] ST_SQUARE_TAIL = 5'd18;
-  localparam [4:0] ST_SQUARE_MEAN = 5'd19;
-  localparam [4:0] ST_NOISE_TAIL = 5'd20;
-  localparam [4:0] ST_NOISE_MEAN = 5'd21;
-  localparam [4:0] ST_NOISE_DONE = 5'd22;
-  localparam [4:0] ST_ATTENUATION = 5'd23;
-  localparam [4:0] ST_RATIO = 5'd24;
-  localparam [4:0] ST_INVERSE = 5'd25;
-  localparam [4:0] ST_CLIP_TERM = 5'd26;
-  localparam [4:0] ST_CLIP_DONE = 5'd27;
-  localparam [4:0] ST_OUTPUT = 5'd28;
+  localparam [5:0] ST_IDLE = 6'd0;
+  localparam [5:0] ST_FRAME_RECIP = 6'd1;
+  localparam [5:0] ST_FRAME_LOW = 6'd2;
+  localparam [5:0] ST_FRAME_SCALE = 6'd3;
+  localparam [5:0] ST_FRAME_GAIN = 6'd4;
+  localparam [5:0] ST_SIGNAL = 6'd5;
+  localparam [5:0] ST_VARIANCE = 6'd6;
+  localparam [5:0] ST_ROOT_START = 6'd7;
+  localparam [5:0] ST_ROOT = 6'd8;
+  localparam [5:0] ST_ROOT_RECIP = 6'd9;
+  localparam [5:0] ST_UPPER = 6'd10;
+  localparam [5:0] ST_LOWER = 6'd11;
+  localparam [5:0] ST_LOWER_DONE = 6'd12;
+  localparam [5:0] ST_TABLE = 6'd13;
+  localparam [5:0] ST_SUM_TAIL = 6'd14;
+  localparam [5:0] ST_ALPHA = 6'd15;
+  localparam [5:0] ST_MOMENT2 = 6'd16;
+  localparam [5:0] ST_MOMENT1 = 6'd17;
+  localparam [5:0] ST_SQUARE_TAIL = 6'd18;
+  localparam [5:0] ST_SQUARE_MEAN = 6'd19;
+  localparam [5:0] ST_NOISE_TAIL = 6'd20;
+  localparam [5:0] ST_NOISE_MEAN = 6'd21;
+  localparam [5:0] ST_NOISE_DONE = 6'd22;
+  localparam [5:0] ST_ATTENUATION = 6'd23;
+  localparam [5:0] ST_RATIO = 6'd24;
+  localparam [5:0] ST_INVERSE = 6'd25;
+  localparam [5:0] ST_CLIP_TERM = 6'd26;
+  localparam [5:0] ST_CLIP_DONE = 6'd27;
+  localparam [5:0] ST_OUTPUT = 6'd28;
+  localparam [5:0] ST_REFINE_SQUARE = 6'd29;
+  localparam [5:0] ST_REFINE_SUM = 6'd30;
+  localparam [5:0] ST_REFINE_SCALE = 6'd31;
+  localparam [5:0] ST_REFINE_UPPER = 6'd32;
+  localparam [5:0] ST_REFINE_LOWER = 6'd33;
 
   // Count the bits of a value up to 48 bits
   function [5:0] bit_length;
@@ -298,7 +303,7 @@ module pvl_eq_clip #(
   reg [`PVL_STAG_W-1:0] data_tag_reg;
   reg                   header_pulse_reg;
   reg [`PVL_STAG_W-1:0] header_tag_reg;
-  reg [            4:0] state_reg;
+  reg [            5:0] state_reg;
   wire                  engine_idle = state_reg == ST_IDLE;
   wire                  start_frame = engine_idle && frame_request_reg;
   reg                   data_settled_reg;
@@ -438,6 +443,9 @@ module pvl_eq_clip #(
 
   // Symbol values
   reg         [ 4:0] var_trim_reg;
+  reg                rooted_reg;
+  reg                refined_reg;
+  reg         [15:0] refine_scale_reg;
   reg signed  [ 4:0] root_exponent_reg;
   reg         [33:0] radicand_reg;
   reg         [18:0] remainder_reg;
@@ -624,8 +632,33 @@ module pvl_eq_clip #(
             state_reg <= ST_NOISE_DONE;
           end
           ST_NOISE_DONE: begin
-            wait_reg  <= RECIP_WAIT;
-            state_reg <= ST_ATTENUATION;
+            if (ACO_BUILD == 0 && !job_train_reg && rooted_reg && !refined_reg) begin
+              state_reg <= ST_REFINE_SQUARE;
+            end else begin
+              wait_reg  <= RECIP_WAIT;
+              state_reg <= ST_ATTENUATION;
+            end
+          end
+
+          // Refer the clipped variance back to sigma and form the terms again
+          ST_REFINE_SQUARE: begin
+            wait_reg  <= MUL_WAIT;
+            state_reg <= ST_REFINE_SUM;
+          end
+          ST_REFINE_SUM: begin
+            wait_reg  <= ADD_WAIT;
+            state_reg <= ST_REFINE_SCALE;
+          end
+          ST_REFINE_SCALE: begin
+            wait_reg  <= MUL_WAIT;
+            state_reg <= ST_REFINE_UPPER;
+          end
+          ST_REFINE_UPPER: begin
+            wait_reg  <= MUL_WAIT;
+            state_reg <= ST_REFINE_LOWER;
+          end
+          ST_REFINE_LOWER: begin
+            state_reg <= ST_TABLE;
           end
 
           // Keep the training reciprocal, or form the ratio and clip term
@@ -688,6 +721,7 @@ module pvl_eq_clip #(
   wire [ 4:0] clip_trim = trim_of({15'd0, clip_var_reg}, 6'd16);
   wire [32:0] clip_short = clip_var_reg >> clip_trim;
   wire [17:0] recip_square = {1'b0, product[31:15]} + {17'd0, product[14]};
+  wire [15:0] refine_scale = (add_result_reg[47:32] != 16'd0) ? 16'hFFFF : {1'b1, add_result_reg[31:17]};
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
@@ -752,6 +786,8 @@ module pvl_eq_clip #(
           mul_b_reg    <= {2'b00, gain_reg};
         end
         ST_ROOT_START: begin
+          rooted_reg    <= product[31:0] != 32'd0;
+          refined_reg   <= 1'b0;
           count_reg     <= 5'd0;
           upper_reg     <= DISTANCE_MAX;
           lower_reg     <= DISTANCE_MAX;
@@ -870,6 +906,32 @@ module pvl_eq_clip #(
           else if (add_result_reg[47:32] != 16'd0) clip_var_reg <= 33'h0FFFFFFFF;
           else clip_var_reg <= {1'b0, add_result_reg[31:0]};
           recip_in_reg <= (alpha_reg == 24'd0) ? 24'd1 : alpha_reg;
+        end
+
+        // Scale both distances by about sqrt(r)
+        ST_REFINE_SQUARE: begin
+          mul_a_reg <= {11'd0, alpha_reg[23:7]};
+          mul_b_reg <= {1'b0, alpha_reg[23:7]};
+        end
+        ST_REFINE_SUM: begin
+          add_a_reg        <= {14'd0, product[33:0]};
+          add_b_reg        <= {15'd0, clip_var_reg};
+          add_subtract_reg <= 1'b0;
+        end
+        ST_REFINE_SCALE: begin
+          refine_scale_reg <= refine_scale;
+          mul_a_reg        <= {13'd0, upper_reg};
+          mul_b_reg        <= {2'b00, refine_scale};
+        end
+        ST_REFINE_UPPER: begin
+          upper_reg <= product[30:16];
+          mul_a_reg <= {13'd0, lower_reg};
+          mul_b_reg <= {2'b00, refine_scale_reg};
+        end
+        ST_REFINE_LOWER: begin
+          lower_reg   <= product[30:16];
+          refined_reg <= 1'b1;
+          count_reg   <= 5'd0;
         end
 
         // Keep the training reciprocal, or form the ratio and clip term

@@ -45,7 +45,7 @@ module pvl_equalizer #(
     output wire [`PVL_STAG_W-1:0] clip_tag
 );
 
-  localparam LATENCY = 44;
+  localparam LATENCY = 48;
   localparam META_W = `PVL_K_W + 2 + `PVL_STAG_W;
   localparam PHASE_W = 27;
   localparam MAC_LAT = 4;
@@ -56,7 +56,12 @@ module pvl_equalizer #(
   // Stage timing, in clocks after the bin arrives
   localparam AT_ROTATE = 4;
   localparam AT_CHANNEL = AT_ROTATE + ROTATE_LAT;
-  localparam AT_SCALE = AT_CHANNEL + MAC_LAT;
+  localparam WIDE_LAT = 3;
+  localparam AT_WIDE = AT_CHANNEL + WIDE_LAT;
+  localparam CHANNEL_LAT = 5;
+  localparam AT_SCALE = AT_WIDE + CHANNEL_LAT;
+  localparam WIDE_W = 24;
+  localparam PRODUCT_W = 16 + WIDE_W;
   localparam AT_POWER = AT_SCALE + 2;
   localparam AT_RECIP = AT_POWER + MAC_LAT;
   localparam AT_OUTPUT = AT_RECIP + RECIP_LAT;
@@ -92,7 +97,9 @@ module pvl_equalizer #(
   reg        [       LATENCY-1:0] valid_pipe_reg;
   reg        [        META_W-1:0] meta_pipe_reg       [          0:LATENCY-1];
   reg        [              31:0] y_pipe_reg          [         0:AT_POINT-1];
-  reg        [              31:0] h_pipe_reg          [       0:AT_CHANNEL-1];
+  reg        [              31:0] h_pipe_reg          [          0:AT_WIDE-1];
+  reg        [              31:0] gain_pipe_reg       [        0:AT_ROTATE-1];
+  reg        [              15:0] ratio_pipe_reg      [       0:AT_CHANNEL-1];
   reg        [              15:0] noise_reg;
   reg signed [              16:0] timing_reg;
   reg        [      `PVL_K_W-1:0] k_reg;
@@ -163,6 +170,10 @@ module pvl_equalizer #(
   wire       [              15:0] weight_im;
   wire       [              15:0] channel_re;
   wire       [              15:0] channel_im;
+  wire       [       PRODUCT_W:0] channel_a_re;
+  wire       [       PRODUCT_W:0] channel_b_re;
+  wire       [       PRODUCT_W:0] channel_a_im;
+  wire       [       PRODUCT_W:0] channel_b_im;
   wire       [              23:0] power;
   wire       [              16:0] inverse_re;
   wire       [              16:0] inverse_im;
@@ -176,9 +187,13 @@ module pvl_equalizer #(
   wire                            snr_recip_valid;
   wire                            snr_recip_tag;
   wire       [              23:0] phase_rounded;
-  // The product carries a sign bit above the saturated gain.
-  wire       [              32:0] gain_product_re;
-  wire       [              32:0] gain_product_im;
+  // The weight products keep bits 29 to 6, and the channel products are sign-extended.
+  wire       [              32:0] wide_product_re;
+  wire       [              32:0] wide_product_im;
+  wire       [     PRODUCT_W-1:0] product_rr;
+  wire       [     PRODUCT_W-1:0] product_ii;
+  wire       [     PRODUCT_W-1:0] product_ri;
+  wire       [     PRODUCT_W-1:0] product_ir;
   // verilator lint_on UNUSEDSIGNAL
   wire       [              15:0] recip;
   wire       [               4:0] recip_shift;
@@ -210,11 +225,16 @@ module pvl_equalizer #(
   wire       [              15:0] eq_clip_ratio;
   wire       [     INVERSE_W-1:0] eq_clip_kq;
   wire       [`PVL_STAG_W-1:0] eq_clip_tag;
-  reg        [              15:0] gain_scaled_re_reg;
-  reg        [              15:0] gain_scaled_im_reg;
-  reg        [              15:0] gain_select_re_reg;
-  reg        [              15:0] gain_select_im_reg;
-  reg        [              15:0] ratio_reg;
+  reg        [        WIDE_W-1:0] wide_re_reg;
+  reg        [        WIDE_W-1:0] wide_im_reg;
+  reg        [               1:0] channel_carry_re_reg;
+  reg        [               1:0] channel_carry_im_reg;
+  reg        [              18:0] channel_high_a_re_reg;
+  reg        [              18:0] channel_high_b_re_reg;
+  reg        [              18:0] channel_high_a_im_reg;
+  reg        [              18:0] channel_high_b_im_reg;
+  reg        [              15:0] channel_re_reg;
+  reg        [              15:0] channel_im_reg;
   wire       [        META_W-1:0] meta_out;
   wire                            even_bin;
   integer                         stage;
@@ -390,40 +410,18 @@ module pvl_equalizer #(
 
   assign phase_rounded = 24'd128 - phase_hold_reg[23:0];
 
-  // Scale the common gain by the Bussgang ratio
-  pvl_mult #(
-      .A_W   (16),
-      .B_W   (17),
-      .SIGNED(1),
-      .STAGES(2)
-  ) u_gain_re (
-      .clk    (clk),
-      .a      (gain_select_re_reg),
-      .b      ({1'b0, ratio_reg}),
-      .product(gain_product_re)
-  );
-
-  pvl_mult #(
-      .A_W   (16),
-      .B_W   (17),
-      .SIGNED(1),
-      .STAGES(2)
-  ) u_gain_im (
-      .clk    (clk),
-      .a      (gain_select_im_reg),
-      .b      ({1'b0, ratio_reg}),
-      .product(gain_product_im)
-  );
-
   always @(posedge clk) begin
-    gain_select_re_reg <= gain_re;
-    gain_select_im_reg <= gain_im;
-    ratio_reg          <= ratio;
-    gain_scaled_re_reg <= round_sat16(gain_product_re);
-    gain_scaled_im_reg <= round_sat16(gain_product_im);
-    h_pipe_reg[0]      <= {s_h_re, s_h_im};
-    y_pipe_reg[0]      <= {s_y_re, s_y_im};
+    gain_pipe_reg[0]  <= {gain_re, gain_im};
+    ratio_pipe_reg[0] <= ratio;
+    h_pipe_reg[0]     <= {s_h_re, s_h_im};
+    y_pipe_reg[0]     <= {s_y_re, s_y_im};
+    for (stage = 1; stage < AT_ROTATE; stage = stage + 1) begin
+      gain_pipe_reg[stage] <= gain_pipe_reg[stage-1];
+    end
     for (stage = 1; stage < AT_CHANNEL; stage = stage + 1) begin
+      ratio_pipe_reg[stage] <= ratio_pipe_reg[stage-1];
+    end
+    for (stage = 1; stage < AT_WIDE; stage = stage + 1) begin
       h_pipe_reg[stage] <= h_pipe_reg[stage-1];
     end
     for (stage = 1; stage < AT_POINT; stage = stage + 1) begin
@@ -435,38 +433,142 @@ module pvl_equalizer #(
   pvl_chest_rotate u_weight (
       .clk    (clk),
       .s_angle(phase_reg),
-      .s_re   (gain_scaled_re_reg),
-      .s_im   (gain_scaled_im_reg),
+      .s_re   (gain_pipe_reg[AT_ROTATE-1][31:16]),
+      .s_im   (gain_pipe_reg[AT_ROTATE-1][15:0]),
       .m_re   (weight_re),
       .m_im   (weight_im)
   );
 
-  // Effective channel
-  pvl_chest_mac2 #(
-      .SUBTRACT(1),
-      .SHIFT   (14),
-      .OUT_W   (16)
-  ) u_channel_re (
-      .clk   (clk),
-      .a     (h_pipe_reg[AT_CHANNEL-1][31:16]),
-      .b     (weight_re),
-      .c     (h_pipe_reg[AT_CHANNEL-1][15:0]),
-      .d     (weight_im),
-      .result(channel_re)
+  // Scale the weight by the Bussgang ratio, keeping 22 fraction bits
+  pvl_mult #(
+      .A_W   (16),
+      .B_W   (17),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_wide_re (
+      .clk    (clk),
+      .a      (weight_re),
+      .b      ({1'b0, ratio_pipe_reg[AT_CHANNEL-1]}),
+      .product(wide_product_re)
   );
 
-  pvl_chest_mac2 #(
-      .SUBTRACT(0),
-      .SHIFT   (14),
-      .OUT_W   (16)
-  ) u_channel_im (
-      .clk   (clk),
-      .a     (h_pipe_reg[AT_CHANNEL-1][31:16]),
-      .b     (weight_im),
-      .c     (h_pipe_reg[AT_CHANNEL-1][15:0]),
-      .d     (weight_re),
-      .result(channel_im)
+  pvl_mult #(
+      .A_W   (16),
+      .B_W   (17),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_wide_im (
+      .clk    (clk),
+      .a      (weight_im),
+      .b      ({1'b0, ratio_pipe_reg[AT_CHANNEL-1]}),
+      .product(wide_product_im)
   );
+
+  // Saturate a Q4.28 product to Q2.22, dropping six fraction bits
+  // verilator lint_off UNUSEDSIGNAL
+  function [WIDE_W-1:0] wide_sat;
+    input [32:0] value;
+    begin
+      if (!value[32] && value[31:29] != 3'b000) wide_sat = {1'b0, {(WIDE_W - 1) {1'b1}}};
+      else if (value[32] && value[31:29] != 3'b111) wide_sat = {1'b1, {(WIDE_W - 1) {1'b0}}};
+      else wide_sat = value[29:6];
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk) begin
+    wide_re_reg <= wide_sat(wide_product_re);
+    wide_im_reg <= wide_sat(wide_product_im);
+  end
+
+  // Effective channel, rounded once from the products
+  pvl_mult #(
+      .A_W   (16),
+      .B_W   (WIDE_W),
+      .SIGNED(1),
+      .STAGES(3)
+  ) u_channel_rr (
+      .clk    (clk),
+      .a      (h_pipe_reg[AT_WIDE-1][31:16]),
+      .b      (wide_re_reg),
+      .product(product_rr)
+  );
+
+  pvl_mult #(
+      .A_W   (16),
+      .B_W   (WIDE_W),
+      .SIGNED(1),
+      .STAGES(3)
+  ) u_channel_ii (
+      .clk    (clk),
+      .a      (h_pipe_reg[AT_WIDE-1][15:0]),
+      .b      (wide_im_reg),
+      .product(product_ii)
+  );
+
+  pvl_mult #(
+      .A_W   (16),
+      .B_W   (WIDE_W),
+      .SIGNED(1),
+      .STAGES(3)
+  ) u_channel_ri (
+      .clk    (clk),
+      .a      (h_pipe_reg[AT_WIDE-1][31:16]),
+      .b      (wide_im_reg),
+      .product(product_ri)
+  );
+
+  pvl_mult #(
+      .A_W   (16),
+      .B_W   (WIDE_W),
+      .SIGNED(1),
+      .STAGES(3)
+  ) u_channel_ir (
+      .clk    (clk),
+      .a      (h_pipe_reg[AT_WIDE-1][15:0]),
+      .b      (wide_re_reg),
+      .product(product_ir)
+  );
+
+  // Add the rounding bit with the low 22 bits, then the high parts with the carry
+  // The low sums only carry into the high parts.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [23:0] channel_low_re;
+  wire [23:0] channel_low_im;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign channel_a_re = {product_rr[PRODUCT_W-1], product_rr};
+  assign channel_b_re = ~{product_ii[PRODUCT_W-1], product_ii};
+  assign channel_a_im = {product_ri[PRODUCT_W-1], product_ri};
+  assign channel_b_im = {product_ir[PRODUCT_W-1], product_ir};
+
+  assign channel_low_re = {2'b00, channel_a_re[21:0]} + {2'b00, channel_b_re[21:0]} + 24'h200001;
+  assign channel_low_im = {2'b00, channel_a_im[21:0]} + {2'b00, channel_b_im[21:0]} + 24'h200000;
+
+  always @(posedge clk) begin
+    channel_carry_re_reg  <= channel_low_re[23:22];
+    channel_carry_im_reg  <= channel_low_im[23:22];
+    channel_high_a_re_reg <= channel_a_re[PRODUCT_W:22];
+    channel_high_b_re_reg <= channel_b_re[PRODUCT_W:22];
+    channel_high_a_im_reg <= channel_a_im[PRODUCT_W:22];
+    channel_high_b_im_reg <= channel_b_im[PRODUCT_W:22];
+    channel_re_reg        <= sat16_of19(channel_high_a_re_reg + channel_high_b_re_reg +
+                                        {17'd0, channel_carry_re_reg});
+    channel_im_reg        <= sat16_of19(channel_high_a_im_reg + channel_high_b_im_reg +
+                                        {17'd0, channel_carry_im_reg});
+  end
+
+  function [15:0] sat16_of19;
+    input [18:0] value;
+    begin
+      if (!value[18] && value[17:15] != 3'b000) sat16_of19 = 16'h7FFF;
+      else if (value[18] && value[17:15] != 3'b111) sat16_of19 = 16'h8000;
+      else sat16_of19 = value[15:0];
+    end
+  endfunction
+
+  assign channel_re = channel_re_reg;
+  assign channel_im = channel_im_reg;
 
   // Normalize the channel to a leading one at bit 14
   function [LENGTH_W-1:0] bit_length16;
@@ -856,17 +958,6 @@ module pvl_equalizer #(
     end
   end
 
-  // Round a Q2.14 product to 16 bits
-  function [15:0] round_sat16;
-    input [32:0] value;
-    reg signed [33:0] rounded;
-    begin
-      rounded = ($signed({value[32], value}) + 34'sd8192) >>> 14;
-      if (rounded > 32767) round_sat16 = 16'h7FFF;
-      else if (rounded < -32768) round_sat16 = 16'h8000;
-      else round_sat16 = rounded[15:0];
-    end
-  endfunction
 
   // Output
   assign meta_out = meta_pipe_reg[LATENCY-2];

@@ -19,7 +19,9 @@ output, alpha the Bussgang attenuation of the symbol and C its clipping
 noise. The channel estimate carries the training symbols' own attenuation,
 so the clip unit (``pvl_eq_clip``) computes the ratio
 ``rho = alpha_data / alpha_train`` of every data symbol and the equalizer
-uses ``Heff = rho G H``, which is ``alpha Hc`` for that symbol.
+uses ``Heff = rho G H``, which is ``alpha Hc`` for that symbol. rho
+scales the rotated gain with 22 fraction bits, so its rounding stays below
+that of Heff for any ratio.
 
 With one tap per subcarrier the MMSE weight is the zero-forcing weight
 multiplied by a real factor ``snr / (1 + snr)``. The demapper and the EVM
@@ -51,8 +53,8 @@ The clip unit writes rho (unsigned Q2.14) and kq (unsigned, 36 bits,
 2^-30 units) of a DATA symbol into one of two slots, chosen by bit 0 of
 the symbol number of its tag, and the symbol's first bin writes its squared
 rate sr (see below) into a third slot of the same pair. Every DATA bin
-reads the slots of its own symbol number, rho as it arrives, sr 25 clocks
-and kq 29 clocks later, so a slot must not be rewritten while the bins of
+reads the slots of its own symbol number, rho as it arrives, sr 29 clocks
+and kq 33 clocks later, so a slot must not be rewritten while the bins of
 its symbol pass. The ratio of symbol n + 2 comes at least 300 clocks after
 the last bin of symbol n. Every other bin uses rho = 16384, kq = 0 and
 sr = 0. Reset and ``flush`` set every slot to these values.
@@ -65,14 +67,15 @@ Per-bin arithmetic
 ==============  ===============================================================
 Step            Value
 ==============  ===============================================================
-gain            ``Gr' = sat16(rnd(Gr rho, 14))``, ``Gi' = sat16(rnd(Gi rho, 14))``
 timing          ``tau = pg_slope + bulk`` (17 bits, 2^-14 samples), bulk
                 from the bin's tag
 angle           ``theta = rnd(-k tau, 8)`` modulo 2^16
-rotation        ``W = G' (c + j s)`` with ``(c, s)`` from ``pvl_sincos`` of
-                theta: ``Wr = sat16(rnd(Gr' c - Gi' s, 14))``,
-                ``Wi = sat16(rnd(Gr' s + Gi' c, 14))``
-channel         ``Heff = sat16(rnd(H W, 14))`` per component
+rotation        ``W = G (c + j s)`` with ``(c, s)`` from ``pvl_sincos`` of
+                theta: ``Wr = sat16(rnd(Gr c - Gi s, 14))``,
+                ``Wi = sat16(rnd(Gr s + Gi c, 14))``
+ratio           ``Wx = sat24((W rho) >>> 6)`` per component (Q2.22)
+channel         ``Heff = sat16(rnd(H Wx, 22))`` per component, from the
+                full complex product
 scale           ``q = 15 - bitlen(ones(Heffr) | ones(Heffi))``, ``Hn = Heff << q``
                 (16 bits)
 power           ``Pn = min((Hnr^2 + Hni^2) >> 7, 2^24 - 1)`` (at least 2^21)
@@ -82,8 +85,9 @@ output          ``eq = sat16(rnd(Y I, sh - 5 - q))`` per component (Q4.12),
                 where ``Y I`` is the full complex product
 ==============  ===============================================================
 
-With rho = 16384 the gain step leaves G unchanged. The output shift is
-always from 1 to 18.
+With rho = 16384, Wx is ``W << 8`` and Heff is ``sat16(rnd(H W, 14))``,
+the zero-forcing release's channel. The output shift is always from 1 to
+18.
 
 The effective SNR continues from r, sh and q. Its inverse is formed in
 2^-30 units and inverted by a second ``pvl_recip``:
@@ -241,6 +245,15 @@ ACO        ``Aa = rnd(2^31 - Qu, 9)``             ``min(max(0, (M2u >> 1) - sq16
                                                   2^32 - 1)``
 =========  =====================================  ==========================================
 
+For a DATA symbol in the DCO build, when the square root was taken, the
+window variance is then referred back from the clipped drive to sigma.
+The first Aa and kc give the ratio of the clipped variance to sigma^2,
+``r = min((Aa >> 7)^2 + kc, 2^32 - 1)`` (2^-32 units), and both distances
+become ``d' = (d s) >> 16`` with ``s = 2^15 + (r >> 17)``, which is
+``(1 + r) / 2`` in 2^-16 units and close to ``sqrt(r)``. The table step and
+the table above are then taken again from d', and their Aa and kc are the
+symbol's. The training and the ACO build take the first values.
+
 In the DCO build kc is the variance of the clipping noise relative to
 sigma^2, which spreads over every subcarrier as the signal does. In the ACO
 build the zero clip gives exactly one half on the odd subcarriers and puts
@@ -278,15 +291,15 @@ the symbol's first pilot bin, and 16384 when there was none since reset or
 Event                          ``clip_valid`` of the symbol
 =============================  ================================================
 HEADER ``mv_valid``            2 clocks later
-DATA ``mv_valid`` with valid   at most 150 clocks later
+DATA ``mv_valid`` with valid   at most 200 clocks later
 frame values
-DATA ``mv_valid`` before the   at most 250 clocks after the HEADER's bin with
+DATA ``mv_valid`` before the   at most 300 clocks after the HEADER's bin with
 HEADER's last bin              ``s_last``
 =============================  ================================================
 
 A DATA symbol's ``mv_valid`` comes at least 1,061 clocks before its first
-pilot bin, and the HEADER's last bin at least 300 clocks before the first
-pilot bin of DATA 0, so every ratio arrives in time. The next symbol's
+pilot bin, and the HEADER's last bin 368 clocks before the first pilot bin
+of DATA 0, so every ratio arrives in time. The next symbol's
 ratio can arrive after the first pilot bin of the current one. A TRAIN1
 ``mv_valid`` starts a new frame and abandons a DATA symbol still waiting
 for the frame values. Only one DATA symbol waits, and a newer one replaces
@@ -308,8 +321,8 @@ for closer rails, where the linear interpolation of M2 dominates. rho is within 
 Latency
 ~~~~~~~
 
-Every bin leaves exactly 44 clocks after it arrives, with its k, first,
+Every bin leaves exactly 48 clocks after it arrives, with its k, first,
 last and tag unchanged. The equalizer never stalls and does not reorder
 bins. A ``flush`` clears the valid pipeline and the captured pilot values.
 A bin or a ``pg_valid`` presented in the ``flush`` clock is dropped with
-them, and every bin presented after it leaves 44 clocks later.
+them, and every bin presented after it leaves 48 clocks later.

@@ -27,7 +27,7 @@ module pvl_equalizer_checker #(
     input wire [`PVL_STAG_W-1:0] clip_tag
 );
 
-  localparam LATENCY = 44;
+  localparam LATENCY = 48;
 
   default clocking cb @(posedge clk);
   endclocking

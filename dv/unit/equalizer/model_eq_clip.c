@@ -134,7 +134,8 @@ int eq_clip_frame_gain(void)
 }
 
 /* Attenuation (2^-23) and clipping noise (2^-32) of one symbol, with its double-precision check */
-static void symbol_terms(int64_t variance, int upper, int lower, int bias, int64_t *alpha, int64_t *clip)
+static void symbol_terms(int64_t variance, int upper, int lower, int bias, int refine, int64_t *alpha,
+                         int64_t *clip)
 {
     int64_t vd = variance - frame_noise;
     if (vd < 0)
@@ -173,28 +174,41 @@ static void symbol_terms(int64_t variance, int upper, int lower, int bias, int64
         d_upper = a > 32767 ? 32767 : (int64_t)a;
         d_lower = b > 32767 ? 32767 : (int64_t)b;
     }
-    int64_t qu = lookup(tail_table, d_upper);
-    int64_t ql = lookup(tail_table, d_lower);
-    int64_t m1u = lookup(moment1_table, d_upper);
-    int64_t m1l = lookup(moment1_table, d_lower);
-    int64_t m2u = lookup(moment2_table, d_upper);
-    int64_t m2l = lookup(moment2_table, d_lower);
-    int64_t kc;
-    if (!frame_aco) {
-        int64_t qs = qu + ql;
-        int64_t dm = m1u - m1l;
-        if (dm < 0)
-            dm = -1 - dm;
-        *alpha = (int64_t)rnd((uint64_t)(((int64_t)1 << 32) - qs), 9);
-        kc = m2u + m2l - (qs >> 16) * (qs >> 16) - (dm >> 16) * (dm >> 16);
-    } else {
-        *alpha = (int64_t)rnd((uint64_t)(((int64_t)1 << 31) - qu), 9);
-        kc = (m2u >> 1) - (qu >> 16) * (qu >> 16);
+    int64_t kc = 0;
+    for (int pass = 0; pass < 2; pass++) {
+        int64_t qu = lookup(tail_table, d_upper);
+        int64_t ql = lookup(tail_table, d_lower);
+        int64_t m1u = lookup(moment1_table, d_upper);
+        int64_t m1l = lookup(moment1_table, d_lower);
+        int64_t m2u = lookup(moment2_table, d_upper);
+        int64_t m2l = lookup(moment2_table, d_lower);
+        if (!frame_aco) {
+            int64_t qs = qu + ql;
+            int64_t dm = m1u - m1l;
+            if (dm < 0)
+                dm = -1 - dm;
+            *alpha = (int64_t)rnd((uint64_t)(((int64_t)1 << 32) - qs), 9);
+            kc = m2u + m2l - (qs >> 16) * (qs >> 16) - (dm >> 16) * (dm >> 16);
+        } else {
+            *alpha = (int64_t)rnd((uint64_t)(((int64_t)1 << 31) - qu), 9);
+            kc = (m2u >> 1) - (qu >> 16) * (qu >> 16);
+        }
+        if (kc < 0)
+            kc = 0;
+        if (kc > 0xFFFFFFFFll)
+            kc = 0xFFFFFFFFll;
+
+        /* Refine once: scale both distances by about the root of the clipped variance ratio */
+        if (pass == 1 || !refine || frame_aco || vt == 0)
+            break;
+        int64_t r = (*alpha >> 7) * (*alpha >> 7) + kc;
+        if (r > 0xFFFFFFFFll)
+            r = 0xFFFFFFFFll;
+        int64_t scale = 32768 + (r >> 17);
+        d_upper = (d_upper * scale) >> 16;
+        d_lower = (d_lower * scale) >> 16;
+        sigma = sigma * 65536.0 / (double)scale;
     }
-    if (kc < 0)
-        kc = 0;
-    if (kc > 0xFFFFFFFFll)
-        kc = 0xFFFFFFFFll;
     *clip = kc;
 
     /* Compare with the double-precision terms of a Gaussian drive with the same sigma */
@@ -234,7 +248,7 @@ static void symbol_terms(int64_t variance, int upper, int lower, int bias, int64
 int eq_clip_train(long long variance, int upper, int lower, int bias)
 {
     int64_t clip;
-    symbol_terms(variance, upper, lower, bias, &train_alpha, &clip);
+    symbol_terms(variance, upper, lower, bias, 0, &train_alpha, &clip);
     if (train_alpha != 0)
         reciprocal((uint64_t)train_alpha, &train_recip, &train_shift);
     return (int)train_alpha;
@@ -245,7 +259,7 @@ void eq_clip_data(long long variance, int upper, int lower, int bias, int mmse, 
 {
     int64_t alpha;
     int64_t clip;
-    symbol_terms(variance, upper, lower, bias, &alpha, &clip);
+    symbol_terms(variance, upper, lower, bias, 1, &alpha, &clip);
     if (!mmse || !frame_valid || train_alpha == 0) {
         *ratio = 16384;
         *kq = 0;

@@ -35,7 +35,7 @@ module tb_equalizer;
 `else
   localparam ACO_BUILD = 0;
 `endif
-  localparam LATENCY = 44;
+  localparam LATENCY = 48;
   localparam WATCHDOG_CYCLES = 400000;
   localparam real PI = 3.14159265358979323846;
 
@@ -211,15 +211,9 @@ module tb_equalizer;
       input logic [15:0] slope, input logic [15:0] bulk, input int ratio = 16384,
       input longint kq = 0);
     expect_t e;
-    longint scaled_re, scaled_im;
     real g_re, g_im, tau, phi, w_re, w_im, c_re, c_im, power, y_re, y_im;
-    // Scale the gain by the clip ratio exactly as specified
-    scaled_re = (longint'($signed(gr)) * ratio + 8192) >>> 14;
-    scaled_im = (longint'($signed(gi)) * ratio + 8192) >>> 14;
-    scaled_re = (scaled_re > 32767) ? 32767 : (scaled_re < -32768) ? -32768 : scaled_re;
-    scaled_im = (scaled_im > 32767) ? 32767 : (scaled_im < -32768) ? -32768 : scaled_im;
-    g_re = $itor(scaled_re) / 16384.0;
-    g_im = $itor(scaled_im) / 16384.0;
+    g_re = to_signed16(gr) / 16384.0;
+    g_im = to_signed16(gi) / 16384.0;
     tau = (to_signed16(slope) + to_signed16(bulk)) / 16384.0;
     phi = -2.0 * PI * k * tau / 1024.0;
     w_re = g_re * $cos(phi) - g_im * $sin(phi);
@@ -227,6 +221,11 @@ module tb_equalizer;
     // The rotated gain saturates to 16 bits, as specified
     w_re = (w_re > 32767.0 / 16384.0) ? 32767.0 / 16384.0 : (w_re < -2.0) ? -2.0 : w_re;
     w_im = (w_im > 32767.0 / 16384.0) ? 32767.0 / 16384.0 : (w_im < -2.0) ? -2.0 : w_im;
+    // Scale the weight by the clip ratio, saturated to Q2.22 as specified
+    w_re = w_re * ratio / 16384.0;
+    w_im = w_im * ratio / 16384.0;
+    w_re = (w_re > 2.0 - 2.0 ** -22) ? 2.0 - 2.0 ** -22 : (w_re < -2.0) ? -2.0 : w_re;
+    w_im = (w_im > 2.0 - 2.0 ** -22) ? 2.0 - 2.0 ** -22 : (w_im < -2.0) ? -2.0 : w_im;
     c_re = to_signed16(hr) * w_re - to_signed16(hi) * w_im;
     c_im = to_signed16(hr) * w_im + to_signed16(hi) * w_re;
     power = c_re * c_re + c_im * c_im;
@@ -416,7 +415,7 @@ module tb_equalizer;
         start = header_done;
       end
       eq_clip_data(data_var[n], upper, lower, bias, mmse, ratio, kq);
-      expect_clip(`PVL_TYPE_DATA, n, ratio, kq, start, (n == 0 && early_data) ? 250 : 150, got_ratio,
+      expect_clip(`PVL_TYPE_DATA, n, ratio, kq, start, (n == 0 && early_data) ? 300 : 200, got_ratio,
                   got_kq);
       send_pilot(16'd15000, 16'd2000, 16'd40);
       send_symbol(MODE_RANDOM, 16'd15000, 16'd2000, 16'd40, 16'd0, n, got_ratio, got_kq);
