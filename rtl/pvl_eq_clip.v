@@ -78,6 +78,15 @@ module pvl_eq_clip #(
   localparam [5:0] ST_REFINE_SCALE = 6'd31;
   localparam [5:0] ST_REFINE_UPPER = 6'd32;
   localparam [5:0] ST_REFINE_LOWER = 6'd33;
+  localparam [5:0] ST_ACO_TAIL = 6'd34;
+  localparam [5:0] ST_ACO_SQUARE = 6'd35;
+  localparam [5:0] ST_ACO_PRODUCT = 6'd36;
+  localparam [5:0] ST_ACO_HALF = 6'd37;
+  localparam [5:0] ST_ACO_DRIFT = 6'd38;
+  localparam [5:0] ST_ACO_MEAN = 6'd39;
+  localparam [5:0] ST_ACO_RATIO = 6'd40;
+  localparam [47:0] ACO_HALF = 48'h0000_8000_0000;
+  localparam [9:0] ACO_FACTOR = 10'd751;
 
   // Count the bits of a value up to 48 bits
   function [5:0] bit_length;
@@ -446,6 +455,8 @@ module pvl_eq_clip #(
   reg                rooted_reg;
   reg                refined_reg;
   reg         [15:0] refine_scale_reg;
+  reg         [31:0] aco_square_reg;
+  reg         [36:0] aco_drift_reg;
   reg signed  [ 4:0] root_exponent_reg;
   reg         [33:0] radicand_reg;
   reg         [18:0] remainder_reg;
@@ -632,8 +643,8 @@ module pvl_eq_clip #(
             state_reg <= ST_NOISE_DONE;
           end
           ST_NOISE_DONE: begin
-            if (ACO_BUILD == 0 && !job_train_reg && rooted_reg && !refined_reg) begin
-              state_reg <= ST_REFINE_SQUARE;
+            if (!job_train_reg && rooted_reg && !refined_reg) begin
+              state_reg <= (ACO_BUILD != 0) ? ST_ACO_TAIL : ST_REFINE_SQUARE;
             end else begin
               wait_reg  <= RECIP_WAIT;
               state_reg <= ST_ATTENUATION;
@@ -652,6 +663,34 @@ module pvl_eq_clip #(
           ST_REFINE_SCALE: begin
             wait_reg  <= MUL_WAIT;
             state_reg <= ST_REFINE_UPPER;
+          end
+          ST_ACO_TAIL: begin
+            wait_reg  <= ADD_WAIT;
+            state_reg <= ST_ACO_SQUARE;
+          end
+          ST_ACO_SQUARE: begin
+            wait_reg  <= MUL_WAIT;
+            state_reg <= ST_ACO_PRODUCT;
+          end
+          ST_ACO_PRODUCT: begin
+            wait_reg  <= MUL_WAIT;
+            state_reg <= ST_ACO_HALF;
+          end
+          ST_ACO_HALF: begin
+            wait_reg  <= ADD_WAIT;
+            state_reg <= ST_ACO_DRIFT;
+          end
+          ST_ACO_DRIFT: begin
+            wait_reg  <= ADD_WAIT;
+            state_reg <= ST_ACO_MEAN;
+          end
+          ST_ACO_MEAN: begin
+            wait_reg  <= ADD_WAIT;
+            state_reg <= ST_ACO_RATIO;
+          end
+          ST_ACO_RATIO: begin
+            wait_reg  <= MUL_WAIT;
+            state_reg <= ST_REFINE_SCALE;
           end
           ST_REFINE_UPPER: begin
             wait_reg  <= MUL_WAIT;
@@ -721,7 +760,8 @@ module pvl_eq_clip #(
   wire [ 4:0] clip_trim = trim_of({15'd0, clip_var_reg}, 6'd16);
   wire [32:0] clip_short = clip_var_reg >> clip_trim;
   wire [17:0] recip_square = {1'b0, product[31:15]} + {17'd0, product[14]};
-  wire [15:0] refine_scale = (add_result_reg[47:32] != 16'd0) ? 16'hFFFF : {1'b1, add_result_reg[31:17]};
+  wire [47:0] refine_ratio = (ACO_BUILD != 0) ? {6'd0, product[45:4]} : add_result_reg;
+  wire [15:0] refine_scale = (refine_ratio[47:32] != 16'd0) ? 16'hFFFF : {1'b1, refine_ratio[31:17]};
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
@@ -923,6 +963,43 @@ module pvl_eq_clip #(
           mul_a_reg        <= {13'd0, upper_reg};
           mul_b_reg        <= {2'b00, refine_scale};
         end
+        // Form the clipped variance of the ACO drive over sigma^2
+        ST_ACO_TAIL: begin
+          add_a_reg        <= {16'd0, clip_moment1(8'd0)};
+          add_b_reg        <= {16'd0, moment1_upper};
+          add_subtract_reg <= 1'b1;
+        end
+        ST_ACO_SQUARE: begin
+          mul_a_reg <= {12'd0, add_result_reg[31:16]};
+          mul_b_reg <= {2'b00, add_result_reg[31:16]};
+        end
+        ST_ACO_PRODUCT: begin
+          aco_square_reg <= product[31:0];
+          mul_a_reg      <= {13'd0, upper_reg};
+          mul_b_reg      <= {2'b00, moment1_upper[31:16]};
+        end
+        ST_ACO_HALF: begin
+          aco_drift_reg    <= {product[31:0], 5'd0};
+          add_a_reg        <= ACO_HALF;
+          add_b_reg        <= {16'd0, moment2_upper};
+          add_subtract_reg <= 1'b1;
+        end
+        ST_ACO_DRIFT: begin
+          add_a_reg        <= add_result_reg;
+          add_b_reg        <= {11'd0, aco_drift_reg};
+          add_subtract_reg <= 1'b1;
+        end
+        ST_ACO_MEAN: begin
+          add_a_reg        <= add_result_reg;
+          add_b_reg        <= {16'd0, aco_square_reg};
+          add_subtract_reg <= 1'b1;
+        end
+        ST_ACO_RATIO: begin
+          mul_a_reg <= add_result_reg[47] ? 28'd0 : (add_result_reg[47:32] != 16'd0) ? 28'hFFFFFFF :
+              add_result_reg[31:4];
+          mul_b_reg <= {8'd0, ACO_FACTOR};
+        end
+
         ST_REFINE_UPPER: begin
           upper_reg <= product[30:16];
           mul_a_reg <= {13'd0, lower_reg};

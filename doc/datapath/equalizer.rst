@@ -245,14 +245,25 @@ ACO        ``Aa = rnd(2^31 - Qu, 9)``             ``min(max(0, (M2u >> 1) - sq16
                                                   2^32 - 1)``
 =========  =====================================  ==========================================
 
-For a DATA symbol in the DCO build, when the square root was taken, the
-window variance is then referred back from the clipped drive to sigma.
-The first Aa and kc give the ratio of the clipped variance to sigma^2,
-``r = min((Aa >> 7)^2 + kc, 2^32 - 1)`` (2^-32 units), and both distances
-become ``d' = (d s) >> 16`` with ``s = 2^15 + (r >> 17)``, which is
-``(1 + r) / 2`` in 2^-16 units and close to ``sqrt(r)``. The table step and
-the table above are then taken again from d', and their Aa and kc are the
-symbol's. The training and the ACO build take the first values.
+For a DATA symbol, when the square root was taken, the window variance is
+then referred back from the clipped drive to sigma. The first values give
+the ratio r of the clipped variance to sigma^2 (2^-32 units, relative to
+the zero clip's own factor in the ACO build):
+
+=========  =====================================================================
+Build      r
+=========  =====================================================================
+DCO        ``min((Aa >> 7)^2 + kc, 2^32 - 1)``
+ACO        ``x = min(max(0, 2^31 - M2u - ((du (M1u >> 16)) << 5) - sq16(M1[0] - M1u)),
+           2^32 - 1)``, ``r = min((((x >> 4) 751) >> 4), 2^32 - 1)``
+=========  =====================================================================
+
+where du is the upper distance (Q3.12) and M1[0] the table's first entry
+(the density at zero). Both distances become ``d' = (d s) >> 16`` with
+``s = 2^15 + (r >> 17)``, which is ``(1 + r) / 2`` in 2^-16 units and
+close to ``sqrt(r)``. The table step and the table above are then taken
+again from d', and their Aa and kc are the symbol's. The training takes
+the first values.
 
 In the DCO build kc is the variance of the clipping noise relative to
 sigma^2, which spreads over every subcarrier as the signal does. In the ACO
@@ -291,7 +302,7 @@ the symbol's first pilot bin, and 16384 when there was none since reset or
 Event                          ``clip_valid`` of the symbol
 =============================  ================================================
 HEADER ``mv_valid``            2 clocks later
-DATA ``mv_valid`` with valid   at most 200 clocks later
+DATA ``mv_valid`` with valid   at most 250 clocks later
 frame values
 DATA ``mv_valid`` before the   at most 300 clocks after the HEADER's bin with
 HEADER's last bin              ``s_last``

@@ -199,9 +199,20 @@ static void symbol_terms(int64_t variance, int upper, int lower, int bias, int r
             kc = 0xFFFFFFFFll;
 
         /* Refine once: scale both distances by about the root of the clipped variance ratio */
-        if (pass == 1 || !refine || frame_aco || vt == 0)
+        if (pass == 1 || !refine || vt == 0)
             break;
-        int64_t r = (*alpha >> 7) * (*alpha >> 7) + kc;
+        int64_t r;
+        if (!frame_aco) {
+            r = (*alpha >> 7) * (*alpha >> 7) + kc;
+        } else {
+            int64_t e = moment1_table[0] - m1u;
+            r = ((int64_t)1 << 31) - m2u - ((d_upper * (m1u >> 16)) << 5) - (e >> 16) * (e >> 16);
+            if (r < 0)
+                r = 0;
+            if (r > 0xFFFFFFFFll)
+                r = 0xFFFFFFFFll;
+            r = ((r >> 4) * 751) >> 4;
+        }
         if (r > 0xFFFFFFFFll)
             r = 0xFFFFFFFFll;
         int64_t scale = 32768 + (r >> 17);

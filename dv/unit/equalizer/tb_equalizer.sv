@@ -415,7 +415,7 @@ module tb_equalizer;
         start = header_done;
       end
       eq_clip_data(data_var[n], upper, lower, bias, mmse, ratio, kq);
-      expect_clip(`PVL_TYPE_DATA, n, ratio, kq, start, (n == 0 && early_data) ? 300 : 200, got_ratio,
+      expect_clip(`PVL_TYPE_DATA, n, ratio, kq, start, (n == 0 && early_data) ? 300 : 250, got_ratio,
                   got_kq);
       send_pilot(16'd15000, 16'd2000, 16'd40);
       send_symbol(MODE_RANDOM, 16'd15000, 16'd2000, 16'd40, 16'd0, n, got_ratio, got_kq);
