@@ -443,6 +443,7 @@ module pvl_eq_clip #(
   reg         [ 4:0] band_trim_reg;
   reg         [15:0] band_short_reg;
   reg         [ 4:0] power_shift_reg;
+  reg signed  [ 7:0] gain_shift_reg;
   reg         [20:0] noise_var_reg;
   reg         [15:0] gain_reg;
   reg                frame_valid_reg;
@@ -749,7 +750,7 @@ module pvl_eq_clip #(
       {2'b00, noise_sum[24:5]} + {21'd0, noise_sum[4]};
   wire signed [7:0] gain_shift = $signed({3'b000, power_shift_reg}) + $signed({3'b000, power_trim_reg}) +
       8'sd2 - $signed({3'b000, band_trim_reg});
-  wire [15:0] gain = usat16_round({10'd0, product[37:0]}, gain_shift);
+  wire [15:0] gain = usat16_round({10'd0, product[37:0]}, gain_shift_reg);
   wire [31:0] signal_var = add_result_reg[47] ? 32'd0 : add_result_reg[31:0];
   wire [ 4:0] signal_trim = trim_of({16'd0, signal_var}, 6'd16);
   wire [31:0] signal_short = signal_var >> signal_trim;
@@ -800,6 +801,7 @@ module pvl_eq_clip #(
           mul_b_reg       <= {2'b00, recip};
         end
         ST_FRAME_SCALE: begin
+          gain_shift_reg <= gain_shift;
           mul_a_reg <= product[31:4];
           mul_b_reg <= {8'd0, GAIN_FACTOR};
         end
