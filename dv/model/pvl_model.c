@@ -40,6 +40,7 @@
 #define SEED_PREAMBLE 0x1FF
 #define SEED_TRAINING 0x0B5
 #define SEED_PILOTS 0x155
+#define SEED_HDR_SCRAMBLE 0x1A3
 
 /*
  * Bit-exact coverage by section of the datapath specification: 2 follows the
@@ -84,10 +85,10 @@ static const struct {
     {"Datapath: SCO loop", 0, "not modelled bit for bit"},
     {"Datapath: DC-bias removal", 2, "centering and mean"},
     {"Datapath: FFT", 2, "pipeline, reorder and split"},
-    {"Datapath: channel estimation", 1, "rate and bulk zero (SCO_EN 0); no CAL_EN"},
+    {"Datapath: channel estimation", 1, "rate and bulk zero (SCO_EN 0)"},
     {"Datapath: equalizer", 2, "zero-forcing release"},
     {"Datapath: soft demapper", 2, "LLRs, header LLRs, error energy"},
-    {"Datapath: frame sequencer", 1, "header decision and checks only"},
+    {"Datapath: frame sequencer", 1, "header descrambling, decision and checks only"},
     {"Datapath: statistics and report", 1, "report fields, per-subcarrier SNR and EVM, means; "
                                            "no bank or drop handling"},
 };
@@ -129,6 +130,7 @@ typedef struct {
     int hdr_error;
     int decoy_length;
     int decoy_gap;
+    int cut;
     int seq;
     uint64_t header;
     int64_t tx_b;
@@ -156,6 +158,7 @@ typedef struct {
     int chain_done;
     int chain_ok;
     uint64_t chain_header;
+    int chain_header_done;
     int chain_fine;
     int chain_per_symbol;
     int lut_on;
@@ -205,6 +208,7 @@ static struct {
     int enable_known;
     int rx_detected;
     int frame_jitter;
+    int hdr_plain;
     int64_t tia_from;
     int64_t saturated;
     int nframes;
@@ -239,6 +243,10 @@ static int chain_ready_index(int frame);
 static void fixed_reset(void);
 static void fixed_sample(int64_t n, int code, int gain);
 static int masked(int64_t n);
+
+static void timing_reset(void);
+static void timing_register(int addr, int value);
+static int timing_calibrated(void);
 
 /* Random numbers */
 static uint64_t splitmix(uint64_t *state)
@@ -621,6 +629,7 @@ void pvl_model_reset(void)
     free(model.gain_codes);
     free(model.gains);
     memset(&model, 0, sizeof(model));
+    timing_reset();
     channel_defaults(&model.channel, "flat");
     model.snr_db = 40.0;
     model.seed = 1;
@@ -664,6 +673,7 @@ void pvl_model_set_build(int aco_build)
 {
     ensure_init();
     model.aco = aco_build ? 1 : 0;
+    model.xcorr_thresh = model.aco ? 0x1800 : 0x4000;
 }
 
 void pvl_model_set_snr(double snr_db)
@@ -749,6 +759,13 @@ void pvl_model_set_frame_decoy(int frame, int length, int gap)
     }
 }
 
+void pvl_model_set_frame_cut(int frame, int on)
+{
+    ensure_init();
+    if (frame >= 0 && frame < MAX_FRAMES)
+        model.frames[frame].cut = on ? 1 : 0;
+}
+
 void pvl_model_set_table_entry(int table, int k, int bits)
 {
     ensure_init();
@@ -781,6 +798,14 @@ static void spectrum_to_body(const cplx *spec, double scale, double *body)
     fft_complex(full, NFFT, 1);
     for (int t = 0; t < NFFT; t++)
         body[t] = creal(full[t]);
+}
+
+/* Header scrambling sequence, all zero when the header is sent plain */
+static void header_scramble(int copies, uint8_t *out)
+{
+    pn_sequence(SEED_HDR_SCRAMBLE, 64 * copies, out);
+    if (model.hdr_plain)
+        memset(out, 0, (size_t)64 * copies);
 }
 
 static int build_frame(int index, uint64_t *rng)
@@ -853,6 +878,8 @@ static int build_frame(int index, uint64_t *rng)
     uint8_t pilots[511];
     pn_sequence(SEED_PILOTS, 511, pilots);
     int copies = model.aco ? HDR_COPIES_ACO : HDR_COPIES_DCO;
+    uint8_t scramble[64 * HDR_COPIES_DCO];
+    header_scramble(copies, scramble);
     cplx *hdr = f->spec + 2 * NHALF;
     j = 0;
     for (int k = 1; k < NHALF; k++) {
@@ -860,7 +887,7 @@ static int build_frame(int index, uint64_t *rng)
             hdr[k] = 1.0 - 2.0 * pilots[pilot_index(k) % 511];
         } else if (is_data(k)) {
             if (j < 64 * copies) {
-                int bit = (int)((f->header >> (63 - (j % 64))) & 1);
+                int bit = (int)((f->header >> (63 - (j % 64))) & 1) ^ scramble[j];
                 hdr[k] = 1.0 - 2.0 * bit;
             }
             j++;
@@ -1006,6 +1033,7 @@ int pvl_model_build(void)
         f->chain_llrs = NULL;
         f->chain_done = 0;
         f->chain_ok = 0;
+        f->chain_header_done = 0;
         f->symbol_bits = NULL;
         f->bit_offset = NULL;
         f->bits = NULL;
@@ -1067,17 +1095,23 @@ int pvl_model_build(void)
         pos += SYM_LEN;
         add_segment(pos, SYM_LEN, pos + CP_LEN, i, 1);
         pos += SYM_LEN;
-        add_segment(pos, HDR_SLOT, pos + HDR_EXT, i, 2);
-        pos += HDR_SLOT;
-        for (int n = 0; n < f->nsym; n++) {
-            add_segment(pos, SYM_LEN, pos + CP_LEN, i, 3 + n);
-            pos += SYM_LEN;
+        if (f->hdr_error != PVL_HDR_MISSING) {
+            add_segment(pos, HDR_SLOT, pos + HDR_EXT, i, 2);
+            pos += HDR_SLOT;
+
+            /* A cut frame announces its symbols but stops after the header */
+            for (int n = 0; n < f->nsym && !f->cut; n++) {
+                add_segment(pos, SYM_LEN, pos + CP_LEN, i, 3 + n);
+                pos += SYM_LEN;
+            }
         }
         f->shift = model.frame_jitter ? rng_uniform(rng) : 0.0;
         double start = raw_of_tx((double)f->tx_b + f->shift) + model.channel_delay;
         f->true_start = start;
         f->b = (int64_t)floor(start + 0.5);
         f->end = f->b + OFS_DATA0 + (int64_t)SYM_LEN * f->nsym - 65;
+        if (f->hdr_error == PVL_HDR_MISSING)
+            f->end = f->b + OFS_DATA0 - 65;
     }
     add_segment(pos, TRAIL_SAMPLES, 0, -1, -1);
     pos += TRAIL_SAMPLES;
@@ -1497,9 +1531,17 @@ int pvl_model_report_expect(int frame, int *status, int64_t *b,
         return -1;
     *status = f->hdr_error == PVL_HDR_CRC_ERR     ? 2
               : f->hdr_error == PVL_HDR_FIELD_ERR ? 4
+              : f->hdr_error == PVL_HDR_MISSING   ? 2
+              : f->hdr_error == PVL_HDR_TIMEOUT   ? 0x40
                                                   : 1;
     *b = f->b;
-    *header = (int64_t)f->header;
+    *header = f->hdr_error == PVL_HDR_TIMEOUT ? 0 : (int64_t)f->header;
+
+    /* A header slot without a header decodes as whatever the noise gives */
+    if (f->hdr_error == PVL_HDR_MISSING) {
+        uint64_t decided;
+        *header = pvl_model_fixed_header(frame, &decided) ? 0 : (int64_t)decided;
+    }
     *gain_code = gain_at(f->b);
     return 0;
 }
@@ -2081,6 +2123,8 @@ static struct {
     int decided;
     int64_t span_limit;
     int span_set;
+    int64_t span_move_at;
+    int64_t span_move_to;
     int false_alarms;
     int rejects;
     int background;
@@ -2093,6 +2137,7 @@ static struct {
 void pvl_model_set_register(int addr, int value)
 {
     ensure_init();
+    timing_register(addr, value);
     switch (addr) {
     case 0x100:
         model.adc_offset = ((value & 0xFFF) ^ 0x800) - 0x800;
@@ -2323,11 +2368,22 @@ static void accept_pair(int64_t boundary, int64_t n)
         fx.rejects++;
         return;
     }
+    if (fx.span_set && fx.span_move_at >= 0 && n >= fx.span_move_at) {
+        fx.span_limit = fx.span_move_to;
+        fx.span_move_at = -1;
+    }
     if (fx.span_set && boundary < fx.span_limit)
         return;
     c->accepted = 1;
-    fx.span_limit = span_end(boundary);
+
+    /*
+     * Hold the limit at the end of the header body until the header is decided,
+     * at the raw sample that the interface specification gives for each build
+     */
+    fx.span_limit = boundary + 4288;
     fx.span_set = 1;
+    fx.span_move_to = span_end(boundary);
+    fx.span_move_at = fx.span_move_to != fx.span_limit ? boundary + (model.aco ? 8152 : 8218) : -1;
     frame_levels(c);
 }
 
@@ -2901,20 +2957,6 @@ static ival_t cconj(ival_t a)
     return out;
 }
 
-static ival_t lag_corr(const ival_t *y, const int *known, int lag)
-{
-    ival_t sum = {0, 0};
-    for (int k = lag + 1; k < NHALF; k++) {
-        if (!known[k] || !known[k - lag])
-            continue;
-        ival_t term = cmul(y[k], cconj(y[k - lag]));
-        int64_t sign = (int64_t)known[k] * known[k - lag];
-        sum.re += sign * term.re;
-        sum.im += sign * term.im;
-    }
-    return sum;
-}
-
 /*
  * LED post-distortion of one frame. Each body sample takes the background
  * entry whose index it has reached, as the LUT queue activates them.
@@ -3237,6 +3279,11 @@ int pvl_model_fixed_report_beat(int frame, int beat, int64_t *data)
     return 0;
 }
 
+static ival_t cal_corr32(const ival_t *y, const int *known);
+static ival_t cal_corr256(const ival_t *y, const int *known);
+static int timing_fine(const ival_t *y1, const ival_t *y2, const ival_t *yh, const int *known,
+                       uint64_t header, int hdr_ok);
+
 static int chain_run(frame_t *f)
 {
     int index = (int)(f - model.frames);
@@ -3246,7 +3293,7 @@ static int chain_run(frame_t *f)
     f->chain_ok = 0;
     f->lut_on = -1;
     f->lut_clamped = -1;
-    if (model.sco_en)
+    if (model.sco_en || f->hdr_error == PVL_HDR_TIMEOUT)
         return -1;
     if (pvl_model_fixed_frame(index, &boundary, &background, &fine_gain, &ambient))
         return -1;
@@ -3262,9 +3309,9 @@ static int chain_run(frame_t *f)
     f->lut_on = model.lut_en;
     f->lut_clamped = 0;
     lut_clamp_count = 0;
+    int nsym = f->hdr_error == PVL_HDR_MISSING ? 0 : f->nsym;
     if (model.lut_en)
-        lut_frame(boundary, background, fine_gain, f->nsym);
-    int nsym = f->nsym;
+        lut_frame(boundary, background, fine_gain, nsym);
     int nspec = 3 + nsym;
     ival_t *bins = calloc((size_t)nspec * NHALF, sizeof(ival_t));
 
@@ -3296,10 +3343,8 @@ static int chain_run(frame_t *f)
         }
     const ival_t *y1 = bins;
     const ival_t *y2 = bins + NHALF;
-    ival_t p1 = lag_corr(y1, known, 32);
-    ival_t p2 = lag_corr(y2, known, 32);
-    int64_t a1 = fx_angle(p1);
-    int64_t d = wrap16(fx_angle(lag_corr(y2, known, 256)) - fx_angle(lag_corr(y1, known, 256)));
+    int64_t a1 = fx_angle(cal_corr32(y1, known));
+    int64_t d = wrap16(fx_angle(cal_corr256(y2, known)) - fx_angle(cal_corr256(y1, known)));
     int64_t init_rate = sat(rnd_shift(-964 * d, 4), 24);
     ival_t hd[NHALF];
     int64_t nd[NHALF];
@@ -3344,6 +3389,8 @@ static int chain_run(frame_t *f)
 
     /* Decode the header */
     int copies = model.aco ? HDR_COPIES_ACO : HDR_COPIES_DCO;
+    uint8_t scramble[64 * HDR_COPIES_DCO];
+    header_scramble(copies, scramble);
     const ival_t *yh = bins + 2 * NHALF;
     pilot_t pg;
     pg.gain.re = 16384;
@@ -3361,7 +3408,7 @@ static int chain_run(frame_t *f)
             int8_t llr[10];
             chain_equalize(k, yh[k], h[k], noise[k], pg, &eq, &snr);
             demap_group(1, eq.re, eq.im, snr, llr, &energy);
-            sums[j % 64] += -llr[0];
+            sums[j % 64] += scramble[j] ? llr[0] : -llr[0];
         }
         j++;
     }
@@ -3370,33 +3417,14 @@ static int chain_run(frame_t *f)
         if (sums[i] < 0)
             header |= (uint64_t)1 << (63 - i);
     f->chain_header = header;
+    f->chain_header_done = 1;
     int mod = (int)((header >> 56) & 15);
     int table = (int)((header >> 54) & 3);
     int hdr_ok = pvl_model_crc16(header >> 16) == (header & 0xFFFF) && (header >> 60) == 1 &&
                  mod <= 10 && ((header >> 43) & 0x7FF) == (uint64_t)nsym;
 
-    /* Measure the fine offset on the training pair, coarse at lag 32 and fine at lag 256 */
-    int64_t rate = hdr_ok ? 0 : init_rate;
-    ival_t r1 = lag_corr(y1, known, 256);
-    ival_t r2 = lag_corr(y2, known, 256);
-    int u = bit_length(ones(p1.re) | ones(p1.im) | ones(p2.re) | ones(p2.im)) - 15;
-    if (u < 0)
-        u = 0;
-    int v = bit_length(ones(r1.re) | ones(r1.im) | ones(r2.re) | ones(r2.im)) - 15;
-    if (v < 0)
-        v = 0;
-    ival_t p2r = fx_rot((ival_t){p2.re >> u, p2.im >> u}, wrap16(rnd_shift(17 * rate, 13)));
-    ival_t coarse = {(p1.re >> u) + p2r.re, (p1.im >> u) + p2r.im};
-    int64_t ac = fx_angle(coarse);
-    ival_t r2r = fx_rot((ival_t){r2.re >> v, r2.im >> v}, wrap16(rnd_shift(17 * rate, 10)));
-    ival_t fine = {(r1.re >> v) + r2r.re, (r1.im >> v) + r2r.im};
-    int64_t b = fx_angle(fine);
-    int64_t e = wrap16(b - 8 * ac);
-    int64_t c = e - (e >> 3);
-    int64_t t = (8 * ac + c + 16384 * (int64_t)model.backoff) & 0x7FFFF;
-    if (t >= 0x40000)
-        t -= 0x80000;
-    f->chain_fine = (int)rnd_shift(-t, 8);
+    /* Fit the delay of the frame's first sample */
+    f->chain_fine = timing_fine(y1, y2, yh, known, header, hdr_ok);
 
     /* Demap the data symbols */
     int per_symbol = 0;
@@ -3467,6 +3495,64 @@ int pvl_model_fixed_fine(int frame, int *fine)
     return 0;
 }
 
+int pvl_model_fixed_header(int frame, uint64_t *header)
+{
+    frame_t *f = frame_of(frame);
+    if (!f)
+        return -1;
+    chain_ready(f);
+    if (!f->chain_header_done)
+        return -1;
+    *header = f->chain_header;
+    return 0;
+}
+
+void pvl_model_set_header_plain(int on)
+{
+    ensure_init();
+    model.hdr_plain = on ? 1 : 0;
+}
+
+/* Peak-to-average power ratio of a transmitted body before the LED and the clip */
+double pvl_model_body_papr_db(int frame, int symbol)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !f->body || symbol < PVL_SYM_PREAMBLE || symbol >= 3 + f->nsym)
+        return -1.0;
+    int spec = symbol == PVL_SYM_PREAMBLE                               ? 0
+               : symbol == PVL_SYM_TRAIN1 || symbol == PVL_SYM_TRAIN2 ? 1
+                                                                       : symbol;
+    const double *body = f->body + (size_t)spec * NFFT;
+    double peak = 0;
+    double power = 0;
+    for (int t = 0; t < NFFT; t++) {
+        double p = body[t] * body[t];
+        power += p;
+        if (p > peak)
+            peak = p;
+    }
+    return power > 0 ? 10.0 * log10(peak * NFFT / power) : -1.0;
+}
+
+/*
+ * Share of a body's drive samples beyond the rails. The ACO build counts only
+ * the upper rail, because its zero clip is part of the modulation.
+ */
+double pvl_model_body_clip_fraction(int frame, int symbol)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !f->body || symbol < PVL_SYM_HEADER || symbol >= 3 + f->nsym)
+        return -1.0;
+    const double *body = f->body + (size_t)symbol * NFFT;
+    double bias = model.aco ? 0.0 : 0.5;
+    int clipped = 0;
+    for (int t = 0; t < NFFT; t++) {
+        double drive = bias + body[t];
+        clipped += drive > 1.0 || (!model.aco && drive < 0.0);
+    }
+    return (double)clipped / NFFT;
+}
+
 int pvl_model_fixed_llr(int frame, int symbol, int index)
 {
     frame_t *f = frame_of(frame);
@@ -3512,4 +3598,209 @@ int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int 
     *eq_re = (int)eq.re;
     *eq_im = (int)eq.im;
     return (int)snr;
+}
+
+/* Link calibration and frame-start timestamp */
+#define CAL_ENTRIES 64
+#define CAL_SPACING 8
+#define HEADER_SCRAMBLE_SEED 0x1A3
+
+static struct {
+    int cal_en;
+} timing;
+
+static void timing_reset(void)
+{
+    memset(&timing, 0, sizeof(timing));
+}
+
+static void timing_register(int addr, int value)
+{
+    if (addr == 0x130)
+        timing.cal_en = (value >> 8) & 1;
+}
+
+/* The calibration acts while CAL_EN is set and the link has a table other than zero */
+static int timing_calibrated(void)
+{
+    if (!timing.cal_en)
+        return 0;
+    for (int entry = 0; entry < CAL_ENTRIES; entry++)
+        if (pvl_model_cal_entry(entry) != 0)
+            return 1;
+    return 0;
+}
+
+/*
+ * Link response at subcarrier k: the LED one-pole, which the channel runs at
+ * the receiver's sample rate. The model's front end samples the light
+ * directly and adds no phase of its own.
+ */
+static cplx link_response(int k)
+{
+    double corner = model.channel.led_corner;
+    if (corner <= 0)
+        return 1.0;
+    double alpha = 1.0 - exp(-2.0 * M_PI * corner);
+    return alpha / (1.0 - (1.0 - alpha) * cexp(-I * 2.0 * M_PI * k / NFFT));
+}
+
+double pvl_model_link_phase(int k)
+{
+    return carg(link_response(k));
+}
+
+/* Quantize the phase at k = 8 (entry + 1) as the calibration window holds it */
+int pvl_model_cal_entry(int entry)
+{
+    if (entry < 0 || entry >= CAL_ENTRIES)
+        return 0;
+    double turns = pvl_model_link_phase(CAL_SPACING * (entry + 1)) / (2.0 * M_PI);
+    int64_t value = (int64_t)floor(turns * 65536.0 + 0.5) & 0xFFFF;
+    return (int)(value >= 0x8000 ? value - 0x10000 : value);
+}
+
+/* Phase that the receiver subtracts at k, interpolated from the quantized entries */
+double pvl_model_cal_phase(int k)
+{
+    if (k <= 0 || k > CAL_SPACING * CAL_ENTRIES)
+        return 0.0;
+    int upper = (k + CAL_SPACING - 1) / CAL_SPACING;
+    int lower = upper - 1;
+    double high = pvl_model_cal_entry(upper - 1);
+    double low = lower > 0 ? pvl_model_cal_entry(lower - 1) : 0.0;
+    double weight = (double)(k - CAL_SPACING * lower) / CAL_SPACING;
+    return (low + weight * (high - low)) * 2.0 * M_PI / 65536.0;
+}
+
+/*
+ * True arrival of the frame's first sample (the first short-preamble
+ * sample) in receiver samples: the transmitted start mapped through the
+ * channel's clock and the frame's own shift. The link's phase response is
+ * left out, because the calibration table removes it; the channel set has
+ * no flat delay.
+ */
+double pvl_model_true_first(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f)
+        return 0.0;
+    return raw_of_tx((double)(f->tx_b - OFS_PREAMBLE) + f->shift);
+}
+
+/* Drift since the first training body at raw offset t from it, in samples */
+double pvl_model_drift(double offset)
+{
+    return model.built ? offset * (1.0 / model.ratio - 1.0) : 0.0;
+}
+
+/* Calibration phase of subcarrier k as the estimator interpolates it, 2^16 per turn */
+static int64_t cal_theta(int k)
+{
+    if (!timing_calibrated())
+        return 0;
+    int p = k / CAL_SPACING;
+    int f = k % CAL_SPACING;
+    int64_t low = p > 0 ? pvl_model_cal_entry(p - 1) : 0;
+    int64_t high = p < CAL_ENTRIES ? pvl_model_cal_entry(p) : 0;
+    return wrap16(low + rnd_shift(f * wrap16(high - low), 3));
+}
+
+/* Lag-32 correlation with both bins calibrated */
+static ival_t cal_corr32(const ival_t *y, const int *known)
+{
+    ival_t sum = {0, 0};
+    for (int k = 33; k < NHALF; k++) {
+        if (!known[k] || !known[k - 32])
+            continue;
+        ival_t newer = timing_calibrated() ? fx_rot(y[k], wrap16(-cal_theta(k))) : y[k];
+        ival_t older = timing_calibrated() ? fx_rot(y[k - 32], wrap16(-cal_theta(k - 32))) : y[k - 32];
+        ival_t term = cmul(newer, cconj(older));
+        int64_t sign = (int64_t)known[k] * known[k - 32];
+        sum.re += sign * term.re;
+        sum.im += sign * term.im;
+    }
+    return sum;
+}
+
+/* Lag-256 correlation with the newer bin turned by the difference of the two phases */
+static ival_t cal_corr256(const ival_t *y, const int *known)
+{
+    ival_t sum = {0, 0};
+    for (int k = 257; k < NHALF; k++) {
+        if (!known[k] || !known[k - 256])
+            continue;
+        ival_t newer = y[k];
+        if (timing_calibrated())
+            newer = fx_rot(y[k], wrap16(-wrap16(cal_theta(k) - cal_theta(k - 256))));
+        ival_t term = cmul(newer, cconj(y[k - 256]));
+        int64_t sign = (int64_t)known[k] * known[k - 256];
+        sum.re += sign * term.re;
+        sum.im += sign * term.im;
+    }
+    return sum;
+}
+
+static int64_t wrap_bits(int64_t value, int bits)
+{
+    int64_t span = (int64_t)1 << bits;
+    value &= span - 1;
+    return value >= span / 2 ? value - span : value;
+}
+
+/* Training angle of one symbol: lag 256 unwrapped around the lag-32 angle and blended */
+static int64_t training_angle(const ival_t *y, const int *known)
+{
+    int64_t a = fx_angle(cal_corr32(y, known));
+    int64_t b = fx_angle(cal_corr256(y, known));
+    int64_t e = wrap16(b - 8 * a);
+    int64_t c = e - (e >> 3);
+    return wrap_bits(8 * a + c, 19);
+}
+
+/*
+ * Fine offset of the frame's first sample in 1/64 sample, from the joint fit
+ * over both training symbols and the header replay. The chain runs only with
+ * SCO_EN clear, where the loop's rate is zero with full weight.
+ */
+static int timing_fine(const ival_t *y1, const ival_t *y2, const ival_t *yh, const int *known,
+                       uint64_t header, int hdr_ok)
+{
+    int64_t y_1 = training_angle(y1, known);
+    int64_t y_2 = training_angle(y2, known);
+    int64_t t_1 = wrap_bits(-y_1 - 16384 * (int64_t)model.backoff, 19);
+    int64_t d_2 = wrap_bits(y_1 - y_2, 19);
+    int64_t d_3 = wrap_bits(3 * d_2, 19);
+    if (hdr_ok) {
+        /* Replay the header with its decided, scrambled bits as the known values */
+        int values[NHALF];
+        uint8_t pilots[511];
+        uint8_t scramble[511];
+        pn_sequence(SEED_PILOTS, 511, pilots);
+        pn_sequence(HEADER_SCRAMBLE_SEED, 511, scramble);
+        int copies = model.aco ? HDR_COPIES_ACO : HDR_COPIES_DCO;
+        memset(values, 0, sizeof(values));
+        int j = 0;
+        for (int k = 1; k < NHALF; k++) {
+            if (is_pilot(k)) {
+                values[k] = 1 - 2 * pilots[pilot_index(k) % 511];
+            } else if (is_data(k)) {
+                if (j < 64 * copies) {
+                    int bit = (int)((header >> (63 - (j % 64))) & 1) ^ scramble[j];
+                    values[k] = 1 - 2 * bit;
+                }
+                j++;
+            }
+        }
+        int64_t y_3 = wrap_bits(8 * (int64_t)fx_angle(cal_corr32(yh, values)), 19);
+        d_3 = wrap_bits(y_1 - y_3, 19);
+    }
+    int64_t u = 3 * d_2 + 10 * d_3;
+    int64_t fit_rate = sat(rnd_shift(119622 * u, 16), 22);
+    int64_t loop_rate = 0;
+    int64_t weight = 32768;
+    int64_t rate = fit_rate + rnd_shift(weight * (loop_rate - fit_rate), 15);
+    int64_t centroid = 32 * t_1 + 14 * d_2 + 4 * d_3;
+    int64_t referral = (rate * (5095 - 2 * (int64_t)model.backoff)) >> 12;
+    return (int)rnd_shift(wrap_bits(centroid - referral, 24), 13);
 }
