@@ -42,6 +42,7 @@ pvl_chest_cal.v
 pvl_chest.v
 pvl_equalizer.v
 pvl_eq_clip.v
+pvl_eq_clip_sums.v
 pvl_demapper_constants.v
 pvl_demapper_weight.v
 pvl_demapper_table.v

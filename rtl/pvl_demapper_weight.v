@@ -90,9 +90,9 @@ module pvl_demapper_weight (
   /* verilator lint_off UNUSEDSIGNAL */
   wire        [31:0] scaled;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg         [15:0] weight_reg       [8:12];
-  reg         [ 4:0] shift_reg        [6:12];
-  reg                saturate_reg     [6:7];
+  reg         [15:0] weight_reg   [8:12];
+  reg         [ 4:0] shift_reg    [6:12];
+  reg                saturate_reg [ 6:7];
   wire signed [ 7:0] shift_total;
   wire        [ 4:0] shift_offset;
   wire        [ 4:0] shift_lane;
@@ -111,8 +111,13 @@ module pvl_demapper_weight (
   );
 
   // Clamp the shift, since below the floor every nonzero distance saturates
-  assign shift_total = $signed({3'b000, zeros_d5_reg}) + $signed({2'b00, s_exponent}) -
-      $signed({3'b000, exponent_pipe_reg[5]}) - SHIFT_BASE;
+  assign shift_total = $signed(
+      {3'b000, zeros_d5_reg}
+  ) + $signed(
+      {2'b00, s_exponent}
+  ) - $signed(
+      {3'b000, exponent_pipe_reg[5]}
+  ) - SHIFT_BASE;
   assign shift_low = shift_total < SHIFT_FLOOR;
   assign shift_offset = shift_total[4:0] - SHIFT_FLOOR[4:0];
   assign shift_lane = (shift_total > SHIFT_LIMIT) ? SHIFT_LANE_MAX : shift_low ? 5'd0 : shift_offset;

@@ -19,10 +19,7 @@ module pvl_eq_clip #(
     input  wire [ `PVL_BIN_W-1:0] s_h_im,
     input  wire [           15:0] s_noise,
     input  wire                   s_last,
-    // Only the type and the epoch of the bin's tag are used.
-    // verilator lint_off UNUSEDSIGNAL
     input  wire [`PVL_STAG_W-1:0] s_tag,
-    // verilator lint_on UNUSEDSIGNAL
     output reg                    m_valid,
     output reg  [           15:0] m_ratio,
     output reg  [           35:0] m_kq,
@@ -37,7 +34,6 @@ module pvl_eq_clip #(
   localparam [9:0] GAIN_FACTOR = (ACO_BUILD != 0) ? 10'd751 : 10'd511;
   localparam [47:0] ALPHA_FULL = (ACO_BUILD != 0) ? 48'h0000_8000_0100 : 48'h0001_0000_0100;
   localparam [14:0] DISTANCE_MAX = 15'd32767;
-  localparam [8:0] LOW_BAND_K = (ACO_BUILD != 0) ? 9'd15 : 9'd8;
   localparam MUL_WAIT = 3;
   localparam ADD_WAIT = 2;
   localparam RECIP_WAIT = `PVL_RECIP_LAT;
@@ -162,127 +158,42 @@ module pvl_eq_clip #(
   // ---------------------------------------------------------------------------
   // Sum the frame values over the HEADER bins
 
-  wire header_bin = s_valid && s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER &&
-      s_k != 9'd0 && (ACO_BUILD == 0 || s_k[0]);
-  reg  [`PVL_BIN_W-1:0] h_re_reg;
-  reg  [`PVL_BIN_W-1:0] h_im_reg;
-  wire [31:0] square_re;
-  wire [31:0] square_im;
-  reg  [ 3:1] bin_pipe_reg;
-  reg  [ 3:1] first_pipe_reg;
-  reg  [ 3:1] low_band_pipe_reg;
-  reg  [ 6:1] last_pipe_reg;
-  reg  [15:0] noise_pipe_reg    [1:3];
-  reg         header_started_reg;
-  reg         header_epoch_reg;
-
-  pvl_mult #(
-      .A_W   (16),
-      .B_W   (16),
-      .SIGNED(1),
-      .STAGES(2)
-  ) u_square_re (
-      .clk    (clk),
-      .a      (h_re_reg),
-      .b      (h_re_reg),
-      .product(square_re)
-  );
-
-  pvl_mult #(
-      .A_W   (16),
-      .B_W   (16),
-      .SIGNED(1),
-      .STAGES(2)
-  ) u_square_im (
-      .clk    (clk),
-      .a      (h_im_reg),
-      .b      (h_im_reg),
-      .product(square_im)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      bin_pipe_reg       <= 3'b000;
-      last_pipe_reg      <= 6'd0;
-      header_started_reg <= 1'b0;
-    end else begin
-      bin_pipe_reg  <= {bin_pipe_reg[2:1], header_bin};
-      last_pipe_reg <= {last_pipe_reg[5:1], header_bin && s_last};
-      if (header_bin) header_started_reg <= !s_last;
-    end
-  end
-
-  always @(posedge clk) begin
-    h_re_reg          <= s_h_re;
-    h_im_reg          <= s_h_im;
-    first_pipe_reg    <= {first_pipe_reg[2:1], header_bin && !header_started_reg};
-    low_band_pipe_reg <= {low_band_pipe_reg[2:1], s_k <= LOW_BAND_K};
-    noise_pipe_reg[1] <= s_noise;
-    noise_pipe_reg[2] <= noise_pipe_reg[1];
-    noise_pipe_reg[3] <= noise_pipe_reg[2];
-    if (header_bin && s_last) header_epoch_reg <= s_tag[`PVL_STAG_EPOCH];
-  end
-
-  // Add each sum in two halves, the carry one clock later
-  reg  [19:0] power_low_reg;
-  reg  [ 1:0] power_carry_reg;
-  reg  [20:0] power_high_reg;
-  reg  [19:0] band_low_reg;
-  reg  [ 1:0] band_carry_reg;
-  reg  [14:0] band_high_reg;
-  reg  [15:0] noise_low_reg;
-  reg         noise_carry_reg;
-  reg  [ 8:0] noise_high_reg;
-  wire        band_bin = low_band_pipe_reg[3];
-  wire        first_bin = first_pipe_reg[3];
-  wire [21:0] power_low_sum = {2'b00, first_bin ? 20'd0 : power_low_reg} + {2'b00, square_re[19:0]} +
-      {2'b00, square_im[19:0]};
-  wire [21:0] band_low_sum = {2'b00, first_bin ? 20'd0 : band_low_reg} + {2'b00, square_re[19:0]} +
-      {2'b00, square_im[19:0]};
-  wire [16:0] noise_low_sum = {1'b0, first_bin ? 16'd0 : noise_low_reg} + {1'b0, noise_pipe_reg[3]};
-
-  always @(posedge clk) begin
-    if (bin_pipe_reg[3]) begin
-      power_low_reg   <= power_low_sum[19:0];
-      power_carry_reg <= power_low_sum[21:20];
-      power_high_reg  <= (first_bin ? 21'd0 : power_high_reg) + {9'd0, square_re[31:20]} +
-          {9'd0, square_im[31:20]} + {19'd0, first_bin ? 2'b00 : power_carry_reg};
-      noise_low_reg   <= noise_low_sum[15:0];
-      noise_carry_reg <= noise_low_sum[16];
-      noise_high_reg  <= (first_bin ? 9'd0 : noise_high_reg) + {8'd0, first_bin ? 1'b0 : noise_carry_reg};
-      if (band_bin) begin
-        band_low_reg   <= band_low_sum[19:0];
-        band_carry_reg <= band_low_sum[21:20];
-        band_high_reg  <= (first_bin ? 15'd0 : band_high_reg) + {3'd0, square_re[31:20]} +
-            {3'd0, square_im[31:20]} + {13'd0, first_bin ? 2'b00 : band_carry_reg};
-      end else begin
-        band_carry_reg <= 2'b00;
-        band_high_reg  <= band_high_reg + {13'd0, band_carry_reg};
-      end
-    end else begin
-      power_carry_reg <= 2'b00;
-      power_high_reg  <= power_high_reg + {19'd0, power_carry_reg};
-      band_carry_reg  <= 2'b00;
-      band_high_reg   <= band_high_reg + {13'd0, band_carry_reg};
-      noise_carry_reg <= 1'b0;
-      noise_high_reg  <= noise_high_reg + {8'd0, noise_carry_reg};
-    end
-  end
-
-  wire [40:0] power_sum = {power_high_reg, power_low_reg};
-  wire [34:0] band_sum = {band_high_reg, band_low_reg};
+  wire [40:0] power_sum;
+  wire [34:0] band_sum;
   // The noise is rounded from bit 3 or 4 up.
   // verilator lint_off UNUSEDSIGNAL
-  wire [24:0] noise_sum = {noise_high_reg, noise_low_reg};
+  wire [24:0] noise_sum;
   // verilator lint_on UNUSEDSIGNAL
+  wire        sums_done;
+  wire        header_epoch;
+
+  pvl_eq_clip_sums #(
+      .ACO_BUILD(ACO_BUILD)
+  ) u_sums (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .s_valid    (s_valid),
+      .s_k        (s_k),
+      .s_h_re     (s_h_re),
+      .s_h_im     (s_h_im),
+      .s_noise    (s_noise),
+      .s_last     (s_last),
+      .s_tag      (s_tag),
+      .m_power_sum(power_sum),
+      .m_band_sum (band_sum),
+      .m_noise_sum(noise_sum),
+      .m_done     (sums_done),
+      .m_epoch    (header_epoch)
+  );
 
   // ---------------------------------------------------------------------------
   // Average the training variances and queue the requests
 
-  wire       mv_train1 = mv_valid && mv_tag[`PVL_STAG_TYPE] == `PVL_TYPE_TRAIN1;
-  wire       mv_train2 = mv_valid && mv_tag[`PVL_STAG_TYPE] == `PVL_TYPE_TRAIN2;
-  wire       mv_header = mv_valid && mv_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER;
-  wire       mv_data = mv_valid && mv_tag[`PVL_STAG_TYPE] == `PVL_TYPE_DATA;
+  wire mv_train1 = mv_valid && mv_tag[`PVL_STAG_TYPE] == `PVL_TYPE_TRAIN1;
+  wire mv_train2 = mv_valid && mv_tag[`PVL_STAG_TYPE] == `PVL_TYPE_TRAIN2;
+  wire mv_header = mv_valid && mv_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER;
+  wire mv_data = mv_valid && mv_tag[`PVL_STAG_TYPE] == `PVL_TYPE_DATA;
   reg [31:0] train1_var_reg;
   // Bit 0 of the sum falls away in the halving.
   // verilator lint_off UNUSEDSIGNAL
@@ -290,7 +201,7 @@ module pvl_eq_clip #(
   // verilator lint_on UNUSEDSIGNAL
   reg [15:0] train_high_a_reg;
   reg [15:0] train_high_b_reg;
-  reg        train_add_reg;
+  reg train_add_reg;
   reg [31:0] train_var_reg;
   wire [16:0] train_high_sum = {1'b0, train_high_a_reg} + {1'b0, train_high_b_reg} + {16'd0, train_low_reg[16]};
 
@@ -305,44 +216,48 @@ module pvl_eq_clip #(
     end
   end
 
-  reg                   frame_request_reg;
-  reg                   frame_ready_reg;
-  reg                   data_request_reg;
-  reg [           31:0] data_var_reg;
+  reg frame_request_reg;
+  reg frame_ready_reg;
+  reg data_request_reg;
+  reg [31:0] data_var_reg;
   reg [`PVL_STAG_W-1:0] data_tag_reg;
-  reg                   header_pulse_reg;
+  reg header_pulse_reg;
   reg [`PVL_STAG_W-1:0] header_tag_reg;
-  reg [            5:0] state_reg;
-  wire                  engine_idle = state_reg == ST_IDLE;
-  wire                  start_frame = engine_idle && frame_request_reg;
-  reg                   data_settled_reg;
+  reg [5:0] state_reg;
+  wire engine_idle = state_reg == ST_IDLE;
+  wire start_frame = engine_idle && frame_request_reg;
+  reg data_settled_reg;
   wire                  start_data = engine_idle && !frame_request_reg && data_request_reg && data_settled_reg &&
       frame_ready_reg;
   // Only the clip fields and MMSE_EN of the configuration are used.
   // verilator lint_off UNUSEDSIGNAL
-  wire [`PVL_CFG_W-1:0] header_cfg = (header_epoch_reg == cfg_epoch) ? cfg_new : cfg_old;
+  wire [`PVL_CFG_W-1:0] header_cfg = (header_epoch == cfg_epoch) ? cfg_new : cfg_old;
   wire [`PVL_CFG_W-1:0] data_cfg = (data_tag_reg[`PVL_STAG_EPOCH] == cfg_epoch) ? cfg_new : cfg_old;
   // verilator lint_on UNUSEDSIGNAL
-  reg  [            47:0] header_rails_reg;
-  reg  [            47:0] data_rails_reg;
-  reg                     mv_data_hold_reg;
-  reg  [            16:0] header_upper_reg;
-  reg  [            16:0] header_lower_reg;
-  reg  [            16:0] data_upper_reg;
-  reg  [            16:0] data_lower_reg;
-  reg                     data_mmse_reg;
+  reg [47:0] header_rails_reg;
+  reg [47:0] data_rails_reg;
+  reg mv_data_hold_reg;
+  reg [16:0] header_upper_reg;
+  reg [16:0] header_lower_reg;
+  reg [16:0] data_upper_reg;
+  reg [16:0] data_lower_reg;
+  reg data_mmse_reg;
 
   // Take the rails and then their distances ahead of their use
   always @(posedge clk) begin
     mv_data_hold_reg <= mv_data;
     data_settled_reg <= !mv_data && !mv_data_hold_reg;
-    header_rails_reg <= {header_cfg[`PVL_CFG_CLIP_HIGH], header_cfg[`PVL_CFG_CLIP_LOW], header_cfg[`PVL_CFG_BIAS]};
-    data_rails_reg   <= {data_cfg[`PVL_CFG_CLIP_HIGH], data_cfg[`PVL_CFG_CLIP_LOW], data_cfg[`PVL_CFG_BIAS]};
-    data_mmse_reg    <= data_cfg[`PVL_CFG_MMSE_EN];
+    header_rails_reg <= {
+      header_cfg[`PVL_CFG_CLIP_HIGH], header_cfg[`PVL_CFG_CLIP_LOW], header_cfg[`PVL_CFG_BIAS]
+    };
+    data_rails_reg <= {
+      data_cfg[`PVL_CFG_CLIP_HIGH], data_cfg[`PVL_CFG_CLIP_LOW], data_cfg[`PVL_CFG_BIAS]
+    };
+    data_mmse_reg <= data_cfg[`PVL_CFG_MMSE_EN];
     header_upper_reg <= distance_above(header_rails_reg);
     header_lower_reg <= distance_below(header_rails_reg);
-    data_upper_reg   <= distance_above(data_rails_reg);
-    data_lower_reg   <= distance_below(data_rails_reg);
+    data_upper_reg <= distance_above(data_rails_reg);
+    data_lower_reg <= distance_below(data_rails_reg);
   end
 
   always @(posedge clk) begin
@@ -352,7 +267,7 @@ module pvl_eq_clip #(
       header_pulse_reg  <= 1'b0;
     end else begin
       header_pulse_reg <= mv_header;
-      if (last_pipe_reg[6]) frame_request_reg <= 1'b1;
+      if (sums_done) frame_request_reg <= 1'b1;
       else if (start_frame) frame_request_reg <= 1'b0;
       if (mv_data) data_request_reg <= 1'b1;
       else if (start_data) data_request_reg <= 1'b0;
@@ -420,74 +335,76 @@ module pvl_eq_clip #(
   wire [23:0] add_b_high = add_subtract_reg ? ~add_b_reg[47:24] : add_b_reg[47:24];
 
   always @(posedge clk) begin
-    add_low_reg    <= {1'b0, add_a_reg[23:0]} + {1'b0, add_b_low} + {24'd0, add_subtract_reg};
+    add_low_reg <= {1'b0, add_a_reg[23:0]} + {1'b0, add_b_low} + {24'd0, add_subtract_reg};
     add_high_a_reg <= add_a_reg[47:24];
     add_high_b_reg <= add_b_high;
-    add_result_reg <= {add_high_a_reg + add_high_b_reg + {23'd0, add_low_reg[24]}, add_low_reg[23:0]};
+    add_result_reg <= {
+      add_high_a_reg + add_high_b_reg + {23'd0, add_low_reg[24]}, add_low_reg[23:0]
+    };
   end
 
   // ---------------------------------------------------------------------------
   // Engine
 
-  reg         [ 3:0] wait_reg;
-  reg         [ 4:0] count_reg;
-  reg                job_train_reg;
-  reg                job_mmse_reg;
-  reg         [31:0] job_var_reg;
-  reg         [16:0] upper_distance_reg;
-  reg         [16:0] lower_distance_reg;
-  reg         [`PVL_STAG_W-1:0] job_tag_reg;
+  reg        [            3:0] wait_reg;
+  reg        [            4:0] count_reg;
+  reg                          job_train_reg;
+  reg                          job_mmse_reg;
+  reg        [           31:0] job_var_reg;
+  reg        [           16:0] upper_distance_reg;
+  reg        [           16:0] lower_distance_reg;
+  reg        [`PVL_STAG_W-1:0] job_tag_reg;
 
   // Frame values
-  reg         [ 4:0] power_trim_reg;
-  reg         [ 4:0] band_trim_reg;
-  reg         [15:0] band_short_reg;
-  reg         [ 4:0] power_shift_reg;
-  reg signed  [ 7:0] gain_shift_reg;
-  reg         [20:0] noise_var_reg;
-  reg         [15:0] gain_reg;
-  reg                frame_valid_reg;
-  reg         [15:0] train_recip_reg;
-  reg         [ 4:0] train_shift_reg;
-  reg                train_zero_reg;
+  reg        [            4:0] power_trim_reg;
+  reg        [            4:0] band_trim_reg;
+  reg        [           15:0] band_short_reg;
+  reg        [            4:0] power_shift_reg;
+  reg signed [            7:0] gain_shift_reg;
+  reg        [           20:0] noise_var_reg;
+  reg        [           15:0] gain_reg;
+  reg                          frame_valid_reg;
+  reg        [           15:0] train_recip_reg;
+  reg        [            4:0] train_shift_reg;
+  reg                          train_zero_reg;
 
   // Symbol values
-  reg         [ 4:0] var_trim_reg;
-  reg                rooted_reg;
-  reg                refined_reg;
-  reg         [15:0] refine_scale_reg;
-  reg         [31:0] aco_square_reg;
-  reg         [36:0] aco_drift_reg;
-  reg signed  [ 4:0] root_exponent_reg;
-  reg         [33:0] radicand_reg;
-  reg         [18:0] remainder_reg;
-  reg         [16:0] root_reg;
-  reg signed  [ 7:0] distance_shift_reg;
-  reg         [14:0] upper_reg;
-  reg         [14:0] lower_reg;
-  reg         [31:0] table_value_reg  [0:7];
-  reg         [31:0] table_point_reg  [0:7];
-  reg         [16:0] tail_sum_reg;
-  reg         [23:0] alpha_reg;
-  reg         [32:0] moment2_sum_reg;
-  reg         [16:0] moment1_diff_reg;
-  reg         [33:0] square_tail_reg;
-  reg         [33:0] square_mean_reg;
-  reg         [15:0] data_recip_reg;
-  reg                clip_left_reg;
-  reg         [32:0] clip_var_reg;
-  reg         [15:0] ratio_reg;
-  reg         [ 4:0] data_shift_reg;
-  reg         [ 4:0] kc_trim_reg;
-  reg         [KQ_W-1:0] kq_reg;
+  reg        [            4:0] var_trim_reg;
+  reg                          rooted_reg;
+  reg                          refined_reg;
+  reg        [           15:0] refine_scale_reg;
+  reg        [           31:0] aco_square_reg;
+  reg        [           36:0] aco_drift_reg;
+  reg signed [            4:0] root_exponent_reg;
+  reg        [           33:0] radicand_reg;
+  reg        [           18:0] remainder_reg;
+  reg        [           16:0] root_reg;
+  reg signed [            7:0] distance_shift_reg;
+  reg        [           14:0] upper_reg;
+  reg        [           14:0] lower_reg;
+  reg        [           31:0] table_value_reg                                       [0:7];
+  reg        [           31:0] table_point_reg                                       [0:7];
+  reg        [           16:0] tail_sum_reg;
+  reg        [           23:0] alpha_reg;
+  reg        [           32:0] moment2_sum_reg;
+  reg        [           16:0] moment1_diff_reg;
+  reg        [           33:0] square_tail_reg;
+  reg        [           33:0] square_mean_reg;
+  reg        [           15:0] data_recip_reg;
+  reg                          clip_left_reg;
+  reg        [           32:0] clip_var_reg;
+  reg        [           15:0] ratio_reg;
+  reg        [            4:0] data_shift_reg;
+  reg        [            4:0] kc_trim_reg;
+  reg        [       KQ_W-1:0] kq_reg;
 
   // Select the table items by rail and function
-  wire        [ 2:0] item = count_reg[2:0];
-  wire        [14:0] item_distance = (item < 3'd3) ? upper_reg : lower_reg;
-  wire        [ 6:0] item_index = item_distance[14:8];
-  wire        [ 7:0] item_fraction = item_distance[7:0];
-  reg         [31:0] item_value;
-  reg         [27:0] item_step;
+  wire       [            2:0] item = count_reg[2:0];
+  wire       [           14:0] item_distance = (item < 3'd3) ? upper_reg : lower_reg;
+  wire       [            6:0] item_index = item_distance[14:8];
+  wire       [            7:0] item_fraction = item_distance[7:0];
+  reg        [           31:0] item_value;
+  reg        [           27:0] item_step;
 
   always @(*) begin
     case (item)
@@ -530,7 +447,11 @@ module pvl_eq_clip #(
   wire [31:0] moment1_lower = table_point_reg[4];
   wire [31:0] moment2_lower = table_point_reg[5];
   wire [16:0] moment1_magnitude = moment1_diff_reg[16] ? ~moment1_diff_reg : moment1_diff_reg;
-  wire signed [7:0] clip_shift = $signed({2'b00, data_shift_reg, 1'b0}) - 8'sd29 - $signed({3'b000, kc_trim_reg});
+  wire signed [7:0] clip_shift = $signed(
+      {2'b00, data_shift_reg, 1'b0}
+  ) - 8'sd29 - $signed(
+      {3'b000, kc_trim_reg}
+  );
 
   always @(posedge clk) begin
     if (!rst_n || flush || mv_train1) begin
@@ -742,23 +663,28 @@ module pvl_eq_clip #(
   // Run the engine's datapath
   // Each trim leaves the value within the kept width.
   // verilator lint_off UNUSEDSIGNAL
-  wire [ 4:0] power_trim = trim_of({7'd0, power_sum}, 6'd24);
+  wire [4:0] power_trim = trim_of({7'd0, power_sum}, 6'd24);
   wire [40:0] power_short = power_sum >> power_trim;
-  wire [ 4:0] band_trim = trim_of({13'd0, band_sum}, 6'd16);
+  wire [4:0] band_trim = trim_of({13'd0, band_sum}, 6'd16);
   wire [34:0] band_short = band_sum >> band_trim;
   wire [21:0] noise_round = (ACO_BUILD != 0) ? {1'b0, noise_sum[24:4]} + {21'd0, noise_sum[3]} :
       {2'b00, noise_sum[24:5]} + {21'd0, noise_sum[4]};
-  wire signed [7:0] gain_shift = $signed({3'b000, power_shift_reg}) + $signed({3'b000, power_trim_reg}) +
-      8'sd2 - $signed({3'b000, band_trim_reg});
+  wire signed [7:0] gain_shift = $signed(
+      {3'b000, power_shift_reg}
+  ) + $signed(
+      {3'b000, power_trim_reg}
+  ) + 8'sd2 - $signed(
+      {3'b000, band_trim_reg}
+  );
   wire [15:0] gain = usat16_round({10'd0, product[37:0]}, gain_shift_reg);
   wire [31:0] signal_var = add_result_reg[47] ? 32'd0 : add_result_reg[31:0];
-  wire [ 4:0] signal_trim = trim_of({16'd0, signal_var}, 6'd16);
+  wire [4:0] signal_trim = trim_of({16'd0, signal_var}, 6'd16);
   wire [31:0] signal_short = signal_var >> signal_trim;
   wire [20:0] root_remainder = {remainder_reg, radicand_reg[33:32]};
   wire [20:0] root_trial = {2'b00, root_reg, 2'b01};
   // The remainder stays below twice the root.
   wire [20:0] root_difference = root_remainder - root_trial;
-  wire [ 4:0] clip_trim = trim_of({15'd0, clip_var_reg}, 6'd16);
+  wire [4:0] clip_trim = trim_of({15'd0, clip_var_reg}, 6'd16);
   wire [32:0] clip_short = clip_var_reg >> clip_trim;
   wire [17:0] recip_square = {1'b0, product[31:15]} + {17'd0, product[14]};
   wire [47:0] refine_ratio = (ACO_BUILD != 0) ? {6'd0, product[45:4]} : add_result_reg;
@@ -858,8 +784,11 @@ module pvl_eq_clip #(
           recip_in_reg <= {7'd0, root_reg};
         end
         ST_UPPER: begin
-          distance_shift_reg <= 8'sd3 + $signed({3'b000, recip_shift}) +
-              ($signed({{3{root_exponent_reg[4]}}, root_exponent_reg}) >>> 1);
+          distance_shift_reg <= 8'sd3 + $signed(
+              {3'b000, recip_shift}
+          ) + ($signed(
+              {{3{root_exponent_reg[4]}}, root_exponent_reg}
+          ) >>> 1);
           mul_a_reg <= {11'd0, upper_distance_reg};
           mul_b_reg <= {2'b00, recip};
         end
@@ -897,9 +826,9 @@ module pvl_eq_clip #(
           add_subtract_reg <= 1'b0;
         end
         ST_ALPHA: begin
-          tail_sum_reg     <= (ACO_BUILD != 0) ? {1'b0, tail_upper[31:16]} : add_result_reg[32:16];
-          add_a_reg        <= ALPHA_FULL;
-          add_b_reg        <= (ACO_BUILD != 0) ? {16'd0, tail_upper} : {15'd0, add_result_reg[32:0]};
+          tail_sum_reg <= (ACO_BUILD != 0) ? {1'b0, tail_upper[31:16]} : add_result_reg[32:16];
+          add_a_reg <= ALPHA_FULL;
+          add_b_reg <= (ACO_BUILD != 0) ? {16'd0, tail_upper} : {15'd0, add_result_reg[32:0]};
           add_subtract_reg <= 1'b1;
         end
 
@@ -935,7 +864,7 @@ module pvl_eq_clip #(
             add_a_reg <= {15'd0, moment2_sum_reg};
             add_b_reg <= {14'd0, square_tail_reg};
           end
-          square_mean_reg <= product[33:0];
+          square_mean_reg  <= product[33:0];
           add_subtract_reg <= 1'b1;
         end
         ST_NOISE_MEAN: begin

@@ -86,158 +86,158 @@ module pvl_equalizer #(
   `include "pvl_eq_interp_table.vh"
 
   // Pilot values of the symbol
-  reg        [              15:0] pending_gain_re_reg;
-  reg        [              15:0] pending_gain_im_reg;
-  reg        [              15:0] pending_slope_reg;
-  reg        [              15:0] active_gain_re_reg;
-  reg        [              15:0] active_gain_im_reg;
-  reg        [              15:0] active_slope_reg;
+  reg        [                15:0] pending_gain_re_reg;
+  reg        [                15:0] pending_gain_im_reg;
+  reg        [                15:0] pending_slope_reg;
+  reg        [                15:0] active_gain_re_reg;
+  reg        [                15:0] active_gain_im_reg;
+  reg        [                15:0] active_slope_reg;
 
   // Pipeline
-  reg        [       LATENCY-1:0] valid_pipe_reg;
-  reg        [        META_W-1:0] meta_pipe_reg       [          0:LATENCY-1];
-  reg        [              31:0] y_pipe_reg          [         0:AT_POINT-1];
-  reg        [              31:0] h_pipe_reg          [          0:AT_WIDE-1];
-  reg        [              31:0] gain_pipe_reg       [        0:AT_ROTATE-1];
-  reg        [              15:0] ratio_pipe_reg      [       0:AT_CHANNEL-1];
-  reg        [              15:0] noise_reg;
-  reg signed [              16:0] timing_reg;
-  reg        [      `PVL_K_W-1:0] k_reg;
-  reg signed [       PHASE_W-1:0] phase_product_reg;
+  reg        [         LATENCY-1:0] valid_pipe_reg;
+  reg        [          META_W-1:0] meta_pipe_reg         [          0:LATENCY-1];
+  reg        [                31:0] y_pipe_reg            [         0:AT_POINT-1];
+  reg        [                31:0] h_pipe_reg            [          0:AT_WIDE-1];
+  reg        [                31:0] gain_pipe_reg         [        0:AT_ROTATE-1];
+  reg        [                15:0] ratio_pipe_reg        [       0:AT_CHANNEL-1];
+  reg        [                15:0] noise_reg;
+  reg signed [                16:0] timing_reg;
+  reg        [        `PVL_K_W-1:0] k_reg;
+  reg signed [         PHASE_W-1:0] phase_product_reg;
   // The angle wraps modulo 2^16, so the high product bits are not used.
   // verilator lint_off UNUSEDSIGNAL
-  reg signed [       PHASE_W-1:0] phase_hold_reg;
+  reg signed [         PHASE_W-1:0] phase_hold_reg;
   // verilator lint_on UNUSEDSIGNAL
-  reg        [              15:0] phase_reg;
-  reg        [              15:0] heff_re_reg;
-  reg        [              15:0] heff_im_reg;
-  reg        [              15:0] magnitude_reg;
-  reg        [              15:0] scaled_re_reg;
-  reg        [              15:0] scaled_im_reg;
-  reg        [LATENCY-2:AT_SCALE] zero_pipe_reg;
-  reg        [      LENGTH_W-1:0] scale_pipe_reg      [ AT_SCALE+1:AT_OUTPUT];
-  reg        [              31:0] scaled_pipe_reg     [AT_POWER:AT_INVERSE-1];
-  reg signed [               5:0] shift_pipe_reg      [        0:MAC_LAT*2-1];
-  reg        [              31:0] point_pipe_reg      [       0:POINT_DELAY-1];
-  reg        [              17:0] eq_half_re_reg;
-  reg        [              17:0] eq_half_im_reg;
-  reg        [              15:0] snr_pipe_reg        [        0:SNR_DELAY-1];
+  reg        [                15:0] phase_reg;
+  reg        [                15:0] heff_re_reg;
+  reg        [                15:0] heff_im_reg;
+  reg        [                15:0] magnitude_reg;
+  reg        [                15:0] scaled_re_reg;
+  reg        [                15:0] scaled_im_reg;
+  reg        [  LATENCY-2:AT_SCALE] zero_pipe_reg;
+  reg        [        LENGTH_W-1:0] scale_pipe_reg        [ AT_SCALE+1:AT_OUTPUT];
+  reg        [                31:0] scaled_pipe_reg       [AT_POWER:AT_INVERSE-1];
+  reg signed [                 5:0] shift_pipe_reg        [        0:MAC_LAT*2-1];
+  reg        [                31:0] point_pipe_reg        [      0:POINT_DELAY-1];
+  reg        [                17:0] eq_half_re_reg;
+  reg        [                17:0] eq_half_im_reg;
+  reg        [                15:0] snr_pipe_reg          [        0:SNR_DELAY-1];
 
   // Clip slots, one per symbol parity
-  reg        [              15:0] slot_ratio_reg      [                   0:1];
-  reg        [     INVERSE_W-1:0] slot_kq_reg         [                   0:1];
-  reg        [      LATENCY-1:0] slot_pipe_reg;
-  reg        [      LATENCY-1:0] data_pipe_reg;
+  reg        [                15:0] slot_ratio_reg        [                  0:1];
+  reg        [       INVERSE_W-1:0] slot_kq_reg           [                  0:1];
+  reg        [         LATENCY-1:0] slot_pipe_reg;
+  reg        [         LATENCY-1:0] data_pipe_reg;
 
   // Interpolation term
-  reg        [              23:0] rate_reg;
-  reg        [   RATE_SQUARE_W-1:0] rate_slot_reg [0:1];
-  reg        [     AT_RATE-1:0] rate_first_pipe_reg;
-  reg        [              23:0] interp_table_reg;
+  reg        [                23:0] rate_reg;
+  reg        [   RATE_SQUARE_W-1:0] rate_slot_reg         [                  0:1];
+  reg        [         AT_RATE-1:0] rate_first_pipe_reg;
+  reg        [                23:0] interp_table_reg;
   reg        [   RATE_SQUARE_W-1:0] interp_rate_reg;
 
   // Estimation term
-  reg                             mmse_reg;
-  reg        [               2:0] smooth_reg;
-  reg        [              15:0] noise_d2_reg;
-  reg        [              15:0] noise_d3_reg;
-  reg        [              15:0] noise_d4_reg;
-  reg        [              15:0] window_recip_reg;
-  reg        [              16:0] noise_total_reg;
-  reg        [              16:0] noise_pipe_reg      [AT_NOISE+1:AT_OUTPUT];
+  reg                               mmse_reg;
+  reg        [                 2:0] smooth_reg;
+  reg        [                15:0] noise_d2_reg;
+  reg        [                15:0] noise_d3_reg;
+  reg        [                15:0] noise_d4_reg;
+  reg        [                15:0] window_recip_reg;
+  reg        [                16:0] noise_total_reg;
+  reg        [                16:0] noise_pipe_reg        [ AT_NOISE+1:AT_OUTPUT];
 
   // Inverse SNR
-  reg signed [               6:0] align_shift_reg     [AT_OUTPUT+1:AT_ALIGN];
-  reg        [     INVERSE_W-1:0] aligned_reg;
-  reg        [        HALF_W-1:0] sum_high_a_reg;
-  reg        [        HALF_W-1:0] sum_high_b_reg;
-  reg        [        HALF_W+1:0] sum_low_reg;
+  reg signed [                 6:0] align_shift_reg       [ AT_OUTPUT+1:AT_ALIGN];
+  reg        [       INVERSE_W-1:0] aligned_reg;
+  reg        [          HALF_W-1:0] sum_high_a_reg;
+  reg        [          HALF_W-1:0] sum_high_b_reg;
+  reg        [          HALF_W+1:0] sum_low_reg;
   reg        [   TERM_W-HALF_W-1:0] sum_high_c_reg;
-  reg        [     INVERSE_W-1:0] inverse_snr_reg;
-  reg        [     INVERSE_W-1:0] inverse_hold_reg;
-  reg        [               3:0] trim_reg;
-  reg        [               3:0] trim_hold_reg;
-  reg        [              23:0] inverse_trim_reg;
+  reg        [       INVERSE_W-1:0] inverse_snr_reg;
+  reg        [       INVERSE_W-1:0] inverse_hold_reg;
+  reg        [                 3:0] trim_reg;
+  reg        [                 3:0] trim_hold_reg;
+  reg        [                23:0] inverse_trim_reg;
   reg        [AT_FLOAT:AT_NORMAL+1] infinite_pipe_reg;
-  reg        [               3:0] trim_pipe_reg       [AT_INVERT+1:AT_FLOAT];
+  reg        [                 3:0] trim_pipe_reg         [ AT_INVERT+1:AT_FLOAT];
 
-  wire       [              15:0] bulk;
-  wire                            use_pending;
-  wire       [              15:0] gain_re;
-  wire       [              15:0] gain_im;
-  wire       [              15:0] slope;
-  wire       [              15:0] weight_re;
-  wire       [              15:0] weight_im;
-  wire       [              15:0] channel_re;
-  wire       [              15:0] channel_im;
-  wire       [       PRODUCT_W:0] channel_a_re;
-  wire       [       PRODUCT_W:0] channel_b_re;
-  wire       [       PRODUCT_W:0] channel_a_im;
-  wire       [       PRODUCT_W:0] channel_b_im;
-  wire       [              23:0] power;
-  wire       [              16:0] inverse_re;
-  wire       [              16:0] inverse_im;
-  wire       [              33:0] point_re;
-  wire       [              33:0] point_im;
+  wire       [                15:0] bulk;
+  wire                              use_pending;
+  wire       [                15:0] gain_re;
+  wire       [                15:0] gain_im;
+  wire       [                15:0] slope;
+  wire       [                15:0] weight_re;
+  wire       [                15:0] weight_im;
+  wire       [                15:0] channel_re;
+  wire       [                15:0] channel_im;
+  wire       [         PRODUCT_W:0] channel_a_re;
+  wire       [         PRODUCT_W:0] channel_b_re;
+  wire       [         PRODUCT_W:0] channel_a_im;
+  wire       [         PRODUCT_W:0] channel_b_im;
+  wire       [                23:0] power;
+  wire       [                16:0] inverse_re;
+  wire       [                16:0] inverse_im;
+  wire       [                33:0] point_re;
+  wire       [                33:0] point_im;
   // The pipeline has a fixed timing, so the valid and tag outputs of the
   // reciprocals and the rounding bits of the angle are not used.
   // verilator lint_off UNUSEDSIGNAL
-  wire                            recip_valid;
-  wire                            recip_tag;
-  wire                            snr_recip_valid;
-  wire                            snr_recip_tag;
-  wire       [              23:0] phase_rounded;
+  wire                              recip_valid;
+  wire                              recip_tag;
+  wire                              snr_recip_valid;
+  wire                              snr_recip_tag;
+  wire       [                23:0] phase_rounded;
   // The weight products keep bits 29 to 6, and the channel products are sign-extended.
-  wire       [              32:0] wide_product_re;
-  wire       [              32:0] wide_product_im;
-  wire       [     PRODUCT_W-1:0] product_rr;
-  wire       [     PRODUCT_W-1:0] product_ii;
-  wire       [     PRODUCT_W-1:0] product_ri;
-  wire       [     PRODUCT_W-1:0] product_ir;
+  wire       [                32:0] wide_product_re;
+  wire       [                32:0] wide_product_im;
+  wire       [       PRODUCT_W-1:0] product_rr;
+  wire       [       PRODUCT_W-1:0] product_ii;
+  wire       [       PRODUCT_W-1:0] product_ri;
+  wire       [       PRODUCT_W-1:0] product_ir;
   // verilator lint_on UNUSEDSIGNAL
-  wire       [              15:0] recip;
-  wire       [               4:0] recip_shift;
-  wire       [              15:0] snr_recip;
-  wire       [               4:0] snr_shift;
+  wire       [                15:0] recip;
+  wire       [                 4:0] recip_shift;
+  wire       [                15:0] snr_recip;
+  wire       [                 4:0] snr_shift;
   // The rounding keeps the product from bit 15 up.
   // verilator lint_off UNUSEDSIGNAL
-  wire       [              31:0] window_product;
-  wire       [ `PVL_CFG_W-1:0] cfg_bin;
+  wire       [                31:0] window_product;
+  wire       [      `PVL_CFG_W-1:0] cfg_bin;
   // verilator lint_on UNUSEDSIGNAL
-  wire       [              32:0] noise_product;
-  wire       [              15:0] ratio;
-  wire                            data_bin;
-  wire       [              23:0] rate_magnitude;
+  wire       [                32:0] noise_product;
+  wire       [                15:0] ratio;
+  wire                              data_bin;
+  wire       [                23:0] rate_magnitude;
   // The squared rate keeps bits 35 to 18, and the term the product from bit 16 up.
   // verilator lint_off UNUSEDSIGNAL
-  wire       [              47:0] rate_square;
-  wire       [              41:0] interp_product;
+  wire       [                47:0] rate_square;
+  wire       [                41:0] interp_product;
   // verilator lint_on UNUSEDSIGNAL
-  wire       [        TERM_W-1:0] interp_term;
+  wire       [          TERM_W-1:0] interp_term;
   // Only the parity of the symbol number selects a slot.
   // verilator lint_off UNUSEDSIGNAL
-  wire       [`PVL_SYMNUM_W-1:0] bin_symbol;
-  wire       [`PVL_SYMNUM_W-1:0] clip_symbol;
+  wire       [   `PVL_SYMNUM_W-1:0] bin_symbol;
+  wire       [   `PVL_SYMNUM_W-1:0] clip_symbol;
   // verilator lint_on UNUSEDSIGNAL
-  wire                            bin_parity;
-  wire                            clip_parity;
-  wire                            eq_clip_valid;
-  wire       [              15:0] eq_clip_ratio;
-  wire       [     INVERSE_W-1:0] eq_clip_kq;
-  wire       [`PVL_STAG_W-1:0] eq_clip_tag;
-  reg        [        WIDE_W-1:0] wide_re_reg;
-  reg        [        WIDE_W-1:0] wide_im_reg;
-  reg        [               1:0] channel_carry_re_reg;
-  reg        [               1:0] channel_carry_im_reg;
-  reg        [              18:0] channel_high_a_re_reg;
-  reg        [              18:0] channel_high_b_re_reg;
-  reg        [              18:0] channel_high_a_im_reg;
-  reg        [              18:0] channel_high_b_im_reg;
-  reg        [              15:0] channel_re_reg;
-  reg        [              15:0] channel_im_reg;
-  wire       [        META_W-1:0] meta_out;
-  wire                            even_bin;
-  integer                         stage;
+  wire                              bin_parity;
+  wire                              clip_parity;
+  wire                              eq_clip_valid;
+  wire       [                15:0] eq_clip_ratio;
+  wire       [       INVERSE_W-1:0] eq_clip_kq;
+  wire       [     `PVL_STAG_W-1:0] eq_clip_tag;
+  reg        [          WIDE_W-1:0] wide_re_reg;
+  reg        [          WIDE_W-1:0] wide_im_reg;
+  reg        [                 1:0] channel_carry_re_reg;
+  reg        [                 1:0] channel_carry_im_reg;
+  reg        [                18:0] channel_high_a_re_reg;
+  reg        [                18:0] channel_high_b_re_reg;
+  reg        [                18:0] channel_high_a_im_reg;
+  reg        [                18:0] channel_high_b_im_reg;
+  reg        [                15:0] channel_re_reg;
+  reg        [                15:0] channel_im_reg;
+  wire       [          META_W-1:0] meta_out;
+  wire                              even_bin;
+  integer                           stage;
 
   // Take the pilot values at the first bin of a symbol
   assign bulk        = s_tag[`PVL_STAG_BULK];
@@ -537,25 +537,27 @@ module pvl_equalizer #(
   wire [23:0] channel_low_im;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign channel_a_re = {product_rr[PRODUCT_W-1], product_rr};
-  assign channel_b_re = ~{product_ii[PRODUCT_W-1], product_ii};
-  assign channel_a_im = {product_ri[PRODUCT_W-1], product_ri};
-  assign channel_b_im = {product_ir[PRODUCT_W-1], product_ir};
+  assign channel_a_re   = {product_rr[PRODUCT_W-1], product_rr};
+  assign channel_b_re   = ~{product_ii[PRODUCT_W-1], product_ii};
+  assign channel_a_im   = {product_ri[PRODUCT_W-1], product_ri};
+  assign channel_b_im   = {product_ir[PRODUCT_W-1], product_ir};
 
   assign channel_low_re = {2'b00, channel_a_re[21:0]} + {2'b00, channel_b_re[21:0]} + 24'h200001;
   assign channel_low_im = {2'b00, channel_a_im[21:0]} + {2'b00, channel_b_im[21:0]} + 24'h200000;
 
   always @(posedge clk) begin
-    channel_carry_re_reg  <= channel_low_re[23:22];
-    channel_carry_im_reg  <= channel_low_im[23:22];
+    channel_carry_re_reg <= channel_low_re[23:22];
+    channel_carry_im_reg <= channel_low_im[23:22];
     channel_high_a_re_reg <= channel_a_re[PRODUCT_W:22];
     channel_high_b_re_reg <= channel_b_re[PRODUCT_W:22];
     channel_high_a_im_reg <= channel_a_im[PRODUCT_W:22];
     channel_high_b_im_reg <= channel_b_im[PRODUCT_W:22];
-    channel_re_reg        <= sat16_of19(channel_high_a_re_reg + channel_high_b_re_reg +
-                                        {17'd0, channel_carry_re_reg});
-    channel_im_reg        <= sat16_of19(channel_high_a_im_reg + channel_high_b_im_reg +
-                                        {17'd0, channel_carry_im_reg});
+    channel_re_reg <= sat16_of19(
+        channel_high_a_re_reg + channel_high_b_re_reg + {17'd0, channel_carry_re_reg}
+    );
+    channel_im_reg <= sat16_of19(
+        channel_high_a_im_reg + channel_high_b_im_reg + {17'd0, channel_carry_im_reg}
+    );
   end
 
   function [15:0] sat16_of19;
@@ -675,12 +677,12 @@ module pvl_equalizer #(
   endfunction
 
   always @(posedge clk) begin
-    mmse_reg         <= cfg_bin[`PVL_CFG_MMSE_EN];
-    smooth_reg       <= cfg_bin[`PVL_CFG_SMOOTH];
+    mmse_reg <= cfg_bin[`PVL_CFG_MMSE_EN];
+    smooth_reg <= cfg_bin[`PVL_CFG_SMOOTH];
     window_recip_reg <= mmse_reg ? window_recip(window_count(k_reg, smooth_reg)) : 16'd0;
-    noise_d2_reg     <= noise_reg;
-    noise_d3_reg     <= noise_d2_reg;
-    noise_d4_reg     <= noise_d3_reg;
+    noise_d2_reg <= noise_reg;
+    noise_d3_reg <= noise_d2_reg;
+    noise_d4_reg <= noise_d3_reg;
     noise_total_reg  <= {1'b0, noise_d4_reg} + {1'b0, window_product[31:16]} + {16'd0, window_product[15]};
     noise_pipe_reg[AT_NOISE+1] <= noise_total_reg;
     for (stage = AT_NOISE + 2; stage <= AT_OUTPUT; stage = stage + 1) begin
@@ -825,8 +827,11 @@ module pvl_equalizer #(
   );
 
   always @(posedge clk) begin
-    align_shift_reg[AT_OUTPUT+1] <= $signed({1'b0, scale_pipe_reg[AT_OUTPUT-1], 1'b0}) -
-        $signed({2'b00, recip_shift}) + 7'sd12;
+    align_shift_reg[AT_OUTPUT+1] <= $signed(
+        {1'b0, scale_pipe_reg[AT_OUTPUT-1], 1'b0}
+    ) - $signed(
+        {2'b00, recip_shift}
+    ) + 7'sd12;
     for (stage = AT_OUTPUT + 2; stage <= AT_ALIGN; stage = stage + 1) begin
       align_shift_reg[stage] <= align_shift_reg[stage-1];
     end
@@ -952,7 +957,9 @@ module pvl_equalizer #(
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
-    snr_pipe_reg[0] <= infinite_pipe_reg[AT_FLOAT] ? 16'hFFFF : snr_float(snr_recip, snr_shift, trim_pipe_reg[AT_FLOAT]);
+    snr_pipe_reg[0] <= infinite_pipe_reg[AT_FLOAT] ? 16'hFFFF : snr_float(
+        snr_recip, snr_shift, trim_pipe_reg[AT_FLOAT]
+    );
     for (stage = 1; stage < SNR_DELAY; stage = stage + 1) begin
       snr_pipe_reg[stage] <= snr_pipe_reg[stage-1];
     end

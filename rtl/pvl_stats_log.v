@@ -114,8 +114,8 @@ module pvl_stats_log #(
   endfunction
 
   // Normalize, then look up the fraction
-  reg  [ POS_W-1:0] position_reg;
-  reg  [MANT_W-1:0] mantissa_reg;
+  reg [ POS_W-1:0] position_reg;
+  reg [MANT_W-1:0] mantissa_reg;
 
   // A float input already carries its exponent and the bits below the leading one.
   generate

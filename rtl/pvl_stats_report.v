@@ -262,7 +262,10 @@ module pvl_stats_report #(
     case (beat_reg[2:0])
       3'd0:
       fixed_beat = {
-        count_high, send_desc_reg[D_COUNT_LOW+:COUNT_W], {(32 - STATUS_W) {1'b0}}, send_desc_reg[D_STATUS+:STATUS_W]
+        count_high,
+        send_desc_reg[D_COUNT_LOW+:COUNT_W],
+        {(32 - STATUS_W) {1'b0}},
+        send_desc_reg[D_STATUS+:STATUS_W]
       };
       3'd1: fixed_beat = send_desc_reg[D_STAMP+:64];
       3'd2:
@@ -386,7 +389,8 @@ module pvl_stats_report #(
     begin
       significand = {{(SNR_FIXED_W - `PVL_SNR_FRAC_W - 1) {1'b0}}, 1'b1, snr[`PVL_SNR_FRAC]};
       if (snr[`PVL_SNR_EXP] == 5'd0) snr_fixed_of = {SNR_FIXED_W{1'b0}};
-      else if (snr[`PVL_SNR_EXP] >= SNR_POINT) snr_fixed_of = significand << (snr[`PVL_SNR_EXP] - SNR_POINT);
+      else if (snr[`PVL_SNR_EXP] >= SNR_POINT)
+        snr_fixed_of = significand << (snr[`PVL_SNR_EXP] - SNR_POINT);
       else snr_fixed_of = significand >> (SNR_POINT - snr[`PVL_SNR_EXP]);
     end
   endfunction
