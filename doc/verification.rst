@@ -681,6 +681,11 @@ Invariant: no swap inside a frame       afe_front_random, lut_random, demapper_d
 Invariant: equalized error within the   equalizer_dco, equalizer_aco                  each bin within the bound of a
 model's bound                                                                         double-precision reference. Partly: not
                                                                                       at the top over channels
+Invariant: effective SNR from 0 to 60   equalizer_dco, equalizer_aco, demapper_dco,   SNR sweep from -5 to 70 dB within its
+dB without saturation                   demapper_aco, stats_report_directed           bound, LLR weight of the SNR float equal
+                                                                                      to the Q10.6 weight of the same value,
+                                                                                      report fields from the float. Partly:
+                                                                                      not at the top until the model follows
 Corner: slip on a CP boundary           resampler_frames, top_slip_cp_first,          slips on and past the half-sample
                                         top_slip_cp_last, top_insert_cp_first,        boundary, sample by sample, and at the
                                         top_insert_cp_last, top_slip_cp_first_aco,    top a drift that reaches half a sample on

@@ -18,6 +18,7 @@ module tb_stats_report;
     input int symbols,
     input int count
   );
+  import "DPI-C" function longint unsigned model_snr_fixed(input int snr);
   import "DPI-C" function int model_mean_snr(
     input longint unsigned total,
     input int count
@@ -37,6 +38,7 @@ module tb_stats_report;
   localparam logic [15:0] ST_DROP = 16'h0008;
   localparam logic [15:0] ST_ABORT = 16'h0010;
   localparam logic [15:0] ST_NO_STATS = 16'h0020;
+  localparam logic [15:0] ST_HDR_TIMEOUT = 16'h0040;
 
   // Clock and stimulus
   logic clk = 1'b0;
@@ -237,7 +239,7 @@ module tb_stats_report;
       for (int k = 0; k < 512; k++) begin
         if (f.touched[k] && (ACO_BUILD == 0 || k % 2 == 1)) begin
           error_total += f.error_sum[k];
-          snr_total += f.snr[k];
+          snr_total += model_snr_fixed(f.snr[k]);
           count++;
         end
       end
@@ -308,7 +310,8 @@ module tb_stats_report;
     for (int k = 1; k < 512; k += stride) begin
       bit loaded = is_data(k) && (k % 7 != 3);
       logic [15:0] energy = ($urandom % 8 == 0) ? 16'($urandom) : 16'($urandom % 400);
-      logic [15:0] snr = 16'($urandom % 65536);
+      logic [15:0] snr = ($urandom % 2 == 0) ? 16'($urandom % 65536) :
+          {5'(6 + $urandom % 25), 11'($urandom % 2048)};
       @(negedge clk);
       eq_valid = 1'b1;
       eq_k = 9'(k);
@@ -466,6 +469,11 @@ module tb_stats_report;
     f1.status = ST_CRC;
     frame_valid(f1, 1'b1);
     wait_idle("failed header");
+    new_frame(f1);
+    header_done(1'b0, 1'b0);
+    f1.status = ST_HDR_TIMEOUT;
+    frame_valid(f1, 1'b1);
+    wait_idle("header timeout");
     new_frame(f1);
     header_done(1'b1, 1'b0);
     f1.stats = 1'b1;

@@ -37,7 +37,11 @@ These work today and are covered by the tests named in `doc/verification.rst`.
   and slope, fine offset in 1/64 sample from a joint fit of delay and rate
   over the training symbols, the header and the loop's end-of-frame rate,
   with link phase calibration.
-- Zero-forcing equalizer with the effective SNR per subcarrier.
+- Equalizer with the effective SNR per subcarrier as a 16-bit float (-18 to
+  72 dB). With `MMSE_EN` the clip unit adds the Bussgang clip ratio of each
+  data symbol and its clipping noise, from the clip levels, the bias and the
+  window variance, and the SNR takes the channel-estimation error and the
+  Farrow interpolation error at the loop's rate.
 - Max-log LLRs for 1 to 10 bits per subcarrier, modulation codes and four
   loading tables in two banks.
 - LLR stream with header beat, symbol markers, a 640-beat buffer, the last beat
@@ -111,6 +115,9 @@ frames (and narrowly on the fs/8 LED channel), the clipping-aware MMSE equalizer
 each. In short: the frame-start target is missed, mostly at +/-100 ppm,
 the clipping-aware MMSE equalizer and the Bussgang
 terms are not built yet (the equalizer is zero-forcing), the training
+each. In short: the frame-start target is missed on the dispersive LED
+channel and at +/-100 ppm, the clip ratio is not yet wired from the
+equalizer to the channel estimator (so `MMSE_EN` stays clear), the training
 leakage subtraction is not built, the
 each. In short: the frame-start target is missed on the dispersive LED
 channel and at +/-100 ppm, the clipping-aware MMSE equalizer and the Bussgang
