@@ -3513,3 +3513,22 @@ int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int 
     *eq_im = (int)eq.im;
     return (int)snr;
 }
+
+/* Equalizer verification */
+
+/*
+ * Transmitted point of a data subcarrier on the normalized constellation,
+ * and its bits (0 for a pilot or an unloaded subcarrier).
+ */
+int pvl_model_tx_point(int frame, int symbol, int k, double *re, double *im)
+{
+    frame_t *f = frame_of(frame);
+    *re = 0.0;
+    *im = 0.0;
+    if (!f || !f->spec || symbol < 0 || symbol >= f->nsym || k < 1 || k >= NHALF)
+        return -1;
+    cplx x = f->spec[(size_t)(3 + symbol) * NHALF + k];
+    *re = creal(x);
+    *im = cimag(x);
+    return bits_on(f, k);
+}

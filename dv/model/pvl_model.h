@@ -109,6 +109,9 @@ int pvl_model_fixed_false_alarms(void);
 int pvl_model_fixed_rejects(void);
 int pvl_model_afe_samples(int64_t first, int count, int *out);
 
+/* Equalizer verification */
+int pvl_model_tx_point(int frame, int symbol, int k, double *re, double *im);
+
 /* Frame fields for pvl_model_frame_field */
 enum {
     PVL_FIELD_MOD = 0,

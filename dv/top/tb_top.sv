@@ -1008,6 +1008,8 @@ module tb_top;
       $fatal(1, "watchdog: test %s still running after %0d clocks", test_name, cycle);
   end
 
+  `include "tests_eq.svh"
+
   // Scenario set-up
   task automatic setup_scenario();
     int guard = `PVL_GUARD_MIN;
@@ -1186,9 +1188,10 @@ module tb_top;
         channel_name = "sco_plus100ppm";
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 10, 0, f ? 30 : 1, 8704);
       end
-      default: $fatal(1, "unknown test %s", test_name);
+      default: if (!eq_setup()) $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("snr=%f", snr_db));
+    eq_plusargs();
     void'($value$plusargs("channel=%s", channel_name));
     void'($value$plusargs("llr_scale=%h", llr_scale));
     if (pvl_model_set_channel(channel_name) != 0)
@@ -1574,6 +1577,7 @@ module tb_top;
                        $sqrt(slope_square / slope_symbols)));
     end
     if (lut_curve) check_lut_gain();
+    eq_summary();
     for (int unit = 0; pvl_model_bitexact_unit(unit) >= 0; unit++)
       if (pvl_model_bitexact_unit(unit) < 2)
         $display("  model %s bit-exact for %s (%s)",
