@@ -171,6 +171,18 @@ PROTOTYPES.update({
     "pvl_model_fixed_equalize": (ctypes.c_int, [ctypes.c_int] * 9 + [c_int_p, c_int_p]),
 })
 
+PROTOTYPES.update({
+    "pvl_model_set_drive": (None, [ctypes.c_double, ctypes.c_double]),
+    "pvl_model_set_data_gain": (None, [ctypes.c_double]),
+    "pvl_model_data_alpha": (ctypes.c_double, []),
+    "pvl_model_train_alpha": (ctypes.c_double, []),
+    "pvl_model_rx_snr_db": (ctypes.c_double, [ctypes.c_int] + [c_double_p] * 4),
+    "pvl_model_rx_evm_zf_db": (ctypes.c_double, [ctypes.c_int]),
+    "pvl_model_rx_evm_mmse_db": (ctypes.c_double, [ctypes.c_int]),
+    "pvl_model_rx_k_error_db": (ctypes.c_double, [ctypes.c_int, ctypes.c_int]),
+    "pvl_model_loading_from_snr": (ctypes.c_int, [ctypes.c_int, ctypes.c_double, ctypes.c_int]),
+})
+
 
 def fixed_frame(model, frame):
     boundary, background, fine, ambient = (ctypes.c_int64(), ctypes.c_int(), ctypes.c_int(),

@@ -146,6 +146,10 @@ typedef struct {
     /* double-precision receiver results */
     int rx_done;
     double evm_db;
+    double evm_zf_db;
+    double evm_mmse_db;
+    double k_error[NHALF];
+    int k_count[NHALF];
     double ber;
     int64_t bit_errors;
     int64_t bit_count;
@@ -233,6 +237,12 @@ static struct {
 } model;
 
 static int initialized;
+
+static void eq_model_reset(void);
+static double eq_drive_sigma(double sigma);
+static double eq_data_gain(void);
+static double eq_snr_terms(int k, double *clip, double *noise, double *interp,
+                           double *estimate);
 
 static int chain_ready_index(int frame);
 
@@ -652,6 +662,7 @@ void pvl_model_reset(void)
         model.frames[i].gain = UNITY_GAIN_CODE;
     }
     default_tables();
+    eq_model_reset();
 }
 
 static void ensure_init(void)
@@ -767,7 +778,7 @@ int pvl_model_get_table_entry(int table, int k)
 /* Transmitter */
 static double drive_sigma(void)
 {
-    return model.aco ? model.channel.aco_sigma : model.channel.drive_sigma;
+    return eq_drive_sigma(model.aco ? model.channel.aco_sigma : model.channel.drive_sigma);
 }
 
 static void spectrum_to_body(const cplx *spec, double scale, double *body)
@@ -883,7 +894,7 @@ static int build_frame(int index, uint64_t *rng)
                 }
             }
         }
-        f->scale[3 + n] = scale;
+        f->scale[3 + n] = scale * eq_data_gain();
     }
 
     /* Fill a decoy of random even subcarriers, which repeats every 512 samples */
@@ -1829,9 +1840,17 @@ int pvl_model_rx_frame(int frame)
     uint64_t farrow_rng[4];
     rng_seed(farrow_rng, model.seed * 0xD1B54A32D192ED03ULL + (uint64_t)frame);
 
-    /* Equalize and demap the data symbols */
+    /* Equalize and demap the data symbols, by zero forcing and by MMSE */
     double error = 0;
+    double error_mmse = 0;
     double energy = 0;
+    double clip_term[NHALF], interp_term[NHALF], estimate_term[NHALF];
+    for (int k = 0; k < NHALF; k++) {
+        double noise_term;
+        eq_snr_terms(k, &clip_term[k], &noise_term, &interp_term[k], &estimate_term[k]);
+        f->k_error[k] = 0;
+        f->k_count[k] = 0;
+    }
     int64_t errors = 0;
     int64_t total = 0;
     for (int n = 0; n < f->nsym; n++) {
@@ -1858,6 +1877,14 @@ int pvl_model_rx_frame(int frame)
             cplx e = z - x[k];
             error += creal(e * conj(e));
             energy += creal(x[k] * conj(x[k]));
+
+            /* Shrink by the effective SNR, with the measured noise and the modelled terms */
+            double inverse_snr = f->noise[k] / (h2 > 0 ? h2 : 1e-30) + clip_term[k] +
+                                 interp_term[k] + estimate_term[k];
+            cplx em = z / (1.0 + inverse_snr) - x[k];
+            error_mmse += creal(em * conj(em));
+            f->k_error[k] += creal(em * conj(em));
+            f->k_count[k]++;
             double sigma2 = f->noise[k] / (h2 > 0 ? h2 : 1e-30);
             double norm = sqrt(qam_energy(b));
             int bi = (b + 1) / 2;
@@ -1879,6 +1906,8 @@ int pvl_model_rx_frame(int frame)
         }
     }
     f->evm_db = energy > 0 ? 10.0 * log10(error / energy) : 0.0;
+    f->evm_zf_db = f->evm_db;
+    f->evm_mmse_db = energy > 0 ? 10.0 * log10(error_mmse / energy) : 0.0;
     f->bit_errors = errors;
     f->bit_count = total;
     f->ber = total ? (double)errors / (double)total : 0.0;
@@ -3531,4 +3560,292 @@ int pvl_model_tx_point(int frame, int symbol, int k, double *re, double *im)
     *re = creal(x);
     *im = cimag(x);
     return bits_on(f, k);
+}
+
+/*
+ * Clipping-aware double-precision receiver. The transmitter clips the drive
+ * to [0, 1]: both rails in the DCO build (bias 0.5), and in the ACO build the
+ * zero clip, which halves the odd bins, and the upper rail. The effective
+ * SNR of a data subcarrier sums, relative to the equalized point, the
+ * clipping noise, the noise, the Farrow error and the channel-estimation
+ * error: alpha^2 |H|^2 sigma_x^2 over (|H|^2 sigma_c^2 + sigma_n^2 +
+ * sigma_i^2 + sigma_e^2).
+ */
+static struct {
+    double dco_sigma;
+    double aco_sigma;
+    double data_gain;
+} eqm;
+
+static void eq_model_reset(void)
+{
+    eqm.dco_sigma = 0.0;
+    eqm.aco_sigma = 0.0;
+    eqm.data_gain = 1.0;
+}
+
+static double eq_drive_sigma(double sigma)
+{
+    double forced = model.aco ? eqm.aco_sigma : eqm.dco_sigma;
+    return forced > 0.0 ? forced : sigma;
+}
+
+static double eq_data_gain(void)
+{
+    return eqm.data_gain > 0.0 ? eqm.data_gain : 1.0;
+}
+
+void pvl_model_set_drive(double dco_sigma, double aco_sigma)
+{
+    ensure_init();
+    eqm.dco_sigma = dco_sigma;
+    eqm.aco_sigma = aco_sigma;
+}
+
+void pvl_model_set_data_gain(double gain)
+{
+    ensure_init();
+    eqm.data_gain = gain;
+}
+
+/* Bussgang factor on the data bins and clipping noise relative to alpha^2 sigma^2 per bin */
+static void eq_clip_terms(double sigma, double *alpha, double *relative)
+{
+    double a, variance;
+    if (model.aco) {
+        /* The odd bins see the symmetric clip at the upper rail, halved */
+        pvl_model_bussgang(-1.0, 1.0, 0.0, sigma, &a, &variance);
+        *alpha = 0.5 * a;
+        *relative = variance / (a * a * sigma * sigma);
+    } else {
+        pvl_model_bussgang(0.0, 1.0, 0.5, sigma, &a, &variance);
+        *alpha = a;
+        *relative = (2.0 * active_count() / (double)NFFT) * variance / (a * a * sigma * sigma);
+    }
+}
+
+double pvl_model_data_alpha(void)
+{
+    double alpha, relative;
+    eq_clip_terms(drive_sigma() * eq_data_gain(), &alpha, &relative);
+    return alpha;
+}
+
+static double eq_channel_power(int k)
+{
+    double corner = model.channel.led_corner;
+    if (corner <= 0)
+        return 1.0;
+    double a = 1.0 - exp(-2.0 * M_PI * corner);
+    cplx h = a / (1.0 - (1.0 - a) * cexp(-I * 2.0 * M_PI * k / NFFT));
+    return creal(h * conj(h));
+}
+
+/*
+ * Noise variance per sample. Before the build, take it from the SNR and the
+ * variance that the clipped data drive will have on a flat channel.
+ */
+static double eq_noise_var(void)
+{
+    if (model.built)
+        return pvl_model_noise_var();
+    double sigma = drive_sigma() * eq_data_gain();
+    double a, variance;
+    if (model.aco) {
+        /* Moments of min(max(0, s), 1) */
+        double z = 1.0 / sigma;
+        double pdf0 = 1.0 / sqrt(2.0 * M_PI), pdf1 = exp(-0.5 * z * z) / sqrt(2.0 * M_PI);
+        double tail = 0.5 * erfc(z / M_SQRT2);
+        double m1 = sigma * (pdf0 - pdf1) + tail;
+        double m2 = sigma * sigma * (0.5 - tail - z * pdf1) + tail;
+        variance = m2 - m1 * m1;
+    } else {
+        pvl_model_bussgang(0.0, 1.0, 0.5, sigma, &a, &variance);
+        variance += a * a * sigma * sigma;
+    }
+    double step = 1.0 / (model.channel.adc_scale * tia_gain(UNITY_GAIN_CODE));
+    double snr = model.snr_set ? model.snr_db : 40.0;
+    return variance / pow(10.0, snr / 10.0) + step * step / 12.0;
+}
+
+/* Noise of one bin relative to its signal, for a body of drive sigma */
+static double eq_noise_term(int k, double sigma, double alpha)
+{
+    double signal = NFFT * alpha * alpha * eq_channel_power(k) * sigma * sigma /
+                    (2.0 * active_count());
+    return eq_noise_var() / signal;
+}
+
+/*
+ * Clipping error that the training leaves in the smoothed channel estimate
+ * at subcarrier k, relative to |H|^2, from the clipped training body.
+ */
+static struct {
+    int ready;
+    int aco;
+    int smooth;
+    double sigma;
+    double alpha;
+    double error[NHALF];
+} eqt;
+
+static void eq_training_prepare(double sigma)
+{
+    if (eqt.ready && eqt.aco == model.aco && eqt.smooth == model.smooth && eqt.sigma == sigma)
+        return;
+    uint8_t seq[511];
+    pn_sequence(SEED_TRAINING, 511, seq);
+    cplx x[NHALF];
+    int active[NHALF];
+    int na = 0;
+    memset(x, 0, sizeof(x));
+    for (int k = 1; k < NHALF; k++)
+        if (is_active(k)) {
+            x[k] = 1.0 - 2.0 * seq[na];
+            active[na++] = k;
+        }
+    double scale = sigma / sqrt(2.0 * na);
+    double body[NFFT];
+    spectrum_to_body(x, scale, body);
+    cplx y[NFFT];
+    for (int t = 0; t < NFFT; t++) {
+        double drive = body[t] + (model.aco ? 0.0 : 0.5);
+        y[t] = (drive < 0 ? 0 : drive > 1 ? 1 : drive) / (NFFT * scale);
+    }
+    fft_complex(y, NFFT, 0);
+
+    /* Fit the factor, then smooth the remainder like the estimator */
+    double cross = 0;
+    for (int i = 0; i < na; i++)
+        cross += creal(y[active[i]] * conj(x[active[i]]));
+    double alpha = cross / na;
+    cplx rest[NHALF];
+    for (int i = 0; i < na; i++)
+        rest[i] = (y[active[i]] - alpha * x[active[i]]) * x[active[i]] / alpha;
+    memset(eqt.error, 0, sizeof(eqt.error));
+    for (int i = 0; i < na; i++) {
+        cplx sum = 0;
+        int count = 0;
+        for (int j = i - model.smooth; j <= i + model.smooth; j++)
+            if (j >= 0 && j < na) {
+                sum += rest[j];
+                count++;
+            }
+        sum /= count;
+        eqt.error[active[i]] = creal(sum * conj(sum));
+    }
+    eqt.alpha = alpha;
+    eqt.aco = model.aco;
+    eqt.smooth = model.smooth;
+    eqt.sigma = sigma;
+    eqt.ready = 1;
+}
+
+static double eq_training_clip(int k, double sigma)
+{
+    eq_training_prepare(sigma);
+    return eqt.error[k];
+}
+
+double pvl_model_train_alpha(void)
+{
+    eq_training_prepare(drive_sigma());
+    return eqt.alpha;
+}
+
+static double eq_snr_terms(int k, double *clip, double *noise, double *interp,
+                           double *estimate)
+{
+    *clip = *noise = *interp = *estimate = 0.0;
+    if (k < 1 || k >= NHALF || !is_active(k))
+        return 0.0;
+    double data_sigma = drive_sigma() * eq_data_gain();
+    double train_sigma = drive_sigma();
+    double alpha_data, alpha_train, clip_train;
+    eq_clip_terms(data_sigma, &alpha_data, clip);
+    eq_clip_terms(train_sigma, &alpha_train, &clip_train);
+    *noise = eq_noise_term(k, data_sigma, alpha_data);
+
+    /* Scale the Farrow error from its mean over |d| <= 1/16 to the drift of the body */
+    if (model.sco_ppm != 0.0) {
+        load_farrow_error();
+        double reach = 16.0 * 511.5 * fabs(model.sco_ppm) * 1e-6;
+        *interp = farrow_error[k] * reach * reach;
+    }
+
+    /*
+     * Average the training noise over two symbols and the smoothing window.
+     * The training clips identically in both symbols, and its low crest
+     * factor clips it far less than a Gaussian body, so its clipping error
+     * is taken from the known symbol itself.
+     */
+    int index = 0, count = 0;
+    for (int j = 1; j < k; j++)
+        index += is_active(j);
+    for (int j = index - model.smooth; j <= index + model.smooth; j++)
+        count += j >= 0 && j < active_count();
+    (void)clip_train;
+    *estimate = 0.5 * eq_noise_term(k, train_sigma, alpha_train) / count +
+                eq_training_clip(k, train_sigma);
+    return 1.0 / (*clip + *noise + *interp + *estimate);
+}
+
+/* Effective SNR of a subcarrier in dB, and its four terms relative to the point */
+double pvl_model_rx_snr_db(int k, double *clip, double *noise, double *interp, double *estimate)
+{
+    double snr = eq_snr_terms(k, clip, noise, interp, estimate);
+    return snr > 0.0 ? 10.0 * log10(snr) : -99.0;
+}
+
+double pvl_model_rx_evm_zf_db(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || pvl_model_rx_frame(frame))
+        return 0.0;
+    return f->evm_zf_db;
+}
+
+double pvl_model_rx_evm_mmse_db(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || pvl_model_rx_frame(frame))
+        return 0.0;
+    return f->evm_mmse_db;
+}
+
+/* Mean MMSE error of one subcarrier over the data symbols of a frame, in dB */
+double pvl_model_rx_k_error_db(int frame, int k)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || k < 1 || k >= NHALF || pvl_model_rx_frame(frame) || !f->k_count[k])
+        return 0.0;
+    return 10.0 * log10(f->k_error[k] / f->k_count[k] + 1e-30);
+}
+
+/*
+ * Fill a loading table from the effective SNR: the most bits, up to
+ * max_bits, whose square QAM needs no more than the SNR less the gap.
+ */
+int pvl_model_loading_from_snr(int table, double gap_db, int max_bits)
+{
+    ensure_init();
+    if (table < 0 || table >= NUM_TABLES)
+        return -1;
+    int total = 0;
+    for (int k = 0; k < NHALF; k++) {
+        int bits = 0;
+        if (is_data(k)) {
+            double c, n, i, e;
+            double snr = eq_snr_terms(k, &c, &n, &i, &e);
+            double levels = log2(1.0 + snr / pow(10.0, gap_db / 10.0));
+            bits = (int)floor(levels);
+            if (bits > max_bits)
+                bits = max_bits;
+            if (bits < 0)
+                bits = 0;
+        }
+        model.tables[table][k] = (uint8_t)bits;
+        total += bits;
+    }
+    return total;
 }

@@ -111,6 +111,15 @@ int pvl_model_afe_samples(int64_t first, int count, int *out);
 
 /* Equalizer verification */
 int pvl_model_tx_point(int frame, int symbol, int k, double *re, double *im);
+void pvl_model_set_drive(double dco_sigma, double aco_sigma);
+void pvl_model_set_data_gain(double gain);
+double pvl_model_data_alpha(void);
+double pvl_model_train_alpha(void);
+double pvl_model_rx_snr_db(int k, double *clip, double *noise, double *interp, double *estimate);
+double pvl_model_rx_evm_zf_db(int frame);
+double pvl_model_rx_evm_mmse_db(int frame);
+double pvl_model_rx_k_error_db(int frame, int k);
+int pvl_model_loading_from_snr(int table, double gap_db, int max_bits);
 
 /* Frame fields for pvl_model_frame_field */
 enum {
