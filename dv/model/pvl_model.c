@@ -239,6 +239,7 @@ static struct {
 static int initialized;
 
 static void eq_model_reset(void);
+static void eq_set_register(int addr, int value);
 static double eq_drive_sigma(double sigma);
 static double eq_data_gain(void);
 static double eq_snr_terms(int k, double *clip, double *noise, double *interp,
@@ -2147,6 +2148,7 @@ void pvl_model_set_register(int addr, int value)
         model.backoff = value & 0x3F;
         break;
     case 0x008:
+        eq_set_register(addr, value);
         if ((value & 4) && model.tia_from < 0)
             model.tia_from = model.next;
         if ((value & 4) && model.ncommits < MAX_COMMITS) {
@@ -2177,8 +2179,10 @@ void pvl_model_set_register(int addr, int value)
         break;
     case 0x144:
         model.sco_en = (value >> 1) & 1;
+        eq_set_register(addr, value);
         break;
     default:
+        eq_set_register(addr, value);
         break;
     }
 }
@@ -3571,6 +3575,27 @@ int pvl_model_tx_point(int frame, int symbol, int k, double *re, double *im)
  * error: alpha^2 |H|^2 sigma_x^2 over (|H|^2 sigma_c^2 + sigma_n^2 +
  * sigma_i^2 + sigma_e^2).
  */
+/* Equalizer settings of the configuration and of each commit */
+static struct {
+    int mmse;
+    int64_t clip_low;
+    int64_t clip_high;
+    int frame_valid;
+    int64_t noise;
+    int64_t inverse_gain;
+    int64_t train_alpha;
+    int64_t train_recip;
+    int train_shift;
+    int shadow_mmse;
+    int64_t shadow_low;
+    int64_t shadow_high;
+    int commits;
+    int64_t commit_index[MAX_COMMITS];
+    int commit_mmse[MAX_COMMITS];
+    int64_t commit_low[MAX_COMMITS];
+    int64_t commit_high[MAX_COMMITS];
+} eqf;
+
 static struct {
     double dco_sigma;
     double aco_sigma;
@@ -3579,6 +3604,9 @@ static struct {
 
 static void eq_model_reset(void)
 {
+    memset(&eqf, 0, sizeof(eqf));
+    eqf.clip_low = eqf.shadow_low = -32768;
+    eqf.clip_high = eqf.shadow_high = 32767;
     eqm.dco_sigma = 0.0;
     eqm.aco_sigma = 0.0;
     eqm.data_gain = 1.0;
@@ -3767,9 +3795,10 @@ static double eq_snr_terms(int k, double *clip, double *noise, double *interp,
     *noise = eq_noise_term(k, data_sigma, alpha_data);
 
     /* Scale the Farrow error from its mean over |d| <= 1/16 to the drift of the body */
-    if (model.sco_ppm != 0.0) {
+    double ppm = model.built || model.sco_set ? model.sco_ppm : model.channel.sco_ppm;
+    if (ppm != 0.0) {
         load_farrow_error();
-        double reach = 16.0 * 511.5 * fabs(model.sco_ppm) * 1e-6;
+        double reach = 16.0 * 511.5 * fabs(ppm) * 1e-6;
         *interp = farrow_error[k] * reach * reach;
     }
 
@@ -3848,4 +3877,44 @@ int pvl_model_loading_from_snr(int table, double gap_db, int max_bits)
         total += bits;
     }
     return total;
+}
+
+static void eq_set_register(int addr, int value)
+{
+    switch (addr) {
+    case 0x134:
+        eqf.clip_low = eqf.shadow_low = ((value & 0xFFFF) ^ 0x8000) - 0x8000;
+        eqf.clip_high = eqf.shadow_high = (((value >> 16) & 0xFFFF) ^ 0x8000) - 0x8000;
+        break;
+    case 0x144:
+        eqf.mmse = eqf.shadow_mmse = value & 1;
+        break;
+    case 0x008:
+        if ((value & 4) && eqf.commits < MAX_COMMITS) {
+            eqf.commit_index[eqf.commits] = model.next;
+            eqf.commit_mmse[eqf.commits] = eqf.shadow_mmse;
+            eqf.commit_low[eqf.commits] = eqf.shadow_low;
+            eqf.commit_high[eqf.commits] = eqf.shadow_high;
+            eqf.commits++;
+        }
+        break;
+    default:
+        break;
+    }
+}
+
+/* Clip levels and bias of the transmitter's drive rails in LUT output units, LUT in bypass */
+void pvl_model_clip_levels(int *levels, int *bias)
+{
+    ensure_init();
+    double unit = 4.0 * model.channel.adc_scale;
+    double dark = model.channel.ambient;
+    double centre = model.aco ? dark : dark + led_curve(0.5);
+    double high = dark + led_curve(1.0);
+    double low = model.aco ? centre : dark + led_curve(0.0);
+    int b = (int)floor(unit * centre + 0.5);
+    int u = (int)floor(unit * high + 0.5);
+    int l = (int)floor(unit * low + 0.5);
+    *levels = (int)(((uint32_t)(u & 0xFFFF) << 16) | ((uint32_t)l & 0xFFFF));
+    *bias = b & 0xFFFF;
 }

@@ -120,6 +120,7 @@ double pvl_model_rx_evm_zf_db(int frame);
 double pvl_model_rx_evm_mmse_db(int frame);
 double pvl_model_rx_k_error_db(int frame, int k);
 int pvl_model_loading_from_snr(int table, double gap_db, int max_bits);
+void pvl_model_clip_levels(int *levels, int *bias);
 
 /* Frame fields for pvl_model_frame_field */
 enum {

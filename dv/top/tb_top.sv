@@ -855,6 +855,7 @@ module tb_top;
       fail($sformatf("report %0d: %0d slips and %0d inserts, but the last EOS beat shows %0d net",
                      rpt_frame, rpt_beats[4][47:32], rpt_beats[4][63:48], slip_track[rpt_frame]));
     if (check_evm) check_report_evm();
+    eq_check_report();
     frame_evm[rpt_frame] = real'($signed(rpt_beats[5][47:32])) / 4.0;
     frame_evm_seen[rpt_frame] = 1'b1;
     if (lut_curve) check_lut_frame();
@@ -1198,6 +1199,7 @@ module tb_top;
       $fatal(1, "channel %s: %s", channel_name, pvl_model_error());
     pvl_model_set_snr(snr_db);
     pvl_model_set_frames(num_frames);
+    eq_before_build();
     stream_length = longint'(pvl_model_build());
     if (stream_length < 0) $fatal(1, "model build failed: %s", pvl_model_error());
     gain_delay = pvl_model_gain_delay();
@@ -1414,6 +1416,7 @@ module tb_top;
     // Turn the SCO loop off on channels without SCO, so the model can follow every LLR
     sco_enabled = pvl_model_sco_ppm() != 0.0;
     write_config(`PVL_REG_EQ_CTRL, sco_enabled ? 32'h0000_0002 : 32'h0);
+    eq_program();
     apb_write(`PVL_REG_IRQ_ENABLE, 32'h0000_00FF);
     if (uses_tables) begin
       $display("[%0d] loading tables into bank 1", cycle);

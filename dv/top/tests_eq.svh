@@ -1,7 +1,15 @@
 // Equalizer tests and observation point
 
-  import "DPI-C" function void pvl_model_set_table_entry(input int loading, input int k,
-                                                         input int bits);
+  import "DPI-C" function void pvl_model_set_drive(input real dco_sigma, input real aco_sigma);
+  import "DPI-C" function void pvl_model_set_data_gain(input real gain);
+  import "DPI-C" function real pvl_model_data_alpha();
+  import "DPI-C" function real pvl_model_train_alpha();
+  import "DPI-C" function real pvl_model_rx_snr_db(input int k, output real clip, output real noise,
+                                                   output real interp, output real estimate);
+  import "DPI-C" function real pvl_model_rx_evm_zf_db(input int frame);
+  import "DPI-C" function int pvl_model_loading_from_snr(input int loading, input real gap_db,
+                                                         input int max_bits);
+  import "DPI-C" function void pvl_model_clip_levels(output int levels, output int bias);
   import "DPI-C" function int pvl_model_tx_point(input int frame, input int symbol, input int k,
                                                  output real re, output real im);
 
@@ -19,6 +27,7 @@
   real eq_frame_err[EqFrames];
   real eq_frame_pow[EqFrames];
   real eq_k_err[EqFrames][512];
+  real eq_k_pow[EqFrames][512];
   int eq_k_count[EqFrames][512];
   int eq_k_snr[EqFrames][512];
   real eq_sym_err[EqFrames][MaxNsym];
@@ -36,22 +45,126 @@
     if ($value$plusargs("sco_ppm=%f", ppm)) pvl_model_set_sco(ppm);
   endtask
 
+  // Scenario settings of the equalizer tests
+  bit eq_mmse = 1'b0;
+  bit eq_checks = 1'b0;
+  bit eq_invariant = 1'b0;
+  bit eq_calibrate = 1'b0;
+  bit eq_leak = 1'b0;
+  bit eq_snr_range = 1'b0;
+  int eq_zf_from = -1;
+  real eq_drive = 0.0;
+  real eq_data_gain = 1.0;
+  real eq_gap_db = 0.0;
+
   // Set up the equalizer scenarios, and return 0 for a name that is not one of them
   function automatic bit eq_setup();
+    void'($value$plusargs("drive=%f", eq_drive));
     case (test_name)
+      "top_eq_evm_clip": begin
+        // Clip both rails (the upper one in ACO) with MMSE on, then zero forcing from frame 2
+        num_frames = 4;
+        snr_db = 30.0;
+        eq_mmse = 1'b1;
+        eq_checks = 1'b1;
+        eq_invariant = 1'b1;
+        eq_calibrate = 1'b1;
+        eq_zf_from = 2;
+        for (int f = 0; f < 4; f++) pvl_model_set_frame(f, 4, 0, 8, 8704);
+      end
+      "top_eq_dr14": begin
+        // Drive the data 25% harder than the training, so the data clip and the training hardly
+        num_frames = 3;
+        snr_db = 30.0;
+        eq_mmse = 1'b1;
+        eq_checks = 1'b1;
+        eq_invariant = 1'b1;
+        eq_data_gain = 1.25;
+        for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 4, 0, 8, 8704);
+      end
+      "top_eq_mmse_sweep": begin
+        // MOD 1 to 10 and a loading table with MMSE on, every LLR against the model
+        num_frames = 11;
+        snr_db = 45.0;
+        uses_tables = 1;
+        eq_mmse = 1'b1;
+        for (int f = 0; f < 10; f++) pvl_model_set_frame(f, f + 1, 0, 2, 8704);
+        pvl_model_set_frame(10, 0, 2, 2, 8704);
+      end
+      "top_eq_mmse_sco": begin
+        num_frames = 2;
+        snr_db = 45.0;
+        channel_name = "sco_plus100ppm";
+        eq_mmse = 1'b1;
+        for (int f = 0; f < 2; f++) pvl_model_set_frame(f, 6, 0, 20, 8704);
+      end
+      "top_eq_leak": begin
+        // Training drift leakage: error per block of 64 subcarriers against the drift-free model
+        num_frames = 2;
+        snr_db = 45.0;
+        eq_leak = 1'b1;
+        for (int f = 0; f < 2; f++) pvl_model_set_frame(f, 2, 0, 16, 8704);
+      end
+      "top_eq_snr_range": begin
+        num_frames = 2;
+        snr_db = 45.0;
+        eq_mmse = 1'b1;
+        eq_snr_range = 1'b1;
+        for (int f = 0; f < 2; f++) pvl_model_set_frame(f, 6, 0, 4, 8704);
+      end
       "top_eq_sco_table": begin
-        // Load 1024-QAM where the interpolation error allows it
+        // Load 1024-QAM only where the effective SNR with the interpolation error allows it
         num_frames = 3;
         snr_db = 45.0;
         channel_name = "sco_plus100ppm";
         uses_tables = 1;
-        for (int k = 1; k < 512; k++) pvl_model_set_table_entry(0, k, k < 385 ? 10 : 0);
+        eq_mmse = 1'b1;
+        eq_gap_db = 9.8;
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 0, 0, f ? 30 : 1, 8704);
       end
       default: return 1'b0;
     endcase
     return 1'b1;
   endfunction
+
+  // Apply the drive, the data gain and a loading table from the effective SNR
+  task automatic eq_before_build();
+    int bits;
+    if (eq_drive > 0.0) pvl_model_set_drive(eq_drive, eq_drive);
+    pvl_model_set_data_gain(eq_data_gain);
+    if (eq_gap_db > 0.0) begin
+      bits = pvl_model_loading_from_snr(0, eq_gap_db, 10);
+      $display("loading table 0 from the effective SNR with a %.1f dB gap: %0d bits a symbol",
+               eq_gap_db, bits);
+      for (int k = 1; k < 512; k += 64) begin
+        string line = "";
+        for (int j = k; j < k + 64 && j < 512; j++)
+          line = {line, $sformatf("%0d", pvl_model_get_table_entry(0, j) == 10 ? 0 :
+                                        pvl_model_get_table_entry(0, j))};
+        $display("  k %3d: %s (0 stands for 10 bits)", k, line);
+      end
+    end
+    if (eq_drive > 0.0 || eq_data_gain != 1.0)
+      $display("drive sigma %.3f, data gain %.2f: alpha %.4f (data) and %.4f (training)",
+               eq_drive, eq_data_gain, pvl_model_data_alpha(), pvl_model_train_alpha());
+  endtask
+
+  // Program MMSE_EN, the clip levels and the bias, and the switch to zero forcing
+  task automatic eq_program();
+    int levels;
+    int bias;
+    if (!eq_mmse) return;
+    pvl_model_clip_levels(levels, bias);
+    $display("[%0d] MMSE on: CLIP_LEVELS 0x%08h, BIAS 0x%04h", cycle, levels, bias);
+    write_config(`PVL_REG_CLIP_LEVELS, 32'(levels));
+    write_config(`PVL_REG_BIAS, 32'(bias));
+    write_config(`PVL_REG_EQ_CTRL, (sco_enabled ? 32'h0000_0002 : 32'h0) | 32'h1);
+    if (eq_zf_from > 0) begin
+      commit_at.push_back(pvl_model_frame_end(eq_zf_from - 1) + 500);
+      commit_reg.push_back(`PVL_REG_EQ_CTRL);
+      commit_value.push_back(sco_enabled ? 32'h0000_0002 : 32'h0);
+    end
+  endtask
 
   // Take one equalized bin from the probe
   function automatic void note_eq_bin(input int frame_id, input int kind, input int symbol,
@@ -79,6 +192,7 @@
     eq_frame_err[eq_frame] += err;
     eq_frame_pow[eq_frame] += pow;
     eq_k_err[eq_frame][k] += err;
+    eq_k_pow[eq_frame][k] += pow;
     eq_k_count[eq_frame][k]++;
     eq_k_snr[eq_frame][k] = snr;
     if (symbol < MaxNsym) begin
@@ -133,6 +247,181 @@
     end
   endtask
 
+  // Value of the unsigned SNR float
+  function automatic real eq_snr_value(input int word);
+    int exp = (word >> 11) & 31;
+    if (exp == 0) return 0.0;
+    return (1.0 + real'(word & 2047) / 2048.0) * (2.0 ** (exp - 8));
+  endfunction
+
+  // Upper quantile of chi-square with dof degrees over dof, at 1e-6 (Wilson and Hilferty)
+  function automatic real eq_chi2_margin(input real dof);
+    real c = 2.0 / (9.0 * dof);
+    real t = 1.0 - c + 4.7534 * $sqrt(c);
+    return t * t * t;
+  endfunction
+
+  // Smoothing window of the channel estimate at subcarrier k
+  function automatic int eq_window(input int k);
+    int i = AcoBuild ? (k - 1) / 2 : k - 1;
+    int na = AcoBuild ? 256 : 511;
+    int w = 2;
+    return (i < w ? i : w) + (na - 1 - i < w ? na - 1 - i : w) + 1;
+  endfunction
+
+  int eq_evm_checked = 0;
+  real eq_evm_worst = 0.0;
+  real eq_report_worst = 0.0;
+
+  // Check a report against the probe and the model
+  task automatic eq_check_report();
+    real measured;
+    real expected;
+    real reported;
+    if (rpt_frame >= EqFrames || !eq_probe_seen) return;
+    measured = eq_frame_evm(rpt_frame);
+    reported = real'($signed(rpt_beats[5][47:32])) / 4.0;
+    if (eq_checks) begin
+      expected = pvl_model_rx_evm_db(rpt_frame);
+      $display("[%0d] report %0d: EVM at the equalizer output %.2f dB, double-precision model %.2f dB, report %.2f dB",
+               cycle, rpt_frame, measured, expected, reported);
+      eq_evm_checked++;
+      if ((measured - expected > eq_evm_worst) || (expected - measured > eq_evm_worst))
+        eq_evm_worst = measured > expected ? measured - expected : expected - measured;
+      if ((reported - measured > eq_report_worst) || (measured - reported > eq_report_worst))
+        eq_report_worst = reported > measured ? reported - measured : measured - reported;
+      if (measured - expected > 0.5 || expected - measured > 0.5)
+        fail($sformatf("frame %0d: equalized EVM %.2f dB is more than 0.5 dB from the model's %.2f dB",
+                       rpt_frame, measured, expected));
+      if (reported - measured > 0.5 || measured - reported > 0.5)
+        fail($sformatf("report %0d: mean EVM %.2f dB is more than 0.5 dB from the %.2f dB measured at the equalizer",
+                       rpt_frame, reported, measured));
+    end
+    if (eq_snr_range) eq_check_snr_range();
+  endtask
+
+  // The report's mean SNR of a 45 dB link against the model
+  task automatic eq_check_snr_range();
+    real reported;
+    real sum = 0.0;
+    real probe = 0.0;
+    int count = 0;
+    real clip, noise, interp, estimate, snr_db, expected;
+    for (int k = 1; k < 512; k++) begin
+      if (eq_k_count[rpt_frame][k] == 0) continue;
+      snr_db = pvl_model_rx_snr_db(k, clip, noise, interp, estimate);
+      // The noise estimate of the window is a mean of 2c exponential terms, so 1/n is biased by 2c/(2c-2)
+      sum += (10.0 ** (snr_db / 10.0)) * (2.0 * eq_window(k)) / (2.0 * eq_window(k) - 2.0);
+      probe += eq_snr_value(eq_k_snr[rpt_frame][k]);
+      count++;
+    end
+    reported = real'($signed(rpt_beats[5][63:48])) / 4.0;
+    if (count == 0) begin
+      fail($sformatf("report %0d: no data subcarrier seen at the equalizer", rpt_frame));
+      return;
+    end
+    expected = 10.0 * $log10(sum / count);
+    $display("[%0d] report %0d: mean SNR %.2f dB, equalizer output %.2f dB, model %.2f dB", cycle,
+             rpt_frame, reported, 10.0 * $log10(probe / count + 1e-30), expected);
+    if (expected <= 40.0)
+      fail($sformatf("report %0d: the model's SNR %.2f dB does not exceed 40 dB, so the range is not tested",
+                     rpt_frame, expected));
+    if (reported <= 40.0 || reported - expected > 0.5 || expected - reported > 0.5)
+      fail($sformatf("report %0d: mean SNR %.2f dB, the model gives %.2f dB (within 0.5 dB, above 40 dB)",
+                     rpt_frame, reported, expected));
+  endtask
+
+  // Every subcarrier's error over a frame within the bound of its effective SNR
+  task automatic eq_check_invariant(input int frame);
+    int checked = 0;
+    int misses = 0;
+    real worst = 0.0;
+    real clip, noise, interp, estimate, bound, mean, margin;
+    for (int k = 1; k < 512; k++) begin
+      int n = eq_k_count[frame][k];
+      if (n == 0) continue;
+      void'(pvl_model_rx_snr_db(k, clip, noise, interp, estimate));
+      margin = eq_chi2_margin(2.0 * n);
+      // Pilot gain error adds 1/16 of the bin's noise; the estimate error is one draw for the frame
+      bound = (clip + noise + interp) * (1.0 + 1.0 / 16.0) * margin +
+              estimate * 13.8155 * eq_k_pow[frame][k] / n + 2.0 * (2.0 / EqUnit) ** 2;
+      mean = eq_k_err[frame][k] / n;
+      checked++;
+      if (mean / bound > worst) worst = mean / bound;
+      if (mean > bound) begin
+        misses++;
+        if (misses <= 5)
+          fail($sformatf("frame %0d k %0d: mean error %.2f dB over %0d symbols above the bound %.2f dB (model SNR %.2f dB)",
+                         frame, k, 10.0 * $log10(mean), n, 10.0 * $log10(bound),
+                         -10.0 * $log10(clip + noise + interp + estimate)));
+      end
+    end
+    $display("  frame %0d: %0d subcarriers within the bound of the effective SNR, %0d above, worst %.2f dB of the bound",
+             frame, checked - misses, misses, 10.0 * $log10(worst + 1e-30));
+    if (checked == 0) fail($sformatf("frame %0d: no subcarrier to check against its bound", frame));
+  endtask
+
+  // Compare the measured error with the error that the reported SNR claims
+  task automatic eq_check_calibration(input int frame);
+    real measured = 0.0;
+    real claimed = 0.0;
+    real expected_num = 0.0;
+    real expected_den = 0.0;
+    real clip, noise, interp, estimate, ratio, expected;
+    bit mmse = eq_zf_from < 0 || frame < eq_zf_from;
+    int count = 0;
+    for (int k = 1; k < 512; k++) begin
+      if (eq_k_count[frame][k] == 0 || eq_snr_value(eq_k_snr[frame][k]) <= 0.0) continue;
+      void'(pvl_model_rx_snr_db(k, clip, noise, interp, estimate));
+      measured += eq_k_err[frame][k] / eq_k_count[frame][k];
+      claimed += 1.0 / eq_snr_value(eq_k_snr[frame][k]);
+      expected_num += (clip + noise + interp) * (1.0 + 1.0 / 16.0) + estimate;
+      expected_den += mmse ? clip + noise * (1.0 + 1.0 / (2.0 * eq_window(k))) : noise;
+      count++;
+    end
+    if (count == 0) begin
+      fail($sformatf("frame %0d: no SNR to compare", frame));
+      return;
+    end
+    ratio = 10.0 * $log10(measured / claimed);
+    expected = 10.0 * $log10(expected_num / expected_den);
+    $display("  frame %0d (%s): measured error %.2f dB above what eq_snr claims, model %.2f dB",
+             frame, mmse ? "MMSE" : "zero forcing", ratio, expected);
+    if (ratio - expected > 0.5 || expected - ratio > 0.5)
+      fail($sformatf("frame %0d: eq_snr understates the error by %.2f dB, the model by %.2f dB",
+                     frame, ratio, expected));
+  endtask
+
+  // Error per block of 64 subcarriers up to k = 400 against the drift-free model
+  task automatic eq_check_leak(input int frame);
+    for (int first = 1; first <= 400; first += 64) begin
+      real err = 0.0;
+      real allowed = 0.0;
+      int count = 0;
+      real clip, noise, interp, estimate, bound;
+      for (int k = first; k < first + 64 && k <= 400; k++) begin
+        if (eq_k_count[frame][k] == 0) continue;
+        void'(pvl_model_rx_snr_db(k, clip, noise, interp, estimate));
+        err += eq_k_err[frame][k];
+        allowed += (clip + noise + interp + estimate) * eq_k_count[frame][k];
+        count += eq_k_count[frame][k];
+      end
+      if (count == 0) begin
+        fail($sformatf("frame %0d: no data subcarrier in block %0d", frame, first));
+        continue;
+      end
+      // The estimator may leave -40 dB of leakage below k = 400
+      bound = (allowed / count) * eq_chi2_margin(2.0 * count) + 1.0e-4;
+      $display("  frame %0d k %3d to %3d: error %.2f dB, drift-free model %.2f dB, bound %.2f dB",
+               frame, first, first + 63 > 400 ? 400 : first + 63, 10.0 * $log10(err / count),
+               10.0 * $log10(allowed / count), 10.0 * $log10(bound));
+      if (err / count > bound)
+        fail($sformatf("frame %0d k %0d to %0d: equalized error %.2f dB above the bound %.2f dB",
+                       frame, first, first + 63 > 400 ? 400 : first + 63,
+                       10.0 * $log10(err / count), 10.0 * $log10(bound)));
+    end
+  endtask
+
   // Write the mean error of every subcarrier of every frame, one line each
   task automatic eq_dump(input string path);
     int file;
@@ -153,9 +442,23 @@
   // Report what the probe saw
   task automatic eq_summary();
     string path;
-    if (!eq_probe_seen) return;
+    if (!eq_probe_seen) begin
+      if (eq_checks || eq_invariant || eq_leak || eq_snr_range)
+        fail("the equalizer probe saw no bin, so its checks did not run");
+      return;
+    end
     if ($value$plusargs("eq_dump=%s", path)) eq_dump(path);
     $display("  equalizer probe: %0d bins, %0d frames", eq_bins, eq_frame + 1);
     if (eq_verbose)
       for (int f = 0; f <= eq_frame && f < EqFrames && f < num_frames; f++) eq_print_frame(f);
+    if (eq_checks && eq_evm_checked > 0)
+      $display("  EVM at the equalizer within %.2f dB of the model and %.2f dB of the reports over %0d frames",
+               eq_evm_worst, eq_report_worst, eq_evm_checked);
+    if (eq_checks && eq_evm_checked < num_frames)
+      fail($sformatf("EVM compared for %0d of %0d frames", eq_evm_checked, num_frames));
+    for (int f = 0; f < num_frames && f < EqFrames; f++) begin
+      if (eq_invariant) eq_check_invariant(f);
+      if (eq_calibrate) eq_check_calibration(f);
+      if (eq_leak) eq_check_leak(f);
+    end
   endtask
