@@ -60,6 +60,12 @@ def check_fft(model, checks):
                  f"worst {worst:.2f} LSB, RMS {rms:.3f} LSB")
 
 
+def snr_value(word):
+    """Value of the unsigned SNR float: (1 + FRAC / 2^11) 2^(EXP - 8), zero when EXP is zero."""
+    exp, frac = (word >> 11) & 31, word & 2047
+    return 0.0 if exp == 0 else (1 + frac / 2048) * 2.0 ** (exp - 8)
+
+
 def check_equalizer(model, checks):
     """Hold the equalizer to the error bounds of its specification at unity gain and slope."""
     rng = np.random.default_rng(4)
@@ -85,11 +91,11 @@ def check_equalizer(model, checks):
         error = max(abs(got.real - exact.real), abs(got.imag - exact.imag))
         worst_eq = max(worst_eq, error / bound)
         eq_ok &= error < bound
-        exact_snr = abs(heff) ** 2 / (16 * noise) * 64
-        if exact_snr < 65000:
-            bound = 1 + exact_snr * (2 ** -10 + 2.4 / abs(heff))
-            worst_snr = max(worst_snr, abs(snr - exact_snr) / bound)
-            snr_ok &= abs(snr - exact_snr) < bound
+        exact_snr = abs(heff) ** 2 / (16 * noise)
+        if 2 ** -5 <= exact_snr <= 2 ** 23:
+            bound = exact_snr * (2 ** -10 + 2.4 / abs(heff))
+            worst_snr = max(worst_snr, abs(snr_value(snr) - exact_snr) / bound)
+            snr_ok &= abs(snr_value(snr) - exact_snr) < bound
     checks.check("equalizer output within its stated bound", eq_ok,
                  f"worst {worst_eq:.2f} of the bound")
     checks.check("equalizer SNR within its stated bound", snr_ok,

@@ -84,8 +84,9 @@ static const struct {
     {"Datapath: SCO loop", 0, "not modelled bit for bit"},
     {"Datapath: DC-bias removal", 2, "centering and mean"},
     {"Datapath: FFT", 2, "pipeline, reorder and split"},
-    {"Datapath: channel estimation", 1, "rate and bulk zero (SCO_EN 0); no CAL_EN"},
-    {"Datapath: equalizer", 2, "zero-forcing release"},
+    {"Datapath: channel estimation", 1, "rate and bulk zero (SCO_EN 0), clip ratio on the pilot "
+                                         "gain; no CAL_EN"},
+    {"Datapath: equalizer", 2, "clip unit, MMSE SNR and SNR float"},
     {"Datapath: soft demapper", 2, "LLRs, header LLRs, error energy"},
     {"Datapath: frame sequencer", 1, "header decision and checks only"},
     {"Datapath: statistics and report", 1, "report fields, per-subcarrier SNR and EVM, means; "
@@ -240,6 +241,11 @@ static int initialized;
 
 static void eq_model_reset(void);
 static void eq_set_register(int addr, int value);
+static void eq_frame_epoch(int64_t boundary);
+static int64_t eq_snr_float(int k, int64_t noise, int64_t r, int sh, int q, int64_t kq);
+static void eq_weight(int64_t snr, int64_t scale, int64_t gm, int ge, int64_t *weight, int *shift);
+static int64_t eq_snr_field(int64_t snr);
+static int64_t eq_snr_fixed(int64_t snr);
 static double eq_drive_sigma(double sigma);
 static double eq_data_gain(void);
 static double eq_snr_terms(int k, double *clip, double *noise, double *interp,
@@ -2891,17 +2897,9 @@ static int demap_group(int b, int64_t x_re, int64_t x_im, int64_t snr, int8_t *l
 {
     int mi = (b + 1) / 2;
     int mq = b / 2;
-    int64_t product = snr * model.llr_scale;
-    int z = 0;
-    int64_t pm = 0;
-    if (product) {
-        z = 32 - bit_length((uint64_t)product);
-        pm = ((product << z) & 0xFFFFFFFFLL) >> 16;
-    }
-    int64_t weight = (pm * demap_constants[b].gm) >> 16;
-    int h = z + demap_constants[b].ge - 19;
-    if (h > 38)
-        h = 38;
+    int64_t weight;
+    int h;
+    eq_weight(snr, model.llr_scale, demap_constants[b].gm, demap_constants[b].ge, &weight, &h);
     int64_t level_i = 0;
     int64_t level_q = 0;
     demap_axis(b, mi, x_re, weight, h, llr, &level_i);
@@ -3096,18 +3094,24 @@ static int64_t lut_sample(int64_t n)
     return sat(value + rnd_shift(slope * (u & 63), 6), 16);
 }
 
-static int chain_symbol(int64_t start, int64_t bias, int64_t *mean, ival_t *bins)
+static int chain_symbol(int64_t start, int64_t bias, int64_t *mean, int64_t *variance,
+                        ival_t *bins)
 {
     int x[NFFT];
     int re[NHALF];
     int im[NHALF];
     int64_t sum = 0;
+    int64_t square = 0;
     for (int j = 0; j < NFFT; j++) {
         int64_t sample = model.lut_en ? lut_sample(start + j) : fx.afe[start + j];
         sum += sample;
+        square += sample * sample;
         x[j] = (int)sat(sample - bias, 16);
     }
     *mean = rnd_shift(sum, 10);
+    *variance = rnd_shift(square, 10) - *mean * *mean;
+    if (*variance < 0)
+        *variance = 0;
     pvl_model_fft_fixed(x, re, im);
     for (int k = 0; k < NHALF; k++) {
         bins[k].re = re[k];
@@ -3122,7 +3126,7 @@ typedef struct {
 } pilot_t;
 
 static pilot_t chain_pilots(const ival_t *y, const ival_t *h, int sp, int symbol_index,
-                            const uint8_t *pilot_bits)
+                            const uint8_t *pilot_bits, int64_t rho)
 {
     ival_t zn[NUM_PILOTS];
     int64_t energy = 0;
@@ -3155,33 +3159,44 @@ static pilot_t chain_pilots(const ival_t *y, const ival_t *h, int sp, int symbol
         gs.re += r.re;
         gs.im += r.im;
     }
-    if (energy == 0) {
-        out.gain.re = 0;
-        out.gain.im = 0;
+    out.gain.re = 0;
+    out.gain.im = 0;
+    if (energy == 0)
         return out;
-    }
+
+    /* Measure the gain against rho H */
     int t = bit_length((uint64_t)energy) - 24;
     if (t < 0)
         t = 0;
+    int64_t q = rnd_shift((energy >> t) * rho, 14);
+    if (q == 0)
+        return out;
+    int u = bit_length((uint64_t)q) - 24;
+    if (u < 0)
+        u = 0;
     int sh;
     int64_t r;
-    fx_recip(energy >> t, &sh, &r);
-    out.gain.re = sat(rnd_any(gs.re * r, sh + t + 1 - sp), 16);
-    out.gain.im = sat(rnd_any(gs.im * r, sh + t + 1 - sp), 16);
+    fx_recip(q >> u, &sh, &r);
+    int v = sh + u + t + 1 - sp;
+    if (v < 1)
+        v = 1;
+    out.gain.re = sat(rnd_shift(gs.re * r, v), 16);
+    out.gain.im = sat(rnd_shift(gs.im * r, v), 16);
     return out;
 }
 
-static void chain_equalize(int k, ival_t y, ival_t h, int64_t noise, pilot_t pg, ival_t *eq,
-                           int64_t *snr)
+static void chain_equalize(int k, ival_t y, ival_t h, int64_t noise, pilot_t pg, int64_t rho,
+                           int64_t kq, ival_t *eq, int64_t *snr)
 {
     eq->re = 0;
     eq->im = 0;
     *snr = 0;
+    ival_t gain = {sat(rnd_shift(pg.gain.re * rho, 14), 16), sat(rnd_shift(pg.gain.im * rho, 14), 16)};
     int64_t theta = rnd_shift(-(int64_t)k * pg.slope, 8);
     int64_t sn, cs;
     fx_sincos(theta, &sn, &cs);
-    ival_t w = {sat(rnd_shift(pg.gain.re * cs - pg.gain.im * sn, 14), 16),
-                sat(rnd_shift(pg.gain.re * sn + pg.gain.im * cs, 14), 16)};
+    ival_t w = {sat(rnd_shift(gain.re * cs - gain.im * sn, 14), 16),
+                sat(rnd_shift(gain.re * sn + gain.im * cs, 14), 16)};
     ival_t prod = cmul(h, w);
     ival_t heff = {sat(rnd_shift(prod.re, 14), 16), sat(rnd_shift(prod.im, 14), 16)};
     if (heff.re == 0 && heff.im == 0)
@@ -3200,16 +3215,7 @@ static void chain_equalize(int k, ival_t y, ival_t h, int64_t noise, pilot_t pg,
     ival_t full = cmul(y, inverse);
     eq->re = sat(rnd_any(full.re, sh - 5 - q), 16);
     eq->im = sat(rnd_any(full.im, sh - 5 - q), 16);
-    if (noise == 0) {
-        *snr = 65535;
-        return;
-    }
-    int shn;
-    int64_t rn;
-    fx_recip(noise, &shn, &rn);
-    int64_t t = (pn >> 8) * rn;
-    int e = 2 * q + shn - 2;
-    *snr = e < 0 ? 65535 : usat(rnd_any(t, e), 16);
+    *snr = eq_snr_float(k, noise, r, sh, q, kq);
 }
 
 static int chain_ready(frame_t *f);
@@ -3239,14 +3245,14 @@ static void report_fields(frame_t *f, int nsym, const int64_t *error_sum, const 
     for (int k = 0; k < NHALF; k++) {
         if (!touched[k] || (model.aco && !(k & 1)))
             continue;
-        int64_t snr_field = snr[k] ? quarter_db(log_q8((uint64_t)snr[k]) - 1536) : 0;
+        int64_t snr_field = eq_snr_field(snr[k]);
         int64_t evm_field = error_sum[k]
                                 ? quarter_db(log_q8((uint64_t)nsym) - log_q8((uint64_t)error_sum[k]) + 3072)
                                 : 255;
         f->chain_report[6 + k / 4] |= (uint64_t)(snr_field | (evm_field << 8)) << (16 * (k % 4));
         count++;
         total_error += (uint64_t)error_sum[k];
-        total_snr += (uint64_t)snr[k];
+        total_snr += (uint64_t)eq_snr_fixed(snr[k]);
     }
     int64_t mean_evm = 0;
     int64_t mean_snr = 0;
@@ -3269,6 +3275,10 @@ int pvl_model_fixed_report_beat(int frame, int beat, int64_t *data)
     *data = (int64_t)f->chain_report[beat];
     return 0;
 }
+
+static void eq_clip_frame(const ival_t *h, const int64_t *noise, int64_t train1_var,
+                          int64_t train2_var);
+static void eq_clip_symbol(int64_t window_var, int64_t *rho, int64_t *kq);
 
 static int chain_run(frame_t *f)
 {
@@ -3294,6 +3304,7 @@ static int chain_run(frame_t *f)
     }
     f->lut_on = model.lut_en;
     f->lut_clamped = 0;
+    eq_frame_epoch(boundary);
     lut_clamp_count = 0;
     if (model.lut_en)
         lut_frame(boundary, background, fine_gain, f->nsym);
@@ -3303,12 +3314,13 @@ static int chain_run(frame_t *f)
 
     /* Centre and transform every body */
     int64_t bias = model.bias_reg;
+    int64_t *window_var = calloc(nspec, sizeof(int64_t));
     for (int s = 0; s < nspec; s++) {
         int64_t offset = s == 0 ? 0 : s == 1 ? OFS_TRAIN2 : s == 2 ? OFS_HEADER
                                                                  : OFS_DATA0 + (int64_t)SYM_LEN * (s - 3);
         int64_t start = boundary + offset - model.backoff;
         int64_t mean;
-        chain_symbol(start, bias, &mean, bins + (size_t)s * NHALF);
+        chain_symbol(start, bias, &mean, &window_var[s], bins + (size_t)s * NHALF);
         bias = mean;
     }
     f->lut_clamped = lut_clamp_count;
@@ -3392,7 +3404,7 @@ static int chain_run(frame_t *f)
             ival_t eq;
             int64_t snr, energy;
             int8_t llr[10];
-            chain_equalize(k, yh[k], h[k], noise[k], pg, &eq, &snr);
+            chain_equalize(k, yh[k], h[k], noise[k], pg, 16384, 0, &eq, &snr);
             demap_group(1, eq.re, eq.im, snr, llr, &energy);
             sums[j % 64] += -llr[0];
         }
@@ -3431,6 +3443,9 @@ static int chain_run(frame_t *f)
         t -= 0x80000;
     f->chain_fine = (int)rnd_shift(-t, 8);
 
+    /* Take the frame values of the clip unit from the header bins */
+    eq_clip_frame(h, noise, window_var[0], window_var[1]);
+
     /* Demap the data symbols */
     int per_symbol = 0;
     for (int k = 1; k < NHALF; k++)
@@ -3449,12 +3464,14 @@ static int chain_run(frame_t *f)
     memset(touched, 0, sizeof(touched));
     for (int n = 0; n < nsym; n++) {
         const ival_t *y = bins + (size_t)(3 + n) * NHALF;
-        pilot_t pgd = chain_pilots(y, h, sp, n + 1, pilot_bits);
+        int64_t rho, kq;
+        eq_clip_symbol(window_var[3 + n], &rho, &kq);
+        pilot_t pgd = chain_pilots(y, h, sp, n + 1, pilot_bits, rho);
         int8_t *out = f->chain_llrs + (size_t)n * per_symbol;
         for (int k = 1; k < NHALF; k++) {
             ival_t eq;
             int64_t snr, energy;
-            chain_equalize(k, y[k], h[k], noise[k], pgd, &eq, &snr);
+            chain_equalize(k, y[k], h[k], noise[k], pgd, rho, kq, &eq, &snr);
             if (model.aco && !(k & 1))
                 snr = 0;
             last_snr[k] = snr;
@@ -3471,6 +3488,7 @@ static int chain_run(frame_t *f)
     }
     report_fields(f, nsym, error_sum, last_snr, touched);
     free(bins);
+    free(window_var);
     f->chain_ok = hdr_ok && header == f->header;
     return f->chain_ok ? 0 : -1;
 }
@@ -3541,7 +3559,7 @@ int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int 
     pg.slope = slope;
     ival_t eq;
     int64_t snr;
-    chain_equalize(k, y, h, noise, pg, &eq, &snr);
+    chain_equalize(k, y, h, noise, pg, 16384, 0, &eq, &snr);
     *eq_re = (int)eq.re;
     *eq_im = (int)eq.im;
     return (int)snr;
@@ -3575,7 +3593,6 @@ int pvl_model_tx_point(int frame, int symbol, int k, double *re, double *im)
  * error: alpha^2 |H|^2 sigma_x^2 over (|H|^2 sigma_c^2 + sigma_n^2 +
  * sigma_i^2 + sigma_e^2).
  */
-/* Equalizer settings of the configuration and of each commit */
 static struct {
     int mmse;
     int64_t clip_low;
@@ -3879,6 +3896,8 @@ int pvl_model_loading_from_snr(int table, double gap_db, int max_bits)
     return total;
 }
 
+/* Bit-exact equalizer terms: clip unit, SNR float, demapper weight and statistics */
+
 static void eq_set_register(int addr, int value)
 {
     switch (addr) {
@@ -3901,6 +3920,269 @@ static void eq_set_register(int addr, int value)
     default:
         break;
     }
+}
+
+/* Take the equalizer settings of the epoch that a frame carries */
+static void eq_frame_epoch(int64_t boundary)
+{
+    for (int i = eqf.commits - 1; i >= 0; i--) {
+        if (eqf.commit_index[i] <= boundary - OFS_PREAMBLE) {
+            eqf.mmse = eqf.commit_mmse[i];
+            eqf.clip_low = eqf.commit_low[i];
+            eqf.clip_high = eqf.commit_high[i];
+            return;
+        }
+    }
+}
+
+static int eq_active_index(int k)
+{
+    return model.aco ? (k - 1) / 2 : k - 1;
+}
+
+static int64_t eq_snr_float(int k, int64_t noise, int64_t r, int sh, int q, int64_t kq)
+{
+    const int64_t top = ((int64_t)1 << 36) - 1;
+
+    /* Add the estimation error of the smoothed channel */
+    int64_t nt = noise;
+    if (eqf.mmse) {
+        int i = eq_active_index(k);
+        int w = model.smooth;
+        int c = (i < w ? i : w) + (active_count() - 1 - i < w ? active_count() - 1 - i : w) + 1;
+        int64_t recip = (int64_t)floor(32768.0 / c + 0.5);
+        nt = noise + rnd_shift(noise * recip, 16);
+    }
+
+    /* Form the inverse SNR in 2^-30 units */
+    int64_t a = nt * r;
+    int v = 2 * q - sh + 12;
+    int64_t ia;
+    if (v >= 0)
+        ia = a && bit_length((uint64_t)a) + v > 36 ? top : a << v;
+    else
+        ia = a >> -v;
+    if (ia > top)
+        ia = top;
+    int64_t j = ia + kq;
+    if (j > top)
+        j = top;
+    if (j == 0)
+        return 0xFFFF;
+
+    /* Invert it into the float */
+    int t = bit_length((uint64_t)j) - 24;
+    if (t < 0)
+        t = 0;
+    int s2;
+    int64_t r2;
+    fx_recip(j >> t, &s2, &r2);
+    int exp;
+    int64_t frac = 0;
+    if (r2 == 0x8000) {
+        exp = 38 - s2 - t;
+    } else {
+        int64_t f = ((r2 & 0x3FFF) + 4) >> 3;
+        if (f == 2048) {
+            exp = 38 - s2 - t;
+        } else {
+            exp = 37 - s2 - t;
+            frac = f;
+        }
+    }
+    if (exp > 31)
+        return 0xFFFF;
+    if (exp < 0)
+        exp = 0;
+    return ((int64_t)exp << 11) | frac;
+}
+
+static void eq_weight(int64_t snr, int64_t scale, int64_t gm, int ge, int64_t *weight, int *shift)
+{
+    int exp = (int)((snr >> 11) & 31);
+    int64_t product = exp ? (2048 + (snr & 2047)) * scale : 0;
+    int z = 0;
+    int64_t pm = 0;
+    if (product) {
+        z = 32 - bit_length((uint64_t)product);
+        pm = ((product << z) & 0xFFFFFFFFLL) >> 16;
+    }
+    int64_t k = (pm * gm) >> 16;
+    int h = z + ge - exp - 6;
+    if (h > 38)
+        h = 38;
+    if (h < 8 && k != 0) {
+        k = 65535;
+        h = 8;
+    }
+    *weight = k;
+    *shift = h;
+}
+
+static int64_t eq_snr_field(int64_t snr)
+{
+    int exp = (int)((snr >> 11) & 31);
+    if (!exp)
+        return 0;
+    int m = (int)((snr & 2047) >> 5);
+    int64_t t = (int64_t)floor(256.0 * log2(1.0 + m / 64.0) + 0.5);
+    return quarter_db(256 * (int64_t)(exp - 8) + t);
+}
+
+static int64_t eq_snr_fixed(int64_t snr)
+{
+    int exp = (int)((snr >> 11) & 31);
+    if (!exp)
+        return 0;
+    int64_t mant = 2048 + (snr & 2047);
+    int64_t x = exp >= 13 ? mant << (exp - 13) : mant >> (13 - exp);
+    return x > ((int64_t)1 << 30) ? (int64_t)1 << 30 : x;
+}
+
+/* Gaussian tail tables in 2^-32 units at x = i / 16 */
+static int64_t eq_table(int which, int i)
+{
+    if (i >= 128)
+        return 0;
+    double x = i / 16.0;
+    double tail = 0.5 * erfc(x / M_SQRT2);
+    double pdf = exp(-0.5 * x * x) / sqrt(2.0 * M_PI);
+    double value = which == 0 ? tail : which == 1 ? pdf - x * tail : (1.0 + x * x) * tail - x * pdf;
+    return (int64_t)floor(4294967296.0 * value + 0.5);
+}
+
+static int64_t eq_table_at(int which, int64_t d)
+{
+    int i = (int)(d >> 8);
+    int64_t f = d & 255;
+    int64_t a = eq_table(which, i);
+    int64_t b = eq_table(which, i + 1);
+    return a - rnd_shift((a - b) * f, 8);
+}
+
+static int64_t eq_isqrt(int64_t x)
+{
+    int64_t r = (int64_t)sqrt((double)x);
+    while (r * r > x)
+        r--;
+    while ((r + 1) * (r + 1) <= x)
+        r++;
+    return r;
+}
+
+/* Attenuation (2^-23) and clipping noise (2^-32 of sigma^2) for a window variance */
+static void eq_clip_eval(int64_t window_var, int64_t *attenuation, int64_t *clip_noise)
+{
+    int64_t vd = window_var - eqf.noise;
+    if (vd < 0)
+        vd = 0;
+    int w = bit_length((uint64_t)vd) - 16;
+    if (w < 0)
+        w = 0;
+    int64_t vt = (vd >> w) * eqf.inverse_gain;
+    int64_t up = 32767, low = 32767;
+    if (vt) {
+        int e = w - 12;
+        int64_t x = vt;
+        int e2 = e;
+        if (e & 1) {
+            x = vt << 1;
+            e2 = e - 1;
+        }
+        int64_t sq = eq_isqrt(x);
+        int ss;
+        int64_t rs;
+        fx_recip(sq, &ss, &rs);
+        int64_t du = eqf.clip_high - model.bias_reg;
+        int64_t dl = model.bias_reg - eqf.clip_low;
+        du = du < 0 ? 0 : du;
+        dl = dl < 0 ? 0 : dl;
+        up = rnd_any(du * rs, 3 + ss + e2 / 2);
+        low = rnd_any(dl * rs, 3 + ss + e2 / 2);
+        up = up > 32767 ? 32767 : up;
+        low = low > 32767 ? 32767 : low;
+    }
+    int64_t qu = eq_table_at(0, up), m1u = eq_table_at(1, up), m2u = eq_table_at(2, up);
+    int64_t ql = eq_table_at(0, low), m1l = eq_table_at(1, low), m2l = eq_table_at(2, low);
+    const int64_t top = ((int64_t)1 << 32) - 1;
+    int64_t kc;
+    if (model.aco) {
+        *attenuation = rnd_shift(((int64_t)1 << 31) - qu, 9);
+        int64_t s = qu >> 16;
+        kc = (m2u >> 1) - s * s;
+    } else {
+        *attenuation = rnd_shift(((int64_t)1 << 32) - qu - ql, 9);
+        int64_t s = (qu + ql) >> 16;
+        int64_t m = llabs(m1u - m1l) >> 16;
+        kc = m2u + m2l - s * s - m * m;
+    }
+    *clip_noise = kc < 0 ? 0 : kc > top ? top : kc;
+}
+
+static void eq_clip_frame(const ival_t *h, const int64_t *noise, int64_t train1_var,
+                          int64_t train2_var)
+{
+    int64_t sum_h = 0, sum_low = 0, sum_n = 0;
+    int seen = 0;
+    for (int k = 1; k < NHALF; k++) {
+        if (!is_active(k))
+            continue;
+        int64_t e = h[k].re * h[k].re + h[k].im * h[k].im;
+        sum_h += e;
+        if (seen < 8)
+            sum_low += e;
+        seen++;
+        sum_n += noise[k];
+    }
+    eqf.frame_valid = 0;
+    eqf.train_alpha = 0;
+    eqf.noise = rnd_shift(sum_n, model.aco ? 4 : 5);
+    if (!sum_h || !sum_low)
+        return;
+    int t1 = bit_length((uint64_t)sum_h) - 24;
+    if (t1 < 0)
+        t1 = 0;
+    int sh;
+    int64_t rh;
+    fx_recip(sum_h >> t1, &sh, &rh);
+    int u1 = bit_length((uint64_t)sum_low) - 16;
+    if (u1 < 0)
+        u1 = 0;
+    int64_t g = (sum_low >> u1) * rh;
+    eqf.inverse_gain = usat(rnd_any((g >> 4) * (model.aco ? 751 : 511), sh + t1 + 2 - u1), 16);
+    if (!eqf.inverse_gain)
+        return;
+    eqf.frame_valid = 1;
+
+    /* Take the training's attenuation from the mean of its two window variances */
+    int64_t kc;
+    eq_clip_eval(rnd_shift(train1_var + train2_var, 1), &eqf.train_alpha, &kc);
+    if (eqf.train_alpha)
+        fx_recip(eqf.train_alpha, &eqf.train_shift, &eqf.train_recip);
+}
+
+static void eq_clip_symbol(int64_t window_var, int64_t *rho, int64_t *kq)
+{
+    *rho = 16384;
+    *kq = 0;
+    if (!eqf.mmse || !eqf.frame_valid || !eqf.train_alpha)
+        return;
+    int64_t attenuation, kc;
+    eq_clip_eval(window_var, &attenuation, &kc);
+    *rho = usat(rnd_any((attenuation >> 7) * eqf.train_recip, eqf.train_shift - 6), 16);
+    if (!attenuation) {
+        *kq = ((int64_t)1 << 36) - 1;
+        return;
+    }
+    int sd;
+    int64_t rd;
+    fx_recip(attenuation, &sd, &rd);
+    int64_t rd2 = rnd_shift(rd * rd, 15);
+    int tk = bit_length((uint64_t)kc) - 16;
+    if (tk < 0)
+        tk = 0;
+    int64_t value = rnd_any((kc >> tk) * rd2, 2 * sd - 29 - tk);
+    *kq = value > ((int64_t)1 << 36) - 1 ? ((int64_t)1 << 36) - 1 : value;
 }
 
 /* Clip levels and bias of the transmitter's drive rails in LUT output units, LUT in bypass */
