@@ -85,7 +85,12 @@ says "no test yet" is not covered today.
      - The equalizer applied the data symbol's Bussgang ratio twice.
      - Medium
      - The pilot gain is measured against H scaled by the Bussgang ratio.
-     - no test yet (not built)
+     - ``top_eq_dr14``, ``top_eq_dr14_aco`` (data driven 25% harder than the training; listed as known issues until the clip unit gives its ratio)
+   * - DR-17
+     - At +/-100 ppm the training symbols are placed at rate zero, so the drift inside each body leaks into the channel estimate identically in both symbols (second-review case R2-5). The top-level check measured -33 dB of equalized error at k = 257 to 400 against -39 dB from the drift-free model at 45 dB, and -29 to -27 dB from k = 1 in the ACO build.
+     - High
+     - The second pass subtracts the leakage with a 48-tap kernel driven by the initial rate, leaving below -40 dB up to k = 400.
+     - ``top_eq_leak_plus100ppm``, ``top_eq_leak_minus100ppm``, ``top_eq_leak_aco_plus100ppm``, ``top_eq_leak_aco_minus100ppm`` (equalized error per block of 64 subcarriers against the drift-free model plus -40 dB; listed as known issues until the correction is in the RTL)
    * - R2-1
      - COMMIT_PENDING never cleared when no frame followed a commit, and every shadow write was then refused.
      - High

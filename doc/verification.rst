@@ -206,6 +206,31 @@ top_sco_qam1024            1024-QAM frames of 1 and 30 symbols at +100 ppm and 4
 top_evm_clip               four 16-QAM frames of eight symbols on a channel that clips
                            at both rails, 30 dB. The mean EVM of each report must lie
                            within 0.5 dB of the double-precision model
+top_eq_evm_clip_s17,       four 16-QAM frames of eight symbols at 30 dB with the drive
+top_eq_evm_clip_s20,       clipped at both rails (DCO drive sigma 0.17, 0.20 and 0.25,
+top_eq_evm_clip_s25,       0.3% to 4.6% of samples) or at the upper rail (ACO sigma
+top_eq_evm_clip_aco_s40,   0.40 and 0.45), MMSE on for frames 0 and 1 and zero forcing
+top_eq_evm_clip_aco_s45    after a commit for frames 2 and 3. Checked as described
+                           under the equalizer observation point below
+top_eq_dr14,               three such frames whose data are driven 25% harder than the
+top_eq_dr14_aco            training (sigma 0.17 against 0.21 in DCO, 0.36 against 0.45
+                           in ACO), MMSE on, EVM and error bound as above
+top_eq_mmse_sweep,         MOD 1 to 10 and loading table 2 with MMSE on, at 45 dB on a
+top_eq_mmse_sweep_aco      drive that clips, every LLR and report field bit for bit
+top_eq_mmse_sco            two 64-QAM frames of 20 symbols at +100 ppm and 45 dB with
+                           MMSE on, hard decisions within the model's limit
+top_eq_leak_plus100ppm,    two QPSK frames of 16 symbols at 45 dB and +100 or -100 ppm,
+top_eq_leak_minus100ppm,   in both builds. The equalized error of every block of 64
+top_eq_leak_aco_*          subcarriers from k = 1 to 400 must stay below the model's
+                           drift-free error plus -40 dB
+top_eq_snr_range           two 64-QAM frames of four symbols on a flat 45 dB link with
+                           MMSE on. The model's SNR must exceed 40 dB and the report's
+                           mean SNR must lie within 0.5 dB of it
+top_eq_sco_table_*         one frame of one symbol and two of 30 at +100 or -100 ppm
+                           and 45 dB, loading table 0 filled from the model's
+                           effective SNR with a 9.8 dB gap, so 1024-QAM only where
+                           the interpolation error allows it, hard decisions within
+                           the model's limit
 top_lfix, top_lfix_aco     eleven frames with MOD 0 to 10, ``tready`` always high,
                            every EOS beat exactly ``L_FIX`` after its last sample and
                            ``BUILD`` reading 4096, in the DCO and the ACO build
@@ -244,10 +269,11 @@ index 0 in the DCO build, which is why the clamp limit is not zero.
 The double-precision receiver of the model estimates the channel by least
 squares on the two training symbols and smooths it over the same window of
 adjacent active subcarriers as the estimator, with the common slope removed.
-It equalizes by zero forcing with the pilot common gain and has no Bussgang
-or MMSE terms, so top_evm_clip compares the zero-forcing release and leaves
-``CLIP_LEVELS`` and ``MMSE_EN`` at their reset values. Its resampling is
-exact. On a channel with SCO its hard decisions therefore add the Farrow
+It equalizes with the pilot common gain, which carries the Bussgang ratio of
+the data against the training, and gives its EVM for the output Y / Heff, the
+point that the design hands to the demapper in both modes. top_evm_clip
+leaves ``CLIP_LEVELS`` and ``MMSE_EN`` at their reset values. Its resampling
+is exact. On a channel with SCO its hard decisions therefore add the Farrow
 error that the design leaves near 0.5 fs, as noise at the mean level of
 ``dv/tests/cases/farrow_response.txt`` for each subcarrier, so that the
 hard-decision limit of 1024-QAM frames with SCO allows for it. Its EVM
@@ -255,6 +281,59 @@ leaves that error out. It linearizes the LED with the exact inverse curve and
 the guard ambient whatever ``LUT_EN`` is, so the LUT scenarios judge hard
 decisions only on the frames that pass the LUT, and the frames without it are
 checked by their bit-exact LLRs.
+
+Equalizer observation point
+---------------------------
+
+The equalizer tests observe the internal stream from the equalizer to the
+demapper in ``pvl_top``: ``eq_valid``, ``eq_k``, ``eq_re``, ``eq_im``,
+``eq_snr``, ``eq_first``, ``eq_last`` and ``eq_tag``. These names are the
+observation point and must be kept. ``dv/top/tb_eq_probe.sv`` is bound to
+``pvl_top`` and hands every bin to ``tb_top``, which numbers the frames by
+their HEADER bins and compares each DATA bin with the point that the model
+sent. A test that lists the probe and sees no bin fails.
+
+The clipping-aware model gives every data subcarrier an effective SNR,
+``alpha^2 |H|^2 sigma_x^2`` over ``|H|^2 sigma_c^2 + sigma_n^2 + sigma_i^2 +
+sigma_e^2``. alpha and sigma_c^2 are exact Bussgang integrals of the drive
+clipped at 0 and 1. In the DCO build both rails count. In the ACO build the
+odd subcarriers see half of the drive clipped symmetrically at the upper
+rail, so alpha is one half less the upper tail and only that rail adds
+noise. sigma_n^2 is the noise of the channel and the ADC, sigma_i^2 the
+Farrow error of ``dv/tests/cases/farrow_response.txt`` scaled from its
+mean over a drift of 1/16 sample to the drift of the body, and sigma_e^2 the
+error of the smoothed channel estimate. The estimate's error takes the noise
+of two training symbols over the window, and the clipping of the training
+symbol itself, which has a low crest factor and clips far less than a
+Gaussian body. ``dv/model/check_bussgang.py`` checks alpha and the clipping
+noise per subcarrier against clipped OFDM bodies made with NumPy, and the
+model's own MMSE error against its effective SNR, within 0.5 dB.
+``pvl_model_clip_levels`` gives ``CLIP_LEVELS`` and ``BIAS`` for the drive
+rails in LUT output units with the LUT in bypass (12,000 units per unit of
+drive).
+
+The checks are:
+
+* EVM. The EVM of each frame at the observation point, against the sent
+  points, must lie within 0.5 dB of the model's, and the mean EVM of its
+  report within 0.5 dB of that measured figure.
+* Error bound. For each loaded subcarrier the mean error over the N symbols
+  of a frame must stay below ``(sigma_c^2 + sigma_n^2 + sigma_i^2) (1 +
+  1/16) q + 13.8 sigma_e^2 P`` in equalized units, where q is the 1 - 1e-6
+  quantile of chi-square with 2N degrees over 2N (Wilson and Hilferty), 1/16
+  is the pilot gain's share, 13.8 = -ln(1e-6) covers the estimate's error,
+  which is one draw for the frame, and P is the mean power of the points
+  sent on the subcarrier. The same bound with its chi-square margin over a
+  block of 64 subcarriers, plus the -40 dB that the estimator may leave of
+  the drift leakage, is the limit of the leakage tests.
+* SNR calibration. Over a frame, the mean measured error divided by the
+  mean of ``1 / eq_snr`` must match the model within 0.5 dB. With MMSE on
+  the model expects about +0.3 dB (the pilot gain's share and the training
+  clipping), and with zero forcing the clipping noise above the noise
+  estimate, 3 to 10 dB at the levels used. This is where the MMSE receiver
+  beats zero forcing: its LLR weights follow the clipping noise, while zero
+  forcing makes them overconfident by that margin. The equalized point is
+  the same in both modes.
 
 Top-level reset and register tests
 ----------------------------------
@@ -367,19 +446,26 @@ Target: SCO tracking                    sco_loop, top_sco_sweep_plus100ppm,     
                                                                                       +/-100 ppm below 1/32 sample, as the
                                                                                       pilots measure it at the loop input and
                                                                                       after equalization
-Target: EVM                             top_evm_clip                                  report mean EVM within 0.5 dB of the
-                                                                                      double-precision model at 30 dB with
-                                                                                      clipping at both rails. Partly: both are
-                                                                                      zero forcing, MMSE terms not built
+Target: EVM                             top_evm_clip, top_eq_evm_clip_s17,            EVM at the equalizer output within 0.5 dB
+                                        top_eq_evm_clip_s20, top_eq_evm_clip_s25,     of the clipping-aware model at 30 dB with
+                                        top_eq_evm_clip_aco_s40,                      clipping at both rails (DCO) or the upper
+                                        top_eq_evm_clip_aco_s45                       rail (ACO), and each report within 0.5 dB
+                                                                                      of it. Measured 0.30 dB (DCO) and 0.43 dB
+                                                                                      (ACO) at worst, reports within 0.36 dB.
+                                                                                      Partly: the clip unit's ratio and SNR are
+                                                                                      not built yet (known issues)
 Invariant: no sample lost or            resampler_frames, resampler_gaps              every output sample against the reference,
 duplicated through the resampler                                                      with bound count assertions
 Invariant: no swap inside a frame       afe_front_random, lut_random, demapper_dco,   commits at random clocks and bank swaps
                                         top_reset, top_reset_aco                      by epoch at unit level, and a commit
                                                                                       requested inside a frame not taken at
                                                                                       the top
-Invariant: equalized error within the   equalizer_dco, equalizer_aco                  each bin within the bound of a
-model's bound                                                                         double-precision reference. Partly: not
-                                                                                      at the top over channels
+Invariant: equalized error within the   equalizer_dco, equalizer_aco,                 each bin within the bound of a
+model's bound                           top_eq_evm_clip_*, top_eq_dr14,               double-precision reference, and at the
+                                        top_eq_dr14_aco                               top every subcarrier's error over a frame
+                                                                                      within the bound of the model's effective
+                                                                                      SNR with a chi-square margin for its
+                                                                                      symbol count
 Corner: slip on a CP boundary           resampler_frames                              slips on and past the half-sample
                                                                                       boundary, sample by sample
 Corner: false alarm before a preamble   detect_frames, detect_aco, top_false_alarm    fake preamble 300 samples before a frame,
@@ -444,7 +530,15 @@ DR-12                                   stats_report_directed, top_rpt_stall    
 DR-13                                   chest_dco, chest_dco_seed2, chest_aco         bound assertion that the first data bin
                                                                                       follows the pilot estimate, common-gain
                                                                                       step
-DR-14                                   no test yet
+DR-14                                   top_eq_dr14, top_eq_dr14_aco                  data driven 25% harder than the training,
+                                                                                      EVM within 0.5 dB of the model and every
+                                                                                      subcarrier within its bound (LLRs wait for
+                                                                                      the clip unit, known issues)
+DR-17                                   top_eq_leak_plus100ppm,                       equalized error per block of 64
+                                        top_eq_leak_minus100ppm,                      subcarriers up to k = 400 at +/-100 ppm
+                                        top_eq_leak_aco_plus100ppm,                   against the drift-free model plus -40 dB,
+                                        top_eq_leak_aco_minus100ppm                   both builds (known issues until the
+                                                                                      correction is in the RTL)
 R2-1                                    top_reset, top_reset_aco, seq_directed        commit on an idle link clears within
                                                                                       2100 clocks
 R2-2                                    top_reset, top_reset_aco, top_commit_scale    windows follow the committed bank
