@@ -4,7 +4,9 @@ Channel estimation
 The channel estimator (``pvl_chest``) stores the bins of both training
 symbols, measures the phase slope of each symbol as it streams in, and
 builds the channel and noise estimate in a second pass during the header
-slot. For every header and data symbol it measures the common gain and the
+slot. The second pass removes the leakage that the sampling drift inside
+each training body puts on neighbouring bins. For every header and data
+symbol it measures the common gain and the
 residual timing slope on the pilots, and then forwards k = 1 to 511 with the
 received bin Y, the channel estimate H and the noise. It also gives the
 initial SCO rate and the fine frame offset.
@@ -74,104 +76,233 @@ in 2^-30 samples per sample (964 / 16 approximates 2^16 / 1088).
 Second pass
 ~~~~~~~~~~~
 
-The second pass starts with ``sco_init_valid`` and processes the active
-subcarriers in ascending k, one per clock. For each active k:
+The second pass starts with ``sco_init_valid`` and reads every bin k = 1 to
+511 of both RAMs in ascending k, one per clock, in both builds. Here
+``rate`` is ``sco_init_rate``, and ``rot17(v, phi)`` is ``rot(v, phi)`` for
+an 18-bit v with each component saturated to 17 bits instead of 16. For
+every k:
 
 ==============  ===========================================================
 Step            Value
 ==============  ===========================================================
-angles          ``phi1 = rnd(-k a1, 5)``, ``phi2 = phi1 + rnd(-k d, 8)``
-rotation        ``Y1r = rot(Y1[k], phi1)``, ``Y2r = rot(Y2[k], phi2)``
-sum, diff       ``S = Y1r + Y2r``, ``D = Y1r - Y2r`` (17 bits, exact)
+angles          ``phi1 = rnd(-k a1, 5)``, ``phi21 = rnd(-k d, 8)``
+align           ``Y2t = rot(Y2[k], phi21)``
+sum, diff       ``A = Y1[k] + Y2t``, ``D = Y1[k] - Y2t`` (17 bits, exact)
+drift           ``e[k] = sat16(rnd(k rate, 12))`` (2^-18 per sample)
+source          ``P[k] = sat15(rnd(A e[k], 17))`` per component
+==============  ===========================================================
+
+phi21 moves TRAIN2 onto the timing of TRAIN1, so A is twice the average of
+the two symbols and D is their difference, both still carrying the slope of
+TRAIN1. P[k] is the drift of bin k over the body times A, in units of half
+an LSB of A. Bins outside 1 to 511 have ``P = 0``.
+
+The leakage correction of bin k uses the sources of its 96 neighbours on
+either side:
+
+==============  ===========================================================
+Step            Value
+==============  ===========================================================
+pairs           ``E[t] = P[k + t] - P[k - t]`` for t = 1 to 96 (16 bits)
+taps            ``F[t] = rnd(c[t] E[t], 12)`` per component (17 bits)
+kernel          ``T = sum F[t]`` over t = 1 to 96 (24 bits, exact)
+corrected       ``A' = sat18(A + rnd(T, 1))``
+slope removed   ``S = rot17(A', phi1)``
+==============  ===========================================================
+
+For each active k the pass then forms:
+
+==============  ===========================================================
+Step            Value
+==============  ===========================================================
 LS estimate     ``Hd = sat16(X[k] rnd(S, 1))``
 noise           ``Nd = usat16(rnd(Dr^2 + Di^2, 5))``
 ==============  ===========================================================
 
-phi1 removes the slope of TRAIN1 and phi2 moves TRAIN2 onto the timing of
-TRAIN1 with the same slope removed, so Hd is the slope-free LS estimate and
-Nd is the noise variance of Y divided by 16 (``|D|^2 / 2 / 16``).
+so Hd is the slope-free LS estimate with the drift leakage removed, and Nd
+is the noise variance of Y divided by 16 (``|D|^2 / 2 / 16``). The leakage
+is the same in both symbols, so it cancels in D and needs no correction
+there. In the ACO build the inactive bins enter the kernel through P but
+give no Hd or Nd.
 
-Smoothing then runs over the active-subcarrier index i (0 to Na - 1, where
-Na is 511 in the DCO build and 256 in the ACO build). With W = ``SMOOTH``
-the window is every j with ``|j - i| <= W`` and ``0 <= j < Na``, so it
-shrinks and becomes one-sided at the band edges. With c the number of
-subcarriers in the window:
+The coefficients are ``c[t] = floor(4096 (pi / 1024) cot(pi t / 1024) +
+1/2)``, unsigned Q0.12, written to the RTL by ``scripts/gen_leak_coeffs.py``:
 
-``Hs = sat16(rnd(R[c] sum Hd[j], 15))`` per component,
-``Ns = usat16(rnd(R[c] sum Nd[j], 15))``
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+t     c[t]   t     c[t]   t     c[t]   t     c[t]   t     c[t]   t     c[t]
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+1     4096   17    241    33    124    49    83     65    62     81    50
+2     2048   18    227    34    120    50    81     66    61     82    49
+3     1365   19    215    35    117    51    80     67    60     83    48
+4     1024   20    205    36    113    52    78     68    59     84    48
+5     819    21    195    37    110    53    77     69    58     85    47
+6     683    22    186    38    107    54    75     70    58     86    47
+7     585    23    178    39    105    55    74     71    57     87    46
+8     512    24    170    40    102    56    72     72    56     88    45
+9     455    25    164    41    99     57    71     73    55     89    45
+10    409    26    157    42    97     58    70     74    54     90    44
+11    372    27    151    43    95     59    69     75    54     91    44
+12    341    28    146    44    93     60    67     76    53     92    43
+13    315    29    141    45    90     61    66     77    52     93    43
+14    292    30    136    46    88     62    65     78    52     94    42
+15    273    31    132    47    87     63    64     79    51     95    42
+16    256    32    128    48    85     64    63     80    50     96    41
+====  =====  ====  =====  ====  =====  ====  =====  ====  =====  ====  =====
 
-where ``R[c] = floor(32768 / c + 1/2)``:
+Drift leakage
+~~~~~~~~~~~~~
 
-====  =====  ====  =====  ====  =====  ====  =====  ====  =====
-c     R[c]   c     R[c]   c     R[c]   c     R[c]   c     R[c]
-====  =====  ====  =====  ====  =====  ====  =====  ====  =====
-1     32768  4     8192   7     4681   10    3277   13    2521
-2     16384  5     6554   8     4096   11    2979   14    2341
-3     10923  6     5461   9     3641   12    2731   15    2185
-====  =====  ====  =====  ====  =====  ====  =====  ====  =====
+The resampler places the training symbols at rate zero, so within each
+training body the delay grows by ``rate`` per sample, about 0.1 sample over
+the body at 100 ppm. With W[m] the bin that a drift-free body with the delay
+of the body centre would give, bin k receives
 
-The slope of TRAIN1 is restored, ``H[k] = rot(Hs, -phi1)``, and H[k] and
-Ns are written to the channel RAM. In the ACO build the even addresses are
-never written and the forwarded H and noise of even bins are zero.
+``Y[k] = sum_m W[m] K(m - k, m rate)``, with
+``K(t, x) = exp(j pi x (N - 1) / N) B(t - x)``
 
-The pass also records the pilot scaling ``sp = max(0, 2 bitlen(M) - 13)``,
-where M is the bitwise OR of ``ones(Hr)`` and ``ones(Hi)`` of the written H
-over the 16 pilots.
+where N = 1024, ``B(y) = (1/N) sum_n exp(j 2 pi y n / N)`` over n = 0 to
+N - 1, and the sum runs over the positive and the mirrored negative
+frequencies of the real signal. To first order in ``x = m rate`` the
+terms with t other than 0 are
+
+``K(t, x) = -x (pi / N) (cot(pi t / N) - j)``
+
+so the leakage into bin k is the negative of this kernel applied to
+``x W[k + t]``. The correction adds back the real part of the kernel
+(c[t] / 4096 approximates ``(pi / N) cot(pi t / N)``), applied to P, which
+stands for ``x W`` with A in place of W.
+Without correction the leakage is -23 dB at k = 400 and -21 dB near
+k = 511 at 100 ppm. Both symbols carry it identically, so averaging keeps
+it. The kernel takes A of every neighbour, odd and even, because A
+estimates H times the transmitted value directly. In the ACO build the
+zero-clipped training puts about 0.36 of the odd-bin power on the even
+bins, and a kernel built from the training values and the LS estimate
+would miss that part.
+
+The residual after the correction comes from three parts: the taps beyond
+L, which carry ``sum_{|t| > L} 1 / t^2`` of the leakage power (about 2/L
+against ``pi^2 / 3`` for all taps), the constant imaginary part of the
+kernel, which is left out, and the second-order terms, which set a floor
+near -45 dB at k = 400. The expected residual power relative to ``|W|^2``
+at 100 ppm, summed exactly over all sources with unit power and the
+quantized coefficients, is:
+
+=====  ===============  ===============  ===============
+L      k = 256 (DCO)    k = 400 (DCO)    k = 399 (ACO)
+=====  ===============  ===============  ===============
+0      -26.6 dB         -22.8 dB         -25.7 dB
+16     -40.5 dB         -37.0 dB         -38.7 dB
+32     -42.9 dB         -39.7 dB         -41.4 dB
+48     -44.3 dB         -41.3 dB         -43.0 dB
+64     -45.2 dB         -42.4 dB         -44.1 dB
+96     -46.3 dB         -44.0 dB         -45.5 dB
+=====  ===============  ===============  ===============
+
+The expected value reaches -40 dB at k = 400 with L = 40, but it is not
+enough. The missing taps stand for the jump of the drift ramp at the edges
+of the body, so the residual is the signal near those edges seen through a
+slowly varying kernel. It is strongly correlated across neighbouring bins,
+and for a given training sequence, channel and delay a block of bins can
+lie well above the expected value. The table gives the worst mean residual
+over the 64-bin blocks from k = 1 to 400, for the actual training sequence
+at plus or minus 100 ppm, over 33 delays from 4 to 12 samples, on a flat
+channel and on the four-tap channel of the unit testbench:
+
+=====  ===============  ===============
+L      DCO              ACO
+=====  ===============  ===============
+48     -37.4 dB         -41.3 dB
+64     -38.8 dB         -41.7 dB
+80     -40.3 dB         -42.3 dB
+96     -40.7 dB         -42.4 dB
+128    -41.6 dB
+=====  ===============  ===============
+
+L = 80 is the shortest kernel, in steps of 16, whose worst block lies
+below -40 dB in both builds, and L = 96 leaves another 0.4 dB for the
+quantization, the noise and the error of the initial rate. Above k = 400 the kernel is cut at the band
+edge and misses the mirrored frequencies, and the residual rises to about
+-29 dB at k = 511.
+An error in ``sco_init_rate`` scales the subtracted leakage, so an error of
+r ppm adds a residual of ``-23 + 20 log10(r / 100)`` dB at k = 400.
 
 Pilot estimate
 ~~~~~~~~~~~~~~
 
-For every DATA symbol, pilot m (k = 17 + 32m) has the pilot value Xp[m]
-of symbol s (s = 0 for the header, n + 1 for data symbol n). The pilot
-sequence position follows the HEADER and DATA symbols of the frame in
-order. For each pilot, with H read from the channel RAM:
+For every HEADER and DATA symbol, pilot m (k = 17 + 32m) has the pilot
+value Xp[m] of symbol s (s = 0 for the header, n + 1 for data symbol n).
+The pilot sequence position follows the HEADER and DATA symbols of the
+frame in order. For each pilot, with H read from the channel RAM:
 
 ``Z[m] = Y' conj(H)`` (full precision), where ``Y' = Y`` for Xp[m] = +1
 and ``Y' = sat16(-Y)`` for Xp[m] = -1, ``Zn[m] = sat16(Z[m] >>> sp)`` per
-component, and ``E = sum |H|^2`` over the 16 pilots.
+component, and ``E = sum |H|^2`` over pilots m = 0 to 11.
 
-Then:
+Then, with rho the clip ratio of the symbol (below):
 
 ==========  ===================================================================
 Step        Value
 ==========  ===================================================================
-slope       ``ap = angle(sum_{m=8..15} Zn[m] conj(Zn[m-8]))``
+slope       ``ap = angle(sum_{m=8..11} Zn[m] conj(Zn[m-8]))``
 timing      ``tau = -ap`` (2^-14 samples, the delay of Y against H)
 pg_slope    ``sat16(tau - bulk)``, where bulk is the tag's bulk fraction
-derotate    ``Gs = sum_m rot(Zn[m], rnd(-(17 + 32m) ap, 8))`` (20 bits)
-reciprocal  ``t = max(0, bitlen(E) - 24)``, ``pvl_recip`` of ``E >> t`` gives
-            r and sh
-pg_gain     ``sat16(rnd(Gs r, sh + t + 1 - sp))`` per component (Q2.14)
+derotate    ``Gs = sum_{m=0..11} rot(Zn[m], rnd(-(17 + 32m) ap, 8))`` (20 bits)
+power       ``t = max(0, bitlen(E) - 24)``, ``e = E >> t`` (24 bits)
+ratio       ``q = rnd(e rho, 14)`` (26 bits), ``u = max(0, bitlen(q) - 24)``
+reciprocal  ``pvl_recip`` of ``q >> u`` gives r and sh
+pg_gain     ``sat16(rnd(Gs r, v))`` per component (Q2.14), with
+            ``v = max(1, sh + u + t + 1 - sp)``
 ==========  ===================================================================
 
-The pilots eight apart (256 subcarriers) give the slope, so tau is
+Pilots 12 to 15 (k = 401 to 497) are left out of the gain and the slope.
+At 100 ppm the resampler's interpolation error of a data symbol reaches
+-34, -42, -31 and -21 dB on them (mean over the fractional delay), against
+-37 dB or better on pilots 0 to 11, and the gain error lands on every
+subcarrier. The pilots eight apart (256 subcarriers) give the slope, so tau is
 measured without ambiguity for delays within plus or minus 2 samples of the
 first training symbol. The header (placed at rate zero, about 0.33 sample
 late at 100 ppm) and the bulk fraction and residual error of a tracked data
-symbol stay well inside that range. The gain shift
-``sh + t + 1 - sp`` is at least 12 for any channel written by the second
-pass. When E is zero the gain is zero.
+symbol stay well inside that range. With rho = 1 the shift v is at least 12
+for any channel written by the second pass. When E or q is zero the gain is
+zero.
+
+The gain is measured against rho H, where rho is the Bussgang ratio
+``alpha_data / alpha_train`` of the symbol, so the equalizer uses
+``rho pg_gain H`` as the effective channel and applies rho once. The ratio
+arrives on ``clip_valid`` with ``clip_ratio`` (unsigned Q2.14) and
+``clip_tag`` (the symbol tag) before the symbol's pilot bins. The last ratio
+received is used for the next pilot pass whose tag has the same type and
+symbol number as ``clip_tag``, and is then dropped. The first TRAIN1 bin of
+a frame, reset and ``flush`` also drop it. Every other pilot pass uses
+rho = 16384 (1.0), which gives exactly the gain without the ratio.
 
 In the receiver the header pass starts two symbol periods (2176 clocks)
 after the TRAIN2 pass, because the resampler places a FLUSH body in the
-header's cyclic extension. The second pass has then finished. The unit must
-also accept a header pass one symbol period after the TRAIN2 pass, about 370
-clocks after the last TRAIN2 bin, while the second pass is still writing the
-channel RAM. The header therefore always gets predicted pilot values, 6
-clocks after its first pilot bin:
-``pg_gain`` = 16384 (unity) and
+header's cyclic extension, and the second pass has then finished. The
+header pilots are measured like data pilots when the second pass of the
+frame has written its last bin before the header's first pilot bin. The
+unit must also accept a header pass one symbol period after the TRAIN2
+pass, about 370 clocks after the last TRAIN2 bin, while the second pass is
+still writing the channel RAM. Such a header gets predicted pilot values
+instead, 6 clocks after its first pilot bin: ``pg_gain`` = 16384 (unity) and
 
 ``pg_slope = sat16(rnd(51 sco_init_rate - 1024 bulk, 10))``
 
 which is the delay of 3264 samples at the initial rate, less the bulk
-fraction of the header tag, in 2^-14 samples.
+fraction of the header tag, in 2^-14 samples. A header before any second
+pass since reset or ``flush`` is also predicted.
+
+The header is placed at rate zero, so its body drifts like a training body
+and its pilots carry the leakage of their neighbours, which nothing removes
+from them. With the leakage power ``3.29 (k rate)^2`` of pilot k from the
+table above, the measured header gain is off by about ``116 |rate|`` RMS
+(0.012 at 100 ppm) and the slope by about ``135 |rate|`` samples RMS.
 
 ``sco_err`` equals ``pg_slope`` and is pulsed on ``sco_err_valid`` in the
 same clock as ``pg_valid``, for the header and every data symbol.
-``pg_valid`` comes 59 clocks after the last pilot bin, so it is ahead of
-the first forwarded bin whenever the data pass starts at least 64 clocks
-after the pilots. The Bussgang ratio of the data symbol is not applied to
-H yet (zero-forcing build).
+``pg_valid`` comes 58 clocks after the last pilot bin of a measured
+symbol, so it is ahead of the first forwarded bin whenever the data pass
+starts at least 64 clocks after the pilots.
 
 Forwarding
 ~~~~~~~~~~
@@ -273,22 +404,26 @@ Latency
 Path                                        Clocks
 ==========================================  ============================
 bin in to bin out                           3
-last pilot bin to ``pg_valid`` (DATA)       59
-first pilot bin to ``pg_valid`` (HEADER)    6
+last pilot bin to ``pg_valid`` (measured)   58
+first pilot bin to ``pg_valid`` (predicted) 6
 last TRAIN2 bin to ``sco_init_valid``       64
-last TRAIN2 bin to channel RAM written      615 (DCO), 360 (ACO)
+last TRAIN2 bin to channel RAM written      733 (DCO), 740 (ACO)
 ``hdr_done`` to ``fine_valid``              586 (header passed), 2 (header
                                             failed)
 ==========================================  ============================
 
-A ``flush`` returns the estimator to idle and abandons any pass in
-progress. The RAM contents are kept.
+In the receiver the header's first pilot bin comes about 1450 clocks after
+the last TRAIN2 bin, so the second pass ends some 700 clocks before it. The
+leakage kernel and the wide rotation add 118 clocks to the pass, and the
+ACO build now reads every bin as well. A ``flush`` returns the estimator to
+idle and abandons any pass in progress. The RAM contents are kept.
 
 Accuracy
 ~~~~~~~~
 
 The unit testbench compares H and the noise of every active subcarrier
-with a double-precision estimate made from the same bins. H must lie within
+with a double-precision estimate made from the same bins, with the same
+leakage correction in double precision. H must lie within
 ``4 + |H| (1.5e-3 + 6e-6 k)`` FFT units, which covers the quantized slope
 angles. At plus or minus 100 ppm and 30 dB SNR the mean noise over k = 256
 to 511 must lie within 1 dB of the true noise variance divided by 16. The
@@ -296,6 +431,25 @@ initial rate must lie within 8 ppm, the pilot gain and slope within
 ``0.01 + 1.5 / sqrt(SNR)`` (gain as a complex number, slope in samples), and
 on a flat channel the fine offset within 1/64 sample of the applied delay at
 B, for delays of up to 3.4 samples either way and rates of up to 120 ppm
-either way. Over 24 flat-channel frames at 15 dB, a third each at 0, +100
+either way.
+
+The training symbols of the testbench drift inside their bodies at the
+frame's rate, with the mirrored frequencies included. At plus or minus
+100 ppm and 35 dB SNR with ``SMOOTH`` = 0, H is also compared with a
+double-precision LS estimate made from drift-free training bins with the
+same noise. Over every block of 64 subcarriers from k = 1 to 400, the mean
+power of the difference must lie below -40 dB of the mean ``|H|^2`` of the
+block, in both builds. Without the correction the block from 337 to 400
+shows about -23 dB.
+
+The header pilot gain and slope are measured and checked like those of a
+data symbol, with the header's gain of 1 and its delay of 3264 samples at
+the frame's rate, and three times the RMS error of its own leakage added
+to the limits. A frame whose header comes one symbol period after
+TRAIN2 checks the predicted values instead. A data symbol with a clip
+ratio of 0.8 (13107) must give a gain of ``g / 0.8`` within the same
+limit, where g is the applied gain.
+
+Over 24 flat-channel frames at 15 dB, a third each at 0, +100
 and -100 ppm with the rate known, the RMS error of the fine offset must stay
 under 0.5/64 sample (0.65/64 in the ACO build).

@@ -84,8 +84,9 @@ static const struct {
     {"Datapath: SCO loop", 0, "not modelled bit for bit"},
     {"Datapath: DC-bias removal", 2, "centering and mean"},
     {"Datapath: FFT", 2, "pipeline, reorder and split"},
-    {"Datapath: channel estimation", 1, "rate and bulk zero (SCO_EN 0), clip ratio on the pilot "
-                                         "gain; no CAL_EN"},
+    {"Datapath: channel estimation", 1, "rate and bulk zero (SCO_EN 0), with the drift-leakage "
+                                         "correction, measured header pilots and the clip ratio; "
+                                         "no CAL_EN"},
     {"Datapath: equalizer", 2, "clip unit, MMSE SNR and SNR float"},
     {"Datapath: soft demapper", 2, "LLRs, header LLRs, error energy"},
     {"Datapath: frame sequencer", 1, "header decision and checks only"},
@@ -1890,7 +1891,7 @@ int pvl_model_rx_frame(int frame)
                                  interp_term[k] + estimate_term[k];
             cplx em = z / (1.0 + inverse_snr) - x[k];
             error_mmse += creal(em * conj(em));
-            f->k_error[k] += creal(em * conj(em));
+            f->k_error[k] += creal(e * conj(e));
             f->k_count[k]++;
             double sigma2 = f->noise[k] / (h2 > 0 ? h2 : 1e-30);
             double norm = sqrt(qam_energy(b));
@@ -3125,6 +3126,9 @@ typedef struct {
     int64_t slope;
 } pilot_t;
 
+/* Leave the pilots above k = 384 out, where the Farrow error is largest */
+#define GAIN_PILOTS 12
+
 static pilot_t chain_pilots(const ival_t *y, const ival_t *h, int sp, int symbol_index,
                             const uint8_t *pilot_bits, int64_t rho)
 {
@@ -3140,12 +3144,13 @@ static pilot_t chain_pilots(const ival_t *y, const ival_t *h, int sp, int symbol
         ival_t z = cmul(yp, cconj(h[k]));
         zn[m].re = sat(z.re >> sp, 16);
         zn[m].im = sat(z.im >> sp, 16);
-        energy += h[k].re * h[k].re + h[k].im * h[k].im;
+        if (m < GAIN_PILOTS)
+            energy += h[k].re * h[k].re + h[k].im * h[k].im;
     }
 
     /* Take the slope from pilots 256 subcarriers apart */
     ival_t acc = {0, 0};
-    for (int m = 8; m < NUM_PILOTS; m++) {
+    for (int m = 8; m < GAIN_PILOTS; m++) {
         ival_t term = cmul(zn[m], cconj(zn[m - 8]));
         acc.re += term.re;
         acc.im += term.im;
@@ -3154,7 +3159,7 @@ static pilot_t chain_pilots(const ival_t *y, const ival_t *h, int sp, int symbol
     pilot_t out;
     out.slope = sat(-ap, 16);
     ival_t gs = {0, 0};
-    for (int m = 0; m < NUM_PILOTS; m++) {
+    for (int m = 0; m < GAIN_PILOTS; m++) {
         ival_t r = fx_rot(zn[m], rnd_shift(-(17 + 32 * m) * ap, 8));
         gs.re += r.re;
         gs.im += r.im;
@@ -3276,6 +3281,68 @@ int pvl_model_fixed_report_beat(int frame, int beat, int64_t *data)
     return 0;
 }
 
+/* Channel-estimation second pass with the drift-leakage correction */
+#define LEAK_TAPS 96
+
+static int64_t leak_coeff(int t)
+{
+    return (int64_t)floor(4096.0 * (M_PI / NFFT) / tan(M_PI * t / NFFT) + 0.5);
+}
+
+static ival_t fx_rot17(ival_t v, int64_t phi)
+{
+    int64_t sn, cs;
+    fx_sincos(phi, &sn, &cs);
+    ival_t out;
+    out.re = sat(rnd_shift(v.re * cs - v.im * sn, 14), 17);
+    out.im = sat(rnd_shift(v.re * sn + v.im * cs, 14), 17);
+    return out;
+}
+
+static void chain_second_pass(const ival_t *y1, const ival_t *y2, const int *known, int64_t a1,
+                              int64_t d, int64_t rate, ival_t *hd, int64_t *nd, int64_t *phi1)
+{
+    ival_t a[NHALF];
+    ival_t diff[NHALF];
+    ival_t source[NHALF + LEAK_TAPS + 1];
+    memset(source, 0, sizeof(source));
+
+    /* Align TRAIN2 and form the leakage sources */
+    for (int k = 1; k < NHALF; k++) {
+        phi1[k] = rnd_shift(-k * a1, 5);
+        ival_t y2t = fx_rot(y2[k], rnd_shift(-k * d, 8));
+        a[k].re = y1[k].re + y2t.re;
+        a[k].im = y1[k].im + y2t.im;
+        diff[k].re = y1[k].re - y2t.re;
+        diff[k].im = y1[k].im - y2t.im;
+        int64_t e = sat(rnd_shift(k * rate, 12), 16);
+        source[k].re = sat(rnd_shift(a[k].re * e, 17), 15);
+        source[k].im = sat(rnd_shift(a[k].im * e, 17), 15);
+    }
+
+    /* Add back the leakage from 48 neighbours on either side */
+    for (int k = 1; k < NHALF; k++) {
+        int64_t tr = 0, ti = 0;
+        for (int t = 1; t <= LEAK_TAPS; t++) {
+            ival_t up = k + t < NHALF ? source[k + t] : (ival_t){0, 0};
+            ival_t down = k - t >= 1 ? source[k - t] : (ival_t){0, 0};
+            int64_t c = leak_coeff(t);
+            tr += rnd_shift(c * (up.re - down.re), 12);
+            ti += rnd_shift(c * (up.im - down.im), 12);
+        }
+        ival_t corrected = {sat(a[k].re + rnd_shift(tr, 1), 18), sat(a[k].im + rnd_shift(ti, 1), 18)};
+        ival_t slope_free = fx_rot17(corrected, phi1[k]);
+        hd[k].re = 0;
+        hd[k].im = 0;
+        nd[k] = 0;
+        if (!known[k])
+            continue;
+        hd[k].re = sat(known[k] * rnd_shift(slope_free.re, 1), 16);
+        hd[k].im = sat(known[k] * rnd_shift(slope_free.im, 1), 16);
+        nd[k] = usat(rnd_shift(diff[k].re * diff[k].re + diff[k].im * diff[k].im, 5), 16);
+    }
+}
+
 static void eq_clip_frame(const ival_t *h, const int64_t *noise, int64_t train1_var,
                           int64_t train2_var);
 static void eq_clip_symbol(int64_t window_var, int64_t *rho, int64_t *kq);
@@ -3346,19 +3413,17 @@ static int chain_run(frame_t *f)
     int64_t a1 = fx_angle(p1);
     int64_t d = wrap16(fx_angle(lag_corr(y2, known, 256)) - fx_angle(lag_corr(y1, known, 256)));
     int64_t init_rate = sat(rnd_shift(-964 * d, 4), 24);
+    ival_t hd_bin[NHALF];
+    int64_t nd_bin[NHALF];
+    int64_t phi1_bin[NHALF];
+    chain_second_pass(y1, y2, known, a1, d, init_rate, hd_bin, nd_bin, phi1_bin);
     ival_t hd[NHALF];
     int64_t nd[NHALF];
     int64_t phi1[NHALF];
     for (int i = 0; i < na; i++) {
-        int k = active[i];
-        phi1[i] = rnd_shift(-k * a1, 5);
-        ival_t r1 = fx_rot(y1[k], phi1[i]);
-        ival_t r2 = fx_rot(y2[k], phi1[i] + rnd_shift(-k * d, 8));
-        ival_t sum = {r1.re + r2.re, r1.im + r2.im};
-        ival_t diff = {r1.re - r2.re, r1.im - r2.im};
-        hd[i].re = sat(known[k] * rnd_shift(sum.re, 1), 16);
-        hd[i].im = sat(known[k] * rnd_shift(sum.im, 1), 16);
-        nd[i] = usat(rnd_shift(diff.re * diff.re + diff.im * diff.im, 5), 16);
+        hd[i] = hd_bin[active[i]];
+        nd[i] = nd_bin[active[i]];
+        phi1[i] = phi1_bin[active[i]];
     }
     ival_t h[NHALF];
     int64_t noise[NHALF];
@@ -3390,10 +3455,7 @@ static int chain_run(frame_t *f)
     /* Decode the header */
     int copies = model.aco ? HDR_COPIES_ACO : HDR_COPIES_DCO;
     const ival_t *yh = bins + 2 * NHALF;
-    pilot_t pg;
-    pg.gain.re = 16384;
-    pg.gain.im = 0;
-    pg.slope = sat(rnd_shift(51 * init_rate, 10), 16);
+    pilot_t pg = chain_pilots(yh, h, sp, 0, pilot_bits, 16384);
     int64_t sums[64];
     memset(sums, 0, sizeof(sums));
     int j = 0;
@@ -3859,7 +3921,7 @@ double pvl_model_rx_evm_mmse_db(int frame)
     return f->evm_mmse_db;
 }
 
-/* Mean MMSE error of one subcarrier over the data symbols of a frame, in dB */
+/* Mean error of Y / Heff on one subcarrier over the data symbols of a frame, in dB */
 double pvl_model_rx_k_error_db(int frame, int k)
 {
     frame_t *f = frame_of(frame);

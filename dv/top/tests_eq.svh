@@ -7,6 +7,7 @@
   import "DPI-C" function real pvl_model_rx_snr_db(input int k, output real clip, output real noise,
                                                    output real interp, output real estimate);
   import "DPI-C" function real pvl_model_rx_evm_zf_db(input int frame);
+  import "DPI-C" function real pvl_model_rx_k_error_db(input int frame, input int k);
   import "DPI-C" function int pvl_model_loading_from_snr(input int loading, input real gap_db,
                                                          input int max_bits);
   import "DPI-C" function void pvl_model_clip_levels(output int levels, output int bias);
@@ -403,7 +404,8 @@
         if (eq_k_count[frame][k] == 0) continue;
         void'(pvl_model_rx_snr_db(k, clip, noise, interp, estimate));
         err += eq_k_err[frame][k];
-        allowed += (clip + noise + interp + estimate) * eq_k_count[frame][k];
+        // Take the model receiver's own error on the same samples, with the Farrow error that it leaves out
+        allowed += (10.0 ** (pvl_model_rx_k_error_db(frame, k) / 10.0) + interp) * eq_k_count[frame][k];
         count += eq_k_count[frame][k];
       end
       if (count == 0) begin
