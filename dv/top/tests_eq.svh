@@ -106,6 +106,13 @@
         eq_leak = 1'b1;
         for (int f = 0; f < 2; f++) pvl_model_set_frame(f, 2, 0, 16, 8704);
       end
+      "top_eq_invariant_sco": begin
+        // Every subcarrier's error against the effective SNR with the interpolation error
+        num_frames = 2;
+        snr_db = 45.0;
+        eq_invariant = 1'b1;
+        for (int f = 0; f < 2; f++) pvl_model_set_frame(f, 2, 0, 16, 8704);
+      end
       "top_eq_snr_range": begin
         num_frames = 2;
         snr_db = 45.0;
