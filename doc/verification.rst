@@ -466,6 +466,11 @@ model's bound                           top_eq_evm_clip_*, top_eq_dr14,         
                                                                                       within the bound of the model's effective
                                                                                       SNR with a chi-square margin for its
                                                                                       symbol count
+Invariant: effective SNR from 0 to 60   equalizer_dco, equalizer_aco, demapper_dco,   SNR sweep from -5 to 70 dB within its
+dB without saturation                   demapper_aco, stats_report_directed           bound, LLR weight of the SNR float equal
+                                                                                      to the Q10.6 weight of the same value,
+                                                                                      report fields from the float. Partly:
+                                                                                      not at the top until the model follows
 Corner: slip on a CP boundary           resampler_frames                              slips on and past the half-sample
                                                                                       boundary, sample by sample
 Corner: false alarm before a preamble   detect_frames, detect_aco, top_false_alarm    fake preamble 300 samples before a frame,

@@ -11,7 +11,7 @@ module pvl_equalizer #(
     input  wire [ `PVL_CFG_W-1:0] cfg_old,
     input  wire                   cfg_epoch,
     input  wire                   mv_valid,
-    // The clip unit needs the variance only; the mean is removed before the FFT.
+    // The clip unit needs the variance only, since the mean is removed before the FFT.
     // verilator lint_off UNUSEDSIGNAL
     input  wire [           15:0] mv_mean,
     // verilator lint_on UNUSEDSIGNAL
@@ -31,6 +31,7 @@ module pvl_equalizer #(
     input  wire [           15:0] pg_gain_re,
     input  wire [           15:0] pg_gain_im,
     input  wire [           15:0] pg_slope,
+    input  wire [           23:0] sco_rate,
     output reg                    m_valid,
     output reg  [   `PVL_K_W-1:0] m_k,
     output reg  [           15:0] m_re,
@@ -72,6 +73,12 @@ module pvl_equalizer #(
   localparam INVERSE_W = 36;
   localparam HALF_W = INVERSE_W / 2;
   localparam [15:0] RATIO_ONE = 16'd16384;
+  localparam AT_RATE = 4;
+  localparam AT_TERM = AT_SUM - 4;
+  localparam RATE_SQUARE_W = 18;
+  localparam TERM_W = 26;
+
+  `include "pvl_eq_interp_table.vh"
 
   // Pilot values of the symbol
   reg        [              15:0] pending_gain_re_reg;
@@ -115,6 +122,13 @@ module pvl_equalizer #(
   reg        [      LATENCY-1:0] slot_pipe_reg;
   reg        [      LATENCY-1:0] data_pipe_reg;
 
+  // Interpolation term
+  reg        [              23:0] rate_reg;
+  reg        [   RATE_SQUARE_W-1:0] rate_slot_reg [0:1];
+  reg        [     AT_RATE-1:0] rate_first_pipe_reg;
+  reg        [              23:0] interp_table_reg;
+  reg        [   RATE_SQUARE_W-1:0] interp_rate_reg;
+
   // Estimation term
   reg                             mmse_reg;
   reg        [               2:0] smooth_reg;
@@ -130,7 +144,8 @@ module pvl_equalizer #(
   reg        [     INVERSE_W-1:0] aligned_reg;
   reg        [        HALF_W-1:0] sum_high_a_reg;
   reg        [        HALF_W-1:0] sum_high_b_reg;
-  reg        [          HALF_W:0] sum_low_reg;
+  reg        [        HALF_W+1:0] sum_low_reg;
+  reg        [   TERM_W-HALF_W-1:0] sum_high_c_reg;
   reg        [     INVERSE_W-1:0] inverse_snr_reg;
   reg        [     INVERSE_W-1:0] inverse_hold_reg;
   reg        [               3:0] trim_reg;
@@ -177,6 +192,13 @@ module pvl_equalizer #(
   wire       [              32:0] noise_product;
   wire       [              15:0] ratio;
   wire                            data_bin;
+  wire       [              23:0] rate_magnitude;
+  // The squared rate keeps bits 35 to 18, and the term the product from bit 16 up.
+  // verilator lint_off UNUSEDSIGNAL
+  wire       [              47:0] rate_square;
+  wire       [              41:0] interp_product;
+  // verilator lint_on UNUSEDSIGNAL
+  wire       [        TERM_W-1:0] interp_term;
   // Only the parity of the symbol number selects a slot.
   // verilator lint_off UNUSEDSIGNAL
   wire       [`PVL_SYMNUM_W-1:0] bin_symbol;
@@ -190,8 +212,9 @@ module pvl_equalizer #(
   wire       [`PVL_STAG_W-1:0] eq_clip_tag;
   reg        [              15:0] gain_scaled_re_reg;
   reg        [              15:0] gain_scaled_im_reg;
-  reg        [              15:0] gain_re_reg;
-  reg        [              15:0] gain_im_reg;
+  reg        [              15:0] gain_select_re_reg;
+  reg        [              15:0] gain_select_im_reg;
+  reg        [              15:0] ratio_reg;
   wire       [        META_W-1:0] meta_out;
   wire                            even_bin;
   integer                         stage;
@@ -203,7 +226,7 @@ module pvl_equalizer #(
   assign gain_im     = use_pending ? pending_gain_im_reg : active_gain_im_reg;
   assign slope       = use_pending ? pending_slope_reg : active_slope_reg;
 
-  // Ratio and clip term of a DATA bin come from its symbol's slot
+  // Read the ratio of a DATA bin from its symbol's slot
   assign bin_symbol  = s_tag[`PVL_STAG_SYMBOL];
   assign clip_symbol = eq_clip_tag[`PVL_STAG_SYMBOL];
   assign bin_parity  = bin_symbol[0];
@@ -224,12 +247,68 @@ module pvl_equalizer #(
     end
   end
 
+  // Square the rate at a DATA symbol's first bin
+  assign rate_magnitude = sco_rate[23] ? (~sco_rate + 24'd1) : sco_rate;
+
+  always @(posedge clk) begin
+    rate_reg <= (data_bin && s_first && cfg_bin[`PVL_CFG_MMSE_EN] && cfg_bin[`PVL_CFG_SCO_EN]) ?
+        rate_magnitude : 24'd0;
+    if (!rst_n || flush) begin
+      rate_first_pipe_reg <= {AT_RATE{1'b0}};
+    end else begin
+      rate_first_pipe_reg <= {rate_first_pipe_reg[AT_RATE-2:0], s_valid && data_bin && s_first};
+    end
+  end
+
+  pvl_mult #(
+      .A_W   (24),
+      .B_W   (24),
+      .SIGNED(0),
+      .STAGES(3)
+  ) u_rate_square (
+      .clk    (clk),
+      .a      (rate_reg),
+      .b      (rate_reg),
+      .product(rate_square)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      rate_slot_reg[0] <= {RATE_SQUARE_W{1'b0}};
+      rate_slot_reg[1] <= {RATE_SQUARE_W{1'b0}};
+    end else if (rate_first_pipe_reg[AT_RATE-1]) begin
+      rate_slot_reg[slot_pipe_reg[AT_RATE-1]] <= (rate_square[47:36] != 12'd0) ? {RATE_SQUARE_W{1'b1}} :
+          rate_square[35:18];
+    end
+  end
+
+  // Look up the interpolation error of the subcarrier
+  always @(posedge clk) begin
+    interp_table_reg <= interp_error(meta_pipe_reg[AT_TERM-1][META_W-1:META_W-`PVL_K_W]);
+    interp_rate_reg  <= data_pipe_reg[AT_TERM-1] ? rate_slot_reg[slot_pipe_reg[AT_TERM-1]] :
+        {RATE_SQUARE_W{1'b0}};
+  end
+
+  pvl_mult #(
+      .A_W   (24),
+      .B_W   (RATE_SQUARE_W),
+      .SIGNED(0),
+      .STAGES(3)
+  ) u_interp (
+      .clk    (clk),
+      .a      (interp_table_reg),
+      .b      (interp_rate_reg),
+      .product(interp_product)
+  );
+
+  assign interp_term = interp_product[41:16];
+
   always @(posedge clk) begin
     slot_pipe_reg <= {slot_pipe_reg[LATENCY-2:0], bin_parity};
     data_pipe_reg <= {data_pipe_reg[LATENCY-2:0], data_bin};
   end
 
-  // Clip unit
+  // Compute the clip terms once per symbol
   pvl_eq_clip #(
       .ACO_BUILD(ACO_BUILD)
   ) u_clip (
@@ -319,8 +398,8 @@ module pvl_equalizer #(
       .STAGES(2)
   ) u_gain_re (
       .clk    (clk),
-      .a      (gain_re),
-      .b      ({1'b0, ratio}),
+      .a      (gain_select_re_reg),
+      .b      ({1'b0, ratio_reg}),
       .product(gain_product_re)
   );
 
@@ -331,16 +410,17 @@ module pvl_equalizer #(
       .STAGES(2)
   ) u_gain_im (
       .clk    (clk),
-      .a      (gain_im),
-      .b      ({1'b0, ratio}),
+      .a      (gain_select_im_reg),
+      .b      ({1'b0, ratio_reg}),
       .product(gain_product_im)
   );
 
   always @(posedge clk) begin
+    gain_select_re_reg <= gain_re;
+    gain_select_im_reg <= gain_im;
+    ratio_reg          <= ratio;
     gain_scaled_re_reg <= round_sat16(gain_product_re);
     gain_scaled_im_reg <= round_sat16(gain_product_im);
-    gain_re_reg        <= gain_scaled_re_reg;
-    gain_im_reg        <= gain_scaled_im_reg;
     h_pipe_reg[0]      <= {s_h_re, s_h_im};
     y_pipe_reg[0]      <= {s_y_re, s_y_im};
     for (stage = 1; stage < AT_CHANNEL; stage = stage + 1) begin
@@ -355,8 +435,8 @@ module pvl_equalizer #(
   pvl_chest_rotate u_weight (
       .clk    (clk),
       .s_angle(phase_reg),
-      .s_re   (gain_re_reg),
-      .s_im   (gain_im_reg),
+      .s_re   (gain_scaled_re_reg),
+      .s_im   (gain_scaled_im_reg),
       .m_re   (weight_re),
       .m_im   (weight_im)
   );
@@ -446,7 +526,7 @@ module pvl_equalizer #(
       .m_tag  (recip_tag)
   );
 
-  // Noise with the estimation error of a window of c subcarriers
+  // Add the estimation error of a window of c subcarriers
   function [15:0] window_recip;
     input [3:0] count;
     begin
@@ -629,7 +709,7 @@ module pvl_equalizer #(
     end
   endfunction
 
-  // Noise over the channel power, 2^-30 units
+  // Divide the noise by the channel power, in 2^-30 units
   pvl_mult #(
       .A_W   (17),
       .B_W   (16),
@@ -666,23 +746,28 @@ module pvl_equalizer #(
     end
   endfunction
 
-  // Add the clip term in two halves, the carry one clock later
+  // Add the clip and interpolation terms in two halves, the carries one clock later
+  wire [INVERSE_W-1:0] clip_term = slot_kq_reg[slot_pipe_reg[AT_SUM-1]] & {INVERSE_W{data_pipe_reg[AT_SUM-1]}};
+
   always @(posedge clk) begin
-    sum_low_reg <= {1'b0, aligned_reg[HALF_W-1:0]} + {1'b0, slot_kq_reg[slot_pipe_reg[AT_SUM-1]][HALF_W-1:0] &
-        {HALF_W{data_pipe_reg[AT_SUM-1]}}};
+    sum_low_reg <= {2'b00, aligned_reg[HALF_W-1:0]} + {2'b00, clip_term[HALF_W-1:0]} +
+        {2'b00, interp_term[HALF_W-1:0]};
     sum_high_a_reg <= aligned_reg[INVERSE_W-1:HALF_W];
-    sum_high_b_reg <= slot_kq_reg[slot_pipe_reg[AT_SUM-1]][INVERSE_W-1:HALF_W] & {HALF_W{data_pipe_reg[AT_SUM-1]}};
-    inverse_snr_reg <= add_high(sum_high_a_reg, sum_high_b_reg, sum_low_reg);
+    sum_high_b_reg <= clip_term[INVERSE_W-1:HALF_W];
+    sum_high_c_reg <= interp_term[TERM_W-1:HALF_W];
+    inverse_snr_reg <= add_high(sum_high_a_reg, sum_high_b_reg, sum_high_c_reg, sum_low_reg);
   end
 
   function [INVERSE_W-1:0] add_high;
     input [HALF_W-1:0] high_a;
     input [HALF_W-1:0] high_b;
-    input [HALF_W:0] low;
-    reg [HALF_W:0] high;
+    input [TERM_W-HALF_W-1:0] high_c;
+    input [HALF_W+1:0] low;
+    reg [HALF_W+1:0] high;
     begin
-      high = {1'b0, high_a} + {1'b0, high_b} + {{HALF_W{1'b0}}, low[HALF_W]};
-      if (high[HALF_W]) add_high = {INVERSE_W{1'b1}};
+      high = {2'b00, high_a} + {2'b00, high_b} + {{(HALF_W + 2 - TERM_W + HALF_W) {1'b0}}, high_c} +
+          {{HALF_W{1'b0}}, low[HALF_W+1:HALF_W]};
+      if (high[HALF_W+1:HALF_W] != 2'b00) add_high = {INVERSE_W{1'b1}};
       else add_high = {high[HALF_W-1:0], low[HALF_W-1:0]};
     end
   endfunction
@@ -741,7 +826,7 @@ module pvl_equalizer #(
       .m_tag  (snr_recip_tag)
   );
 
-  // Effective SNR as an unsigned float
+  // Pack the effective SNR as an unsigned float
   // Bit 14 of the reciprocal is the leading one, and the rounded fraction stays below 2^12.
   // verilator lint_off UNUSEDSIGNAL
   function [15:0] snr_float;

@@ -25,19 +25,20 @@ With one tap per subcarrier the MMSE weight is the zero-forcing weight
 multiplied by a real factor ``snr / (1 + snr)``. The demapper and the EVM
 take the output with that bias removed, which is ``Y / Heff`` in both
 modes. ``EQ_CTRL.MMSE_EN`` therefore changes the output point only through
-rho, and changes the effective SNR through the clipping-noise term and the
-channel-estimation term:
+rho, and adds the clipping noise, the interpolation error and the
+channel-estimation error to the effective SNR:
 
-``snr = 1 / (kq + 16 nt / |Heff|^2)``
+``snr = 1 / (kq + ki + 16 nt / |Heff|^2)``
 
 with ``kq = kc / alpha^2`` the clipping noise of the symbol relative to
-its attenuated signal and nt the noise n of the bin (``s_noise``, the noise
-variance of Y divided by 16) with the estimation error added. With
-``MMSE_EN`` clear, rho is 1, kq is 0 and nt is n, so the SNR is
-``|Heff|^2 / (16 n)`` as in the zero-forcing release. ``MMSE_EN`` and the
-clip fields are read from the configuration of the tag's epoch
-(``cfg_new`` when the epoch equals ``cfg_epoch``, else ``cfg_old``). The
-Farrow interpolation error is not part of the SNR in this release.
+its attenuated signal, ki the Farrow interpolation error of the subcarrier
+at the current sampling-clock rate, and nt the noise n of the bin
+(``s_noise``, the noise variance of Y divided by 16) with the estimation
+error added. With ``MMSE_EN`` clear, rho is 1, kq and ki are 0 and nt is
+n, so the SNR is ``|Heff|^2 / (16 n)`` as in the zero-forcing release.
+``MMSE_EN``, ``SCO_EN`` and the clip fields are read from the configuration
+of the tag's epoch (``cfg_new`` when the epoch equals ``cfg_epoch``, else
+``cfg_old``).
 
 Per-symbol values
 ~~~~~~~~~~~~~~~~~
@@ -48,9 +49,13 @@ of the symbol use them.
 
 The clip unit writes rho (unsigned Q2.14) and kq (unsigned, 36 bits,
 2^-30 units) of a DATA symbol into one of two slots, chosen by bit 0 of
-the symbol number of its tag. A DATA bin uses the slot of its own symbol
-number, taken at the bin with ``s_first``. Every other bin uses rho = 16384
-and kq = 0. Reset and ``flush`` set both slots to rho = 16384 and kq = 0.
+the symbol number of its tag, and the symbol's first bin writes its squared
+rate sr (see below) into a third slot of the same pair. Every DATA bin
+reads the slots of its own symbol number, rho as it arrives, sr 25 clocks
+and kq 29 clocks later, so a slot must not be rewritten while the bins of
+its symbol pass. The ratio of symbol n + 2 comes at least 300 clocks after
+the last bin of symbol n. Every other bin uses rho = 16384, kq = 0 and
+sr = 0. Reset and ``flush`` set every slot to these values.
 
 Per-bin arithmetic
 ~~~~~~~~~~~~~~~~~~
@@ -95,11 +100,30 @@ estimation      ``nt = n + rnd(n R[c], 16)`` with ``MMSE_EN`` set, ``nt = n``
 product         ``A = nt r`` (33 bits unsigned)
 alignment       ``v = 2q - sh + 12``; ``Ia = min(A << v, 2^36 - 1)`` when
                 v >= 0, else ``Ia = A >> -v``
-inverse SNR     ``J = min(Ia + kq, 2^36 - 1)``
+interpolation   ``ki = (TI[k] sr) >> 16`` for a DATA bin, 0 for any other
+                (see below)
+inverse SNR     ``J = min(Ia + kq + ki, 2^36 - 1)``
 normalization   ``t = max(0, bitlen(J) - 24)``, ``pvl_recip`` of ``J >> t``
                 gives r2 and s2
 float           see below
 ==============  ===============================================================
+
+The interpolation term uses the rate of the symbol, ``sr = min((|sco_rate|^2)
+>> 18, 2^18 - 1)`` from ``sco_rate`` (2^-30 samples per sample) in the
+clock of the DATA bin with ``s_first``, and sr = 0 when ``MMSE_EN`` or
+``SCO_EN`` of that bin is clear, kept in the symbol's slot. TI is the table of ``rtl/pvl_eq_interp_table.vh``, made by
+``scripts/gen_eq_interp.py``:
+
+``TI[k] = round(16 M2 |a1(k)|^2)``, ``a1(k) = R1(k) - j w``,
+``w = 2 pi k / 1024``, ``M2 = (1024^2 - 1) / 12``
+
+where R1(k) is the response of the quantized Farrow subfilter 1 (with its
+``16^-1`` scale undone) at w, so a1 d is the first-order error of the
+interpolator at an offset of d samples, and M2 is the mean square of
+``j - 511.5`` over a body. ki is then ``|a1|^2 r^2 M2`` in 2^-30 units
+for a rate r in samples per sample. The script checks that this first-order
+term stays within 3% plus 2e-6 of the exact mean error over a body at 20,
+100 and 120 ppm.
 
 ``1 / J`` is ``r2 2^(-15 - s2 - t)``, so the SNR is
 ``r2 2^(15 - s2 - t)``. It leaves as the unsigned float of the shared
@@ -191,7 +215,7 @@ distances       ``du = max(0, U - b)``, ``dl = max(0, b - L)`` (17 bits),
                 ``d = min(rnd(dist rS, 3 + sS + e2/2), 32767)`` for each
                 (unsigned Q3.12, the rail's distance in sigma)
 tables          ``i = d >> 8``, ``f = d mod 256``,
-                ``F(d) = F[i] - rnd((F[i] - F[i+1]) f, 8)`` for F = Q, M1, M2
+                ``F(d) = F[i] - (((F[i] - F[i+1]) f) >> 8)`` for F = Q, M1, M2
 ==============  ===============================================================
 
 When Vt is zero both distances are 32767. A shift below zero in any rnd of
@@ -212,7 +236,7 @@ dl, and ``sq16(x) = (x >> 16)^2``:
 Build      alpha (2^-23 units)                    kc (2^-32 units)
 =========  =====================================  ==========================================
 DCO        ``Aa = rnd(2^32 - Qu - Ql, 9)``        ``min(max(0, M2u + M2l - sq16(Qu + Ql)``
-                                                  ``- sq16(|M1u - M1l|)), 2^32 - 1)``
+                                                  ``- sq16(ones(M1u - M1l))), 2^32 - 1)``
 ACO        ``Aa = rnd(2^31 - Qu, 9)``             ``min(max(0, (M2u >> 1) - sq16(Qu)),
                                                   2^32 - 1)``
 =========  =====================================  ==========================================
@@ -254,7 +278,7 @@ the symbol's first pilot bin, and 16384 when there was none since reset or
 Event                          ``clip_valid`` of the symbol
 =============================  ================================================
 HEADER ``mv_valid``            2 clocks later
-DATA ``mv_valid`` with valid   at most 120 clocks later
+DATA ``mv_valid`` with valid   at most 150 clocks later
 frame values
 DATA ``mv_valid`` before the   at most 250 clocks after the HEADER's bin with
 HEADER's last bin              ``s_last``
@@ -277,8 +301,9 @@ long as it does not saturate. The SNR lies within ``snr (2^-10 + 2.4 /
 |Heff|)`` of the double-precision ``1 / (kq 2^-30 + 16 nt / |Heff|^2)``
 from the same Heff, nt and kq, from 2^-5 to 2^23. Against the
 double-precision Bussgang terms of a Gaussian drive with the same sigma,
-alpha is within 5e-4 and kc within ``0.02 kc + 2^-30``, and rho within 1e-3
-of the exact ratio. The unit testbench checks these bounds.
+alpha is within 5e-4 and kc within ``0.02 kc + 2^-30`` when every rail in
+use lies at least one sigma from the bias, and within ``0.02 kc + 1e-3``
+for closer rails, where the linear interpolation of M2 dominates. rho is within 1e-3 of the ratio of the two attenuations. The unit testbench checks these bounds.
 
 Latency
 ~~~~~~~
