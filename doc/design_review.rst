@@ -85,12 +85,12 @@ says "no test yet" is not covered today.
      - The equalizer applied the data symbol's Bussgang ratio twice.
      - Medium
      - The pilot gain is measured against H scaled by the Bussgang ratio.
-     - ``top_eq_dr14``, ``top_eq_dr14_aco`` (data driven 25% harder than the training; listed as known issues until the clip unit gives its ratio)
+     - ``chest_dco``, ``chest_dco_seed2``, ``chest_aco``; at the top ``top_eq_dr14``, ``top_eq_dr14_aco`` (data driven 25% harder than the training; listed as known issues until the clip ratio is wired to the estimator)
    * - DR-17
-     - At +/-100 ppm the training symbols are placed at rate zero, so the drift inside each body leaks into the channel estimate identically in both symbols (second-review case R2-5). The top-level check measured -33 dB of equalized error at k = 257 to 400 against -39 dB from the drift-free model at 45 dB, and -29 to -27 dB from k = 1 in the ACO build.
+     - At +/-100 ppm the training symbols are placed at rate zero, so the drift inside each body leaks into the channel estimate identically in both symbols (second-review case R2-5). Before the correction the top-level check measured -33 dB of equalized error at k = 257 to 400 against -39 dB from the drift-free model at 45 dB.
      - High
-     - The second pass subtracts the leakage with a 48-tap kernel driven by the initial rate, leaving below -40 dB up to k = 400.
-     - ``top_eq_leak_plus100ppm``, ``top_eq_leak_minus100ppm``, ``top_eq_leak_aco_plus100ppm``, ``top_eq_leak_aco_minus100ppm`` (equalized error per block of 64 subcarriers against the drift-free model plus -40 dB; listed as known issues until the correction is in the RTL)
+     - The second pass subtracts the leakage with a 96-tap kernel driven by the initial rate, leaving below -40 dB up to k = 400. The equalized error then lies within 1.4 dB of the drift-free model in every block up to k = 400.
+     - ``top_eq_leak_plus100ppm``, ``top_eq_leak_minus100ppm``, ``top_eq_leak_aco_plus100ppm``, ``top_eq_leak_aco_minus100ppm`` (equalized error per block of 64 subcarriers against the model's receiver plus -40 dB; in the ACO build the model channel's own aliasing at +/-100 ppm hides the leakage)
    * - R2-1
      - COMMIT_PENDING never cleared when no frame followed a commit, and every shadow write was then refused.
      - High
@@ -114,5 +114,5 @@ says "no test yet" is not covered today.
    * - R2-5
      - At 100 ppm the drift inside each training body leaks about -21 dB at k = 511 into the channel estimate, identically in both symbols.
      - Medium
-     - Leakage subtraction in the second pass from the measured rate. Not built yet.
-     - no test yet (not built)
+     - Leakage subtraction in the second pass from the initial rate, with a 96-tap kernel on the averaged bins of every neighbour, odd and even, before smoothing.
+     - ``chest_dco``, ``chest_dco_seed2``, ``chest_aco``

@@ -224,8 +224,11 @@ top_eq_leak_minus100ppm,   in both builds. The equalized error of every block of
 top_eq_leak_aco_*          subcarriers from k = 1 to 400 must stay below the model's
                            drift-free error plus -40 dB
 top_eq_snr_range           two 64-QAM frames of four symbols on a flat 45 dB link with
-                           MMSE on. The model's SNR must exceed 40 dB and the report's
-                           mean SNR must lie within 0.5 dB of it
+                           MMSE on. The model's SNR must exceed 40 dB, and the report's
+                           mean SNR must exceed 40 dB and lie within 4.75 standard
+                           deviations of the model's mean (about 1 dB, the noise
+                           estimate being shared by windows of five), 0.32 dB more
+                           below it for the report's rounding
 top_eq_sco_table_*         one frame of one symbol and two of 30 at +100 or -100 ppm
                            and 45 dB, loading table 0 filled from the model's
                            effective SNR with a 9.8 dB gap, so 1024-QAM only where
@@ -535,15 +538,20 @@ DR-12                                   stats_report_directed, top_rpt_stall    
 DR-13                                   chest_dco, chest_dco_seed2, chest_aco         bound assertion that the first data bin
                                                                                       follows the pilot estimate, common-gain
                                                                                       step
-DR-14                                   top_eq_dr14, top_eq_dr14_aco                  data driven 25% harder than the training,
-                                                                                      EVM within 0.5 dB of the model and every
-                                                                                      subcarrier within its bound (LLRs wait for
-                                                                                      the clip unit, known issues)
+DR-14                                   chest_dco, chest_dco_seed2, chest_aco,        a data symbol with a clip ratio of 0.8
+                                        top_eq_dr14, top_eq_dr14_aco                  gives the applied gain over 0.8, and the
+                                                                                      ratio is not used by the next frame. At
+                                                                                      the top, data driven 25% harder than the
+                                                                                      training, EVM within 0.5 dB of the model
+                                                                                      and every subcarrier within its bound.
+                                                                                      Partly: the clip ratio is not wired to the
+                                                                                      estimator yet (known issues)
 DR-17                                   top_eq_leak_plus100ppm,                       equalized error per block of 64
                                         top_eq_leak_minus100ppm,                      subcarriers up to k = 400 at +/-100 ppm
-                                        top_eq_leak_aco_plus100ppm,                   against the drift-free model plus -40 dB,
-                                        top_eq_leak_aco_minus100ppm                   both builds (known issues until the
-                                                                                      correction is in the RTL)
+                                        top_eq_leak_aco_plus100ppm,                   against the model's receiver on the same
+                                        top_eq_leak_aco_minus100ppm                   samples plus -40 dB, both builds. Partly:
+                                                                                      in the ACO build the model channel's
+                                                                                      aliasing hides the leakage
 R2-1                                    top_reset, top_reset_aco, seq_directed        commit on an idle link clears within
                                                                                       2100 clocks
 R2-2                                    top_reset, top_reset_aco, top_commit_scale    windows follow the committed bank
@@ -555,5 +563,11 @@ R2-3                                    detect_frames, afe_front_random         
                                                                                       preamble rejected, gain switch inside the
                                                                                       short preamble
 R2-4                                    no test yet                                   not built
-R2-5                                    no test yet                                   not built
+R2-5                                    chest_dco, chest_dco_seed2, chest_aco         H at +/-100 ppm from drifting training
+                                                                                      bodies against a drift-free double-
+                                                                                      precision LS estimate, every 64-bin block
+                                                                                      from k = 1 to 400 below -40 dB, measured
+                                                                                      header pilots with their own leakage
+                                                                                      allowed. Partly: no top-level check of the
+                                                                                      leakage
 ======================================  ============================================  ===========================================

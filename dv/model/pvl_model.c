@@ -3126,8 +3126,8 @@ typedef struct {
     int64_t slope;
 } pilot_t;
 
-/* Leave the pilots above k = 384 out, where the Farrow error is largest */
-#define GAIN_PILOTS 12
+/* Leave pilots 14 and 15 out, where the Farrow error is largest */
+#define GAIN_PILOTS 14
 
 static pilot_t chain_pilots(const ival_t *y, const ival_t *h, int sp, int symbol_index,
                             const uint8_t *pilot_bits, int64_t rho)

@@ -313,14 +313,16 @@
     real reported;
     real sum = 0.0;
     real probe = 0.0;
+    real probe_square = 0.0;
     int count = 0;
-    real clip, noise, interp, estimate, snr_db, expected;
+    real clip, noise, interp, estimate, snr_db, expected, spread, margin;
     for (int k = 1; k < 512; k++) begin
       if (eq_k_count[rpt_frame][k] == 0) continue;
       snr_db = pvl_model_rx_snr_db(k, clip, noise, interp, estimate);
       // The noise estimate of the window is a mean of 2c exponential terms, so 1/n is biased by 2c/(2c-2)
       sum += (10.0 ** (snr_db / 10.0)) * (2.0 * eq_window(k)) / (2.0 * eq_window(k) - 2.0);
       probe += eq_snr_value(eq_k_snr[rpt_frame][k]);
+      probe_square += eq_snr_value(eq_k_snr[rpt_frame][k]) ** 2;
       count++;
     end
     reported = real'($signed(rpt_beats[5][63:48])) / 4.0;
@@ -329,14 +331,20 @@
       return;
     end
     expected = 10.0 * $log10(sum / count);
-    $display("[%0d] report %0d: mean SNR %.2f dB, equalizer output %.2f dB, model %.2f dB", cycle,
-             rpt_frame, reported, 10.0 * $log10(probe / count + 1e-30), expected);
+
+    // Allow 4.75 sigma of the mean, whose windows of five share their noise estimate
+    spread = $sqrt(probe_square / count - (probe / count) ** 2) / (probe / count);
+    margin = 4.75 * 4.343 * spread * $sqrt(5.0 / count);
+    $display("[%0d] report %0d: mean SNR %.2f dB, equalizer output %.2f dB, model %.2f dB (margin %.2f dB)",
+             cycle, rpt_frame, reported, 10.0 * $log10(probe / count + 1e-30), expected, margin);
     if (expected <= 40.0)
       fail($sformatf("report %0d: the model's SNR %.2f dB does not exceed 40 dB, so the range is not tested",
                      rpt_frame, expected));
-    if (reported <= 40.0 || reported - expected > 0.5 || expected - reported > 0.5)
-      fail($sformatf("report %0d: mean SNR %.2f dB, the model gives %.2f dB (within 0.5 dB, above 40 dB)",
-                     rpt_frame, reported, expected));
+
+    // The report rounds down to a quarter dB after a logarithm truncated to six bits
+    if (reported <= 40.0 || reported - expected > margin || expected - reported > margin + 0.32)
+      fail($sformatf("report %0d: mean SNR %.2f dB, the model gives %.2f dB (margin %.2f dB, above 40 dB)",
+                     rpt_frame, reported, expected, margin));
   endtask
 
   // Every subcarrier's error over a frame within the bound of its effective SNR

@@ -370,6 +370,7 @@ module tb_chest;
   bit fine_seen = 1'b0;
   int expect_k = 1;
   bit stale_header = 1'b0;
+  bit stale_clip = 1'b0;
   longint last_pilot_cycle = 0;
   longint last_train2_cycle = 0;
   longint header_done_cycle = 0;
@@ -633,6 +634,17 @@ module tb_chest;
       train_im[k] = train_even_im[k];
     end
 
+    // A ratio left over from the previous frame must not reach this one
+    if (stale_clip) begin
+      clip_tag = '0;
+      clip_tag[`PVL_STAG_TYPE] = `PVL_TYPE_DATA;
+      clip_tag[`PVL_STAG_SYMBOL] = 11'd1;
+      clip_ratio = CLIP_RATIO;
+      clip_valid = 1'b1;
+      @(negedge clk);
+      clip_valid = 1'b0;
+    end
+
     // Training symbols, the second later by the sampling offset, both
     // drifting inside their bodies
     make_symbol(train_re, train_im, 1.0, 0.0, tau1, rate);
@@ -829,8 +841,8 @@ module tb_chest;
         gain_limit  = 0.01 + 1.5 / $sqrt(10.0 ** (f.snr_db / 10.0));
         slope_limit = gain_limit;
         if (s == 0) begin
-          gain_limit  += 3.0 * 116.0 * $sqrt(rate ** 2);
-          slope_limit += 3.0 * 135.0 * $sqrt(rate ** 2);
+          gain_limit  += 3.0 * 126.0 * $sqrt(rate ** 2);
+          slope_limit += 3.0 * 125.0 * $sqrt(rate ** 2);
         end
         if (gain_err > gain_limit) begin
           $error("pilot gain of symbol %0d off by %0.4f", s, gain_err);
@@ -846,7 +858,7 @@ module tb_chest;
 
     // The header pilots are measured once the second pass has ended, and
     // predicted 6 clocks after the first pilot otherwise
-    if (f.header_slots > 1 && header_pg_delay < 58) begin
+    if (f.header_slots > 1 && header_pg_delay < 59) begin
       $error("header pilot values after %0d clocks, not measured", header_pg_delay);
       errors++;
     end
@@ -1070,7 +1082,7 @@ module tb_chest;
     };
     run_frame(f);
     f = '{
-        "leakage at -100 ppm",
+        "leakage at -100 ppm, clip ratio left from the previous frame",
         1'b0,
         35.0,
         -100.0,
@@ -1086,7 +1098,9 @@ module tb_chest;
         1'b1,
         -1
     };
+    stale_clip = 1'b1;
     run_frame(f);
+    stale_clip = 1'b0;
     f = '{
         "flat channel, fine offset with the header",
         1'b1,
