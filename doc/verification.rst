@@ -453,10 +453,11 @@ Target: EVM                             top_evm_clip, top_eq_evm_clip_s17,      
                                         top_eq_evm_clip_s20, top_eq_evm_clip_s25,     of the clipping-aware model at 30 dB with
                                         top_eq_evm_clip_aco_s40,                      clipping at both rails (DCO) or the upper
                                         top_eq_evm_clip_aco_s45                       rail (ACO), and each report within 0.5 dB
-                                                                                      of it. Measured 0.30 dB (DCO) and 0.43 dB
-                                                                                      (ACO) at worst, reports within 0.36 dB.
-                                                                                      Partly: the clip unit's ratio and SNR are
-                                                                                      not built yet (known issues)
+                                                                                      of it. Measured 0.49 dB (DCO) and 0.54 dB
+                                                                                      (ACO, one frame) at worst, reports within
+                                                                                      0.39 dB.
+                                                                                      Partly: the clip ratio is not wired to the
+                                                                                      estimator yet (known issues)
 Invariant: no sample lost or            resampler_frames, resampler_gaps              every output sample against the reference,
 duplicated through the resampler                                                      with bound count assertions
 Invariant: no swap inside a frame       afe_front_random, lut_random, demapper_dco,   commits at random clocks and bank swaps

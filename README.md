@@ -87,7 +87,7 @@ requirements' own figures.
 | `L_FIX`, last raw sample of a data symbol to its last LLR beat | fixed, the same for every loading, build and SCO | 4096 clocks for MOD 0 to 10 in both builds and with SCO on | `make test` (`top_lfix`, `top_lfix_aco`, `top_lfix_sco`) |
 | Residual timing error at +/-100 ppm over 2,000 symbols | under 1/32 sample RMS | 0.0085 and 0.0089 sample RMS | `make test` (`top_sco_sweep_plus100ppm`, `top_sco_sweep_minus100ppm`) |
 | Frame-start timestamp at 15 dB, 100 frames a channel | within 1/64 sample in 99% of frames | 99% flat, 98% flicker, 83% at +/-100 ppm, 0% on the fs/8 LED channel (missed) | `make test` (`top_timestamp_*`) |
-| Equalized EVM against the double-precision model at 30 dB | within 0.5 dB with clipping at both rails | 0.11 dB, zero-forcing on both sides; the clipping-aware case is not measured | `make test` (`top_evm_clip`) |
+| Equalized EVM against the double-precision model at 30 dB | within 0.5 dB with clipping at both rails | 0.30 to 0.49 dB (DCO, drive sigma 0.17 to 0.25) and 0.37 to 0.54 dB (ACO, sigma 0.40 to 0.45) at the equalizer output against the clipping-aware model, reports within 0.39 dB; one ACO frame misses while the clip ratio is applied twice | `make test` (`top_eq_evm_clip_*`)
 | LLRs against the reference model's fixed-point path | bit-exact | every LLR of the frame tests with the sampling-clock offset off | `make test` (`top_clean_mod2`, `top_mod_sweep`, `top_table`, `top_qam1024`) |
 | Synthesis, DCO build | 533.33 MHz | 278,295 cells, 67,042 um2 with macros, +13 ps slack by the layout estimate at the slow corner | `make synth` |
 | Synthesis, ACO build | 533.33 MHz | 277,633 cells, 67,033 um2 with macros, +22 ps slack by the layout estimate | `make synth` |
