@@ -142,14 +142,14 @@
     pvl_model_set_data_gain(eq_data_gain);
     if (eq_gap_db > 0.0) begin
       bits = pvl_model_loading_from_snr(0, eq_gap_db, 10);
-      $display("loading table 0 from the effective SNR with a %.1f dB gap: %0d bits a symbol",
+      $display("loading table 0 from the effective SNR with a %.1f dB gap: %0d bits a symbol (bits in hex, . for none)",
                eq_gap_db, bits);
       for (int k = 1; k < 512; k += 64) begin
         string line = "";
         for (int j = k; j < k + 64 && j < 512; j++)
-          line = {line, $sformatf("%0d", pvl_model_get_table_entry(0, j) == 10 ? 0 :
-                                        pvl_model_get_table_entry(0, j))};
-        $display("  k %3d: %s (0 stands for 10 bits)", k, line);
+          line = {line, pvl_model_get_table_entry(0, j) == 0 ? "." :
+                        $sformatf("%1h", 4'(pvl_model_get_table_entry(0, j)))};
+        $display("  k %3d: %s", k, line);
       end
     end
     if (eq_drive > 0.0 || eq_data_gain != 1.0)
