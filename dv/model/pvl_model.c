@@ -3196,14 +3196,16 @@ static void chain_equalize(int k, ival_t y, ival_t h, int64_t noise, pilot_t pg,
     eq->re = 0;
     eq->im = 0;
     *snr = 0;
-    ival_t gain = {sat(rnd_shift(pg.gain.re * rho, 14), 16), sat(rnd_shift(pg.gain.im * rho, 14), 16)};
     int64_t theta = rnd_shift(-(int64_t)k * pg.slope, 8);
     int64_t sn, cs;
     fx_sincos(theta, &sn, &cs);
-    ival_t w = {sat(rnd_shift(gain.re * cs - gain.im * sn, 14), 16),
-                sat(rnd_shift(gain.re * sn + gain.im * cs, 14), 16)};
-    ival_t prod = cmul(h, w);
-    ival_t heff = {sat(rnd_shift(prod.re, 14), 16), sat(rnd_shift(prod.im, 14), 16)};
+    ival_t w = {sat(rnd_shift(pg.gain.re * cs - pg.gain.im * sn, 14), 16),
+                sat(rnd_shift(pg.gain.re * sn + pg.gain.im * cs, 14), 16)};
+
+    /* Scale the rotated gain by the clip ratio with 22 fraction bits */
+    ival_t wx = {sat((w.re * rho) >> 6, 24), sat((w.im * rho) >> 6, 24)};
+    ival_t prod = cmul(h, wx);
+    ival_t heff = {sat(rnd_shift(prod.re, 22), 16), sat(rnd_shift(prod.im, 22), 16)};
     if (heff.re == 0 && heff.im == 0)
         return;
     int q = 15 - bit_length(ones(heff.re) | ones(heff.im));
@@ -4132,8 +4134,32 @@ static int64_t eq_isqrt(int64_t x)
     return r;
 }
 
-/* Attenuation (2^-23) and clipping noise (2^-32 of sigma^2) for a window variance */
-static void eq_clip_eval(int64_t window_var, int64_t *attenuation, int64_t *clip_noise)
+/* Attenuation (2^-23) and clipping noise (2^-32 of sigma^2) at rail distances in Q3.12 sigma */
+static void eq_clip_tables(int64_t up, int64_t low, int64_t *attenuation, int64_t *clip_noise)
+{
+    int64_t qu = eq_table_at(0, up), m1u = eq_table_at(1, up), m2u = eq_table_at(2, up);
+    int64_t ql = eq_table_at(0, low), m1l = eq_table_at(1, low), m2l = eq_table_at(2, low);
+    const int64_t top = ((int64_t)1 << 32) - 1;
+    int64_t kc;
+    if (model.aco) {
+        *attenuation = rnd_shift(((int64_t)1 << 31) - qu, 9);
+        int64_t s = qu >> 16;
+        kc = (m2u >> 1) - s * s;
+    } else {
+        *attenuation = rnd_shift(((int64_t)1 << 32) - qu - ql, 9);
+        int64_t s = (qu + ql) >> 16;
+        int64_t m = llabs(m1u - m1l) >> 16;
+        kc = m2u + m2l - s * s - m * m;
+    }
+    *clip_noise = kc < 0 ? 0 : kc > top ? top : kc;
+}
+
+/*
+ * Attenuation and clipping noise for a window variance. A DCO data symbol
+ * refers its clipped variance back to sigma once.
+ */
+static void eq_clip_eval(int64_t window_var, int refer, int64_t *attenuation,
+                         int64_t *clip_noise)
 {
     int64_t vd = window_var - eqf.noise;
     if (vd < 0)
@@ -4164,21 +4190,15 @@ static void eq_clip_eval(int64_t window_var, int64_t *attenuation, int64_t *clip
         up = up > 32767 ? 32767 : up;
         low = low > 32767 ? 32767 : low;
     }
-    int64_t qu = eq_table_at(0, up), m1u = eq_table_at(1, up), m2u = eq_table_at(2, up);
-    int64_t ql = eq_table_at(0, low), m1l = eq_table_at(1, low), m2l = eq_table_at(2, low);
-    const int64_t top = ((int64_t)1 << 32) - 1;
-    int64_t kc;
-    if (model.aco) {
-        *attenuation = rnd_shift(((int64_t)1 << 31) - qu, 9);
-        int64_t s = qu >> 16;
-        kc = (m2u >> 1) - s * s;
-    } else {
-        *attenuation = rnd_shift(((int64_t)1 << 32) - qu - ql, 9);
-        int64_t s = (qu + ql) >> 16;
-        int64_t m = llabs(m1u - m1l) >> 16;
-        kc = m2u + m2l - s * s - m * m;
-    }
-    *clip_noise = kc < 0 ? 0 : kc > top ? top : kc;
+    eq_clip_tables(up, low, attenuation, clip_noise);
+    if (!vt || !refer || model.aco)
+        return;
+    int64_t a = *attenuation >> 7;
+    int64_t r = a * a + *clip_noise;
+    if (r > ((int64_t)1 << 32) - 1)
+        r = ((int64_t)1 << 32) - 1;
+    int64_t scale = 32768 + (r >> 17);
+    eq_clip_tables((up * scale) >> 16, (low * scale) >> 16, attenuation, clip_noise);
 }
 
 static void eq_clip_frame(const ival_t *h, const int64_t *noise, int64_t train1_var,
@@ -4218,7 +4238,7 @@ static void eq_clip_frame(const ival_t *h, const int64_t *noise, int64_t train1_
 
     /* Take the training's attenuation from the mean of its two window variances */
     int64_t kc;
-    eq_clip_eval(rnd_shift(train1_var + train2_var, 1), &eqf.train_alpha, &kc);
+    eq_clip_eval(rnd_shift(train1_var + train2_var, 1), 0, &eqf.train_alpha, &kc);
     if (eqf.train_alpha)
         fx_recip(eqf.train_alpha, &eqf.train_shift, &eqf.train_recip);
 }
@@ -4230,7 +4250,7 @@ static void eq_clip_symbol(int64_t window_var, int64_t *rho, int64_t *kq)
     if (!eqf.mmse || !eqf.frame_valid || !eqf.train_alpha)
         return;
     int64_t attenuation, kc;
-    eq_clip_eval(window_var, &attenuation, &kc);
+    eq_clip_eval(window_var, 1, &attenuation, &kc);
     *rho = usat(rnd_any((attenuation >> 7) * eqf.train_recip, eqf.train_shift - 6), 16);
     if (!attenuation) {
         *kq = ((int64_t)1 << 36) - 1;
