@@ -22,7 +22,8 @@ These work today and are covered by the tests named in `doc/verification.rst`.
   `GAIN_DELAY` samples after the gain strobe, AGC with gain changes only in
   gaps, guard background and per-symbol background tracking, fine gain.
 - Two-bank piecewise-linear LED post-distortion LUT loaded over APB, with
-  bypass as the reset default.
+  bypass as the reset default, and window reads that wait while the datapath
+  reads the addressed bank.
 - Delayed-autocorrelation trigger with hysteresis, training cross-correlation,
   first-pair acceptance, timebase capture of the integer frame boundary.
 - Resampler with CP removal, slips and inserts inside the CP, and an 8-tap
@@ -33,7 +34,9 @@ These work today and are covered by the tests named in `doc/verification.rst`.
   clocks).
 - Least-squares channel estimate with the second pass that aligns the two
   training symbols, edge-aware smoothing, noise estimate, pilot common gain
-  and slope, fine offset in 1/64 sample.
+  and slope, fine offset in 1/64 sample from a joint fit of delay and rate
+  over the training symbols, the header and the loop's end-of-frame rate,
+  with link phase calibration.
 - Equalizer with the effective SNR per subcarrier as a 16-bit float (-18 to
   72 dB). With `MMSE_EN` the clip unit adds the Bussgang clip ratio of each
   data symbol and its clipping noise, from the clip levels, the bias and the
@@ -43,10 +46,13 @@ These work today and are covered by the tests named in `doc/verification.rst`.
   loading tables in two banks.
 - LLR stream with header beat, symbol markers, a 640-beat buffer, the last beat
   of every symbol released at a fixed latency, and a clean drop on overflow.
-- Header decoding with soft combining and CRC, frame records for two frames in
-  flight, back-to-back frames, report stream with per-subcarrier SNR and EVM.
-- APB4 register file with shadow registers committed at a gap sample and
-  carried as an epoch tag, so no configuration swap lands inside a frame.
+- Header descrambling, soft combining and CRC, a header deadline at B + 9216
+  that ends a frame whose header never comes, frame records for two frames in
+  flight with a count of dropped candidates, back-to-back frames, report
+  stream with per-subcarrier SNR and EVM.
+- APB4 register file with shadow registers, the TIA gain table and the link
+  calibration table committed at a gap sample and carried as an epoch tag, so
+  no configuration swap lands inside a frame.
 
 ## Documents
 
@@ -85,8 +91,8 @@ requirements' own figures.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | `L_FIX`, last raw sample of a data symbol to its last LLR beat | fixed, the same for every loading, build and SCO | 4096 clocks for MOD 0 to 10 in both builds and with SCO on | `make test` (`top_lfix`, `top_lfix_aco`, `top_lfix_sco`) |
-| Residual timing error at +/-100 ppm over 2,000 symbols | under 1/32 sample RMS | 0.0085 and 0.0089 sample RMS | `make test` (`top_sco_sweep_plus100ppm`, `top_sco_sweep_minus100ppm`) |
-| Frame-start timestamp at 15 dB, 100 frames a channel | within 1/64 sample in 99% of frames | 99% flat, 98% flicker, 83% at +/-100 ppm, 0% on the fs/8 LED channel (missed) | `make test` (`top_timestamp_*`) |
+| Residual timing error at +/-100 ppm over 2,000 symbols | under 1/32 sample RMS | 0.0085 and 0.0089 sample RMS, 0.0087 to 0.0098 with flicker or an ambient step | `make test` (`top_sco_sweep_*`) |
+| Frame-start timestamp at 15 dB, 504 frames over six channels | within 1/64 sample in 99% of 500 frames | 55.2% in the DCO build, 47.1% of the frames received in the ACO build (missed: no calibration window yet, and the joint fit is too noisy on short frames) | `make test` (`top_time_target`, `top_time_target_aco`) |
 | Equalized EVM against the double-precision model at 30 dB | within 0.5 dB with clipping at both rails | 0.30 to 0.49 dB (DCO, drive sigma 0.17 to 0.25) and 0.37 to 0.54 dB (ACO, sigma 0.40 to 0.45) at the equalizer output against the clipping-aware model, reports within 0.39 dB; one ACO frame misses while the clip ratio is applied twice | `make test` (`top_eq_evm_clip_*`)
 | LLRs against the reference model's fixed-point path | bit-exact | every LLR of the frame tests with the sampling-clock offset off | `make test` (`top_clean_mod2`, `top_mod_sweep`, `top_table`, `top_qam1024`) |
 | Synthesis, DCO build | 533.33 MHz | 278,295 cells, 67,042 um2 with macros, +13 ps slack by the layout estimate at the slow corner | `make synth` |
@@ -105,8 +111,7 @@ been proved equal to the RTL.
 Every known issue stands in `dv/known_issues.list`, one line and a reason
 each. In short: the frame-start target is missed on the dispersive LED
 channel and at +/-100 ppm, the clip ratio is not yet wired from the
-equalizer to the channel estimator (so `MMSE_EN` stays clear), the channel phase
-calibration is not built, the
+equalizer to the channel estimator (so `MMSE_EN` stays clear), the
 register-file macro tiles do not route clean in the FFT's layout, and
 coverage, formal proofs, equivalence checks and the full layout have not been
 run. The test runner reports the listed failing tests as `KNOWN` and does
