@@ -4276,12 +4276,25 @@ static void eq_clip_eval(int64_t window_var, int refer, int64_t *attenuation,
         low = low > 32767 ? 32767 : low;
     }
     eq_clip_tables(up, low, attenuation, clip_noise);
-    if (!vt || !refer || model.aco)
+    if (!vt || !refer)
         return;
-    int64_t a = *attenuation >> 7;
-    int64_t r = a * a + *clip_noise;
-    if (r > ((int64_t)1 << 32) - 1)
-        r = ((int64_t)1 << 32) - 1;
+
+    /* Take the clipped variance over sigma^2, relative to the zero clip's own in ACO */
+    const int64_t top = ((int64_t)1 << 32) - 1;
+    int64_t r;
+    if (model.aco) {
+        int64_t m1u = eq_table_at(1, up);
+        int64_t m2u = eq_table_at(2, up);
+        int64_t gap = (eq_table(1, 0) - m1u) >> 16;
+        int64_t x = ((int64_t)1 << 31) - m2u - ((up * (m1u >> 16)) << 5) - gap * gap;
+        x = x < 0 ? 0 : x > top ? top : x;
+        r = ((x >> 4) * 751) >> 4;
+    } else {
+        int64_t a = *attenuation >> 7;
+        r = a * a + *clip_noise;
+    }
+    if (r > top)
+        r = top;
     int64_t scale = 32768 + (r >> 17);
     eq_clip_tables((up * scale) >> 16, (low * scale) >> 16, attenuation, clip_noise);
 }
