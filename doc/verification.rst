@@ -426,7 +426,7 @@ The checks are:
   mean of ``1 / eq_snr`` must match the model within 0.5 dB. With MMSE on
   the model expects about +0.3 dB (the pilot gain's share and the training
   clipping), and with zero forcing the clipping noise above the noise
-  estimate, 3 to 10 dB at the levels used. This is where the MMSE receiver
+  estimate, 2 to 11 dB at the levels used. This is where the MMSE receiver
   beats zero forcing: its LLR weights follow the clipping noise, while zero
   forcing makes them overconfident by that margin. The equalized point is
   the same in both modes.
