@@ -85,7 +85,12 @@ says "no test yet" is not covered today.
      - The equalizer applied the data symbol's Bussgang ratio twice.
      - Medium
      - The pilot gain is measured against H scaled by the Bussgang ratio.
-     - ``chest_dco``, ``chest_dco_seed2``, ``chest_aco`` (the ratio is tied to 1.0 at the top until the clip unit is wired)
+     - ``chest_dco``, ``chest_dco_seed2``, ``chest_aco``; at the top ``top_eq_dr14``, ``top_eq_dr14_aco`` (data driven 25% harder than the training; listed as known issues until the clip ratio is wired to the estimator)
+   * - DR-17
+     - At +/-100 ppm the training symbols are placed at rate zero, so the drift inside each body leaks into the channel estimate identically in both symbols (second-review case R2-5). Before the correction the top-level check measured -33 dB of equalized error at k = 257 to 400 against -39 dB from the drift-free model at 45 dB.
+     - High
+     - The second pass subtracts the leakage with a 96-tap kernel driven by the initial rate, leaving below -40 dB up to k = 400. The equalized error then lies within 1.4 dB of the drift-free model in every block up to k = 400.
+     - ``top_eq_leak_plus100ppm``, ``top_eq_leak_minus100ppm``, ``top_eq_leak_aco_plus100ppm``, ``top_eq_leak_aco_minus100ppm`` (equalized error per block of 64 subcarriers against the model's receiver plus -40 dB; in the ACO build the model channel's own aliasing at +/-100 ppm hides the leakage)
    * - R2-1
      - COMMIT_PENDING never cleared when no frame followed a commit, and every shadow write was then refused.
      - High

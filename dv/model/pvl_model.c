@@ -85,8 +85,9 @@ static const struct {
     {"Datapath: SCO loop", 0, "not modelled bit for bit"},
     {"Datapath: DC-bias removal", 2, "centering and mean"},
     {"Datapath: FFT", 2, "pipeline, reorder and split"},
-    {"Datapath: channel estimation", 1, "rate and bulk zero (SCO_EN 0)"},
-    {"Datapath: equalizer", 2, "zero-forcing release"},
+    {"Datapath: channel estimation", 1, "rate and bulk zero (SCO_EN 0), with the drift-leakage "
+                                         "correction, measured header pilots and the clip ratio"},
+    {"Datapath: equalizer", 2, "clip unit, MMSE SNR and SNR float"},
     {"Datapath: soft demapper", 2, "LLRs, header LLRs, error energy"},
     {"Datapath: frame sequencer", 1, "header descrambling, decision and checks only"},
     {"Datapath: statistics and report", 1, "report fields, per-subcarrier SNR and EVM, means; "
@@ -148,6 +149,10 @@ typedef struct {
     /* double-precision receiver results */
     int rx_done;
     double evm_db;
+    double evm_zf_db;
+    double evm_mmse_db;
+    double k_error[NHALF];
+    int k_count[NHALF];
     double ber;
     int64_t bit_errors;
     int64_t bit_count;
@@ -237,6 +242,18 @@ static struct {
 } model;
 
 static int initialized;
+
+static void eq_model_reset(void);
+static void eq_set_register(int addr, int value);
+static void eq_frame_epoch(int64_t boundary);
+static int64_t eq_snr_float(int k, int64_t noise, int64_t r, int sh, int q, int64_t kq);
+static void eq_weight(int64_t snr, int64_t scale, int64_t gm, int ge, int64_t *weight, int *shift);
+static int64_t eq_snr_field(int64_t snr);
+static int64_t eq_snr_fixed(int64_t snr);
+static double eq_drive_sigma(double sigma);
+static double eq_data_gain(void);
+static double eq_snr_terms(int k, double *clip, double *noise, double *interp,
+                           double *estimate);
 
 static int chain_ready_index(int frame);
 
@@ -661,6 +678,7 @@ void pvl_model_reset(void)
         model.frames[i].gain = UNITY_GAIN_CODE;
     }
     default_tables();
+    eq_model_reset();
 }
 
 static void ensure_init(void)
@@ -784,7 +802,7 @@ int pvl_model_get_table_entry(int table, int k)
 /* Transmitter */
 static double drive_sigma(void)
 {
-    return model.aco ? model.channel.aco_sigma : model.channel.drive_sigma;
+    return eq_drive_sigma(model.aco ? model.channel.aco_sigma : model.channel.drive_sigma);
 }
 
 static void spectrum_to_body(const cplx *spec, double scale, double *body)
@@ -910,7 +928,7 @@ static int build_frame(int index, uint64_t *rng)
                 }
             }
         }
-        f->scale[3 + n] = scale;
+        f->scale[3 + n] = scale * eq_data_gain();
     }
 
     /* Fill a decoy of random even subcarriers, which repeats every 512 samples */
@@ -1871,9 +1889,17 @@ int pvl_model_rx_frame(int frame)
     uint64_t farrow_rng[4];
     rng_seed(farrow_rng, model.seed * 0xD1B54A32D192ED03ULL + (uint64_t)frame);
 
-    /* Equalize and demap the data symbols */
+    /* Equalize and demap the data symbols, by zero forcing and by MMSE */
     double error = 0;
+    double error_mmse = 0;
     double energy = 0;
+    double clip_term[NHALF], interp_term[NHALF], estimate_term[NHALF];
+    for (int k = 0; k < NHALF; k++) {
+        double noise_term;
+        eq_snr_terms(k, &clip_term[k], &noise_term, &interp_term[k], &estimate_term[k]);
+        f->k_error[k] = 0;
+        f->k_count[k] = 0;
+    }
     int64_t errors = 0;
     int64_t total = 0;
     for (int n = 0; n < f->nsym; n++) {
@@ -1900,6 +1926,14 @@ int pvl_model_rx_frame(int frame)
             cplx e = z - x[k];
             error += creal(e * conj(e));
             energy += creal(x[k] * conj(x[k]));
+
+            /* Shrink by the effective SNR, with the measured noise and the modelled terms */
+            double inverse_snr = f->noise[k] / (h2 > 0 ? h2 : 1e-30) + clip_term[k] +
+                                 interp_term[k] + estimate_term[k];
+            cplx em = z / (1.0 + inverse_snr) - x[k];
+            error_mmse += creal(em * conj(em));
+            f->k_error[k] += creal(e * conj(e));
+            f->k_count[k]++;
             double sigma2 = f->noise[k] / (h2 > 0 ? h2 : 1e-30);
             double norm = sqrt(qam_energy(b));
             int bi = (b + 1) / 2;
@@ -1921,6 +1955,8 @@ int pvl_model_rx_frame(int frame)
         }
     }
     f->evm_db = energy > 0 ? 10.0 * log10(error / energy) : 0.0;
+    f->evm_zf_db = f->evm_db;
+    f->evm_mmse_db = energy > 0 ? 10.0 * log10(error_mmse / energy) : 0.0;
     f->bit_errors = errors;
     f->bit_count = total;
     f->ber = total ? (double)errors / (double)total : 0.0;
@@ -2163,6 +2199,7 @@ void pvl_model_set_register(int addr, int value)
         model.backoff = value & 0x3F;
         break;
     case 0x008:
+        eq_set_register(addr, value);
         if ((value & 4) && model.tia_from < 0)
             model.tia_from = model.next;
         if ((value & 4) && model.ncommits < MAX_COMMITS) {
@@ -2193,8 +2230,10 @@ void pvl_model_set_register(int addr, int value)
         break;
     case 0x144:
         model.sco_en = (value >> 1) & 1;
+        eq_set_register(addr, value);
         break;
     default:
+        eq_set_register(addr, value);
         break;
     }
 }
@@ -2914,17 +2953,9 @@ static int demap_group(int b, int64_t x_re, int64_t x_im, int64_t snr, int8_t *l
 {
     int mi = (b + 1) / 2;
     int mq = b / 2;
-    int64_t product = snr * model.llr_scale;
-    int z = 0;
-    int64_t pm = 0;
-    if (product) {
-        z = 32 - bit_length((uint64_t)product);
-        pm = ((product << z) & 0xFFFFFFFFLL) >> 16;
-    }
-    int64_t weight = (pm * demap_constants[b].gm) >> 16;
-    int h = z + demap_constants[b].ge - 19;
-    if (h > 38)
-        h = 38;
+    int64_t weight;
+    int h;
+    eq_weight(snr, model.llr_scale, demap_constants[b].gm, demap_constants[b].ge, &weight, &h);
     int64_t level_i = 0;
     int64_t level_q = 0;
     demap_axis(b, mi, x_re, weight, h, llr, &level_i);
@@ -3105,18 +3136,24 @@ static int64_t lut_sample(int64_t n)
     return sat(value + rnd_shift(slope * (u & 63), 6), 16);
 }
 
-static int chain_symbol(int64_t start, int64_t bias, int64_t *mean, ival_t *bins)
+static int chain_symbol(int64_t start, int64_t bias, int64_t *mean, int64_t *variance,
+                        ival_t *bins)
 {
     int x[NFFT];
     int re[NHALF];
     int im[NHALF];
     int64_t sum = 0;
+    int64_t square = 0;
     for (int j = 0; j < NFFT; j++) {
         int64_t sample = model.lut_en ? lut_sample(start + j) : fx.afe[start + j];
         sum += sample;
+        square += sample * sample;
         x[j] = (int)sat(sample - bias, 16);
     }
     *mean = rnd_shift(sum, 10);
+    *variance = rnd_shift(square, 10) - *mean * *mean;
+    if (*variance < 0)
+        *variance = 0;
     pvl_model_fft_fixed(x, re, im);
     for (int k = 0; k < NHALF; k++) {
         bins[k].re = re[k];
@@ -3130,8 +3167,11 @@ typedef struct {
     int64_t slope;
 } pilot_t;
 
+/* Leave pilots 14 and 15 out, where the Farrow error is largest */
+#define GAIN_PILOTS 14
+
 static pilot_t chain_pilots(const ival_t *y, const ival_t *h, int sp, int symbol_index,
-                            const uint8_t *pilot_bits)
+                            const uint8_t *pilot_bits, int64_t rho)
 {
     ival_t zn[NUM_PILOTS];
     int64_t energy = 0;
@@ -3145,12 +3185,13 @@ static pilot_t chain_pilots(const ival_t *y, const ival_t *h, int sp, int symbol
         ival_t z = cmul(yp, cconj(h[k]));
         zn[m].re = sat(z.re >> sp, 16);
         zn[m].im = sat(z.im >> sp, 16);
-        energy += h[k].re * h[k].re + h[k].im * h[k].im;
+        if (m < GAIN_PILOTS)
+            energy += h[k].re * h[k].re + h[k].im * h[k].im;
     }
 
     /* Take the slope from pilots 256 subcarriers apart */
     ival_t acc = {0, 0};
-    for (int m = 8; m < NUM_PILOTS; m++) {
+    for (int m = 8; m < GAIN_PILOTS; m++) {
         ival_t term = cmul(zn[m], cconj(zn[m - 8]));
         acc.re += term.re;
         acc.im += term.im;
@@ -3159,29 +3200,39 @@ static pilot_t chain_pilots(const ival_t *y, const ival_t *h, int sp, int symbol
     pilot_t out;
     out.slope = sat(-ap, 16);
     ival_t gs = {0, 0};
-    for (int m = 0; m < NUM_PILOTS; m++) {
+    for (int m = 0; m < GAIN_PILOTS; m++) {
         ival_t r = fx_rot(zn[m], rnd_shift(-(17 + 32 * m) * ap, 8));
         gs.re += r.re;
         gs.im += r.im;
     }
-    if (energy == 0) {
-        out.gain.re = 0;
-        out.gain.im = 0;
+    out.gain.re = 0;
+    out.gain.im = 0;
+    if (energy == 0)
         return out;
-    }
+
+    /* Measure the gain against rho H */
     int t = bit_length((uint64_t)energy) - 24;
     if (t < 0)
         t = 0;
+    int64_t q = rnd_shift((energy >> t) * rho, 14);
+    if (q == 0)
+        return out;
+    int u = bit_length((uint64_t)q) - 24;
+    if (u < 0)
+        u = 0;
     int sh;
     int64_t r;
-    fx_recip(energy >> t, &sh, &r);
-    out.gain.re = sat(rnd_any(gs.re * r, sh + t + 1 - sp), 16);
-    out.gain.im = sat(rnd_any(gs.im * r, sh + t + 1 - sp), 16);
+    fx_recip(q >> u, &sh, &r);
+    int v = sh + u + t + 1 - sp;
+    if (v < 1)
+        v = 1;
+    out.gain.re = sat(rnd_shift(gs.re * r, v), 16);
+    out.gain.im = sat(rnd_shift(gs.im * r, v), 16);
     return out;
 }
 
-static void chain_equalize(int k, ival_t y, ival_t h, int64_t noise, pilot_t pg, ival_t *eq,
-                           int64_t *snr)
+static void chain_equalize(int k, ival_t y, ival_t h, int64_t noise, pilot_t pg, int64_t rho,
+                           int64_t kq, ival_t *eq, int64_t *snr)
 {
     eq->re = 0;
     eq->im = 0;
@@ -3191,8 +3242,11 @@ static void chain_equalize(int k, ival_t y, ival_t h, int64_t noise, pilot_t pg,
     fx_sincos(theta, &sn, &cs);
     ival_t w = {sat(rnd_shift(pg.gain.re * cs - pg.gain.im * sn, 14), 16),
                 sat(rnd_shift(pg.gain.re * sn + pg.gain.im * cs, 14), 16)};
-    ival_t prod = cmul(h, w);
-    ival_t heff = {sat(rnd_shift(prod.re, 14), 16), sat(rnd_shift(prod.im, 14), 16)};
+
+    /* Scale the rotated gain by the clip ratio with 22 fraction bits */
+    ival_t wx = {sat((w.re * rho) >> 6, 24), sat((w.im * rho) >> 6, 24)};
+    ival_t prod = cmul(h, wx);
+    ival_t heff = {sat(rnd_shift(prod.re, 22), 16), sat(rnd_shift(prod.im, 22), 16)};
     if (heff.re == 0 && heff.im == 0)
         return;
     int q = 15 - bit_length(ones(heff.re) | ones(heff.im));
@@ -3209,16 +3263,7 @@ static void chain_equalize(int k, ival_t y, ival_t h, int64_t noise, pilot_t pg,
     ival_t full = cmul(y, inverse);
     eq->re = sat(rnd_any(full.re, sh - 5 - q), 16);
     eq->im = sat(rnd_any(full.im, sh - 5 - q), 16);
-    if (noise == 0) {
-        *snr = 65535;
-        return;
-    }
-    int shn;
-    int64_t rn;
-    fx_recip(noise, &shn, &rn);
-    int64_t t = (pn >> 8) * rn;
-    int e = 2 * q + shn - 2;
-    *snr = e < 0 ? 65535 : usat(rnd_any(t, e), 16);
+    *snr = eq_snr_float(k, noise, r, sh, q, kq);
 }
 
 static int chain_ready(frame_t *f);
@@ -3248,14 +3293,14 @@ static void report_fields(frame_t *f, int nsym, const int64_t *error_sum, const 
     for (int k = 0; k < NHALF; k++) {
         if (!touched[k] || (model.aco && !(k & 1)))
             continue;
-        int64_t snr_field = snr[k] ? quarter_db(log_q8((uint64_t)snr[k]) - 1536) : 0;
+        int64_t snr_field = eq_snr_field(snr[k]);
         int64_t evm_field = error_sum[k]
                                 ? quarter_db(log_q8((uint64_t)nsym) - log_q8((uint64_t)error_sum[k]) + 3072)
                                 : 255;
         f->chain_report[6 + k / 4] |= (uint64_t)(snr_field | (evm_field << 8)) << (16 * (k % 4));
         count++;
         total_error += (uint64_t)error_sum[k];
-        total_snr += (uint64_t)snr[k];
+        total_snr += (uint64_t)eq_snr_fixed(snr[k]);
     }
     int64_t mean_evm = 0;
     int64_t mean_snr = 0;
@@ -3278,6 +3323,72 @@ int pvl_model_fixed_report_beat(int frame, int beat, int64_t *data)
     *data = (int64_t)f->chain_report[beat];
     return 0;
 }
+
+/* Channel-estimation second pass with the drift-leakage correction */
+#define LEAK_TAPS 96
+
+static int64_t leak_coeff(int t)
+{
+    return (int64_t)floor(4096.0 * (M_PI / NFFT) / tan(M_PI * t / NFFT) + 0.5);
+}
+
+static ival_t fx_rot17(ival_t v, int64_t phi)
+{
+    int64_t sn, cs;
+    fx_sincos(phi, &sn, &cs);
+    ival_t out;
+    out.re = sat(rnd_shift(v.re * cs - v.im * sn, 14), 17);
+    out.im = sat(rnd_shift(v.re * sn + v.im * cs, 14), 17);
+    return out;
+}
+
+static void chain_second_pass(const ival_t *y1, const ival_t *y2, const int *known, int64_t a1,
+                              int64_t d, int64_t rate, ival_t *hd, int64_t *nd, int64_t *phi1)
+{
+    ival_t a[NHALF];
+    ival_t diff[NHALF];
+    ival_t source[NHALF + LEAK_TAPS + 1];
+    memset(source, 0, sizeof(source));
+
+    /* Align TRAIN2 and form the leakage sources */
+    for (int k = 1; k < NHALF; k++) {
+        phi1[k] = rnd_shift(-k * a1, 5);
+        ival_t y2t = fx_rot(y2[k], rnd_shift(-k * d, 8));
+        a[k].re = y1[k].re + y2t.re;
+        a[k].im = y1[k].im + y2t.im;
+        diff[k].re = y1[k].re - y2t.re;
+        diff[k].im = y1[k].im - y2t.im;
+        int64_t e = sat(rnd_shift(k * rate, 12), 16);
+        source[k].re = sat(rnd_shift(a[k].re * e, 17), 15);
+        source[k].im = sat(rnd_shift(a[k].im * e, 17), 15);
+    }
+
+    /* Add back the leakage from 48 neighbours on either side */
+    for (int k = 1; k < NHALF; k++) {
+        int64_t tr = 0, ti = 0;
+        for (int t = 1; t <= LEAK_TAPS; t++) {
+            ival_t up = k + t < NHALF ? source[k + t] : (ival_t){0, 0};
+            ival_t down = k - t >= 1 ? source[k - t] : (ival_t){0, 0};
+            int64_t c = leak_coeff(t);
+            tr += rnd_shift(c * (up.re - down.re), 12);
+            ti += rnd_shift(c * (up.im - down.im), 12);
+        }
+        ival_t corrected = {sat(a[k].re + rnd_shift(tr, 1), 18), sat(a[k].im + rnd_shift(ti, 1), 18)};
+        ival_t slope_free = fx_rot17(corrected, phi1[k]);
+        hd[k].re = 0;
+        hd[k].im = 0;
+        nd[k] = 0;
+        if (!known[k])
+            continue;
+        hd[k].re = sat(known[k] * rnd_shift(slope_free.re, 1), 16);
+        hd[k].im = sat(known[k] * rnd_shift(slope_free.im, 1), 16);
+        nd[k] = usat(rnd_shift(diff[k].re * diff[k].re + diff[k].im * diff[k].im, 5), 16);
+    }
+}
+
+static void eq_clip_frame(const ival_t *h, const int64_t *noise, int64_t train1_var,
+                          int64_t train2_var);
+static void eq_clip_symbol(int64_t window_var, int64_t *rho, int64_t *kq);
 
 static ival_t cal_corr32(const ival_t *y, const int *known);
 static ival_t cal_corr256(const ival_t *y, const int *known);
@@ -3308,6 +3419,7 @@ static int chain_run(frame_t *f)
     }
     f->lut_on = model.lut_en;
     f->lut_clamped = 0;
+    eq_frame_epoch(boundary);
     lut_clamp_count = 0;
     int nsym = f->hdr_error == PVL_HDR_MISSING ? 0 : f->nsym;
     if (model.lut_en)
@@ -3317,12 +3429,13 @@ static int chain_run(frame_t *f)
 
     /* Centre and transform every body */
     int64_t bias = model.bias_reg;
+    int64_t *window_var = calloc(nspec, sizeof(int64_t));
     for (int s = 0; s < nspec; s++) {
         int64_t offset = s == 0 ? 0 : s == 1 ? OFS_TRAIN2 : s == 2 ? OFS_HEADER
                                                                  : OFS_DATA0 + (int64_t)SYM_LEN * (s - 3);
         int64_t start = boundary + offset - model.backoff;
         int64_t mean;
-        chain_symbol(start, bias, &mean, bins + (size_t)s * NHALF);
+        chain_symbol(start, bias, &mean, &window_var[s], bins + (size_t)s * NHALF);
         bias = mean;
     }
     f->lut_clamped = lut_clamp_count;
@@ -3346,19 +3459,17 @@ static int chain_run(frame_t *f)
     int64_t a1 = fx_angle(cal_corr32(y1, known));
     int64_t d = wrap16(fx_angle(cal_corr256(y2, known)) - fx_angle(cal_corr256(y1, known)));
     int64_t init_rate = sat(rnd_shift(-964 * d, 4), 24);
+    ival_t hd_bin[NHALF];
+    int64_t nd_bin[NHALF];
+    int64_t phi1_bin[NHALF];
+    chain_second_pass(y1, y2, known, a1, d, init_rate, hd_bin, nd_bin, phi1_bin);
     ival_t hd[NHALF];
     int64_t nd[NHALF];
     int64_t phi1[NHALF];
     for (int i = 0; i < na; i++) {
-        int k = active[i];
-        phi1[i] = rnd_shift(-k * a1, 5);
-        ival_t r1 = fx_rot(y1[k], phi1[i]);
-        ival_t r2 = fx_rot(y2[k], phi1[i] + rnd_shift(-k * d, 8));
-        ival_t sum = {r1.re + r2.re, r1.im + r2.im};
-        ival_t diff = {r1.re - r2.re, r1.im - r2.im};
-        hd[i].re = sat(known[k] * rnd_shift(sum.re, 1), 16);
-        hd[i].im = sat(known[k] * rnd_shift(sum.im, 1), 16);
-        nd[i] = usat(rnd_shift(diff.re * diff.re + diff.im * diff.im, 5), 16);
+        hd[i] = hd_bin[active[i]];
+        nd[i] = nd_bin[active[i]];
+        phi1[i] = phi1_bin[active[i]];
     }
     ival_t h[NHALF];
     int64_t noise[NHALF];
@@ -3392,10 +3503,7 @@ static int chain_run(frame_t *f)
     uint8_t scramble[64 * HDR_COPIES_DCO];
     header_scramble(copies, scramble);
     const ival_t *yh = bins + 2 * NHALF;
-    pilot_t pg;
-    pg.gain.re = 16384;
-    pg.gain.im = 0;
-    pg.slope = sat(rnd_shift(51 * init_rate, 10), 16);
+    pilot_t pg = chain_pilots(yh, h, sp, 0, pilot_bits, 16384);
     int64_t sums[64];
     memset(sums, 0, sizeof(sums));
     int j = 0;
@@ -3406,7 +3514,7 @@ static int chain_run(frame_t *f)
             ival_t eq;
             int64_t snr, energy;
             int8_t llr[10];
-            chain_equalize(k, yh[k], h[k], noise[k], pg, &eq, &snr);
+            chain_equalize(k, yh[k], h[k], noise[k], pg, 16384, 0, &eq, &snr);
             demap_group(1, eq.re, eq.im, snr, llr, &energy);
             sums[j % 64] += scramble[j] ? llr[0] : -llr[0];
         }
@@ -3426,6 +3534,9 @@ static int chain_run(frame_t *f)
     /* Fit the delay of the frame's first sample */
     f->chain_fine = timing_fine(y1, y2, yh, known, header, hdr_ok);
 
+    /* Take the frame values of the clip unit from the header bins */
+    eq_clip_frame(h, noise, window_var[0], window_var[1]);
+
     /* Demap the data symbols */
     int per_symbol = 0;
     for (int k = 1; k < NHALF; k++)
@@ -3444,12 +3555,14 @@ static int chain_run(frame_t *f)
     memset(touched, 0, sizeof(touched));
     for (int n = 0; n < nsym; n++) {
         const ival_t *y = bins + (size_t)(3 + n) * NHALF;
-        pilot_t pgd = chain_pilots(y, h, sp, n + 1, pilot_bits);
+        int64_t rho, kq;
+        eq_clip_symbol(window_var[3 + n], &rho, &kq);
+        pilot_t pgd = chain_pilots(y, h, sp, n + 1, pilot_bits, rho);
         int8_t *out = f->chain_llrs + (size_t)n * per_symbol;
         for (int k = 1; k < NHALF; k++) {
             ival_t eq;
             int64_t snr, energy;
-            chain_equalize(k, y[k], h[k], noise[k], pgd, &eq, &snr);
+            chain_equalize(k, y[k], h[k], noise[k], pgd, rho, kq, &eq, &snr);
             if (model.aco && !(k & 1))
                 snr = 0;
             last_snr[k] = snr;
@@ -3466,6 +3579,7 @@ static int chain_run(frame_t *f)
     }
     report_fields(f, nsym, error_sum, last_snr, touched);
     free(bins);
+    free(window_var);
     f->chain_ok = hdr_ok && header == f->header;
     return f->chain_ok ? 0 : -1;
 }
@@ -3594,11 +3708,679 @@ int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int 
     pg.slope = slope;
     ival_t eq;
     int64_t snr;
-    chain_equalize(k, y, h, noise, pg, &eq, &snr);
+    chain_equalize(k, y, h, noise, pg, 16384, 0, &eq, &snr);
     *eq_re = (int)eq.re;
     *eq_im = (int)eq.im;
     return (int)snr;
 }
+
+/* Equalizer verification */
+
+/*
+ * Transmitted point of a data subcarrier on the normalized constellation,
+ * and its bits (0 for a pilot or an unloaded subcarrier).
+ */
+int pvl_model_tx_point(int frame, int symbol, int k, double *re, double *im)
+{
+    frame_t *f = frame_of(frame);
+    *re = 0.0;
+    *im = 0.0;
+    if (!f || !f->spec || symbol < 0 || symbol >= f->nsym || k < 1 || k >= NHALF)
+        return -1;
+    cplx x = f->spec[(size_t)(3 + symbol) * NHALF + k];
+    *re = creal(x);
+    *im = cimag(x);
+    return bits_on(f, k);
+}
+
+/*
+ * Clipping-aware double-precision receiver. The transmitter clips the drive
+ * to [0, 1]: both rails in the DCO build (bias 0.5), and in the ACO build the
+ * zero clip, which halves the odd bins, and the upper rail. The effective
+ * SNR of a data subcarrier sums, relative to the equalized point, the
+ * clipping noise, the noise, the Farrow error and the channel-estimation
+ * error: alpha^2 |H|^2 sigma_x^2 over (|H|^2 sigma_c^2 + sigma_n^2 +
+ * sigma_i^2 + sigma_e^2).
+ */
+static struct {
+    int mmse;
+    int64_t clip_low;
+    int64_t clip_high;
+    int frame_valid;
+    int64_t noise;
+    int64_t inverse_gain;
+    int64_t train_alpha;
+    int64_t train_recip;
+    int train_shift;
+    int shadow_mmse;
+    int64_t shadow_low;
+    int64_t shadow_high;
+    int commits;
+    int64_t commit_index[MAX_COMMITS];
+    int commit_mmse[MAX_COMMITS];
+    int64_t commit_low[MAX_COMMITS];
+    int64_t commit_high[MAX_COMMITS];
+} eqf;
+
+static struct {
+    double dco_sigma;
+    double aco_sigma;
+    double data_gain;
+} eqm;
+
+static void eq_model_reset(void)
+{
+    memset(&eqf, 0, sizeof(eqf));
+    eqf.clip_low = eqf.shadow_low = -32768;
+    eqf.clip_high = eqf.shadow_high = 32767;
+    eqm.dco_sigma = 0.0;
+    eqm.aco_sigma = 0.0;
+    eqm.data_gain = 1.0;
+}
+
+static double eq_drive_sigma(double sigma)
+{
+    double forced = model.aco ? eqm.aco_sigma : eqm.dco_sigma;
+    return forced > 0.0 ? forced : sigma;
+}
+
+static double eq_data_gain(void)
+{
+    return eqm.data_gain > 0.0 ? eqm.data_gain : 1.0;
+}
+
+void pvl_model_set_drive(double dco_sigma, double aco_sigma)
+{
+    ensure_init();
+    eqm.dco_sigma = dco_sigma;
+    eqm.aco_sigma = aco_sigma;
+}
+
+void pvl_model_set_data_gain(double gain)
+{
+    ensure_init();
+    eqm.data_gain = gain;
+}
+
+/* Bussgang factor on the data bins and clipping noise relative to alpha^2 sigma^2 per bin */
+static void eq_clip_terms(double sigma, double *alpha, double *relative)
+{
+    double a, variance;
+    if (model.aco) {
+        /* The odd bins see the symmetric clip at the upper rail, halved */
+        pvl_model_bussgang(-1.0, 1.0, 0.0, sigma, &a, &variance);
+        *alpha = 0.5 * a;
+        *relative = variance / (a * a * sigma * sigma);
+    } else {
+        pvl_model_bussgang(0.0, 1.0, 0.5, sigma, &a, &variance);
+        *alpha = a;
+        *relative = (2.0 * active_count() / (double)NFFT) * variance / (a * a * sigma * sigma);
+    }
+}
+
+double pvl_model_data_alpha(void)
+{
+    double alpha, relative;
+    eq_clip_terms(drive_sigma() * eq_data_gain(), &alpha, &relative);
+    return alpha;
+}
+
+static double eq_channel_power(int k)
+{
+    double corner = model.channel.led_corner;
+    if (corner <= 0)
+        return 1.0;
+    double a = 1.0 - exp(-2.0 * M_PI * corner);
+    cplx h = a / (1.0 - (1.0 - a) * cexp(-I * 2.0 * M_PI * k / NFFT));
+    return creal(h * conj(h));
+}
+
+/*
+ * Noise variance per sample. Before the build, take it from the SNR and the
+ * variance that the clipped data drive will have on a flat channel.
+ */
+static double eq_noise_var(void)
+{
+    if (model.built)
+        return pvl_model_noise_var();
+    double sigma = drive_sigma() * eq_data_gain();
+    double a, variance;
+    if (model.aco) {
+        /* Moments of min(max(0, s), 1) */
+        double z = 1.0 / sigma;
+        double pdf0 = 1.0 / sqrt(2.0 * M_PI), pdf1 = exp(-0.5 * z * z) / sqrt(2.0 * M_PI);
+        double tail = 0.5 * erfc(z / M_SQRT2);
+        double m1 = sigma * (pdf0 - pdf1) + tail;
+        double m2 = sigma * sigma * (0.5 - tail - z * pdf1) + tail;
+        variance = m2 - m1 * m1;
+    } else {
+        pvl_model_bussgang(0.0, 1.0, 0.5, sigma, &a, &variance);
+        variance += a * a * sigma * sigma;
+    }
+    double step = 1.0 / (model.channel.adc_scale * tia_gain(UNITY_GAIN_CODE));
+    double snr = model.snr_set ? model.snr_db : 40.0;
+    return variance / pow(10.0, snr / 10.0) + step * step / 12.0;
+}
+
+/* Noise of one bin relative to its signal, for a body of drive sigma */
+static double eq_noise_term(int k, double sigma, double alpha)
+{
+    double signal = NFFT * alpha * alpha * eq_channel_power(k) * sigma * sigma /
+                    (2.0 * active_count());
+    return eq_noise_var() / signal;
+}
+
+/*
+ * Clipping error that the training leaves in the smoothed channel estimate
+ * at subcarrier k, relative to |H|^2, from the clipped training body.
+ */
+static struct {
+    int ready;
+    int aco;
+    int smooth;
+    double sigma;
+    double alpha;
+    double error[NHALF];
+} eqt;
+
+static void eq_training_prepare(double sigma)
+{
+    if (eqt.ready && eqt.aco == model.aco && eqt.smooth == model.smooth && eqt.sigma == sigma)
+        return;
+    uint8_t seq[511];
+    pn_sequence(SEED_TRAINING, 511, seq);
+    cplx x[NHALF];
+    int active[NHALF];
+    int na = 0;
+    memset(x, 0, sizeof(x));
+    for (int k = 1; k < NHALF; k++)
+        if (is_active(k)) {
+            x[k] = 1.0 - 2.0 * seq[na];
+            active[na++] = k;
+        }
+    double scale = sigma / sqrt(2.0 * na);
+    double body[NFFT];
+    spectrum_to_body(x, scale, body);
+    cplx y[NFFT];
+    for (int t = 0; t < NFFT; t++) {
+        double drive = body[t] + (model.aco ? 0.0 : 0.5);
+        y[t] = (drive < 0 ? 0 : drive > 1 ? 1 : drive) / (NFFT * scale);
+    }
+    fft_complex(y, NFFT, 0);
+
+    /* Fit the factor, then smooth the remainder like the estimator */
+    double cross = 0;
+    for (int i = 0; i < na; i++)
+        cross += creal(y[active[i]] * conj(x[active[i]]));
+    double alpha = cross / na;
+    cplx rest[NHALF];
+    for (int i = 0; i < na; i++)
+        rest[i] = (y[active[i]] - alpha * x[active[i]]) * x[active[i]] / alpha;
+    memset(eqt.error, 0, sizeof(eqt.error));
+    for (int i = 0; i < na; i++) {
+        cplx sum = 0;
+        int count = 0;
+        for (int j = i - model.smooth; j <= i + model.smooth; j++)
+            if (j >= 0 && j < na) {
+                sum += rest[j];
+                count++;
+            }
+        sum /= count;
+        eqt.error[active[i]] = creal(sum * conj(sum));
+    }
+    eqt.alpha = alpha;
+    eqt.aco = model.aco;
+    eqt.smooth = model.smooth;
+    eqt.sigma = sigma;
+    eqt.ready = 1;
+}
+
+static double eq_training_clip(int k, double sigma)
+{
+    eq_training_prepare(sigma);
+    return eqt.error[k];
+}
+
+double pvl_model_train_alpha(void)
+{
+    eq_training_prepare(drive_sigma());
+    return eqt.alpha;
+}
+
+static double eq_snr_terms(int k, double *clip, double *noise, double *interp,
+                           double *estimate)
+{
+    *clip = *noise = *interp = *estimate = 0.0;
+    if (k < 1 || k >= NHALF || !is_active(k))
+        return 0.0;
+    double data_sigma = drive_sigma() * eq_data_gain();
+    double train_sigma = drive_sigma();
+    double alpha_data, alpha_train, clip_train;
+    eq_clip_terms(data_sigma, &alpha_data, clip);
+    eq_clip_terms(train_sigma, &alpha_train, &clip_train);
+    *noise = eq_noise_term(k, data_sigma, alpha_data);
+
+    /* Scale the Farrow error from its mean over |d| <= 1/16 to the drift of the body */
+    double ppm = model.built || model.sco_set ? model.sco_ppm : model.channel.sco_ppm;
+    if (ppm != 0.0) {
+        load_farrow_error();
+        double reach = 16.0 * 511.5 * fabs(ppm) * 1e-6;
+        *interp = farrow_error[k] * reach * reach;
+    }
+
+    /*
+     * Average the training noise over two symbols and the smoothing window.
+     * The training clips identically in both symbols, and its low crest
+     * factor clips it far less than a Gaussian body, so its clipping error
+     * is taken from the known symbol itself.
+     */
+    int index = 0, count = 0;
+    for (int j = 1; j < k; j++)
+        index += is_active(j);
+    for (int j = index - model.smooth; j <= index + model.smooth; j++)
+        count += j >= 0 && j < active_count();
+    (void)clip_train;
+    *estimate = 0.5 * eq_noise_term(k, train_sigma, alpha_train) / count +
+                eq_training_clip(k, train_sigma);
+    return 1.0 / (*clip + *noise + *interp + *estimate);
+}
+
+/* Effective SNR of a subcarrier in dB, and its four terms relative to the point */
+double pvl_model_rx_snr_db(int k, double *clip, double *noise, double *interp, double *estimate)
+{
+    double snr = eq_snr_terms(k, clip, noise, interp, estimate);
+    return snr > 0.0 ? 10.0 * log10(snr) : -99.0;
+}
+
+double pvl_model_rx_evm_zf_db(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || pvl_model_rx_frame(frame))
+        return 0.0;
+    return f->evm_zf_db;
+}
+
+double pvl_model_rx_evm_mmse_db(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || pvl_model_rx_frame(frame))
+        return 0.0;
+    return f->evm_mmse_db;
+}
+
+/* Mean error of Y / Heff on one subcarrier over the data symbols of a frame, in dB */
+double pvl_model_rx_k_error_db(int frame, int k)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || k < 1 || k >= NHALF || pvl_model_rx_frame(frame) || !f->k_count[k])
+        return 0.0;
+    return 10.0 * log10(f->k_error[k] / f->k_count[k] + 1e-30);
+}
+
+/*
+ * Fill a loading table from the effective SNR: the most bits, up to
+ * max_bits, whose square QAM needs no more than the SNR less the gap.
+ */
+int pvl_model_loading_from_snr(int table, double gap_db, int max_bits)
+{
+    ensure_init();
+    if (table < 0 || table >= NUM_TABLES)
+        return -1;
+    int total = 0;
+    for (int k = 0; k < NHALF; k++) {
+        int bits = 0;
+        if (is_data(k)) {
+            double c, n, i, e;
+            double snr = eq_snr_terms(k, &c, &n, &i, &e);
+            double levels = log2(1.0 + snr / pow(10.0, gap_db / 10.0));
+            bits = (int)floor(levels);
+            if (bits > max_bits)
+                bits = max_bits;
+            if (bits < 0)
+                bits = 0;
+        }
+        model.tables[table][k] = (uint8_t)bits;
+        total += bits;
+    }
+    return total;
+}
+
+/* Bit-exact equalizer terms: clip unit, SNR float, demapper weight and statistics */
+
+static void eq_set_register(int addr, int value)
+{
+    switch (addr) {
+    case 0x134:
+        eqf.clip_low = eqf.shadow_low = ((value & 0xFFFF) ^ 0x8000) - 0x8000;
+        eqf.clip_high = eqf.shadow_high = (((value >> 16) & 0xFFFF) ^ 0x8000) - 0x8000;
+        break;
+    case 0x144:
+        eqf.mmse = eqf.shadow_mmse = value & 1;
+        break;
+    case 0x008:
+        if ((value & 4) && eqf.commits < MAX_COMMITS) {
+            eqf.commit_index[eqf.commits] = model.next;
+            eqf.commit_mmse[eqf.commits] = eqf.shadow_mmse;
+            eqf.commit_low[eqf.commits] = eqf.shadow_low;
+            eqf.commit_high[eqf.commits] = eqf.shadow_high;
+            eqf.commits++;
+        }
+        break;
+    default:
+        break;
+    }
+}
+
+/* Take the equalizer settings of the epoch that a frame carries */
+static void eq_frame_epoch(int64_t boundary)
+{
+    for (int i = eqf.commits - 1; i >= 0; i--) {
+        if (eqf.commit_index[i] <= boundary - OFS_PREAMBLE) {
+            eqf.mmse = eqf.commit_mmse[i];
+            eqf.clip_low = eqf.commit_low[i];
+            eqf.clip_high = eqf.commit_high[i];
+            return;
+        }
+    }
+}
+
+static int eq_active_index(int k)
+{
+    return model.aco ? (k - 1) / 2 : k - 1;
+}
+
+static int64_t eq_snr_float(int k, int64_t noise, int64_t r, int sh, int q, int64_t kq)
+{
+    const int64_t top = ((int64_t)1 << 36) - 1;
+
+    /* Add the estimation error of the smoothed channel */
+    int64_t nt = noise;
+    if (eqf.mmse) {
+        int i = eq_active_index(k);
+        int w = model.smooth;
+        int c = (i < w ? i : w) + (active_count() - 1 - i < w ? active_count() - 1 - i : w) + 1;
+        int64_t recip = (int64_t)floor(32768.0 / c + 0.5);
+        nt = noise + rnd_shift(noise * recip, 16);
+    }
+
+    /* Form the inverse SNR in 2^-30 units */
+    int64_t a = nt * r;
+    int v = 2 * q - sh + 12;
+    int64_t ia;
+    if (v >= 0)
+        ia = a && bit_length((uint64_t)a) + v > 36 ? top : a << v;
+    else
+        ia = a >> -v;
+    if (ia > top)
+        ia = top;
+    int64_t j = ia + kq;
+    if (j > top)
+        j = top;
+    if (j == 0)
+        return 0xFFFF;
+
+    /* Invert it into the float */
+    int t = bit_length((uint64_t)j) - 24;
+    if (t < 0)
+        t = 0;
+    int s2;
+    int64_t r2;
+    fx_recip(j >> t, &s2, &r2);
+    int exp;
+    int64_t frac = 0;
+    if (r2 == 0x8000) {
+        exp = 38 - s2 - t;
+    } else {
+        int64_t f = ((r2 & 0x3FFF) + 4) >> 3;
+        if (f == 2048) {
+            exp = 38 - s2 - t;
+        } else {
+            exp = 37 - s2 - t;
+            frac = f;
+        }
+    }
+    if (exp > 31)
+        return 0xFFFF;
+    if (exp < 0)
+        exp = 0;
+    return ((int64_t)exp << 11) | frac;
+}
+
+static void eq_weight(int64_t snr, int64_t scale, int64_t gm, int ge, int64_t *weight, int *shift)
+{
+    int exp = (int)((snr >> 11) & 31);
+    int64_t product = exp ? (2048 + (snr & 2047)) * scale : 0;
+    int z = 0;
+    int64_t pm = 0;
+    if (product) {
+        z = 32 - bit_length((uint64_t)product);
+        pm = ((product << z) & 0xFFFFFFFFLL) >> 16;
+    }
+    int64_t k = (pm * gm) >> 16;
+    int h = z + ge - exp - 6;
+    if (h > 38)
+        h = 38;
+    if (h < 8 && k != 0) {
+        k = 65535;
+        h = 8;
+    }
+    *weight = k;
+    *shift = h;
+}
+
+static int64_t eq_snr_field(int64_t snr)
+{
+    int exp = (int)((snr >> 11) & 31);
+    if (!exp)
+        return 0;
+    int m = (int)((snr & 2047) >> 5);
+    int64_t t = (int64_t)floor(256.0 * log2(1.0 + m / 64.0) + 0.5);
+    return quarter_db(256 * (int64_t)(exp - 8) + t);
+}
+
+static int64_t eq_snr_fixed(int64_t snr)
+{
+    int exp = (int)((snr >> 11) & 31);
+    if (!exp)
+        return 0;
+    int64_t mant = 2048 + (snr & 2047);
+    int64_t x = exp >= 13 ? mant << (exp - 13) : mant >> (13 - exp);
+    return x > ((int64_t)1 << 30) ? (int64_t)1 << 30 : x;
+}
+
+/* Gaussian tail tables in 2^-32 units at x = i / 16 */
+static int64_t eq_table(int which, int i)
+{
+    if (i >= 128)
+        return 0;
+    double x = i / 16.0;
+    double tail = 0.5 * erfc(x / M_SQRT2);
+    double pdf = exp(-0.5 * x * x) / sqrt(2.0 * M_PI);
+    double value = which == 0 ? tail : which == 1 ? pdf - x * tail : (1.0 + x * x) * tail - x * pdf;
+    return (int64_t)floor(4294967296.0 * value + 0.5);
+}
+
+static int64_t eq_table_at(int which, int64_t d)
+{
+    int i = (int)(d >> 8);
+    int64_t f = d & 255;
+    int64_t a = eq_table(which, i);
+    int64_t b = eq_table(which, i + 1);
+    return a - rnd_shift((a - b) * f, 8);
+}
+
+static int64_t eq_isqrt(int64_t x)
+{
+    int64_t r = (int64_t)sqrt((double)x);
+    while (r * r > x)
+        r--;
+    while ((r + 1) * (r + 1) <= x)
+        r++;
+    return r;
+}
+
+/* Attenuation (2^-23) and clipping noise (2^-32 of sigma^2) at rail distances in Q3.12 sigma */
+static void eq_clip_tables(int64_t up, int64_t low, int64_t *attenuation, int64_t *clip_noise)
+{
+    int64_t qu = eq_table_at(0, up), m1u = eq_table_at(1, up), m2u = eq_table_at(2, up);
+    int64_t ql = eq_table_at(0, low), m1l = eq_table_at(1, low), m2l = eq_table_at(2, low);
+    const int64_t top = ((int64_t)1 << 32) - 1;
+    int64_t kc;
+    if (model.aco) {
+        *attenuation = rnd_shift(((int64_t)1 << 31) - qu, 9);
+        int64_t s = qu >> 16;
+        kc = (m2u >> 1) - s * s;
+    } else {
+        *attenuation = rnd_shift(((int64_t)1 << 32) - qu - ql, 9);
+        int64_t s = (qu + ql) >> 16;
+        int64_t m = llabs(m1u - m1l) >> 16;
+        kc = m2u + m2l - s * s - m * m;
+    }
+    *clip_noise = kc < 0 ? 0 : kc > top ? top : kc;
+}
+
+/*
+ * Attenuation and clipping noise for a window variance. A DCO data symbol
+ * refers its clipped variance back to sigma once.
+ */
+static void eq_clip_eval(int64_t window_var, int refer, int64_t *attenuation,
+                         int64_t *clip_noise)
+{
+    int64_t vd = window_var - eqf.noise;
+    if (vd < 0)
+        vd = 0;
+    int w = bit_length((uint64_t)vd) - 16;
+    if (w < 0)
+        w = 0;
+    int64_t vt = (vd >> w) * eqf.inverse_gain;
+    int64_t up = 32767, low = 32767;
+    if (vt) {
+        int e = w - 12;
+        int64_t x = vt;
+        int e2 = e;
+        if (e & 1) {
+            x = vt << 1;
+            e2 = e - 1;
+        }
+        int64_t sq = eq_isqrt(x);
+        int ss;
+        int64_t rs;
+        fx_recip(sq, &ss, &rs);
+        int64_t du = eqf.clip_high - model.bias_reg;
+        int64_t dl = model.bias_reg - eqf.clip_low;
+        du = du < 0 ? 0 : du;
+        dl = dl < 0 ? 0 : dl;
+        up = rnd_any(du * rs, 3 + ss + e2 / 2);
+        low = rnd_any(dl * rs, 3 + ss + e2 / 2);
+        up = up > 32767 ? 32767 : up;
+        low = low > 32767 ? 32767 : low;
+    }
+    eq_clip_tables(up, low, attenuation, clip_noise);
+    if (!vt || !refer)
+        return;
+
+    /* Take the clipped variance over sigma^2, relative to the zero clip's own in ACO */
+    const int64_t top = ((int64_t)1 << 32) - 1;
+    int64_t r;
+    if (model.aco) {
+        int64_t m1u = eq_table_at(1, up);
+        int64_t m2u = eq_table_at(2, up);
+        int64_t gap = (eq_table(1, 0) - m1u) >> 16;
+        int64_t x = ((int64_t)1 << 31) - m2u - ((up * (m1u >> 16)) << 5) - gap * gap;
+        x = x < 0 ? 0 : x > top ? top : x;
+        r = ((x >> 4) * 751) >> 4;
+    } else {
+        int64_t a = *attenuation >> 7;
+        r = a * a + *clip_noise;
+    }
+    if (r > top)
+        r = top;
+    int64_t scale = 32768 + (r >> 17);
+    eq_clip_tables((up * scale) >> 16, (low * scale) >> 16, attenuation, clip_noise);
+}
+
+static void eq_clip_frame(const ival_t *h, const int64_t *noise, int64_t train1_var,
+                          int64_t train2_var)
+{
+    int64_t sum_h = 0, sum_low = 0, sum_n = 0;
+    int seen = 0;
+    for (int k = 1; k < NHALF; k++) {
+        if (!is_active(k))
+            continue;
+        int64_t e = h[k].re * h[k].re + h[k].im * h[k].im;
+        sum_h += e;
+        if (seen < 8)
+            sum_low += e;
+        seen++;
+        sum_n += noise[k];
+    }
+    eqf.frame_valid = 0;
+    eqf.train_alpha = 0;
+    eqf.noise = rnd_shift(sum_n, model.aco ? 4 : 5);
+    if (!sum_h || !sum_low)
+        return;
+    int t1 = bit_length((uint64_t)sum_h) - 24;
+    if (t1 < 0)
+        t1 = 0;
+    int sh;
+    int64_t rh;
+    fx_recip(sum_h >> t1, &sh, &rh);
+    int u1 = bit_length((uint64_t)sum_low) - 16;
+    if (u1 < 0)
+        u1 = 0;
+    int64_t g = (sum_low >> u1) * rh;
+    eqf.inverse_gain = usat(rnd_any((g >> 4) * (model.aco ? 751 : 511), sh + t1 + 2 - u1), 16);
+    if (!eqf.inverse_gain)
+        return;
+    eqf.frame_valid = 1;
+
+    /* Take the training's attenuation from the mean of its two window variances */
+    int64_t kc;
+    eq_clip_eval(rnd_shift(train1_var + train2_var, 1), 0, &eqf.train_alpha, &kc);
+    if (eqf.train_alpha)
+        fx_recip(eqf.train_alpha, &eqf.train_shift, &eqf.train_recip);
+}
+
+static void eq_clip_symbol(int64_t window_var, int64_t *rho, int64_t *kq)
+{
+    *rho = 16384;
+    *kq = 0;
+    if (!eqf.mmse || !eqf.frame_valid || !eqf.train_alpha)
+        return;
+    int64_t attenuation, kc;
+    eq_clip_eval(window_var, 1, &attenuation, &kc);
+    *rho = usat(rnd_any((attenuation >> 7) * eqf.train_recip, eqf.train_shift - 6), 16);
+    if (!attenuation) {
+        *kq = ((int64_t)1 << 36) - 1;
+        return;
+    }
+    int sd;
+    int64_t rd;
+    fx_recip(attenuation, &sd, &rd);
+    int64_t rd2 = rnd_shift(rd * rd, 15);
+    int tk = bit_length((uint64_t)kc) - 16;
+    if (tk < 0)
+        tk = 0;
+    int64_t value = rnd_any((kc >> tk) * rd2, 2 * sd - 29 - tk);
+    *kq = value > ((int64_t)1 << 36) - 1 ? ((int64_t)1 << 36) - 1 : value;
+}
+
+/* Clip levels and bias of the transmitter's drive rails in LUT output units, LUT in bypass */
+void pvl_model_clip_levels(int *levels, int *bias)
+{
+    ensure_init();
+    double unit = 4.0 * model.channel.adc_scale;
+    double dark = model.channel.ambient;
+    double centre = model.aco ? dark : dark + led_curve(0.5);
+    double high = dark + led_curve(1.0);
+    double low = model.aco ? centre : dark + led_curve(0.0);
+    int b = (int)floor(unit * centre + 0.5);
+    int u = (int)floor(unit * high + 0.5);
+    int l = (int)floor(unit * low + 0.5);
+    *levels = (int)(((uint32_t)(u & 0xFFFF) << 16) | ((uint32_t)l & 0xFFFF));
+    *bias = b & 0xFFFF;
+}
+
 
 /* Link calibration and frame-start timestamp */
 #define CAL_ENTRIES 64

@@ -872,6 +872,7 @@ module tb_top;
       fail($sformatf("report %0d: %0d slips and %0d inserts, but the last EOS beat shows %0d net",
                      rpt_frame, rpt_beats[4][47:32], rpt_beats[4][63:48], slip_track[rpt_frame]));
     if (check_evm) check_report_evm();
+    eq_check_report();
     frame_evm[rpt_frame] = real'($signed(rpt_beats[5][47:32])) / 4.0;
     frame_evm_seen[rpt_frame] = 1'b1;
     if (lut_curve) check_lut_frame();
@@ -1028,6 +1029,7 @@ module tb_top;
   end
 
   `include "tests_frame.svh"
+  `include "tests_eq.svh"
 
   // Scenario set-up
   task automatic setup_scenario();
@@ -1209,15 +1211,19 @@ module tb_top;
         channel_name = "sco_plus100ppm";
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 10, 0, f ? 30 : 1, 8704);
       end
-      default: if (!frame_test_setup() && !time_scenario()) $fatal(1, "unknown test %s", test_name);
+      default:
+        if (!frame_test_setup() && !time_scenario() && !eq_setup())
+          $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("snr=%f", snr_db));
+    eq_plusargs();
     void'($value$plusargs("channel=%s", channel_name));
     void'($value$plusargs("llr_scale=%h", llr_scale));
     if (pvl_model_set_channel(channel_name) != 0)
       $fatal(1, "channel %s: %s", channel_name, pvl_model_error());
     pvl_model_set_snr(snr_db);
     pvl_model_set_frames(num_frames);
+    eq_before_build();
     stream_length = longint'(pvl_model_build());
     if (stream_length < 0) $fatal(1, "model build failed: %s", pvl_model_error());
     gain_delay = pvl_model_gain_delay();
@@ -1437,6 +1443,7 @@ module tb_top;
     // Turn the SCO loop off on channels without SCO, so the model can follow every LLR
     sco_enabled = pvl_model_sco_ppm() != 0.0 || loop_always;
     write_config(`PVL_REG_EQ_CTRL, sco_enabled ? 32'h0000_0002 : 32'h0);
+    eq_program();
     apb_write(`PVL_REG_IRQ_ENABLE, 32'h0000_00FF);
     if (uses_tables) begin
       $display("[%0d] loading tables into bank 1", cycle);
@@ -1607,6 +1614,7 @@ module tb_top;
     end
     if (lut_curve) check_lut_gain();
     time_summary();
+    eq_summary();
     for (int unit = 0; pvl_model_bitexact_unit(unit) >= 0; unit++)
       if (pvl_model_bitexact_unit(unit) < 2)
         $display("  model %s bit-exact for %s (%s)",

@@ -95,6 +95,8 @@ requirements' own figures.
 | Frame-start timestamp at 15 dB, 504 frames over six channels | within 1/64 sample in 99% of 500 frames | 92.7% in the DCO build, 89.5% in the ACO build (missed: 98.8 to 100% on the channels without a clock offset, 65 to 83% at +/-100 ppm, where short frames take their rate from their own three symbols) | `make test` (`top_time_target`, `top_time_target_aco`) |
 | Frame-start timestamp at 15 dB, 504 frames over six channels | within 1/64 sample in 99% of 500 frames | 93.1% in the DCO build and 89.1% in the ACO build (missed, mostly at +/-100 ppm) | `make test` (`top_time_target`, `top_time_target_aco`) |
 | Equalized EVM against the double-precision model at 30 dB | within 0.5 dB with clipping at both rails | 0.11 dB, zero-forcing on both sides; the clipping-aware case is not measured | `make test` (`top_evm_clip`) |
+| Frame-start timestamp at 15 dB, 504 frames over six channels | within 1/64 sample in 99% of 500 frames | 55.2% in the DCO build, 47.1% of the frames received in the ACO build (missed: no calibration window yet, and the joint fit is too noisy on short frames) | `make test` (`top_time_target`, `top_time_target_aco`) |
+| Equalized EVM against the double-precision model at 30 dB | within 0.5 dB with clipping at both rails | 0.30 to 0.49 dB (DCO, drive sigma 0.17 to 0.25) and 0.37 to 0.54 dB (ACO, sigma 0.40 to 0.45) at the equalizer output against the clipping-aware model, reports within 0.39 dB; one ACO frame misses while the clip ratio is applied twice | `make test` (`top_eq_evm_clip_*`)
 | LLRs against the reference model's fixed-point path | bit-exact | every LLR of the frame tests with the sampling-clock offset off | `make test` (`top_clean_mod2`, `top_mod_sweep`, `top_table`, `top_qam1024`) |
 | Synthesis, DCO build | 533.33 MHz | 278,295 cells, 67,042 um2 with macros, +13 ps slack by the layout estimate at the slow corner | `make synth` |
 | Synthesis, ACO build | 533.33 MHz | 277,633 cells, 67,033 um2 with macros, +22 ps slack by the layout estimate | `make synth` |
@@ -122,6 +124,7 @@ leakage subtraction is not built, the
 each. In short: the frame-start target is missed on the dispersive LED
 channel and at +/-100 ppm, the clipping-aware MMSE equalizer and the Bussgang
 terms are not built yet (the equalizer is zero-forcing), the
+equalizer to the channel estimator (so `MMSE_EN` stays clear), the
 register-file macro tiles do not route clean in the FFT's layout, and
 coverage, formal proofs, equivalence checks and the full layout have not been
 run. The test runner reports the listed failing tests as `KNOWN` and does
