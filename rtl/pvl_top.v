@@ -200,12 +200,9 @@ module pvl_top #(
   wire                           eq_first;
   wire                           eq_last;
   wire [`PVL_STAG_W-1:0]         eq_tag;
-  // The channel estimator takes the clip ratio once its pilot unit has the ports.
-  // verilator lint_off UNUSEDSIGNAL
   wire                           clip_valid;
   wire [15:0]                    clip_ratio;
   wire [`PVL_STAG_W-1:0]         clip_tag;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Demapper
   wire                           dm_valid;
@@ -571,10 +568,9 @@ module pvl_top #(
       .hdr_ok         (hdr_ok),
       .hdr_bits       (hdr_bits),
       .sco_rate       (sco_rate),
-      // No clip ratio is delivered yet, so every symbol uses rho = 1.0
-      .clip_valid     (1'b0),
-      .clip_ratio     (16'd16384),
-      .clip_tag       ({`PVL_STAG_W{1'b0}}),
+      .clip_valid     (clip_valid),
+      .clip_ratio     (clip_ratio),
+      .clip_tag       (clip_tag),
       .s_valid        (fft_valid),
       .s_k            (fft_k),
       .s_re           (fft_re),
