@@ -694,9 +694,10 @@ DR-05                                   top_sco_qam1024                         
                                                                                       symbols at +100 ppm, hard-decision
                                                                                       error rate within the model's limit.
                                                                                       Partly: EVM of data symbol 1 not checked
-DR-06                                   chest_dco, chest_dco_seed2, top_time_target,  fine offset against a known delay at unit
-                                        top_time_target_aco                           level, and the 504-frame run at the top
-                                                                                      (a known issue)
+DR-06                                   chest_dco, chest_dco_seed2, chest_aco,        fine offset against a known delay and the
+                                        chest_fine_random, chest_fine_seed2,          joint fit against double precision within
+                                        top_time_target, top_time_target_aco          0.6/64 at unit level, and the 504-frame
+                                                                                      run at the top (a known issue)
 DR-07                                   top_lut_curve, top_lut_curve_aco,             LUT enabled on a channel with LED
                                         top_lut_ambient_step,                         curvature 0.35 at 30 dB in both builds,
                                         top_lut_ambient_step_aco                      LLRs bit for bit against the model's
@@ -738,15 +739,21 @@ R2-2                                    top_reset, top_reset_aco, top_commit_sca
 R2-3                                    detect_frames, afe_front_random               candidate with a gain change in its
                                                                                       preamble rejected, gain switch inside the
                                                                                       short preamble
-R2-4                                    top_time_target, top_time_target_aco,         the model's calibration table programmed
-                                        top_timestamp_led_corner_fs8                  on LED corners at fs/8 and fs/4 and the
-                                                                                      stamp compared without the LED's delay
-                                                                                      (known issues: the window is not built)
+R2-4                                    chest_dco, chest_aco, top_time_target,        a frame with a calibrated link phase at
+                                        top_time_target_aco,                          unit level, and at the top the model's
+                                        top_timestamp_led_corner_fs8                  table programmed on LED corners at fs/8
+                                                                                      and fs/4 and the stamp compared without
+                                                                                      the LED's delay (83 and 84 of 84 within
+                                                                                      1/64 sample in the DCO and ACO builds)
 R2-5                                    no test yet                                   not built
-DR-15                                   top_time_target, top_time_target_aco          stamps at +100 and -100 ppm compared at
-                                                                                      the first sample (known issues: 0 of 84
-                                                                                      within 1/64 sample on the current design)
-DR-16                                   top_time_target, top_time_target_aco          one-symbol frames on the fs/8 LED channel
+DR-15                                   chest_fine_random, chest_fine_seed2,          the fit carried to the first sample at
+                                        top_time_target, top_time_target_aco          unit level, and at the top the stamps at
+                                                                                      +100 and -100 ppm compared at the first
+                                                                                      sample (known issues: 67 and 69 of 84
+                                                                                      within 1/64 sample in the DCO build)
+DR-16                                   chest_dco, chest_aco, chest_fine_random,      the 15 dB spread over 63-symbol frames
+                                        chest_fine_seed2, top_time_target,            with SCO_EN at unit level, and at the top
+                                        top_time_target_aco                           one-symbol frames on the fs/8 LED channel
                                                                                       and at +/-100 ppm, with their share
                                                                                       printed apart (known issues)
 ======================================  ============================================  ===========================================
