@@ -44,8 +44,8 @@ DC-bias removal       ``pvl_dc_bias``          exact per-body mean and variance,
 FFT                   ``pvl_fft``              512-point complex SDF pipeline, reorder buffer, real split
 Channel estimation    ``pvl_chest``            training stashes, second pass, smoothing, pilots, fine
                                                offset
-Equalizer             ``pvl_equalizer``        common gain, slope and bulk fraction, zero-forcing weight,
-                                               effective SNR
+Equalizer             ``pvl_equalizer``        common gain, slope and bulk fraction, clip unit with the
+                                               Bussgang ratio and clipping noise, MMSE effective SNR
 Demapper              ``pvl_demapper``         max-log LLRs for 1 to 10 bits, loading tables
 LLR output            ``pvl_llr_out``          beat packing, one-symbol buffer, fixed-latency release,
                                                drops

@@ -110,7 +110,7 @@ says "no test yet" is not covered today.
      - The fine offset includes the LED's phase delay, up to 1.27 samples for a corner at fs/8, against a 1/64-sample target.
      - High
      - A per-subcarrier link phase calibration table (CAL_EN, 64 entries at 0x300) rotates every bin that enters the fine-offset correlations.
-     - no test yet (not built)
+     - ``chest_dco``, ``chest_aco`` (a calibrated link phase), ``top_time_target``, ``top_time_target_aco``, ``top_timestamp_led_corner_fs8`` (the model's table on LED corners at fs/8 and fs/4)
    * - R2-5
      - At 100 ppm the drift inside each training body leaks about -21 dB at k = 511 into the channel estimate, identically in both symbols.
      - Medium

@@ -869,28 +869,18 @@ R2-2                                    top_reset, top_reset_aco, top_commit_sca
 R2-3                                    detect_frames, afe_front_random               candidate with a gain change in its
                                                                                       preamble rejected, gain switch inside the
                                                                                       short preamble
-R2-4                                    top_time_target, top_time_target_aco,         the model's calibration table programmed
-                                        top_timestamp_led_corner_fs8                  on LED corners at fs/8 and fs/4 and the
-                                                                                      stamp compared without the LED's delay
-                                                                                      (known issues: the window is not built)
 R2-5                                    chest_dco, chest_dco_seed2, chest_aco         H at +/-100 ppm from drifting training
                                                                                       bodies against a drift-free double-
                                                                                       precision LS estimate, every 64-bin block
                                                                                       from k = 1 to 400 below -40 dB, measured
                                                                                       header pilots with their own leakage
-                                                                                      allowed. Partly: no top-level check of the
-                                                                                      leakage
-DR-15                                   top_time_target, top_time_target_aco          stamps at +100 and -100 ppm compared at
-                                                                                      the first sample (known issues: 0 of 84
-                                                                                      within 1/64 sample on the current design)
-DR-16                                   top_time_target, top_time_target_aco          one-symbol frames on the fs/8 LED channel
+                                                                                      allowed; at the top, top_eq_leak_* (DR-17)
 R2-4                                    chest_dco, chest_aco, top_time_target,        a frame with a calibrated link phase at
                                         top_time_target_aco,                          unit level, and at the top the model's
                                         top_timestamp_led_corner_fs8                  table programmed on LED corners at fs/8
                                                                                       and fs/4 and the stamp compared without
                                                                                       the LED's delay (83 and 84 of 84 within
                                                                                       1/64 sample in the DCO and ACO builds)
-R2-5                                    no test yet                                   not built
 DR-15                                   chest_fine_random, chest_fine_seed2,          the fit carried to the first sample at
                                         top_time_target, top_time_target_aco          unit level, and at the top the stamps at
                                                                                       +100 and -100 ppm compared at the first

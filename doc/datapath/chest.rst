@@ -12,8 +12,8 @@ received bin Y, the channel estimate H and the noise. It also gives the
 initial SCO rate and the fine frame offset.
 
 The configuration of a symbol is chosen by the epoch bit of its tag. The
-fields used are ``SMOOTH`` (``CHEST_CTRL`` bits 2:0) and ``BACKOFF``.
-``CAL_EN`` is not built yet and has no effect.
+fields used are ``SMOOTH`` (``CHEST_CTRL`` bits 2:0), ``CAL_EN`` (bit 8,
+with the calibration table of the same epoch) and ``BACKOFF``.
 
 Common operations
 ~~~~~~~~~~~~~~~~~

@@ -91,41 +91,51 @@ requirements' own figures.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | `L_FIX`, last raw sample of a data symbol to its last LLR beat | fixed, the same for every loading, build and SCO | 4096 clocks for MOD 0 to 10 in both builds and with SCO on | `make test` (`top_lfix`, `top_lfix_aco`, `top_lfix_sco`) |
-| Residual timing error at +/-100 ppm over 2,000 symbols | under 1/32 sample RMS | 0.0085 and 0.0089 sample RMS, 0.0087 to 0.0098 with flicker or an ambient step | `make test` (`top_sco_sweep_*`) |
-| Frame-start timestamp at 15 dB, 504 frames over six channels | within 1/64 sample in 99% of 500 frames | 92.7% in the DCO build, 89.5% in the ACO build (missed: 98.8 to 100% on the channels without a clock offset, 65 to 83% at +/-100 ppm, where short frames take their rate from their own three symbols) | `make test` (`top_time_target`, `top_time_target_aco`) |
-| Frame-start timestamp at 15 dB, 504 frames over six channels | within 1/64 sample in 99% of 500 frames | 93.1% in the DCO build and 89.1% in the ACO build (missed, mostly at +/-100 ppm) | `make test` (`top_time_target`, `top_time_target_aco`) |
-| Equalized EVM against the double-precision model at 30 dB | within 0.5 dB with clipping at both rails | 0.11 dB, zero-forcing on both sides; the clipping-aware case is not measured | `make test` (`top_evm_clip`) |
-| Frame-start timestamp at 15 dB, 504 frames over six channels | within 1/64 sample in 99% of 500 frames | 55.2% in the DCO build, 47.1% of the frames received in the ACO build (missed: no calibration window yet, and the joint fit is too noisy on short frames) | `make test` (`top_time_target`, `top_time_target_aco`) |
-| Equalized EVM against the double-precision model at 30 dB | within 0.5 dB with clipping at both rails | 0.30 to 0.49 dB (DCO, drive sigma 0.17 to 0.25) and 0.37 to 0.54 dB (ACO, sigma 0.40 to 0.45) at the equalizer output against the clipping-aware model, reports within 0.39 dB; one ACO frame misses while the clip ratio is applied twice | `make test` (`top_eq_evm_clip_*`)
-| LLRs against the reference model's fixed-point path | bit-exact | every LLR of the frame tests with the sampling-clock offset off | `make test` (`top_clean_mod2`, `top_mod_sweep`, `top_table`, `top_qam1024`) |
-| Synthesis, DCO build | 533.33 MHz | 278,295 cells, 67,042 um2 with macros, +13 ps slack by the layout estimate at the slow corner | `make synth` |
-| Synthesis, ACO build | 533.33 MHz | 277,633 cells, 67,033 um2 with macros, +22 ps slack by the layout estimate | `make synth` |
-| Layout of `pvl_demapper` | no DRC violation, no negative slack | routed clean, setup +108 ps at the slow corner, hold +1.85 ps at the fast corner | `make pnr-unit UNIT=pvl_demapper` |
+| Residual timing error at +/-100 ppm over 2,000 symbols | under 1/32 sample RMS | 0.0085 to 0.0089 sample RMS, 0.0084 to 0.0098 with flicker or an ambient step | `make test` (`top_sco_sweep_*`) |
+| Frame-start timestamp at 15 dB, 504 frames over six channels | within 1/64 sample in 99% of 500 frames | missed: 93.1% in the DCO build and 89.1% in the ACO build; 98 to 100% on the flat, LED and flicker channels, 64 to 82% at +/-100 ppm | `make test` (`top_time_target`, `top_time_target_aco`) |
+| Equalized EVM against the clipping-aware double-precision model at 30 dB | within 0.5 dB with clipping at both rails | DCO: 0.29, 0.49 and 0.38 dB at drive sigma 0.17, 0.20 and 0.25; ACO: 0.54 dB at sigma 0.40 (missed by one frame) and 0.37 dB at sigma 0.45; the reports' EVM within 0.35 dB of the measured one | `make test` (`top_eq_evm_clip_*`) |
+| LLRs against the reference model's fixed-point path | bit-exact | every LLR of the frame tests with the sampling-clock offset off, zero-forcing and MMSE, modulation codes 1 to 10 and loading tables | `make test` (`top_clean_mod2`, `top_mod_sweep`, `top_table`, `top_qam1024`, `top_eq_mmse_sweep`) |
+| Bit errors of 1024-QAM at +100 ppm and 45 dB | within the model's limit (3.1e-2, with the Farrow error) | 6.0e-3 to 6.5e-3 (9.5e-3 to 9.8e-3 before the leakage subtraction and the pilot subset) | `make test` (`top_sco_qam1024`) |
+| Missed frames at 15 dB with the reset `XCORR_THRESH` | none stated; for the reset value | 0 of 200 in both builds on the flat channel and at +/-100 ppm | `make test` (`top_detect_rate_*`) |
+| Header peak-to-average ratio, median of 100 frames | close to that of data | 10.0 dB against 10.5 dB for QPSK data (DCO), 9.7 against 10.0 dB (ACO); 21.1 and 17.4 dB before scrambling | `make test` (`dv/model/check_tx.py`) |
+| Synthesis, DCO build | 533.33 MHz | 310,011 cells, 66,680 um2 with macros, +18 ps by the layout estimate at the slow corner | `make synth` |
+| Synthesis, ACO build | 533.33 MHz | 309,361 cells, 66,652 um2 with macros, +27 ps by the layout estimate | `make synth` |
 
-The synthesis reports per unit, which time the netlist before buffering with
-wire loads by fan-out, still show negative slack in most units (down to -468
-ps in the AFE front); only the layout estimate of the whole design meets the
-clock. The demapper layout moved from -124 ps in that report to +108 ps after
-routing. The full design has not been placed and routed, and no netlist has
-been proved equal to the RTL.
+## Unit layouts
+
+Each unit below was synthesized alone and placed and routed on ASAP7 at
+533.33 MHz (1.875 ns) with `syn/config.mk` and `syn/pvl_unit.sdc`. Setup is
+timed at the slow corner and hold at the fast corner. The unit constraints
+leave the hold of input ports to the full layout, which has not been run.
+Every unit routed every net with no router DRC violation. Cell area includes
+the macros.
+
+| Unit | Make target | Macros | Cell area (um2) | Setup slack | Hold slack |
+|---|---|---|---|---|---|
+| FFT | `make pnr-unit UNIT=pvl_fft` | 4 x fakeram_256x64, 9 x fakeram7_64x25 | 11,982 | +142.8 ps | +13.1 ps |
+| Sample buffer | `make pnr-unit UNIT=pvl_sample_buffer` | 4 x fakeram7_256x34 | 1,759 | +681.9 ps | +19.8 ps |
+| LLR output | `make pnr-unit UNIT=pvl_llr_out` | 9 x fakeram7_128x64 | 4,946 | +633.1 ps | +16.1 ps |
+| LED LUT | `make pnr-unit UNIT=pvl_led_lut` | 8 x fakeram7_256x32 | 3,607 | +258.5 ps | +16.2 ps |
+| Demapper | `make pnr-unit UNIT=pvl_demapper` | 2 x fakeram7_256x32 | 5,572 | +140.1 ps | +13.3 ps |
+| Detection | `make pnr-unit UNIT=pvl_detect HOLD_SLACK_MARGIN=10` | 1 x fakeram_256x64 | 7,679 | +271.0 ps | +8.1 ps |
+| Resampler | `make pnr-unit UNIT=pvl_resampler` | none | 1,836 | +138.5 ps | +4.5 ps |
+| AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,080 | +146.0 ps | +15.7 ps |
+| SCO loop | `make pnr-unit UNIT=pvl_sco` | none | 425 | +286.2 ps | +18.2 ps |
+UNIT_ROWS
+Detection meets hold only with 10 ps of hold-repair margin and about 14,000
+hold buffers on its flip-flop shift registers; with the default 20 ps, 11
+endpoints miss hold by up to 0.93 ps. The full design has not been placed
+and routed, and no netlist has been proved equal to the RTL.
 
 ## Known issues
 
 Every known issue stands in `dv/known_issues.list`, one line and a reason
-each. In short: the frame-start target is missed at +/-100 ppm on short
-frames (and narrowly on the fs/8 LED channel), the clipping-aware MMSE equalizer and the Bussgang
-each. In short: the frame-start target is missed, mostly at +/-100 ppm,
-the clipping-aware MMSE equalizer and the Bussgang
-terms are not built yet (the equalizer is zero-forcing), the training
-each. In short: the frame-start target is missed on the dispersive LED
-channel and at +/-100 ppm, the clip ratio is not yet wired from the
-equalizer to the channel estimator (so `MMSE_EN` stays clear), the training
-leakage subtraction is not built, the
-each. In short: the frame-start target is missed on the dispersive LED
-channel and at +/-100 ppm, the clipping-aware MMSE equalizer and the Bussgang
-terms are not built yet (the equalizer is zero-forcing), the
-equalizer to the channel estimator (so `MMSE_EN` stays clear), the
-register-file macro tiles do not route clean in the FFT's layout, and
-coverage, formal proofs, equivalence checks and the full layout have not been
-run. The test runner reports the listed failing tests as `KNOWN` and does
-not fail on them.
+each. In short: the frame-start target is missed at +/-100 ppm, where a short
+frame takes its rate from its own three symbols, and the EVM target is
+missed by 0.04 dB on one ACO frame. The effective SNR misstates the error of
+single clipped frames by up to about 1 dB more than the model does, a few
+products are still written whole, and the channel estimation, equalizer and
+statistics still show negative slack in their per-unit synthesis reports.
+Coverage, formal proofs, equivalence checks, netlist simulation and the full
+layout have not been run. The test runner reports the listed failing tests as
+`KNOWN` and does not fail on them.
