@@ -41,6 +41,8 @@ pvl_chest_pilot.v
 pvl_chest_fine.v
 pvl_chest_cal.v
 pvl_chest.v
+pvl_eq_weight.v
+pvl_eq_inverse.v
 pvl_equalizer.v
 pvl_eq_clip.v
 pvl_eq_clip_sums.v
