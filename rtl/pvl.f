@@ -44,6 +44,9 @@ pvl_chest.v
 pvl_eq_weight.v
 pvl_eq_inverse.v
 pvl_equalizer.v
+pvl_eq_clip_request.v
+pvl_eq_clip_arith.v
+pvl_eq_clip_datapath.v
 pvl_eq_clip.v
 pvl_eq_clip_sums.v
 pvl_demapper_constants.v
