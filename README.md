@@ -98,8 +98,8 @@ requirements' own figures.
 | Bit errors of 1024-QAM at +100 ppm and 45 dB | within the model's limit (3.1e-2, with the Farrow error) | 6.0e-3 to 6.5e-3 (9.5e-3 to 9.8e-3 before the leakage subtraction and the pilot subset) | `make test` (`top_sco_qam1024`) |
 | Missed frames at 15 dB with the reset `XCORR_THRESH` | none stated; for the reset value | 0 of 200 in both builds on the flat channel and at +/-100 ppm | `make test` (`top_detect_rate_*`) |
 | Header peak-to-average ratio, median of 100 frames | close to that of data | 10.0 dB against 10.5 dB for QPSK data (DCO), 9.7 against 10.0 dB (ACO); 21.1 and 17.4 dB before scrambling | `make test` (`dv/model/check_tx.py`) |
-| Synthesis, DCO build | 533.33 MHz | 310,011 cells, 66,680 um2 with macros, +18 ps by the layout estimate at the slow corner | `make synth` |
-| Synthesis, ACO build | 533.33 MHz | 309,361 cells, 66,652 um2 with macros, +27 ps by the layout estimate | `make synth` |
+| Synthesis, DCO build | 533.33 MHz | 412,091 cells, 83,965 um2 with macros, +25 ps by the layout estimate at the slow corner | `make synth` |
+| Synthesis, ACO build | 533.33 MHz | 413,660 cells, 84,070 um2 with macros, +33 ps by the layout estimate | `make synth` |
 
 ## Unit layouts
 
@@ -121,8 +121,13 @@ the macros.
 | Resampler | `make pnr-unit UNIT=pvl_resampler` | none | 1,836 | +138.5 ps | +4.5 ps |
 | AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,080 | +146.0 ps | +15.7 ps |
 | SCO loop | `make pnr-unit UNIT=pvl_sco` | none | 425 | +286.2 ps | +18.2 ps |
-UNIT_ROWS
-Detection meets hold only with 10 ps of hold-repair margin and about 14,000
+| Channel estimation | `make pnr-unit UNIT=pvl_chest` | 4 x fakeram7_128x64, 12 x fakeram7_256x32, 4 x fakeram_512x8 | 36,205 | +109.4 ps | +6.3 ps |
+| Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 10,637 | +137.7 ps | +3.7 ps |
+| Statistics and report | `make pnr-unit UNIT=pvl_stats_report` | 8 x fakeram7_256x32, 8 x fakeram_512x8 | 7,553 | +83.7 ps | +13.5 ps |
+
+The synthesis and the equalizer's layout were run on the RTL just before
+the equalizer and its clip unit were split into smaller files, a change that
+moves no register. Detection meets hold only with 10 ps of hold-repair margin and about 14,000
 hold buffers on its flip-flop shift registers; with the default 20 ps, 11
 endpoints miss hold by up to 0.93 ps. The full design has not been placed
 and routed, and no netlist has been proved equal to the RTL.
