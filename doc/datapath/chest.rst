@@ -528,7 +528,7 @@ Path                                        Clocks
 bin in to bin out                           3
 last pilot bin to ``pg_valid`` (measured)   60
 first pilot bin to ``pg_valid`` (predicted) 6
-last TRAIN2 bin to ``sco_init_valid``       74
+last TRAIN2 bin to ``sco_init_valid``       76
 last TRAIN2 bin to channel RAM written      744 (DCO), 751 (ACO)
 ``hdr_done`` to ``fine_valid``              2 (header failed)
 ==========================================  ============================
