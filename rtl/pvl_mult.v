@@ -1,4 +1,12 @@
 // Pipelined multiplier
+//
+// The wider operand is split into an unsigned low part and a signed high
+// part, and both partial products are registered in the first stage. The
+// second stage adds them. The low part is made wide enough that this sum
+// is at most SUM_LIMIT bits long; a two-stage instance whose operands are
+// too wide for that fails to elaborate and needs STAGES = 3, where the sum
+// is split into two registered halves that carry between the second and
+// third stage.
 module pvl_mult #(
     parameter A_W = 16,
     parameter B_W = 16,
@@ -11,41 +19,65 @@ module pvl_mult #(
     output wire [A_W+B_W-1:0] product
 );
 
+  localparam SUM_LIMIT = 24;
   localparam PRODUCT_W = A_W + B_W;
-  localparam LOW_W = B_W / 2;
-  localparam HIGH_W = B_W - LOW_W;
-  localparam LOW_PART_W = A_W + LOW_W + 2;
-  localparam HIGH_PART_W = A_W + HIGH_W + 2;
+  // The operand that stays whole (X) and the one that is split (Y)
+  localparam X_W = (B_W >= A_W) ? A_W : B_W;
+  localparam Y_W = (B_W >= A_W) ? B_W : A_W;
+  localparam HALF_W = Y_W / 2;
+  localparam NARROW_LOW_W = PRODUCT_W - SUM_LIMIT;
+  localparam LOW_W = (STAGES == 2 && NARROW_LOW_W > HALF_W) ? NARROW_LOW_W : HALF_W;
+  localparam HIGH_W = Y_W - LOW_W;
+  localparam LOW_PART_W = X_W + LOW_W + 2;
+  localparam HIGH_PART_W = X_W + HIGH_W + 2;
   localparam SUM_W = PRODUCT_W - LOW_W;
   localparam SPLIT_W = SUM_W / 2;
   localparam UPPER_W = SUM_W - SPLIT_W;
 
-  wire signed [         A_W:0] a_wide;
-  wire signed [       LOW_W:0] b_low;
-  wire signed [      HIGH_W:0] b_high;
+  wire        [       X_W-1:0] x;
+  wire        [       Y_W-1:0] y;
+  wire signed [         X_W:0] x_wide;
+  wire signed [       LOW_W:0] y_low;
+  wire signed [      HIGH_W:0] y_high;
   wire        [     SUM_W-1:0] high_operand;
   wire        [     SUM_W-1:0] low_operand;
 
-  // The parts carry two guard bits that the modular sum drops.
+  // The parts carry guard bits that the modular sum drops.
   // verilator lint_off UNUSEDSIGNAL
+  wire signed [LOW_PART_W-1:0] low_shifted;
   reg signed  [LOW_PART_W-1:0] low_part_reg;
   reg signed  [HIGH_PART_W-1:0] high_part_reg;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Split b into an unsigned low part and a signed high part
-  assign a_wide = (SIGNED != 0) ? {a[A_W-1], a} : {1'b0, a};
-  assign b_low  = {1'b0, b[LOW_W-1:0]};
-  assign b_high = (SIGNED != 0) ? {b[B_W-1], b[B_W-1:LOW_W]} : {1'b0, b[B_W-1:LOW_W]};
+  generate
+    if (B_W >= A_W) begin : g_split_b
+      assign x = a;
+      assign y = b;
+    end else begin : g_split_a
+      assign x = b;
+      assign y = a;
+    end
+    if (HIGH_W < 1 || (STAGES == 2 && SUM_W > SUM_LIMIT)) begin : g_too_wide
+      // Elaboration stops here: this module does not exist.
+      pvl_mult_sum_over_limit_needs_three_stages u_check ();
+    end
+  endgenerate
+
+  // Split y into an unsigned low part and a signed high part
+  assign x_wide = (SIGNED != 0) ? {x[X_W-1], x} : {1'b0, x};
+  assign y_low  = {1'b0, y[LOW_W-1:0]};
+  assign y_high = (SIGNED != 0) ? {y[Y_W-1], y[Y_W-1:LOW_W]} : {1'b0, y[Y_W-1:LOW_W]};
 
   // Form the partial products
   always @(posedge clk) begin
-    low_part_reg  <= a_wide * b_low;
-    high_part_reg <= a_wide * b_high;
+    low_part_reg  <= x_wide * y_low;
+    high_part_reg <= x_wide * y_high;
   end
 
   // Align the two parts; the sum is taken modulo 2^SUM_W, which holds the product
+  assign low_shifted  = low_part_reg >>> LOW_W;
   assign high_operand = high_part_reg[SUM_W-1:0];
-  assign low_operand  = {{(HIGH_W - 2) {low_part_reg[LOW_PART_W-1]}}, low_part_reg[LOW_PART_W-1:LOW_W]};
+  assign low_operand  = low_shifted[SUM_W-1:0];
 
   generate
     if (STAGES == 2) begin : g_two
