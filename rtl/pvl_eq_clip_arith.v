@@ -19,7 +19,9 @@ module pvl_eq_clip_arith (
   reg  [24:0] add_low_reg;
   reg  [23:0] add_high_a_reg;
   reg  [23:0] add_high_b_reg;
+  reg         subtract_reg;
   reg  [47:0] add_result_reg;
+  wire [47:0] add_sum;
   // The engine waits a fixed time for each result.
   // verilator lint_off UNUSEDSIGNAL
   wire        recip_valid;
@@ -53,16 +55,22 @@ module pvl_eq_clip_arith (
   );
 
   // Add or subtract in two 24-bit halves
-  wire [23:0] add_b_low = add_subtract ? ~add_b[23:0] : add_b[23:0];
-  wire [23:0] add_b_high = add_subtract ? ~add_b[47:24] : add_b[47:24];
+  // A difference is formed as ~(~a + b), so the low half takes no carry-in
+  // and its chain stays at 24 bits.
+  wire [47:0] add_a_sense = add_subtract ? ~add_a : add_a;
 
   always @(posedge clk) begin
-    add_low_reg <= {1'b0, add_a[23:0]} + {1'b0, add_b_low} + {24'd0, add_subtract};
-    add_high_a_reg <= add_a[47:24];
-    add_high_b_reg <= add_b_high;
-    add_result_reg <= {
-      add_high_a_reg + add_high_b_reg + {23'd0, add_low_reg[24]}, add_low_reg[23:0]
-    };
+    add_low_reg <= {1'b0, add_a_sense[23:0]} + {1'b0, add_b[23:0]};
+    add_high_a_reg <= add_a_sense[47:24];
+    add_high_b_reg <= add_b[47:24];
+    subtract_reg <= add_subtract;
+  end
+
+  // Add the high halves with the carry and restore the sense
+  assign add_sum = {add_high_a_reg + add_high_b_reg + {23'd0, add_low_reg[24]}, add_low_reg[23:0]};
+
+  always @(posedge clk) begin
+    add_result_reg <= subtract_reg ? ~add_sum : add_sum;
   end
 
   assign add_result = add_result_reg;

@@ -82,6 +82,8 @@ module pvl_eq_clip_datapath #(
   endfunction
 
   // Round by a signed shift and saturate to 16 bits unsigned
+  // The range tests here and in distance_of look at the bits above the result
+  // instead of comparing, so no 48-bit carry chain is built.
   function [15:0] usat16_round;
     input [47:0] value;
     input signed [7:0] shift;
@@ -90,11 +92,11 @@ module pvl_eq_clip_datapath #(
     begin
       if (shift <= 0) begin
         high = value << (-shift);
-        usat16_round = (high > 48'hFFFF) ? 16'hFFFF : high[15:0];
+        usat16_round = (high[47:16] != 32'd0) ? 16'hFFFF : high[15:0];
       end else begin
         high = value >> (shift - 1);
         rounded = high[16:1] + {15'd0, high[0]};
-        usat16_round = (high > 48'h1FFFE) ? 16'hFFFF : rounded;
+        usat16_round = (high[47:17] != 31'd0 || &high[16:0]) ? 16'hFFFF : rounded;
       end
     end
   endfunction
@@ -194,9 +196,9 @@ module pvl_eq_clip_datapath #(
         rounded = value << (-shift);
       end else begin
         rounded = value >> (shift - 1);
-        if (rounded < 48'h10000) rounded = {32'd0, rounded[16:1] + {15'd0, rounded[0]}};
+        if (rounded[47:16] == 32'd0) rounded = {32'd0, rounded[16:1] + {15'd0, rounded[0]}};
       end
-      distance_of = (rounded > {33'd0, DISTANCE_MAX}) ? DISTANCE_MAX : rounded[14:0];
+      distance_of = (rounded[47:15] != 33'd0) ? DISTANCE_MAX : rounded[14:0];
     end
   endfunction
 

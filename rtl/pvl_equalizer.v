@@ -471,8 +471,7 @@ module pvl_equalizer #(
     begin
       if ($signed(shift) < 0) shifted = $signed({value[33], value}) <<< 1;
       else shifted = $signed({value[33], value}) >>> shift;
-      if (shifted > 131071) shift_clamp18 = 18'h1FFFF;
-      else if (shifted < -131072) shift_clamp18 = 18'h20000;
+      if (shifted[34:17] != {18{shifted[17]}}) shift_clamp18 = shifted[34] ? 18'h20000 : 18'h1FFFF;
       else shift_clamp18 = shifted[17:0];
     end
   endfunction
