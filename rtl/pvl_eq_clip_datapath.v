@@ -49,6 +49,7 @@ module pvl_eq_clip_datapath #(
   localparam [9:0] GAIN_FACTOR = (ACO_BUILD != 0) ? 10'd751 : 10'd511;
   localparam [47:0] ALPHA_FULL = (ACO_BUILD != 0) ? 48'h0000_8000_0100 : 48'h0001_0000_0100;
   localparam [14:0] DISTANCE_MAX = 15'd32767;
+  localparam SHIFT_CODE_W = 9;
 
   // Engine states, not every one with a datapath step
   // verilator lint_off UNUSEDPARAM
@@ -81,20 +82,33 @@ module pvl_eq_clip_datapath #(
     end
   endfunction
 
-  // Round by a signed shift and saturate to 16 bits unsigned
+  // Code a signed right shift as a direction and a count
+  // A shift s > 0 is coded as a right shift by s - 1 that leaves the rounding
+  // bit, and s <= 0 as a left shift by -s. The codes are registered where the
+  // shift is formed, to keep the sign test and the subtraction off the paths
+  // through the shifters.
+  function [SHIFT_CODE_W-1:0] shift_code;
+    input signed [7:0] shift;
+    begin
+      if (shift <= 0) shift_code = {1'b1, -shift};
+      else shift_code = {1'b0, shift - 8'sd1};
+    end
+  endfunction
+
+  // Round by a coded shift and saturate to 16 bits unsigned
   // The range tests here and in distance_of look at the bits above the result
   // instead of comparing, so no 48-bit carry chain is built.
   function [15:0] usat16_round;
     input [47:0] value;
-    input signed [7:0] shift;
+    input [SHIFT_CODE_W-1:0] code;
     reg [47:0] high;
     reg [15:0] rounded;
     begin
-      if (shift <= 0) begin
-        high = value << (-shift);
+      if (code[SHIFT_CODE_W-1]) begin
+        high = value << code[7:0];
         usat16_round = (high[47:16] != 32'd0) ? 16'hFFFF : high[15:0];
       end else begin
-        high = value >> (shift - 1);
+        high = value >> code[7:0];
         rounded = high[16:1] + {15'd0, high[0]};
         usat16_round = (high[47:17] != 31'd0 || &high[16:0]) ? 16'hFFFF : rounded;
       end
@@ -102,72 +116,72 @@ module pvl_eq_clip_datapath #(
   endfunction
 
   // Operands of the shared arithmetic
-  reg        [           27:0] mul_a_reg;
-  reg        [           17:0] mul_b_reg;
-  reg        [           47:0] add_a_reg;
-  reg        [           47:0] add_b_reg;
-  reg                          add_subtract_reg;
-  reg        [           23:0] recip_in_reg;
+  reg        [            27:0] mul_a_reg;
+  reg        [            17:0] mul_b_reg;
+  reg        [            47:0] add_a_reg;
+  reg        [            47:0] add_b_reg;
+  reg                           add_subtract_reg;
+  reg        [            23:0] recip_in_reg;
 
   // Job
-  reg        [            4:0] count_reg;
-  reg                          job_train_reg;
-  reg                          job_mmse_reg;
-  reg        [           31:0] job_var_reg;
-  reg        [           16:0] upper_distance_reg;
-  reg        [           16:0] lower_distance_reg;
-  reg        [`PVL_STAG_W-1:0] job_tag_reg;
+  reg        [             4:0] count_reg;
+  reg                           job_train_reg;
+  reg                           job_mmse_reg;
+  reg        [            31:0] job_var_reg;
+  reg        [            16:0] upper_distance_reg;
+  reg        [            16:0] lower_distance_reg;
+  reg        [ `PVL_STAG_W-1:0] job_tag_reg;
 
   // Frame values
-  reg        [            4:0] power_trim_reg;
-  reg        [            4:0] band_trim_reg;
-  reg        [           15:0] band_short_reg;
-  reg        [            4:0] power_shift_reg;
-  reg signed [            7:0] gain_shift_reg;
-  reg        [           20:0] noise_var_reg;
-  reg        [           15:0] gain_reg;
-  reg                          frame_valid_reg;
-  reg        [           15:0] train_recip_reg;
-  reg        [            4:0] train_shift_reg;
-  reg                          train_zero_reg;
+  reg        [             4:0] power_trim_reg;
+  reg        [             4:0] band_trim_reg;
+  reg        [            15:0] band_short_reg;
+  reg        [             4:0] power_shift_reg;
+  reg        [SHIFT_CODE_W-1:0] gain_code_reg;
+  reg        [            20:0] noise_var_reg;
+  reg        [            15:0] gain_reg;
+  reg                           frame_valid_reg;
+  reg        [            15:0] train_recip_reg;
+  reg        [SHIFT_CODE_W-1:0] train_code_reg;
+  reg                           train_zero_reg;
 
   // Symbol values
-  reg        [            4:0] var_trim_reg;
-  reg                          rooted_reg;
-  reg                          refined_reg;
-  reg        [           15:0] refine_scale_reg;
-  reg        [           31:0] aco_square_reg;
-  reg        [           36:0] aco_drift_reg;
-  reg signed [            4:0] root_exponent_reg;
-  reg        [           33:0] radicand_reg;
-  reg        [           18:0] remainder_reg;
-  reg        [           16:0] root_reg;
-  reg signed [            7:0] distance_shift_reg;
-  reg        [           14:0] upper_reg;
-  reg        [           14:0] lower_reg;
-  reg        [           31:0] table_value_reg                                       [0:7];
-  reg        [           31:0] table_point_reg                                       [0:7];
-  reg        [           16:0] tail_sum_reg;
-  reg        [           23:0] alpha_reg;
-  reg        [           32:0] moment2_sum_reg;
-  reg        [           16:0] moment1_diff_reg;
-  reg        [           33:0] square_tail_reg;
-  reg        [           33:0] square_mean_reg;
-  reg        [           15:0] data_recip_reg;
-  reg                          clip_left_reg;
-  reg        [           32:0] clip_var_reg;
-  reg        [           15:0] ratio_reg;
-  reg        [            4:0] data_shift_reg;
-  reg        [            4:0] kc_trim_reg;
-  reg        [       KQ_W-1:0] kq_reg;
+  reg        [             4:0] var_trim_reg;
+  reg                           rooted_reg;
+  reg                           refined_reg;
+  reg        [            15:0] refine_scale_reg;
+  reg        [            31:0] aco_square_reg;
+  reg        [            36:0] aco_drift_reg;
+  reg signed [             4:0] root_exponent_reg;
+  reg        [            33:0] radicand_reg;
+  reg        [            18:0] remainder_reg;
+  reg        [            16:0] root_reg;
+  reg        [SHIFT_CODE_W-1:0] distance_code_reg;
+  reg        [            14:0] upper_reg;
+  reg        [            14:0] lower_reg;
+  reg        [            31:0] table_value_reg                                       [0:7];
+  reg        [            31:0] table_point_reg                                       [0:7];
+  reg        [            16:0] tail_sum_reg;
+  reg        [            23:0] alpha_reg;
+  reg        [            32:0] moment2_sum_reg;
+  reg        [            16:0] moment1_diff_reg;
+  reg        [            33:0] square_tail_reg;
+  reg        [            33:0] square_mean_reg;
+  reg        [            15:0] data_recip_reg;
+  reg                           clip_left_reg;
+  reg        [            32:0] clip_var_reg;
+  reg        [            15:0] ratio_reg;
+  reg        [             4:0] data_shift_reg;
+  reg        [             4:0] kc_trim_reg;
+  reg        [        KQ_W-1:0] kq_reg;
 
   // Select the table items by rail and function
-  wire       [            2:0] item = count_reg[2:0];
-  wire       [           14:0] item_distance = (item < 3'd3) ? upper_reg : lower_reg;
-  wire       [            6:0] item_index = item_distance[14:8];
-  wire       [            7:0] item_fraction = item_distance[7:0];
-  reg        [           31:0] item_value;
-  reg        [           27:0] item_step;
+  wire       [             2:0] item = count_reg[2:0];
+  wire       [            14:0] item_distance = (item < 3'd3) ? upper_reg : lower_reg;
+  wire       [             6:0] item_index = item_distance[14:8];
+  wire       [             7:0] item_fraction = item_distance[7:0];
+  reg        [            31:0] item_value;
+  reg        [            27:0] item_step;
 
   always @(*) begin
     case (item)
@@ -189,13 +203,13 @@ module pvl_eq_clip_datapath #(
   // Scale a rail distance to sigma units
   function [14:0] distance_of;
     input [47:0] value;
-    input signed [7:0] shift;
+    input [SHIFT_CODE_W-1:0] code;
     reg [47:0] rounded;
     begin
-      if (shift <= 0) begin
-        rounded = value << (-shift);
+      if (code[SHIFT_CODE_W-1]) begin
+        rounded = value << code[7:0];
       end else begin
-        rounded = value >> (shift - 1);
+        rounded = value >> code[7:0];
         if (rounded[47:16] == 32'd0) rounded = {32'd0, rounded[16:1] + {15'd0, rounded[0]}};
       end
       distance_of = (rounded[47:15] != 33'd0) ? DISTANCE_MAX : rounded[14:0];
@@ -232,7 +246,12 @@ module pvl_eq_clip_datapath #(
   ) + 8'sd2 - $signed(
       {3'b000, band_trim_reg}
   );
-  wire [15:0] gain = usat16_round({10'd0, product[37:0]}, gain_shift_reg);
+  wire signed [7:0] distance_shift = 8'sd3 + $signed(
+      {3'b000, recip_shift}
+  ) + ($signed(
+      {{3{root_exponent_reg[4]}}, root_exponent_reg}
+  ) >>> 1);
+  wire [15:0] gain = usat16_round({10'd0, product[37:0]}, gain_code_reg);
   wire [31:0] signal_var = add_result[47] ? 32'd0 : add_result[31:0];
   wire [4:0] signal_trim = trim_of({16'd0, signal_var}, 6'd16);
   wire [31:0] signal_short = signal_var >> signal_trim;
@@ -273,7 +292,7 @@ module pvl_eq_clip_datapath #(
           mul_b_reg       <= {2'b00, recip};
         end
         ST_FRAME_SCALE: begin
-          gain_shift_reg <= gain_shift;
+          gain_code_reg <= shift_code(gain_shift);
           mul_a_reg <= product[31:4];
           mul_b_reg <= {8'd0, GAIN_FACTOR};
         end
@@ -330,20 +349,16 @@ module pvl_eq_clip_datapath #(
           recip_in_reg <= {7'd0, root_reg};
         end
         ST_UPPER: begin
-          distance_shift_reg <= 8'sd3 + $signed(
-              {3'b000, recip_shift}
-          ) + ($signed(
-              {{3{root_exponent_reg[4]}}, root_exponent_reg}
-          ) >>> 1);
+          distance_code_reg <= shift_code(distance_shift);
           mul_a_reg <= {11'd0, upper_distance_reg};
           mul_b_reg <= {2'b00, recip};
         end
         ST_LOWER: begin
-          upper_reg <= distance_of({2'd0, product}, distance_shift_reg);
+          upper_reg <= distance_of({2'd0, product}, distance_code_reg);
           mul_a_reg <= {11'd0, lower_distance_reg};
         end
         ST_LOWER_DONE: begin
-          lower_reg <= distance_of({2'd0, product}, distance_shift_reg);
+          lower_reg <= distance_of({2'd0, product}, distance_code_reg);
           count_reg <= 5'd0;
         end
 
@@ -492,7 +507,7 @@ module pvl_eq_clip_datapath #(
         ST_ATTENUATION: begin
           if (job_train_reg) begin
             train_recip_reg <= recip;
-            train_shift_reg <= recip_shift;
+            train_code_reg  <= shift_code($signed({3'b000, recip_shift}) - 8'sd6);
             train_zero_reg  <= alpha_reg == 24'd0;
           end
           data_recip_reg <= recip;
@@ -501,7 +516,7 @@ module pvl_eq_clip_datapath #(
           mul_b_reg      <= {2'b00, train_recip_reg};
         end
         ST_RATIO: begin
-          ratio_reg <= usat16_round({2'b00, product}, $signed({3'b000, train_shift_reg}) - 8'sd6);
+          ratio_reg <= usat16_round({2'b00, product}, train_code_reg);
           mul_a_reg <= {12'd0, data_recip_reg};
           mul_b_reg <= {2'b00, data_recip_reg};
         end
