@@ -41,9 +41,9 @@ module pvl_eq_weight (
   reg        [         15:0] active_slope_reg;
 
   // Pipeline
-  reg        [         31:0] h_pipe_reg            [   0:AT_WIDE-1];
+  reg        [         31:0] h_pipe_reg            [   0:AT_WIDE-2];
   reg        [         31:0] gain_pipe_reg         [ 0:AT_ROTATE-1];
-  reg        [         15:0] ratio_pipe_reg        [0:AT_CHANNEL-1];
+  reg        [         15:0] ratio_pipe_reg        [0:AT_CHANNEL-2];
   reg signed [         16:0] timing_reg;
   reg signed [  PHASE_W-1:0] phase_product_reg;
   // The angle wraps modulo 2^16, so the high product bits are not used.
@@ -73,8 +73,20 @@ module pvl_eq_weight (
   wire       [PRODUCT_W-1:0] product_ri;
   wire       [PRODUCT_W-1:0] product_ir;
   // verilator lint_on UNUSEDSIGNAL
-  reg        [   WIDE_W-1:0] wide_re_reg;
-  reg        [   WIDE_W-1:0] wide_im_reg;
+
+  // One copy of each multiplier operand per multiplier, kept apart in
+  // synthesis to halve the fan-out of the operand registers
+  (* keep *)reg        [         15:0] ratio_re_reg;
+  (* keep *)reg        [         15:0] ratio_im_reg;
+  (* keep *)reg        [         15:0] h_re_rr_reg;
+  (* keep *)reg        [         15:0] h_re_ri_reg;
+  (* keep *)reg        [         15:0] h_im_ii_reg;
+  (* keep *)reg        [         15:0] h_im_ir_reg;
+  (* keep *)reg        [   WIDE_W-1:0] wide_re_rr_reg;
+  (* keep *)reg        [   WIDE_W-1:0] wide_re_ir_reg;
+  (* keep *)reg        [   WIDE_W-1:0] wide_im_ii_reg;
+  (* keep *)reg        [   WIDE_W-1:0] wide_im_ri_reg;
+
   reg        [          1:0] channel_carry_re_reg;
   reg        [          1:0] channel_carry_im_reg;
   reg        [         18:0] channel_high_a_re_reg;
@@ -130,12 +142,22 @@ module pvl_eq_weight (
     for (stage = 1; stage < AT_ROTATE; stage = stage + 1) begin
       gain_pipe_reg[stage] <= gain_pipe_reg[stage-1];
     end
-    for (stage = 1; stage < AT_CHANNEL; stage = stage + 1) begin
+    for (stage = 1; stage < AT_CHANNEL - 1; stage = stage + 1) begin
       ratio_pipe_reg[stage] <= ratio_pipe_reg[stage-1];
     end
-    for (stage = 1; stage < AT_WIDE; stage = stage + 1) begin
+    for (stage = 1; stage < AT_WIDE - 1; stage = stage + 1) begin
       h_pipe_reg[stage] <= h_pipe_reg[stage-1];
     end
+  end
+
+  // Split the last stages into the operand copies
+  always @(posedge clk) begin
+    ratio_re_reg <= ratio_pipe_reg[AT_CHANNEL-2];
+    ratio_im_reg <= ratio_pipe_reg[AT_CHANNEL-2];
+    h_re_rr_reg  <= h_pipe_reg[AT_WIDE-2][31:16];
+    h_re_ri_reg  <= h_pipe_reg[AT_WIDE-2][31:16];
+    h_im_ii_reg  <= h_pipe_reg[AT_WIDE-2][15:0];
+    h_im_ir_reg  <= h_pipe_reg[AT_WIDE-2][15:0];
   end
 
   // Rotate the common gain by the timing angle
@@ -157,7 +179,7 @@ module pvl_eq_weight (
   ) u_wide_re (
       .clk    (clk),
       .a      (weight_re),
-      .b      ({1'b0, ratio_pipe_reg[AT_CHANNEL-1]}),
+      .b      ({1'b0, ratio_re_reg}),
       .product(wide_product_re)
   );
 
@@ -169,7 +191,7 @@ module pvl_eq_weight (
   ) u_wide_im (
       .clk    (clk),
       .a      (weight_im),
-      .b      ({1'b0, ratio_pipe_reg[AT_CHANNEL-1]}),
+      .b      ({1'b0, ratio_im_reg}),
       .product(wide_product_im)
   );
 
@@ -186,8 +208,10 @@ module pvl_eq_weight (
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
-    wide_re_reg <= wide_sat(wide_product_re);
-    wide_im_reg <= wide_sat(wide_product_im);
+    wide_re_rr_reg <= wide_sat(wide_product_re);
+    wide_re_ir_reg <= wide_sat(wide_product_re);
+    wide_im_ii_reg <= wide_sat(wide_product_im);
+    wide_im_ri_reg <= wide_sat(wide_product_im);
   end
 
   // Effective channel, rounded once from the products
@@ -198,8 +222,8 @@ module pvl_eq_weight (
       .STAGES(3)
   ) u_channel_rr (
       .clk    (clk),
-      .a      (h_pipe_reg[AT_WIDE-1][31:16]),
-      .b      (wide_re_reg),
+      .a      (h_re_rr_reg),
+      .b      (wide_re_rr_reg),
       .product(product_rr)
   );
 
@@ -210,8 +234,8 @@ module pvl_eq_weight (
       .STAGES(3)
   ) u_channel_ii (
       .clk    (clk),
-      .a      (h_pipe_reg[AT_WIDE-1][15:0]),
-      .b      (wide_im_reg),
+      .a      (h_im_ii_reg),
+      .b      (wide_im_ii_reg),
       .product(product_ii)
   );
 
@@ -222,8 +246,8 @@ module pvl_eq_weight (
       .STAGES(3)
   ) u_channel_ri (
       .clk    (clk),
-      .a      (h_pipe_reg[AT_WIDE-1][31:16]),
-      .b      (wide_im_reg),
+      .a      (h_re_ri_reg),
+      .b      (wide_im_ri_reg),
       .product(product_ri)
   );
 
@@ -234,8 +258,8 @@ module pvl_eq_weight (
       .STAGES(3)
   ) u_channel_ir (
       .clk    (clk),
-      .a      (h_pipe_reg[AT_WIDE-1][15:0]),
-      .b      (wide_re_reg),
+      .a      (h_im_ir_reg),
+      .b      (wide_re_ir_reg),
       .product(product_ir)
   );
 
