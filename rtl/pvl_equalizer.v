@@ -62,26 +62,29 @@ module pvl_equalizer #(
   localparam AT_POWER = AT_SCALE + 2;
   localparam AT_RECIP = AT_POWER + MAC_LAT;
   localparam AT_OUTPUT = AT_RECIP + RECIP_LAT;
-  localparam AT_INVERSE = AT_OUTPUT;
-  localparam AT_POINT = AT_INVERSE + MAC_LAT;
+  localparam AT_INVERSE = AT_OUTPUT + 1;
+  localparam AT_POINT = AT_INVERSE + MAC_LAT + 1;
   localparam AT_ALIGN = AT_OUTPUT + 2;
   localparam AT_SUM = AT_ALIGN + 1;
   localparam AT_NORMAL = AT_SUM + 2;
   localparam AT_INVERT = AT_NORMAL + 2;
   localparam POINT_DELAY = LATENCY - AT_POINT - 6;
+  localparam SHIFT_DELAY = AT_POINT + MAC_LAT - AT_OUTPUT;
   localparam INVERSE_W = 36;
   localparam [15:0] RATIO_ONE = 16'd16384;
   localparam AT_RATE = 4;
   localparam AT_TERM = AT_SUM - 4;
   localparam RATE_SQUARE_W = 18;
+  localparam RATE_W = 18;
+  localparam SQUARE_LAT = 3;
   localparam TERM_W = 26;
 
   `include "pvl_eq_interp_table.vh"
 
   // Pipeline
   reg        [       LATENCY-1:0] valid_pipe_reg;
-  reg        [        META_W-1:0] meta_pipe_reg       [          0:LATENCY-1];
-  reg        [              31:0] y_pipe_reg          [         0:AT_POINT-1];
+  reg        [        META_W-1:0] meta_pipe_reg           [          0:LATENCY-1];
+  reg        [              31:0] y_pipe_reg              [         0:AT_POINT-2];
   reg        [      `PVL_K_W-1:0] k_reg;
   reg        [              15:0] heff_re_reg;
   reg        [              15:0] heff_im_reg;
@@ -89,23 +92,37 @@ module pvl_equalizer #(
   reg        [              15:0] scaled_re_reg;
   reg        [              15:0] scaled_im_reg;
   reg        [LATENCY-2:AT_SCALE] zero_pipe_reg;
-  reg        [      LENGTH_W-1:0] scale_pipe_reg      [ AT_SCALE+1:AT_OUTPUT];
-  reg        [              31:0] scaled_pipe_reg     [AT_POWER:AT_INVERSE-1];
-  reg signed [               5:0] shift_pipe_reg      [        0:MAC_LAT*2-1];
-  reg        [              31:0] point_pipe_reg      [      0:POINT_DELAY-1];
+  reg        [      LENGTH_W-1:0] scale_pipe_reg          [ AT_SCALE+1:AT_OUTPUT];
+  reg        [              31:0] scaled_pipe_reg         [AT_POWER:AT_INVERSE-1];
+  reg signed [               5:0] shift_pipe_reg          [      0:SHIFT_DELAY-1];
+  reg        [              31:0] point_pipe_reg          [      0:POINT_DELAY-1];
   reg        [              17:0] eq_half_re_reg;
   reg        [              17:0] eq_half_im_reg;
 
   // Clip slots, one per symbol parity
-  reg        [              15:0] slot_ratio_reg      [                  0:1];
-  reg        [     INVERSE_W-1:0] slot_kq_reg         [                  0:1];
+  reg        [              15:0] slot_ratio_reg          [                  0:1];
+  reg        [     INVERSE_W-1:0] slot_kq_reg             [                  0:1];
   reg        [       LATENCY-1:0] slot_pipe_reg;
   reg        [       LATENCY-1:0] data_pipe_reg;
 
+  // Operand copies, one per multiplier, kept apart in synthesis to cut the
+  // fan-out of the registers that feed several multipliers
+  (* keep *)reg        [        RATE_W-1:0] rate_a_reg;
+  (* keep *)reg        [        RATE_W-1:0] rate_b_reg;
+  (* keep *)reg        [              15:0] recip_re_reg;
+  (* keep *)reg        [              15:0] recip_im_reg;
+  (* keep *)reg        [              31:0] y_point_re_reg;
+  (* keep *)reg        [              31:0] y_point_im_reg;
+  (* keep *)reg        [              16:0] inverse_re_point_re_reg;
+  (* keep *)reg        [              16:0] inverse_re_point_im_reg;
+  (* keep *)reg        [              16:0] inverse_im_point_re_reg;
+  (* keep *)reg        [              16:0] inverse_im_point_im_reg;
+
   // Interpolation term
-  reg        [              23:0] rate_reg;
-  reg        [ RATE_SQUARE_W-1:0] rate_slot_reg       [                  0:1];
+  reg        [ RATE_SQUARE_W-1:0] rate_slot_reg           [                  0:1];
   reg        [       AT_RATE-1:0] rate_first_pipe_reg;
+  reg                             rate_over_reg;
+  reg        [    SQUARE_LAT-1:0] rate_over_pipe_reg;
   reg        [              23:0] interp_table_reg;
   reg        [ RATE_SQUARE_W-1:0] interp_rate_reg;
 
@@ -132,9 +149,10 @@ module pvl_equalizer #(
   wire       [              15:0] ratio;
   wire                            data_bin;
   wire       [              23:0] rate_magnitude;
+  wire                            rate_used;
   // The squared rate keeps bits 35 to 18, and the term the product from bit 16 up.
   // verilator lint_off UNUSEDSIGNAL
-  wire       [              47:0] rate_square;
+  wire       [      2*RATE_W-1:0] rate_square;
   wire       [              41:0] interp_product;
   // verilator lint_on UNUSEDSIGNAL
   wire       [        TERM_W-1:0] interp_term;
@@ -179,11 +197,17 @@ module pvl_equalizer #(
   end
 
   // Square the rate at a DATA symbol's first bin
+  // A rate of 2^18 or more squares to 2^36 or more, which saturates the kept
+  // bits, so only the low 18 bits are multiplied and the rest is a flag.
   assign rate_magnitude = sco_rate[23] ? (~sco_rate + 24'd1) : sco_rate;
 
+  assign rate_used = data_bin && s_first && cfg_bin[`PVL_CFG_MMSE_EN] && cfg_bin[`PVL_CFG_SCO_EN];
+
   always @(posedge clk) begin
-    rate_reg <= (data_bin && s_first && cfg_bin[`PVL_CFG_MMSE_EN] && cfg_bin[`PVL_CFG_SCO_EN]) ?
-        rate_magnitude : 24'd0;
+    rate_a_reg <= rate_used ? rate_magnitude[RATE_W-1:0] : {RATE_W{1'b0}};
+    rate_b_reg <= rate_used ? rate_magnitude[RATE_W-1:0] : {RATE_W{1'b0}};
+    rate_over_reg <= rate_used && rate_magnitude[23:RATE_W] != {(24 - RATE_W) {1'b0}};
+    rate_over_pipe_reg <= {rate_over_pipe_reg[SQUARE_LAT-2:0], rate_over_reg};
     if (!rst_n || flush) begin
       rate_first_pipe_reg <= {AT_RATE{1'b0}};
     end else begin
@@ -192,14 +216,14 @@ module pvl_equalizer #(
   end
 
   pvl_mult #(
-      .A_W   (24),
-      .B_W   (24),
+      .A_W   (RATE_W),
+      .B_W   (RATE_W),
       .SIGNED(0),
-      .STAGES(3)
+      .STAGES(SQUARE_LAT)
   ) u_rate_square (
       .clk    (clk),
-      .a      (rate_reg),
-      .b      (rate_reg),
+      .a      (rate_a_reg),
+      .b      (rate_b_reg),
       .product(rate_square)
   );
 
@@ -208,8 +232,8 @@ module pvl_equalizer #(
       rate_slot_reg[0] <= {RATE_SQUARE_W{1'b0}};
       rate_slot_reg[1] <= {RATE_SQUARE_W{1'b0}};
     end else if (rate_first_pipe_reg[AT_RATE-1]) begin
-      rate_slot_reg[slot_pipe_reg[AT_RATE-1]] <= (rate_square[47:36] != 12'd0) ? {RATE_SQUARE_W{1'b1}} :
-          rate_square[35:18];
+      rate_slot_reg[slot_pipe_reg[AT_RATE-1]] <= rate_over_pipe_reg[SQUARE_LAT-1] ?
+          {RATE_SQUARE_W{1'b1}} : rate_square[35:18];
     end
   end
 
@@ -294,9 +318,11 @@ module pvl_equalizer #(
 
   always @(posedge clk) begin
     y_pipe_reg[0] <= {s_y_re, s_y_im};
-    for (stage = 1; stage < AT_POINT; stage = stage + 1) begin
+    for (stage = 1; stage < AT_POINT - 1; stage = stage + 1) begin
       y_pipe_reg[stage] <= y_pipe_reg[stage-1];
     end
+    y_point_re_reg <= y_pipe_reg[AT_POINT-2];
+    y_point_im_reg <= y_pipe_reg[AT_POINT-2];
   end
 
   // Weight the channel by the rotated gain and the Bussgang ratio
@@ -386,11 +412,13 @@ module pvl_equalizer #(
     shift_pipe_reg[0] <= $signed(
         {1'b0, recip_shift}
     ) - 6'sd6 - $signed(
-        {1'b0, scale_pipe_reg[AT_INVERSE-1]}
+        {1'b0, scale_pipe_reg[AT_OUTPUT-1]}
     );
-    for (stage = 1; stage < MAC_LAT * 2; stage = stage + 1) begin
+    for (stage = 1; stage < SHIFT_DELAY; stage = stage + 1) begin
       shift_pipe_reg[stage] <= shift_pipe_reg[stage-1];
     end
+    recip_re_reg <= recip;
+    recip_im_reg <= recip;
   end
 
   pvl_chest_mac2 #(
@@ -402,7 +430,7 @@ module pvl_equalizer #(
   ) u_inverse_re (
       .clk   (clk),
       .a     (scaled_pipe_reg[AT_INVERSE-1][31:16]),
-      .b     ({1'b0, recip}),
+      .b     ({1'b0, recip_re_reg}),
       .c     (16'd0),
       .d     (17'd0),
       .result(inverse_re)
@@ -419,11 +447,18 @@ module pvl_equalizer #(
       .a     (16'd0),
       .b     (17'd0),
       .c     (scaled_pipe_reg[AT_INVERSE-1][15:0]),
-      .d     ({1'b0, recip}),
+      .d     ({1'b0, recip_im_reg}),
       .result(inverse_im)
   );
 
   // Equalized point
+  always @(posedge clk) begin
+    inverse_re_point_re_reg <= inverse_re;
+    inverse_re_point_im_reg <= inverse_re;
+    inverse_im_point_re_reg <= inverse_im;
+    inverse_im_point_im_reg <= inverse_im;
+  end
+
   pvl_chest_mac2 #(
       .A_W     (16),
       .B_W     (17),
@@ -432,10 +467,10 @@ module pvl_equalizer #(
       .OUT_W   (34)
   ) u_point_re (
       .clk   (clk),
-      .a     (y_pipe_reg[AT_POINT-1][31:16]),
-      .b     (inverse_re),
-      .c     (y_pipe_reg[AT_POINT-1][15:0]),
-      .d     (inverse_im),
+      .a     (y_point_re_reg[31:16]),
+      .b     (inverse_re_point_re_reg),
+      .c     (y_point_re_reg[15:0]),
+      .d     (inverse_im_point_re_reg),
       .result(point_re)
   );
 
@@ -447,16 +482,16 @@ module pvl_equalizer #(
       .OUT_W   (34)
   ) u_point_im (
       .clk   (clk),
-      .a     (y_pipe_reg[AT_POINT-1][31:16]),
-      .b     (inverse_im),
-      .c     (y_pipe_reg[AT_POINT-1][15:0]),
-      .d     (inverse_re),
+      .a     (y_point_im_reg[31:16]),
+      .b     (inverse_im_point_im_reg),
+      .c     (y_point_im_reg[15:0]),
+      .d     (inverse_re_point_im_reg),
       .result(point_im)
   );
 
   always @(posedge clk) begin
-    eq_half_re_reg    <= shift_clamp18(point_re, shift_pipe_reg[MAC_LAT*2-1]);
-    eq_half_im_reg    <= shift_clamp18(point_im, shift_pipe_reg[MAC_LAT*2-1]);
+    eq_half_re_reg    <= shift_clamp18(point_re, shift_pipe_reg[SHIFT_DELAY-1]);
+    eq_half_im_reg    <= shift_clamp18(point_im, shift_pipe_reg[SHIFT_DELAY-1]);
     point_pipe_reg[0] <= {half_sat16(eq_half_re_reg), half_sat16(eq_half_im_reg)};
     for (stage = 1; stage < POINT_DELAY; stage = stage + 1) begin
       point_pipe_reg[stage] <= point_pipe_reg[stage-1];
