@@ -122,12 +122,13 @@ the macros.
 | AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,080 | +146.0 ps | +15.7 ps |
 | SCO loop | `make pnr-unit UNIT=pvl_sco` | none | 425 | +286.2 ps | +18.2 ps |
 | Channel estimation | `make pnr-unit UNIT=pvl_chest` | 4 x fakeram7_128x64, 12 x fakeram7_256x32, 4 x fakeram_512x8 | 36,205 | +109.4 ps | +6.3 ps |
-| Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 10,637 | +137.7 ps | +3.7 ps |
+| Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 10,597 | +99.4 ps | -1.0 ps |
 | Statistics and report | `make pnr-unit UNIT=pvl_stats_report` | 8 x fakeram7_256x32, 8 x fakeram_512x8 | 7,553 | +83.7 ps | +13.5 ps |
 
-The synthesis and the equalizer's layout were run on the RTL just before
-the equalizer and its clip unit were split into smaller files, a change that
-moves no register. Detection meets hold only with 10 ps of hold-repair margin and about 14,000
+The synthesis was run on the RTL just before the equalizer and its clip unit
+were split into smaller files, a change that moves no register. The
+equalizer's layout misses hold by up to 0.98 ps at four endpoints, because
+hold repair stopped at its limit of 11,809 buffers. Detection meets hold only with 10 ps of hold-repair margin and about 14,000
 hold buffers on its flip-flop shift registers; with the default 20 ps, 11
 endpoints miss hold by up to 0.93 ps. The full design has not been placed
 and routed, and no netlist has been proved equal to the RTL.
