@@ -2,7 +2,9 @@ Frame sequencer
 ---------------
 
 The sequencer (``pvl_seq``) keeps one record per frame in a table of four
-entries indexed by ``frame_id``. At most two records are in use at a time.
+entries indexed by ``frame_id``. A record is in use from its ``frame_start``
+until its ``fr_valid``, so a record that has ended but still waits to report
+behind an older one is in use. At most two records are in use at a time.
 Clock numbers below count from the clock in which the named input is
 presented (clock t).
 
@@ -21,10 +23,11 @@ accepted when all of these hold in clock t + 2:
 An accepted candidate gives ``frame_start`` in clock t + 3 with
 ``frame_boundary = cand_boundary`` and ``frame_id`` one above the previous one
 (modulo 4, starting at 0 after reset). A candidate that meets the first and
-the third condition but finds no free record (two records in use, or the
-record of the next ``frame_id`` not yet free) is dropped and counted:
+the third condition but finds two records in use is dropped and counted:
 ``ev_cand_drop`` pulses in clock t + 3. Any other rejected candidate leaves no
-trace.
+trace. Because records report in the order in which they were opened, the
+records in use always carry the newest frame ids, so the record of the next
+``frame_id`` is free whenever fewer than two are in use.
 
 The span limit belongs to the newest accepted frame. It is set to B + 4288
 (the end of the header body) when the frame is accepted and moved to the
