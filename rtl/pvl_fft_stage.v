@@ -32,8 +32,6 @@ module pvl_fft_stage #(
   wire [ EXT_W-1:0] held_im;
   wire [ EXT_W-1:0] in_re;
   wire [ EXT_W-1:0] in_im;
-  wire [ EXT_W-1:0] turn_re;
-  wire [ EXT_W-1:0] turn_im;
   // Full-precision stages drop the guard bit, which the value bounds make a sign copy
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ EXT_W-1:0] sum_re;
@@ -46,7 +44,6 @@ module pvl_fft_stage #(
   wire [ OUT_W-1:0] diff_out_re;
   wire [ OUT_W-1:0] diff_out_im;
   wire              upper;
-  wire              turn;
   wire [LINE_W-1:0] line_in;
 
   assign upper   = s_pos[SPAN_BIT];
@@ -56,21 +53,33 @@ module pvl_fft_stage #(
   assign in_im   = {{(EXT_W - IN_W) {s_im[IN_W-1]}}, s_im};
 
   // Multiply the input by -j in the last quarter of the span
+  // Both orders are added and the turn picks one after the adders, because
+  // the position bit drives every bit of the butterfly and would start the
+  // carry chains late.
   generate
     if (ROTATE != 0) begin : g_turn
-      assign turn = s_pos[SPAN_BIT+1];
+      wire             turn;
+      wire [EXT_W-1:0] turned_sum_re;
+      wire [EXT_W-1:0] turned_diff_re;
+      wire [EXT_W-1:0] turned_sum_im;
+      wire [EXT_W-1:0] turned_diff_im;
+
+      assign turn           = s_pos[SPAN_BIT+1];
+      assign turned_sum_re  = held_re + in_im;
+      assign turned_diff_re = held_re - in_im;
+      assign turned_sum_im  = held_im - in_re;
+      assign turned_diff_im = held_im + in_re;
+      assign sum_re         = turn ? turned_sum_re : held_re + in_re;
+      assign diff_re        = turn ? turned_diff_re : held_re - in_re;
+      assign sum_im         = turn ? turned_sum_im : held_im + in_im;
+      assign diff_im        = turn ? turned_diff_im : held_im - in_im;
     end else begin : g_no_turn
-      assign turn = 1'b0;
+      assign sum_re  = held_re + in_re;
+      assign diff_re = held_re - in_re;
+      assign sum_im  = held_im + in_im;
+      assign diff_im = held_im - in_im;
     end
   endgenerate
-
-  // Swap the operands and the imaginary add and subtract rather than negate
-  assign turn_re = turn ? in_im : in_re;
-  assign turn_im = turn ? in_re : in_im;
-  assign sum_re  = held_re + turn_re;
-  assign diff_re = held_re - turn_re;
-  assign sum_im  = turn ? held_im - turn_im : held_im + turn_im;
-  assign diff_im = turn ? held_im + turn_im : held_im - turn_im;
 
   // Halve with rounding on scaled stages
   generate
