@@ -23,6 +23,7 @@ pvl_sco.v
 pvl_dc_bias.v
 pvl_fft_cos_table.v
 pvl_fft_twiddle.v
+pvl_fft_mult.v
 pvl_fft_stage.v
 pvl_fft_rotate.v
 pvl_fft_schedule.v

@@ -49,12 +49,16 @@ module pvl_fft_rotate #(
 
   wire [15:0] cos_value;
   wire [15:0] sin_value;
+  wire [15:0] cos_copy;
+  wire [15:0] sin_copy;
 
   pvl_fft_twiddle u_twiddle (
       .clk      (clk),
       .index    (exponent),
       .cos_value(cos_value),
-      .sin_value(sin_value)
+      .sin_value(sin_value),
+      .cos_copy (cos_copy),
+      .sin_copy (sin_copy)
   );
 
   // Valid and position pipeline
@@ -80,14 +84,24 @@ module pvl_fft_rotate #(
   // Align the data with the twiddle
   reg [WIDTH-1:0] re1_reg;
   reg [WIDTH-1:0] im1_reg;
-  reg [WIDTH-1:0] re2_reg;
-  reg [WIDTH-1:0] im2_reg;
+  reg [WIDTH-1:0] re2_cos_reg;
+  reg [WIDTH-1:0] re2_sin_reg;
+  reg [WIDTH-1:0] im2_cos_reg;
+  reg [WIDTH-1:0] im2_sin_reg;
 
   always @(posedge clk) begin
-    re1_reg <= s_re;
-    im1_reg <= s_im;
-    re2_reg <= re1_reg;
-    im2_reg <= im1_reg;
+    re1_reg     <= s_re;
+    im1_reg     <= s_im;
+    re2_cos_reg <= re1_reg;
+    im2_sin_reg <= im1_reg;
+  end
+
+  // Give each multiplier its own operand copy
+  // The attribute keeps synthesis from joining the equal registers again.
+  (* keep *)
+  always @(posedge clk) begin
+    re2_sin_reg <= re1_reg;
+    im2_cos_reg <= im1_reg;
   end
 
   // Products, three stages
@@ -103,47 +117,43 @@ module pvl_fft_rotate #(
   wire [    SUM_W-1:0] im_cos_term;
   wire [    SUM_W-1:0] re_sin_term;
 
-  pvl_mult #(
-      .A_W   (WIDTH),
-      .B_W   (16),
-      .STAGES(3)
+  pvl_fft_mult #(
+      .A_W(WIDTH),
+      .B_W(16)
   ) u_re_cos (
       .clk    (clk),
-      .a      (re2_reg),
+      .a      (re2_cos_reg),
       .b      (cos_value),
       .product(re_cos)
   );
 
-  pvl_mult #(
-      .A_W   (WIDTH),
-      .B_W   (16),
-      .STAGES(3)
+  pvl_fft_mult #(
+      .A_W(WIDTH),
+      .B_W(16)
   ) u_im_sin (
       .clk    (clk),
-      .a      (im2_reg),
+      .a      (im2_sin_reg),
       .b      (sin_value),
       .product(im_sin)
   );
 
-  pvl_mult #(
-      .A_W   (WIDTH),
-      .B_W   (16),
-      .STAGES(3)
+  pvl_fft_mult #(
+      .A_W(WIDTH),
+      .B_W(16)
   ) u_im_cos (
       .clk    (clk),
-      .a      (im2_reg),
-      .b      (cos_value),
+      .a      (im2_cos_reg),
+      .b      (cos_copy),
       .product(im_cos)
   );
 
-  pvl_mult #(
-      .A_W   (WIDTH),
-      .B_W   (16),
-      .STAGES(3)
+  pvl_fft_mult #(
+      .A_W(WIDTH),
+      .B_W(16)
   ) u_re_sin (
       .clk    (clk),
-      .a      (re2_reg),
-      .b      (sin_value),
+      .a      (re2_sin_reg),
+      .b      (sin_copy),
       .product(re_sin)
   );
 

@@ -48,12 +48,16 @@ module pvl_fft_split #(
   // Twiddle of bin k
   wire [15:0] cos_value;
   wire [15:0] sin_value;
+  wire [15:0] cos_copy;
+  wire [15:0] sin_copy;
 
   pvl_fft_twiddle u_twiddle (
       .clk      (clk),
       .index    ({1'b0, s_k}),
       .cos_value(cos_value),
-      .sin_value(sin_value)
+      .sin_value(sin_value),
+      .cos_copy (cos_copy),
+      .sin_copy (sin_copy)
   );
 
   // Sum and difference of the pair
@@ -63,8 +67,10 @@ module pvl_fft_split #(
   reg  [PAIR_W-1:0] diff_im1_reg;
   reg  [PAIR_W-1:0] sum_re2_reg;
   reg  [PAIR_W-1:0] sum_im2_reg;
-  reg  [PAIR_W-1:0] diff_re2_reg;
-  reg  [PAIR_W-1:0] diff_im2_reg;
+  reg  [PAIR_W-1:0] diff_re2_cos_reg;
+  reg  [PAIR_W-1:0] diff_re2_sin_reg;
+  reg  [PAIR_W-1:0] diff_im2_cos_reg;
+  reg  [PAIR_W-1:0] diff_im2_sin_reg;
 
   wire [PAIR_W-1:0] a_re;
   wire [PAIR_W-1:0] a_im;
@@ -77,14 +83,22 @@ module pvl_fft_split #(
   assign b_im = {s_b_im[17], s_b_im};
 
   always @(posedge clk) begin
-    sum_re1_reg  <= a_re + b_re;
-    sum_im1_reg  <= a_im - b_im;
+    sum_re1_reg <= a_re + b_re;
+    sum_im1_reg <= a_im - b_im;
     diff_re1_reg <= a_re - b_re;
     diff_im1_reg <= a_im + b_im;
-    sum_re2_reg  <= sum_re1_reg;
-    sum_im2_reg  <= sum_im1_reg;
-    diff_re2_reg <= diff_re1_reg;
-    diff_im2_reg <= diff_im1_reg;
+    sum_re2_reg <= sum_re1_reg;
+    sum_im2_reg <= sum_im1_reg;
+    diff_re2_cos_reg <= diff_re1_reg;
+    diff_im2_sin_reg <= diff_im1_reg;
+  end
+
+  // Give each multiplier its own operand copy
+  // The attribute keeps synthesis from joining the equal registers again.
+  (* keep *)
+  always @(posedge clk) begin
+    diff_re2_sin_reg <= diff_re1_reg;
+    diff_im2_cos_reg <= diff_im1_reg;
   end
 
   // Products, three stages because the operands are 19 by 16 bits
@@ -101,47 +115,43 @@ module pvl_fft_split #(
   reg  [   PAIR_W-1:0] sum_re6_reg;
   reg  [   PAIR_W-1:0] sum_im6_reg;
 
-  pvl_mult #(
-      .A_W   (PAIR_W),
-      .B_W   (16),
-      .STAGES(3)
+  pvl_fft_mult #(
+      .A_W(PAIR_W),
+      .B_W(16)
   ) u_re_cos (
       .clk    (clk),
-      .a      (diff_re2_reg),
+      .a      (diff_re2_cos_reg),
       .b      (cos_value),
       .product(re_cos)
   );
 
-  pvl_mult #(
-      .A_W   (PAIR_W),
-      .B_W   (16),
-      .STAGES(3)
+  pvl_fft_mult #(
+      .A_W(PAIR_W),
+      .B_W(16)
   ) u_im_sin (
       .clk    (clk),
-      .a      (diff_im2_reg),
+      .a      (diff_im2_sin_reg),
       .b      (sin_value),
       .product(im_sin)
   );
 
-  pvl_mult #(
-      .A_W   (PAIR_W),
-      .B_W   (16),
-      .STAGES(3)
+  pvl_fft_mult #(
+      .A_W(PAIR_W),
+      .B_W(16)
   ) u_im_cos (
       .clk    (clk),
-      .a      (diff_im2_reg),
-      .b      (cos_value),
+      .a      (diff_im2_cos_reg),
+      .b      (cos_copy),
       .product(im_cos)
   );
 
-  pvl_mult #(
-      .A_W   (PAIR_W),
-      .B_W   (16),
-      .STAGES(3)
+  pvl_fft_mult #(
+      .A_W(PAIR_W),
+      .B_W(16)
   ) u_re_sin (
       .clk    (clk),
-      .a      (diff_re2_reg),
-      .b      (sin_value),
+      .a      (diff_re2_sin_reg),
+      .b      (sin_copy),
       .product(re_sin)
   );
 
