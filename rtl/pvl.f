@@ -51,6 +51,7 @@ pvl_eq_clip_datapath.v
 pvl_eq_clip.v
 pvl_eq_clip_sums.v
 pvl_demapper_constants.v
+pvl_demapper_mult.v
 pvl_demapper_weight.v
 pvl_demapper_table.v
 pvl_demapper_axis.v

@@ -412,6 +412,7 @@ module pvl_demapper #(
 
   // Constants of the bit count
   wire [15:0] scale;
+  wire [15:0] scale_copy;
   wire [ 3:0] fraction;
   wire [ 5:0] exponent;
   wire [15:0] mantissa;
@@ -421,23 +422,26 @@ module pvl_demapper #(
       .clk        (clk),
       .bits       (bits_reg),
       .scale      (scale),
+      .scale_copy (scale_copy),
       .fraction   (fraction),
       .exponent   (exponent),
       .mantissa   (mantissa),
       .point_scale(point_scale)
   );
 
-  // Weight of the bin
-  wire [15:0] weight;
-  wire [ 4:0] weight_shift;
+  // Weight of the bin, one copy per lane
+  wire [2*AXIS_BITS*16-1:0] weights;
+  wire [               4:0] weight_shift;
 
-  pvl_demapper_weight u_weight (
+  pvl_demapper_weight #(
+      .COPIES(2 * AXIS_BITS)
+  ) u_weight (
       .clk       (clk),
       .s_snr     (in_snr_reg),
       .s_scale   (llr_scale),
       .s_mantissa(mantissa),
       .s_exponent(exponent),
-      .m_weight  (weight),
+      .m_weights (weights),
       .m_shift   (weight_shift)
   );
 
@@ -466,7 +470,7 @@ module pvl_demapper #(
   pvl_demapper_axis u_axis_im (
       .clk         (clk),
       .s_x         (im_reg),
-      .s_scale     (scale),
+      .s_scale     (scale_copy),
       .s_fraction  (fraction),
       .s_bits      (bits_im_reg),
       .m_level     (level_im),
@@ -488,7 +492,7 @@ module pvl_demapper #(
     for (a = 0; a < AXIS_BITS; a = a + 1) begin : g_lane
       pvl_demapper_lane u_lane_re (
           .clk       (clk),
-          .s_weight  (weight),
+          .s_weight  (weights[2*a*16+:16]),
           .s_shift   (weight_shift),
           .s_distance(distance_re[a]),
           .m_llr     (llr_re[a])
@@ -496,7 +500,7 @@ module pvl_demapper #(
 
       pvl_demapper_lane u_lane_im (
           .clk       (clk),
-          .s_weight  (weight),
+          .s_weight  (weights[(2*a+1)*16+:16]),
           .s_shift   (weight_shift),
           .s_distance(distance_im[a]),
           .m_llr     (llr_im[a])

@@ -54,13 +54,20 @@ module pvl_demapper_axis (
   reg signed  [         15:0] y_reg;
   reg         [          3:0] fraction_d3_reg;
   reg         [          2:0] bits_d3_reg;
+  reg signed  [         16:0] half_level_reg;
+  reg         [          3:0] level_shift_reg;
+  reg         [          5:0] level_max_reg;
 
   assign y_rounded = (product_hold + 33'sd16384) >>> 15;
 
+  // Form the slicer's offset, shift and top level ahead of it
   always @(posedge clk) begin
     y_reg           <= y_rounded[15:0];
     fraction_d3_reg <= fraction_d2_reg;
     bits_d3_reg     <= bits_d2_reg;
+    half_level_reg  <= 17'sd1 <<< (bits_d2_reg + fraction_d2_reg);
+    level_shift_reg <= fraction_d2_reg + 4'd1;
+    level_max_reg   <= (6'd1 << bits_d2_reg) - 6'd1;
   end
 
   // Slice to the nearest level
@@ -73,9 +80,9 @@ module pvl_demapper_axis (
   reg         [        3:0] fraction_d4_reg;
   reg         [        2:0] bits_d4_reg;
 
-  assign y_offset  = {y_reg[15], y_reg} + (17'sd1 <<< (bits_d3_reg + fraction_d3_reg));
-  assign level_raw = y_offset >>> (fraction_d3_reg + 4'd1);
-  assign level_max = (6'd1 << bits_d3_reg) - 6'd1;
+  assign y_offset  = {y_reg[15], y_reg} + half_level_reg;
+  assign level_raw = y_offset >>> level_shift_reg;
+  assign level_max = level_max_reg;
 
   always @(*) begin
     if (level_raw < 17'sd0) begin

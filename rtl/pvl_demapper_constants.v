@@ -3,6 +3,7 @@ module pvl_demapper_constants (
     input  wire        clk,
     input  wire [ 3:0] bits,
     output wire [15:0] scale,
+    output wire [15:0] scale_copy,
     output wire [ 3:0] fraction,
     output wire [ 5:0] exponent,
     output wire [15:0] mantissa,
@@ -101,13 +102,22 @@ module pvl_demapper_constants (
 
   // Register the constants
   reg [15:0] scale_reg;
+  reg [15:0] scale_copy_reg;
   reg [ 3:0] fraction_reg;
   reg [ 5:0] exponent_reg;
   reg [15:0] mantissa_reg;
   reg [16:0] point_reg;
 
+  // Give each axis multiplier its own scale
+  // The attribute keeps synthesis from joining the copies, or the bits that
+  // the table makes equal, again.
+  (* keep *)
   always @(posedge clk) begin
-    scale_reg    <= const_scale_next;
+    scale_reg      <= const_scale_next;
+    scale_copy_reg <= const_scale_next;
+  end
+
+  always @(posedge clk) begin
     fraction_reg <= const_fraction_next;
     exponent_reg <= const_exponent_next;
     mantissa_reg <= const_mantissa_next;
@@ -115,6 +125,7 @@ module pvl_demapper_constants (
   end
 
   assign scale       = scale_reg;
+  assign scale_copy  = scale_copy_reg;
   assign fraction    = fraction_reg;
   assign exponent    = exponent_reg;
   assign mantissa    = mantissa_reg;

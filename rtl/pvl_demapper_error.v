@@ -81,17 +81,32 @@ module pvl_demapper_error (
   end
 
   // Square both parts
-  reg [SQUARE_W-1:0] square_re_reg;
-  reg [SQUARE_W-1:0] square_im_reg;
-  reg [SQUARE_W-1:0] square_re_hold_reg;
-  reg [SQUARE_W-1:0] square_im_hold_reg;
+  wire [SQUARE_W-1:0] square_re;
+  wire [SQUARE_W-1:0] square_im;
 
-  always @(posedge clk) begin
-    square_re_reg      <= mag_re_reg * mag_re_reg;
-    square_im_reg      <= mag_im_reg * mag_im_reg;
-    square_re_hold_reg <= square_re_reg;
-    square_im_hold_reg <= square_im_reg;
-  end
+  pvl_mult #(
+      .A_W   (MAG_W),
+      .B_W   (MAG_W),
+      .SIGNED(0),
+      .STAGES(2)
+  ) u_square_re (
+      .clk    (clk),
+      .a      (mag_re_reg),
+      .b      (mag_re_reg),
+      .product(square_re)
+  );
+
+  pvl_mult #(
+      .A_W   (MAG_W),
+      .B_W   (MAG_W),
+      .SIGNED(0),
+      .STAGES(2)
+  ) u_square_im (
+      .clk    (clk),
+      .a      (mag_im_reg),
+      .b      (mag_im_reg),
+      .product(square_im)
+  );
 
   // Add the low halves
   wire [           LOW_W:0] low_sum;
@@ -99,12 +114,12 @@ module pvl_demapper_error (
   reg  [SQUARE_W-LOW_W-1:0] high_re_reg;
   reg  [SQUARE_W-LOW_W-1:0] high_im_reg;
 
-  assign low_sum = {1'b0, square_re_hold_reg[LOW_W-1:0]} + {1'b0, square_im_hold_reg[LOW_W-1:0]};
+  assign low_sum = {1'b0, square_re[LOW_W-1:0]} + {1'b0, square_im[LOW_W-1:0]};
 
   always @(posedge clk) begin
     carry_reg   <= low_sum[LOW_W];
-    high_re_reg <= square_re_hold_reg[SQUARE_W-1:LOW_W];
-    high_im_reg <= square_im_hold_reg[SQUARE_W-1:LOW_W];
+    high_re_reg <= square_re[SQUARE_W-1:LOW_W];
+    high_im_reg <= square_im[SQUARE_W-1:LOW_W];
   end
 
   // Add the high halves and saturate

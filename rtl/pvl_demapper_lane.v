@@ -7,65 +7,35 @@ module pvl_demapper_lane (
     output wire [ 7:0] m_llr
 );
 
-  localparam PART_W = 27;
-  localparam SPLIT = 11;
-  localparam LOW_SUM_W = 13;
-  localparam HIGH_W = PART_W - LOW_SUM_W;
   localparam PRODUCT_W = 38;
   localparam SHIFTED_W = PRODUCT_W - 7;
   localparam CLAMP_W = 9;
   localparam signed [7:0] LLR_MAX = 8'sd127;
   localparam signed [7:0] LLR_MIN = -8'sd127;
 
-  // Form the two partial products
-  // The product is one bit wider than its range.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [  PART_W:0] high_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed  [PART_W-1:0] high_reg;
-  reg         [PART_W-1:0] low_reg;
-  reg         [       4:0] shift_d1_reg;
-
-  assign high_full = $signed({1'b0, s_weight}) * $signed(s_distance[21:SPLIT]);
-
-  always @(posedge clk) begin
-    high_reg     <= high_full[PART_W-1:0];
-    low_reg      <= s_weight * s_distance[SPLIT-1:0];
-    shift_d1_reg <= s_shift;
-  end
-
-  // Add the low half
-  wire [  LOW_SUM_W:0] low_sum;
-  reg  [LOW_SUM_W-1:0] low_sum_reg;
-  reg                  carry_reg;
-  reg  [   HIGH_W-1:0] high_top_reg;
-  reg  [          2:0] low_top_reg;
-  reg  [    SPLIT-1:0] low_bits_reg;
-  reg  [          4:0] shift_d2_reg;
-
-  assign low_sum = {1'b0, high_reg[LOW_SUM_W-1:0]} + {1'b0, low_reg[SPLIT+LOW_SUM_W-1:SPLIT]};
-
-  always @(posedge clk) begin
-    low_sum_reg  <= low_sum[LOW_SUM_W-1:0];
-    carry_reg    <= low_sum[LOW_SUM_W];
-    high_top_reg <= high_reg[PART_W-1:LOW_SUM_W];
-    low_top_reg  <= low_reg[PART_W-1:SPLIT+LOW_SUM_W];
-    low_bits_reg <= low_reg[SPLIT-1:0];
-    shift_d2_reg <= shift_d1_reg;
-  end
-
-  // Add the high half
-  wire [   HIGH_W-1:0] high_sum;
+  // Multiply the distance by the weight
   // The low bits are below the smallest shift.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [PRODUCT_W-1:0] product_reg;
+  wire [PRODUCT_W-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg  [          4:0] shift_d1_reg;
+  reg  [          4:0] shift_d2_reg;
   reg  [          4:0] shift_d3_reg;
 
-  assign high_sum = high_top_reg + {{(HIGH_W - 3) {1'b0}}, low_top_reg} + {{(HIGH_W - 1) {1'b0}}, carry_reg};
+  pvl_demapper_mult #(
+      .A_W     (16),
+      .B_W     (22),
+      .B_SIGNED(1)
+  ) u_product (
+      .clk    (clk),
+      .a      (s_weight),
+      .b      (s_distance),
+      .product(product)
+  );
 
   always @(posedge clk) begin
-    product_reg  <= {high_sum, low_sum_reg, low_bits_reg};
+    shift_d1_reg <= s_shift;
+    shift_d2_reg <= shift_d1_reg;
     shift_d3_reg <= shift_d2_reg;
   end
 
@@ -74,7 +44,7 @@ module pvl_demapper_lane (
   reg signed  [SHIFTED_W-1:0] coarse_reg;
   reg         [          2:0] fine_shift_reg;
 
-  assign product_scaled = $signed(product_reg[PRODUCT_W-1:7]);
+  assign product_scaled = $signed(product[PRODUCT_W-1:7]);
 
   always @(posedge clk) begin
     coarse_reg     <= product_scaled >>> {shift_d3_reg[4:3], 3'b000};

@@ -1,14 +1,16 @@
 // Demapper LLR weight
 `include "pvl_defs.vh"
 
-module pvl_demapper_weight (
-    input  wire        clk,
-    input  wire [15:0] s_snr,
-    input  wire [15:0] s_scale,
-    input  wire [15:0] s_mantissa,
-    input  wire [ 5:0] s_exponent,
-    output wire [15:0] m_weight,
-    output wire [ 4:0] m_shift
+module pvl_demapper_weight #(
+    parameter COPIES = 10
+) (
+    input  wire                 clk,
+    input  wire [         15:0] s_snr,
+    input  wire [         15:0] s_scale,
+    input  wire [         15:0] s_mantissa,
+    input  wire [          5:0] s_exponent,
+    output wire [COPIES*16-1:0] m_weights,
+    output wire [          4:0] m_shift
 );
 
   localparam WEIGHT_W = 32;
@@ -23,25 +25,30 @@ module pvl_demapper_weight (
 
   wire [        EXP_W-1:0] snr_exponent;
   wire [SIGNIFICAND_W-1:0] significand;
-  wire [    PRODUCT_W-1:0] significand_wide;
-  wire [    PRODUCT_W-1:0] scale_wide;
 
   assign snr_exponent = s_snr[`PVL_SNR_EXP];
   assign significand  = (snr_exponent == {EXP_W{1'b0}}) ? {SIGNIFICAND_W{1'b0}} : {1'b1, s_snr[`PVL_SNR_FRAC]};
-  assign significand_wide = {{(PRODUCT_W - SIGNIFICAND_W) {1'b0}}, significand};
-  assign scale_wide = {{(PRODUCT_W - 16) {1'b0}}, s_scale};
 
   // Multiply the significand by the LLR scale
-  reg [WEIGHT_W-1:0] product_reg;
-  reg [WEIGHT_W-1:0] product_hold_reg;
-  reg [WEIGHT_W-1:0] product_d3_reg;
-  reg [   EXP_W-1:0] exponent_pipe_reg[1:5];
+  // The operands are registered first, because the scale comes through the
+  // configuration select and the product would not fit behind it.
+  reg  [SIGNIFICAND_W-1:0] significand_reg;
+  reg  [             15:0] scale_reg;
+  wire [    PRODUCT_W-1:0] significand_wide;
+  wire [    PRODUCT_W-1:0] scale_wide;
+  reg  [     WEIGHT_W-1:0] product_reg;
+  reg  [     WEIGHT_W-1:0] product_d3_reg;
+  reg  [        EXP_W-1:0] exponent_pipe_reg[1:5];
+
+  assign significand_wide = {{(PRODUCT_W - SIGNIFICAND_W) {1'b0}}, significand_reg};
+  assign scale_wide = {{(PRODUCT_W - 16) {1'b0}}, scale_reg};
 
   integer e;
   always @(posedge clk) begin
+    significand_reg      <= significand;
+    scale_reg            <= s_scale;
     product_reg          <= {{(WEIGHT_W - PRODUCT_W) {1'b0}}, significand_wide * scale_wide};
-    product_hold_reg     <= product_reg;
-    product_d3_reg       <= product_hold_reg;
+    product_d3_reg       <= product_reg;
     exponent_pipe_reg[1] <= snr_exponent;
     for (e = 2; e <= 5; e = e + 1) begin
       exponent_pipe_reg[e] <= exponent_pipe_reg[e-1];
@@ -56,7 +63,7 @@ module pvl_demapper_weight (
   always @(*) begin
     zeros_next = 5'd0;
     for (z = 0; z < WEIGHT_W; z = z + 1) begin
-      if (product_hold_reg[z]) begin
+      if (product_reg[z]) begin
         zeros_next = 5'd31 - z[4:0];
       end
     end
@@ -90,19 +97,18 @@ module pvl_demapper_weight (
   /* verilator lint_off UNUSEDSIGNAL */
   wire        [31:0] scaled;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg         [15:0] weight_reg   [8:12];
+  reg         [15:0] weight_reg   [9:11];
   reg         [ 4:0] shift_reg    [6:12];
-  reg                saturate_reg [ 6:7];
+  reg                saturate_reg [ 6:8];
   wire signed [ 7:0] shift_total;
   wire        [ 4:0] shift_offset;
   wire        [ 4:0] shift_lane;
   wire               shift_low;
 
-  pvl_mult #(
-      .A_W   (16),
-      .B_W   (16),
-      .SIGNED(0),
-      .STAGES(2)
+  pvl_demapper_mult #(
+      .A_W     (16),
+      .B_W     (16),
+      .B_SIGNED(0)
   ) u_scaled (
       .clk    (clk),
       .a      (normalized_d5_reg),
@@ -126,17 +132,34 @@ module pvl_demapper_weight (
   always @(posedge clk) begin
     saturate_reg[6] <= shift_low;
     saturate_reg[7] <= saturate_reg[6];
-    weight_reg[8]   <= (saturate_reg[7] && scaled[31:16] != 16'd0) ? WEIGHT_MAX : scaled[31:16];
+    saturate_reg[8] <= saturate_reg[7];
+    weight_reg[9]   <= (saturate_reg[8] && scaled[31:16] != 16'd0) ? WEIGHT_MAX : scaled[31:16];
+    weight_reg[10]  <= weight_reg[9];
+    weight_reg[11]  <= weight_reg[10];
     shift_reg[6]    <= shift_lane;
     for (w = 7; w <= 12; w = w + 1) begin
       shift_reg[w] <= shift_reg[w-1];
     end
-    for (w = 9; w <= 12; w = w + 1) begin
-      weight_reg[w] <= weight_reg[w-1];
-    end
   end
 
-  assign m_weight = weight_reg[12];
-  assign m_shift  = shift_reg[12];
+  // Register one weight per lane
+  // Every lane multiplies by the weight, so each gets its own copy to keep the
+  // load off the first products. The attribute keeps synthesis from joining
+  // the equal copies again.
+  genvar c;
+  generate
+    for (c = 0; c < COPIES; c = c + 1) begin : g_copy
+      reg [15:0] copy_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        copy_reg <= weight_reg[11];
+      end
+
+      assign m_weights[c*16+:16] = copy_reg;
+    end
+  endgenerate
+
+  assign m_shift = shift_reg[12];
 
 endmodule
