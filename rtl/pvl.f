@@ -28,6 +28,7 @@ pvl_fft_stage.v
 pvl_fft_rotate.v
 pvl_fft_schedule.v
 pvl_fft_split.v
+pvl_fft_pipeline.v
 pvl_fft.v
 pvl_chest_mac2.v
 pvl_chest_rotate.v
