@@ -17,6 +17,8 @@ module pvl_demapper_weight #(
   localparam SIGNIFICAND_W = `PVL_SNR_FRAC_W + 1;
   localparam EXP_W = 5;
   localparam PRODUCT_W = SIGNIFICAND_W + 16;
+  localparam SPLIT = SIGNIFICAND_W / 2;
+  localparam PART_W = PRODUCT_W - SPLIT;
   localparam signed [7:0] SHIFT_LIMIT = 8'sd38;
   localparam signed [7:0] SHIFT_FLOOR = 8'sd8;
   localparam signed [7:0] SHIFT_BASE = 8'sd6;
@@ -31,24 +33,24 @@ module pvl_demapper_weight #(
 
   // Multiply the significand by the LLR scale
   // The operands are registered first, because the scale comes through the
-  // configuration select and the product would not fit behind it.
-  reg  [SIGNIFICAND_W-1:0] significand_reg;
-  reg  [             15:0] scale_reg;
-  wire [    PRODUCT_W-1:0] significand_wide;
-  wire [    PRODUCT_W-1:0] scale_wide;
-  reg  [     WEIGHT_W-1:0] product_reg;
-  reg  [     WEIGHT_W-1:0] product_d3_reg;
-  reg  [        EXP_W-1:0] exponent_pipe_reg[1:5];
+  // configuration select. The product then takes two stages, and the
+  // leading-zero count shares a stage with the shift.
+  reg     [SIGNIFICAND_W-1:0] significand_reg;
+  reg     [             15:0] scale_reg;
+  reg     [       PART_W-1:0] low_part_reg;
+  reg     [       PART_W-1:0] high_part_reg;
+  reg     [    PRODUCT_W-1:0] product_reg;
+  reg     [        EXP_W-1:0] exponent_pipe_reg[1:5];
 
-  assign significand_wide = {{(PRODUCT_W - SIGNIFICAND_W) {1'b0}}, significand_reg};
-  assign scale_wide = {{(PRODUCT_W - 16) {1'b0}}, scale_reg};
-
-  integer e;
+  integer                     e;
   always @(posedge clk) begin
-    significand_reg      <= significand;
-    scale_reg            <= s_scale;
-    product_reg          <= {{(WEIGHT_W - PRODUCT_W) {1'b0}}, significand_wide * scale_wide};
-    product_d3_reg       <= product_reg;
+    significand_reg <= significand;
+    scale_reg <= s_scale;
+    low_part_reg <= significand_reg[SPLIT-1:0] * scale_reg;
+    high_part_reg <= significand_reg[SIGNIFICAND_W-1:SPLIT] * scale_reg;
+    product_reg <= {
+      high_part_reg + {{SPLIT{1'b0}}, low_part_reg[PART_W-1:SPLIT]}, low_part_reg[SPLIT-1:0]
+    };
     exponent_pipe_reg[1] <= snr_exponent;
     for (e = 2; e <= 5; e = e + 1) begin
       exponent_pipe_reg[e] <= exponent_pipe_reg[e-1];
@@ -56,21 +58,19 @@ module pvl_demapper_weight #(
   end
 
   // Count the leading zeros
-  reg [4:0] zeros_next;
-  reg [4:0] zeros_reg;
+  wire [WEIGHT_W-1:0] product_wide;
+  reg  [         4:0] zeros_next;
+
+  assign product_wide = {{(WEIGHT_W - PRODUCT_W) {1'b0}}, product_reg};
 
   integer z;
   always @(*) begin
     zeros_next = 5'd0;
     for (z = 0; z < WEIGHT_W; z = z + 1) begin
-      if (product_reg[z]) begin
+      if (product_wide[z]) begin
         zeros_next = 5'd31 - z[4:0];
       end
     end
-  end
-
-  always @(posedge clk) begin
-    zeros_reg <= zeros_next;
   end
 
   // Normalize to a 16-bit mantissa
@@ -83,12 +83,12 @@ module pvl_demapper_weight #(
   reg  [         4:0] zeros_d4_reg;
   reg  [         4:0] zeros_d5_reg;
 
-  assign shifted = product_d3_reg << zeros_reg;
+  assign shifted = product_wide << zeros_next;
 
   always @(posedge clk) begin
     normalized_reg    <= shifted[WEIGHT_W-1-:16];
     normalized_d5_reg <= normalized_reg;
-    zeros_d4_reg      <= zeros_reg;
+    zeros_d4_reg      <= zeros_next;
     zeros_d5_reg      <= zeros_d4_reg;
   end
 
