@@ -112,11 +112,11 @@ the macros.
 
 | Unit | Make target | Macros | Cell area (um2) | Setup slack | Hold slack |
 |---|---|---|---|---|---|
-| FFT | `make pnr-unit UNIT=pvl_fft` | 4 x fakeram_256x64, 9 x fakeram7_64x25 | 11,982 | +142.8 ps | +13.1 ps |
+| FFT | `make pnr-unit UNIT=pvl_fft` | 4 x fakeram_256x64, 10 x fakeram7_64x25 | 12,477 | +288.1 ps | +12.2 ps |
 | Sample buffer | `make pnr-unit UNIT=pvl_sample_buffer` | 4 x fakeram7_256x34 | 1,759 | +681.9 ps | +19.8 ps |
 | LLR output | `make pnr-unit UNIT=pvl_llr_out` | 9 x fakeram7_128x64 | 4,946 | +633.1 ps | +16.1 ps |
 | LED LUT | `make pnr-unit UNIT=pvl_led_lut` | 8 x fakeram7_256x32 | 3,607 | +258.5 ps | +16.2 ps |
-| Demapper | `make pnr-unit UNIT=pvl_demapper` | 2 x fakeram7_256x32 | 5,572 | +140.1 ps | +13.3 ps |
+| Demapper | `make pnr-unit UNIT=pvl_demapper` | 2 x fakeram7_256x32 | 5,904 | +252.7 ps | +13.4 ps |
 | Detection | `make pnr-unit UNIT=pvl_detect HOLD_SLACK_MARGIN=10` | 1 x fakeram_256x64 | 7,679 | +271.0 ps | +8.1 ps |
 | Resampler | `make pnr-unit UNIT=pvl_resampler` | none | 1,836 | +138.5 ps | +4.5 ps |
 | AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,080 | +146.0 ps | +15.7 ps |
