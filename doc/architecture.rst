@@ -184,9 +184,13 @@ about 1.5 ns and a 32-bit add about 1.1 ns, so the RTL keeps to these rules:
 
 * Every multiply of 16 x 16 bits or wider goes through ``pvl_mult``, which
   forms partial products in its first stage and sums them in its second.
-  Products wider than 16 x 16 bits, such as the FFT's 19 x 16 and 21 x 16
-  twiddle products, take the three-stage form, whose sum is split into
-  registered halves with the carry between them.
+  Products wider than 16 x 16 bits take the three-stage form, whose sum is
+  split into registered halves with the carry between them. The FFT's
+  twiddle products (19 x 16 and 21 x 16, ``pvl_fft_mult``) and the
+  demapper's LLR and weight products (16 x 22 and 16 x 16,
+  ``pvl_demapper_mult``) split both operands instead, so the first stage
+  holds four partial products of about 10 x 8 bits and the two later stages
+  add them.
 * No adder, accumulator, counter or magnitude comparison has a carry chain
   longer than 24 bits in one stage. Longer sums are taken in registered
   halves. ``scripts/add_chain_audit.py`` lists every longer carry chain by
