@@ -23,10 +23,12 @@ pvl_sco.v
 pvl_dc_bias.v
 pvl_fft_cos_table.v
 pvl_fft_twiddle.v
+pvl_fft_mult.v
 pvl_fft_stage.v
 pvl_fft_rotate.v
 pvl_fft_schedule.v
 pvl_fft_split.v
+pvl_fft_pipeline.v
 pvl_fft.v
 pvl_chest_mac2.v
 pvl_chest_rotate.v
@@ -50,6 +52,7 @@ pvl_eq_clip_datapath.v
 pvl_eq_clip.v
 pvl_eq_clip_sums.v
 pvl_demapper_constants.v
+pvl_demapper_mult.v
 pvl_demapper_weight.v
 pvl_demapper_table.v
 pvl_demapper_axis.v
