@@ -1,15 +1,10 @@
 // Pipelined multiplier unit test
-//
-// Each shape is checked against the exact product after its latency. The
-// shapes cover both operand orders, signed and unsigned operands, a low part
-// that is widened to keep the second-stage sum within 24 bits, and the
-// three-stage form.
 
 module tb_mult;
 
   localparam int TRIALS = 4000;
   localparam int WATCHDOG_CYCLES = 100_000;
-  localparam int SHAPES = 9;
+  localparam int SHAPES = 14;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -19,32 +14,59 @@ module tb_mult;
   logic [31:0] b_word;
   logic [63:0] product[SHAPES];
 
-  // Shapes: A width, B width, signed, stages
-  localparam int A_WIDTH[SHAPES] = '{16, 16, 19, 8, 17, 16, 24, 18, 12};
-  localparam int B_WIDTH[SHAPES] = '{16, 16, 16, 16, 16, 20, 12, 24, 24};
-  localparam bit SIGNED[SHAPES] = '{1, 0, 1, 0, 1, 1, 0, 1, 1};
-  localparam int STAGES[SHAPES] = '{2, 2, 3, 2, 2, 2, 2, 3, 2};
+  // Shapes: widths, operand signs, stages, split of both operands and the
+  // low width of A in that form. The four-part shapes are the FFT's
+  // twiddle products (19 x 16, 21 x 16) and the demapper's LLR and weight
+  // products (16 x 22, 16 x 16). Shape 13 has mixed signs in the
+  // one-operand split.
+  localparam int A_WIDTH[SHAPES] = '{16, 16, 19, 8, 17, 16, 24, 18, 12, 19, 21, 16, 16, 20};
+  localparam int B_WIDTH[SHAPES] = '{16, 16, 16, 16, 16, 20, 12, 24, 24, 16, 16, 22, 16, 12};
+  localparam bit A_SIGNED[SHAPES] = '{1, 0, 1, 0, 1, 1, 0, 1, 1, 1, 1, 0, 0, 0};
+  localparam bit B_SIGNED[SHAPES] = '{1, 0, 1, 0, 1, 1, 0, 1, 1, 1, 1, 1, 0, 1};
+  localparam int STAGES[SHAPES] = '{2, 2, 3, 2, 2, 2, 2, 3, 2, 3, 3, 3, 3, 2};
+  localparam bit SPLIT_BOTH[SHAPES] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 0};
+  localparam int A_LOW_WIDTH[SHAPES] = '{8, 8, 9, 4, 8, 8, 12, 9, 6, 10, 10, 8, 8, 10};
 
   for (genvar s = 0; s < SHAPES; s++) begin : g_shape
     localparam int AW = A_WIDTH[s];
     localparam int BW = B_WIDTH[s];
     wire [AW+BW-1:0] result;
 
-    pvl_mult #(
-        .A_W   (AW),
-        .B_W   (BW),
-        .SIGNED(SIGNED[s] ? 1 : 0),
-        .STAGES(STAGES[s])
-    ) u_mult (
-        .clk    (clk),
-        .a      (a_word[AW-1:0]),
-        .b      (b_word[BW-1:0]),
-        .product(result)
-    );
+    // Give equal signs through SIGNED alone, as most instances do
+    if (A_SIGNED[s] == B_SIGNED[s]) begin : g_one_sign
+      pvl_mult #(
+          .A_W       (AW),
+          .B_W       (BW),
+          .SIGNED    (A_SIGNED[s] ? 1 : 0),
+          .STAGES    (STAGES[s]),
+          .SPLIT_BOTH(SPLIT_BOTH[s] ? 1 : 0),
+          .A_LOW_W   (A_LOW_WIDTH[s])
+      ) u_mult (
+          .clk    (clk),
+          .a      (a_word[AW-1:0]),
+          .b      (b_word[BW-1:0]),
+          .product(result)
+      );
+    end else begin : g_two_signs
+      pvl_mult #(
+          .A_W       (AW),
+          .B_W       (BW),
+          .A_SIGNED  (A_SIGNED[s] ? 1 : 0),
+          .B_SIGNED  (B_SIGNED[s] ? 1 : 0),
+          .STAGES    (STAGES[s]),
+          .SPLIT_BOTH(SPLIT_BOTH[s] ? 1 : 0),
+          .A_LOW_W   (A_LOW_WIDTH[s])
+      ) u_mult (
+          .clk    (clk),
+          .a      (a_word[AW-1:0]),
+          .b      (b_word[BW-1:0]),
+          .product(result)
+      );
+    end
 
-    // Sign-extend the product for comparison
+    // Sign-extend a signed product for comparison
     always_comb begin
-      if (SIGNED[s]) product[s] = 64'($signed(result));
+      if (A_SIGNED[s] || B_SIGNED[s]) product[s] = 64'($signed(result));
       else product[s] = 64'(result);
     end
   end
@@ -58,10 +80,8 @@ module tb_mult;
     longint av, bv;
     av = longint'(a & ((64'd1 << A_WIDTH[s]) - 1));
     bv = longint'(b & ((64'd1 << B_WIDTH[s]) - 1));
-    if (SIGNED[s]) begin
-      if (av >= (64'sd1 <<< (A_WIDTH[s] - 1))) av -= 64'sd1 <<< A_WIDTH[s];
-      if (bv >= (64'sd1 <<< (B_WIDTH[s] - 1))) bv -= 64'sd1 <<< B_WIDTH[s];
-    end
+    if (A_SIGNED[s] && av >= (64'sd1 <<< (A_WIDTH[s] - 1))) av -= 64'sd1 <<< A_WIDTH[s];
+    if (B_SIGNED[s] && bv >= (64'sd1 <<< (B_WIDTH[s] - 1))) bv -= 64'sd1 <<< B_WIDTH[s];
     return av * bv;
   endfunction
 
@@ -70,8 +90,9 @@ module tb_mult;
     if (got != want) begin
       errors++;
       if (errors < 10)
-        $display("  FAIL %0dx%0d signed=%0d stages=%0d: got %0d, expected %0d", A_WIDTH[s],
-                 B_WIDTH[s], SIGNED[s], STAGES[s], got, want);
+        $display("  FAIL %0dx%0d signed=%0d/%0d stages=%0d split_both=%0d: got %0d, expected %0d",
+                 A_WIDTH[s], B_WIDTH[s], A_SIGNED[s], B_SIGNED[s], STAGES[s], SPLIT_BOTH[s], got,
+                 want);
     end
     checked++;
   endtask
