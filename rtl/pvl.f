@@ -23,7 +23,6 @@ pvl_sco.v
 pvl_dc_bias.v
 pvl_fft_cos_table.v
 pvl_fft_twiddle.v
-pvl_fft_mult.v
 pvl_fft_stage.v
 pvl_fft_rotate.v
 pvl_fft_schedule.v
@@ -52,7 +51,6 @@ pvl_eq_clip_datapath.v
 pvl_eq_clip.v
 pvl_eq_clip_sums.v
 pvl_demapper_constants.v
-pvl_demapper_mult.v
 pvl_demapper_weight.v
 pvl_demapper_table.v
 pvl_demapper_axis.v

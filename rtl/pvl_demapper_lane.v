@@ -22,10 +22,14 @@ module pvl_demapper_lane (
   reg  [          4:0] shift_d2_reg;
   reg  [          4:0] shift_d3_reg;
 
-  pvl_demapper_mult #(
-      .A_W     (16),
-      .B_W     (22),
-      .B_SIGNED(1)
+  pvl_mult #(
+      .A_W       (16),
+      .B_W       (22),
+      .A_SIGNED  (0),
+      .B_SIGNED  (1),
+      .STAGES    (3),
+      .SPLIT_BOTH(1),
+      .A_LOW_W   (8)
   ) u_product (
       .clk    (clk),
       .a      (s_weight),

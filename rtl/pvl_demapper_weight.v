@@ -105,10 +105,14 @@ module pvl_demapper_weight #(
   wire        [ 4:0] shift_lane;
   wire               shift_low;
 
-  pvl_demapper_mult #(
-      .A_W     (16),
-      .B_W     (16),
-      .B_SIGNED(0)
+  pvl_mult #(
+      .A_W       (16),
+      .B_W       (16),
+      .A_SIGNED  (0),
+      .B_SIGNED  (0),
+      .STAGES    (3),
+      .SPLIT_BOTH(1),
+      .A_LOW_W   (8)
   ) u_scaled (
       .clk    (clk),
       .a      (normalized_d5_reg),

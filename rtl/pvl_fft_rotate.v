@@ -117,9 +117,13 @@ module pvl_fft_rotate #(
   wire [    SUM_W-1:0] im_cos_term;
   wire [    SUM_W-1:0] re_sin_term;
 
-  pvl_fft_mult #(
-      .A_W(WIDTH),
-      .B_W(16)
+  pvl_mult #(
+      .A_W       (WIDTH),
+      .B_W       (16),
+      .SIGNED    (1),
+      .STAGES    (3),
+      .SPLIT_BOTH(1),
+      .A_LOW_W   (10)
   ) u_re_cos (
       .clk    (clk),
       .a      (re2_cos_reg),
@@ -127,9 +131,13 @@ module pvl_fft_rotate #(
       .product(re_cos)
   );
 
-  pvl_fft_mult #(
-      .A_W(WIDTH),
-      .B_W(16)
+  pvl_mult #(
+      .A_W       (WIDTH),
+      .B_W       (16),
+      .SIGNED    (1),
+      .STAGES    (3),
+      .SPLIT_BOTH(1),
+      .A_LOW_W   (10)
   ) u_im_sin (
       .clk    (clk),
       .a      (im2_sin_reg),
@@ -137,9 +145,13 @@ module pvl_fft_rotate #(
       .product(im_sin)
   );
 
-  pvl_fft_mult #(
-      .A_W(WIDTH),
-      .B_W(16)
+  pvl_mult #(
+      .A_W       (WIDTH),
+      .B_W       (16),
+      .SIGNED    (1),
+      .STAGES    (3),
+      .SPLIT_BOTH(1),
+      .A_LOW_W   (10)
   ) u_im_cos (
       .clk    (clk),
       .a      (im2_cos_reg),
@@ -147,9 +159,13 @@ module pvl_fft_rotate #(
       .product(im_cos)
   );
 
-  pvl_fft_mult #(
-      .A_W(WIDTH),
-      .B_W(16)
+  pvl_mult #(
+      .A_W       (WIDTH),
+      .B_W       (16),
+      .SIGNED    (1),
+      .STAGES    (3),
+      .SPLIT_BOTH(1),
+      .A_LOW_W   (10)
   ) u_re_sin (
       .clk    (clk),
       .a      (re2_sin_reg),

@@ -115,9 +115,13 @@ module pvl_fft_split #(
   reg  [   PAIR_W-1:0] sum_re6_reg;
   reg  [   PAIR_W-1:0] sum_im6_reg;
 
-  pvl_fft_mult #(
-      .A_W(PAIR_W),
-      .B_W(16)
+  pvl_mult #(
+      .A_W       (PAIR_W),
+      .B_W       (16),
+      .SIGNED    (1),
+      .STAGES    (3),
+      .SPLIT_BOTH(1),
+      .A_LOW_W   (10)
   ) u_re_cos (
       .clk    (clk),
       .a      (diff_re2_cos_reg),
@@ -125,9 +129,13 @@ module pvl_fft_split #(
       .product(re_cos)
   );
 
-  pvl_fft_mult #(
-      .A_W(PAIR_W),
-      .B_W(16)
+  pvl_mult #(
+      .A_W       (PAIR_W),
+      .B_W       (16),
+      .SIGNED    (1),
+      .STAGES    (3),
+      .SPLIT_BOTH(1),
+      .A_LOW_W   (10)
   ) u_im_sin (
       .clk    (clk),
       .a      (diff_im2_sin_reg),
@@ -135,9 +143,13 @@ module pvl_fft_split #(
       .product(im_sin)
   );
 
-  pvl_fft_mult #(
-      .A_W(PAIR_W),
-      .B_W(16)
+  pvl_mult #(
+      .A_W       (PAIR_W),
+      .B_W       (16),
+      .SIGNED    (1),
+      .STAGES    (3),
+      .SPLIT_BOTH(1),
+      .A_LOW_W   (10)
   ) u_im_cos (
       .clk    (clk),
       .a      (diff_im2_cos_reg),
@@ -145,9 +157,13 @@ module pvl_fft_split #(
       .product(im_cos)
   );
 
-  pvl_fft_mult #(
-      .A_W(PAIR_W),
-      .B_W(16)
+  pvl_mult #(
+      .A_W       (PAIR_W),
+      .B_W       (16),
+      .SIGNED    (1),
+      .STAGES    (3),
+      .SPLIT_BOTH(1),
+      .A_LOW_W   (10)
   ) u_re_sin (
       .clk    (clk),
       .a      (diff_re2_sin_reg),
