@@ -183,14 +183,19 @@ hold met at the fast corner. At the slow corner a 16 x 16 multiply takes
 about 1.5 ns and a 32-bit add about 1.1 ns, so the RTL keeps to these rules:
 
 * Every multiply of 16 x 16 bits or wider goes through ``pvl_mult``, which
-  forms partial products in its first stage and sums them in its second.
-  Products wider than 16 x 16 bits take the three-stage form, whose sum is
-  split into registered halves with the carry between them. The FFT's
-  twiddle products (19 x 16 and 21 x 16, ``pvl_fft_mult``) and the
-  demapper's LLR and weight products (16 x 22 and 16 x 16,
-  ``pvl_demapper_mult``) split both operands instead, so the first stage
-  holds four partial products of about 10 x 8 bits and the two later stages
-  add them.
+  forms partial products in its first stage and sums them in the later
+  ones. By default it splits the wider operand into a low and a high part.
+  A two-stage instance adds the two partial products in its second stage,
+  and the low part is widened so that this sum is at most 24 bits. Wider
+  products take three stages (``STAGES = 3``), where the sum is split into
+  registered halves with the carry between them. With ``SPLIT_BOTH = 1``
+  both operands are split (``A_LOW_W`` sets the low width of ``a``), so the
+  first stage holds four partial products of about 10 x 8 bits and the
+  second and third stages each add one registered sum. The FFT's twiddle
+  products (19 x 16 and 21 x 16) and the demapper's LLR and weight products
+  (16 x 22 and 16 x 16) take this form. ``A_SIGNED`` and ``B_SIGNED`` set
+  the sign of each operand and default to ``SIGNED``. An instance whose
+  form cannot keep its sums within 24 bits fails to elaborate.
 * No adder, accumulator, counter or magnitude comparison has a carry chain
   longer than 24 bits in one stage. Longer sums are taken in registered
   halves. ``scripts/add_chain_audit.py`` lists every longer carry chain by
