@@ -264,6 +264,7 @@ static int masked(int64_t n);
 static void timing_reset(void);
 static void timing_register(int addr, int value);
 static int timing_calibrated(void);
+static void timing_frame_epoch(int64_t boundary);
 
 /* Random numbers */
 static uint64_t splitmix(uint64_t *state)
@@ -3420,6 +3421,7 @@ static int chain_run(frame_t *f)
     f->lut_on = model.lut_en;
     f->lut_clamped = 0;
     eq_frame_epoch(boundary);
+    timing_frame_epoch(boundary);
     lut_clamp_count = 0;
     int nsym = f->hdr_error == PVL_HDR_MISSING ? 0 : f->nsym;
     if (model.lut_en)
@@ -4387,8 +4389,24 @@ void pvl_model_clip_levels(int *levels, int *bias)
 #define CAL_SPACING 8
 #define HEADER_SCRAMBLE_SEED 0x1A3
 
+#define CAL_COMMITS 16
+
+/*
+ * Until the testbench writes a table of its own, the calibration table is the
+ * link's and CAL_EN acts as soon as it is written. Once it writes one, every
+ * commit records the shadow table and CAL_EN, and a frame takes those of its
+ * epoch, like the LLR scale.
+ */
 static struct {
     int cal_en;
+    int own_table;
+    int shadow[CAL_ENTRIES];
+    int commits;
+    int64_t commit_index[CAL_COMMITS];
+    int commit_en[CAL_COMMITS];
+    int commit_table[CAL_COMMITS][CAL_ENTRIES];
+    int frame_en;
+    int frame_table[CAL_ENTRIES];
 } timing;
 
 static void timing_reset(void)
@@ -4400,15 +4418,51 @@ static void timing_register(int addr, int value)
 {
     if (addr == 0x130)
         timing.cal_en = (value >> 8) & 1;
+
+    /* Record the shadow table and CAL_EN at each commit */
+    if (addr == 0x008 && (value & 4) && timing.commits < CAL_COMMITS) {
+        timing.commit_index[timing.commits] = model.next;
+        timing.commit_en[timing.commits] = timing.cal_en;
+        memcpy(timing.commit_table[timing.commits], timing.shadow, sizeof(timing.shadow));
+        timing.commits++;
+    }
 }
 
-/* The calibration acts while CAL_EN is set and the link has a table other than zero */
+void pvl_model_set_cal_entry(int entry, int value)
+{
+    ensure_init();
+    if (entry < 0 || entry >= CAL_ENTRIES)
+        return;
+    timing.own_table = 1;
+    timing.shadow[entry] = (int)(((value & 0xFFFF) ^ 0x8000) - 0x8000);
+}
+
+/* Take the table and CAL_EN of the epoch that a frame carries */
+static void timing_frame_epoch(int64_t boundary)
+{
+    timing.frame_en = 0;
+    memset(timing.frame_table, 0, sizeof(timing.frame_table));
+    for (int i = timing.commits - 1; i >= 0; i--) {
+        if (timing.commit_index[i] <= boundary - OFS_PREAMBLE) {
+            timing.frame_en = timing.commit_en[i];
+            memcpy(timing.frame_table, timing.commit_table[i], sizeof(timing.frame_table));
+            break;
+        }
+    }
+}
+
+static int timing_entry(int entry)
+{
+    return timing.own_table ? timing.frame_table[entry] : pvl_model_cal_entry(entry);
+}
+
+/* The calibration acts while CAL_EN is set and the table holds a phase other than zero */
 static int timing_calibrated(void)
 {
-    if (!timing.cal_en)
+    if (!(timing.own_table ? timing.frame_en : timing.cal_en))
         return 0;
     for (int entry = 0; entry < CAL_ENTRIES; entry++)
-        if (pvl_model_cal_entry(entry) != 0)
+        if (timing_entry(entry) != 0)
             return 1;
     return 0;
 }
@@ -4483,8 +4537,8 @@ static int64_t cal_theta(int k)
         return 0;
     int p = k / CAL_SPACING;
     int f = k % CAL_SPACING;
-    int64_t low = p > 0 ? pvl_model_cal_entry(p - 1) : 0;
-    int64_t high = p < CAL_ENTRIES ? pvl_model_cal_entry(p) : 0;
+    int64_t low = p > 0 ? timing_entry(p - 1) : 0;
+    int64_t high = p < CAL_ENTRIES ? timing_entry(p) : 0;
     return wrap16(low + rnd_shift(f * wrap16(high - low), 3));
 }
 

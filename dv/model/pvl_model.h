@@ -55,6 +55,7 @@ double pvl_model_symbol_start(int frame, int symbol);
 /* Link calibration and frame-start timestamp */
 double pvl_model_link_phase(int k);
 int pvl_model_cal_entry(int entry);
+void pvl_model_set_cal_entry(int entry, int value);
 double pvl_model_cal_phase(int k);
 double pvl_model_true_first(int frame);
 double pvl_model_drift(double offset);

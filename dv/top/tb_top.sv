@@ -541,6 +541,7 @@ module tb_top;
     int exact;
     int count;
     llr_beats_seen++;
+    record_header_beat();
     if (llr_frame >= num_frames) begin
       fail($sformatf("LLR beat 0x%016h tuser 0x%04h after the last expected frame", m_llr_tdata,
                      m_llr_tuser));
@@ -1030,6 +1031,8 @@ module tb_top;
 
   `include "tests_frame.svh"
   `include "tests_eq.svh"
+  `include "tests_records.svh"
+  `include "tests_calibration.svh"
 
   // Scenario set-up
   task automatic setup_scenario();
@@ -1212,7 +1215,8 @@ module tb_top;
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 10, 0, f ? 30 : 1, 8704);
       end
       default:
-        if (!frame_test_setup() && !time_scenario() && !eq_setup())
+        if (!frame_test_setup() && !time_scenario() && !eq_setup() && !record_test_setup() &&
+            !calibration_test_setup())
           $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("snr=%f", snr_db));
@@ -1229,6 +1233,8 @@ module tb_top;
     gain_delay = pvl_model_gain_delay();
     watchdog_limit = stream_length + 200000;
     frame_test_schedule();
+    record_test_schedule();
+    calibration_test_schedule();
     if (test_name == "top_commit_preamble") begin
       commit_at.push_back(pvl_model_frame_b(1) - 1152 + 100);
       commit_reg.push_back(`PVL_REG_LLR_SCALE);
@@ -1474,6 +1480,7 @@ module tb_top;
       write_config(`PVL_REG_LUT_CTRL, 32'h0000_0003);
     end
     if (calibrate) program_calibration();
+    calibration_program();
     apb_write(`PVL_REG_CTRL, 32'h0000_0005);
     pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
     wait_commit(CommitClocks + 200);
@@ -1658,10 +1665,14 @@ module tb_top;
       fork
         run_commits();
         frame_test_stimulus();
+        record_test_stimulus();
+        calibration_stimulus();
       join_none
       wait_outputs();
       if (!count_misses) check_counters();
       frame_test_check();
+      record_test_check();
+      calibration_check();
     end
     summary();
     $finish;

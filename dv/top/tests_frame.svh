@@ -264,10 +264,19 @@
     end
   endtask
 
-  // Clock in which a frame's report is captured: the end of its last symbol for a good
-  // header, the header decision of the interface specification's table for a failed one,
-  // the deadline for a timeout
+  // Clock in which a frame's report is captured. Records report in the order in which they
+  // were opened, so a frame that ends early waits for the older frames.
   function automatic longint capture_cycle(input int frame);
+    longint capture = frame_end_cycle(frame);
+    for (int g = 0; g < frame; g++)
+      if (frame_rpt_mode[g] != RptNone && frame_end_cycle(g) > capture) capture = frame_end_cycle(g);
+    return capture;
+  endfunction
+
+  // Clock in which a frame's record ends: the end of its last symbol for a good header, the
+  // header decision of the interface specification's table for a failed one, the deadline for
+  // a timeout
+  function automatic longint frame_end_cycle(input int frame);
     int status;
     longint boundary;
     longint header;
