@@ -77,7 +77,9 @@ fault (``pvl_model_set_frame_header_error``): a wrong CRC, a field out of
 range, a transmitter that stops after the training, or a frame that the
 scenario arranges to miss its header deadline, which the model then expects
 to report ``HDR_TIMEOUT``. ``pvl_model_set_frame_cut`` sends a frame only up
-to its header body, so that the next frame follows at once. The model states
+to its header body, so that the next frame follows at once. ``pvl_model_set_cal_entry``
+writes the model's shadow calibration table, and each commit records it with
+``CAL_EN`` for the frames of the new epoch. The model states
 for each unit whether its fixed-point path is bit-exact, and ``tb_top``
 prints that summary at the end of each test. The Python scripts in ``dv/model``
 (``check_fft.py``, ``check_chest.py``, ``check_bussgang.py`` and others)
@@ -331,6 +333,27 @@ top_cand_drop_aco          followed at once by the next (B spacing 5440). Frame 
                            bit 8 is set and ``CNT_REJECT`` stays 0. The LLRs of frame 0,
                            demapped from what followed its header, are checked bit for
                            bit, and frame 3 is clean
+top_cand_drop_record,      frame 0 announces 32 QPSK symbols and is cut after its
+top_cand_drop_record_aco   header. Frames 1 to 3 are cut and spaced so that each
+                           times out before the next is decided, which leaves only
+                           frame 0 open when frame 4 is decided, but its record is
+                           the one that the next frame id takes. Frame 4 must be
+                           dropped (``CNT_CAND_DROP`` 0 before its preamble and 1 with
+                           ``IRQ_STATUS`` bit 8 by its header body) and send no LLR
+                           beat or report, and frames 0 and 5 are checked bit for bit
+top_hdr_timeout_held,      frames 0 and 1 as in top_cand_drop_record, so frame 1 is
+top_hdr_timeout_held_aco   held behind frame 0 and times out long before frame 0
+                           ends. Frame 2, sent after frame 0 has ended, must be
+                           received whole and bit for bit
+top_cal_commit,            five 16-QAM frames at 40 dB with ``CAL_EN`` and table A
+top_cal_commit_aco,        committed. Table B is written to the shadow window after
+top_cal_commit_aco_seed13  frame 0 and committed inside frame 2, and a commit after
+                           frame 3 clears ``CAL_EN``, so frames 0 to 2 must use A,
+                           frame 3 B and frame 4 none, bit for bit against the model
+                           in every LLR, fine offset and report field, with
+                           ``STATUS.EPOCH`` changing between the last sample of
+                           frame 2 and the preamble of frame 3. The seed13 line draws
+                           another random stream
 top_adc_stall,             three 16-QAM frames, ``tready`` always high. ``s_adc_valid``
 top_adc_stall_aco          is held low for 20000 clocks from sample B + 3800 of frame
                            1, inside its header body. The deadline counts samples, so
