@@ -724,6 +724,13 @@ stall and a pending commit, decision in the deadline clock     seq_aco, top_hdr_
                                                                top_adc_stall, top_adc_stall_aco
 Third candidate while two frame records are in use             seq_directed, regs_directed,
                                                                top_cand_drop, top_cand_drop_aco
+Candidate whose frame id's record is still held, one record    top_cand_drop_record,
+open                                                           top_cand_drop_record_aco
+Held frame that times out before the frame ahead of it ends    top_hdr_timeout_held,
+                                                               top_hdr_timeout_held_aco
+Calibration table in the shadow only, committed inside a       top_cal_commit,
+frame, and CAL_EN cleared by a later commit                    top_cal_commit_aco,
+                                                               top_cal_commit_aco_seed13
 LUT window read in every clock around a bank swap              lut_random, lut_seed2,
                                                                regs_directed, top_lut_swap,
                                                                top_lut_swap_aco
