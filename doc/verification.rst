@@ -345,15 +345,15 @@ top_hdr_timeout_held,      frames 0 and 1 as in top_cand_drop_record, so frame 1
 top_hdr_timeout_held_aco   held behind frame 0 and times out long before frame 0
                            ends. Frame 2, sent after frame 0 has ended, must be
                            received whole and bit for bit
-top_cal_commit,            five 16-QAM frames at 40 dB with ``CAL_EN`` and table A
-top_cal_commit_aco,        committed. Table B is written to the shadow window after
-top_cal_commit_aco_seed13  frame 0 and committed inside frame 2, and a commit after
-                           frame 3 clears ``CAL_EN``, so frames 0 to 2 must use A,
-                           frame 3 B and frame 4 none, bit for bit against the model
-                           in every LLR, fine offset and report field, with
-                           ``STATUS.EPOCH`` changing between the last sample of
-                           frame 2 and the preamble of frame 3. The seed13 line draws
-                           another random stream
+top_cal_commit,            six 16-QAM frames at 40 dB with ``CAL_EN`` and table A
+top_cal_commit_aco         committed. Table B is written to the shadow window after
+                           frame 0 and committed inside frame 2, a commit after
+                           frame 3 clears ``CAL_EN`` and one after frame 4 sets it
+                           again, so frames 0 to 2 must use A, frames 3 and 5 B and
+                           frame 4 none, bit for bit against the model in every LLR,
+                           fine offset and report field, with ``STATUS.EPOCH``
+                           changing between the last sample of frame 2 and the
+                           preamble of frame 3
 top_adc_stall,             three 16-QAM frames, ``tready`` always high. ``s_adc_valid``
 top_adc_stall_aco          is held low for 20000 clocks from sample B + 3800 of frame
                            1, inside its header body. The deadline counts samples, so
@@ -729,8 +729,7 @@ open                                                           top_cand_drop_rec
 Held frame that times out before the frame ahead of it ends    top_hdr_timeout_held,
                                                                top_hdr_timeout_held_aco
 Calibration table in the shadow only, committed inside a       top_cal_commit,
-frame, and CAL_EN cleared by a later commit                    top_cal_commit_aco,
-                                                               top_cal_commit_aco_seed13
+frame, CAL_EN cleared and set again by later commits           top_cal_commit_aco
 LUT window read in every clock around a bank swap              lut_random, lut_seed2,
                                                                regs_directed, top_lut_swap,
                                                                top_lut_swap_aco

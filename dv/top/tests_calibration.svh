@@ -2,7 +2,7 @@
 
   import "DPI-C" function void pvl_model_set_cal_entry(input int entry, input int value);
 
-  localparam int CalFrames = 5;
+  localparam int CalFrames = 6;
   localparam int CalSymbols = 3;
   localparam int CalMidFrame = 2;
   localparam int CalGapDelay = 500;
@@ -14,6 +14,7 @@
   longint cal_shadow_at = -1;
   longint cal_mid_at = -1;
   longint cal_clear_at = -1;
+  longint cal_set_at = -1;
   longint cal_taken_seen = -1;
 
   // Table phase at k = 8 (p + 1), 2^16 per turn: a delay with a bend, different in each table
@@ -52,9 +53,10 @@
     cal_shadow_at = pvl_model_frame_end(0) + CalGapDelay;
     cal_mid_at = pvl_model_frame_b(CalMidFrame) + `PVL_OFS_DATA0_BODY + `PVL_SYM_LEN + 512;
     cal_clear_at = pvl_model_frame_end(3) + CalGapDelay;
-    $display("  table B written at sample %0d, committed at %0d inside frame %0d (last sample %0d), CAL_EN cleared at %0d",
+    cal_set_at = pvl_model_frame_end(4) + CalGapDelay;
+    $display("  table B written at sample %0d, committed at %0d inside frame %0d (last sample %0d), CAL_EN cleared at %0d and set again at %0d",
              cal_shadow_at, cal_mid_at, CalMidFrame, pvl_model_frame_end(CalMidFrame),
-             cal_clear_at);
+             cal_clear_at, cal_set_at);
   endtask
 
   // Load table A and set CAL_EN ahead of the receiver's first commit
@@ -123,6 +125,11 @@
     while (adc_driven < cal_clear_at) @(posedge clk);
     write_config(`PVL_REG_CHEST_CTRL, ChestCalOff);
     commit_and_follow(pvl_model_frame_end(3), pvl_model_frame_b(4) - StampOffset, "CAL_EN clear");
+
+    // Set CAL_EN again after frame 4, so that frame 5 uses table B without a new table write
+    while (adc_driven < cal_set_at) @(posedge clk);
+    write_config(`PVL_REG_CHEST_CTRL, ChestCalOn);
+    commit_and_follow(pvl_model_frame_end(4), pvl_model_frame_b(5) - StampOffset, "CAL_EN set");
   endtask
 
   // The tables must move the fine offset, or the frames of two epochs cannot be told apart
@@ -135,8 +142,8 @@
         return;
       end
     end
-    $display("  fine offsets of the bit-exact chain: table A %0d, %0d, %0d; table B %0d; CAL_EN clear %0d (1/64 sample)",
-             fine[0], fine[1], fine[2], fine[3], fine[4]);
+    $display("  fine offsets of the bit-exact chain: table A %0d, %0d, %0d; table B %0d; CAL_EN clear %0d; table B again %0d (1/64 sample)",
+             fine[0], fine[1], fine[2], fine[3], fine[4], fine[5]);
     for (int f = 1; f <= CalMidFrame; f++)
       if (fine[f] - fine[0] >= CalMinShift || fine[0] - fine[f] >= CalMinShift)
         fail($sformatf("frame %0d: table A gives %0d/64 against %0d/64 in frame 0", f, fine[f],
@@ -145,4 +152,6 @@
       fail("tables A and B give fine offsets too close to tell the epochs apart");
     if (fine[4] - fine[3] < CalMinShift && fine[3] - fine[4] < CalMinShift)
       fail("table B and no calibration give fine offsets too close to tell apart");
+    if (fine[5] - fine[3] >= CalMinShift || fine[3] - fine[5] >= CalMinShift)
+      fail($sformatf("frame 5: table B gives %0d/64 against %0d/64 in frame 3", fine[5], fine[3]));
   endtask
