@@ -334,13 +334,13 @@ top_cand_drop_aco          followed at once by the next (B spacing 5440). Frame 
                            demapped from what followed its header, are checked bit for
                            bit, and frame 3 is clean
 top_cand_drop_record,      frame 0 announces 32 QPSK symbols and is cut after its
-top_cand_drop_record_aco   header. Frames 1 to 3 are cut and spaced so that each
-                           times out before the next is decided, which leaves only
-                           frame 0 open when frame 4 is decided, but its record is
-                           the one that the next frame id takes. Frame 4 must be
-                           dropped (``CNT_CAND_DROP`` 0 before its preamble and 1 with
-                           ``IRQ_STATUS`` bit 8 by its header body) and send no LLR
-                           beat or report, and frames 0 and 5 are checked bit for bit
+top_cand_drop_record_aco   header. Frame 1 follows at once and times out while
+                           frame 0 is still in its symbols, so its record waits to
+                           report and stays in use. Frames 2 to 4, cut a minimum
+                           guard apart, must each be dropped (``CNT_CAND_DROP`` one
+                           higher by the frame's header body, ``IRQ_STATUS`` bit 8)
+                           with no LLR beat or report, and frames 0 and 5 are
+                           checked bit for bit
 top_hdr_timeout_held,      frames 0 and 1 as in top_cand_drop_record, so frame 1 is
 top_hdr_timeout_held_aco   held behind frame 0 and times out long before frame 0
                            ends. Frame 2, sent after frame 0 has ended, must be
@@ -724,8 +724,8 @@ stall and a pending commit, decision in the deadline clock     seq_aco, top_hdr_
                                                                top_adc_stall, top_adc_stall_aco
 Third candidate while two frame records are in use             seq_directed, regs_directed,
                                                                top_cand_drop, top_cand_drop_aco
-Candidate whose frame id's record is still held, one record    top_cand_drop_record,
-open                                                           top_cand_drop_record_aco
+Candidates while a record that has ended waits to report       top_cand_drop_record,
+                                                               top_cand_drop_record_aco
 Held frame that times out before the frame ahead of it ends    top_hdr_timeout_held,
                                                                top_hdr_timeout_held_aco
 Calibration table in the shadow only, committed inside a       top_cal_commit,
