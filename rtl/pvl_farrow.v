@@ -71,7 +71,8 @@ module pvl_farrow (
   wire [U_PRODUCT_W-1:0] u_product;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [U_PRODUCT_W-12:0] u_product2 = u_product[U_PRODUCT_W-1:11];
-  wire signed [11:0] position_offset = $signed({1'b0, s_position, 1'b0}) - 12'sd1023;
+  // Form 2p - 1023 by wiring alone, so no adder sits in front of the rate product
+  wire signed [11:0] position_offset = {~s_position[9], ~s_position[9], s_position[8:0], 1'b1};
 
   // Put the wider operand second, so the sum stage stays 24 bits wide
   pvl_mult #(
@@ -98,13 +99,6 @@ module pvl_farrow (
   end
 
   // Subfilter products, two stages
-  reg signed [PRODUCT_W-1:0] p1_stage1_reg[1:HALF_TAPS];
-  reg signed [PRODUCT_W-1:0] p2_stage1_reg[0:HALF_TAPS];
-  reg signed [PRODUCT_W-1:0] p3_stage1_reg[1:HALF_TAPS];
-  reg signed [TOP1_W-1:0] p1_stage2_reg[1:HALF_TAPS];
-  reg signed [TOP2_W-1:0] p2_stage2_reg[0:HALF_TAPS];
-  reg signed [TOP3_W-1:0] p3_stage2_reg[1:HALF_TAPS];
-
   wire signed [15:0] coef1[1:HALF_TAPS];
   wire signed [15:0] coef2[0:HALF_TAPS];
   wire signed [15:0] coef3[1:HALF_TAPS];
@@ -123,21 +117,71 @@ module pvl_farrow (
   assign coef3[3] = FARROW_C3_3;
   assign coef3[4] = FARROW_C3_4;
 
-  always @(posedge clk) begin
-    p2_stage1_reg[0] <= coef2[0] * center_reg[1];
-    for (t = 1; t <= HALF_TAPS; t = t + 1) begin
-      p1_stage1_reg[t] <= coef1[t] * diff_reg[t];
-      p2_stage1_reg[t] <= coef2[t] * sum_reg[t];
-      p3_stage1_reg[t] <= coef3[t] * diff_reg[t];
+  // Product bits below each rounding point fall away.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_W-1:0] p1_product[1:HALF_TAPS];
+  wire [PRODUCT_W-1:0] p2_product[0:HALF_TAPS];
+  wire [PRODUCT_W-1:0] p3_product[1:HALF_TAPS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [PRE_W-1:0] center_extended = {center_reg[1][`PVL_SAMPLE_W-1], center_reg[1]};
+
+  wire signed [TOP1_W-1:0] p1_stage2[1:HALF_TAPS];
+  wire signed [TOP2_W-1:0] p2_stage2[0:HALF_TAPS];
+  wire signed [TOP3_W-1:0] p3_stage2[1:HALF_TAPS];
+
+  pvl_mult #(
+      .A_W   (16),
+      .B_W   (PRE_W),
+      .STAGES(2)
+  ) u_p2_center_product (
+      .clk    (clk),
+      .a      (coef2[0]),
+      .b      (center_extended),
+      .product(p2_product[0])
+  );
+
+  assign p2_stage2[0] = p2_product[0][PRODUCT_W-1:SHIFT2];
+
+  generate
+    for (g = 1; g <= HALF_TAPS; g = g + 1) begin : g_product
+      pvl_mult #(
+          .A_W   (16),
+          .B_W   (PRE_W),
+          .STAGES(2)
+      ) u_p1_product (
+          .clk    (clk),
+          .a      (coef1[g]),
+          .b      (diff_reg[g]),
+          .product(p1_product[g])
+      );
+
+      pvl_mult #(
+          .A_W   (16),
+          .B_W   (PRE_W),
+          .STAGES(2)
+      ) u_p2_product (
+          .clk    (clk),
+          .a      (coef2[g]),
+          .b      (sum_reg[g]),
+          .product(p2_product[g])
+      );
+
+      pvl_mult #(
+          .A_W   (16),
+          .B_W   (PRE_W),
+          .STAGES(2)
+      ) u_p3_product (
+          .clk    (clk),
+          .a      (coef3[g]),
+          .b      (diff_reg[g]),
+          .product(p3_product[g])
+      );
+
+      assign p1_stage2[g] = p1_product[g][PRODUCT_W-1:SHIFT1];
+      assign p2_stage2[g] = p2_product[g][PRODUCT_W-1:SHIFT2];
+      assign p3_stage2[g] = p3_product[g][PRODUCT_W-1:SHIFT3];
     end
-    for (t = 0; t <= HALF_TAPS; t = t + 1) begin
-      p2_stage2_reg[t] <= p2_stage1_reg[t][PRODUCT_W-1:SHIFT2];
-    end
-    for (t = 1; t <= HALF_TAPS; t = t + 1) begin
-      p1_stage2_reg[t] <= p1_stage1_reg[t][PRODUCT_W-1:SHIFT1];
-      p3_stage2_reg[t] <= p3_stage1_reg[t][PRODUCT_W-1:SHIFT3];
-    end
-  end
+  endgenerate
 
   // Round products to 1/16 sample
   reg signed [WIDE_W-1:0] r1_reg[1:HALF_TAPS];
@@ -156,11 +200,11 @@ module pvl_farrow (
 
   generate
     for (g = 0; g <= HALF_TAPS; g = g + 1) begin : g_round
-      assign p2_rounded[g] = (p2_stage2_reg[g] + ONE_TOP2) >>> 1;
+      assign p2_rounded[g] = (p2_stage2[g] + ONE_TOP2) >>> 1;
       assign p2_wide[g] = {{(NARROW_W - TOP2_W) {p2_rounded[g][TOP2_W-1]}}, p2_rounded[g]};
       if (g > 0) begin : g_odd
-        assign p1_rounded[g] = (p1_stage2_reg[g] + ONE_TOP1) >>> 1;
-        assign p3_rounded[g] = (p3_stage2_reg[g] + ONE_TOP3) >>> 1;
+        assign p1_rounded[g] = (p1_stage2[g] + ONE_TOP1) >>> 1;
+        assign p3_rounded[g] = (p3_stage2[g] + ONE_TOP3) >>> 1;
         assign p3_wide[g] = {{(NARROW_W - TOP3_W) {p3_rounded[g][TOP3_W-1]}}, p3_rounded[g]};
         if (WIDE_W > TOP1_W) begin : g_extend
           assign p1_wide[g] = {{(WIDE_W - TOP1_W) {p1_rounded[g][TOP1_W-1]}}, p1_rounded[g]};
