@@ -76,13 +76,8 @@ module pvl_sco (
   reg signed [ERROR_W-1:0] error_reg;
   reg [GAIN_W-1:0] gain_p_reg;
   reg [GAIN_W-1:0] gain_i_reg;
-  // The top product bit and the bits below the rounding point fall away.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PRODUCT_W:0] product_p;
-  wire [PRODUCT_W:0] product_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [PRODUCT_W-1:0] product_p2;
-  wire signed [DELTA_W-1:0] product_i2;
+  wire signed [DELTA_W-1:0] delta_rounded;
   reg signed [DELTA_W-1:0] delta_rate_reg;
   reg signed [DELTA_W-1:0] delta_clamped_reg;
   reg signed [RATE_W-1:0] rate_sum_reg;
@@ -107,8 +102,6 @@ module pvl_sco (
   wire skip_error = (error_count_reg < skip_limit);
 
   // Arithmetic of each step
-  localparam signed [DELTA_W-1:0] ONE_DELTA = 1;
-  wire signed [DELTA_W-1:0] delta_rounded = (product_i2 + ONE_DELTA) >>> 1;
   wire signed [39:0] gain_step = {{(38 - PRODUCT_W) {product_p2[PRODUCT_W-1]}}, product_p2, 2'b00};
   wire signed [39:0] catch_up_step = {{16{rate17_reg[RATE_W-1]}}, rate17_reg} <<< DATA_SHIFT;
   // A late initial rate after DATA 0 has no error, so the proportional slot adds its extra 1088 r.
@@ -237,31 +230,63 @@ module pvl_sco (
     end
   end
 
-  // Gain products, two stages
-  pvl_mult #(
-      .A_W   (GAIN_W + 1),
-      .B_W   (ERROR_W),
-      .STAGES(2)
-  ) u_product_p (
-      .clk    (clk),
-      .a      ({1'b0, gain_p_reg}),
-      .b      (error_reg),
-      .product(product_p)
-  );
+  // Gain products, two stages of partial products. Each gain is cut into
+  // 4-bit slices so that the first stage holds only 16 x 5 products, and the
+  // last 24-bit sum of the slices falls in the stage that uses the product.
+  localparam integer SLICE_W = 4;
+  localparam integer SLICES = GAIN_W / SLICE_W;
+  localparam integer SLICE_PRODUCT_W = ERROR_W + SLICE_W + 1;
+  localparam integer PAIR_SHIFT = 2 * SLICE_W;
+  localparam integer PAIR_W = ERROR_W + PAIR_SHIFT;
+  localparam signed [DELTA_W-1:0] ONE_DELTA = 1;
 
-  pvl_mult #(
-      .A_W   (GAIN_W + 1),
-      .B_W   (ERROR_W),
-      .STAGES(2)
-  ) u_product_i (
-      .clk    (clk),
-      .a      ({1'b0, gain_i_reg}),
-      .b      (error_reg),
-      .product(product_i)
-  );
+  reg signed [SLICE_PRODUCT_W-1:0] slice_p_reg[0:SLICES-1];
+  reg signed [SLICE_PRODUCT_W-1:0] slice_i_reg[0:SLICES-1];
+  reg signed [PAIR_W-1:0] low_pair_p_reg;
+  reg signed [PAIR_W-1:0] high_pair_p_reg;
+  reg signed [PAIR_W-1:0] low_pair_i_reg;
+  reg signed [PAIR_W-1:0] high_pair_i_reg;
+  integer slice;
 
-  assign product_p2 = product_p[PRODUCT_W-1:0];
-  assign product_i2 = product_i[PRODUCT_W-1:8];
+  // Multiply the error by each gain slice
+  always @(posedge clk) begin
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin
+      slice_p_reg[slice] <= error_reg * $signed({1'b0, gain_p_reg[slice*SLICE_W+:SLICE_W]});
+      slice_i_reg[slice] <= error_reg * $signed({1'b0, gain_i_reg[slice*SLICE_W+:SLICE_W]});
+    end
+  end
+
+  // Add the slices in pairs, which gives the error times each gain byte
+  wire signed [PAIR_W-1:0] slice_p_wide[0:SLICES-1];
+  wire signed [PAIR_W-1:0] slice_i_wide[0:SLICES-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < SLICES; g = g + 1) begin : g_slice
+      assign slice_p_wide[g] = {
+        {(PAIR_W - SLICE_PRODUCT_W) {slice_p_reg[g][SLICE_PRODUCT_W-1]}}, slice_p_reg[g]
+      };
+      assign slice_i_wide[g] = {
+        {(PAIR_W - SLICE_PRODUCT_W) {slice_i_reg[g][SLICE_PRODUCT_W-1]}}, slice_i_reg[g]
+      };
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    low_pair_p_reg  <= slice_p_wide[0] + (slice_p_wide[1] <<< SLICE_W);
+    high_pair_p_reg <= slice_p_wide[2] + (slice_p_wide[3] <<< SLICE_W);
+    low_pair_i_reg  <= slice_i_wide[0] + (slice_i_wide[1] <<< SLICE_W);
+    high_pair_i_reg <= slice_i_wide[2] + (slice_i_wide[3] <<< SLICE_W);
+  end
+
+  // Join the bytes. The integral product is rounded in the same sum.
+  wire signed [ PAIR_W-1:0] low_shifted_p = low_pair_p_reg >>> PAIR_SHIFT;
+  wire signed [ PAIR_W-1:0] low_shifted_i = low_pair_i_reg >>> PAIR_SHIFT;
+  wire signed [ PAIR_W-1:0] product_p_high = high_pair_p_reg + low_shifted_p;
+  wire signed [DELTA_W-1:0] delta_sum = high_pair_i_reg + low_shifted_i + ONE_DELTA;
+
+  assign product_p2    = {product_p_high, low_pair_p_reg[PAIR_SHIFT-1:0]};
+  assign delta_rounded = delta_sum >>> 1;
 
   // Datapath steps
   always @(posedge clk) begin
