@@ -22,7 +22,13 @@ module pvl_farrow (
   localparam integer WIDE_W = 20;
   localparam integer NARROW_W = 18;
   localparam integer U_W = 16;
-  localparam integer U_PRODUCT_W = 36;
+  localparam integer RATE_W = 24;
+  localparam integer OFFSET_W = 12;
+  localparam integer OFFSET_LOW_W = 6;
+  localparam integer U_LOW_PRODUCT_W = OFFSET_LOW_W + 1 + RATE_W;
+  localparam integer U_HIGH_PRODUCT_W = OFFSET_W - OFFSET_LOW_W + RATE_W;
+  localparam integer U_ROUND_W = 24;
+  localparam [OFFSET_LOW_W+1:0] U_FRACTION_HALF = 1 << (OFFSET_LOW_W - 1);
   localparam signed [U_W-1:0] U_MAX = 16'sd32767;
   localparam integer SHIFT1 = FARROW_FRAC1 - 5;
   localparam integer SHIFT2 = FARROW_FRAC2 - 5;
@@ -34,8 +40,8 @@ module pvl_farrow (
   localparam signed [TOP1_W-1:0] ONE_TOP1 = 1;
   localparam signed [TOP2_W-1:0] ONE_TOP2 = 1;
   localparam signed [TOP3_W-1:0] ONE_TOP3 = 1;
-  localparam signed [U_PRODUCT_W-13:0] U_HIGH = 32767;
-  localparam signed [U_PRODUCT_W-13:0] U_LOW = -32767;
+  localparam signed [U_ROUND_W-1:0] U_HIGH = 32767;
+  localparam signed [U_ROUND_W-1:0] U_LOW = -32767;
 
   integer t;
 
@@ -66,26 +72,54 @@ module pvl_farrow (
   reg signed [PRE_W-1:0] diff_reg[1:HALF_TAPS];
   reg signed [PRE_W-1:0] sum_reg[1:HALF_TAPS];
   reg signed [`PVL_SAMPLE_W-1:0] center_reg[1:14];
-  // Product bits below each rounding point fall away in the next stage.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [U_PRODUCT_W-1:0] u_product;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [U_PRODUCT_W-12:0] u_product2 = u_product[U_PRODUCT_W-1:11];
   // Form 2p - 1023 by wiring alone, so no adder sits in front of the rate product
-  wire signed [11:0] position_offset = {~s_position[9], ~s_position[9], s_position[8:0], 1'b1};
+  wire signed [OFFSET_W-1:0] position_offset = {
+    ~s_position[9], ~s_position[9], s_position[8:0], 1'b1
+  };
 
-  // Put the wider operand second, so the sum stage stays 24 bits wide
+  // Rate product, split on the offset so that each part is 6 bits by the rate
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [U_LOW_PRODUCT_W-1:0] u_low_product;
+  wire [OFFSET_LOW_W+1:0] u_fraction;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [U_HIGH_PRODUCT_W-1:0] u_high_product;
+  reg signed [U_HIGH_PRODUCT_W-OFFSET_LOW_W-1:0] u_high_top_reg;
+  reg signed [U_LOW_PRODUCT_W-2*OFFSET_LOW_W-1:0] u_low_top_reg;
+  reg [1:0] u_carry_reg;
+
   pvl_mult #(
-      .A_W   (12),
-      .B_W   (24),
+      .A_W   (OFFSET_LOW_W + 1),
+      .B_W   (RATE_W),
       .STAGES(2)
-  ) u_rate_product (
+  ) u_rate_low_product (
       .clk    (clk),
-      .a      (position_offset),
+      .a      ({1'b0, position_offset[OFFSET_LOW_W-1:0]}),
       .b      (s_rate),
-      .product(u_product)
+      .product(u_low_product)
   );
 
+  pvl_mult #(
+      .A_W   (OFFSET_W - OFFSET_LOW_W),
+      .B_W   (RATE_W),
+      .STAGES(2)
+  ) u_rate_high_product (
+      .clk    (clk),
+      .a      (position_offset[OFFSET_W-1:OFFSET_LOW_W]),
+      .b      (s_rate),
+      .product(u_high_product)
+  );
+
+  // Round at bit 11 of the whole product. The parts overlap in bits 6 to 11,
+  // whose sum with the rounding half carries 0, 1 or 2 into bit 12.
+  assign u_fraction = {2'b00, u_high_product[OFFSET_LOW_W-1:0]}
+      + {2'b00, u_low_product[2*OFFSET_LOW_W-1:OFFSET_LOW_W]}
+      + U_FRACTION_HALF;
+
+  always @(posedge clk) begin
+    u_high_top_reg <= u_high_product[U_HIGH_PRODUCT_W-1:OFFSET_LOW_W];
+    u_low_top_reg  <= u_low_product[U_LOW_PRODUCT_W-1:2*OFFSET_LOW_W];
+    u_carry_reg    <= u_fraction[OFFSET_LOW_W+1:OFFSET_LOW_W];
+  end
 
   always @(posedge clk) begin
     for (t = 1; t <= HALF_TAPS; t = t + 1) begin
@@ -187,8 +221,8 @@ module pvl_farrow (
   reg signed [WIDE_W-1:0] r1_reg[1:HALF_TAPS];
   reg signed [NARROW_W-1:0] r2_reg[0:HALF_TAPS];
   reg signed [NARROW_W-1:0] r3_reg[1:HALF_TAPS];
-  reg signed [U_PRODUCT_W-13:0] u_round_reg;
-  reg signed [U_W-1:0] u_reg[4:12];
+  reg signed [U_ROUND_W-1:0] u_round_reg;
+  reg signed [U_W-1:0] u_reg[5:12];
 
   wire signed [TOP1_W-1:0] p1_rounded[1:HALF_TAPS];
   wire signed [TOP2_W-1:0] p2_rounded[0:HALF_TAPS];
@@ -215,10 +249,11 @@ module pvl_farrow (
     end
   endgenerate
 
-  // Round half up as the halved value plus the dropped bit. The rate product
-  // stays below 2^22 in magnitude, so the result fits 24 bits.
-  wire signed [U_PRODUCT_W-13:0] u_rounded = u_product2[U_PRODUCT_W-12:1]
-      + {{(U_PRODUCT_W - 13) {1'b0}}, u_product2[0]};
+  // Join the rate product parts. The rate product stays below 2^22 in
+  // magnitude, so the result fits 24 bits.
+  wire signed [U_ROUND_W-1:0] u_rounded = u_high_top_reg
+      + {{(U_ROUND_W - U_LOW_PRODUCT_W + 2 * OFFSET_LOW_W) {u_low_top_reg[U_LOW_PRODUCT_W-2*OFFSET_LOW_W-1]}}, u_low_top_reg}
+      + {{(U_ROUND_W - 2) {1'b0}}, u_carry_reg};
 
   always @(posedge clk) begin
     for (t = 1; t <= HALF_TAPS; t = t + 1) begin
@@ -234,13 +269,13 @@ module pvl_farrow (
   // Clamp the offset to Q1.15
   always @(posedge clk) begin
     if (u_round_reg > U_HIGH) begin
-      u_reg[4] <= U_MAX;
+      u_reg[5] <= U_MAX;
     end else if (u_round_reg < U_LOW) begin
-      u_reg[4] <= -U_MAX;
+      u_reg[5] <= -U_MAX;
     end else begin
-      u_reg[4] <= u_round_reg[U_W-1:0];
+      u_reg[5] <= u_round_reg[U_W-1:0];
     end
-    for (t = 5; t <= 12; t = t + 1) begin
+    for (t = 6; t <= 12; t = t + 1) begin
       u_reg[t] <= u_reg[t-1];
     end
   end
@@ -273,108 +308,162 @@ module pvl_farrow (
     end
   end
 
+  // Horner steps. The offset is cut into two bytes, so that each product is
+  // 8 bits by the subfilter width, and the two products are joined in the
+  // Horner sum. The bits of both below the rounding point give one carry.
+  localparam integer BYTE_W = 8;
+  localparam integer HIGH_BYTE_W = U_W - BYTE_W;
+  localparam integer H2_SUM_W = U_W + NARROW_W - 13;
+  localparam integer H1_SUM_W = WIDE_W + 2;
+  localparam integer Y_SUM_W = `PVL_SAMPLE_W + 4;
+  localparam integer M3_SHIFT = 14;
+  localparam integer M2_SHIFT = 14;
+  localparam integer M1_SHIFT = 18;
+  localparam integer NARROW_LOW_W = BYTE_W + 1 + NARROW_W;
+  localparam integer NARROW_HIGH_W = HIGH_BYTE_W + NARROW_W;
+  localparam integer WIDE_LOW_W = BYTE_W + 1 + WIDE_W;
+  localparam integer WIDE_HIGH_W = HIGH_BYTE_W + WIDE_W;
+
   // Horner step on subfilter 3
-  localparam integer M_NARROW_W = U_W + NARROW_W;
-  localparam integer M_WIDE_W = U_W + WIDE_W;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [M_NARROW_W-1:0] m3_product;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [M_NARROW_W-15:0] m3_stage2 = m3_product[M_NARROW_W-1:14];
   reg signed [NARROW_W-1:0] h2_reg;
-  wire signed [M_NARROW_W-15:0] m3_shifted = m3_stage2;
-  localparam signed [M_NARROW_W-14:0] ONE_H2 = 1;
-  wire signed [M_NARROW_W-14:0] v2_wide = {
-    {(M_NARROW_W - 13 - NARROW_W) {v2_reg[8][NARROW_W-1]}}, v2_reg[8]
-  };
-  wire signed [M_NARROW_W-14:0] m3_wide = {m3_shifted[M_NARROW_W-15], m3_shifted};
-  wire signed [M_NARROW_W-14:0] h2_sum = (v2_wide <<< 1) + m3_wide + ONE_H2;
-  // The halved sums are wider than their proven range, so the top bits are
-  // sign copies and only the low part is kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [M_NARROW_W-14:0] h2_half = h2_sum >>> 1;
+  wire [NARROW_LOW_W-1:0] m3_low_product;
+  wire [H2_SUM_W-1:0] h2_sum;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [NARROW_HIGH_W-1:0] m3_high_product;
+  wire [M3_SHIFT-BYTE_W:0] m3_fraction;
+  wire signed [NARROW_LOW_W-M3_SHIFT-1:0] m3_low_top = m3_low_product[NARROW_LOW_W-1:M3_SHIFT];
+  wire signed [NARROW_HIGH_W-M3_SHIFT+BYTE_W-1:0] m3_high_top =
+      m3_high_product[NARROW_HIGH_W-1:M3_SHIFT-BYTE_W];
 
   pvl_mult #(
-      .A_W   (U_W),
+      .A_W   (BYTE_W + 1),
       .B_W   (NARROW_W),
       .STAGES(2)
-  ) u_m3_product (
+  ) u_m3_low_product (
       .clk    (clk),
-      .a      (u_reg[6]),
+      .a      ({1'b0, u_reg[6][BYTE_W-1:0]}),
       .b      (v3_reg),
-      .product(m3_product)
+      .product(m3_low_product)
   );
 
+  pvl_mult #(
+      .A_W   (HIGH_BYTE_W),
+      .B_W   (NARROW_W),
+      .STAGES(2)
+  ) u_m3_high_product (
+      .clk    (clk),
+      .a      (u_reg[6][U_W-1:BYTE_W]),
+      .b      (v3_reg),
+      .product(m3_high_product)
+  );
+
+  // Carry the bits below the rounding point, then join the products with
+  // the rounding half as the low bit of the doubled term
+  assign m3_fraction = {1'b0, m3_low_product[M3_SHIFT-1:BYTE_W]}
+      + {1'b0, m3_high_product[M3_SHIFT-BYTE_W-1:0]};
+  assign h2_sum = {{(H2_SUM_W - 1 - NARROW_W) {v2_reg[8][NARROW_W-1]}}, v2_reg[8], 1'b1}
+      + {{(H2_SUM_W - NARROW_HIGH_W + M3_SHIFT - BYTE_W) {m3_high_top[NARROW_HIGH_W-M3_SHIFT+BYTE_W-1]}}, m3_high_top}
+      + {{(H2_SUM_W - NARROW_LOW_W + M3_SHIFT) {m3_low_top[NARROW_LOW_W-M3_SHIFT-1]}}, m3_low_top}
+      + {{(H2_SUM_W - 1) {1'b0}}, m3_fraction[M3_SHIFT-BYTE_W]};
+
+  // The halved sums are wider than their proven range, so the top bits are
+  // sign copies and only the low part is kept.
   always @(posedge clk) begin
-    h2_reg <= h2_half[NARROW_W-1:0];
+    h2_reg <= h2_sum[NARROW_W:1];
   end
 
   // Horner step on subfilter 2
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [M_NARROW_W-1:0] m2_product;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [M_NARROW_W-15:0] m2_stage2 = m2_product[M_NARROW_W-1:14];
   reg signed [WIDE_W-1:0] h1_reg;
-  wire signed [M_NARROW_W-15:0] m2_shifted = m2_stage2;
-  localparam signed [WIDE_W+1:0] ONE_H1 = 1;
-  wire signed [WIDE_W+1:0] v1_wide = {{2{v1_reg[11][WIDE_W-1]}}, v1_reg[11]};
-  wire signed [WIDE_W+1:0] m2_wide = {
-    {(WIDE_W + 16 - M_NARROW_W) {m2_shifted[M_NARROW_W-15]}}, m2_shifted
-  };
-  wire signed [WIDE_W+1:0] h1_sum = (v1_wide <<< 1) + m2_wide + ONE_H1;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [WIDE_W+1:0] h1_half = h1_sum >>> 1;
+  wire [NARROW_LOW_W-1:0] m2_low_product;
+  wire [H1_SUM_W-1:0] h1_sum;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [NARROW_HIGH_W-1:0] m2_high_product;
+  wire [M2_SHIFT-BYTE_W:0] m2_fraction;
+  wire signed [NARROW_LOW_W-M2_SHIFT-1:0] m2_low_top = m2_low_product[NARROW_LOW_W-1:M2_SHIFT];
+  wire signed [NARROW_HIGH_W-M2_SHIFT+BYTE_W-1:0] m2_high_top =
+      m2_high_product[NARROW_HIGH_W-1:M2_SHIFT-BYTE_W];
 
   pvl_mult #(
-      .A_W   (U_W),
+      .A_W   (BYTE_W + 1),
       .B_W   (NARROW_W),
       .STAGES(2)
-  ) u_m2_product (
+  ) u_m2_low_product (
       .clk    (clk),
-      .a      (u_reg[9]),
+      .a      ({1'b0, u_reg[9][BYTE_W-1:0]}),
       .b      (h2_reg),
-      .product(m2_product)
+      .product(m2_low_product)
   );
 
+  pvl_mult #(
+      .A_W   (HIGH_BYTE_W),
+      .B_W   (NARROW_W),
+      .STAGES(2)
+  ) u_m2_high_product (
+      .clk    (clk),
+      .a      (u_reg[9][U_W-1:BYTE_W]),
+      .b      (h2_reg),
+      .product(m2_high_product)
+  );
+
+  assign m2_fraction = {1'b0, m2_low_product[M2_SHIFT-1:BYTE_W]}
+      + {1'b0, m2_high_product[M2_SHIFT-BYTE_W-1:0]};
+  assign h1_sum = {{(H1_SUM_W - 1 - WIDE_W) {v1_reg[11][WIDE_W-1]}}, v1_reg[11], 1'b1}
+      + {{(H1_SUM_W - NARROW_HIGH_W + M2_SHIFT - BYTE_W) {m2_high_top[NARROW_HIGH_W-M2_SHIFT+BYTE_W-1]}}, m2_high_top}
+      + {{(H1_SUM_W - NARROW_LOW_W + M2_SHIFT) {m2_low_top[NARROW_LOW_W-M2_SHIFT-1]}}, m2_low_top}
+      + {{(H1_SUM_W - 1) {1'b0}}, m2_fraction[M2_SHIFT-BYTE_W]};
+
   always @(posedge clk) begin
-    h1_reg <= h1_half[WIDE_W-1:0];
+    h1_reg <= h1_sum[WIDE_W:1];
   end
 
   // Horner step on subfilter 1
-  localparam integer SUM_W = `PVL_SAMPLE_W + 3;
-  localparam signed [SUM_W-1:0] SAMPLE_MAX = 32767;
-  localparam signed [SUM_W-1:0] SAMPLE_MIN = -32768;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [M_WIDE_W-1:0] m1_product;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [M_WIDE_W-19:0] m1_stage2 = m1_product[M_WIDE_W-1:18];
-  reg signed [SUM_W-1:0] y_sum_reg;
+  localparam signed [Y_SUM_W-2:0] SAMPLE_MAX = 32767;
+  localparam signed [Y_SUM_W-2:0] SAMPLE_MIN = -32768;
+  reg signed [Y_SUM_W-2:0] y_sum_reg;
   reg signed [`PVL_SAMPLE_W-1:0] y_reg;
-  wire signed [M_WIDE_W-19:0] m1_shifted = m1_stage2;
-  localparam signed [SUM_W:0] ONE_Y = 1;
-  wire signed [SUM_W:0] center_wide = {
-    {(SUM_W + 1 - `PVL_SAMPLE_W) {center_reg[14][`PVL_SAMPLE_W-1]}}, center_reg[14]
-  };
-  wire signed [SUM_W:0] m1_wide = {{(SUM_W + 19 - M_WIDE_W) {m1_shifted[M_WIDE_W-19]}}, m1_shifted};
-  wire signed [SUM_W:0] y_sum = (center_wide <<< 1) + m1_wide + ONE_Y;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SUM_W:0] y_half = y_sum >>> 1;
+  wire [WIDE_LOW_W-1:0] m1_low_product;
+  wire [Y_SUM_W-1:0] y_sum;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [WIDE_HIGH_W-1:0] m1_high_product;
+  wire [M1_SHIFT-BYTE_W:0] m1_fraction;
+  wire signed [WIDE_LOW_W-M1_SHIFT-1:0] m1_low_top = m1_low_product[WIDE_LOW_W-1:M1_SHIFT];
+  wire signed [WIDE_HIGH_W-M1_SHIFT+BYTE_W-1:0] m1_high_top =
+      m1_high_product[WIDE_HIGH_W-1:M1_SHIFT-BYTE_W];
 
   pvl_mult #(
-      .A_W   (U_W),
+      .A_W   (BYTE_W + 1),
       .B_W   (WIDE_W),
       .STAGES(2)
-  ) u_m1_product (
+  ) u_m1_low_product (
       .clk    (clk),
-      .a      (u_reg[12]),
+      .a      ({1'b0, u_reg[12][BYTE_W-1:0]}),
       .b      (h1_reg),
-      .product(m1_product)
+      .product(m1_low_product)
   );
 
+  pvl_mult #(
+      .A_W   (HIGH_BYTE_W),
+      .B_W   (WIDE_W),
+      .STAGES(2)
+  ) u_m1_high_product (
+      .clk    (clk),
+      .a      (u_reg[12][U_W-1:BYTE_W]),
+      .b      (h1_reg),
+      .product(m1_high_product)
+  );
+
+  assign m1_fraction = {1'b0, m1_low_product[M1_SHIFT-1:BYTE_W]}
+      + {1'b0, m1_high_product[M1_SHIFT-BYTE_W-1:0]};
+  assign y_sum = {{(Y_SUM_W - 1 - `PVL_SAMPLE_W) {center_reg[14][`PVL_SAMPLE_W-1]}}, center_reg[14], 1'b1}
+      + {{(Y_SUM_W - WIDE_HIGH_W + M1_SHIFT - BYTE_W) {m1_high_top[WIDE_HIGH_W-M1_SHIFT+BYTE_W-1]}}, m1_high_top}
+      + {{(Y_SUM_W - WIDE_LOW_W + M1_SHIFT) {m1_low_top[WIDE_LOW_W-M1_SHIFT-1]}}, m1_low_top}
+      + {{(Y_SUM_W - 1) {1'b0}}, m1_fraction[M1_SHIFT-BYTE_W]};
+
   always @(posedge clk) begin
-    y_sum_reg <= y_half[SUM_W-1:0];
+    y_sum_reg <= y_sum[Y_SUM_W-1:1];
   end
 
   // Saturate the output
