@@ -708,6 +708,8 @@ Header clipped at both rails                                   top_hdr_clip, top
 Commit inside a short preamble and between frames              top_commit_preamble,
                                                                top_commit_scale
 Slips and inserts around the half-sample boundary              resampler_frames
+Held frame dropped 38,000 samples after its watch sample       resampler_frames,
+                                                               resampler_gaps
 False alarm just before a real preamble                        detect_frames, detect_aco,
                                                                top_false_alarm
 Gain change between back-to-back frames                        top_gain_change

@@ -51,6 +51,8 @@ module pvl_resampler (
   // interpolator look-ahead of 4, less the trigger sample itself.
   localparam [GAP_W-1:0] WATCH_GAP = 11'd67;
   localparam [`PVL_INDEX_W-1:0] WATCH_OFFSET = 32'd64;
+  localparam integer LEAD_W = 24;
+  localparam signed [LEAD_W-1:0] WATCH_LEAD = 24'sd64;
   localparam [`PVL_CYCLE_W-1:0] RELEASE_OFFSET =
       1023 + `PVL_L_FIX - (`PVL_LAT_AFE + 2048 + `PVL_LAT_BUF + `PVL_LAT_LUT);
 
@@ -82,6 +84,17 @@ module pvl_resampler (
     in_cycle_reg  <= cycle_count;
   end
 
+  // Index of the latest input sample
+  reg [LEAD_W-1:0] last_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_index_reg <= {LEAD_W{1'b0}};
+    end else if (in_valid_reg) begin
+      last_index_reg <= in_index_reg[LEAD_W-1:0];
+    end
+  end
+
   // Tap window, newest sample first
   reg [`PVL_SAMPLE_W-1:0] tap_reg[0:TAPS-1];
 
@@ -109,6 +122,8 @@ module pvl_resampler (
   reg [15:0] watch_low_reg;
   reg watch_borrow_reg;
   reg [`PVL_INDEX_W-1:0] watch_index_reg;
+  reg signed [LEAD_W-1:0] watch_lead_reg;
+  reg watch_late_reg;
   reg [GAP_W-1:0] gap_count_reg;
   reg [POSITION_W-1:0] position_reg;
   reg [`PVL_TYPE_W-1:0] kind_reg;
@@ -177,15 +192,25 @@ module pvl_resampler (
   wire [`PVL_TYPE_W-1:0] begin_type = (stop_now || beyond_limit) ? `PVL_TYPE_FLUSH : kind_reg;
   wire begin_data = (begin_type == `PVL_TYPE_DATA);
   wire watch_hit = in_valid_reg && (state_reg == STATE_WATCH) && (in_index_reg == watch_index_reg);
-  wire watch_passed = (watch_index_reg[15:0] - in_index_reg[15:0]) > 16'd32767;
+  // A frame held behind a long one can become active more than 2^15 samples
+  // after its watch sample, where the 16-bit test alone would wait for the
+  // index to wrap. The lead of the watch sample over the last input, taken
+  // over 24 bits while the frame is prepared, catches that case.
+  wire watch_passed = ((watch_index_reg[15:0] - in_index_reg[15:0]) > 16'd32767) || watch_late_reg;
   wire frame_missed = in_valid_reg && (state_reg == STATE_WATCH) && !watch_hit && watch_passed;
   wire activate = (state_reg == STATE_IDLE) && queue_valid_reg;
+
+  // Lead of the boundary over the latest input, read in STATE_PREPARE_HIGH
+  always @(posedge clk) begin
+    watch_lead_reg <= boundary_reg[LEAD_W-1:0] - last_index_reg;
+  end
   wire trigger = begin_body || body_sample;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       state_reg          <= STATE_IDLE;
       queue_valid_reg    <= 1'b0;
+      watch_late_reg     <= 1'b0;
       gap_count_reg      <= {GAP_W{1'b0}};
       position_reg       <= {POSITION_W{1'b0}};
       kind_reg           <= `PVL_TYPE_TRAIN1;
@@ -265,6 +290,7 @@ module pvl_resampler (
 
         STATE_PREPARE_HIGH: begin
           watch_index_reg <= {boundary_reg[31:16] - {15'd0, watch_borrow_reg}, watch_low_reg};
+          watch_late_reg <= (watch_lead_reg < WATCH_LEAD);
           state_reg <= STATE_WATCH;
         end
 

@@ -7,11 +7,11 @@ module tb_resampler;
   `include "pvl_farrow_coeffs.vh"
 
   localparam int LATENCY = 19;
-  localparam int RAW_LEN = 180000;
+  localparam int RAW_LEN = 252000;
   localparam int CYCLE_OFFSET = 1000;
   localparam int RELEASE_OFFSET = 1023 + `PVL_L_FIX - (`PVL_LAT_AFE + 2048 + `PVL_LAT_BUF + `PVL_LAT_LUT);
-  localparam int FRAMES = 15;
-  localparam int MAX_DATA = 12;
+  localparam int FRAMES = 18;
+  localparam int MAX_DATA = 40;
   localparam int WATCHDOG = 500000;
   localparam int EPOCH_SWITCH = 138000;
   localparam int CFG_SWITCH = 145000;
@@ -89,6 +89,7 @@ module tb_resampler;
   int plan_nsym[FRAMES];
   int plan_stop_slot[FRAMES];
   int plan_tone[FRAMES];
+  bit plan_dropped[FRAMES];
   int plan_phase[FRAMES][MAX_DATA];
   int plan_rate[FRAMES][MAX_DATA];
   int flush_at;
@@ -283,6 +284,7 @@ module tb_resampler;
       plan_nsym[f]      = 3;
       plan_stop_slot[f] = -1;
       plan_tone[f]      = 0;
+      plan_dropped[f]   = 1'b0;
       for (int n = 0; n < MAX_DATA; n++) begin
         plan_phase[f][n] = $urandom_range(0, 12000) - 6000;
         plan_rate[f][n]  = $urandom_range(0, 2 * 128849) - 128849;
@@ -349,6 +351,18 @@ module tb_resampler;
     plan_start_at[14]  = 171100;
     plan_stop_slot[14] = -2;
     plan_nsym[14]      = 1;
+
+    // A frame held behind a long one until its watch sample lies 38,000
+    // samples back is dropped, and the next frame is received
+    plan_boundary[15]  = 180000;
+    plan_start_at[15]  = 179100;
+    plan_nsym[15]      = 36;
+    plan_boundary[16]  = 186000;
+    plan_start_at[16]  = 185000;
+    plan_dropped[16]   = 1'b1;
+    plan_boundary[17]  = 240000;
+    plan_start_at[17]  = 239100;
+    plan_nsym[17]      = 2;
   endtask
 
   // Fill the raw stream
@@ -445,14 +459,19 @@ module tb_resampler;
         // Frame 11 carries the new epoch while the old configuration is still in force
         cfg_new[`PVL_CFG_BACKOFF] <= (next_frame == 11) ? 6'd30 : plan_backoff[next_frame][5:0];
         cfg_old[`PVL_CFG_BACKOFF] <= (next_frame == 11) ? 6'd5 : 6'd0;
-        build_expected(next_frame);
         if (plan_stop_slot[next_frame] == -2) begin
           fork
             send_stop();
           join_none
         end
-        $display("[%0d] frame %0d starts, boundary %0d, %0d samples expected", cycle, next_frame,
-                 plan_boundary[next_frame], expected.size());
+        if (plan_dropped[next_frame]) begin
+          $display("[%0d] frame %0d starts, boundary %0d, to be dropped", cycle, next_frame,
+                   plan_boundary[next_frame]);
+        end else begin
+          build_expected(next_frame);
+          $display("[%0d] frame %0d starts, boundary %0d, %0d samples expected", cycle, next_frame,
+                   plan_boundary[next_frame], expected.size());
+        end
         next_frame <= next_frame + 1;
       end
       next_index <= next_index + 1;
