@@ -127,7 +127,8 @@ the macros.
 
 The synthesis and the equalizer's layout were run on the RTL just before
 the equalizer and its clip unit were split into smaller files, a change that
-moves no register. Detection meets hold only with 10 ps of hold-repair margin and about 14,000
+moves no register. The resampler's layout was run just before the held-frame
+drop was fixed, a change that adds a 24-bit lead register and its subtractor. Detection meets hold only with 10 ps of hold-repair margin and about 14,000
 hold buffers on its flip-flop shift registers; with the default 20 ps, 11
 endpoints miss hold by up to 0.93 ps. The full design has not been placed
 and routed, and no netlist has been proved equal to the RTL.
