@@ -77,7 +77,9 @@ fault (``pvl_model_set_frame_header_error``): a wrong CRC, a field out of
 range, a transmitter that stops after the training, or a frame that the
 scenario arranges to miss its header deadline, which the model then expects
 to report ``HDR_TIMEOUT``. ``pvl_model_set_frame_cut`` sends a frame only up
-to its header body, so that the next frame follows at once. The model states
+to its header body, so that the next frame follows at once. ``pvl_model_set_cal_entry``
+writes the model's shadow calibration table, and each commit records it with
+``CAL_EN`` for the frames of the new epoch. The model states
 for each unit whether its fixed-point path is bit-exact, and ``tb_top``
 prints that summary at the end of each test. The Python scripts in ``dv/model``
 (``check_fft.py``, ``check_chest.py``, ``check_bussgang.py`` and others)
@@ -331,6 +333,27 @@ top_cand_drop_aco          followed at once by the next (B spacing 5440). Frame 
                            bit 8 is set and ``CNT_REJECT`` stays 0. The LLRs of frame 0,
                            demapped from what followed its header, are checked bit for
                            bit, and frame 3 is clean
+top_cand_drop_record,      frame 0 announces 32 QPSK symbols and is cut after its
+top_cand_drop_record_aco   header. Frame 1 follows at once and times out while
+                           frame 0 is still in its symbols, so its record waits to
+                           report and stays in use. Frames 2 to 4, cut a minimum
+                           guard apart, must each be dropped (``CNT_CAND_DROP`` one
+                           higher by the frame's header body, ``IRQ_STATUS`` bit 8)
+                           with no LLR beat or report, and frames 0 and 5 are
+                           checked bit for bit
+top_hdr_timeout_held,      frames 0 and 1 as in top_cand_drop_record, so frame 1 is
+top_hdr_timeout_held_aco   held behind frame 0 and times out long before frame 0
+                           ends. Frame 2, sent after frame 0 has ended, must be
+                           received whole and bit for bit
+top_cal_commit,            six 16-QAM frames at 40 dB with ``CAL_EN`` and table A
+top_cal_commit_aco         committed. Table B is written to the shadow window after
+                           frame 0 and committed inside frame 2, a commit after
+                           frame 3 clears ``CAL_EN`` and one after frame 4 sets it
+                           again, so frames 0 to 2 must use A, frames 3 and 5 B and
+                           frame 4 none, bit for bit against the model in every LLR,
+                           fine offset and report field, with ``STATUS.EPOCH``
+                           changing between the last sample of frame 2 and the
+                           preamble of frame 3
 top_adc_stall,             three 16-QAM frames, ``tready`` always high. ``s_adc_valid``
 top_adc_stall_aco          is held low for 20000 clocks from sample B + 3800 of frame
                            1, inside its header body. The deadline counts samples, so
@@ -701,6 +724,12 @@ stall and a pending commit, decision in the deadline clock     seq_aco, top_hdr_
                                                                top_adc_stall, top_adc_stall_aco
 Third candidate while two frame records are in use             seq_directed, regs_directed,
                                                                top_cand_drop, top_cand_drop_aco
+Candidates while a record that has ended waits to report       top_cand_drop_record,
+                                                               top_cand_drop_record_aco
+Held frame that times out before the frame ahead of it ends    top_hdr_timeout_held,
+                                                               top_hdr_timeout_held_aco
+Calibration table in the shadow only, committed inside a       top_cal_commit,
+frame, CAL_EN cleared and set again by later commits           top_cal_commit_aco
 LUT window read in every clock around a bank swap              lut_random, lut_seed2,
                                                                regs_directed, top_lut_swap,
                                                                top_lut_swap_aco
@@ -708,6 +737,8 @@ Header clipped at both rails                                   top_hdr_clip, top
 Commit inside a short preamble and between frames              top_commit_preamble,
                                                                top_commit_scale
 Slips and inserts around the half-sample boundary              resampler_frames
+Held frame dropped 38,000 samples after its watch sample       resampler_frames,
+                                                               resampler_gaps
 False alarm just before a real preamble                        detect_frames, detect_aco,
                                                                top_false_alarm
 Gain change between back-to-back frames                        top_gain_change

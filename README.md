@@ -118,20 +118,21 @@ the macros.
 | LED LUT | `make pnr-unit UNIT=pvl_led_lut` | 8 x fakeram7_256x32 | 3,607 | +258.5 ps | +16.2 ps |
 | Demapper | `make pnr-unit UNIT=pvl_demapper` | 2 x fakeram7_256x32 | 5,904 | +252.7 ps | +13.4 ps |
 | Detection | `make pnr-unit UNIT=pvl_detect HOLD_SLACK_MARGIN=10` | 1 x fakeram_256x64 | 7,679 | +271.0 ps | +8.1 ps |
-| Resampler | `make pnr-unit UNIT=pvl_resampler` | none | 1,836 | +138.5 ps | +4.5 ps |
+| Resampler | `make pnr-unit UNIT=pvl_resampler` | none | 2,102 | +352.0 ps | +15.4 ps |
 | AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,080 | +146.0 ps | +15.7 ps |
-| SCO loop | `make pnr-unit UNIT=pvl_sco` | none | 425 | +286.2 ps | +18.2 ps |
+| SCO loop | `make pnr-unit UNIT=pvl_sco` | none | 476 | +309.9 ps | +18.7 ps |
 | Channel estimation | `make pnr-unit UNIT=pvl_chest` | 4 x fakeram7_128x64, 12 x fakeram7_256x32, 4 x fakeram_512x8 | 36,205 | +109.4 ps | +6.3 ps |
 | Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 10,597 | +99.4 ps | -1.0 ps |
 | Statistics and report | `make pnr-unit UNIT=pvl_stats_report` | 8 x fakeram7_256x32, 8 x fakeram_512x8 | 7,553 | +83.7 ps | +13.5 ps |
 
-The synthesis was run on the RTL just before the equalizer and its clip unit
-were split into smaller files, a change that moves no register. The
-equalizer's layout misses hold by up to 0.98 ps at four endpoints, because
-hold repair stopped at its limit of 11,809 buffers. Detection meets hold only with 10 ps of hold-repair margin and about 14,000
-hold buffers on its flip-flop shift registers; with the default 20 ps, 11
-endpoints miss hold by up to 0.93 ps. The full design has not been placed
-and routed, and no netlist has been proved equal to the RTL.
+The equalizer's layout misses hold by up to 0.98 ps at four endpoints,
+because hold repair stopped at its limit of 11,809 buffers. The resampler's
+layout was run just before the held-frame drop was fixed, a change that adds
+a 24-bit lead register and its subtractor. Detection meets hold only with
+10 ps of hold-repair margin and about 14,000 hold buffers on its flip-flop
+shift registers; with the default 20 ps, 11 endpoints miss hold by up to
+0.93 ps. The full design has not been placed and routed, and no netlist has
+been proved equal to the RTL.
 
 ## Known issues
 
