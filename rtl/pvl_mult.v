@@ -7,7 +7,10 @@ module pvl_mult #(
     parameter B_SIGNED = SIGNED,
     parameter STAGES = 2,
     parameter SPLIT_BOTH = 0,
-    parameter A_LOW_W = A_W / 2
+    parameter A_LOW_W = A_W / 2,
+    // With 0 the last sum is left unregistered, so the product comes a clock
+    // earlier and that sum falls in the stage that takes it.
+    parameter REGISTER_PRODUCT = 1
 ) (
     input  wire               clk,
     input  wire [    A_W-1:0] a,
@@ -92,14 +95,22 @@ module pvl_mult #(
 
       if (STAGES == 2) begin : g_two
 
-        reg [PRODUCT_W-1:0] product_reg;
+        wire [PRODUCT_W-1:0] product_next;
 
         // Add the parts
-        always @(posedge clk) begin
-          product_reg <= {high_operand + low_operand, low_part_reg[LOW_W-1:0]};
-        end
+        assign product_next = {high_operand + low_operand, low_part_reg[LOW_W-1:0]};
 
-        assign product = product_reg;
+        if (REGISTER_PRODUCT != 0) begin : g_product_reg
+          reg [PRODUCT_W-1:0] product_reg;
+
+          always @(posedge clk) begin
+            product_reg <= product_next;
+          end
+
+          assign product = product_reg;
+        end else begin : g_product_wire
+          assign product = product_next;
+        end
 
       end else begin : g_three
 
@@ -107,8 +118,8 @@ module pvl_mult #(
         reg  [  UPPER_W-1:0] high_upper_reg;
         reg  [  UPPER_W-1:0] low_upper_reg;
         reg  [    LOW_W-1:0] bottom_reg;
-        reg  [PRODUCT_W-1:0] product_reg;
         wire [  UPPER_W-1:0] upper_sum;
+        wire [PRODUCT_W-1:0] product_next;
 
         // Add the lower halves and keep the carry
         always @(posedge clk) begin
@@ -121,11 +132,19 @@ module pvl_mult #(
         // Add the upper halves with the carry
         assign upper_sum = high_upper_reg + low_upper_reg + {{(UPPER_W - 1) {1'b0}}, lower_sum_reg[SPLIT_W]};
 
-        always @(posedge clk) begin
-          product_reg <= {upper_sum, lower_sum_reg[SPLIT_W-1:0], bottom_reg};
-        end
+        assign product_next = {upper_sum, lower_sum_reg[SPLIT_W-1:0], bottom_reg};
 
-        assign product = product_reg;
+        if (REGISTER_PRODUCT != 0) begin : g_product_reg
+          reg [PRODUCT_W-1:0] product_reg;
+
+          always @(posedge clk) begin
+            product_reg <= product_next;
+          end
+
+          assign product = product_reg;
+        end else begin : g_product_wire
+          assign product = product_next;
+        end
 
       end
 
@@ -149,7 +168,7 @@ module pvl_mult #(
       reg         [     TOP_W-1:0] high_high_delay_reg;
 
       wire        [     TOP_W-1:0] top_sum;
-      reg         [ PRODUCT_W-1:0] product_reg;
+      wire        [ PRODUCT_W-1:0] product_next;
 
       // The four-part form always takes three stages, and each of its two
       // sums must stay within the limit; other shapes stop elaboration here.
@@ -192,11 +211,19 @@ module pvl_mult #(
                      + {{(TOP_W - A_HIGH_W - 1) {high_low_top_reg[A_HIGH_W]}}, high_low_top_reg}
                      + {{(TOP_W - 2) {1'b0}}, carry_reg};
 
-      always @(posedge clk) begin
-        product_reg <= {top_sum, bottom_sum_reg};
-      end
+      assign product_next = {top_sum, bottom_sum_reg};
 
-      assign product = product_reg;
+      if (REGISTER_PRODUCT != 0) begin : g_product_reg
+        reg [PRODUCT_W-1:0] product_reg;
+
+        always @(posedge clk) begin
+          product_reg <= product_next;
+        end
+
+        assign product = product_reg;
+      end else begin : g_product_wire
+        assign product = product_next;
+      end
 
     end
   endgenerate

@@ -4,7 +4,7 @@ module tb_mult;
 
   localparam int TRIALS = 4000;
   localparam int WATCHDOG_CYCLES = 100_000;
-  localparam int SHAPES = 14;
+  localparam int SHAPES = 17;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -14,18 +14,26 @@ module tb_mult;
   logic [31:0] b_word;
   logic [63:0] product[SHAPES];
 
-  // Shapes: widths, operand signs, stages, split of both operands and the
-  // low width of A in that form. The four-part shapes are the FFT's
-  // twiddle products (19 x 16, 21 x 16) and the demapper's LLR and weight
-  // products (16 x 22, 16 x 16). Shape 13 has mixed signs in the
-  // one-operand split.
-  localparam int A_WIDTH[SHAPES] = '{16, 16, 19, 8, 17, 16, 24, 18, 12, 19, 21, 16, 16, 20};
-  localparam int B_WIDTH[SHAPES] = '{16, 16, 16, 16, 16, 20, 12, 24, 24, 16, 16, 22, 16, 12};
-  localparam bit A_SIGNED[SHAPES] = '{1, 0, 1, 0, 1, 1, 0, 1, 1, 1, 1, 0, 0, 0};
-  localparam bit B_SIGNED[SHAPES] = '{1, 0, 1, 0, 1, 1, 0, 1, 1, 1, 1, 1, 0, 1};
-  localparam int STAGES[SHAPES] = '{2, 2, 3, 2, 2, 2, 2, 3, 2, 3, 3, 3, 3, 2};
-  localparam bit SPLIT_BOTH[SHAPES] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 0};
-  localparam int A_LOW_WIDTH[SHAPES] = '{8, 8, 9, 4, 8, 8, 12, 9, 6, 10, 10, 8, 8, 10};
+  // Shapes: widths, operand signs, stages, split of both operands, the low
+  // width of A in that form and whether the last sum is registered. The
+  // four-part shapes are the FFT's twiddle products (19 x 16, 21 x 16), the
+  // demapper's LLR and weight products (16 x 22, 16 x 16) and the SCO loop's
+  // gain products (16 x 16, last sum unregistered). Shape 13 has mixed signs
+  // in the one-operand split, shape 15 is the reciprocal's Newton product and
+  // shape 16 is the three-stage form with its last sum unregistered.
+  localparam int A_WIDTH[SHAPES] = '{16, 16, 19, 8, 17, 16, 24, 18, 12, 19, 21, 16, 16, 20, 16, 12, 18};
+  localparam int B_WIDTH[SHAPES] = '{16, 16, 16, 16, 16, 20, 12, 24, 24, 16, 16, 22, 16, 12, 16, 19, 24};
+  localparam bit A_SIGNED[SHAPES] = '{1, 0, 1, 0, 1, 1, 0, 1, 1, 1, 1, 0, 0, 0, 0, 0, 1};
+  localparam bit B_SIGNED[SHAPES] = '{1, 0, 1, 0, 1, 1, 0, 1, 1, 1, 1, 1, 0, 1, 1, 0, 1};
+  localparam int STAGES[SHAPES] = '{2, 2, 3, 2, 2, 2, 2, 3, 2, 3, 3, 3, 3, 2, 3, 2, 3};
+  localparam bit SPLIT_BOTH[SHAPES] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 0, 1, 0, 0};
+  localparam int A_LOW_WIDTH[SHAPES] = '{8, 8, 9, 4, 8, 8, 12, 9, 6, 10, 10, 8, 8, 10, 8, 6, 9};
+  localparam bit REGISTERED[SHAPES] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0};
+
+  // Clocks from operands to product
+  function automatic int latency(int s);
+    return REGISTERED[s] ? STAGES[s] : STAGES[s] - 1;
+  endfunction
 
   for (genvar s = 0; s < SHAPES; s++) begin : g_shape
     localparam int AW = A_WIDTH[s];
@@ -35,12 +43,13 @@ module tb_mult;
     // Give equal signs through SIGNED alone, as most instances do
     if (A_SIGNED[s] == B_SIGNED[s]) begin : g_one_sign
       pvl_mult #(
-          .A_W       (AW),
-          .B_W       (BW),
-          .SIGNED    (A_SIGNED[s] ? 1 : 0),
-          .STAGES    (STAGES[s]),
-          .SPLIT_BOTH(SPLIT_BOTH[s] ? 1 : 0),
-          .A_LOW_W   (A_LOW_WIDTH[s])
+          .A_W             (AW),
+          .B_W             (BW),
+          .SIGNED          (A_SIGNED[s] ? 1 : 0),
+          .STAGES          (STAGES[s]),
+          .SPLIT_BOTH      (SPLIT_BOTH[s] ? 1 : 0),
+          .A_LOW_W         (A_LOW_WIDTH[s]),
+          .REGISTER_PRODUCT(REGISTERED[s] ? 1 : 0)
       ) u_mult (
           .clk    (clk),
           .a      (a_word[AW-1:0]),
@@ -49,13 +58,14 @@ module tb_mult;
       );
     end else begin : g_two_signs
       pvl_mult #(
-          .A_W       (AW),
-          .B_W       (BW),
-          .A_SIGNED  (A_SIGNED[s] ? 1 : 0),
-          .B_SIGNED  (B_SIGNED[s] ? 1 : 0),
-          .STAGES    (STAGES[s]),
-          .SPLIT_BOTH(SPLIT_BOTH[s] ? 1 : 0),
-          .A_LOW_W   (A_LOW_WIDTH[s])
+          .A_W             (AW),
+          .B_W             (BW),
+          .A_SIGNED        (A_SIGNED[s] ? 1 : 0),
+          .B_SIGNED        (B_SIGNED[s] ? 1 : 0),
+          .STAGES          (STAGES[s]),
+          .SPLIT_BOTH      (SPLIT_BOTH[s] ? 1 : 0),
+          .A_LOW_W         (A_LOW_WIDTH[s]),
+          .REGISTER_PRODUCT(REGISTERED[s] ? 1 : 0)
       ) u_mult (
           .clk    (clk),
           .a      (a_word[AW-1:0]),
@@ -90,9 +100,9 @@ module tb_mult;
     if (got != want) begin
       errors++;
       if (errors < 10)
-        $display("  FAIL %0dx%0d signed=%0d/%0d stages=%0d split_both=%0d: got %0d, expected %0d",
-                 A_WIDTH[s], B_WIDTH[s], A_SIGNED[s], B_SIGNED[s], STAGES[s], SPLIT_BOTH[s], got,
-                 want);
+        $display(
+            "  FAIL shape %0d, %0dx%0d: got %0d, expected %0d", s, A_WIDTH[s], B_WIDTH[s], got, want
+        );
     end
     checked++;
   endtask
@@ -118,7 +128,7 @@ module tb_mult;
       @(posedge clk);
       #0.1;
       for (int s = 0; s < SHAPES; s++) begin
-        if (t >= STAGES[s] - 1) check(s, product[s], expected[s].pop_front());
+        if (t >= latency(s) - 1) check(s, product[s], expected[s].pop_front());
       end
     end
     if (errors != 0) $error("tb_mult: %0d of %0d products wrong", errors, checked);
