@@ -58,29 +58,25 @@ module pvl_recip #(
   reg  [ SEED_W-1:0] seed4_reg;
   reg  [SHIFT_W-1:0] shift4_reg;
 
-  // Stages 5 and 6: Newton step, split at bit SPLIT_W of the error
-  localparam SPLIT_W = 9;
-  localparam HIGH_W = X_W - SPLIT_W;
-  localparam LOW_PRODUCT_W = SEED_W + SPLIT_W;
-  localparam HIGH_PRODUCT_W = SEED_W + HIGH_W;
-  localparam SUM_W = HIGH_PRODUCT_W + 1;
-  // Half an output step, which is bit 14 of the product
-  localparam [SUM_W-1:0] ROUND_HALF = 1 << (14 - SPLIT_W);
+  // Stages 5 and 6: Newton step, with the last sum of the product and the
+  // rounding in stage 6
+  localparam NEWTON_W = SEED_W + X_W;
+  // Half an output step is bit 14 of the product
+  localparam HALF_BIT = 14;
+  localparam SUM_W = NEWTON_W - HALF_BIT + 1;
 
-  reg  [LOW_PRODUCT_W-SPLIT_W-1:0] low_top5_reg;
-  reg  [       HIGH_PRODUCT_W-1:0] high_part5_reg;
-  reg  [              SHIFT_W-1:0] shift5_reg;
-  reg  [              RECIP_W-1:0] recip6_reg;
-  reg  [              SHIFT_W-1:0] shift6_reg;
+  reg  [  SHIFT_W-1:0] shift5_reg;
+  reg  [  RECIP_W-1:0] recip6_reg;
+  reg  [  SHIFT_W-1:0] shift6_reg;
 
   // Bits below the kept fields fall away.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [            PRODUCT_W-1:0] product3;
-  wire [        LOW_PRODUCT_W-1:0] low_product5;
-  wire [                SUM_W-1:0] newton_sum;
+  wire [PRODUCT_W-1:0] product3;
+  wire [ NEWTON_W-1:0] newton_product;
+  wire [    SUM_W-1:0] newton_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [                  X_W-1:0] error4;
-  wire [                RECIP_W:0] rounded;
+  wire [      X_W-1:0] error4;
+  wire [    RECIP_W:0] rounded;
 
   assign input_shift = leading_one(s_value);
   assign left_shift  = 5'd23 - input_shift;
@@ -100,35 +96,43 @@ module pvl_recip #(
   // Take 2 - x * seed as a one's complement, which is 2^-30 low
   assign error4 = ~product3[PRODUCT_W-1:12];
 
-  // Multiply the error by the seed in two parts
-  assign low_product5 = seed4_reg * error4[SPLIT_W-1:0];
+  // Multiply the error by the seed
+  pvl_mult #(
+      .A_W             (SEED_W),
+      .B_W             (X_W),
+      .SIGNED          (0),
+      .STAGES          (2),
+      .REGISTER_PRODUCT(0)
+  ) u_newton (
+      .clk    (clk),
+      .a      (seed4_reg),
+      .b      (error4),
+      .product(newton_product)
+  );
 
-  // Add the parts with half an output step, which rounds the Q1.15 result
-  assign newton_sum = {1'b0, high_part5_reg} + {{(SUM_W - LOW_PRODUCT_W + SPLIT_W) {1'b0}}, low_top5_reg}
-      + ROUND_HALF;
-  assign rounded = newton_sum[SUM_W-1:15-SPLIT_W];
+  // Add half an output step, which rounds the Q1.15 result
+  assign newton_sum = {1'b0, newton_product[NEWTON_W-1:HALF_BIT]} + {{(SUM_W - 1) {1'b0}}, 1'b1};
+  assign rounded = newton_sum[SUM_W-1:1];
 
   // Bits below the kept precision
   wire unused_low_bits;
   assign unused_low_bits = ^mantissa_reg[4:0];
 
   always @(posedge clk) begin
-    mantissa_reg   <= s_value << left_shift;
-    shift1_reg     <= input_shift;
+    mantissa_reg <= s_value << left_shift;
+    shift1_reg   <= input_shift;
 
-    x2_reg         <= mantissa_reg[VALUE_W-1:VALUE_W-X_W];
-    seed2_reg      <= recip_seed(mantissa_reg[22:15]);
-    shift2_reg     <= shift1_reg;
+    x2_reg       <= mantissa_reg[VALUE_W-1:VALUE_W-X_W];
+    seed2_reg    <= recip_seed(mantissa_reg[22:15]);
+    shift2_reg   <= shift1_reg;
 
-    seed3_reg      <= seed2_reg;
-    shift3_reg     <= shift2_reg;
+    seed3_reg    <= seed2_reg;
+    shift3_reg   <= shift2_reg;
 
-    seed4_reg      <= seed3_reg;
-    shift4_reg     <= shift3_reg;
+    seed4_reg    <= seed3_reg;
+    shift4_reg   <= shift3_reg;
 
-    low_top5_reg   <= low_product5[LOW_PRODUCT_W-1:SPLIT_W];
-    high_part5_reg <= seed4_reg * error4[X_W-1:SPLIT_W];
-    shift5_reg     <= shift4_reg;
+    shift5_reg   <= shift4_reg;
 
     // Clamp at one
     if (rounded > {1'b0, RECIP_ONE}) begin
