@@ -230,62 +230,53 @@ module pvl_sco (
     end
   end
 
-  // Gain products, two stages of partial products. Each gain is cut into
-  // 4-bit slices so that the first stage holds only 16 x 5 products, and the
-  // last 24-bit sum of the slices falls in the stage that uses the product.
-  localparam integer SLICE_W = 4;
-  localparam integer SLICES = GAIN_W / SLICE_W;
-  localparam integer SLICE_PRODUCT_W = ERROR_W + SLICE_W + 1;
-  localparam integer PAIR_SHIFT = 2 * SLICE_W;
-  localparam integer PAIR_W = ERROR_W + PAIR_SHIFT;
+  // Gain products
+  // The top sum of each product is left to the stage that takes it, so the
+  // product is ready two clocks after the error and gains are captured. The
+  // gain is the first operand because synthesis leaves more slack in the
+  // first stage that way.
   localparam signed [DELTA_W-1:0] ONE_DELTA = 1;
 
-  reg signed [SLICE_PRODUCT_W-1:0] slice_p_reg[0:SLICES-1];
-  reg signed [SLICE_PRODUCT_W-1:0] slice_i_reg[0:SLICES-1];
-  reg signed [PAIR_W-1:0] low_pair_p_reg;
-  reg signed [PAIR_W-1:0] high_pair_p_reg;
-  reg signed [PAIR_W-1:0] low_pair_i_reg;
-  reg signed [PAIR_W-1:0] high_pair_i_reg;
-  integer slice;
+  // The integral product is only kept above its low byte.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [PRODUCT_W-1:0] product_i2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [  DELTA_W-1:0] delta_sum;
 
-  // Multiply the error by each gain slice
-  always @(posedge clk) begin
-    for (slice = 0; slice < SLICES; slice = slice + 1) begin
-      slice_p_reg[slice] <= error_reg * $signed({1'b0, gain_p_reg[slice*SLICE_W+:SLICE_W]});
-      slice_i_reg[slice] <= error_reg * $signed({1'b0, gain_i_reg[slice*SLICE_W+:SLICE_W]});
-    end
-  end
+  pvl_mult #(
+      .A_W             (GAIN_W),
+      .B_W             (ERROR_W),
+      .A_SIGNED        (0),
+      .B_SIGNED        (1),
+      .STAGES          (3),
+      .SPLIT_BOTH      (1),
+      .A_LOW_W         (GAIN_W / 2),
+      .REGISTER_PRODUCT(0)
+  ) u_product_p (
+      .clk    (clk),
+      .a      (gain_p_reg),
+      .b      (error_reg),
+      .product(product_p2)
+  );
 
-  // Add the slices in pairs, which gives the error times each gain byte
-  wire signed [PAIR_W-1:0] slice_p_wide[0:SLICES-1];
-  wire signed [PAIR_W-1:0] slice_i_wide[0:SLICES-1];
+  pvl_mult #(
+      .A_W             (GAIN_W),
+      .B_W             (ERROR_W),
+      .A_SIGNED        (0),
+      .B_SIGNED        (1),
+      .STAGES          (3),
+      .SPLIT_BOTH      (1),
+      .A_LOW_W         (GAIN_W / 2),
+      .REGISTER_PRODUCT(0)
+  ) u_product_i (
+      .clk    (clk),
+      .a      (gain_i_reg),
+      .b      (error_reg),
+      .product(product_i2)
+  );
 
-  genvar g;
-  generate
-    for (g = 0; g < SLICES; g = g + 1) begin : g_slice
-      assign slice_p_wide[g] = {
-        {(PAIR_W - SLICE_PRODUCT_W) {slice_p_reg[g][SLICE_PRODUCT_W-1]}}, slice_p_reg[g]
-      };
-      assign slice_i_wide[g] = {
-        {(PAIR_W - SLICE_PRODUCT_W) {slice_i_reg[g][SLICE_PRODUCT_W-1]}}, slice_i_reg[g]
-      };
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    low_pair_p_reg  <= slice_p_wide[0] + (slice_p_wide[1] <<< SLICE_W);
-    high_pair_p_reg <= slice_p_wide[2] + (slice_p_wide[3] <<< SLICE_W);
-    low_pair_i_reg  <= slice_i_wide[0] + (slice_i_wide[1] <<< SLICE_W);
-    high_pair_i_reg <= slice_i_wide[2] + (slice_i_wide[3] <<< SLICE_W);
-  end
-
-  // Join the bytes. The integral product is rounded in the same sum.
-  wire signed [ PAIR_W-1:0] low_shifted_p = low_pair_p_reg >>> PAIR_SHIFT;
-  wire signed [ PAIR_W-1:0] low_shifted_i = low_pair_i_reg >>> PAIR_SHIFT;
-  wire signed [ PAIR_W-1:0] product_p_high = high_pair_p_reg + low_shifted_p;
-  wire signed [DELTA_W-1:0] delta_sum = high_pair_i_reg + low_shifted_i + ONE_DELTA;
-
-  assign product_p2    = {product_p_high, low_pair_p_reg[PAIR_SHIFT-1:0]};
+  // Round the integral product
+  assign delta_sum = $signed(product_i2[PRODUCT_W-1:PRODUCT_W-DELTA_W]) + ONE_DELTA;
   assign delta_rounded = delta_sum >>> 1;
 
   // Datapath steps
