@@ -194,8 +194,13 @@ about 1.5 ns and a 32-bit add about 1.1 ns, so the RTL keeps to these rules:
   second and third stages each add one registered sum. The FFT's twiddle
   products (19 x 16 and 21 x 16) and the demapper's LLR and weight products
   (16 x 22 and 16 x 16) take this form. ``A_SIGNED`` and ``B_SIGNED`` set
-  the sign of each operand and default to ``SIGNED``. An instance whose
-  form cannot keep its sums within 24 bits fails to elaborate.
+  the sign of each operand and default to ``SIGNED``. With
+  ``REGISTER_PRODUCT = 0`` the last sum is not registered, so the product
+  comes a clock earlier and that sum falls in the stage that takes it. The
+  SCO loop's gain products (four-part form, ready two clocks after the error)
+  and the reciprocal's Newton product (ready one clock after the error,
+  rounded in the next stage) are built this way. An instance whose form
+  cannot keep its sums within 24 bits fails to elaborate.
 * No adder, accumulator, counter or magnitude comparison has a carry chain
   longer than 24 bits in one stage. Longer sums are taken in registered
   halves. ``scripts/add_chain_audit.py`` lists every longer carry chain by
