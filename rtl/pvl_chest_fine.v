@@ -42,11 +42,10 @@ module pvl_chest_fine (
   // Fit steps
   localparam [4:0] STEP_SCALE = 5'd0;
   localparam [4:0] STEP_SUM = 5'd1;
-  localparam [4:0] STEP_FIT_RATE = 5'd4;
-  localparam [4:0] STEP_DIFFERENCE = 5'd5;
-  localparam [4:0] STEP_WEIGHTED = 5'd8;
-  localparam [4:0] STEP_RATE = 5'd9;
-  localparam [4:0] STEP_REFERRAL = 5'd12;
+  localparam [4:0] STEP_FIT_RATE = 5'd5;
+  localparam [4:0] STEP_DIFFERENCE = 5'd6;
+  localparam [4:0] STEP_RATE = 5'd10;
+  localparam [4:0] STEP_REFERRAL = 5'd13;
   localparam [4:0] STEP_DONE = 5'd14;
 
   // Slope sources
@@ -68,72 +67,71 @@ module pvl_chest_fine (
   localparam [3:0] STATE_HEADER = 4'd10;
   localparam [3:0] STATE_FIT = 4'd11;
 
-  reg         [         3:0] state_reg;
-  reg         [         3:0] count_reg;
-  reg         [         4:0] step_reg;
-  reg                        have_angle1_reg;
-  reg                        prefit_reg;
-  reg                        header_known_reg;
-  reg                        end_seen_reg;
-  reg                        final_done_reg;
-  reg         [        15:0] training_fine_reg;
-  reg         [   SUM_W-1:0] span1_re_reg;
-  reg         [   SUM_W-1:0] span1_im_reg;
-  reg         [   SUM_W-1:0] span2_re_reg;
-  reg         [   SUM_W-1:0] span2_im_reg;
-  reg         [        15:0] span_angle1_reg;
-  reg         [        15:0] angle2_reg;
-  reg         [        15:0] span_angle2_reg;
-  reg         [        15:0] angle3_reg;
-  reg         [   SUM_W-1:0] angle_re_reg;
-  reg         [   SUM_W-1:0] angle_im_reg;
-  reg                        angle_start_reg;
-  reg signed  [        15:0] difference_reg;
+  reg         [        3:0] state_reg;
+  reg         [        3:0] count_reg;
+  reg         [        4:0] step_reg;
+  reg                       have_angle1_reg;
+  reg                       prefit_reg;
+  reg                       header_known_reg;
+  reg                       end_seen_reg;
+  reg                       final_done_reg;
+  reg         [       15:0] training_fine_reg;
+  reg         [  SUM_W-1:0] span1_re_reg;
+  reg         [  SUM_W-1:0] span1_im_reg;
+  reg         [  SUM_W-1:0] span2_re_reg;
+  reg         [  SUM_W-1:0] span2_im_reg;
+  reg         [       15:0] span_angle1_reg;
+  reg         [       15:0] angle2_reg;
+  reg         [       15:0] span_angle2_reg;
+  reg         [       15:0] angle3_reg;
+  reg         [  SUM_W-1:0] angle_re_reg;
+  reg         [  SUM_W-1:0] angle_im_reg;
+  reg                       angle_start_reg;
+  reg signed  [       15:0] difference_reg;
 
   // Symbol delays
-  reg signed  [        15:0] residual1_reg;
-  reg signed  [        15:0] residual2_reg;
-  reg signed  [ DELAY_W-1:0] delay1_reg;
-  reg signed  [ DELAY_W-1:0] delay2_reg;
-  reg signed  [ DELAY_W-1:0] first_reg;
-  reg signed  [ DELAY_W-1:0] step2_reg;
-  reg signed  [ DELAY_W-1:0] step3_reg;
+  reg signed  [       15:0] residual1_reg;
+  reg signed  [       15:0] residual2_reg;
+  reg signed  [DELAY_W-1:0] delay1_reg;
+  reg signed  [DELAY_W-1:0] delay2_reg;
+  reg signed  [DELAY_W-1:0] first_reg;
+  reg signed  [DELAY_W-1:0] step2_reg;
+  reg signed  [DELAY_W-1:0] step3_reg;
 
   // Fit datapath
-  reg signed  [  RATE_W-1:0] loop_rate_reg;
-  reg         [        15:0] weight_reg;
-  reg signed  [   MIX_W-1:0] slope_part2_reg;
-  reg signed  [   MIX_W-1:0] slope_part3_reg;
-  reg         [   MIX_W-1:0] centre_part1_reg;
-  reg         [   MIX_W-1:0] centre_part2_reg;
-  reg signed  [   MIX_W-1:0] slope_sum_reg;
-  reg         [   MIX_W-1:0] centre_reg;
-  reg signed  [  RATE_W-1:0] fit_rate_reg;
-  reg signed  [  RATE_W:0] rate_difference_reg;
-  reg signed  [  RATE_W-1:0] weighted_reg;
-  reg signed  [  RATE_W-1:0] rate_reg;
-  reg signed  [        13:0] span_reg;
-  reg         [   MIX_W-1:0] offset_reg;
+  reg signed  [ RATE_W-1:0] loop_rate_reg;
+  reg         [       15:0] weight_reg;
+  reg signed  [  MIX_W-1:0] slope_part2_reg;
+  reg signed  [  MIX_W-1:0] slope_part3_reg;
+  reg         [  MIX_W-1:0] centre_part1_reg;
+  reg         [  MIX_W-1:0] centre_part2_reg;
+  reg signed  [  MIX_W-1:0] slope_sum_reg;
+  reg         [  MIX_W-1:0] centre_reg;
+  reg signed  [ RATE_W-1:0] fit_rate_reg;
+  reg signed  [   RATE_W:0] rate_difference_reg;
+  reg signed  [ RATE_W-1:0] rate_reg;
+  reg signed  [       13:0] span_reg;
+  reg         [  MIX_W-1:0] offset_reg;
 
-  wire                       angle_valid;
-  wire        [        15:0] angle;
-  wire        [        23:0] rate_rounded;
+  wire                      angle_valid;
+  wire        [       15:0] angle;
+  wire        [       23:0] rate_rounded;
   // The product's top bits only repeat the sign.
   // verilator lint_off UNUSEDSIGNAL
-  wire        [        31:0] rate_product;
+  wire        [       31:0] rate_product;
   // verilator lint_on UNUSEDSIGNAL
-  reg         [        23:0] rate_rounded_reg;
+  reg         [       23:0] rate_rounded_reg;
   // The products are wider than the values kept from them.
   // verilator lint_off UNUSEDSIGNAL
-  wire        [        41:0] fit_product;
-  wire        [        39:0] weight_product;
-  wire        [        35:0] referral_product;
+  wire        [       41:0] fit_product;
+  wire        [       39:0] weight_product;
+  wire        [       35:0] referral_product;
   // verilator lint_on UNUSEDSIGNAL
-  wire signed [        25:0] fit_high;
-  wire signed [  RATE_W:0] fit_low;
-  wire        [   MIX_W-1:0] offset_high;
-  wire        [  FINE_W-1:0] fine_rounded;
-  wire signed [ DELAY_W-1:0] training_step;
+  wire signed [       25:0] fit_high;
+  wire signed [   RATE_W:0] fit_low;
+  wire        [  MIX_W-1:0] offset_high;
+  wire        [ FINE_W-1:0] fine_rounded;
+  wire signed [DELAY_W-1:0] training_step;
 
   function signed [RATE_W-1:0] saturate_rate;
     input [23:0] value;
@@ -244,8 +242,8 @@ module pvl_chest_fine (
             state_reg      <= STATE_UNWRAP;
           end
         end
-        STATE_UNWRAP:   state_reg <= STATE_BLEND;
-        STATE_BLEND:    state_reg <= STATE_TRAINING;
+        STATE_UNWRAP: state_reg <= STATE_BLEND;
+        STATE_BLEND:  state_reg <= STATE_TRAINING;
         STATE_TRAINING: begin
           prefit_reg <= 1'b1;
           step_reg   <= STEP_SCALE;
@@ -371,8 +369,9 @@ module pvl_chest_fine (
   end
 
   pvl_mult #(
-      .A_W(MIX_W),
-      .B_W(18)
+      .A_W   (MIX_W),
+      .B_W   (18),
+      .STAGES(3)
   ) u_fit_rate (
       .clk    (clk),
       .a      (slope_sum_reg),
@@ -399,8 +398,9 @@ module pvl_chest_fine (
 
   // Weight the loop's rate
   pvl_mult #(
-      .A_W(RATE_W + 1),
-      .B_W(17)
+      .A_W   (RATE_W + 1),
+      .B_W   (17),
+      .STAGES(3)
   ) u_weight (
       .clk    (clk),
       .a      (rate_difference_reg),
@@ -408,12 +408,12 @@ module pvl_chest_fine (
       .product(weight_product)
   );
 
+  // Round the weighted rate and add it to the fit's in one step, to keep
+  // the fit as long as with two-stage multiplies
   always @(posedge clk) begin
-    if (step_reg == STEP_WEIGHTED) begin
-      weighted_reg <= weight_product[RATE_W+14:15] + {{(RATE_W - 1) {1'b0}}, weight_product[14]};
-    end
     if (step_reg == STEP_RATE) begin
-      rate_reg <= fit_rate_reg + weighted_reg;
+      rate_reg <= fit_rate_reg + weight_product[RATE_W+14:15]
+                + {{(RATE_W - 1) {1'b0}}, weight_product[14]};
     end
   end
 
@@ -428,7 +428,7 @@ module pvl_chest_fine (
       .product(referral_product)
   );
 
-  assign offset_high  = offset_reg;
+  assign offset_high = offset_reg;
   assign fine_rounded = {offset_high[MIX_W-1], offset_high[MIX_W-1:13]}
                       + {{(FINE_W - 1) {1'b0}}, offset_high[12]};
 

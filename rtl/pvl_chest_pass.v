@@ -32,7 +32,8 @@ module pvl_chest_pass #(
   localparam WIDE_ROTATE_LAT = 8;
   localparam MULT_LAT = 3;
   localparam LEAK_LAT = 105;
-  localparam BACK_LAT = 3 + ROTATE_LAT;
+  localparam HOLD_SMOOTH = 2;
+  localparam BACK_LAT = HOLD_SMOOTH + ROTATE_LAT;
   localparam PRODUCT_W = 26;
   // Stages counted in clocks from the issue of a bin
   localparam STAGE_PHASE = 3;
@@ -105,8 +106,8 @@ module pvl_chest_pass #(
   reg         [    BACK_LAT-1:0] back_valid_reg;
   reg         [    `PVL_K_W-1:0] back_k_reg          [              0:BACK_LAT-1];
   reg         [            15:0] back_noise_reg      [              0:BACK_LAT-1];
-  reg         [            15:0] smooth_re_reg       [                       0:2];
-  reg         [            15:0] smooth_im_reg       [                       0:2];
+  reg         [            15:0] smooth_re_reg       [           0:HOLD_SMOOTH-1];
+  reg         [            15:0] smooth_im_reg       [           0:HOLD_SMOOTH-1];
   reg         [            15:0] restore_phase_reg;
 
   wire        [            15:0] y2_align_re;
@@ -125,6 +126,7 @@ module pvl_chest_pass #(
   wire                           smooth_advance;
   wire                           smooth_valid;
   wire        [    `PVL_K_W-1:0] smooth_k;
+  wire        [    `PVL_K_W-1:0] smooth_lead_k;
   wire        [            15:0] smooth_re;
   wire        [            15:0] smooth_im;
   wire        [            15:0] smooth_noise;
@@ -514,19 +516,22 @@ module pvl_chest_pass #(
       .s_noise  (hold_noise_reg[HOLD_LAT-1]),
       .m_valid  (smooth_valid),
       .m_k      (smooth_k),
+      .m_lead_k (smooth_lead_k),
       .m_h_re   (smooth_re),
       .m_h_im   (smooth_im),
       .m_noise  (smooth_noise)
   );
 
   // Restore the slope of the first symbol
+  // The phase takes three clocks from the centre subcarrier, which the
+  // smoothing gives one clock ahead of its result.
   always @(posedge clk) begin
-    restore_product_reg <= $signed({1'b0, smooth_k}) * $signed(s_angle1);
+    restore_product_reg <= $signed({1'b0, smooth_lead_k}) * $signed(s_angle1);
     restore_hold_reg    <= restore_product_reg;
     restore_phase_reg   <= ~phase_of(restore_hold_reg[20:0]) + 16'd1;
     smooth_re_reg[0]    <= smooth_re;
     smooth_im_reg[0]    <= smooth_im;
-    for (stage = 1; stage < 3; stage = stage + 1) begin
+    for (stage = 1; stage < HOLD_SMOOTH; stage = stage + 1) begin
       smooth_re_reg[stage] <= smooth_re_reg[stage-1];
       smooth_im_reg[stage] <= smooth_im_reg[stage-1];
     end
@@ -537,8 +542,8 @@ module pvl_chest_pass #(
   ) u_restore (
       .clk    (clk),
       .s_angle(restore_phase_reg),
-      .s_re   (smooth_re_reg[2]),
-      .s_im   (smooth_im_reg[2]),
+      .s_re   (smooth_re_reg[HOLD_SMOOTH-1]),
+      .s_im   (smooth_im_reg[HOLD_SMOOTH-1]),
       .m_re   (restored_re),
       .m_im   (restored_im)
   );

@@ -29,6 +29,7 @@ module pvl_chest_pilot (
   localparam GAIN_SUM_W = 20;
   localparam RECIP_W = 17;
   localparam GAIN_PRODUCT_W = GAIN_SUM_W + RECIP_W;
+  localparam GAIN_STAGES = 3;
   localparam LENGTH_W = 6;
   localparam LANES = 2;
   localparam ISSUE_LAT = 3;
@@ -548,7 +549,7 @@ module pvl_chest_pilot (
       .A_W   (GAIN_SUM_W),
       .B_W   (RECIP_W),
       .SIGNED(1),
-      .STAGES(2)
+      .STAGES(GAIN_STAGES)
   ) u_gain_re (
       .clk    (clk),
       .a      (gain_sum_re_reg),
@@ -560,7 +561,7 @@ module pvl_chest_pilot (
       .A_W   (GAIN_SUM_W),
       .B_W   (RECIP_W),
       .SIGNED(1),
-      .STAGES(2)
+      .STAGES(GAIN_STAGES)
   ) u_gain_im (
       .clk    (clk),
       .a      (gain_sum_im_reg),

@@ -14,6 +14,7 @@ module pvl_chest_smooth (
     input  wire [        15:0] s_noise,
     output wire                m_valid,
     output wire [`PVL_K_W-1:0] m_k,
+    output wire [`PVL_K_W-1:0] m_lead_k,
     output wire [        15:0] m_h_re,
     output wire [        15:0] m_h_im,
     output wire [        15:0] m_noise
@@ -25,7 +26,8 @@ module pvl_chest_smooth (
   localparam GROUP_W = 18;
   localparam SUM_W = 20;
   localparam RECIP_W = 17;
-  localparam MAC_LAT = 4;
+  localparam MULT_STAGES = 3;
+  localparam MAC_LAT = MULT_STAGES + 2;
   localparam META_LAT = 1 + MAC_LAT;
   localparam ENTRY_W = `PVL_K_W + 48;
 
@@ -179,10 +181,11 @@ module pvl_chest_smooth (
 
   // Scale by the reciprocal of the window size
   pvl_chest_mac2 #(
-      .A_W  (SUM_W),
-      .B_W  (RECIP_W),
-      .SHIFT(15),
-      .OUT_W(16)
+      .A_W        (SUM_W),
+      .B_W        (RECIP_W),
+      .SHIFT      (15),
+      .OUT_W      (16),
+      .MULT_STAGES(MULT_STAGES)
   ) u_scale_re (
       .clk   (clk),
       .a     (sum_re_reg),
@@ -193,10 +196,11 @@ module pvl_chest_smooth (
   );
 
   pvl_chest_mac2 #(
-      .A_W  (SUM_W),
-      .B_W  (RECIP_W),
-      .SHIFT(15),
-      .OUT_W(16)
+      .A_W        (SUM_W),
+      .B_W        (RECIP_W),
+      .SHIFT      (15),
+      .OUT_W      (16),
+      .MULT_STAGES(MULT_STAGES)
   ) u_scale_im (
       .clk   (clk),
       .a     (sum_im_reg),
@@ -211,7 +215,8 @@ module pvl_chest_smooth (
       .B_W         (RECIP_W),
       .SHIFT       (15),
       .OUT_W       (16),
-      .UNSIGNED_OUT(1)
+      .UNSIGNED_OUT(1),
+      .MULT_STAGES (MULT_STAGES)
   ) u_scale_noise (
       .clk   (clk),
       .a     (sum_noise_reg),
@@ -235,7 +240,10 @@ module pvl_chest_smooth (
     for (tap = 1; tap < META_LAT; tap = tap + 1) k_pipe_reg[tap] <= k_pipe_reg[tap-1];
   end
 
-  assign m_valid = valid_pipe_reg[META_LAT-1];
-  assign m_k     = k_pipe_reg[META_LAT-1];
+  assign m_valid  = valid_pipe_reg[META_LAT-1];
+  assign m_k      = k_pipe_reg[META_LAT-1];
+
+  // Give the centre a clock early for the slope restore
+  assign m_lead_k = k_pipe_reg[META_LAT-2];
 
 endmodule
