@@ -34,44 +34,41 @@ module pvl_chest_cal (
 );
 
   localparam ENTRY_W = `PVL_CAL_W;
-  localparam ANGLE_LAT = 4;
-  localparam ROTATE_LAT = 6;
+  localparam ANGLE_LAT = 3;
+  localparam ROTATE_LAT = 7;
   localparam DELAY = ANGLE_LAT + ROTATE_LAT;
   localparam FLAG_W = 8;
   localparam [5:0] SPAN_ENTRIES = 6'd32;
 
   // Flags and bins along the pipeline
-  reg  [          FLAG_W-1:0] flag_pipe_reg   [0:DELAY-1];
-  reg  [      `PVL_K_W-1:0] k_pipe_reg      [0:DELAY-1];
-  reg  [              15:0] re_pipe_reg     [0:ANGLE_LAT-1];
-  reg  [              15:0] im_pipe_reg     [0:ANGLE_LAT-1];
+  reg        [  FLAG_W-1:0] flag_pipe_reg  [    0:DELAY-1];
+  reg        [`PVL_K_W-1:0] k_pipe_reg     [    0:DELAY-1];
+  reg        [        15:0] re_pipe_reg    [0:ANGLE_LAT-1];
+  reg        [        15:0] im_pipe_reg    [0:ANGLE_LAT-1];
   integer                   stage;
 
   // Angle pipeline
-  reg  [       ENTRY_W-1:0] low_reg;
-  reg  [       ENTRY_W-1:0] high_reg;
-  reg  [       ENTRY_W-1:0] span_low_reg;
-  reg  [       ENTRY_W-1:0] span_high_reg;
-  reg  [               2:0] fraction_reg;
+  reg        [ ENTRY_W-1:0] low_reg;
+  reg        [ ENTRY_W-1:0] high_reg;
+  reg        [ ENTRY_W-1:0] span_low_reg;
+  reg        [ ENTRY_W-1:0] span_high_reg;
+  reg        [         2:0] fraction_reg;
   reg                       enable_reg;
-  reg  [       ENTRY_W-1:0] base_reg;
-  reg  [       ENTRY_W-1:0] span_base_reg;
+  reg        [ ENTRY_W-1:0] base_reg;
+  reg        [ ENTRY_W-1:0] span_base_reg;
   reg signed [ ENTRY_W-1:0] step_reg;
   reg signed [ ENTRY_W-1:0] span_step_reg;
-  reg  [               2:0] fraction2_reg;
+  reg        [         2:0] fraction2_reg;
   reg                       enable2_reg;
-  reg  [       ENTRY_W-1:0] phase_reg;
-  reg  [       ENTRY_W-1:0] span_phase_reg;
-  reg                       enable3_reg;
-  reg  [       ENTRY_W-1:0] angle_reg;
-  reg  [       ENTRY_W-1:0] span_angle_reg;
+  reg        [ ENTRY_W-1:0] angle_reg;
+  reg        [ ENTRY_W-1:0] span_angle_reg;
 
-  wire [               5:0] entry;
-  wire [               5:0] span_entry;
-  wire [       ENTRY_W-1:0] phase;
-  wire [       ENTRY_W-1:0] span_phase;
-  wire [       FLAG_W-1:0] flags;
-  wire [       FLAG_W-1:0] flags_out;
+  wire       [         5:0] entry;
+  wire       [         5:0] span_entry;
+  wire       [ ENTRY_W-1:0] phase;
+  wire       [ ENTRY_W-1:0] span_phase;
+  wire       [  FLAG_W-1:0] flags;
+  wire       [  FLAG_W-1:0] flags_out;
 
   // Table entry p at k = 8p, with 0 at k = 0
   function [ENTRY_W-1:0] table_entry;
@@ -130,17 +127,12 @@ module pvl_chest_cal (
   assign phase      = interpolate(base_reg, step_reg, fraction2_reg);
   assign span_phase = interpolate(span_base_reg, span_step_reg, fraction2_reg);
 
-  always @(posedge clk) begin
-    phase_reg      <= phase;
-    span_phase_reg <= span_phase;
-    enable3_reg    <= enable2_reg;
-  end
-
   // Rotate back by theta(k), and the newer bin of a lag-256 pair by the
-  // difference of the two phases
+  // difference of the two phases. The phases are not registered on their
+  // own, which leaves the rotations a clock to copy the table output.
   always @(posedge clk) begin
-    angle_reg      <= enable3_reg ? -phase_reg : {ENTRY_W{1'b0}};
-    span_angle_reg <= enable3_reg ? span_phase_reg - phase_reg : {ENTRY_W{1'b0}};
+    angle_reg      <= enable2_reg ? -phase : {ENTRY_W{1'b0}};
+    span_angle_reg <= enable2_reg ? span_phase - phase : {ENTRY_W{1'b0}};
   end
 
   always @(posedge clk) begin
@@ -152,7 +144,9 @@ module pvl_chest_cal (
     end
   end
 
-  pvl_chest_rotate u_rotate (
+  pvl_chest_rotate #(
+      .RETIME(1)
+  ) u_rotate (
       .clk    (clk),
       .s_angle(angle_reg),
       .s_re   (re_pipe_reg[ANGLE_LAT-1]),
@@ -161,7 +155,9 @@ module pvl_chest_cal (
       .m_im   (m_im)
   );
 
-  pvl_chest_rotate u_span_rotate (
+  pvl_chest_rotate #(
+      .RETIME(1)
+  ) u_span_rotate (
       .clk    (clk),
       .s_angle(span_angle_reg),
       .s_re   (re_pipe_reg[ANGLE_LAT-1]),
@@ -172,7 +168,14 @@ module pvl_chest_cal (
 
   // Delay the flags over the angle and the rotation
   assign flags = {
-    s_valid && !flush, s_span && !flush, s_known, s_negative, s_old_negative, s_last, s_train1, s_train2
+    s_valid && !flush,
+    s_span && !flush,
+    s_known,
+    s_negative,
+    s_old_negative,
+    s_last,
+    s_train1,
+    s_train2
   };
 
   always @(posedge clk) begin
@@ -180,7 +183,8 @@ module pvl_chest_cal (
       for (stage = 0; stage < DELAY; stage = stage + 1) flag_pipe_reg[stage] <= {FLAG_W{1'b0}};
     end else begin
       flag_pipe_reg[0] <= flags;
-      for (stage = 1; stage < DELAY; stage = stage + 1) flag_pipe_reg[stage] <= flag_pipe_reg[stage-1];
+      for (stage = 1; stage < DELAY; stage = stage + 1)
+      flag_pipe_reg[stage] <= flag_pipe_reg[stage-1];
     end
   end
 

@@ -54,7 +54,7 @@ module pvl_chest_pilot (
   reg         [             1+MAC_LAT:0] input_pipe_reg;
   reg         [               MAC_LAT:0] last_pipe_reg;
   reg         [             MAC_LAT-1:0] diff_pipe_reg;
-  reg         [                     3:0] index_pipe_reg   [0:MAC_LAT+1];
+  reg         [                     3:0] index_pipe_reg      [0:MAC_LAT+1];
   reg         [ISSUE_LAT+ROTATE_LAT-1:0] rotate_pipe_reg;
   reg                                    clear_reg;
   reg                                    angle_start_reg;
@@ -62,23 +62,34 @@ module pvl_chest_pilot (
   reg         [                     3:0] gain_pipe_reg;
 
   // Datapath registers
-  reg signed  [                    15:0] y_re_reg;
-  reg signed  [                    15:0] y_im_reg;
-  reg signed  [                    15:0] h_re_reg;
-  reg signed  [                    15:0] h_im_reg;
+  reg signed  [                    15:0] z_re_y_re_reg;
+  reg signed  [                    15:0] z_re_y_im_reg;
+  reg signed  [                    15:0] z_re_h_re_reg;
+  reg signed  [                    15:0] z_re_h_im_reg;
+  reg signed  [                    15:0] z_im_y_re_reg;
+  reg signed  [                    15:0] z_im_y_im_reg;
+  reg signed  [                    15:0] z_im_h_re_reg;
+  reg signed  [                    15:0] z_im_h_im_reg;
+  reg signed  [                    15:0] power_h_re_reg;
+  reg signed  [                    15:0] power_h_im_reg;
   reg signed  [                    15:0] zn_re_reg;
   reg signed  [                    15:0] zn_im_reg;
-  reg         [                    31:0] zn_store_reg     [ 0:PILOTS-1];
+  reg signed  [                    15:0] diff_re_zn_re_reg;
+  reg signed  [                    15:0] diff_re_zn_im_reg;
+  reg signed  [                    15:0] diff_im_zn_re_reg;
+  reg signed  [                    15:0] diff_im_zn_im_reg;
+  reg         [                    31:0] zn_store_reg        [ 0:PILOTS-1];
   reg         [                    15:0] angle_reg;
-  reg signed  [                    25:0] phase_product_reg[  0:LANES-1];
-  reg signed  [                    25:0] phase_hold_reg   [  0:LANES-1];
-  reg         [                    15:0] phase_reg        [  0:LANES-1];
-  reg         [                    31:0] issue_value_reg  [  0:LANES-1] [0:ISSUE_LAT-1];
+  reg signed  [                    25:0] phase_product_reg   [  0:LANES-1];
+  reg signed  [                    25:0] phase_hold_reg      [  0:LANES-1];
+  reg         [                    15:0] phase_reg           [  0:LANES-1];
+  reg         [                    31:0] issue_value_reg     [  0:LANES-1] [0:ISSUE_LAT-1];
   reg signed  [          GAIN_SUM_W-1:0] gain_sum_re_reg;
   reg signed  [          GAIN_SUM_W-1:0] gain_sum_im_reg;
   reg         [            LENGTH_W-1:0] power_shift_reg;
   reg                                    power_zero_reg;
-  reg         [                    15:0] recip_reg;
+  reg         [                    15:0] recip_re_reg;
+  reg         [                    15:0] recip_im_reg;
   reg signed  [            LENGTH_W+1:0] gain_shift_reg;
   wire signed [      GAIN_PRODUCT_W-1:0] gain_product_re;
   wire signed [      GAIN_PRODUCT_W-1:0] gain_product_im;
@@ -106,14 +117,17 @@ module pvl_chest_pilot (
   wire signed [               SUM_W-1:0] power_sum;
   wire                                   angle_valid;
   wire        [                    15:0] angle;
-  wire        [                    15:0] rotated_re       [  0:LANES-1];
-  wire        [                    15:0] rotated_im       [  0:LANES-1];
+  wire        [                    15:0] rotated_re          [  0:LANES-1];
+  wire        [                    15:0] rotated_im          [  0:LANES-1];
   wire                                   recip_valid;
   wire        [                    15:0] recip;
   wire        [                     4:0] recip_shift;
   wire                                   recip_zero;
   wire signed [                    19:0] slope_wide;
-  reg         [                    31:0] partner_reg;
+  reg         [                    31:0] diff_re_partner_reg;
+  reg         [                    31:0] diff_im_partner_reg;
+  wire        [                    15:0] y_re;
+  wire        [                    15:0] y_im;
   // The power shift leaves at most 24 significant bits.
   // verilator lint_off UNUSEDSIGNAL
   wire        [               SUM_W-1:0] power_shifted;
@@ -125,8 +139,7 @@ module pvl_chest_pilot (
   wire        [                    25:0] recip_wide;
   // verilator lint_on UNUSEDSIGNAL
   wire        [                    23:0] recip_value;
-  wire        [                    15:0] partner_re;
-  wire        [                    15:0] partner_im;
+  wire        [                    31:0] partner;
   integer                                lane;
   integer                                stage;
 
@@ -187,14 +200,37 @@ module pvl_chest_pilot (
   endfunction
 
   // Apply the pilot value
-  // Load only with a pilot, so synthesis keeps these registers apart from
-  // the forwarded channel, whose fan-out would slow the products.
+  assign y_re = s_negative ? negate_sat(s_y_re) : s_y_re;
+  assign y_im = s_negative ? negate_sat(s_y_im) : s_y_im;
+
+  // Give each multiply-add its own copy of the operands, loaded only with a
+  // pilot, to keep the fan-out of the products low. The attribute stops
+  // synthesis from joining the copies again.
+  (* keep *)
   always @(posedge clk) begin
     if (s_valid) begin
-      y_re_reg <= s_negative ? negate_sat(s_y_re) : s_y_re;
-      y_im_reg <= s_negative ? negate_sat(s_y_im) : s_y_im;
-      h_re_reg <= s_h_re;
-      h_im_reg <= s_h_im;
+      z_re_y_re_reg <= y_re;
+      z_re_y_im_reg <= y_im;
+      z_re_h_re_reg <= s_h_re;
+      z_re_h_im_reg <= s_h_im;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (s_valid) begin
+      z_im_y_re_reg <= y_re;
+      z_im_y_im_reg <= y_im;
+      z_im_h_re_reg <= s_h_re;
+      z_im_h_im_reg <= s_h_im;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (s_valid) begin
+      power_h_re_reg <= s_h_re;
+      power_h_im_reg <= s_h_im;
     end
   end
 
@@ -205,10 +241,10 @@ module pvl_chest_pilot (
       .OUT_W   (Z_W)
   ) u_z_re (
       .clk   (clk),
-      .a     (y_re_reg),
-      .b     (h_re_reg),
-      .c     (y_im_reg),
-      .d     (h_im_reg),
+      .a     (z_re_y_re_reg),
+      .b     (z_re_h_re_reg),
+      .c     (z_re_y_im_reg),
+      .d     (z_re_h_im_reg),
       .result(z_re)
   );
 
@@ -218,10 +254,10 @@ module pvl_chest_pilot (
       .OUT_W   (Z_W)
   ) u_z_im (
       .clk   (clk),
-      .a     (y_im_reg),
-      .b     (h_re_reg),
-      .c     (y_re_reg),
-      .d     (h_im_reg),
+      .a     (z_im_y_im_reg),
+      .b     (z_im_h_re_reg),
+      .c     (z_im_y_re_reg),
+      .d     (z_im_h_im_reg),
       .result(z_im)
   );
 
@@ -231,10 +267,10 @@ module pvl_chest_pilot (
       .OUT_W   (Z_W)
   ) u_power (
       .clk   (clk),
-      .a     (h_re_reg),
-      .b     (h_re_reg),
-      .c     (h_im_reg),
-      .d     (h_im_reg),
+      .a     (power_h_re_reg),
+      .b     (power_h_re_reg),
+      .c     (power_h_im_reg),
+      .d     (power_h_im_reg),
       .result(power)
   );
 
@@ -251,7 +287,23 @@ module pvl_chest_pilot (
       .sum     (power_sum)
   );
 
-  // Scale to 16 bits and keep for the gain
+  // Scale to 16 bits and keep for the gain, with a copy for each difference
+  (* keep *)
+  always @(posedge clk) begin
+    if (input_pipe_reg[MAC_LAT]) begin
+      diff_re_zn_re_reg <= shift_sat16(z_re, s_scale);
+      diff_re_zn_im_reg <= shift_sat16(z_im, s_scale);
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (input_pipe_reg[MAC_LAT]) begin
+      diff_im_zn_re_reg <= shift_sat16(z_re, s_scale);
+      diff_im_zn_im_reg <= shift_sat16(z_im, s_scale);
+    end
+  end
+
   always @(posedge clk) begin
     if (input_pipe_reg[MAC_LAT]) begin
       zn_re_reg <= shift_sat16(z_re, s_scale);
@@ -264,12 +316,17 @@ module pvl_chest_pilot (
 
   // Phase differences eight pilots apart
   // Read the partner a clock ahead, as it was stored eight pilots earlier
+  assign partner = zn_store_reg[index_pipe_reg[MAC_LAT]-4'd8];
+
+  (* keep *)
   always @(posedge clk) begin
-    partner_reg <= zn_store_reg[index_pipe_reg[MAC_LAT]-4'd8];
+    diff_re_partner_reg <= partner;
   end
 
-  assign partner_re = partner_reg[31:16];
-  assign partner_im = partner_reg[15:0];
+  (* keep *)
+  always @(posedge clk) begin
+    diff_im_partner_reg <= partner;
+  end
 
   pvl_chest_mac2 #(
       .SUBTRACT(0),
@@ -277,10 +334,10 @@ module pvl_chest_pilot (
       .OUT_W   (Z_W)
   ) u_diff_re (
       .clk   (clk),
-      .a     (zn_re_reg),
-      .b     (partner_re),
-      .c     (zn_im_reg),
-      .d     (partner_im),
+      .a     (diff_re_zn_re_reg),
+      .b     (diff_re_partner_reg[31:16]),
+      .c     (diff_re_zn_im_reg),
+      .d     (diff_re_partner_reg[15:0]),
       .result(diff_re)
   );
 
@@ -290,10 +347,10 @@ module pvl_chest_pilot (
       .OUT_W   (Z_W)
   ) u_diff_im (
       .clk   (clk),
-      .a     (zn_im_reg),
-      .b     (partner_re),
-      .c     (zn_re_reg),
-      .d     (partner_im),
+      .a     (diff_im_zn_im_reg),
+      .b     (diff_im_partner_reg[31:16]),
+      .c     (diff_im_zn_re_reg),
+      .d     (diff_im_partner_reg[15:0]),
       .result(diff_im)
   );
 
@@ -528,9 +585,19 @@ module pvl_chest_pilot (
       .m_tag  (recip_zero)
   );
 
+  // Keep a copy of the reciprocal for each product, to halve its fan-out
+  (* keep *)
+  always @(posedge clk) begin
+    if (recip_valid) recip_re_reg <= recip;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (recip_valid) recip_im_reg <= recip;
+  end
+
   always @(posedge clk) begin
     if (recip_valid) begin
-      recip_reg <= recip;
       gain_shift_reg <= $signed(
           {3'b000, recip_shift}
       ) + $signed(
@@ -553,7 +620,7 @@ module pvl_chest_pilot (
   ) u_gain_re (
       .clk    (clk),
       .a      (gain_sum_re_reg),
-      .b      ({1'b0, recip_reg}),
+      .b      ({1'b0, recip_re_reg}),
       .product(gain_product_re)
   );
 
@@ -565,7 +632,7 @@ module pvl_chest_pilot (
   ) u_gain_im (
       .clk    (clk),
       .a      (gain_sum_im_reg),
-      .b      ({1'b0, recip_reg}),
+      .b      ({1'b0, recip_im_reg}),
       .product(gain_product_im)
   );
 

@@ -18,10 +18,16 @@ module pvl_chest_rotate #(
 
   wire [15:0] sine;
   wire [15:0] cosine;
-  wire [15:0] sine_in;
-  wire [15:0] cosine_in;
-  reg [IN_W-1:0] re_delay_reg[0:DELAY_LAT-1];
-  reg [IN_W-1:0] im_delay_reg[0:DELAY_LAT-1];
+  reg [IN_W-1:0] re_delay_reg[0:DELAY_LAT-2];
+  reg [IN_W-1:0] im_delay_reg[0:DELAY_LAT-2];
+  reg [IN_W-1:0] re_real_reg;
+  reg [IN_W-1:0] im_real_reg;
+  reg [IN_W-1:0] re_imag_reg;
+  reg [IN_W-1:0] im_imag_reg;
+  wire [15:0] sine_real;
+  wire [15:0] cosine_real;
+  wire [15:0] sine_imag;
+  wire [15:0] cosine_imag;
   integer stage;
 
   pvl_sincos u_sincos (
@@ -35,28 +41,56 @@ module pvl_chest_rotate #(
   always @(posedge clk) begin
     re_delay_reg[0] <= s_re;
     im_delay_reg[0] <= s_im;
-    for (stage = 1; stage < DELAY_LAT; stage = stage + 1) begin
+    for (stage = 1; stage < DELAY_LAT - 1; stage = stage + 1) begin
       re_delay_reg[stage] <= re_delay_reg[stage-1];
       im_delay_reg[stage] <= im_delay_reg[stage-1];
     end
   end
 
-  // Register the table output once more when the products need the time
+  // Give each multiply-add its own copy of the value to halve its fan-out.
+  // The attribute stops synthesis from joining the copies again.
+  (* keep *)
+  always @(posedge clk) begin
+    re_real_reg <= re_delay_reg[DELAY_LAT-2];
+    im_real_reg <= im_delay_reg[DELAY_LAT-2];
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    re_imag_reg <= re_delay_reg[DELAY_LAT-2];
+    im_imag_reg <= im_delay_reg[DELAY_LAT-2];
+  end
+
+  // Register the table output once more when the products need the time,
+  // with a copy for each multiply-add
   generate
     if (RETIME != 0) begin : g_retime
-      reg [15:0] sine_reg;
-      reg [15:0] cosine_reg;
+      reg [15:0] sine_real_reg;
+      reg [15:0] cosine_real_reg;
+      reg [15:0] sine_imag_reg;
+      reg [15:0] cosine_imag_reg;
 
+      (* keep *)
       always @(posedge clk) begin
-        sine_reg   <= sine;
-        cosine_reg <= cosine;
+        sine_real_reg   <= sine;
+        cosine_real_reg <= cosine;
       end
 
-      assign sine_in   = sine_reg;
-      assign cosine_in = cosine_reg;
+      (* keep *)
+      always @(posedge clk) begin
+        sine_imag_reg   <= sine;
+        cosine_imag_reg <= cosine;
+      end
+
+      assign sine_real   = sine_real_reg;
+      assign cosine_real = cosine_real_reg;
+      assign sine_imag   = sine_imag_reg;
+      assign cosine_imag = cosine_imag_reg;
     end else begin : g_direct
-      assign sine_in   = sine;
-      assign cosine_in = cosine;
+      assign sine_real   = sine;
+      assign cosine_real = cosine;
+      assign sine_imag   = sine;
+      assign cosine_imag = cosine;
     end
   endgenerate
 
@@ -70,10 +104,10 @@ module pvl_chest_rotate #(
       .MULT_STAGES(MULT_STAGES)
   ) u_real (
       .clk   (clk),
-      .a     (re_delay_reg[DELAY_LAT-1]),
-      .b     (cosine_in),
-      .c     (im_delay_reg[DELAY_LAT-1]),
-      .d     (sine_in),
+      .a     (re_real_reg),
+      .b     (cosine_real),
+      .c     (im_real_reg),
+      .d     (sine_real),
       .result(m_re)
   );
 
@@ -86,10 +120,10 @@ module pvl_chest_rotate #(
       .MULT_STAGES(MULT_STAGES)
   ) u_imag (
       .clk   (clk),
-      .a     (re_delay_reg[DELAY_LAT-1]),
-      .b     (sine_in),
-      .c     (im_delay_reg[DELAY_LAT-1]),
-      .d     (cosine_in),
+      .a     (re_imag_reg),
+      .b     (sine_imag),
+      .c     (im_imag_reg),
+      .d     (cosine_imag),
       .result(m_im)
   );
 

@@ -25,6 +25,8 @@ module pvl_chest_slope (
   localparam DRAIN = MAC_LAT + 2;
 
   reg     [  ENTRY_W-1:0] line_reg          [0:LAG-1];
+  reg     [         31:0] old_real_reg;
+  reg     [         31:0] old_imag_reg;
   reg     [  MAC_LAT-1:0] pair_pipe_reg;
   reg     [  MAC_LAT-1:0] negative_pipe_reg;
   reg     [  MAC_LAT-1:0] last_pipe_reg;
@@ -32,9 +34,10 @@ module pvl_chest_slope (
   reg                     clear_reg;
   integer                 tap;
 
+  // The bin of the oldest tap is read from its copies below.
+  // verilator lint_off UNUSEDSIGNAL
   wire    [  ENTRY_W-1:0] oldest;
-  wire    [         15:0] old_re;
-  wire    [         15:0] old_im;
+  // verilator lint_on UNUSEDSIGNAL
   wire                    old_known;
   wire                    old_negative;
   wire                    pair;
@@ -49,11 +52,21 @@ module pvl_chest_slope (
     end
   end
 
+  // Give each multiply-add its own copy of the oldest bin to halve its
+  // fan-out. The attribute stops synthesis from joining the copies again.
+  (* keep *)
+  always @(posedge clk) begin
+    if (s_valid) old_real_reg <= line_reg[LAG-2][31:0];
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (s_valid) old_imag_reg <= line_reg[LAG-2][31:0];
+  end
+
   assign oldest       = line_reg[LAG-1];
   assign old_known    = oldest[33];
   assign old_negative = oldest[32];
-  assign old_re       = oldest[31:16];
-  assign old_im       = oldest[15:0];
   assign pair         = s_valid && s_known && old_known && (s_k > LAG);
 
   // Multiply by the conjugate of the older bin
@@ -64,9 +77,9 @@ module pvl_chest_slope (
   ) u_real (
       .clk   (clk),
       .a     (s_re),
-      .b     (old_re),
+      .b     (old_real_reg[31:16]),
       .c     (s_im),
-      .d     (old_im),
+      .d     (old_real_reg[15:0]),
       .result(product_re)
   );
 
@@ -77,9 +90,9 @@ module pvl_chest_slope (
   ) u_imag (
       .clk   (clk),
       .a     (s_im),
-      .b     (old_re),
+      .b     (old_imag_reg[31:16]),
       .c     (s_re),
-      .d     (old_im),
+      .d     (old_imag_reg[15:0]),
       .result(product_im)
   );
 

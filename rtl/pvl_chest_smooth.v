@@ -47,7 +47,10 @@ module pvl_chest_smooth (
   reg signed [   SUM_W-1:0] sum_re_reg;
   reg signed [   SUM_W-1:0] sum_im_reg;
   reg signed [     SUM_W:0] sum_noise_reg;
-  reg signed [ RECIP_W-1:0] recip_reg;
+  reg signed [ RECIP_W-1:0] recip_re_reg;
+  reg signed [ RECIP_W-1:0] recip_im_reg;
+  reg signed [ RECIP_W-1:0] recip_noise_reg;
+  wire       [ RECIP_W-1:0] recip;
   reg        [META_LAT-1:0] valid_pipe_reg;
   reg        [`PVL_K_W-1:0] k_pipe_reg         [0:META_LAT-1];
   reg                       center_valid_b_reg;
@@ -63,6 +66,31 @@ module pvl_chest_smooth (
   wire       [`PVL_K_W-1:0] center_k;
   integer                   tap;
   integer                   group;
+
+  // Reciprocal of the window size
+  function [RECIP_W-1:0] recip_value;
+    input [COUNT_W-1:0] count;
+    begin
+      case (count)
+        4'd1:    recip_value = 17'sd32768;
+        4'd2:    recip_value = 17'sd16384;
+        4'd3:    recip_value = 17'sd10923;
+        4'd4:    recip_value = 17'sd8192;
+        4'd5:    recip_value = 17'sd6554;
+        4'd6:    recip_value = 17'sd5461;
+        4'd7:    recip_value = 17'sd4681;
+        4'd8:    recip_value = 17'sd4096;
+        4'd9:    recip_value = 17'sd3641;
+        4'd10:   recip_value = 17'sd3277;
+        4'd11:   recip_value = 17'sd2979;
+        4'd12:   recip_value = 17'sd2731;
+        4'd13:   recip_value = 17'sd2521;
+        4'd14:   recip_value = 17'sd2341;
+        4'd15:   recip_value = 17'sd2185;
+        default: recip_value = 17'sd0;
+      endcase
+    end
+  endfunction
 
   // Shift the window on every advance
   always @(posedge clk) begin
@@ -143,7 +171,7 @@ module pvl_chest_smooth (
     center_k_b_reg <= center_k_a_reg;
   end
 
-  // Add the groups and look up the window reciprocal
+  // Add the groups
   always @(*) begin
     sum_re_next    = {SUM_W{1'b0}};
     sum_im_next    = {SUM_W{1'b0}};
@@ -159,24 +187,25 @@ module pvl_chest_smooth (
     sum_re_reg    <= sum_re_next;
     sum_im_reg    <= sum_im_next;
     sum_noise_reg <= {1'b0, sum_noise_next};
-    case (count_b_reg)
-      4'd1:    recip_reg <= 17'sd32768;
-      4'd2:    recip_reg <= 17'sd16384;
-      4'd3:    recip_reg <= 17'sd10923;
-      4'd4:    recip_reg <= 17'sd8192;
-      4'd5:    recip_reg <= 17'sd6554;
-      4'd6:    recip_reg <= 17'sd5461;
-      4'd7:    recip_reg <= 17'sd4681;
-      4'd8:    recip_reg <= 17'sd4096;
-      4'd9:    recip_reg <= 17'sd3641;
-      4'd10:   recip_reg <= 17'sd3277;
-      4'd11:   recip_reg <= 17'sd2979;
-      4'd12:   recip_reg <= 17'sd2731;
-      4'd13:   recip_reg <= 17'sd2521;
-      4'd14:   recip_reg <= 17'sd2341;
-      4'd15:   recip_reg <= 17'sd2185;
-      default: recip_reg <= 17'sd0;
-    endcase
+  end
+
+  // Give each scaling its own copy of the reciprocal to cut its fan-out.
+  // The attribute stops synthesis from joining the copies again.
+  assign recip = recip_value(count_b_reg);
+
+  (* keep *)
+  always @(posedge clk) begin
+    recip_re_reg <= recip;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    recip_im_reg <= recip;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    recip_noise_reg <= recip;
   end
 
   // Scale by the reciprocal of the window size
@@ -189,7 +218,7 @@ module pvl_chest_smooth (
   ) u_scale_re (
       .clk   (clk),
       .a     (sum_re_reg),
-      .b     (recip_reg),
+      .b     (recip_re_reg),
       .c     ({SUM_W{1'b0}}),
       .d     ({RECIP_W{1'b0}}),
       .result(m_h_re)
@@ -204,7 +233,7 @@ module pvl_chest_smooth (
   ) u_scale_im (
       .clk   (clk),
       .a     (sum_im_reg),
-      .b     (recip_reg),
+      .b     (recip_im_reg),
       .c     ({SUM_W{1'b0}}),
       .d     ({RECIP_W{1'b0}}),
       .result(m_h_im)
@@ -220,7 +249,7 @@ module pvl_chest_smooth (
   ) u_scale_noise (
       .clk   (clk),
       .a     (sum_noise_reg),
-      .b     (recip_reg),
+      .b     (recip_noise_reg),
       .c     ({(SUM_W + 1) {1'b0}}),
       .d     ({RECIP_W{1'b0}}),
       .result(m_noise)

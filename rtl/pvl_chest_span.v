@@ -31,9 +31,14 @@ module pvl_chest_span (
   reg  [ READ_LAT-1:0] pair_pipe_reg;
   reg  [ READ_LAT-1:0] negative_pipe_reg;
   reg  [ READ_LAT-1:0] last_pipe_reg;
-  reg  [         15:0] re_pipe_reg       [0:READ_LAT-1];
-  reg  [         15:0] im_pipe_reg       [0:READ_LAT-1];
-  reg  [         31:0] old_reg;
+  reg  [         15:0] re_pipe_reg       [0:READ_LAT-2];
+  reg  [         15:0] im_pipe_reg       [0:READ_LAT-2];
+  reg  [         31:0] old_real_reg;
+  reg  [         31:0] old_imag_reg;
+  reg  [         15:0] re_real_reg;
+  reg  [         15:0] im_real_reg;
+  reg  [         15:0] re_imag_reg;
+  reg  [         15:0] im_imag_reg;
   reg  [  MAC_LAT-1:0] add_pipe_reg;
   reg  [  MAC_LAT-1:0] subtract_pipe_reg;
   reg  [    DRAIN-1:0] done_pipe_reg;
@@ -51,10 +56,23 @@ module pvl_chest_span (
   always @(posedge clk) begin
     re_pipe_reg[0]    <= s_re;
     im_pipe_reg[0]    <= s_im;
-    re_pipe_reg[1]    <= re_pipe_reg[0];
-    im_pipe_reg[1]    <= im_pipe_reg[0];
-    old_reg           <= ram_rd_data;
     negative_pipe_reg <= {negative_pipe_reg[READ_LAT-2:0], s_negative ^ s_old_negative};
+  end
+
+  // Give each multiply-add its own copy of the operands to halve their
+  // fan-out. The attribute stops synthesis from joining the copies again.
+  (* keep *)
+  always @(posedge clk) begin
+    old_real_reg <= ram_rd_data;
+    re_real_reg  <= re_pipe_reg[READ_LAT-2];
+    im_real_reg  <= im_pipe_reg[READ_LAT-2];
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    old_imag_reg <= ram_rd_data;
+    re_imag_reg  <= re_pipe_reg[READ_LAT-2];
+    im_imag_reg  <= im_pipe_reg[READ_LAT-2];
   end
 
   // Multiply by the conjugate of the older bin
@@ -64,10 +82,10 @@ module pvl_chest_span (
       .OUT_W   (PRODUCT_W)
   ) u_real (
       .clk   (clk),
-      .a     (re_pipe_reg[READ_LAT-1]),
-      .b     (old_reg[31:16]),
-      .c     (im_pipe_reg[READ_LAT-1]),
-      .d     (old_reg[15:0]),
+      .a     (re_real_reg),
+      .b     (old_real_reg[31:16]),
+      .c     (im_real_reg),
+      .d     (old_real_reg[15:0]),
       .result(product_re)
   );
 
@@ -77,10 +95,10 @@ module pvl_chest_span (
       .OUT_W   (PRODUCT_W)
   ) u_imag (
       .clk   (clk),
-      .a     (im_pipe_reg[READ_LAT-1]),
-      .b     (old_reg[31:16]),
-      .c     (re_pipe_reg[READ_LAT-1]),
-      .d     (old_reg[15:0]),
+      .a     (im_imag_reg),
+      .b     (old_imag_reg[31:16]),
+      .c     (re_imag_reg),
+      .d     (old_imag_reg[15:0]),
       .result(product_im)
   );
 
