@@ -41,10 +41,10 @@ module pvl_chest_cal (
   localparam [5:0] SPAN_ENTRIES = 6'd32;
 
   // Flags and bins along the pipeline
-  reg        [  FLAG_W-1:0] flag_pipe_reg  [    0:DELAY-1];
-  reg        [`PVL_K_W-1:0] k_pipe_reg     [    0:DELAY-1];
-  reg        [        15:0] re_pipe_reg    [0:ANGLE_LAT-1];
-  reg        [        15:0] im_pipe_reg    [0:ANGLE_LAT-1];
+  reg        [  FLAG_W-1:0] flag_pipe_reg       [    0:DELAY-1];
+  reg        [`PVL_K_W-1:0] k_pipe_reg          [    0:DELAY-1];
+  reg        [        15:0] re_pipe_reg         [0:ANGLE_LAT-1];
+  reg        [        15:0] im_pipe_reg         [0:ANGLE_LAT-1];
   integer                   stage;
 
   // Angle pipeline
@@ -54,8 +54,8 @@ module pvl_chest_cal (
   reg        [ ENTRY_W-1:0] span_high_reg;
   reg        [         2:0] fraction_reg;
   reg                       enable_reg;
-  reg        [ ENTRY_W-1:0] base_reg;
-  reg        [ ENTRY_W-1:0] span_base_reg;
+  reg        [ ENTRY_W-1:0] negative_base_reg;
+  reg        [ ENTRY_W-1:0] base_difference_reg;
   reg signed [ ENTRY_W-1:0] step_reg;
   reg signed [ ENTRY_W-1:0] span_step_reg;
   reg        [         2:0] fraction2_reg;
@@ -65,8 +65,8 @@ module pvl_chest_cal (
 
   wire       [         5:0] entry;
   wire       [         5:0] span_entry;
-  wire       [ ENTRY_W-1:0] phase;
-  wire       [ ENTRY_W-1:0] span_phase;
+  wire       [ ENTRY_W-1:0] offset;
+  wire       [ ENTRY_W-1:0] span_offset;
   wire       [  FLAG_W-1:0] flags;
   wire       [  FLAG_W-1:0] flags_out;
 
@@ -82,9 +82,8 @@ module pvl_chest_cal (
     end
   endfunction
 
-  // Interpolate f/8 of the way from the lower entry
+  // Offset f/8 of the way from the lower entry
   function [ENTRY_W-1:0] interpolate;
-    input [ENTRY_W-1:0] base;
     input signed [ENTRY_W-1:0] step;
     input [2:0] fraction;
     reg signed [ENTRY_W+3:0] scaled;
@@ -97,7 +96,7 @@ module pvl_chest_cal (
              + (fraction[1] ? {{3{step[ENTRY_W-1]}}, step, 1'b0} : {(ENTRY_W + 4) {1'b0}})
              + (fraction[2] ? {{2{step[ENTRY_W-1]}}, step, 2'b0} : {(ENTRY_W + 4) {1'b0}});
       rounded = scaled + 20'sd4;
-      interpolate = base + rounded[ENTRY_W+2:3];
+      interpolate = rounded[ENTRY_W+2:3];
     end
   endfunction
 
@@ -114,25 +113,26 @@ module pvl_chest_cal (
     enable_reg    <= s_enable;
   end
 
-  // Take the step along the shorter way
+  // Take the step along the shorter way, and the lower entries as they
+  // enter the angles, so that the angles take one sum each
   always @(posedge clk) begin
-    base_reg      <= low_reg;
-    span_base_reg <= span_low_reg;
-    step_reg      <= high_reg - low_reg;
-    span_step_reg <= span_high_reg - span_low_reg;
-    fraction2_reg <= fraction_reg;
-    enable2_reg   <= enable_reg;
+    negative_base_reg   <= -low_reg;
+    base_difference_reg <= span_low_reg - low_reg;
+    step_reg            <= high_reg - low_reg;
+    span_step_reg       <= span_high_reg - span_low_reg;
+    fraction2_reg       <= fraction_reg;
+    enable2_reg         <= enable_reg;
   end
 
-  assign phase      = interpolate(base_reg, step_reg, fraction2_reg);
-  assign span_phase = interpolate(span_base_reg, span_step_reg, fraction2_reg);
+  assign offset      = interpolate(step_reg, fraction2_reg);
+  assign span_offset = interpolate(span_step_reg, fraction2_reg);
 
   // Rotate back by theta(k), and the newer bin of a lag-256 pair by the
   // difference of the two phases. The phases are not registered on their
   // own, which leaves the rotations a clock to copy the table output.
   always @(posedge clk) begin
-    angle_reg      <= enable2_reg ? -phase : {ENTRY_W{1'b0}};
-    span_angle_reg <= enable2_reg ? span_phase - phase : {ENTRY_W{1'b0}};
+    angle_reg      <= enable2_reg ? negative_base_reg - offset : {ENTRY_W{1'b0}};
+    span_angle_reg <= enable2_reg ? base_difference_reg + span_offset - offset : {ENTRY_W{1'b0}};
   end
 
   always @(posedge clk) begin

@@ -14,6 +14,10 @@ module pvl_chest_leak (
   localparam PAIR_W = SOURCE_W + 1;
   localparam COEFF_W = 13;
   localparam PRODUCT_W = PAIR_W + COEFF_W;
+  localparam SPLIT_W = 7;
+  localparam HIGH_PART_W = PAIR_W + COEFF_W - SPLIT_W;
+  localparam LOW_PART_W = PAIR_W + SPLIT_W;
+  localparam signed [LOW_PART_W-1:0] ROUND = 2048;
   localparam TAP_W = 17;
   localparam L1 = LEAK_HALF / 2;
   localparam L2 = L1 / 2;
@@ -25,6 +29,15 @@ module pvl_chest_leak (
   reg signed [SOURCE_W-1:0] line_im_reg[0:LINE-1];
   reg signed [PAIR_W-1:0] pair_re_reg[1:LEAK_HALF];
   reg signed [PAIR_W-1:0] pair_im_reg[1:LEAK_HALF];
+  reg [COEFF_W-1:0] coefficient;
+  reg signed [HIGH_PART_W-1:0] high_re[1:LEAK_HALF];
+  reg signed [HIGH_PART_W-1:0] high_im[1:LEAK_HALF];
+  reg signed [LOW_PART_W-1:0] low_re[1:LEAK_HALF];
+  reg signed [LOW_PART_W-1:0] low_im[1:LEAK_HALF];
+  reg signed [HIGH_PART_W-1:0] high_re_reg[1:LEAK_HALF];
+  reg signed [HIGH_PART_W-1:0] high_im_reg[1:LEAK_HALF];
+  reg signed [LOW_PART_W-1:0] low_re_reg[1:LEAK_HALF];
+  reg signed [LOW_PART_W-1:0] low_im_reg[1:LEAK_HALF];
   // Bits below the rounding position only decide the rounding.
   // verilator lint_off UNUSEDSIGNAL
   reg signed [PRODUCT_W-1:0] product_re[1:LEAK_HALF];
@@ -66,22 +79,42 @@ module pvl_chest_leak (
     end
   end
 
-  // Weight each pair and round to half an LSB of the sum
-  // The coefficients are constants of at most 13 bits, so each product is a
-  // short shift-and-add and shares its clock with the rounding.
+  // Weight each pair by the high and low bits of its coefficient apart
+  // The low part carries the rounding to half an LSB of the sum, so that
+  // the second clock takes a single sum.
   always @(*) begin
     for (tap = 1; tap <= LEAK_HALF; tap = tap + 1) begin
-      product_re[tap] = pair_re_reg[tap] * $signed({1'b0, leak_coefficient(tap)});
-      product_im[tap] = pair_im_reg[tap] * $signed({1'b0, leak_coefficient(tap)});
+      coefficient  = leak_coefficient(tap);
+      high_re[tap] = pair_re_reg[tap] * $signed({1'b0, coefficient[COEFF_W-1:SPLIT_W]});
+      high_im[tap] = pair_im_reg[tap] * $signed({1'b0, coefficient[COEFF_W-1:SPLIT_W]});
+      low_re[tap]  = pair_re_reg[tap] * $signed({1'b0, coefficient[SPLIT_W-1:0]}) + ROUND;
+      low_im[tap]  = pair_im_reg[tap] * $signed({1'b0, coefficient[SPLIT_W-1:0]}) + ROUND;
     end
   end
 
   always @(posedge clk) begin
     for (tap = 1; tap <= LEAK_HALF; tap = tap + 1) begin
-      tap_re_reg[tap] <= product_re[tap][PRODUCT_W-1:12]
-          + {{(TAP_W - 1) {1'b0}}, product_re[tap][11]};
-      tap_im_reg[tap] <= product_im[tap][PRODUCT_W-1:12]
-          + {{(TAP_W - 1) {1'b0}}, product_im[tap][11]};
+      high_re_reg[tap] <= high_re[tap];
+      high_im_reg[tap] <= high_im[tap];
+      low_re_reg[tap]  <= low_re[tap];
+      low_im_reg[tap]  <= low_im[tap];
+    end
+  end
+
+  // Join the parts and keep the bits above the rounding position
+  always @(*) begin
+    for (tap = 1; tap <= LEAK_HALF; tap = tap + 1) begin
+      product_re[tap] = {high_re_reg[tap], {SPLIT_W{1'b0}}}
+          + {{(PRODUCT_W - LOW_PART_W) {low_re_reg[tap][LOW_PART_W-1]}}, low_re_reg[tap]};
+      product_im[tap] = {high_im_reg[tap], {SPLIT_W{1'b0}}}
+          + {{(PRODUCT_W - LOW_PART_W) {low_im_reg[tap][LOW_PART_W-1]}}, low_im_reg[tap]};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (tap = 1; tap <= LEAK_HALF; tap = tap + 1) begin
+      tap_re_reg[tap] <= product_re[tap][PRODUCT_W-1:12];
+      tap_im_reg[tap] <= product_im[tap][PRODUCT_W-1:12];
     end
   end
 

@@ -31,8 +31,8 @@ module pvl_chest_pass #(
   localparam ROTATE_LAT = 7;
   localparam WIDE_ROTATE_LAT = 8;
   localparam MULT_LAT = 3;
-  localparam LEAK_LAT = 105;
-  localparam HOLD_SMOOTH = 2;
+  localparam LEAK_LAT = 106;
+  localparam HOLD_SMOOTH = 1;
   localparam BACK_LAT = HOLD_SMOOTH + ROTATE_LAT;
   localparam PRODUCT_W = 26;
   // Stages counted in clocks from the issue of a bin
@@ -65,12 +65,9 @@ module pvl_chest_pass #(
   // Angles wrap modulo 2^16, so the high product bits and the rounding
   // bits below the result are not used.
   // verilator lint_off UNUSEDSIGNAL
-  reg signed  [   PRODUCT_W-1:0] product1_reg;
-  reg signed  [   PRODUCT_W-1:0] product2_reg;
-  reg signed  [   PRODUCT_W-1:0] product1_hold_reg;
-  reg signed  [   PRODUCT_W-1:0] product2_hold_reg;
-  reg signed  [   PRODUCT_W-1:0] restore_product_reg;
-  reg signed  [   PRODUCT_W-1:0] restore_hold_reg;
+  wire        [   PRODUCT_W-1:0] product1;
+  wire        [   PRODUCT_W-1:0] product2;
+  wire        [   PRODUCT_W-1:0] restore_product;
   wire        [            33:0] drift_product;
   wire        [            32:0] source_product_re;
   wire        [            32:0] source_product_im;
@@ -257,18 +254,39 @@ module pvl_chest_pass #(
     end
   endfunction
 
+  // Angles of the bin
+  pvl_mult #(
+      .A_W   (`PVL_K_W + 1),
+      .B_W   (16),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_product1 (
+      .clk    (clk),
+      .a      ({1'b0, issue_k_reg}),
+      .b      (s_angle1),
+      .product(product1)
+  );
+
+  pvl_mult #(
+      .A_W   (`PVL_K_W + 1),
+      .B_W   (16),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_product2 (
+      .clk    (clk),
+      .a      ({1'b0, issue_k_reg}),
+      .b      (s_delta),
+      .product(product2)
+  );
+
   // Angles and RAM data
   always @(posedge clk) begin
-    product1_reg      <= $signed({1'b0, issue_k_reg}) * $signed(s_angle1);
-    product2_reg      <= $signed({1'b0, issue_k_reg}) * $signed(s_delta);
-    product1_hold_reg <= product1_reg;
-    product2_hold_reg <= product2_reg;
-    y1_reg            <= ram_y1_data;
-    y2_reg            <= ram_y2_data;
-    y1_delay_reg[0]   <= y1_reg;
-    y2_hold_reg       <= y2_reg;
-    phase1_reg[0]     <= phase_of(product1_hold_reg[20:0]);
-    phase21_reg       <= delta_of(product2_hold_reg[23:0]);
+    y1_reg          <= ram_y1_data;
+    y2_reg          <= ram_y2_data;
+    y1_delay_reg[0] <= y1_reg;
+    y2_hold_reg     <= y2_reg;
+    phase1_reg[0]   <= phase_of(product1[20:0]);
+    phase21_reg     <= delta_of(product2[23:0]);
     for (stage = 1; stage <= ROTATE_LAT; stage = stage + 1) begin
       y1_delay_reg[stage] <= y1_delay_reg[stage-1];
     end
@@ -524,13 +542,23 @@ module pvl_chest_pass #(
 
   // Restore the slope of the first symbol
   // The phase takes three clocks from the centre subcarrier, which the
-  // smoothing gives one clock ahead of its result.
+  // smoothing gives two clocks ahead of its result.
+  pvl_mult #(
+      .A_W   (`PVL_K_W + 1),
+      .B_W   (16),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_restore_product (
+      .clk    (clk),
+      .a      ({1'b0, smooth_lead_k}),
+      .b      (s_angle1),
+      .product(restore_product)
+  );
+
   always @(posedge clk) begin
-    restore_product_reg <= $signed({1'b0, smooth_lead_k}) * $signed(s_angle1);
-    restore_hold_reg    <= restore_product_reg;
-    restore_phase_reg   <= ~phase_of(restore_hold_reg[20:0]) + 16'd1;
-    smooth_re_reg[0]    <= smooth_re;
-    smooth_im_reg[0]    <= smooth_im;
+    restore_phase_reg <= ~phase_of(restore_product[20:0]) + 16'd1;
+    smooth_re_reg[0]  <= smooth_re;
+    smooth_im_reg[0]  <= smooth_im;
     for (stage = 1; stage < HOLD_SMOOTH; stage = stage + 1) begin
       smooth_re_reg[stage] <= smooth_re_reg[stage-1];
       smooth_im_reg[stage] <= smooth_im_reg[stage-1];

@@ -90,7 +90,8 @@ module pvl_chest_pilot (
   reg                                    power_zero_reg;
   reg         [                    15:0] recip_re_reg;
   reg         [                    15:0] recip_im_reg;
-  reg signed  [            LENGTH_W+1:0] gain_shift_reg;
+  reg         [            LENGTH_W+1:0] gain_shift_reg;
+  wire signed [            LENGTH_W+1:0] gain_excess;
   wire signed [      GAIN_PRODUCT_W-1:0] gain_product_re;
   wire signed [      GAIN_PRODUCT_W-1:0] gain_product_im;
   reg signed  [                    17:0] gain_half_re_reg;
@@ -164,13 +165,14 @@ module pvl_chest_pilot (
     end
   endfunction
 
-  // Round half up by a variable shift of at least one
+  // Shift right to one bit below the result, which the rounding takes,
+  // and clamp to 18 bits
   function [17:0] shift_clamp18;
     input [GAIN_PRODUCT_W-1:0] value;
     input [LENGTH_W+1:0] shift;
     reg signed [GAIN_PRODUCT_W-1:0] shifted;
     begin
-      shifted = $signed(value) >>> (shift - 1'b1);
+      shifted = $signed(value) >>> shift;
       if ((&shifted[GAIN_PRODUCT_W-1:17]) || !(|shifted[GAIN_PRODUCT_W-1:17]))
         shift_clamp18 = shifted[17:0];
       else if (shifted[GAIN_PRODUCT_W-1]) shift_clamp18 = 18'h20000;
@@ -596,18 +598,23 @@ module pvl_chest_pilot (
     if (recip_valid) recip_im_reg <= recip;
   end
 
+  // The rounding shift is one more than the excess and at least one. Keep
+  // the shift below the rounding bit, which is the excess or zero, to take
+  // the compare off the path through the products.
+  assign gain_excess = $signed(
+      {3'b000, recip_shift}
+  ) + $signed(
+      {2'b00, power_shift_reg}
+  ) + $signed(
+      {6'b000000, ratio_shift_reg}
+  ) - $signed(
+      {2'b00, s_scale}
+  );
+
   always @(posedge clk) begin
     if (recip_valid) begin
-      gain_shift_reg <= $signed(
-          {3'b000, recip_shift}
-      ) + $signed(
-          {2'b00, power_shift_reg}
-      ) + $signed(
-          {6'b000000, ratio_shift_reg}
-      ) + 8'sd1 - $signed(
-          {2'b00, s_scale}
-      );
-      gain_zero_reg <= recip_zero;
+      gain_shift_reg <= gain_excess[LENGTH_W+1] ? {(LENGTH_W + 2) {1'b0}} : gain_excess;
+      gain_zero_reg  <= recip_zero;
     end
   end
 
@@ -637,12 +644,8 @@ module pvl_chest_pilot (
   );
 
   always @(posedge clk) begin
-    gain_half_re_reg <= shift_clamp18(
-        gain_product_re, (gain_shift_reg < 1) ? 8'd1 : gain_shift_reg
-    );
-    gain_half_im_reg <= shift_clamp18(
-        gain_product_im, (gain_shift_reg < 1) ? 8'd1 : gain_shift_reg
-    );
+    gain_half_re_reg <= shift_clamp18(gain_product_re, gain_shift_reg);
+    gain_half_im_reg <= shift_clamp18(gain_product_im, gain_shift_reg);
   end
 
   assign slope_wide = -$signed(

@@ -272,7 +272,7 @@ module pvl_chest_smooth (
   assign m_valid  = valid_pipe_reg[META_LAT-1];
   assign m_k      = k_pipe_reg[META_LAT-1];
 
-  // Give the centre a clock early for the slope restore
-  assign m_lead_k = k_pipe_reg[META_LAT-2];
+  // Give the centre two clocks early for the slope restore
+  assign m_lead_k = k_pipe_reg[META_LAT-3];
 
 endmodule
