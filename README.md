@@ -121,11 +121,8 @@ the macros.
 | Resampler | `make pnr-unit UNIT=pvl_resampler` | none | 2,102 | +352.0 ps | +15.4 ps |
 | AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,080 | +146.0 ps | +15.7 ps |
 | SCO loop | `make pnr-unit UNIT=pvl_sco` | none | 476 | +309.9 ps | +18.7 ps |
-| Channel estimation | `make pnr-unit UNIT=pvl_chest` | 4 x fakeram7_128x64, 12 x fakeram7_256x32, 4 x fakeram_512x8 | 36,205 | +109.4 ps | +6.3 ps |
 | Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 10,597 | +99.4 ps | -1.0 ps |
-| SCO loop | `make pnr-unit UNIT=pvl_sco` | none | 425 | +286.2 ps | +18.2 ps |
 | Channel estimation | `make pnr-unit UNIT=pvl_chest` | 4 x fakeram7_128x64, 12 x fakeram7_256x32, 4 x fakeram_512x8 | 38,499 | +140.4 ps | +5.8 ps |
-| Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 10,637 | +137.7 ps | +3.7 ps |
 | Statistics and report | `make pnr-unit UNIT=pvl_stats_report` | 8 x fakeram7_256x32, 8 x fakeram_512x8 | 7,553 | +83.7 ps | +13.5 ps |
 
 The equalizer's layout misses hold by up to 0.98 ps at four endpoints,
