@@ -56,6 +56,11 @@ module pvl_afe_guard #(
   localparam SHIFT_W = 5;
   localparam OPERAND_W = 17;
   localparam PRODUCT_W = 2 * OPERAND_W;
+  localparam LOW_SPLIT = 10;
+  localparam HIGH_SPLIT_W = SAMPLE_W - LOW_SPLIT;
+  localparam LOW_PRODUCT_W = OPERAND_W + LOW_SPLIT + 1;
+  localparam HIGH_PRODUCT_W = OPERAND_W + HIGH_SPLIT_W + 1;
+  localparam UPPER_W = PRODUCT_W - LOW_SPLIT;
   localparam QUOTIENT_W = 18;
   localparam AMBIENT_SUM_W = 21;
   localparam GAIN_SHIFT = 14;
@@ -154,8 +159,12 @@ module pvl_afe_guard #(
   reg  [                  SAMPLE_W-1:0] y_reg;
   reg  [                  SAMPLE_W-1:0] p_reg;
   reg  [                  SAMPLE_W-1:0] w_reg;
-  reg  [                 OPERAND_W-1:0] operand_a_reg;
-  reg  [                 OPERAND_W-1:0] operand_b_reg;
+  reg  [                 OPERAND_W-1:0] operand_a;
+  reg  [                  SAMPLE_W-1:0] operand_b;
+  wire [             LOW_PRODUCT_W-1:0] low_product;
+  wire [            HIGH_PRODUCT_W-1:0] high_product;
+  wire [                   UPPER_W-1:0] low_upper;
+  reg  [                 PRODUCT_W-1:0] product_reg;
   wire [                 PRODUCT_W-1:0] product;
   wire [                    WORD_W-1:0] read_word;
   wire                                  read_enable;
@@ -377,17 +386,69 @@ module pvl_afe_guard #(
 
   assign seed = seed_lookup(norm_reg[NORM_W-1-:6]);
 
+  // Select the operands in the issue clock
+  always @(*) begin
+    case (step_reg)
+      STEP_VY: begin
+        operand_a = {1'b0, v_reg};
+        operand_b = y_reg;
+      end
+      STEP_PY: begin
+        operand_a = {1'b0, p_reg};
+        operand_b = y_reg;
+      end
+      STEP_YW: begin
+        operand_a = {1'b0, y_reg};
+        operand_b = w_reg;
+      end
+      STEP_REFERENCE: begin
+        operand_a = {1'b0, frame_cfg[`PVL_CFG_FINE_REF]};
+        operand_b = y_reg;
+      end
+      default: begin
+        operand_a = {guard_background[SAMPLE_W-1], guard_background};
+        operand_b = fine_gain;
+      end
+    endcase
+  end
+
   // Shared multiplier
+  // The unsigned operand is split at bit 10 into two narrow products, so that
+  // the product is ready in the result clock, three clocks after the issue,
+  // with no stage longer than a 24-bit add.
   pvl_mult #(
       .A_W   (OPERAND_W),
-      .B_W   (OPERAND_W),
+      .B_W   (LOW_SPLIT + 1),
       .STAGES(2)
-  ) u_product (
+  ) u_product_low (
       .clk    (clk),
-      .a      (operand_a_reg),
-      .b      (operand_b_reg),
-      .product(product)
+      .a      (operand_a),
+      .b      ({1'b0, operand_b[LOW_SPLIT-1:0]}),
+      .product(low_product)
   );
+
+  pvl_mult #(
+      .A_W   (OPERAND_W),
+      .B_W   (HIGH_SPLIT_W + 1),
+      .STAGES(2)
+  ) u_product_high (
+      .clk    (clk),
+      .a      (operand_a),
+      .b      ({1'b0, operand_b[SAMPLE_W-1:LOW_SPLIT]}),
+      .product(high_product)
+  );
+
+  // Add the aligned parts
+  assign low_upper = {
+    {(UPPER_W - LOW_PRODUCT_W + LOW_SPLIT) {low_product[LOW_PRODUCT_W-1]}},
+    low_product[LOW_PRODUCT_W-1:LOW_SPLIT]
+  };
+
+  always @(posedge clk) begin
+    product_reg <= {high_product + low_upper, low_product[LOW_SPLIT-1:0]};
+  end
+
+  assign product = product_reg;
 
   // Newton terms
   assign q_value = product[QUOTIENT_W+GAIN_SHIFT-1:GAIN_SHIFT];
@@ -528,30 +589,6 @@ module pvl_afe_guard #(
     end
     if (state_reg == STATE_MULTIPLY || state_reg == STATE_GAIN) begin
       wait_reg <= wait_reg + 1'b1;
-      if (wait_reg == WAIT_ISSUE) begin
-        case (step_reg)
-          STEP_VY: begin
-            operand_a_reg <= {1'b0, v_reg};
-            operand_b_reg <= {1'b0, y_reg};
-          end
-          STEP_PY: begin
-            operand_a_reg <= {1'b0, p_reg};
-            operand_b_reg <= {1'b0, y_reg};
-          end
-          STEP_YW: begin
-            operand_a_reg <= {1'b0, y_reg};
-            operand_b_reg <= {1'b0, w_reg};
-          end
-          STEP_REFERENCE: begin
-            operand_a_reg <= {1'b0, frame_cfg[`PVL_CFG_FINE_REF]};
-            operand_b_reg <= {1'b0, y_reg};
-          end
-          default: begin
-            operand_a_reg <= {guard_background[SAMPLE_W-1], guard_background};
-            operand_b_reg <= {1'b0, fine_gain};
-          end
-        endcase
-      end
       if (wait_reg == WAIT_RESULT) begin
         case (step_reg)
           STEP_VY: begin
