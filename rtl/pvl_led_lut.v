@@ -42,6 +42,12 @@ module pvl_led_lut (
   localparam GAIN_SHIFT = 14;
   localparam LEVEL_W = PRODUCT_W - GAIN_SHIFT;
   localparam SUM_W = LEVEL_W + 1;
+  localparam LOW_SPLIT = 11;
+  localparam HIGH_SPLIT_W = SAMPLE_W - LOW_SPLIT;
+  localparam LOW_PRODUCT_W = DIFF_W + LOW_SPLIT + 1;
+  localparam HIGH_PRODUCT_W = DIFF_W + HIGH_SPLIT_W + 1;
+  localparam ALIGN_SHIFT = GAIN_SHIFT - LOW_SPLIT;
+  localparam ALIGNED_W = SUM_W + ALIGN_SHIFT;
   localparam POSITION_W = 16;
   localparam FRACTION_W = 6;
   localparam SLOPE_PRODUCT_W = SAMPLE_W + FRACTION_W + 1;
@@ -97,14 +103,18 @@ module pvl_led_lut (
   reg     [         DIFF_W-1:0] diff_reg;
   reg     [       SAMPLE_W-1:0] gain_reg;
   reg     [       SAMPLE_W-1:0] bias_reg              [            2:4];
-  wire    [      PRODUCT_W-1:0] product;
+  wire    [ HIGH_PRODUCT_W-1:0] high_product;
+  // The bits below the position are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [  LOW_PRODUCT_W-1:0] low_product;
+  wire    [      ALIGNED_W-1:0] aligned_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg     [     POSITION_W-1:0] position_reg;
   reg     [     FRACTION_W-1:0] fraction_reg          [            6:7];
   reg     [       SAMPLE_W-1:0] value_reg;
   reg     [       SAMPLE_W-1:0] slope_reg;
   reg     [       SAMPLE_W-1:0] value_delay_reg;
   reg     [SLOPE_PRODUCT_W-1:0] slope_product_reg;
-  wire    [        LEVEL_W-1:0] level;
   wire    [          SUM_W-1:0] position_sum;
   wire    [     POSITION_W-1:0] position_clamped;
   wire    [      OUT_SUM_W-1:0] out_sum;
@@ -249,23 +259,38 @@ module pvl_led_lut (
     end
   end
 
-  // Apply the fine gain
+  // Apply the fine gain in two narrow products
   pvl_mult #(
       .A_W   (DIFF_W),
-      .B_W   (DIFF_W),
+      .B_W   (LOW_SPLIT + 1),
       .SIGNED(1),
       .STAGES(2)
-  ) u_gain_mult (
+  ) u_gain_low (
       .clk    (clk),
       .a      (diff_reg),
-      .b      ({1'b0, gain_reg}),
-      .product(product)
+      .b      ({1'b0, gain_reg[LOW_SPLIT-1:0]}),
+      .product(low_product)
+  );
+
+  pvl_mult #(
+      .A_W   (DIFF_W),
+      .B_W   (HIGH_SPLIT_W + 1),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_gain_high (
+      .clk    (clk),
+      .a      (diff_reg),
+      .b      ({1'b0, gain_reg[SAMPLE_W-1:LOW_SPLIT]}),
+      .product(high_product)
   );
 
   // Form the LUT position
-  assign level = product[PRODUCT_W-1:GAIN_SHIFT];
-  assign position_sum = {level[LEVEL_W-1], level} + {{(SUM_W - SAMPLE_W) {1'b0}}, bias_reg[4]} +
-      {{(SUM_W - 1) {1'b0}}, product[GAIN_SHIFT-1]};
+  // Add both parts, the bias and the rounding half at the alignment of the high product
+  assign aligned_sum = {{(ALIGNED_W - HIGH_PRODUCT_W) {high_product[HIGH_PRODUCT_W-1]}}, high_product} +
+      {{(ALIGNED_W - LOW_PRODUCT_W + LOW_SPLIT) {low_product[LOW_PRODUCT_W-1]}},
+       low_product[LOW_PRODUCT_W-1:LOW_SPLIT]} +
+      {{(SUM_W - SAMPLE_W) {1'b0}}, bias_reg[4], 1'b1, {(ALIGN_SHIFT - 1) {1'b0}}};
+  assign position_sum = aligned_sum[ALIGNED_W-1:ALIGN_SHIFT];
   assign position_clamped = position_sum[SUM_W-1] ? {POSITION_W{1'b0}} :
       (|position_sum[SUM_W-2:POSITION_W]) ? POSITION_MAX : position_sum[POSITION_W-1:0];
 
