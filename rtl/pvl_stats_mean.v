@@ -11,10 +11,15 @@ module pvl_stats_mean (
 
   localparam integer LOG_W = 14;
   localparam integer DIFF_W = 16;
-  localparam integer PRODUCT_W = 28;
   localparam integer SCALED_W = 12;
   localparam integer SCALE_SHIFT = 16;
-  localparam [11:0] DB_SCALE = 12'd3083;
+  localparam integer SCALE_SPLIT = 10;
+  localparam integer UPPER_W = DIFF_W + 2;
+  localparam integer LOWER_W = DIFF_W + 5;
+  // DB_SCALE = 3083 = 3 * 2^SCALE_SPLIT + 11
+  localparam [1:0] DB_SCALE_UPPER = 2'd3;
+  localparam [3:0] DB_SCALE_LOWER = 4'd11;
+  localparam [LOWER_W-1:0] ROUND_HALF = 1 << (SCALE_SHIFT - 1);
   localparam signed [DIFF_W-1:0] EVM_OFFSET = 16'sd3072;
   localparam signed [DIFF_W-1:0] SNR_OFFSET = 16'sd1536;
   localparam [15:0] MEAN_FLOOR = 16'h8000;
@@ -68,29 +73,44 @@ module pvl_stats_mean (
   end
 
   // Differences in Q.8 log2 units
-  wire signed [   DIFF_W-1:0] error_term = {{(DIFF_W - LOG_W) {1'b0}}, error_log};
-  wire signed [   DIFF_W-1:0] snr_term = {{(DIFF_W - LOG_W) {1'b0}}, snr_log};
-  wire signed [   DIFF_W-1:0] count_term = {{(DIFF_W - LOG_W) {1'b0}}, count_log};
-  wire signed [   DIFF_W-1:0] symbols_term = {{(DIFF_W - LOG_W) {1'b0}}, symbols_log};
+  wire signed [  DIFF_W-1:0] error_term = {{(DIFF_W - LOG_W) {1'b0}}, error_log};
+  wire signed [  DIFF_W-1:0] snr_term = {{(DIFF_W - LOG_W) {1'b0}}, snr_log};
+  wire signed [  DIFF_W-1:0] count_term = {{(DIFF_W - LOG_W) {1'b0}}, count_log};
+  wire signed [  DIFF_W-1:0] symbols_term = {{(DIFF_W - LOG_W) {1'b0}}, symbols_log};
 
-  reg signed  [   DIFF_W-1:0] evm_diff_reg;
-  reg signed  [   DIFF_W-1:0] snr_diff_reg;
-  reg signed  [PRODUCT_W-1:0] evm_product_reg;
-  reg signed  [PRODUCT_W-1:0] snr_product_reg;
-  reg signed  [ SCALED_W-1:0] evm_scaled_reg;
-  reg signed  [ SCALED_W-1:0] snr_scaled_reg;
-  reg         [         15:0] evm_mean_reg;
-  reg         [         15:0] snr_mean_reg;
+  reg signed  [  DIFF_W-1:0] evm_diff_reg;
+  reg signed  [  DIFF_W-1:0] snr_diff_reg;
+  reg signed  [ UPPER_W-1:0] evm_upper_reg;
+  reg signed  [ UPPER_W-1:0] snr_upper_reg;
+  // Only the bits above the rounding point are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed  [ LOWER_W-1:0] evm_lower_reg;
+  reg signed  [ LOWER_W-1:0] snr_lower_reg;
+  wire        [ UPPER_W-1:0] evm_sum;
+  wire        [ UPPER_W-1:0] snr_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed  [SCALED_W-1:0] evm_scaled_reg;
+  reg signed  [SCALED_W-1:0] snr_scaled_reg;
+  reg         [        15:0] evm_mean_reg;
+  reg         [        15:0] snr_mean_reg;
+
+  // Scale to quarter dB in two stages, the constant split at bit 10
+  assign evm_sum = evm_upper_reg + {
+    {(UPPER_W - LOWER_W + SCALE_SPLIT) {evm_lower_reg[LOWER_W-1]}}, evm_lower_reg[LOWER_W-1:SCALE_SPLIT]
+  };
+  assign snr_sum = snr_upper_reg + {
+    {(UPPER_W - LOWER_W + SCALE_SPLIT) {snr_lower_reg[LOWER_W-1]}}, snr_lower_reg[LOWER_W-1:SCALE_SPLIT]
+  };
 
   always @(posedge clk) begin
-    evm_diff_reg <= error_term - symbols_term - count_term - EVM_OFFSET;
-    snr_diff_reg <= snr_term - count_term - SNR_OFFSET;
-    evm_product_reg <= evm_diff_reg * $signed({1'b0, DB_SCALE});
-    snr_product_reg <= snr_diff_reg * $signed({1'b0, DB_SCALE});
-    evm_scaled_reg  <= evm_product_reg[PRODUCT_W-1:SCALE_SHIFT] +
-        {{(SCALED_W - 1) {1'b0}}, evm_product_reg[SCALE_SHIFT-1]};
-    snr_scaled_reg <= snr_product_reg[PRODUCT_W-1:SCALE_SHIFT] +
-        {{(SCALED_W - 1) {1'b0}}, snr_product_reg[SCALE_SHIFT-1]};
+    evm_diff_reg   <= error_term - symbols_term - count_term - EVM_OFFSET;
+    snr_diff_reg   <= snr_term - count_term - SNR_OFFSET;
+    evm_upper_reg  <= evm_diff_reg * $signed({1'b0, DB_SCALE_UPPER});
+    evm_lower_reg  <= evm_diff_reg * $signed({1'b0, DB_SCALE_LOWER}) + $signed(ROUND_HALF);
+    snr_upper_reg  <= snr_diff_reg * $signed({1'b0, DB_SCALE_UPPER});
+    snr_lower_reg  <= snr_diff_reg * $signed({1'b0, DB_SCALE_LOWER}) + $signed(ROUND_HALF);
+    evm_scaled_reg <= evm_sum[UPPER_W-1:SCALE_SHIFT-SCALE_SPLIT];
+    snr_scaled_reg <= snr_sum[UPPER_W-1:SCALE_SHIFT-SCALE_SPLIT];
   end
 
   // Empty and zero totals

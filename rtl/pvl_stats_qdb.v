@@ -14,10 +14,15 @@ module pvl_stats_qdb #(
 
   localparam integer LOG_W = 14;
   localparam integer DIFF_W = 16;
-  localparam integer PRODUCT_W = 28;
   localparam integer SCALED_W = 12;
-  localparam [11:0] DB_SCALE = 12'd3083;
   localparam integer SCALE_SHIFT = 16;
+  localparam integer SCALE_SPLIT = 10;
+  localparam integer UPPER_W = DIFF_W + 2;
+  localparam integer LOWER_W = DIFF_W + 5;
+  // DB_SCALE = 3083 = 3 * 2^SCALE_SPLIT + 11
+  localparam [1:0] DB_SCALE_UPPER = 2'd3;
+  localparam [3:0] DB_SCALE_LOWER = 4'd11;
+  localparam [LOWER_W-1:0] ROUND_HALF = 1 << (SCALE_SHIFT - 1);
   localparam [7:0] QDB_MAX = 8'd255;
 
   // Logarithms of both values
@@ -62,18 +67,30 @@ module pvl_stats_qdb #(
   end
 
   // Scale to quarter dB, two product stages
-  reg signed [PRODUCT_W-1:0] s3_product_reg;
-  reg signed [ SCALED_W-1:0] s4_scaled_reg;
-  reg                        s3_low_reg;
-  reg                        s3_high_reg;
-  reg                        s4_low_reg;
-  reg                        s4_high_reg;
+  // The constant is split at bit 10, so that each stage holds one short sum.
+  // The rounding half joins the lower part.
+  reg signed [ UPPER_W-1:0] s3_upper_reg;
+  // Only the bits above the rounding point are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [ LOWER_W-1:0] s3_lower_reg;
+  wire       [ UPPER_W-1:0] s4_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [SCALED_W-1:0] s4_scaled_reg;
+  reg                       s3_low_reg;
+  reg                       s3_high_reg;
+  reg                       s4_low_reg;
+  reg                       s4_high_reg;
+
+  assign s4_sum = s3_upper_reg + {
+    {(UPPER_W - LOWER_W + SCALE_SPLIT) {s3_lower_reg[LOWER_W-1]}}, s3_lower_reg[LOWER_W-1:SCALE_SPLIT]
+  };
 
   always @(posedge clk) begin
-    s3_product_reg <= s2_diff_reg * $signed({1'b0, DB_SCALE});
+    s3_upper_reg <= s2_diff_reg * $signed({1'b0, DB_SCALE_UPPER});
+    s3_lower_reg <= s2_diff_reg * $signed({1'b0, DB_SCALE_LOWER}) + $signed(ROUND_HALF);
     s3_low_reg <= s2_low_reg;
     s3_high_reg <= s2_high_reg;
-    s4_scaled_reg  <= s3_product_reg[PRODUCT_W-1:SCALE_SHIFT] + {{(SCALED_W - 1) {1'b0}}, s3_product_reg[SCALE_SHIFT-1]};
+    s4_scaled_reg <= s4_sum[UPPER_W-1:SCALE_SHIFT-SCALE_SPLIT];
     s4_low_reg <= s3_low_reg;
     s4_high_reg <= s3_high_reg;
   end

@@ -377,9 +377,14 @@ module pvl_stats_report #(
   wire report_built = beat_complete && beat_reg == LAST_BEAT;
 
   // Scan the bank for the mean fields before beat 5
-  wire scan_take = scan_valid_reg[2] && read_touched && !scan_skip_reg[2];
-  wire [16:0] error_low_sum = {1'b0, error_low_reg} + {1'b0, read_sum[15:0]};
-  wire [SNR_FIXED_W-1:0] snr_fixed = snr_fixed_of(read_snr);
+  // Each word is registered once more ahead of the sums, which the mean
+  // fields can afford because they are taken one clock after they settle.
+  reg scan_take_reg;
+  reg [23:0] scan_sum_reg;
+  reg [SNR_FIXED_W-1:0] snr_fixed_reg;
+  wire scan_take = scan_take_reg;
+  wire [16:0] error_low_sum = {1'b0, error_low_reg} + {1'b0, scan_sum_reg[15:0]};
+  wire [SNR_FIXED_W-1:0] snr_fixed = snr_fixed_reg;
   wire [16:0] snr_low_sum = {1'b0, snr_low_reg} + {1'b0, snr_fixed[15:0]};
 
   // Turn the SNR float into 2^-6 units
@@ -404,6 +409,19 @@ module pvl_stats_report #(
       .m_evm_mean   (evm_mean),
       .m_snr_mean   (snr_mean)
   );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_take_reg <= 1'b0;
+    end else begin
+      scan_take_reg <= scan_valid_reg[2] && read_touched && !scan_skip_reg[2];
+    end
+  end
+
+  always @(posedge clk) begin
+    scan_sum_reg  <= read_sum;
+    snr_fixed_reg <= snr_fixed_of(read_snr);
+  end
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -441,7 +459,7 @@ module pvl_stats_report #(
       // Add in two halves, the carry one clock later
       error_carry_reg <= scan_take && error_low_sum[16];
       snr_carry_reg <= scan_take && snr_low_sum[16];
-      error_high_reg  <= error_high_reg + {9'd0, scan_take ? read_sum[23:16] : 8'd0} + {16'd0, error_carry_reg};
+      error_high_reg  <= error_high_reg + {9'd0, scan_take ? scan_sum_reg[23:16] : 8'd0} + {16'd0, error_carry_reg};
       snr_high_reg <= snr_high_reg + {{(SNR_HIGH_W - SNR_FIXED_W + 16) {1'b0}}, scan_take ? snr_fixed[SNR_FIXED_W-1:16] : 14'd0} +
           {{(SNR_HIGH_W - 1) {1'b0}}, snr_carry_reg};
       if (scan_take) begin
