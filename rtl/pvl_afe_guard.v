@@ -157,10 +157,10 @@ module pvl_afe_guard #(
   reg  [                   SHIFT_W-1:0] shift_reg;
   reg  [                  SAMPLE_W-1:0] v_reg;
   reg  [                  SAMPLE_W-1:0] y_reg;
-  reg  [                  SAMPLE_W-1:0] p_reg;
-  reg  [                  SAMPLE_W-1:0] w_reg;
-  reg  [                 OPERAND_W-1:0] operand_a;
-  reg  [                  SAMPLE_W-1:0] operand_b;
+  reg  [                 OPERAND_W-1:0] operand_a_reg;
+  reg  [                  SAMPLE_W-1:0] operand_b_reg;
+  wire                                  use_reference;
+  wire [                 OPERAND_W-1:0] operand_a;
   wire [             LOW_PRODUCT_W-1:0] low_product;
   wire [            HIGH_PRODUCT_W-1:0] high_product;
   wire [                   UPPER_W-1:0] low_upper;
@@ -186,6 +186,10 @@ module pvl_afe_guard #(
   wire [                  SAMPLE_W-1:0] seed;
   wire [                QUOTIENT_W-1:0] q_value;
   wire [                  SAMPLE_W+1:0] y_next;
+  wire [                  SAMPLE_W-1:0] y_limited;
+  wire [                  SAMPLE_W-1:0] newton_w;
+  wire [                  SAMPLE_W-1:0] reference_gain;
+  wire [                  SAMPLE_W-1:0] background_next;
   wire [                 PRODUCT_W-1:0] reference_shifted;
   wire [                          16:0] gain_rounded;
   wire [             AMBIENT_SUM_W-1:0] ambient_sum;
@@ -386,36 +390,14 @@ module pvl_afe_guard #(
 
   assign seed = seed_lookup(norm_reg[NORM_W-1-:6]);
 
-  // Select the operands in the issue clock
-  always @(*) begin
-    case (step_reg)
-      STEP_VY: begin
-        operand_a = {1'b0, v_reg};
-        operand_b = y_reg;
-      end
-      STEP_PY: begin
-        operand_a = {1'b0, p_reg};
-        operand_b = y_reg;
-      end
-      STEP_YW: begin
-        operand_a = {1'b0, y_reg};
-        operand_b = w_reg;
-      end
-      STEP_REFERENCE: begin
-        operand_a = {1'b0, frame_cfg[`PVL_CFG_FINE_REF]};
-        operand_b = y_reg;
-      end
-      default: begin
-        operand_a = {guard_background[SAMPLE_W-1], guard_background};
-        operand_b = fine_gain;
-      end
-    endcase
-  end
+  // Take the reference straight from the configuration in the issue clock
+  assign use_reference = (step_reg == STEP_REFERENCE);
+  assign operand_a = use_reference ? {1'b0, frame_cfg[`PVL_CFG_FINE_REF]} : operand_a_reg;
 
   // Shared multiplier
-  // The unsigned operand is split at bit 10 into two narrow products, so that
-  // the product is ready in the result clock, three clocks after the issue,
-  // with no stage longer than a 24-bit add.
+  // The unsigned operand is split at bit 10 into two narrow products, and a
+  // third stage adds them. The operands are loaded one clock ahead, so that
+  // the product is still ready in the result clock.
   pvl_mult #(
       .A_W   (OPERAND_W),
       .B_W   (LOW_SPLIT + 1),
@@ -423,7 +405,7 @@ module pvl_afe_guard #(
   ) u_product_low (
       .clk    (clk),
       .a      (operand_a),
-      .b      ({1'b0, operand_b[LOW_SPLIT-1:0]}),
+      .b      ({1'b0, operand_b_reg[LOW_SPLIT-1:0]}),
       .product(low_product)
   );
 
@@ -434,7 +416,7 @@ module pvl_afe_guard #(
   ) u_product_high (
       .clk    (clk),
       .a      (operand_a),
-      .b      ({1'b0, operand_b[SAMPLE_W-1:LOW_SPLIT]}),
+      .b      ({1'b0, operand_b_reg[SAMPLE_W-1:LOW_SPLIT]}),
       .product(high_product)
   );
 
@@ -455,6 +437,12 @@ module pvl_afe_guard #(
   assign y_next = {1'b0, product[SAMPLE_W+Y_SHIFT:Y_SHIFT]};
   assign reference_shifted = product >> (REFERENCE_SHIFT - {1'b0, shift_reg[SHIFT_W-1:1]});
   assign gain_rounded = reference_shifted[GAIN_TOP:1] + {{(GAIN_TOP - 1) {1'b0}}, reference_shifted[0]};
+  assign y_limited = y_next[SAMPLE_W] ? GAIN_MAX : y_next[SAMPLE_W-1:0];
+  assign newton_w = (q_value >= NEWTON_THREE) ? {SAMPLE_W{1'b0}} :
+      NEWTON_THREE[SAMPLE_W-1:0] - q_value[SAMPLE_W-1:0];
+  assign reference_gain = (|reference_shifted[PRODUCT_W-1:GAIN_TOP]) ? GAIN_MAX :
+      gain_rounded[SAMPLE_W] ? GAIN_MAX : gain_rounded[SAMPLE_W-1:0];
+  assign background_next = guard_ok_reg ? guard_sum_reg[GUARD_SUM_W-1:5] : guard_background;
 
   // Ambient from the background in LUT index units
   assign ambient_sum = {{(AMBIENT_SUM_W - PRODUCT_W + GAIN_SHIFT) {product[PRODUCT_W-1]}}, product[PRODUCT_W-1:GAIN_SHIFT]} +
@@ -493,9 +481,7 @@ module pvl_afe_guard #(
             end
           end
           STATE_BACKGROUND: begin
-            if (guard_ok_reg) begin
-              guard_background <= guard_sum_reg[GUARD_SUM_W-1:5];
-            end
+            guard_background <= background_next;
             state_reg <= fine_ok_reg ? STATE_NORMALIZE : STATE_GAIN;
           end
           STATE_NORMALIZE: begin
@@ -511,8 +497,7 @@ module pvl_afe_guard #(
           end
           STATE_MULTIPLY: begin
             if (wait_reg == WAIT_RESULT && step_reg == STEP_REFERENCE) begin
-              fine_gain <= (|reference_shifted[PRODUCT_W-1:GAIN_TOP]) ? GAIN_MAX :
-                  gain_rounded[SAMPLE_W] ? GAIN_MAX : gain_rounded[SAMPLE_W-1:0];
+              fine_gain <= reference_gain;
               state_reg <= STATE_GAIN;
             end
           end
@@ -580,39 +565,57 @@ module pvl_afe_guard #(
     end
 
     // Seed and Newton steps
+    // The operands of each step are loaded in the clock before its issue, from
+    // the values that its source registers take in that clock.
     if (state_reg == STATE_SEED) begin
       v_reg           <= norm_reg[NORM_W-1-:SAMPLE_W];
       y_reg           <= seed;
       step_reg        <= STEP_VY;
       wait_reg        <= WAIT_ISSUE;
       second_pass_reg <= 1'b0;
+      operand_a_reg   <= {1'b0, norm_reg[NORM_W-1-:SAMPLE_W]};
+      operand_b_reg   <= seed;
     end
     if (state_reg == STATE_MULTIPLY || state_reg == STATE_GAIN) begin
       wait_reg <= wait_reg + 1'b1;
       if (wait_reg == WAIT_RESULT) begin
         case (step_reg)
           STEP_VY: begin
-            p_reg    <= product[2*SAMPLE_W-1:SAMPLE_W];
-            step_reg <= STEP_PY;
+            step_reg      <= STEP_PY;
+            operand_a_reg <= {1'b0, product[2*SAMPLE_W-1:SAMPLE_W]};
+            operand_b_reg <= y_reg;
           end
           STEP_PY: begin
-            w_reg    <= (q_value >= NEWTON_THREE) ? {SAMPLE_W{1'b0}} : NEWTON_THREE[SAMPLE_W-1:0] - q_value[SAMPLE_W-1:0];
-            step_reg <= STEP_YW;
+            step_reg      <= STEP_YW;
+            operand_a_reg <= {1'b0, y_reg};
+            operand_b_reg <= newton_w;
           end
           STEP_YW: begin
-            y_reg           <= y_next[SAMPLE_W] ? GAIN_MAX : y_next[SAMPLE_W-1:0];
+            y_reg           <= y_limited;
             second_pass_reg <= 1'b1;
             step_reg        <= second_pass_reg ? STEP_REFERENCE : STEP_VY;
+            operand_a_reg   <= {1'b0, v_reg};
+            operand_b_reg   <= y_limited;
           end
           default: begin
-            step_reg <= STEP_AMBIENT;
+            step_reg      <= STEP_AMBIENT;
+            operand_a_reg <= {guard_background[SAMPLE_W-1], guard_background};
+            operand_b_reg <= reference_gain;
           end
         endcase
       end
     end
-    if (state_reg == STATE_BACKGROUND || (state_reg == STATE_NORMALIZE && norm_reg == {NORM_W{1'b0}})) begin
-      step_reg <= STEP_AMBIENT;
-      wait_reg <= WAIT_ISSUE;
+    if (state_reg == STATE_BACKGROUND) begin
+      step_reg      <= STEP_AMBIENT;
+      wait_reg      <= WAIT_ISSUE;
+      operand_a_reg <= {background_next[SAMPLE_W-1], background_next};
+      operand_b_reg <= fine_gain;
+    end
+    if (state_reg == STATE_NORMALIZE && norm_reg == {NORM_W{1'b0}}) begin
+      step_reg      <= STEP_AMBIENT;
+      wait_reg      <= WAIT_ISSUE;
+      operand_a_reg <= {guard_background[SAMPLE_W-1], guard_background};
+      operand_b_reg <= GAIN_MAX;
     end
   end
 
