@@ -38,11 +38,10 @@ module pvl_led_lut (
   localparam QUEUE_PTR_W = 2;
   localparam ENTRY_W = INDEX_W + 2 * SAMPLE_W;
   localparam DIFF_W = SAMPLE_W + 1;
-  localparam PRODUCT_W = 2 * DIFF_W;
   localparam GAIN_SHIFT = 14;
-  localparam LEVEL_W = PRODUCT_W - GAIN_SHIFT;
-  localparam SUM_W = LEVEL_W + 1;
-  localparam LOW_SPLIT = 11;
+  // A gain below 4 on a 17-bit difference, plus the bias, fits in 20 bits
+  localparam SUM_W = 20;
+  localparam LOW_SPLIT = 10;
   localparam HIGH_SPLIT_W = SAMPLE_W - LOW_SPLIT;
   localparam LOW_PRODUCT_W = DIFF_W + LOW_SPLIT + 1;
   localparam HIGH_PRODUCT_W = DIFF_W + HIGH_SPLIT_W + 1;
