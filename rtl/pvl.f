@@ -65,6 +65,7 @@ pvl_seq.v
 pvl_stats_log.v
 pvl_stats_qdb.v
 pvl_stats_mean.v
+pvl_stats_scan.v
 pvl_stats_bank.v
 pvl_stats_report.v
 pvl_top.v

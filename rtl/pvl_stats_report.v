@@ -61,17 +61,11 @@ module pvl_stats_report #(
   localparam [BEAT_INDEX_W-1:0] LAST_BEAT = `PVL_RPT_BEATS - 1;
   localparam integer RESULT_LAT = 7;
   localparam [BEAT_INDEX_W-1:0] MEAN_BEAT = 8'd5;
-  localparam integer SCAN_W = 10;
-  localparam [SCAN_W-1:0] SCAN_END = 10'd512;
-  localparam [3:0] SCAN_TAIL = 4'd9;
   localparam integer ZERO_TAP = 2;
 
   // Quarter-dB offsets in Q.8 log2 units: Q4.12 error energy and SNR float
   localparam signed [15:0] EVM_OFFSET = 16'sd3072;
   localparam signed [15:0] SNR_OFFSET = -16'sd2048;
-  localparam integer SNR_FIXED_W = 30;
-  localparam integer SNR_HIGH_W = 23;
-  localparam [4:0] SNR_POINT = 5'd13;
 
   // Bank states
   localparam [1:0] BANK_SCRUB = 2'd0;
@@ -229,21 +223,12 @@ module pvl_stats_report #(
   reg open_reg;
   reg abort_pending_reg;
 
-  reg scan_busy_reg;
-  reg [SCAN_W-1:0] scan_k_reg;
-  reg [3:0] scan_tail_reg;
-  reg [2:1] scan_valid_reg;
-  reg [2:1] scan_skip_reg;
-  reg [15:0] error_low_reg;
-  reg [16:0] error_high_reg;
-  reg error_carry_reg;
-  reg [15:0] snr_low_reg;
-  reg [SNR_HIGH_W-1:0] snr_high_reg;
-  reg snr_carry_reg;
-  reg [9:0] scan_count_reg;
+  wire scan_busy;
+  wire scan_issue;
+  wire [`PVL_K_W-1:0] scan_k;
+  wire mean_load;
   wire [15:0] evm_mean;
   wire [15:0] snr_mean;
-  wire scan_issue = scan_busy_reg && scan_k_reg != SCAN_END;
 
   wire take = out_valid_reg && m_rpt_tready;
   wire out_free = !out_valid_reg || take;
@@ -317,7 +302,7 @@ module pvl_stats_report #(
       .s_snr_value  (eq_snr),
       .s_rd_valid   ((issue && send_has_bank) || scan_issue),
       .s_rd_bank    (send_desc_reg[D_BANK]),
-      .s_rd_k       (scan_busy_reg ? scan_k_reg[`PVL_K_W-1:0] : issue_k),
+      .s_rd_k       (scan_busy ? scan_k : issue_k),
       .m_rd_touched (read_touched),
       .m_rd_sum     (read_sum),
       .m_rd_snr     (read_snr),
@@ -370,107 +355,31 @@ module pvl_stats_report #(
   wire lane_done = pipe_valid_reg[RESULT_LAT];
   wire [LANE_W-1:0] done_lane = pipe_lane_reg[RESULT_LAT];
   wire beat_complete = lane_done && done_lane == LAST_LANE;
-  wire builder_free = send_valid_reg && !next_valid_reg && !build_busy_reg && !scan_busy_reg;
+  wire builder_free = send_valid_reg && !next_valid_reg && !build_busy_reg && !scan_busy;
   wire scan_start = builder_free && beat_reg == MEAN_BEAT && send_has_bank;
   wire fixed_load = builder_free && beat_reg < FIXED_BEATS && !scan_start;
   wire build_start = builder_free && beat_reg >= FIXED_BEATS;
   wire report_built = beat_complete && beat_reg == LAST_BEAT;
 
   // Scan the bank for the mean fields before beat 5
-  // Each word is registered once more ahead of the sums, which the mean
-  // fields can afford because they are taken one clock after they settle.
-  reg scan_take_reg;
-  reg [23:0] scan_sum_reg;
-  reg [SNR_FIXED_W-1:0] snr_fixed_reg;
-  wire scan_take = scan_take_reg;
-  wire [16:0] error_low_sum = {1'b0, error_low_reg} + {1'b0, scan_sum_reg[15:0]};
-  wire [SNR_FIXED_W-1:0] snr_fixed = snr_fixed_reg;
-  wire [16:0] snr_low_sum = {1'b0, snr_low_reg} + {1'b0, snr_fixed[15:0]};
-
-  // Turn the SNR float into 2^-6 units
-  function [SNR_FIXED_W-1:0] snr_fixed_of;
-    input [15:0] snr;
-    reg [SNR_FIXED_W-1:0] significand;
-    begin
-      significand = {{(SNR_FIXED_W - `PVL_SNR_FRAC_W - 1) {1'b0}}, 1'b1, snr[`PVL_SNR_FRAC]};
-      if (snr[`PVL_SNR_EXP] == 5'd0) snr_fixed_of = {SNR_FIXED_W{1'b0}};
-      else if (snr[`PVL_SNR_EXP] >= SNR_POINT)
-        snr_fixed_of = significand << (snr[`PVL_SNR_EXP] - SNR_POINT);
-      else snr_fixed_of = significand >> (SNR_POINT - snr[`PVL_SNR_EXP]);
-    end
-  endfunction
-
-  pvl_stats_mean u_mean (
-      .clk          (clk),
-      .s_error_total({error_high_reg, error_low_reg}),
-      .s_snr_total  ({snr_high_reg, snr_low_reg}),
-      .s_count      (scan_count_reg),
-      .s_symbols    (send_desc_reg[D_SYMBOLS+:SYMBOL_W]),
-      .m_evm_mean   (evm_mean),
-      .m_snr_mean   (snr_mean)
+  pvl_stats_scan #(
+      .ACO_BUILD(ACO_BUILD)
+  ) u_scan (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .start       (scan_start),
+      .busy        (scan_busy),
+      .m_rd_valid  (scan_issue),
+      .m_rd_k      (scan_k),
+      .s_rd_touched(read_touched),
+      .s_rd_sum    (read_sum),
+      .s_rd_snr    (read_snr),
+      .symbols     (send_desc_reg[D_SYMBOLS+:SYMBOL_W]),
+      .mean_valid  (mean_load),
+      .evm_mean    (evm_mean),
+      .snr_mean    (snr_mean)
   );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      scan_take_reg <= 1'b0;
-    end else begin
-      scan_take_reg <= scan_valid_reg[2] && read_touched && !scan_skip_reg[2];
-    end
-  end
-
-  always @(posedge clk) begin
-    scan_sum_reg  <= read_sum;
-    snr_fixed_reg <= snr_fixed_of(read_snr);
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      scan_busy_reg  <= 1'b0;
-      scan_valid_reg <= 2'b00;
-    end else begin
-      scan_valid_reg <= {scan_valid_reg[1], scan_issue};
-      if (scan_start) begin
-        scan_busy_reg <= 1'b1;
-      end else if (scan_busy_reg && scan_tail_reg == SCAN_TAIL) begin
-        scan_busy_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    scan_skip_reg <= {scan_skip_reg[1], ACO_BUILD != 0 && !scan_k_reg[0]};
-    if (scan_start) begin
-      scan_k_reg      <= {SCAN_W{1'b0}};
-      scan_tail_reg   <= 4'd0;
-      error_low_reg   <= 16'd0;
-      error_high_reg  <= 17'd0;
-      error_carry_reg <= 1'b0;
-      snr_low_reg     <= 16'd0;
-      snr_high_reg    <= {SNR_HIGH_W{1'b0}};
-      snr_carry_reg   <= 1'b0;
-      scan_count_reg  <= 10'd0;
-    end else begin
-      if (scan_issue) begin
-        scan_k_reg <= scan_k_reg + 1'b1;
-      end else begin
-        scan_tail_reg <= scan_tail_reg + 1'b1;
-      end
-
-      // Add in two halves, the carry one clock later
-      error_carry_reg <= scan_take && error_low_sum[16];
-      snr_carry_reg <= scan_take && snr_low_sum[16];
-      error_high_reg  <= error_high_reg + {9'd0, scan_take ? scan_sum_reg[23:16] : 8'd0} + {16'd0, error_carry_reg};
-      snr_high_reg <= snr_high_reg + {{(SNR_HIGH_W - SNR_FIXED_W + 16) {1'b0}}, scan_take ? snr_fixed[SNR_FIXED_W-1:16] : 14'd0} +
-          {{(SNR_HIGH_W - 1) {1'b0}}, snr_carry_reg};
-      if (scan_take) begin
-        error_low_reg  <= error_low_sum[15:0];
-        snr_low_reg    <= snr_low_sum[15:0];
-        scan_count_reg <= scan_count_reg + 1'b1;
-      end
-    end
-  end
-
-  wire mean_load = scan_busy_reg && scan_tail_reg == SCAN_TAIL;
 
   // Build the next beat
   always @(posedge clk) begin
