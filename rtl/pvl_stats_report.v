@@ -275,7 +275,10 @@ module pvl_stats_report #(
   // Subcarrier reads, four lanes a beat, even lanes empty in the ACO build
   wire issue = build_busy_reg && !issue_lane_reg[2];
   wire send_has_bank = send_desc_reg[D_HAS_BANK];
-  wire [`PVL_K_W-1:0] issue_k = {beat_reg[6:0] - FIXED_BEATS[6:0], issue_lane_reg[LANE_W-1:0]};
+  // The read address is kept in a register, because the copy table of the
+  // bank RAMs is looked up from it in the same clock. It is reset, because
+  // that table also picks the copy of every write from it.
+  reg [`PVL_K_W-1:0] issue_k_reg;
   reg [RESULT_LAT:1] pipe_valid_reg;
   reg [LANE_W-1:0] pipe_lane_reg[1:RESULT_LAT];
   reg [RESULT_LAT:1] pipe_no_bank_reg;
@@ -302,7 +305,7 @@ module pvl_stats_report #(
       .s_snr_value  (eq_snr),
       .s_rd_valid   ((issue && send_has_bank) || scan_issue),
       .s_rd_bank    (send_desc_reg[D_BANK]),
-      .s_rd_k       (scan_busy ? scan_k : issue_k),
+      .s_rd_k       (scan_busy ? scan_k : issue_k_reg),
       .m_rd_touched (read_touched),
       .m_rd_sum     (read_sum),
       .m_rd_snr     (read_snr),
@@ -387,6 +390,7 @@ module pvl_stats_report #(
       next_valid_reg <= 1'b0;
       build_busy_reg <= 1'b0;
       issue_lane_reg <= 3'd0;
+      issue_k_reg    <= {`PVL_K_W{1'b0}};
       beat_reg       <= {BEAT_INDEX_W{1'b0}};
     end else begin
       if (load_next) begin
@@ -409,9 +413,11 @@ module pvl_stats_report #(
       if (build_start) begin
         build_busy_reg <= 1'b1;
         issue_lane_reg <= 3'd0;
+        issue_k_reg    <= {beat_reg[6:0] - FIXED_BEATS[6:0], {LANE_W{1'b0}}};
       end
       if (issue) begin
-        issue_lane_reg <= issue_lane_reg + 1'b1;
+        issue_lane_reg          <= issue_lane_reg + 1'b1;
+        issue_k_reg[LANE_W-1:0] <= issue_k_reg[LANE_W-1:0] + 1'b1;
       end
       if (lane_done) begin
         next_data_reg[16*done_lane+:16] <= {evm_qdb, snr_qdb};
