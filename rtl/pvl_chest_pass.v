@@ -31,8 +31,9 @@ module pvl_chest_pass #(
   localparam ROTATE_LAT = 7;
   localparam WIDE_ROTATE_LAT = 8;
   localparam MULT_LAT = 3;
-  localparam LEAK_LAT = 105;
-  localparam BACK_LAT = 3 + ROTATE_LAT;
+  localparam LEAK_LAT = 106;
+  localparam HOLD_SMOOTH = 1;
+  localparam BACK_LAT = HOLD_SMOOTH + ROTATE_LAT;
   localparam PRODUCT_W = 26;
   // Stages counted in clocks from the issue of a bin
   localparam STAGE_PHASE = 3;
@@ -64,12 +65,9 @@ module pvl_chest_pass #(
   // Angles wrap modulo 2^16, so the high product bits and the rounding
   // bits below the result are not used.
   // verilator lint_off UNUSEDSIGNAL
-  reg signed  [   PRODUCT_W-1:0] product1_reg;
-  reg signed  [   PRODUCT_W-1:0] product2_reg;
-  reg signed  [   PRODUCT_W-1:0] product1_hold_reg;
-  reg signed  [   PRODUCT_W-1:0] product2_hold_reg;
-  reg signed  [   PRODUCT_W-1:0] restore_product_reg;
-  reg signed  [   PRODUCT_W-1:0] restore_hold_reg;
+  wire        [   PRODUCT_W-1:0] product1;
+  wire        [   PRODUCT_W-1:0] product2;
+  wire        [   PRODUCT_W-1:0] restore_product;
   wire        [            33:0] drift_product;
   wire        [            32:0] source_product_re;
   wire        [            32:0] source_product_im;
@@ -105,8 +103,8 @@ module pvl_chest_pass #(
   reg         [    BACK_LAT-1:0] back_valid_reg;
   reg         [    `PVL_K_W-1:0] back_k_reg          [              0:BACK_LAT-1];
   reg         [            15:0] back_noise_reg      [              0:BACK_LAT-1];
-  reg         [            15:0] smooth_re_reg       [                       0:2];
-  reg         [            15:0] smooth_im_reg       [                       0:2];
+  reg         [            15:0] smooth_re_reg       [           0:HOLD_SMOOTH-1];
+  reg         [            15:0] smooth_im_reg       [           0:HOLD_SMOOTH-1];
   reg         [            15:0] restore_phase_reg;
 
   wire        [            15:0] y2_align_re;
@@ -125,6 +123,7 @@ module pvl_chest_pass #(
   wire                           smooth_advance;
   wire                           smooth_valid;
   wire        [    `PVL_K_W-1:0] smooth_k;
+  wire        [    `PVL_K_W-1:0] smooth_lead_k;
   wire        [            15:0] smooth_re;
   wire        [            15:0] smooth_im;
   wire        [            15:0] smooth_noise;
@@ -255,18 +254,39 @@ module pvl_chest_pass #(
     end
   endfunction
 
+  // Angles of the bin
+  pvl_mult #(
+      .A_W   (`PVL_K_W + 1),
+      .B_W   (16),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_product1 (
+      .clk    (clk),
+      .a      ({1'b0, issue_k_reg}),
+      .b      (s_angle1),
+      .product(product1)
+  );
+
+  pvl_mult #(
+      .A_W   (`PVL_K_W + 1),
+      .B_W   (16),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_product2 (
+      .clk    (clk),
+      .a      ({1'b0, issue_k_reg}),
+      .b      (s_delta),
+      .product(product2)
+  );
+
   // Angles and RAM data
   always @(posedge clk) begin
-    product1_reg      <= $signed({1'b0, issue_k_reg}) * $signed(s_angle1);
-    product2_reg      <= $signed({1'b0, issue_k_reg}) * $signed(s_delta);
-    product1_hold_reg <= product1_reg;
-    product2_hold_reg <= product2_reg;
-    y1_reg            <= ram_y1_data;
-    y2_reg            <= ram_y2_data;
-    y1_delay_reg[0]   <= y1_reg;
-    y2_hold_reg       <= y2_reg;
-    phase1_reg[0]     <= phase_of(product1_hold_reg[20:0]);
-    phase21_reg       <= delta_of(product2_hold_reg[23:0]);
+    y1_reg          <= ram_y1_data;
+    y2_reg          <= ram_y2_data;
+    y1_delay_reg[0] <= y1_reg;
+    y2_hold_reg     <= y2_reg;
+    phase1_reg[0]   <= phase_of(product1[20:0]);
+    phase21_reg     <= delta_of(product2[23:0]);
     for (stage = 1; stage <= ROTATE_LAT; stage = stage + 1) begin
       y1_delay_reg[stage] <= y1_delay_reg[stage-1];
     end
@@ -514,19 +534,32 @@ module pvl_chest_pass #(
       .s_noise  (hold_noise_reg[HOLD_LAT-1]),
       .m_valid  (smooth_valid),
       .m_k      (smooth_k),
+      .m_lead_k (smooth_lead_k),
       .m_h_re   (smooth_re),
       .m_h_im   (smooth_im),
       .m_noise  (smooth_noise)
   );
 
   // Restore the slope of the first symbol
+  // The phase takes three clocks from the centre subcarrier, which the
+  // smoothing gives two clocks ahead of its result.
+  pvl_mult #(
+      .A_W   (`PVL_K_W + 1),
+      .B_W   (16),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_restore_product (
+      .clk    (clk),
+      .a      ({1'b0, smooth_lead_k}),
+      .b      (s_angle1),
+      .product(restore_product)
+  );
+
   always @(posedge clk) begin
-    restore_product_reg <= $signed({1'b0, smooth_k}) * $signed(s_angle1);
-    restore_hold_reg    <= restore_product_reg;
-    restore_phase_reg   <= ~phase_of(restore_hold_reg[20:0]) + 16'd1;
-    smooth_re_reg[0]    <= smooth_re;
-    smooth_im_reg[0]    <= smooth_im;
-    for (stage = 1; stage < 3; stage = stage + 1) begin
+    restore_phase_reg <= ~phase_of(restore_product[20:0]) + 16'd1;
+    smooth_re_reg[0]  <= smooth_re;
+    smooth_im_reg[0]  <= smooth_im;
+    for (stage = 1; stage < HOLD_SMOOTH; stage = stage + 1) begin
       smooth_re_reg[stage] <= smooth_re_reg[stage-1];
       smooth_im_reg[stage] <= smooth_im_reg[stage-1];
     end
@@ -537,8 +570,8 @@ module pvl_chest_pass #(
   ) u_restore (
       .clk    (clk),
       .s_angle(restore_phase_reg),
-      .s_re   (smooth_re_reg[2]),
-      .s_im   (smooth_im_reg[2]),
+      .s_re   (smooth_re_reg[HOLD_SMOOTH-1]),
+      .s_im   (smooth_im_reg[HOLD_SMOOTH-1]),
       .m_re   (restored_re),
       .m_im   (restored_im)
   );

@@ -115,15 +115,15 @@ the macros.
 | FFT | `make pnr-unit UNIT=pvl_fft` | 4 x fakeram_256x64, 10 x fakeram7_64x25 | 12,477 | +288.1 ps | +12.2 ps |
 | Sample buffer | `make pnr-unit UNIT=pvl_sample_buffer` | 4 x fakeram7_256x34 | 1,759 | +681.9 ps | +19.8 ps |
 | LLR output | `make pnr-unit UNIT=pvl_llr_out` | 9 x fakeram7_128x64 | 4,946 | +633.1 ps | +16.1 ps |
-| LED LUT | `make pnr-unit UNIT=pvl_led_lut` | 8 x fakeram7_256x32 | 3,607 | +258.5 ps | +16.2 ps |
 | Demapper | `make pnr-unit UNIT=pvl_demapper` | 2 x fakeram7_256x32 | 5,904 | +252.7 ps | +13.4 ps |
-| Detection | `make pnr-unit UNIT=pvl_detect HOLD_SLACK_MARGIN=10` | 1 x fakeram_256x64 | 7,679 | +271.0 ps | +8.1 ps |
 | Resampler | `make pnr-unit UNIT=pvl_resampler` | none | 2,102 | +352.0 ps | +15.4 ps |
-| AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,080 | +146.0 ps | +15.7 ps |
 | SCO loop | `make pnr-unit UNIT=pvl_sco` | none | 476 | +309.9 ps | +18.7 ps |
-| Channel estimation | `make pnr-unit UNIT=pvl_chest` | 4 x fakeram7_128x64, 12 x fakeram7_256x32, 4 x fakeram_512x8 | 36,205 | +109.4 ps | +6.3 ps |
 | Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 10,597 | +99.4 ps | -1.0 ps |
-| Statistics and report | `make pnr-unit UNIT=pvl_stats_report` | 8 x fakeram7_256x32, 8 x fakeram_512x8 | 7,553 | +83.7 ps | +13.5 ps |
+| Channel estimation | `make pnr-unit UNIT=pvl_chest` | 4 x fakeram7_128x64, 12 x fakeram7_256x32, 4 x fakeram_512x8 | 38,499 | +140.4 ps | +5.8 ps |
+| LED LUT | `make pnr-unit UNIT=pvl_led_lut` | 8 x fakeram7_256x32 | 3,633 | +359.5 ps | +14.3 ps |
+| Detection | `make pnr-unit UNIT=pvl_detect HOLD_SLACK_MARGIN=10` | 1 x fakeram_256x64 | 7,679 | +271.0 ps | +8.1 ps |
+| AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,111 | +239.4 ps | +12.2 ps |
+| Statistics and report | `make pnr-unit UNIT=pvl_stats_report` | 8 x fakeram7_256x32, 8 x fakeram_512x8 | 7,520 | +433.8 ps | +16.7 ps |
 
 The equalizer's layout misses hold by up to 0.98 ps at four endpoints,
 because hold repair stopped at its limit of 11,809 buffers. The resampler's
