@@ -6,8 +6,10 @@ module pvl_mult #(
     parameter A_SIGNED = SIGNED,
     parameter B_SIGNED = SIGNED,
     parameter STAGES = 2,
-    parameter SPLIT_BOTH = 0,
-    parameter A_LOW_W = A_W / 2,
+    // Split both operands where the sums allow it, or with 0 only the wider
+    parameter SPLIT_BOTH = 1,
+    // Low width of a when both are split, or 0 to choose it here
+    parameter A_LOW_W = 0,
     // With 0 the last sum is left unregistered, so the product comes a clock
     // earlier and that sum falls in the stage that takes it.
     parameter REGISTER_PRODUCT = 1
@@ -36,17 +38,28 @@ module pvl_mult #(
   localparam SPLIT_W = SUM_W / 2;
   localparam UPPER_W = SUM_W - SPLIT_W;
 
-  // Both operands split
-  localparam A_HIGH_W = A_W - A_LOW_W;
-  localparam B_LOW_W = B_W / 2;
+  // Both operands split. Two stages add all four parts at once, so both
+  // low widths must reach NARROW_LOW_W to keep that sum within the limit.
+  localparam A_HALF_W = A_W / 2;
+  localparam B_HALF_W = B_W / 2;
+  localparam A_AUTO_W = (STAGES == 2 && NARROW_LOW_W > A_HALF_W) ? NARROW_LOW_W : A_HALF_W;
+  localparam B_LOW_W = (STAGES == 2 && NARROW_LOW_W > B_HALF_W) ? NARROW_LOW_W : B_HALF_W;
+  localparam A_SPLIT_W = (A_LOW_W > 0) ? A_LOW_W : A_AUTO_W;
+  localparam A_HIGH_W = A_W - A_SPLIT_W;
   localparam B_HIGH_W = B_W - B_LOW_W;
-  localparam BOTTOM_W = A_LOW_W + B_LOW_W;
+  localparam BOTTOM_W = A_SPLIT_W + B_LOW_W;
   localparam TOP_W = PRODUCT_W - BOTTOM_W;
-  localparam LOW_HIGH_W = A_LOW_W + B_HIGH_W + 1;
+  localparam LOW_HIGH_W = A_SPLIT_W + B_HIGH_W + 1;
   localparam HIGH_LOW_W = A_HIGH_W + B_LOW_W + 1;
+  localparam MIN_LOW_W = (A_SPLIT_W < B_LOW_W) ? A_SPLIT_W : B_LOW_W;
+  localparam JOIN_W = PRODUCT_W - MIN_LOW_W;
+  localparam PARTS_FIT = (A_SPLIT_W >= 1) && (B_LOW_W >= 1) && (A_HIGH_W >= 2) && (B_HIGH_W >= 2);
+  localparam SUMS_FIT = (STAGES == 2) ? (JOIN_W <= SUM_LIMIT)
+      : (BOTTOM_W + 2 <= SUM_LIMIT && TOP_W <= SUM_LIMIT);
+  localparam FOUR_PARTS = (SPLIT_BOTH != 0) && (STAGES == 2 || STAGES == 3) && PARTS_FIT && SUMS_FIT;
 
   generate
-    if (SPLIT_BOTH == 0) begin : g_split_one
+    if (!FOUR_PARTS) begin : g_split_one
 
       wire        [        X_W-1:0] x;
       wire        [        Y_W-1:0] y;
@@ -75,6 +88,9 @@ module pvl_mult #(
       // over the limit, so a wide two-stage instance is caught early.
       if (HIGH_W < 1 || (STAGES == 2 && SUM_W > SUM_LIMIT)) begin : g_too_wide
         pvl_mult_sum_over_limit_needs_three_stages u_check ();
+      end
+      if ((STAGES != 2 && STAGES != 3) || (STAGES == 3 && UPPER_W > SUM_LIMIT)) begin : g_no_form
+        pvl_mult_no_form_for_this_shape u_check ();
       end
 
       // Split y into an unsigned low part and a high part
@@ -150,7 +166,7 @@ module pvl_mult #(
 
     end else begin : g_split_both
 
-      wire signed [     A_LOW_W:0] a_low;
+      wire signed [   A_SPLIT_W:0] a_low;
       wire signed [    A_HIGH_W:0] a_high;
       wire signed [     B_LOW_W:0] b_low;
       wire signed [    B_HIGH_W:0] b_high;
@@ -160,26 +176,9 @@ module pvl_mult #(
       reg signed  [HIGH_LOW_W-1:0] high_low_reg;
       reg         [     TOP_W-1:0] high_high_reg;
 
-      wire        [  BOTTOM_W+1:0] bottom_sum;
-      reg         [  BOTTOM_W-1:0] bottom_sum_reg;
-      reg         [           1:0] carry_reg;
-      reg         [    B_HIGH_W:0] low_high_top_reg;
-      reg         [    A_HIGH_W:0] high_low_top_reg;
-      reg         [     TOP_W-1:0] high_high_delay_reg;
-
-      wire        [     TOP_W-1:0] top_sum;
-      wire        [ PRODUCT_W-1:0] product_next;
-
-      // The four-part form always takes three stages, and each of its two
-      // sums must stay within the limit; other shapes stop elaboration here.
-      if (STAGES != 3 || A_LOW_W < 1 || B_LOW_W < 1 || A_HIGH_W < 2 || B_HIGH_W < 2
-          || BOTTOM_W + 2 > SUM_LIMIT || TOP_W > SUM_LIMIT) begin : g_bad_shape
-        pvl_mult_split_both_needs_three_stages_and_short_sums u_check ();
-      end
-
       // Split both operands into an unsigned low and a high part
-      assign a_low  = {1'b0, a[A_LOW_W-1:0]};
-      assign a_high = {(A_SIGNED != 0) && a[A_W-1], a[A_W-1:A_LOW_W]};
+      assign a_low  = {1'b0, a[A_SPLIT_W-1:0]};
+      assign a_high = {(A_SIGNED != 0) && a[A_W-1], a[A_W-1:A_SPLIT_W]};
       assign b_low  = {1'b0, b[B_LOW_W-1:0]};
       assign b_high = {(B_SIGNED != 0) && b[B_W-1], b[B_W-1:B_LOW_W]};
 
@@ -191,38 +190,86 @@ module pvl_mult #(
         high_high_reg <= a_high * b_high;
       end
 
-      // Add the parts below bit BOTTOM_W and keep the carry
-      assign bottom_sum = {2'b00, low_low_reg}
-                        + {2'b00, low_high_reg[A_LOW_W-1:0], {B_LOW_W{1'b0}}}
-                        + {2'b00, high_low_reg[B_LOW_W-1:0], {A_LOW_W{1'b0}}};
+      if (STAGES == 2) begin : g_two
 
-      always @(posedge clk) begin
-        bottom_sum_reg      <= bottom_sum[BOTTOM_W-1:0];
-        carry_reg           <= bottom_sum[BOTTOM_W+1:BOTTOM_W];
-        low_high_top_reg    <= low_high_reg[LOW_HIGH_W-1:A_LOW_W];
-        high_low_top_reg    <= high_low_reg[HIGH_LOW_W-1:B_LOW_W];
-        high_high_delay_reg <= high_high_reg;
-      end
+        wire [   JOIN_W-1:0] low_low_upper;
+        wire [   JOIN_W-1:0] low_high_wide;
+        wire [   JOIN_W-1:0] high_low_wide;
+        wire [   JOIN_W-1:0] high_high_wide;
+        wire [   JOIN_W-1:0] join_sum;
+        wire [PRODUCT_W-1:0] product_next;
 
-      // Add the parts above it with the carry
-      // The sum is taken modulo 2^TOP_W, which holds the product.
-      assign top_sum = high_high_delay_reg
-                     + {{(TOP_W - B_HIGH_W - 1) {low_high_top_reg[B_HIGH_W]}}, low_high_top_reg}
-                     + {{(TOP_W - A_HIGH_W - 1) {high_low_top_reg[A_HIGH_W]}}, high_low_top_reg}
-                     + {{(TOP_W - 2) {1'b0}}, carry_reg};
+        // Align the parts above the lower split; the sum is taken modulo 2^JOIN_W
+        assign low_low_upper = {{TOP_W{1'b0}}, low_low_reg[BOTTOM_W-1:MIN_LOW_W]};
+        assign low_high_wide = {
+          {(JOIN_W - LOW_HIGH_W) {low_high_reg[LOW_HIGH_W-1]}}, low_high_reg
+        } << (B_LOW_W - MIN_LOW_W);
+        assign high_low_wide = {
+          {(JOIN_W - HIGH_LOW_W) {high_low_reg[HIGH_LOW_W-1]}}, high_low_reg
+        } << (A_SPLIT_W - MIN_LOW_W);
+        assign high_high_wide = {high_high_reg, {(BOTTOM_W - MIN_LOW_W) {1'b0}}};
 
-      assign product_next = {top_sum, bottom_sum_reg};
+        // Add the four parts in one carry chain
+        assign join_sum = low_low_upper + low_high_wide + high_low_wide + high_high_wide;
+        assign product_next = {join_sum, low_low_reg[MIN_LOW_W-1:0]};
 
-      if (REGISTER_PRODUCT != 0) begin : g_product_reg
-        reg [PRODUCT_W-1:0] product_reg;
+        if (REGISTER_PRODUCT != 0) begin : g_product_reg
+          reg [PRODUCT_W-1:0] product_reg;
 
-        always @(posedge clk) begin
-          product_reg <= product_next;
+          always @(posedge clk) begin
+            product_reg <= product_next;
+          end
+
+          assign product = product_reg;
+        end else begin : g_product_wire
+          assign product = product_next;
         end
 
-        assign product = product_reg;
-      end else begin : g_product_wire
-        assign product = product_next;
+      end else begin : g_three
+
+        wire [ BOTTOM_W+1:0] bottom_sum;
+        reg  [ BOTTOM_W-1:0] bottom_sum_reg;
+        reg  [          1:0] carry_reg;
+        reg  [   B_HIGH_W:0] low_high_top_reg;
+        reg  [   A_HIGH_W:0] high_low_top_reg;
+        reg  [    TOP_W-1:0] high_high_delay_reg;
+        wire [    TOP_W-1:0] top_sum;
+        wire [PRODUCT_W-1:0] product_next;
+
+        // Add the parts below bit BOTTOM_W and keep the carry
+        assign bottom_sum = {2'b00, low_low_reg}
+                          + {2'b00, low_high_reg[A_SPLIT_W-1:0], {B_LOW_W{1'b0}}}
+                          + {2'b00, high_low_reg[B_LOW_W-1:0], {A_SPLIT_W{1'b0}}};
+
+        always @(posedge clk) begin
+          bottom_sum_reg      <= bottom_sum[BOTTOM_W-1:0];
+          carry_reg           <= bottom_sum[BOTTOM_W+1:BOTTOM_W];
+          low_high_top_reg    <= low_high_reg[LOW_HIGH_W-1:A_SPLIT_W];
+          high_low_top_reg    <= high_low_reg[HIGH_LOW_W-1:B_LOW_W];
+          high_high_delay_reg <= high_high_reg;
+        end
+
+        // Add the parts above it with the carry
+        // The sum is taken modulo 2^TOP_W, which holds the product.
+        assign top_sum = high_high_delay_reg
+                       + {{(TOP_W - B_HIGH_W - 1) {low_high_top_reg[B_HIGH_W]}}, low_high_top_reg}
+                       + {{(TOP_W - A_HIGH_W - 1) {high_low_top_reg[A_HIGH_W]}}, high_low_top_reg}
+                       + {{(TOP_W - 2) {1'b0}}, carry_reg};
+
+        assign product_next = {top_sum, bottom_sum_reg};
+
+        if (REGISTER_PRODUCT != 0) begin : g_product_reg
+          reg [PRODUCT_W-1:0] product_reg;
+
+          always @(posedge clk) begin
+            product_reg <= product_next;
+          end
+
+          assign product = product_reg;
+        end else begin : g_product_wire
+          assign product = product_next;
+        end
+
       end
 
     end

@@ -4,79 +4,135 @@ module tb_mult;
 
   localparam int TRIALS = 4000;
   localparam int WATCHDOG_CYCLES = 100_000;
-  localparam int SHAPES = 17;
+  localparam int CORNERS = 6;
+  localparam int SHAPES = 52;
+
+  // Shape fields
+  localparam int A_WIDTH = 0;
+  localparam int B_WIDTH = 1;
+  localparam int A_SIGNED = 2;
+  localparam int B_SIGNED = 3;
+  localparam int STAGES = 4;
+  localparam int SPLIT_BOTH = 5;
+  localparam int A_LOW = 6;
+  localparam int REGISTERED = 7;
+  localparam int FIELDS = 8;
+
+  // Shapes: A width, B width, A signed, B signed, stages, split both, low
+  // width of A (0 to let the multiplier choose), last sum registered
+  localparam int SHAPE[SHAPES][FIELDS] = '{
+      // One operand split, forced
+      '{16, 16, 1, 1, 2, 0, 0, 1},
+      '{16, 16, 0, 0, 2, 0, 0, 1},
+      '{19, 16, 1, 1, 3, 0, 0, 1},
+      '{8, 16, 0, 0, 2, 0, 0, 1},
+      '{17, 16, 1, 1, 2, 0, 0, 1},
+      '{16, 20, 1, 1, 2, 0, 0, 1},
+      '{24, 12, 0, 0, 2, 0, 0, 1},
+      '{18, 24, 1, 1, 3, 0, 0, 1},
+      '{12, 24, 1, 1, 2, 0, 0, 1},
+      '{20, 12, 0, 1, 2, 0, 0, 1},
+      '{12, 19, 0, 0, 2, 0, 0, 0},
+      '{18, 24, 1, 1, 3, 0, 0, 0},
+      // Both operands split where the sums allow it
+      '{20, 12, 0, 1, 2, 1, 0, 1},
+      '{16, 22, 0, 1, 2, 1, 0, 1},
+      '{17, 16, 1, 1, 2, 1, 0, 0},
+      // Every shape the design uses
+      '{6, 24, 1, 1, 2, 1, 0, 1},
+      '{7, 24, 1, 1, 2, 1, 0, 1},
+      '{8, 18, 1, 1, 2, 1, 0, 1},
+      '{8, 20, 1, 1, 2, 1, 0, 1},
+      '{9, 18, 1, 1, 2, 1, 0, 1},
+      '{9, 20, 1, 1, 2, 1, 0, 1},
+      '{10, 16, 1, 1, 2, 1, 0, 1},
+      '{12, 19, 0, 0, 2, 1, 0, 0},
+      '{13, 17, 1, 1, 2, 1, 0, 1},
+      '{15, 15, 0, 0, 2, 1, 0, 1},
+      '{16, 16, 0, 0, 2, 1, 0, 1},
+      '{16, 16, 0, 0, 3, 1, 8, 1},
+      '{16, 16, 0, 1, 3, 1, 8, 0},
+      '{16, 16, 1, 1, 2, 1, 0, 1},
+      '{16, 17, 1, 1, 2, 1, 0, 1},
+      '{16, 22, 0, 1, 3, 1, 8, 1},
+      '{16, 24, 1, 1, 3, 1, 0, 1},
+      '{17, 7, 1, 1, 2, 1, 0, 1},
+      '{17, 11, 1, 1, 2, 1, 0, 1},
+      '{17, 16, 0, 0, 2, 1, 0, 1},
+      '{17, 16, 1, 1, 3, 1, 0, 1},
+      '{17, 17, 1, 1, 2, 1, 0, 1},
+      '{18, 16, 1, 1, 3, 1, 0, 1},
+      '{18, 18, 0, 0, 3, 1, 0, 1},
+      '{19, 12, 0, 0, 2, 1, 0, 1},
+      '{19, 16, 1, 1, 3, 1, 10, 1},
+      '{20, 17, 1, 1, 3, 1, 0, 1},
+      '{21, 16, 1, 1, 3, 1, 10, 1},
+      '{21, 17, 1, 1, 3, 1, 0, 1},
+      '{22, 14, 1, 1, 2, 1, 0, 1},
+      '{23, 17, 1, 1, 3, 1, 0, 1},
+      '{24, 10, 1, 1, 3, 1, 0, 1},
+      '{24, 12, 1, 1, 2, 1, 0, 1},
+      '{24, 16, 0, 0, 3, 1, 0, 1},
+      '{24, 18, 0, 0, 3, 1, 0, 1},
+      '{24, 18, 1, 1, 3, 1, 0, 1},
+      '{28, 18, 0, 0, 3, 1, 0, 1}
+  };
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
-  // Operands: one random word, cut to each shape's widths
-  logic [31:0] a_word;
-  logic [31:0] b_word;
+  // Operands of each shape, in the low bits of a word
+  logic [31:0] a_word[SHAPES];
+  logic [31:0] b_word[SHAPES];
   logic [63:0] product[SHAPES];
-
-  // Shapes: widths, operand signs, stages, split of both operands, the low
-  // width of A in that form and whether the last sum is registered. The
-  // four-part shapes are the FFT's twiddle products (19 x 16, 21 x 16), the
-  // demapper's LLR and weight products (16 x 22, 16 x 16) and the SCO loop's
-  // gain products (16 x 16, last sum unregistered). Shape 13 has mixed signs
-  // in the one-operand split, shape 15 is the reciprocal's Newton product and
-  // shape 16 is the three-stage form with its last sum unregistered.
-  localparam int A_WIDTH[SHAPES] = '{16, 16, 19, 8, 17, 16, 24, 18, 12, 19, 21, 16, 16, 20, 16, 12, 18};
-  localparam int B_WIDTH[SHAPES] = '{16, 16, 16, 16, 16, 20, 12, 24, 24, 16, 16, 22, 16, 12, 16, 19, 24};
-  localparam bit A_SIGNED[SHAPES] = '{1, 0, 1, 0, 1, 1, 0, 1, 1, 1, 1, 0, 0, 0, 0, 0, 1};
-  localparam bit B_SIGNED[SHAPES] = '{1, 0, 1, 0, 1, 1, 0, 1, 1, 1, 1, 1, 0, 1, 1, 0, 1};
-  localparam int STAGES[SHAPES] = '{2, 2, 3, 2, 2, 2, 2, 3, 2, 3, 3, 3, 3, 2, 3, 2, 3};
-  localparam bit SPLIT_BOTH[SHAPES] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 0, 1, 0, 0};
-  localparam int A_LOW_WIDTH[SHAPES] = '{8, 8, 9, 4, 8, 8, 12, 9, 6, 10, 10, 8, 8, 10, 8, 6, 9};
-  localparam bit REGISTERED[SHAPES] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0};
 
   // Clocks from operands to product
   function automatic int latency(int s);
-    return REGISTERED[s] ? STAGES[s] : STAGES[s] - 1;
+    return SHAPE[s][REGISTERED] ? SHAPE[s][STAGES] : SHAPE[s][STAGES] - 1;
   endfunction
 
   for (genvar s = 0; s < SHAPES; s++) begin : g_shape
-    localparam int AW = A_WIDTH[s];
-    localparam int BW = B_WIDTH[s];
+    localparam int AW = SHAPE[s][A_WIDTH];
+    localparam int BW = SHAPE[s][B_WIDTH];
     wire [AW+BW-1:0] result;
 
     // Give equal signs through SIGNED alone, as most instances do
-    if (A_SIGNED[s] == B_SIGNED[s]) begin : g_one_sign
+    if (SHAPE[s][A_SIGNED] == SHAPE[s][B_SIGNED]) begin : g_one_sign
       pvl_mult #(
           .A_W             (AW),
           .B_W             (BW),
-          .SIGNED          (A_SIGNED[s] ? 1 : 0),
-          .STAGES          (STAGES[s]),
-          .SPLIT_BOTH      (SPLIT_BOTH[s] ? 1 : 0),
-          .A_LOW_W         (A_LOW_WIDTH[s]),
-          .REGISTER_PRODUCT(REGISTERED[s] ? 1 : 0)
+          .SIGNED          (SHAPE[s][A_SIGNED]),
+          .STAGES          (SHAPE[s][STAGES]),
+          .SPLIT_BOTH      (SHAPE[s][SPLIT_BOTH]),
+          .A_LOW_W         (SHAPE[s][A_LOW]),
+          .REGISTER_PRODUCT(SHAPE[s][REGISTERED])
       ) u_mult (
           .clk    (clk),
-          .a      (a_word[AW-1:0]),
-          .b      (b_word[BW-1:0]),
+          .a      (a_word[s][AW-1:0]),
+          .b      (b_word[s][BW-1:0]),
           .product(result)
       );
     end else begin : g_two_signs
       pvl_mult #(
           .A_W             (AW),
           .B_W             (BW),
-          .A_SIGNED        (A_SIGNED[s] ? 1 : 0),
-          .B_SIGNED        (B_SIGNED[s] ? 1 : 0),
-          .STAGES          (STAGES[s]),
-          .SPLIT_BOTH      (SPLIT_BOTH[s] ? 1 : 0),
-          .A_LOW_W         (A_LOW_WIDTH[s]),
-          .REGISTER_PRODUCT(REGISTERED[s] ? 1 : 0)
+          .A_SIGNED        (SHAPE[s][A_SIGNED]),
+          .B_SIGNED        (SHAPE[s][B_SIGNED]),
+          .STAGES          (SHAPE[s][STAGES]),
+          .SPLIT_BOTH      (SHAPE[s][SPLIT_BOTH]),
+          .A_LOW_W         (SHAPE[s][A_LOW]),
+          .REGISTER_PRODUCT(SHAPE[s][REGISTERED])
       ) u_mult (
           .clk    (clk),
-          .a      (a_word[AW-1:0]),
-          .b      (b_word[BW-1:0]),
+          .a      (a_word[s][AW-1:0]),
+          .b      (b_word[s][BW-1:0]),
           .product(result)
       );
     end
 
     // Sign-extend a signed product for comparison
     always_comb begin
-      if (A_SIGNED[s] || B_SIGNED[s]) product[s] = 64'($signed(result));
+      if (SHAPE[s][A_SIGNED] || SHAPE[s][B_SIGNED]) product[s] = 64'($signed(result));
       else product[s] = 64'(result);
     end
   end
@@ -85,14 +141,27 @@ module tb_mult;
   int errors = 0;
   int checked = 0;
 
-  // The exact product of one shape's operands
-  function automatic longint exact(int s, logic [31:0] a, logic [31:0] b);
-    longint av, bv;
-    av = longint'(a & ((64'd1 << A_WIDTH[s]) - 1));
-    bv = longint'(b & ((64'd1 << B_WIDTH[s]) - 1));
-    if (A_SIGNED[s] && av >= (64'sd1 <<< (A_WIDTH[s] - 1))) av -= 64'sd1 <<< A_WIDTH[s];
-    if (B_SIGNED[s] && bv >= (64'sd1 <<< (B_WIDTH[s] - 1))) bv -= 64'sd1 <<< B_WIDTH[s];
-    return av * bv;
+  // The value of an operand of the given width and sign
+  function automatic longint operand(logic [31:0] word, int width, bit is_signed);
+    longint value;
+    value = longint'(word & ((64'd1 << width) - 1));
+    if (is_signed && value >= (64'sd1 <<< (width - 1))) value -= 64'sd1 <<< width;
+    return value;
+  endfunction
+
+  // The extreme values of a width: zero, one, all ones, the top bit alone,
+  // all but the top bit, and a mixed pattern
+  function automatic logic [31:0] corner(int index, int width);
+    logic [31:0] mask;
+    mask = 32'((64'd1 << width) - 1);
+    case (index)
+      0: return 32'd0;
+      1: return 32'd1;
+      2: return mask;
+      3: return 32'd1 << (width - 1);
+      4: return mask >> 1;
+      default: return 32'h5A5A_C3A5 & mask;
+    endcase
   endfunction
 
   // Compare one result with its expected value
@@ -101,7 +170,12 @@ module tb_mult;
       errors++;
       if (errors < 10)
         $display(
-            "  FAIL shape %0d, %0dx%0d: got %0d, expected %0d", s, A_WIDTH[s], B_WIDTH[s], got, want
+            "  FAIL shape %0d, %0dx%0d: got %0d, expected %0d",
+            s,
+            SHAPE[s][A_WIDTH],
+            SHAPE[s][B_WIDTH],
+            got,
+            want
         );
     end
     checked++;
@@ -109,22 +183,20 @@ module tb_mult;
 
   // Drive operands, corners first, and check each product after its latency
   initial begin
-    static logic [31:0] corner[6] = '{32'h0, 32'h1, 32'hFFFF_FFFF, 32'h7FFF_FFFF, 32'h8000_0000, 32'h0001_2345};
-    $display("tb_mult: %0d trials on %0d shapes", TRIALS, SHAPES);
-    for (int t = 0; t < TRIALS + 3; t++) begin
-      if (t < 36) begin
-        a_word = corner[t/6];
-        b_word = corner[t%6];
-        // Put the corners at the top of every width as well
-        if (t >= 18) begin
-          a_word = {a_word[0], a_word[31:1]};
-          b_word = {b_word[0], b_word[31:1]};
+    $display("tb_mult: %0d corner pairs and %0d random trials on %0d shapes", CORNERS * CORNERS,
+             TRIALS, SHAPES);
+    for (int t = 0; t < CORNERS * CORNERS + TRIALS + 3; t++) begin
+      for (int s = 0; s < SHAPES; s++) begin
+        if (t < CORNERS * CORNERS) begin
+          a_word[s] = corner(t / CORNERS, SHAPE[s][A_WIDTH]);
+          b_word[s] = corner(t % CORNERS, SHAPE[s][B_WIDTH]);
+        end else begin
+          a_word[s] = $urandom;
+          b_word[s] = $urandom;
         end
-      end else begin
-        a_word = $urandom;
-        b_word = $urandom;
+        expected[s].push_back(operand(a_word[s], SHAPE[s][A_WIDTH], SHAPE[s][A_SIGNED]) *
+                              operand(b_word[s], SHAPE[s][B_WIDTH], SHAPE[s][B_SIGNED]));
       end
-      for (int s = 0; s < SHAPES; s++) expected[s].push_back(exact(s, a_word, b_word));
       @(posedge clk);
       #0.1;
       for (int s = 0; s < SHAPES; s++) begin
