@@ -184,23 +184,25 @@ about 1.5 ns and a 32-bit add about 1.1 ns, so the RTL keeps to these rules:
 
 * Every multiply of 16 x 16 bits or wider goes through ``pvl_mult``, which
   forms partial products in its first stage and sums them in the later
-  ones. By default it splits the wider operand into a low and a high part.
-  A two-stage instance adds the two partial products in its second stage,
-  and the low part is widened so that this sum is at most 24 bits. Wider
-  products take three stages (``STAGES = 3``), where the sum is split into
-  registered halves with the carry between them. With ``SPLIT_BOTH = 1``
-  both operands are split (``A_LOW_W`` sets the low width of ``a``), so the
-  first stage holds four partial products of about 10 x 8 bits and the
-  second and third stages each add one registered sum. The FFT's twiddle
-  products (19 x 16 and 21 x 16) and the demapper's LLR and weight products
-  (16 x 22 and 16 x 16) take this form. ``A_SIGNED`` and ``B_SIGNED`` set
-  the sign of each operand and default to ``SIGNED``. With
-  ``REGISTER_PRODUCT = 0`` the last sum is not registered, so the product
-  comes a clock earlier and that sum falls in the stage that takes it. The
-  SCO loop's gain products (four-part form, ready two clocks after the error)
-  and the reciprocal's Newton product (ready one clock after the error,
-  rounded in the next stage) are built this way. An instance whose form
-  cannot keep its sums within 24 bits fails to elaborate.
+  ones. It splits both operands into a low and a high part, so the first
+  stage holds four narrow partial products (about 8 x 8 to 12 x 12 bits).
+  A two-stage instance adds the four parts in its second stage in one
+  carry chain, which starts at the smaller low width, and the low widths
+  are raised until that chain is at most 24 bits. A three-stage instance
+  (``STAGES = 3``) adds the parts below the split in its second stage and
+  the parts above it, with the carry, in its third. Where a shape cannot
+  keep these sums within 24 bits, or ``SPLIT_BOTH = 0`` is given, only the
+  wider operand is split into two parts. Its two-stage form then widens the
+  low part so that the second-stage sum is at most 24 bits, and its
+  three-stage form splits that sum into registered halves with the carry
+  between them. ``A_LOW_W`` fixes the low width of ``a`` (the FFT's twiddle
+  products use 10). ``A_SIGNED`` and ``B_SIGNED`` set the sign of each
+  operand and default to ``SIGNED``. With ``REGISTER_PRODUCT = 0`` the last
+  sum is not registered, so the product comes a clock earlier and that sum
+  falls in the stage that takes it. The SCO loop's gain products (ready two
+  clocks after the error) and the reciprocal's Newton product (ready one
+  clock after the error, rounded in the next stage) are built this way. An
+  instance that no form can keep within 24 bits fails to elaborate.
 * No adder, accumulator, counter or magnitude comparison has a carry chain
   longer than 24 bits in one stage. Longer sums are taken in registered
   halves. ``scripts/add_chain_audit.py`` lists every longer carry chain by

@@ -129,5 +129,5 @@ says "no test yet" is not covered today.
    * - DR-18
      - A multiply wider than 16 x 16 bits in two stages (the split stage's 19 x 16, the rotations' 19 x 16 and 21 x 16) leaves a sum of 27 to 29 bits in one stage, against about 1.1 ns for a 32-bit add at the slow corner and a 1.875 ns clock.
      - Medium
-     - These products take the three-stage four-part form of ``pvl_mult`` (``SPLIT_BOTH = 1``), which registers four partial products of about 10 x 8 bits and adds them in two registered sums of at most 20 bits. The split stage's extra clock is counted in the FFT latency (49 clocks from x[1021] of the next body to the first pilot, 1,852 clocks to bin 511) and in the ``L_FIX`` budget. The rotations fetch their twiddle a clock earlier and keep their latency. Values are unchanged.
+     - These products take three stages in ``pvl_mult``, which splits both operands, registers four partial products of about 10 x 8 bits and adds them in two registered sums of at most 20 bits. The split stage's extra clock is counted in the FFT latency (49 clocks from x[1021] of the next body to the first pilot, 1,852 clocks to bin 511) and in the ``L_FIX`` budget. The rotations fetch their twiddle a clock earlier and keep their latency. Values are unchanged.
      - add-chain audit of the elaborated RTL (``scripts/add_chain_audit.py``), per-unit layout runs (``make pnr-unit UNIT=pvl_fft``), ``fft_cp_latency``, ``fft_numpy``, ``top_lfix``

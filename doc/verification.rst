@@ -118,6 +118,15 @@ written in the same clock and that the stream wrapper's address rules hold,
 and ``pvl_fft_checker`` asserts that the reorder bank being read is never
 written.
 
+The multiplier is checked in ``shared_mult``, which holds one instance of
+``pvl_mult`` for every shape the design uses and for each form forced on
+other shapes (one operand split, both split, last sum registered or not).
+Each product is compared with the exact product after the latency of its
+form, first for the 36 pairs of operand corners of each width (zero, one,
+all ones, the top bit alone, all but the top bit, a mixed pattern) and then
+for 4,000 random pairs. When a unit uses a new shape, you add it to the
+table in ``dv/unit/shared/tb_mult.sv``.
+
 Mutants
 -------
 
