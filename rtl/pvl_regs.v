@@ -99,6 +99,7 @@ module pvl_regs #(
   localparam COUNT_SLIPS = 7;
   localparam COUNT_INSERTS = 8;
   localparam COUNT_CAND_DROP = 9;
+  localparam COUNT_INDEX_W = 4;
   localparam HALF_W = 16;
   localparam [HALF_W-1:0] HALF_BELOW_MAX = 16'hFFFE;
 
@@ -556,7 +557,12 @@ module pvl_regs #(
   end
 
   // Saturating counters in 16-bit halves with registered carry look-ahead
+  // Some events settle late in the clock of the unit that raises them, so
+  // every event is registered before it counts. A read adds the event that
+  // is still pending, which keeps the read values of the unregistered count.
   wire [COUNTERS-1:0] count_events;
+  reg [COUNTERS-1:0] count_pending_reg;
+  wire [COUNTERS-1:0] count_step;
   reg [HALF_W-1:0] count_low_reg[0:COUNTERS-1];
   reg [HALF_W-1:0] count_high_reg[0:COUNTERS-1];
   reg [COUNTERS-1:0] low_max_reg;
@@ -573,6 +579,15 @@ module pvl_regs #(
   assign count_events[COUNT_SLIPS] = ev_slip;
   assign count_events[COUNT_INSERTS] = ev_insert;
   assign count_events[COUNT_CAND_DROP] = ev_cand_drop;
+  assign count_step = count_pending_reg & ~(low_max_reg & high_max_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_pending_reg <= {COUNTERS{1'b0}};
+    end else begin
+      count_pending_reg <= count_events;
+    end
+  end
 
   always @(posedge clk) begin
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
@@ -581,7 +596,7 @@ module pvl_regs #(
         count_high_reg[counter] <= {HALF_W{1'b0}};
         low_max_reg[counter] <= 1'b0;
         high_max_reg[counter] <= 1'b0;
-      end else if (count_events[counter] && !(low_max_reg[counter] && high_max_reg[counter])) begin
+      end else if (count_step[counter]) begin
         count_low_reg[counter] <= count_low_reg[counter] + 1'b1;
         low_max_reg[counter]   <= (count_low_reg[counter] == HALF_BELOW_MAX);
         if (low_max_reg[counter]) begin
@@ -592,8 +607,41 @@ module pvl_regs #(
     end
   end
 
+  // Counter addressed by the read
+  reg [COUNT_INDEX_W-1:0] count_index;
+
+  always @(*) begin
+    case (address)
+      `PVL_REG_CNT_HDR_ERR:   count_index = COUNT_HDR_ERR;
+      `PVL_REG_CNT_LLR_DROP:  count_index = COUNT_LLR_DROP;
+      `PVL_REG_CNT_RPT_DROP:  count_index = COUNT_RPT_DROP;
+      `PVL_REG_CNT_FALSE:     count_index = COUNT_FALSE;
+      `PVL_REG_CNT_REJECT:    count_index = COUNT_REJECT;
+      `PVL_REG_CNT_NO_STATS:  count_index = COUNT_NO_STATS;
+      `PVL_REG_SLIPS:         count_index = COUNT_SLIPS;
+      `PVL_REG_INSERTS:       count_index = COUNT_INSERTS;
+      `PVL_REG_CNT_CAND_DROP: count_index = COUNT_CAND_DROP;
+      default:                count_index = COUNT_FRAMES;
+    endcase
+  end
+
+  // Add the pending event of every counter
+  reg [HALF_W-1:0] count_read_low[0:COUNTERS-1];
+  reg [HALF_W-1:0] count_read_high[0:COUNTERS-1];
+  integer slot;
+
+  always @(*) begin
+    for (slot = 0; slot < COUNTERS; slot = slot + 1) begin
+      count_read_low[slot] = count_low_reg[slot] + {{(HALF_W - 1) {1'b0}}, count_step[slot]};
+      count_read_high[slot] = count_high_reg[slot]
+          + {{(HALF_W - 1) {1'b0}}, count_step[slot] && low_max_reg[slot]};
+    end
+  end
+
+  wire [31:0] count_view = {count_read_high[count_index], count_read_low[count_index]};
+
   // Read multiplexer
-  reg [31:0] read_mux;
+  reg  [31:0] read_mux;
   always @(*) begin
     read_mux = 32'd0;
     if (is_shadow) begin
@@ -610,21 +658,12 @@ module pvl_regs #(
         `PVL_REG_STATUS: read_mux = {29'd0, seq_busy, epoch_reg, pending_reg};
         `PVL_REG_IRQ_STATUS: read_mux = {{(32 - IRQ_W) {1'b0}}, irq_status_reg};
         `PVL_REG_IRQ_ENABLE: read_mux = {{(32 - IRQ_W) {1'b0}}, irq_enable_reg};
-        `PVL_REG_CNT_FRAMES: read_mux = {count_high_reg[COUNT_FRAMES], count_low_reg[COUNT_FRAMES]};
-        `PVL_REG_CNT_HDR_ERR:
-        read_mux = {count_high_reg[COUNT_HDR_ERR], count_low_reg[COUNT_HDR_ERR]};
-        `PVL_REG_CNT_LLR_DROP:
-        read_mux = {count_high_reg[COUNT_LLR_DROP], count_low_reg[COUNT_LLR_DROP]};
-        `PVL_REG_CNT_RPT_DROP:
-        read_mux = {count_high_reg[COUNT_RPT_DROP], count_low_reg[COUNT_RPT_DROP]};
-        `PVL_REG_CNT_FALSE: read_mux = {count_high_reg[COUNT_FALSE], count_low_reg[COUNT_FALSE]};
-        `PVL_REG_CNT_REJECT: read_mux = {count_high_reg[COUNT_REJECT], count_low_reg[COUNT_REJECT]};
-        `PVL_REG_CNT_NO_STATS:
-        read_mux = {count_high_reg[COUNT_NO_STATS], count_low_reg[COUNT_NO_STATS]};
+        `PVL_REG_CNT_FRAMES, `PVL_REG_CNT_HDR_ERR, `PVL_REG_CNT_LLR_DROP, `PVL_REG_CNT_RPT_DROP,
+        `PVL_REG_CNT_FALSE, `PVL_REG_CNT_REJECT, `PVL_REG_CNT_NO_STATS, `PVL_REG_SLIPS,
+        `PVL_REG_INSERTS, `PVL_REG_CNT_CAND_DROP:
+        read_mux = count_view;
         `PVL_REG_SAT_TOTAL: read_mux = sat_total;
         `PVL_REG_SAT_FRAME: read_mux = {16'd0, sat_frame};
-        `PVL_REG_SLIPS: read_mux = {count_high_reg[COUNT_SLIPS], count_low_reg[COUNT_SLIPS]};
-        `PVL_REG_INSERTS: read_mux = {count_high_reg[COUNT_INSERTS], count_low_reg[COUNT_INSERTS]};
         `PVL_REG_GAIN_NOW: read_mux = {{(32 - `PVL_GAIN_W) {1'b0}}, gain_code};
         `PVL_REG_BACKGROUND: read_mux = {{16{background[15]}}, background};
         `PVL_REG_AMBIENT: read_mux = {{16{ambient[15]}}, ambient};
@@ -632,8 +671,6 @@ module pvl_regs #(
         `PVL_REG_FINE_OFFSET: read_mux = {{16{fine_offset_reg[15]}}, fine_offset_reg};
         `PVL_REG_STAMP_LO: read_mux = stamp_reg[31:0];
         `PVL_REG_STAMP_HI: read_mux = stamp_reg[63:32];
-        `PVL_REG_CNT_CAND_DROP:
-        read_mux = {count_high_reg[COUNT_CAND_DROP], count_low_reg[COUNT_CAND_DROP]};
         default: read_mux = 32'd0;
       endcase
     end
