@@ -39,5 +39,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
+# The register file drives every configuration bus, so its pins need a
+# larger die than its cells do
+ifeq ($(DESIGN_NAME),pvl_regs)
+export CORE_UTILIZATION = 25
+endif
+
 # Repair hold with margin, because routed wires lower some of the repaired slack
 export HOLD_SLACK_MARGIN = 20
