@@ -20,10 +20,9 @@ module pvl_detect_autocorr (
 );
 
   localparam integer LATENCY = 14;
-  localparam integer LAG = 512;
-  localparam integer HALF_LAG = 256;
-  localparam integer ADDR_W = 9;
-  localparam integer HALF_ADDR_W = 8;
+  localparam integer LAG = 256;
+  localparam integer ADDR_W = 8;
+  localparam integer TAPS = 4;
   localparam integer FILL_W = 11;
   localparam integer PRODUCT_W = 15;
   localparam integer SUM_W = 24;
@@ -48,27 +47,26 @@ module pvl_detect_autocorr (
     epoch_reg <= {epoch_reg[9:1], s_epoch};
   end
 
-  // Delay lines at 256 and 512 samples
-  // A word of the long line holds a sample with the samples 256 and 512
-  // before it, so one read gives the samples 512, 768 and 1024 back. The word
-  // of a sample is written two clocks after its read, once the older fields
-  // have come out of the RAMs.
+  // Delay line of 256 samples with four taps
+  // A word holds a sample with the samples 256, 512 and 768 before it, so
+  // one read gives the samples 256, 512, 768 and 1024 back. The word of a
+  // sample is written two clocks after its read, with the older fields taken
+  // from that read. One macro line replaces a second line of flip-flops,
+  // whose hold repair did not fit the layout.
   reg [ADDR_W-1:0] read_pointer_reg;
   reg [ADDR_W-1:0] write_pointer_reg;
   reg [FILL_W-1:0] fill_reg;
-  reg [3*8-1:0] word_reg;
-  reg [7:0] half_word_reg;
+  reg [TAPS*8-1:0] word_reg;
   reg signed [7:0] x_reg[1:4];
-  wire [3*8-1:0] read_word;
-  wire [7:0] half_read_word;
+  wire [TAPS*8-1:0] read_word;
   wire u_ok = (fill_reg >= FILL_HALF);
   wire y_ok = (fill_reg >= FILL_ONE);
   wire v_ok = (fill_reg >= FILL_ONE_HALF);
   wire z_ok = (fill_reg == FILL_TWO);
-  wire signed [7:0] u_gated = u_ok ? half_word_reg : 8'sd0;
-  wire signed [7:0] y_gated = y_ok ? word_reg[7:0] : 8'sd0;
+  wire signed [7:0] u_gated = u_ok ? word_reg[7:0] : 8'sd0;
+  wire signed [7:0] y_gated = y_ok ? word_reg[15:8] : 8'sd0;
   wire signed [7:0] v_gated = v_ok ? word_reg[23:16] : 8'sd0;
-  wire signed [7:0] z_gated = z_ok ? word_reg[15:8] : 8'sd0;
+  wire signed [7:0] z_gated = z_ok ? word_reg[31:24] : 8'sd0;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -77,10 +75,10 @@ module pvl_detect_autocorr (
       fill_reg          <= {FILL_W{1'b0}};
     end else begin
       if (s_valid) begin
-        read_pointer_reg <= read_pointer_reg + 9'd1;
+        read_pointer_reg <= read_pointer_reg + 8'd1;
       end
       if (valid_reg[2]) begin
-        write_pointer_reg <= write_pointer_reg + 9'd1;
+        write_pointer_reg <= write_pointer_reg + 8'd1;
         if (fill_reg != FILL_TWO) begin
           fill_reg <= fill_reg + 11'd1;
         end
@@ -90,29 +88,16 @@ module pvl_detect_autocorr (
 
   pvl_ram_stream #(
       .DEPTH(LAG),
-      .WIDTH(3 * 8)
+      .WIDTH(TAPS * 8)
   ) u_delay (
       .clk    (clk),
       .rst_n  (rst_n),
       .wr_en  (valid_reg[2]),
       .wr_addr(write_pointer_reg),
-      .wr_data({u_gated, y_gated, x_reg[2]}),
+      .wr_data({v_gated, y_gated, u_gated, x_reg[2]}),
       .rd_en  (s_valid),
       .rd_addr(read_pointer_reg),
       .rd_data(read_word)
-  );
-
-  pvl_ram_1r1w #(
-      .DEPTH(HALF_LAG),
-      .WIDTH(8)
-  ) u_half_delay (
-      .clk    (clk),
-      .wr_en  (valid_reg[2]),
-      .wr_addr(write_pointer_reg[HALF_ADDR_W-1:0]),
-      .wr_data(x_reg[2]),
-      .rd_en  (s_valid),
-      .rd_addr(read_pointer_reg[HALF_ADDR_W-1:0]),
-      .rd_data(half_read_word)
   );
 
   // Align the five samples of each step
@@ -127,7 +112,6 @@ module pvl_detect_autocorr (
       x_reg[k] <= x_reg[k-1];
     end
     word_reg <= read_word;
-    half_word_reg <= half_read_word;
     u_reg[3] <= u_gated;
     u_reg[4] <= u_reg[3];
     y_reg[3] <= y_gated;
