@@ -29,9 +29,15 @@ module pvl_detect #(
   localparam integer MAG_W = 14;
   localparam integer SIDE_W = `PVL_INDEX_W + TB_W;
   localparam integer XCORR_ALIGN = 4;
+  localparam integer TB_DEPTH = 512;
+  localparam integer TB_ADDR_W = 9;
+  localparam [TB_ADDR_W-1:0] TB_LAG = 9'd127;
+  localparam integer SIDE_DEPTH = 128;
+  localparam integer SIDE_ADDR_W = 7;
   localparam integer WINDOW_W = 12;
   localparam integer ENTRIES = 8;
   localparam integer ENTRY_W = 3;
+  localparam integer POSITION_W = 3;
   localparam integer AGE_W = 11;
   localparam [WINDOW_W-1:0] WINDOW_LEN = 12'd3264;
   localparam [WINDOW_W-1:0] WINDOW_HOLD = 12'd1120;
@@ -85,29 +91,32 @@ module pvl_detect #(
   end
 
   // Timebase of the sample 127 back
-  reg [6:0] tb_pointer_reg;
+  // The line is deeper than its lag so that the RAM wrapper places it in a
+  // macro. In flip-flops its hold repair does not fit the unit's layout.
+  reg [TB_ADDR_W-1:0] tb_pointer_reg;
   wire [TB_W-1:0] tb_read;
   reg [TB_W-1:0] tb_start_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      tb_pointer_reg <= 7'd0;
+      tb_pointer_reg <= {TB_ADDR_W{1'b0}};
     end else if (in_valid_reg[0]) begin
-      tb_pointer_reg <= tb_pointer_reg + 7'd1;
+      tb_pointer_reg <= tb_pointer_reg + 9'd1;
     end
     tb_start_reg <= tb_read;
   end
 
-  pvl_ram_1r1w #(
-      .DEPTH(128),
+  pvl_ram_stream #(
+      .DEPTH(TB_DEPTH),
       .WIDTH(TB_W)
   ) u_tb_history (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (in_valid_reg[0]),
       .wr_addr(tb_pointer_reg),
       .wr_data(in_tb_reg),
       .rd_en  (in_valid_reg[0]),
-      .rd_addr(tb_pointer_reg + 7'd1),
+      .rd_addr(tb_pointer_reg - TB_LAG),
       .rd_data(tb_read)
   );
 
@@ -157,11 +166,9 @@ module pvl_detect #(
   wire xcorr_valid;
   wire xcorr_mark;
   wire [MAG_W-1:0] xcorr_magnitude;
-  wire [SIDE_W-1:0] xcorr_side;
 
   pvl_detect_xcorr #(
-      .ACO_BUILD(ACO_BUILD),
-      .SIDE_W   (SIDE_W)
+      .ACO_BUILD(ACO_BUILD)
   ) u_xcorr (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -172,28 +179,62 @@ module pvl_detect #(
       .s_valid    (in_valid_reg[2]),
       .s_sample   (in_sample_reg[2]),
       .s_epoch    (in_epoch_reg[2]),
-      .s_side     ({in_index_reg[2], tb_start_reg}),
       .m_valid    (xcorr_valid),
       .m_mark     (xcorr_mark),
-      .m_magnitude(xcorr_magnitude),
-      .m_side     (xcorr_side)
+      .m_magnitude(xcorr_magnitude)
   );
 
   // Align the marks with the trigger
-  reg              align_mark_reg[1:XCORR_ALIGN];
-  reg [ MAG_W-1:0] align_mag_reg [1:XCORR_ALIGN];
-  reg [SIDE_W-1:0] align_side_reg[1:XCORR_ALIGN];
+  reg             align_mark_reg[1:XCORR_ALIGN];
+  reg [MAG_W-1:0] align_mag_reg [1:XCORR_ALIGN];
 
   always @(posedge clk) begin
     align_mark_reg[1] <= xcorr_valid && xcorr_mark;
     align_mag_reg[1]  <= xcorr_magnitude;
-    align_side_reg[1] <= xcorr_side;
     for (k = 2; k <= XCORR_ALIGN; k = k + 1) begin
       align_mark_reg[k] <= align_mark_reg[k-1];
       align_mag_reg[k]  <= align_mag_reg[k-1];
-      align_side_reg[k] <= align_side_reg[k-1];
     end
   end
+
+  // Sample index and window-start timebase of each sample, in a macro line
+  // The line is read one clock before its sample reaches the window, which
+  // is three clocks after the mark leaves the cross-correlation. It replaces
+  // a pipeline of flip-flops whose hold repair did not fit the layout.
+  reg  [SIDE_ADDR_W-1:0] side_write_pointer_reg;
+  reg  [SIDE_ADDR_W-1:0] side_read_pointer_reg;
+  reg  [            3:1] side_read_reg;
+  wire [     SIDE_W-1:0] side_read;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      side_write_pointer_reg <= {SIDE_ADDR_W{1'b0}};
+      side_read_pointer_reg  <= {SIDE_ADDR_W{1'b0}};
+      side_read_reg          <= 3'd0;
+    end else begin
+      if (in_valid_reg[2]) begin
+        side_write_pointer_reg <= side_write_pointer_reg + 7'd1;
+      end
+      if (side_read_reg[3]) begin
+        side_read_pointer_reg <= side_read_pointer_reg + 7'd1;
+      end
+      side_read_reg <= {side_read_reg[2:1], xcorr_valid};
+    end
+  end
+
+  pvl_ram_stream #(
+      .DEPTH(SIDE_DEPTH),
+      .WIDTH(SIDE_W)
+  ) u_side_delay (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (in_valid_reg[2]),
+      .wr_addr(side_write_pointer_reg),
+      .wr_data({in_index_reg[2], tb_start_reg}),
+      .rd_en  (side_read_reg[3]),
+      .rd_addr(side_read_pointer_reg),
+      .rd_data(side_read)
+  );
 
   // Trigger state and validation window
   reg trigger_reg;
@@ -253,7 +294,7 @@ module pvl_detect #(
       end
     end
     if (auto_valid) begin
-      w_side_reg[0] <= align_side_reg[XCORR_ALIGN];
+      w_side_reg[0] <= side_read;
       for (k = 1; k <= 4; k = k + 1) begin
         w_side_reg[k] <= w_side_reg[k-1];
       end
@@ -277,16 +318,19 @@ module pvl_detect #(
   end
 
   // Best position, earliest on a tie
-  reg  [       6:1] peak_valid_reg;
-  reg               peak_open_reg     [1:6];
-  reg  [ MAG_W-1:0] first_mag_reg     [0:4];
-  reg  [SIDE_W-1:0] first_side_reg    [0:4];
-  reg  [ MAG_W-1:0] second_mag_reg    [0:2];
-  reg  [SIDE_W-1:0] second_side_reg   [0:2];
-  reg  [ MAG_W-1:0] third_mag_reg     [0:1];
-  reg  [SIDE_W-1:0] third_side_reg    [0:1];
-  reg  [SIDE_W-1:0] best_side_reg;
-  wire              kill = decide_reg;
+  // The tree carries positions, and the sidebands wait in registers that load
+  // only for a peak. Peaks form at least five clocks apart, so each of them
+  // holds until its peak has been stored.
+  reg  [           6:1] peak_valid_reg;
+  reg                   peak_open_reg      [1:6];
+  reg  [     MAG_W-1:0] first_mag_reg      [0:4];
+  reg  [    SIDE_W-1:0] first_side_reg     [0:4];
+  reg  [     MAG_W-1:0] second_mag_reg     [0:2];
+  reg  [POSITION_W-1:0] second_position_reg[0:1];
+  reg  [     MAG_W-1:0] third_mag_reg      [0:1];
+  reg  [POSITION_W-1:0] third_position_reg;
+  reg  [    SIDE_W-1:0] best_side_reg;
+  wire                  kill = decide_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush || kill) begin
@@ -299,23 +343,27 @@ module pvl_detect #(
       peak_open_reg[k] <= peak_open_reg[k-1];
     end
     for (k = 0; k <= 4; k = k + 1) begin
-      first_mag_reg[k]  <= w_mag_reg[k];
-      first_side_reg[k] <= w_side_reg[k];
+      first_mag_reg[k] <= w_mag_reg[k];
+    end
+    if (form) begin
+      for (k = 0; k <= 4; k = k + 1) begin
+        first_side_reg[k] <= w_side_reg[k];
+      end
     end
 
-    second_mag_reg[0]  <= (first_mag_reg[3] > first_mag_reg[4]) ? first_mag_reg[3] : first_mag_reg[4];
-    second_side_reg[0] <= (first_mag_reg[3] > first_mag_reg[4]) ? first_side_reg[3] : first_side_reg[4];
-    second_mag_reg[1]  <= (first_mag_reg[1] > first_mag_reg[2]) ? first_mag_reg[1] : first_mag_reg[2];
-    second_side_reg[1] <= (first_mag_reg[1] > first_mag_reg[2]) ? first_side_reg[1] : first_side_reg[2];
+    second_mag_reg[0] <= (first_mag_reg[3] > first_mag_reg[4]) ? first_mag_reg[3] : first_mag_reg[4];
+    second_position_reg[0] <= (first_mag_reg[3] > first_mag_reg[4]) ? 3'd3 : 3'd4;
+    second_mag_reg[1] <= (first_mag_reg[1] > first_mag_reg[2]) ? first_mag_reg[1] : first_mag_reg[2];
+    second_position_reg[1] <= (first_mag_reg[1] > first_mag_reg[2]) ? 3'd1 : 3'd2;
     second_mag_reg[2] <= first_mag_reg[0];
-    second_side_reg[2] <= first_side_reg[0];
 
-    third_mag_reg[0]  <= (second_mag_reg[1] > second_mag_reg[0]) ? second_mag_reg[1] : second_mag_reg[0];
-    third_side_reg[0] <= (second_mag_reg[1] > second_mag_reg[0]) ? second_side_reg[1] : second_side_reg[0];
+    third_mag_reg[0] <= (second_mag_reg[1] > second_mag_reg[0]) ? second_mag_reg[1] : second_mag_reg[0];
+    third_position_reg <= (second_mag_reg[1] > second_mag_reg[0]) ? second_position_reg[1] : second_position_reg[0];
     third_mag_reg[1] <= second_mag_reg[2];
-    third_side_reg[1] <= second_side_reg[2];
 
-    best_side_reg <= (third_mag_reg[1] > third_mag_reg[0]) ? third_side_reg[1] : third_side_reg[0];
+    if (peak_valid_reg[3]) begin
+      best_side_reg <= (third_mag_reg[1] > third_mag_reg[0]) ? first_side_reg[0] : first_side_reg[third_position_reg];
+    end
   end
 
   // Peak table
@@ -331,8 +379,6 @@ module pvl_detect #(
   reg  [            15:0] distance_reg                              [0:ENTRIES-1];
   reg  [     ENTRIES-1:0] distance_valid_reg;
   reg  [     ENTRIES-1:0] match_reg;
-  reg  [`PVL_INDEX_W-1:0] pair_index_reg                            [        5:6];
-  reg  [        TB_W-1:0] pair_tb_reg                               [        5:6];
 
   always @(posedge clk) begin
     for (k = 0; k < ENTRIES; k = k + 1) begin
@@ -340,10 +386,6 @@ module pvl_detect #(
       match_reg[k]    <= distance_valid_reg[k] && (distance_reg[k] >= PAIR_LOW) && (distance_reg[k] <= PAIR_HIGH);
     end
     distance_valid_reg <= entry_valid_reg;
-    pair_index_reg[5]  <= best_index;
-    pair_tb_reg[5]     <= best_tb;
-    pair_index_reg[6]  <= pair_index_reg[5];
-    pair_tb_reg[6]     <= pair_tb_reg[5];
   end
 
   // Oldest matching entry
@@ -391,8 +433,8 @@ module pvl_detect #(
       end
     end
     if (store) begin
-      entry_index_reg[entry_pointer_reg] <= pair_index_reg[6];
-      entry_tb_reg[entry_pointer_reg]    <= pair_tb_reg[6];
+      entry_index_reg[entry_pointer_reg] <= best_index;
+      entry_tb_reg[entry_pointer_reg]    <= best_tb;
     end
     first_index_reg <= entry_index_reg[match_select];
     first_tb_reg    <= entry_tb_reg[match_select];

@@ -2,8 +2,7 @@
 `include "pvl_defs.vh"
 
 module pvl_detect_xcorr #(
-    parameter ACO_BUILD = 0,
-    parameter SIDE_W = 48
+    parameter ACO_BUILD = 0
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -17,11 +16,9 @@ module pvl_detect_xcorr #(
     input  wire                         s_valid,
     input  wire signed [           7:0] s_sample,
     input  wire                         s_epoch,
-    input  wire        [    SIDE_W-1:0] s_side,
     output wire                         m_valid,
     output wire                         m_mark,
-    output wire        [          13:0] m_magnitude,
-    output wire        [    SIDE_W-1:0] m_side
+    output wire        [          13:0] m_magnitude
 );
 
   `include "pvl_detect_signs.vh"
@@ -38,10 +35,9 @@ module pvl_detect_xcorr #(
   integer k;
   integer t;
 
-  // Stage valid, epoch and sideband
+  // Stage valid and epoch
   reg [LATENCY:1] valid_reg;
   reg [5:1] epoch_reg;
-  reg [SIDE_W-1:0] side_reg[1:LATENCY];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -49,11 +45,7 @@ module pvl_detect_xcorr #(
     end else begin
       valid_reg <= {valid_reg[LATENCY-1:1], s_valid};
     end
-    epoch_reg   <= {epoch_reg[4:1], s_epoch};
-    side_reg[1] <= s_side;
-    for (k = 2; k <= LATENCY; k = k + 1) begin
-      side_reg[k] <= side_reg[k-1];
-    end
+    epoch_reg <= {epoch_reg[4:1], s_epoch};
   end
 
   // Sample history, newest first
@@ -208,6 +200,5 @@ module pvl_detect_xcorr #(
   assign m_valid     = valid_reg[LATENCY];
   assign m_mark      = mark_reg;
   assign m_magnitude = magnitude_reg[LATENCY];
-  assign m_side      = side_reg[LATENCY];
 
 endmodule
