@@ -270,6 +270,8 @@ module pvl_detect_autocorr (
     level_off_reg <= (stage_epoch == cfg_epoch) ? cfg_new[`PVL_CFG_DET_RELEASE] : cfg_old[`PVL_CFG_DET_RELEASE];
   end
 
+  // Split the levels, not the energy square that both products share, which
+  // keeps the load on the energy square low.
   wire [2*NORM_W-1:0] on_product;
   wire [2*NORM_W-1:0] off_product;
   reg [NORM_W-1:0] cross_square_hold_reg[12:13];
@@ -283,8 +285,8 @@ module pvl_detect_autocorr (
       .STAGES(2)
   ) u_on_product (
       .clk    (clk),
-      .a      (level_on_reg),
-      .b      (energy_square),
+      .a      (energy_square),
+      .b      (level_on_reg),
       .product(on_product)
   );
 
@@ -295,8 +297,8 @@ module pvl_detect_autocorr (
       .STAGES(2)
   ) u_off_product (
       .clk    (clk),
-      .a      (level_off_reg),
-      .b      (energy_square),
+      .a      (energy_square),
+      .b      (level_off_reg),
       .product(off_product)
   );
 

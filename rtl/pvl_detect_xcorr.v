@@ -154,8 +154,7 @@ module pvl_detect_xcorr #(
   always @(posedge clk) begin
     level_reg <= (epoch_reg[5] == cfg_epoch) ? cfg_new[`PVL_CFG_XCORR_THRESH] : cfg_old[`PVL_CFG_XCORR_THRESH];
   end
-  reg [2*MAG_W-1:0] mag_square1_reg;
-  reg [2*MAG_W-1:0] mag_square_reg;
+  wire [2*MAG_W-1:0] mag_square;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] limit;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -170,14 +169,24 @@ module pvl_detect_xcorr #(
       .STAGES(2)
   ) u_limit (
       .clk    (clk),
-      .a      (level_reg),
-      .b      (energy_scaled_reg),
+      .a      (energy_scaled_reg),
+      .b      (level_reg),
       .product(limit)
   );
 
+  pvl_mult #(
+      .A_W   (MAG_W),
+      .B_W   (MAG_W),
+      .SIGNED(0),
+      .STAGES(2)
+  ) u_mag_square (
+      .clk    (clk),
+      .a      (magnitude_reg[6]),
+      .b      (magnitude_reg[6]),
+      .product(mag_square)
+  );
+
   always @(posedge clk) begin
-    mag_square1_reg  <= magnitude_reg[6] * magnitude_reg[6];
-    mag_square_reg   <= mag_square1_reg;
     energy_zero7_reg <= (energy_scaled_reg == 16'd0);
     energy_zero8_reg <= energy_zero7_reg;
     energy_zero9_reg <= energy_zero8_reg;
@@ -191,9 +200,9 @@ module pvl_detect_xcorr #(
   reg mark_reg;
 
   always @(posedge clk) begin
-    above_high_reg <= mag_square_reg[2*MAG_W-1:MAG_W] > limit_shifted[2*MAG_W-1:MAG_W];
-    equal_high_reg <= mag_square_reg[2*MAG_W-1:MAG_W] == limit_shifted[2*MAG_W-1:MAG_W];
-    above_low_reg <= mag_square_reg[MAG_W-1:0] >= limit_shifted[MAG_W-1:0];
+    above_high_reg <= mag_square[2*MAG_W-1:MAG_W] > limit_shifted[2*MAG_W-1:MAG_W];
+    equal_high_reg <= mag_square[2*MAG_W-1:MAG_W] == limit_shifted[2*MAG_W-1:MAG_W];
+    above_low_reg <= mag_square[MAG_W-1:0] >= limit_shifted[MAG_W-1:0];
     mark_reg       <= !energy_zero9_reg && positive_reg[9] && (above_high_reg || (equal_high_reg && above_low_reg));
   end
 
