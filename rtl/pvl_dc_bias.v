@@ -139,20 +139,29 @@ module pvl_dc_bias (
   end
 
   // Square of x, two product stages
+  // The square is taken of the magnitude, held in its own register, so the
+  // sign of the sample does not extend into every partial product and the
+  // sample register keeps a small load.
+  reg  [  SAMPLE_W-1:0] magnitude1_reg;
   wire [      SQ_W-1:0] square3;
   // The square of a 16-bit value never sets bit 31
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2*SAMPLE_W-1:0] square;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  always @(posedge clk) begin
+    magnitude1_reg <= s_sample[SAMPLE_W-1] ? -s_sample : s_sample;
+  end
+
   pvl_mult #(
       .A_W   (SAMPLE_W),
       .B_W   (SAMPLE_W),
+      .SIGNED(0),
       .STAGES(2)
   ) u_square (
       .clk    (clk),
-      .a      (sample1_reg),
-      .b      (sample1_reg),
+      .a      (magnitude1_reg),
+      .b      (magnitude1_reg),
       .product(square)
   );
 
