@@ -27,6 +27,7 @@ module pvl_detect_autocorr (
   localparam integer PRODUCT_W = 15;
   localparam integer SUM_W = 24;
   localparam integer NORM_W = 16;
+  localparam integer ENERGY_ZERO_BITS = 7;
   localparam [FILL_W-1:0] FILL_HALF = 11'd256;
   localparam [FILL_W-1:0] FILL_ONE = 11'd512;
   localparam [FILL_W-1:0] FILL_ONE_HALF = 11'd768;
@@ -276,6 +277,8 @@ module pvl_detect_autocorr (
   wire [2*NORM_W-1:0] off_product;
   reg [NORM_W-1:0] cross_square_hold_reg[12:13];
   reg [13:13] energy_zero_reg;
+  reg energy_zero10_reg;
+  reg energy_zero11_reg;
   reg energy_zero12_reg;
 
   pvl_mult #(
@@ -302,11 +305,16 @@ module pvl_detect_autocorr (
       .product(off_product)
   );
 
+  // Test the energy square for zero on its operand, which is below 128
+  // exactly when the kept bits of the square are zero. This keeps the test
+  // off the square's register, which already drives both products.
   always @(posedge clk) begin
     cross_square_hold_reg[12] <= cross_square;
     cross_square_hold_reg[13] <= cross_square_hold_reg[12];
-    energy_zero12_reg         <= (energy_square == {NORM_W{1'b0}});
-    energy_zero_reg[13]       <= energy_zero12_reg;
+    energy_zero10_reg         <= (energy_norm_reg[NORM_W-1:ENERGY_ZERO_BITS] == {(NORM_W - ENERGY_ZERO_BITS) {1'b0}});
+    energy_zero11_reg <= energy_zero10_reg;
+    energy_zero12_reg <= energy_zero11_reg;
+    energy_zero_reg[13] <= energy_zero12_reg;
   end
 
   // Compare against the scaled energy

@@ -133,6 +133,7 @@ module pvl_detect_xcorr #(
   // Magnitude and scaled energy
   reg [MAG_W-1:0] magnitude_reg[6:10];
   reg [15:0] energy_scaled_reg;
+  reg energy_zero6_reg;
   reg [9:6] positive_reg;
   // The magnitude is at most 128 x 127, so it fits 14 bits.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -143,6 +144,7 @@ module pvl_detect_xcorr #(
     magnitude_reg[6]  <= correlation_abs[MAG_W-1:0];
     positive_reg      <= {positive_reg[8:6], !correlation_reg[14] && correlation_reg != 15'sd0};
     energy_scaled_reg <= energy_hold_reg[ENERGY_W-1:5];
+    energy_zero6_reg  <= (energy_hold_reg[ENERGY_W-1:5] == 16'd0);
     for (k = 7; k <= 10; k = k + 1) begin
       magnitude_reg[k] <= magnitude_reg[k-1];
     end
@@ -187,7 +189,7 @@ module pvl_detect_xcorr #(
   );
 
   always @(posedge clk) begin
-    energy_zero7_reg <= (energy_scaled_reg == 16'd0);
+    energy_zero7_reg <= energy_zero6_reg;
     energy_zero8_reg <= energy_zero7_reg;
     energy_zero9_reg <= energy_zero8_reg;
   end
