@@ -99,7 +99,6 @@ module pvl_regs #(
   localparam COUNT_SLIPS = 7;
   localparam COUNT_INSERTS = 8;
   localparam COUNT_CAND_DROP = 9;
-  localparam COUNT_INDEX_W = 4;
   localparam HALF_W = 16;
   localparam [HALF_W-1:0] HALF_BELOW_MAX = 16'hFFFE;
 
@@ -607,24 +606,6 @@ module pvl_regs #(
     end
   end
 
-  // Counter addressed by the read
-  reg [COUNT_INDEX_W-1:0] count_index;
-
-  always @(*) begin
-    case (address)
-      `PVL_REG_CNT_HDR_ERR:   count_index = COUNT_HDR_ERR;
-      `PVL_REG_CNT_LLR_DROP:  count_index = COUNT_LLR_DROP;
-      `PVL_REG_CNT_RPT_DROP:  count_index = COUNT_RPT_DROP;
-      `PVL_REG_CNT_FALSE:     count_index = COUNT_FALSE;
-      `PVL_REG_CNT_REJECT:    count_index = COUNT_REJECT;
-      `PVL_REG_CNT_NO_STATS:  count_index = COUNT_NO_STATS;
-      `PVL_REG_SLIPS:         count_index = COUNT_SLIPS;
-      `PVL_REG_INSERTS:       count_index = COUNT_INSERTS;
-      `PVL_REG_CNT_CAND_DROP: count_index = COUNT_CAND_DROP;
-      default:                count_index = COUNT_FRAMES;
-    endcase
-  end
-
   // Add the pending event of every counter
   reg [HALF_W-1:0] count_read_low[0:COUNTERS-1];
   reg [HALF_W-1:0] count_read_high[0:COUNTERS-1];
@@ -638,10 +619,33 @@ module pvl_regs #(
     end
   end
 
-  wire [31:0] count_view = {count_read_high[count_index], count_read_low[count_index]};
+  // Counter addressed by the read
+  reg [31:0] count_view;
+
+  always @(*) begin
+    case (address)
+      `PVL_REG_CNT_HDR_ERR:
+      count_view = {count_read_high[COUNT_HDR_ERR], count_read_low[COUNT_HDR_ERR]};
+      `PVL_REG_CNT_LLR_DROP:
+      count_view = {count_read_high[COUNT_LLR_DROP], count_read_low[COUNT_LLR_DROP]};
+      `PVL_REG_CNT_RPT_DROP:
+      count_view = {count_read_high[COUNT_RPT_DROP], count_read_low[COUNT_RPT_DROP]};
+      `PVL_REG_CNT_FALSE: count_view = {count_read_high[COUNT_FALSE], count_read_low[COUNT_FALSE]};
+      `PVL_REG_CNT_REJECT:
+      count_view = {count_read_high[COUNT_REJECT], count_read_low[COUNT_REJECT]};
+      `PVL_REG_CNT_NO_STATS:
+      count_view = {count_read_high[COUNT_NO_STATS], count_read_low[COUNT_NO_STATS]};
+      `PVL_REG_SLIPS: count_view = {count_read_high[COUNT_SLIPS], count_read_low[COUNT_SLIPS]};
+      `PVL_REG_INSERTS:
+      count_view = {count_read_high[COUNT_INSERTS], count_read_low[COUNT_INSERTS]};
+      `PVL_REG_CNT_CAND_DROP:
+      count_view = {count_read_high[COUNT_CAND_DROP], count_read_low[COUNT_CAND_DROP]};
+      default: count_view = {count_read_high[COUNT_FRAMES], count_read_low[COUNT_FRAMES]};
+    endcase
+  end
 
   // Read multiplexer
-  reg  [31:0] read_mux;
+  reg [31:0] read_mux;
   always @(*) begin
     read_mux = 32'd0;
     if (is_shadow) begin
