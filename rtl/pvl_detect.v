@@ -330,7 +330,17 @@ module pvl_detect #(
   reg  [     MAG_W-1:0] third_mag_reg      [0:1];
   reg  [POSITION_W-1:0] third_position_reg;
   reg  [    SIDE_W-1:0] best_side_reg;
+  reg  [    SIDE_W-1:0] third_side;
   wire                  kill = decide_reg;
+
+  always @(*) begin
+    case (third_position_reg)
+      3'd1:    third_side = first_side_reg[1];
+      3'd2:    third_side = first_side_reg[2];
+      3'd3:    third_side = first_side_reg[3];
+      default: third_side = first_side_reg[4];
+    endcase
+  end
 
   always @(posedge clk) begin
     if (!rst_n || flush || kill) begin
@@ -362,7 +372,7 @@ module pvl_detect #(
     third_mag_reg[1] <= second_mag_reg[2];
 
     if (peak_valid_reg[3]) begin
-      best_side_reg <= (third_mag_reg[1] > third_mag_reg[0]) ? first_side_reg[0] : first_side_reg[third_position_reg];
+      best_side_reg <= (third_mag_reg[1] > third_mag_reg[0]) ? first_side_reg[0] : third_side;
     end
   end
 
