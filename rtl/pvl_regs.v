@@ -557,8 +557,9 @@ module pvl_regs #(
 
   // Saturating counters in 16-bit halves with registered carry look-ahead
   // Some events settle late in the clock of the unit that raises them, so
-  // every event is registered before it counts. A read adds the event that
-  // is still pending, which keeps the read values of the unregistered count.
+  // every event is registered before it counts. A read returns the next
+  // count, which holds the event still pending, so reads see the same values
+  // as with unregistered events.
   wire [COUNTERS-1:0] count_events;
   reg [COUNTERS-1:0] count_pending_reg;
   wire [COUNTERS-1:0] count_step;
@@ -566,7 +567,10 @@ module pvl_regs #(
   reg [HALF_W-1:0] count_high_reg[0:COUNTERS-1];
   reg [COUNTERS-1:0] low_max_reg;
   reg [COUNTERS-1:0] high_max_reg;
+  reg [HALF_W-1:0] count_low_next[0:COUNTERS-1];
+  reg [HALF_W-1:0] count_high_next[0:COUNTERS-1];
   integer counter;
+  integer slot;
 
   assign count_events[COUNT_FRAMES] = ev_frame_ok;
   assign count_events[COUNT_HDR_ERR] = ev_hdr_err;
@@ -588,6 +592,15 @@ module pvl_regs #(
     end
   end
 
+  // Step each counter
+  always @(*) begin
+    for (slot = 0; slot < COUNTERS; slot = slot + 1) begin
+      count_low_next[slot] = count_low_reg[slot] + {{(HALF_W - 1) {1'b0}}, count_step[slot]};
+      count_high_next[slot] = count_high_reg[slot]
+          + {{(HALF_W - 1) {1'b0}}, count_step[slot] && low_max_reg[slot]};
+    end
+  end
+
   always @(posedge clk) begin
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
       if (!rst_n) begin
@@ -596,26 +609,13 @@ module pvl_regs #(
         low_max_reg[counter] <= 1'b0;
         high_max_reg[counter] <= 1'b0;
       end else if (count_step[counter]) begin
-        count_low_reg[counter] <= count_low_reg[counter] + 1'b1;
+        count_low_reg[counter] <= count_low_next[counter];
         low_max_reg[counter]   <= (count_low_reg[counter] == HALF_BELOW_MAX);
         if (low_max_reg[counter]) begin
-          count_high_reg[counter] <= count_high_reg[counter] + 1'b1;
+          count_high_reg[counter] <= count_high_next[counter];
           high_max_reg[counter]   <= (count_high_reg[counter] == HALF_BELOW_MAX);
         end
       end
-    end
-  end
-
-  // Add the pending event of every counter
-  reg [HALF_W-1:0] count_read_low[0:COUNTERS-1];
-  reg [HALF_W-1:0] count_read_high[0:COUNTERS-1];
-  integer slot;
-
-  always @(*) begin
-    for (slot = 0; slot < COUNTERS; slot = slot + 1) begin
-      count_read_low[slot] = count_low_reg[slot] + {{(HALF_W - 1) {1'b0}}, count_step[slot]};
-      count_read_high[slot] = count_high_reg[slot]
-          + {{(HALF_W - 1) {1'b0}}, count_step[slot] && low_max_reg[slot]};
     end
   end
 
@@ -625,22 +625,22 @@ module pvl_regs #(
   always @(*) begin
     case (address)
       `PVL_REG_CNT_HDR_ERR:
-      count_view = {count_read_high[COUNT_HDR_ERR], count_read_low[COUNT_HDR_ERR]};
+      count_view = {count_high_next[COUNT_HDR_ERR], count_low_next[COUNT_HDR_ERR]};
       `PVL_REG_CNT_LLR_DROP:
-      count_view = {count_read_high[COUNT_LLR_DROP], count_read_low[COUNT_LLR_DROP]};
+      count_view = {count_high_next[COUNT_LLR_DROP], count_low_next[COUNT_LLR_DROP]};
       `PVL_REG_CNT_RPT_DROP:
-      count_view = {count_read_high[COUNT_RPT_DROP], count_read_low[COUNT_RPT_DROP]};
-      `PVL_REG_CNT_FALSE: count_view = {count_read_high[COUNT_FALSE], count_read_low[COUNT_FALSE]};
+      count_view = {count_high_next[COUNT_RPT_DROP], count_low_next[COUNT_RPT_DROP]};
+      `PVL_REG_CNT_FALSE: count_view = {count_high_next[COUNT_FALSE], count_low_next[COUNT_FALSE]};
       `PVL_REG_CNT_REJECT:
-      count_view = {count_read_high[COUNT_REJECT], count_read_low[COUNT_REJECT]};
+      count_view = {count_high_next[COUNT_REJECT], count_low_next[COUNT_REJECT]};
       `PVL_REG_CNT_NO_STATS:
-      count_view = {count_read_high[COUNT_NO_STATS], count_read_low[COUNT_NO_STATS]};
-      `PVL_REG_SLIPS: count_view = {count_read_high[COUNT_SLIPS], count_read_low[COUNT_SLIPS]};
+      count_view = {count_high_next[COUNT_NO_STATS], count_low_next[COUNT_NO_STATS]};
+      `PVL_REG_SLIPS: count_view = {count_high_next[COUNT_SLIPS], count_low_next[COUNT_SLIPS]};
       `PVL_REG_INSERTS:
-      count_view = {count_read_high[COUNT_INSERTS], count_read_low[COUNT_INSERTS]};
+      count_view = {count_high_next[COUNT_INSERTS], count_low_next[COUNT_INSERTS]};
       `PVL_REG_CNT_CAND_DROP:
-      count_view = {count_read_high[COUNT_CAND_DROP], count_read_low[COUNT_CAND_DROP]};
-      default: count_view = {count_read_high[COUNT_FRAMES], count_read_low[COUNT_FRAMES]};
+      count_view = {count_high_next[COUNT_CAND_DROP], count_low_next[COUNT_CAND_DROP]};
+      default: count_view = {count_high_next[COUNT_FRAMES], count_low_next[COUNT_FRAMES]};
     endcase
   end
 
