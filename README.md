@@ -117,20 +117,23 @@ the macros.
 | LLR output | `make pnr-unit UNIT=pvl_llr_out` | 9 x fakeram7_128x64 | 4,946 | +633.1 ps | +16.1 ps |
 | LED LUT | `make pnr-unit UNIT=pvl_led_lut` | 8 x fakeram7_256x32 | 3,607 | +258.5 ps | +16.2 ps |
 | Demapper | `make pnr-unit UNIT=pvl_demapper` | 2 x fakeram7_256x32 | 5,572 | +140.1 ps | +13.3 ps |
-| Detection | `make pnr-unit UNIT=pvl_detect HOLD_SLACK_MARGIN=10` | 1 x fakeram_256x64 | 7,679 | +271.0 ps | +8.1 ps |
+| Detection | `make pnr-unit UNIT=pvl_detect` | 1 x fakeram7_128x64, 1 x fakeram7_256x32, 4 x fakeram7_64x25 | 5,492 | +262.0 ps | +13.9 ps |
 | Resampler | `make pnr-unit UNIT=pvl_resampler` | none | 1,836 | +138.5 ps | +4.5 ps |
 | AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,080 | +146.0 ps | +15.7 ps |
 | SCO loop | `make pnr-unit UNIT=pvl_sco` | none | 425 | +286.2 ps | +18.2 ps |
 | Channel estimation | `make pnr-unit UNIT=pvl_chest` | 4 x fakeram7_128x64, 12 x fakeram7_256x32, 4 x fakeram_512x8 | 36,205 | +109.4 ps | +6.3 ps |
 | Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 10,637 | +137.7 ps | +3.7 ps |
 | Statistics and report | `make pnr-unit UNIT=pvl_stats_report` | 8 x fakeram7_256x32, 8 x fakeram_512x8 | 7,553 | +83.7 ps | +13.5 ps |
+| Sequencer | `make pnr-unit UNIT=pvl_seq` | none | 1,925 | +554.4 ps | +12.9 ps |
+| Register file | `make pnr-unit UNIT=pvl_regs` | none | 5,388 | +425.4 ps | +15.3 ps |
+| DC bias | `make pnr-unit UNIT=pvl_dc_bias` | none | 665 | +258.1 ps | +18.4 ps |
 
 The synthesis and the equalizer's layout were run on the RTL just before
 the equalizer and its clip unit were split into smaller files, a change that
-moves no register. Detection meets hold only with 10 ps of hold-repair margin and about 14,000
-hold buffers on its flip-flop shift registers; with the default 20 ps, 11
-endpoints miss hold by up to 0.93 ps. The full design has not been placed
-and routed, and no netlist has been proved equal to the RTL.
+moves no register. The register file is laid out at 25% utilization,
+because its 5,094 pins need a larger die than its cells do. The full design
+has not been placed and routed, and no netlist has been proved equal to the
+RTL.
 
 ## Known issues
 
