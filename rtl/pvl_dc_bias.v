@@ -276,20 +276,28 @@ module pvl_dc_bias (
   end
 
   // Square of the mean, two product stages
-  wire [30:0] mean_square6;
+  // The square is taken of the magnitude one clock after the mean, which
+  // still leaves it ready a clock before the subtraction uses it.
+  reg  [SAMPLE_W-1:0] mean_magnitude_reg;
+  wire [        30:0] mean_square6;
   // The square of a 16-bit value never sets bit 31
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] mean_square;
+  wire [        31:0] mean_square;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    mean_magnitude_reg <= mean_reg[SAMPLE_W-1] ? -mean_reg : mean_reg;
+  end
 
   pvl_mult #(
       .A_W   (SAMPLE_W),
       .B_W   (SAMPLE_W),
+      .SIGNED(0),
       .STAGES(2)
   ) u_mean_square (
       .clk    (clk),
-      .a      (mean_reg),
-      .b      (mean_reg),
+      .a      (mean_magnitude_reg),
+      .b      (mean_magnitude_reg),
       .product(mean_square)
   );
 
