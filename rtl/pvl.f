@@ -7,6 +7,7 @@ pvl_recip.v
 pvl_cordic.v
 pvl_sincos.v
 pvl_mult.v
+pvl_regs_counters.v
 pvl_regs.v
 pvl_afe_gain.v
 pvl_afe_guard.v

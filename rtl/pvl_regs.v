@@ -99,8 +99,6 @@ module pvl_regs #(
   localparam COUNT_SLIPS = 7;
   localparam COUNT_INSERTS = 8;
   localparam COUNT_CAND_DROP = 9;
-  localparam HALF_W = 16;
-  localparam [HALF_W-1:0] HALF_BELOW_MAX = 16'hFFFE;
 
   // Table entries above this many bits are refused
   localparam [`PVL_TABLE_ENTRY_W-1:0] TABLE_ENTRY_MAX = 4'd10;
@@ -555,22 +553,9 @@ module pvl_regs #(
     end
   end
 
-  // Saturating counters in 16-bit halves with registered carry look-ahead
-  // Some events settle late in the clock of the unit that raises them, so
-  // every event is registered before it counts. A read returns the next
-  // count, which holds the event still pending, so reads see the same values
-  // as with unregistered events.
+  // Event counters
   wire [COUNTERS-1:0] count_events;
-  reg [COUNTERS-1:0] count_pending_reg;
-  wire [COUNTERS-1:0] count_step;
-  reg [HALF_W-1:0] count_low_reg[0:COUNTERS-1];
-  reg [HALF_W-1:0] count_high_reg[0:COUNTERS-1];
-  reg [COUNTERS-1:0] low_max_reg;
-  reg [COUNTERS-1:0] high_max_reg;
-  reg [HALF_W-1:0] count_low_next[0:COUNTERS-1];
-  reg [HALF_W-1:0] count_high_next[0:COUNTERS-1];
-  integer counter;
-  integer slot;
+  wire [        31:0] count_view;
 
   assign count_events[COUNT_FRAMES] = ev_frame_ok;
   assign count_events[COUNT_HDR_ERR] = ev_hdr_err;
@@ -582,67 +567,16 @@ module pvl_regs #(
   assign count_events[COUNT_SLIPS] = ev_slip;
   assign count_events[COUNT_INSERTS] = ev_insert;
   assign count_events[COUNT_CAND_DROP] = ev_cand_drop;
-  assign count_step = count_pending_reg & ~(low_max_reg & high_max_reg);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      count_pending_reg <= {COUNTERS{1'b0}};
-    end else begin
-      count_pending_reg <= count_events;
-    end
-  end
-
-  // Step each counter
-  always @(*) begin
-    for (slot = 0; slot < COUNTERS; slot = slot + 1) begin
-      count_low_next[slot] = count_low_reg[slot] + {{(HALF_W - 1) {1'b0}}, count_step[slot]};
-      count_high_next[slot] = count_high_reg[slot]
-          + {{(HALF_W - 1) {1'b0}}, count_step[slot] && low_max_reg[slot]};
-    end
-  end
-
-  always @(posedge clk) begin
-    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
-      if (!rst_n) begin
-        count_low_reg[counter] <= {HALF_W{1'b0}};
-        count_high_reg[counter] <= {HALF_W{1'b0}};
-        low_max_reg[counter] <= 1'b0;
-        high_max_reg[counter] <= 1'b0;
-      end else if (count_step[counter]) begin
-        count_low_reg[counter] <= count_low_next[counter];
-        low_max_reg[counter]   <= (count_low_reg[counter] == HALF_BELOW_MAX);
-        if (low_max_reg[counter]) begin
-          count_high_reg[counter] <= count_high_next[counter];
-          high_max_reg[counter]   <= (count_high_reg[counter] == HALF_BELOW_MAX);
-        end
-      end
-    end
-  end
-
-  // Counter addressed by the read
-  reg [31:0] count_view;
-
-  always @(*) begin
-    case (address)
-      `PVL_REG_CNT_HDR_ERR:
-      count_view = {count_high_next[COUNT_HDR_ERR], count_low_next[COUNT_HDR_ERR]};
-      `PVL_REG_CNT_LLR_DROP:
-      count_view = {count_high_next[COUNT_LLR_DROP], count_low_next[COUNT_LLR_DROP]};
-      `PVL_REG_CNT_RPT_DROP:
-      count_view = {count_high_next[COUNT_RPT_DROP], count_low_next[COUNT_RPT_DROP]};
-      `PVL_REG_CNT_FALSE: count_view = {count_high_next[COUNT_FALSE], count_low_next[COUNT_FALSE]};
-      `PVL_REG_CNT_REJECT:
-      count_view = {count_high_next[COUNT_REJECT], count_low_next[COUNT_REJECT]};
-      `PVL_REG_CNT_NO_STATS:
-      count_view = {count_high_next[COUNT_NO_STATS], count_low_next[COUNT_NO_STATS]};
-      `PVL_REG_SLIPS: count_view = {count_high_next[COUNT_SLIPS], count_low_next[COUNT_SLIPS]};
-      `PVL_REG_INSERTS:
-      count_view = {count_high_next[COUNT_INSERTS], count_low_next[COUNT_INSERTS]};
-      `PVL_REG_CNT_CAND_DROP:
-      count_view = {count_high_next[COUNT_CAND_DROP], count_low_next[COUNT_CAND_DROP]};
-      default: count_view = {count_high_next[COUNT_FRAMES], count_low_next[COUNT_FRAMES]};
-    endcase
-  end
+  pvl_regs_counters #(
+      .COUNTERS(COUNTERS)
+  ) u_counters (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_events(count_events),
+      .s_addr  (address),
+      .m_view  (count_view)
+  );
 
   // Read multiplexer
   reg [31:0] read_mux;

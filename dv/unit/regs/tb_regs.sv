@@ -876,14 +876,14 @@ module tb_regs #(
     write_expect(16'h014, 32'h0, 4'hF, 1'b0);
 
     $display("regs: counter carry and saturation");
-    dut.count_low_reg[0] = 16'hFFFE;
-    dut.low_max_reg[0] = 1'b0;
-    dut.count_high_reg[0] = 16'h0000;
-    dut.high_max_reg[0] = 1'b0;
-    dut.count_low_reg[7] = 16'hFFFC;
-    dut.low_max_reg[7] = 1'b0;
-    dut.count_high_reg[7] = 16'hFFFF;
-    dut.high_max_reg[7] = 1'b1;
+    dut.u_counters.count_low_reg[0] = 16'hFFFE;
+    dut.u_counters.low_max_reg[0] = 1'b0;
+    dut.u_counters.count_high_reg[0] = 16'h0000;
+    dut.u_counters.high_max_reg[0] = 1'b0;
+    dut.u_counters.count_low_reg[7] = 16'hFFFC;
+    dut.u_counters.low_max_reg[7] = 1'b0;
+    dut.u_counters.count_high_reg[7] = 16'hFFFF;
+    dut.u_counters.high_max_reg[7] = 1'b1;
     @(posedge clk);
     pulse_events(10'h081);
     read_expect(16'h020, 32'h0000FFFF, 1'b0);
