@@ -125,7 +125,7 @@ the macros.
 | Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 10,637 | +137.7 ps | +3.7 ps |
 | Statistics and report | `make pnr-unit UNIT=pvl_stats_report` | 8 x fakeram7_256x32, 8 x fakeram_512x8 | 7,553 | +83.7 ps | +13.5 ps |
 | Sequencer | `make pnr-unit UNIT=pvl_seq` | none | 1,925 | +554.4 ps | +12.9 ps |
-| Register file | `make pnr-unit UNIT=pvl_regs` | none | 5,388 | +425.4 ps | +15.3 ps |
+| Register file | `make pnr-unit UNIT=pvl_regs` | none | 5,378 | +479.0 ps | +14.0 ps |
 | DC bias | `make pnr-unit UNIT=pvl_dc_bias` | none | 676 | +258.5 ps | +16.2 ps |
 
 The synthesis and the equalizer's layout were run on the RTL just before
