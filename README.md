@@ -121,7 +121,6 @@ the macros.
 | Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 10,597 | +99.4 ps | -1.0 ps |
 | Channel estimation | `make pnr-unit UNIT=pvl_chest` | 4 x fakeram7_128x64, 12 x fakeram7_256x32, 4 x fakeram_512x8 | 38,499 | +140.4 ps | +5.8 ps |
 | LED LUT | `make pnr-unit UNIT=pvl_led_lut` | 8 x fakeram7_256x32 | 3,633 | +359.5 ps | +14.3 ps |
-| Detection | `make pnr-unit UNIT=pvl_detect HOLD_SLACK_MARGIN=10` | 1 x fakeram_256x64 | 7,679 | +271.0 ps | +8.1 ps |
 | AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,111 | +239.4 ps | +12.2 ps |
 | Statistics and report | `make pnr-unit UNIT=pvl_stats_report` | 8 x fakeram7_256x32, 8 x fakeram_512x8 | 7,520 | +433.8 ps | +16.7 ps |
 
@@ -133,6 +132,18 @@ a 24-bit lead register and its subtractor. Detection meets hold only with
 shift registers; with the default 20 ps, 11 endpoints miss hold by up to
 0.93 ps. The full design has not been placed and routed, and no netlist has
 been proved equal to the RTL.
+| Detection | `make pnr-unit UNIT=pvl_detect` | 1 x fakeram7_128x64, 1 x fakeram7_256x32, 4 x fakeram7_64x25 | 5,492 | +262.0 ps | +13.9 ps |
+| Sequencer | `make pnr-unit UNIT=pvl_seq` | none | 1,925 | +554.4 ps | +12.9 ps |
+| Register file | `make pnr-unit UNIT=pvl_regs` | none | 5,378 | +479.0 ps | +14.0 ps |
+| DC bias | `make pnr-unit UNIT=pvl_dc_bias` | none | 676 | +258.5 ps | +16.2 ps |
+
+The equalizer's layout misses hold by up to 0.98 ps at four endpoints,
+because hold repair stopped at its limit of 11,809 buffers. The resampler's
+layout was run just before the held-frame drop was fixed, a change that adds
+a 24-bit lead register and its subtractor. The register file is laid out at
+25% utilization, because its 5,094 pins need a larger die than its cells do.
+The full design has not been placed and routed, and no netlist has been
+proved equal to the RTL.
 
 ## Known issues
 
