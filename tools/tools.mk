@@ -5,7 +5,7 @@ SIMULATOR ?= poppy
 
 # Refuse to run without the tools the checks call
 tools-check:
-	@for tool in verilator slang eqy $(SIMULATOR) $(GATESYN); do \
+	@for tool in verilator slang yosys eqy $(SIMULATOR) $(GATESYN); do \
 	  command -v $$tool >/dev/null 2>&1 || { echo "tools-check: $$tool is not installed, so the checks cannot run" >&2; exit 1; }; \
 	done
 
