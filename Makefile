@@ -7,7 +7,7 @@ MACRO_LIST  := dv/ram_models.f
 JOBS        ?= $(shell nproc)
 
 # Lint, test and elaboration checks, run by continuous integration
-.PHONY: all ci tools-check lint lint-verilator lint-slang test elab mutants mutants-draw clean
+.PHONY: all ci tools-check lint lint-verilator lint-slang lint-chains test elab mutants mutants-draw clean
 
 all: ci
 
@@ -15,8 +15,8 @@ ci: tools-check lint test elab mutants
 
 include tools/tools.mk
 
-# Lint both builds with Verilator and slang
-lint: lint-verilator lint-slang
+# Lint both builds with Verilator and slang, and hold every RTL file to 24-bit carry chains
+lint: lint-verilator lint-slang lint-chains
 
 lint-verilator:
 	@for build in $(BUILDS); do \
@@ -31,6 +31,9 @@ lint-slang:
 	  slang --quiet -Irtl -F $(RTL_LIST) -F $(MACRO_LIST) --top $(TOP) -G ACO_BUILD=$$build \
 	    -Wextra -Werror || exit 1; \
 	done
+
+lint-chains:
+	python3 scripts/add_chain_audit.py --files $(wildcard rtl/*.v)
 
 # Cross-check the reference model with NumPy and SciPy, then run the unit and top-level tests
 test:
