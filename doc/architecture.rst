@@ -194,7 +194,9 @@ about 1.5 ns and a 32-bit add about 1.1 ns, so the RTL keeps to these rules:
 * No adder, accumulator, counter or magnitude comparison has a carry chain
   longer than 24 bits in one stage. Longer sums are taken in registered
   halves. ``scripts/add_chain_audit.py`` lists every longer carry chain by
-  source line and fails on the files it is given.
+  source line, and ``make lint`` runs it on every RTL file of both builds
+  and fails on any such chain. The audit does not see the adders inside a
+  ``*`` operator, so a product written with ``*`` is one below 16 x 16 bits.
 * A pipeline stage added for timing never changes a value. Where it adds a
   clock, the clock is counted in the unit's latency and in the ``L_FIX``
   budget, which stays at 4096 clocks.
