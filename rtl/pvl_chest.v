@@ -184,7 +184,10 @@ module pvl_chest #(
   reg [15:0] rate_weight_reg;
   reg loop_off_reg;
   reg [1:0] frame_id_reg;
-  wire cal_enable = epoch_new ? cfg_new[`PVL_CFG_CAL_EN] : cfg_old[`PVL_CFG_CAL_EN];
+  // Calibrate the first TRAIN1 bin by the epoch of its own tag, because
+  // frame_epoch_reg takes that epoch only in the clock after it
+  wire cal_epoch_new = frame_first_bin ? (s_tag[`PVL_STAG_EPOCH] == cfg_epoch) : epoch_new;
+  wire cal_enable = cal_epoch_new ? cfg_new[`PVL_CFG_CAL_EN] : cfg_old[`PVL_CFG_CAL_EN];
   wire cal_valid;
   wire cal_span;
   wire [`PVL_K_W-1:0] cal_k;
@@ -433,7 +436,7 @@ module pvl_chest #(
       .rst_n         (rst_n),
       .flush         (flush),
       .s_enable      (cal_enable),
-      .s_table       (epoch_new ? cal_new : cal_old),
+      .s_table       (cal_epoch_new ? cal_new : cal_old),
       .s_valid       (slope_in_valid),
       .s_span        (train_bin),
       .s_k           (slope_in_k),
