@@ -131,3 +131,8 @@ says "no test yet" is not covered today.
      - Medium
      - These products take three stages in ``pvl_fft_mult``, which registers four partial products of about 10 x 8 bits and adds them in two registered sums of at most 20 bits. The split stage's extra clock is counted in the FFT latency (49 clocks from x[1021] of the next body to the first pilot, 1,852 clocks to bin 511) and in the ``L_FIX`` budget. The rotations fetch their twiddle a clock earlier and keep their latency. Values are unchanged.
      - add-chain audit of the elaborated RTL (``scripts/add_chain_audit.py``), per-unit layout runs (``make pnr-unit UNIT=pvl_fft``), ``fft_cp_latency``, ``fft_numpy``, ``top_lfix``
+   * - DR-19
+     - The channel estimator takes a frame's epoch into its register with the first TRAIN1 bin, so that bin (k = 1) was calibrated with the epoch of the frame before. After a commit that changed ``CAL_EN`` or the table, the first lag-32 pair of TRAIN1 was formed with the wrong phase, which could move a1 by one unit and the equalized points of the whole frame by a few LSB (four report EVM fields one step off in frame 0 of ``top_cal_commit_aco``, and LLRs one step off in frame 0 of the fs/8 LED channel of ``top_time_target``).
+     - Low
+     - The first TRAIN1 bin is calibrated with the epoch of its own tag, and every later bin of the frame with the frame's epoch register.
+     - ``top_cal_commit``, ``top_cal_commit_aco`` (frame 0 follows the commit of table A), ``top_time_target``, ``top_time_target_aco`` (frame 0 of each channel bit for bit against the model)
