@@ -2,8 +2,7 @@
 `include "pvl_defs.vh"
 
 module pvl_detect_xcorr #(
-    parameter ACO_BUILD = 0,
-    parameter SIDE_W = 48
+    parameter ACO_BUILD = 0
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -17,11 +16,9 @@ module pvl_detect_xcorr #(
     input  wire                         s_valid,
     input  wire signed [           7:0] s_sample,
     input  wire                         s_epoch,
-    input  wire        [    SIDE_W-1:0] s_side,
     output wire                         m_valid,
     output wire                         m_mark,
-    output wire        [          13:0] m_magnitude,
-    output wire        [    SIDE_W-1:0] m_side
+    output wire        [          13:0] m_magnitude
 );
 
   `include "pvl_detect_signs.vh"
@@ -38,10 +35,9 @@ module pvl_detect_xcorr #(
   integer k;
   integer t;
 
-  // Stage valid, epoch and sideband
+  // Stage valid and epoch
   reg [LATENCY:1] valid_reg;
   reg [5:1] epoch_reg;
-  reg [SIDE_W-1:0] side_reg[1:LATENCY];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -49,11 +45,7 @@ module pvl_detect_xcorr #(
     end else begin
       valid_reg <= {valid_reg[LATENCY-1:1], s_valid};
     end
-    epoch_reg   <= {epoch_reg[4:1], s_epoch};
-    side_reg[1] <= s_side;
-    for (k = 2; k <= LATENCY; k = k + 1) begin
-      side_reg[k] <= side_reg[k-1];
-    end
+    epoch_reg <= {epoch_reg[4:1], s_epoch};
   end
 
   // Sample history, newest first
@@ -141,6 +133,7 @@ module pvl_detect_xcorr #(
   // Magnitude and scaled energy
   reg [MAG_W-1:0] magnitude_reg[6:10];
   reg [15:0] energy_scaled_reg;
+  reg energy_zero6_reg;
   reg [9:6] positive_reg;
   // The magnitude is at most 128 x 127, so it fits 14 bits.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -151,6 +144,7 @@ module pvl_detect_xcorr #(
     magnitude_reg[6]  <= correlation_abs[MAG_W-1:0];
     positive_reg      <= {positive_reg[8:6], !correlation_reg[14] && correlation_reg != 15'sd0};
     energy_scaled_reg <= energy_hold_reg[ENERGY_W-1:5];
+    energy_zero6_reg  <= (energy_hold_reg[ENERGY_W-1:5] == 16'd0);
     for (k = 7; k <= 10; k = k + 1) begin
       magnitude_reg[k] <= magnitude_reg[k-1];
     end
@@ -162,8 +156,7 @@ module pvl_detect_xcorr #(
   always @(posedge clk) begin
     level_reg <= (epoch_reg[5] == cfg_epoch) ? cfg_new[`PVL_CFG_XCORR_THRESH] : cfg_old[`PVL_CFG_XCORR_THRESH];
   end
-  reg [2*MAG_W-1:0] mag_square1_reg;
-  reg [2*MAG_W-1:0] mag_square_reg;
+  wire [2*MAG_W-1:0] mag_square;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] limit;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -178,15 +171,25 @@ module pvl_detect_xcorr #(
       .STAGES(2)
   ) u_limit (
       .clk    (clk),
-      .a      (level_reg),
-      .b      (energy_scaled_reg),
+      .a      (energy_scaled_reg),
+      .b      (level_reg),
       .product(limit)
   );
 
+  pvl_mult #(
+      .A_W   (MAG_W),
+      .B_W   (MAG_W),
+      .SIGNED(0),
+      .STAGES(2)
+  ) u_mag_square (
+      .clk    (clk),
+      .a      (magnitude_reg[6]),
+      .b      (magnitude_reg[6]),
+      .product(mag_square)
+  );
+
   always @(posedge clk) begin
-    mag_square1_reg  <= magnitude_reg[6] * magnitude_reg[6];
-    mag_square_reg   <= mag_square1_reg;
-    energy_zero7_reg <= (energy_scaled_reg == 16'd0);
+    energy_zero7_reg <= energy_zero6_reg;
     energy_zero8_reg <= energy_zero7_reg;
     energy_zero9_reg <= energy_zero8_reg;
   end
@@ -199,15 +202,14 @@ module pvl_detect_xcorr #(
   reg mark_reg;
 
   always @(posedge clk) begin
-    above_high_reg <= mag_square_reg[2*MAG_W-1:MAG_W] > limit_shifted[2*MAG_W-1:MAG_W];
-    equal_high_reg <= mag_square_reg[2*MAG_W-1:MAG_W] == limit_shifted[2*MAG_W-1:MAG_W];
-    above_low_reg <= mag_square_reg[MAG_W-1:0] >= limit_shifted[MAG_W-1:0];
+    above_high_reg <= mag_square[2*MAG_W-1:MAG_W] > limit_shifted[2*MAG_W-1:MAG_W];
+    equal_high_reg <= mag_square[2*MAG_W-1:MAG_W] == limit_shifted[2*MAG_W-1:MAG_W];
+    above_low_reg <= mag_square[MAG_W-1:0] >= limit_shifted[MAG_W-1:0];
     mark_reg       <= !energy_zero9_reg && positive_reg[9] && (above_high_reg || (equal_high_reg && above_low_reg));
   end
 
   assign m_valid     = valid_reg[LATENCY];
   assign m_mark      = mark_reg;
   assign m_magnitude = magnitude_reg[LATENCY];
-  assign m_side      = side_reg[LATENCY];
 
 endmodule
