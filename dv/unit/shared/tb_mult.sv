@@ -5,7 +5,7 @@ module tb_mult;
   localparam int TRIALS = 4000;
   localparam int WATCHDOG_CYCLES = 100_000;
   localparam int CORNERS = 6;
-  localparam int SHAPES = 52;
+  localparam int SHAPES = 53;
 
   // Shape fields
   localparam int A_WIDTH = 0;
@@ -48,6 +48,7 @@ module tb_mult;
       '{10, 16, 1, 1, 2, 1, 0, 1},
       '{12, 19, 0, 0, 2, 1, 0, 0},
       '{13, 17, 1, 1, 2, 1, 0, 1},
+      '{14, 14, 0, 0, 2, 1, 0, 1},
       '{15, 15, 0, 0, 2, 1, 0, 1},
       '{16, 16, 0, 0, 2, 1, 0, 1},
       '{16, 16, 0, 0, 3, 1, 8, 1},
