@@ -150,14 +150,16 @@ Wrapper                 Construction
 Memory            Size                 Wrapper             Macros                            Use
 ================  ===================  ==================  ================================  ==========================================
 Sample buffer     2048 x 17            ``pvl_ram_stream``  4 x fakeram7_256x34 (100 %)       one write and one read per clock
-Detection delay   512 x 24             ``pvl_ram_stream``  1 x fakeram_256x64 (75 %)         delayed autocorrelation
-Detection gate    256 x 8              flip-flops                                            the half-lag gate
+Detection delay   256 x 32             ``pvl_ram_stream``  1 x fakeram7_128x64 (100 %)       the four delayed autocorrelation taps
+Detection time    512 x 16             ``pvl_ram_stream``  1 x fakeram7_256x32 (100 %)       timebase history, read 127 samples back
+Detection side    128 x 48             ``pvl_ram_stream``  4 x fakeram7_64x25 (96 %)         sample index and timebase of the window
 LED LUT           2 x 1024 x 32        ``pvl_ram_1p``      8 x fakeram7_256x32 (100 %)       datapath reads one bank, APB the other
-FFT delay lines   256 x 36, 128 x 36   ``pvl_ram_stream``  9 x fakeram7_64x25 (96 %)         SDF feedback of the first two stages
+FFT delay lines   256 x 36, 128 x 36   ``pvl_ram_stream``  10 x fakeram7_64x25 (86 %)        SDF feedback of the first two stages
 Reorder buffer    2 x 512 x 36         ``pvl_ram_1p``      4 x fakeram_256x64 (56 %)         one symbol written while one is read
 Channel           512 x 32, 512 x 16   ``pvl_ram_1r1w``    4 x fakeram7_256x32, 4 x          H and noise, written in the second pass
                                                            fakeram_512x8, both copies
 Training stash    2 x 512 x 32         ``pvl_ram_1r1w``    8 x fakeram7_256x32, both copies  both training symbols
+Leakage delay     128 x 77             ``pvl_ram_1r1w``    4 x fakeram7_128x64, both copies  averaged bins held for the leakage kernel
 Loading tables    2 x 256 x 32         ``pvl_ram_1p``      2 x fakeram7_256x32 (100 %)       datapath reads one bank, APB the other
 LLR buffer        640 x 76             ``pvl_ram_stream``  9 x fakeram7_128x64 (66 %)        one symbol of 1024-QAM with header and abort
 Statistics        2 x 512 x 25,        ``pvl_ram_1r1w``    8 x fakeram7_256x32, 8 x          read-modify-write per clock
@@ -173,7 +175,10 @@ asserts.
 
 The copies of ``pvl_ram_1r1w`` double the macro area of the channel
 estimator and the statistics banks, whose reads and writes do not step
-through the addresses in order. The design holds 62 macros in each build.
+through the addresses in order. The leakage delay steps through its
+addresses in order but also sits on ``pvl_ram_1r1w``, which
+``pvl_ram_stream`` could hold in half the macros. The design holds 79
+macros in each build, as counted in the synthesized netlist (``make synth``).
 
 Timing rules
 ------------
