@@ -75,7 +75,8 @@ Run the checks that continuous integration runs with:
 make ci
 ```
 
-This runs `lint` (Verilator `-Wall` and slang on both builds), `test` (unit
+This runs `lint` (Verilator `-Wall` and slang on both builds, and the
+add-chain audit, which fails on any carry chain over 24 bits in one stage), `test` (unit
 and top-level tests in the simulator), `elab` (synthesis reads each build and
 refuses latches, combinational loops, undriven and multiply driven nets) and
 `mutants` (deliberate one-line faults applied to copies of the RTL, each run
@@ -98,52 +99,47 @@ requirements' own figures.
 | Bit errors of 1024-QAM at +100 ppm and 45 dB | within the model's limit (3.1e-2, with the Farrow error) | 6.0e-3 to 6.5e-3 (9.5e-3 to 9.8e-3 before the leakage subtraction and the pilot subset) | `make test` (`top_sco_qam1024`) |
 | Missed frames at 15 dB with the reset `XCORR_THRESH` | none stated; for the reset value | 0 of 200 in both builds on the flat channel and at +/-100 ppm | `make test` (`top_detect_rate_*`) |
 | Header peak-to-average ratio, median of 100 frames | close to that of data | 10.0 dB against 10.5 dB for QPSK data (DCO), 9.7 against 10.0 dB (ACO); 21.1 and 17.4 dB before scrambling | `make test` (`dv/model/check_tx.py`) |
-| Synthesis, DCO build | 533.33 MHz | 412,091 cells, 83,965 um2 with macros, +25 ps by the layout estimate at the slow corner | `make synth` |
-| Synthesis, ACO build | 533.33 MHz | 413,660 cells, 84,070 um2 with macros, +33 ps by the layout estimate | `make synth` |
+| Synthesis, DCO build | 533.33 MHz | 422,058 cells, 85,920 um2 with macros, +26 ps by the layout estimate at the slow corner | `make synth` |
+| Synthesis, ACO build | 533.33 MHz | 420,677 cells, 85,925 um2 with macros, +65 ps by the layout estimate | `make synth` |
 
 ## Unit layouts
 
 Each unit below was synthesized alone and placed and routed on ASAP7 at
-533.33 MHz (1.875 ns) with `syn/config.mk` and `syn/pvl_unit.sdc`. Setup is
-timed at the slow corner and hold at the fast corner. The unit constraints
-leave the hold of input ports to the full layout, which has not been run.
-Every unit routed every net with no router DRC violation. Cell area includes
-the macros.
+533.33 MHz (1.875 ns) with `syn/config.mk` and `syn/pvl_unit.sdc`
+(`make pnr-unit UNIT=name`). Setup is timed at the slow corner and hold at
+the fast corner. Every unit routed every net with no router DRC violation
+and has no negative setup or hold slack. Cell area includes the macros. The
+unit constraints leave the hold of input ports to the full layout, which
+has not been run, and the register file is laid out at 25% utilization
+because its 5,094 pins need a larger die than its cells do.
 
-| Unit | Make target | Macros | Cell area (um2) | Setup slack | Hold slack |
-|---|---|---|---|---|---|
-| FFT | `make pnr-unit UNIT=pvl_fft` | 4 x fakeram_256x64, 10 x fakeram7_64x25 | 12,477 | +288.1 ps | +12.2 ps |
-| Sample buffer | `make pnr-unit UNIT=pvl_sample_buffer` | 4 x fakeram7_256x34 | 1,759 | +681.9 ps | +19.8 ps |
-| LLR output | `make pnr-unit UNIT=pvl_llr_out` | 9 x fakeram7_128x64 | 4,946 | +633.1 ps | +16.1 ps |
-| Demapper | `make pnr-unit UNIT=pvl_demapper` | 2 x fakeram7_256x32 | 5,904 | +252.7 ps | +13.4 ps |
-| Resampler | `make pnr-unit UNIT=pvl_resampler` | none | 2,102 | +352.0 ps | +15.4 ps |
-| SCO loop | `make pnr-unit UNIT=pvl_sco` | none | 476 | +309.9 ps | +18.7 ps |
-| Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 10,597 | +99.4 ps | -1.0 ps |
-| Channel estimation | `make pnr-unit UNIT=pvl_chest` | 4 x fakeram7_128x64, 12 x fakeram7_256x32, 4 x fakeram_512x8 | 38,499 | +140.4 ps | +5.8 ps |
-| LED LUT | `make pnr-unit UNIT=pvl_led_lut` | 8 x fakeram7_256x32 | 3,633 | +359.5 ps | +14.3 ps |
-| AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,111 | +239.4 ps | +12.2 ps |
-| Statistics and report | `make pnr-unit UNIT=pvl_stats_report` | 8 x fakeram7_256x32, 8 x fakeram_512x8 | 7,520 | +433.8 ps | +16.7 ps |
+The last column is the unit's worst slack in the synthesis of the whole
+design (`make synth`, `build/synth/acoN/units.rpt`), DCO and ACO build. It
+is taken before any buffering, with ideal clocks and wire loads by fan-out
+alone, so it is more pessimistic than the layout estimate of the same run
+and than the routed layouts. Six units still show negative slack there, and
+the count of failing endpoints is given in brackets.
 
-The equalizer's layout misses hold by up to 0.98 ps at four endpoints,
-because hold repair stopped at its limit of 11,809 buffers. The resampler's
-layout was run just before the held-frame drop was fixed, a change that adds
-a 24-bit lead register and its subtractor. Detection meets hold only with
-10 ps of hold-repair margin and about 14,000 hold buffers on its flip-flop
-shift registers; with the default 20 ps, 11 endpoints miss hold by up to
-0.93 ps. The full design has not been placed and routed, and no netlist has
-been proved equal to the RTL.
-| Detection | `make pnr-unit UNIT=pvl_detect` | 1 x fakeram7_128x64, 1 x fakeram7_256x32, 4 x fakeram7_64x25 | 5,492 | +262.0 ps | +13.9 ps |
-| Sequencer | `make pnr-unit UNIT=pvl_seq` | none | 1,925 | +554.4 ps | +12.9 ps |
-| Register file | `make pnr-unit UNIT=pvl_regs` | none | 5,378 | +479.0 ps | +14.0 ps |
-| DC bias | `make pnr-unit UNIT=pvl_dc_bias` | none | 676 | +258.5 ps | +16.2 ps |
+| Unit | Make target | Macros | Cell area (um2) | Setup slack | Hold slack | Synthesis slack, DCO / ACO |
+|---|---|---|---|---|---|---|
+| Sample buffer | `make pnr-unit UNIT=pvl_sample_buffer` | 4 x fakeram7_256x34 | 1,759 | +681.9 ps | +19.8 ps | +471.4 / +488.5 ps |
+| AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,106 | +246.8 ps | +16.5 ps | -12.5 ps (16) / +65.0 ps |
+| DC bias | `make pnr-unit UNIT=pvl_dc_bias` | none | 642 | +506.8 ps | +17.8 ps | +160.0 / +206.1 ps |
+| LED LUT | `make pnr-unit UNIT=pvl_led_lut` | 8 x fakeram7_256x32 | 3,644 | +307.5 ps | +15.3 ps | -94.7 ps (3) / +91.4 ps |
+| Detection | `make pnr-unit UNIT=pvl_detect` | 1 x fakeram7_128x64, 1 x fakeram7_256x32, 4 x fakeram7_64x25 | 5,481 | +390.2 ps | +12.3 ps | +57.7 / +5.4 ps |
+| Resampler | `make pnr-unit UNIT=pvl_resampler` | none | 2,227 | +380.7 ps | +17.1 ps | +52.0 ps / -40.4 ps (1) |
+| SCO loop | `make pnr-unit UNIT=pvl_sco` | none | 472 | +392.4 ps | +17.8 ps | +13.3 / +56.7 ps |
+| FFT | `make pnr-unit UNIT=pvl_fft` | 4 x fakeram_256x64, 10 x fakeram7_64x25 | 12,482 | +285.8 ps | +13.5 ps | -145.6 ps (31) / -32.6 ps (13) |
+| Channel estimation | `make pnr-unit UNIT=pvl_chest` | 4 x fakeram7_128x64, 12 x fakeram7_256x32, 4 x fakeram_512x8 | 39,474 | +132.4 ps | +12.7 ps | -154.2 ps (109) / -100.6 ps (65) |
+| Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 11,003 | +172.9 ps | +13.4 ps | -221.8 ps (95) / -75.0 ps (36) |
+| Demapper | `make pnr-unit UNIT=pvl_demapper` | 2 x fakeram7_256x32 | 5,893 | +259.0 ps | +16.8 ps | -103.1 ps (12) / -74.4 ps (14) |
+| LLR output | `make pnr-unit UNIT=pvl_llr_out` | 9 x fakeram7_128x64 | 4,946 | +633.1 ps | +16.1 ps | +225.0 / +231.0 ps |
+| Statistics and report | `make pnr-unit UNIT=pvl_stats_report` | 8 x fakeram7_256x32, 8 x fakeram_512x8 | 7,520 | +433.8 ps | +16.7 ps | +151.5 / +223.7 ps |
+| Sequencer | `make pnr-unit UNIT=pvl_seq` | none | 1,925 | +554.4 ps | +12.9 ps | +105.2 / +213.3 ps |
+| Register file | `make pnr-unit UNIT=pvl_regs` | none | 5,378 | +479.0 ps | +14.0 ps | +205.5 / +61.8 ps |
 
-The equalizer's layout misses hold by up to 0.98 ps at four endpoints,
-because hold repair stopped at its limit of 11,809 buffers. The resampler's
-layout was run just before the held-frame drop was fixed, a change that adds
-a 24-bit lead register and its subtractor. The register file is laid out at
-25% utilization, because its 5,094 pins need a larger die than its cells do.
-The full design has not been placed and routed, and no netlist has been
-proved equal to the RTL.
+The full design has not been placed and routed, and no netlist of the full
+design has been proved equal to the RTL.
 
 ## Known issues
 
