@@ -1,8 +1,8 @@
 # Synthesis with per-unit timing and area
 
 # Read the key=value words
-set usage {top=T files=LIST.f sdc=FILE out=DIR libs="A.lib .." [param=NAME=VALUE] [threads=N] [units=0|1]}
-array set opt {param "" threads 1 units 1}
+set usage {top=T files=LIST.f sdc=FILE out=DIR libs="A.lib .." [param=NAME=VALUE] [threads=N] [units=0|1] [keep="NET .."] [stages=DIR]}
+array set opt {param "" threads 1 units 1 keep "" stages ""}
 foreach word $argv {
   set split_at [string first = $word]
   if {$split_at < 1} {
@@ -87,9 +87,25 @@ if {$opt(param) ne ""} {
 read_rtl {*}$read_options {*}$sources
 read_sdc $opt(sdc)
 
-# Build the netlist
+# Keep the nets that a bound checker reads
+if {$opt(keep) ne ""} {
+  puts "synth: keeping nets $opt(keep)"
+  foreach name $opt(keep) {
+    if {[llength [get_nets $name]] == 0} {
+      error "synth.tcl: no net $name to keep"
+    }
+  }
+  set_dont_touch [get_nets $opt(keep)]
+}
+
+# Build the netlist, with the stages for the equivalence check if asked
 puts "synth: mapping"
-synthesize
+if {$opt(stages) ne ""} {
+  file delete -force $opt(stages)
+  synthesize -stages $opt(stages)
+} else {
+  synthesize
+}
 
 # Write netlist and reports
 write_netlist $out/$top.v

@@ -76,3 +76,16 @@ pnr-unit: synth-unit
 	  > $(PNR_DIR)/$(UNIT)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$(UNIT)/flow.log; exit 1; }
 	@grep -h "Number of violations" $(PNR_DIR)/$(UNIT)/logs/asap7/$(UNIT)/base/5_2_route.log | tail -1
 	@grep -h "worst slack\|tns max\|violation count" $(PNR_DIR)/$(UNIT)/reports/asap7/$(UNIT)/base/6_finish.rpt
+
+# Netlist simulation and equivalence of one unit, outside continuous integration
+TEST ?=
+NETLIST_PARAMS = $(if $(UNIT_PARAM),--param $(UNIT_PARAM))
+
+.PHONY: netlist-sim equiv
+
+netlist-sim: synth-unit
+	@test -n "$(TEST)" || { echo "netlist-sim: name a unit test, as in TEST=sco_loop" >&2; exit 1; }
+	@python3 tools/netlist_sim.py --unit $(UNIT) --test $(TEST) $(NETLIST_PARAMS) --libs "$(SYNTH_LIBS)" --jobs $(JOBS)
+
+equiv:
+	@python3 tools/equiv.py --unit $(UNIT) $(NETLIST_PARAMS) $(if $(KEEP),--keep "$(KEEP)") --libs "$(SYNTH_LIBS)" --jobs $(JOBS)

@@ -1,0 +1,127 @@
+#!/usr/bin/env python3
+"""Equivalence check of one unit netlist against its RTL"""
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+DONT_CARE_FINDINGS = ("x", "full_case", "parallel_case")
+REFUSED_FINDINGS = ("undriven", "z", "latch", "async", "stop")
+
+
+def fail(message):
+    print(f"equiv: FAILED: {message}", flush=True)
+    sys.exit(1)
+
+
+def run(command, log, cwd=ROOT):
+    with open(log, "w") as handle:
+        return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT).returncode
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the unit")
+    parser.add_argument("--libs", required=True, help="Liberty files of synthesis, cells first and macros last")
+    parser.add_argument("--keep", default="", help="nets kept as in the netlist simulation")
+    parser.add_argument("--jobs", default="3")
+    parser.add_argument("--budget", type=int, default=1800, help="wall-clock budget of the proof in seconds")
+    args = parser.parse_args()
+    unit = args.unit
+    libs = args.libs.split()
+    cell_libs = [lib for lib in libs if "fakeram" not in os.path.basename(lib)]
+    macro_libs = [lib for lib in libs if "fakeram" in os.path.basename(lib)]
+
+    # Work in a real folder, with the inputs one folder below it
+    name = "_".join([unit] + [param.replace("=", "") for param in args.param] + (["kept"] if args.keep else []))
+    work = os.path.realpath(os.path.join(ROOT, "build", "equiv", name))
+    shutil.rmtree(work, ignore_errors=True)
+    out = os.path.join(work, "out")
+    os.makedirs(out)
+    print(f"equiv: {unit} {' '.join(args.param)} in {work}", flush=True)
+    start = time.time()
+
+    # Synthesize as the unit layout does, with the stages that guide the proof
+    print("equiv: synthesizing the unit", flush=True)
+    command = ["gatesyn", os.path.join(ROOT, "tools", "synth.tcl"), f"top={unit}", "files=rtl/pvl.f",
+               "sdc=syn/pvl_top.sdc", "units=0", f"out={out}", f"stages={out}/stages",
+               f"threads={args.jobs}", f"libs={args.libs}", f"keep={args.keep}"]
+    command += [f"param={param}" for param in args.param]
+    if run(command, os.path.join(work, "synth.log")) != 0:
+        fail(f"synthesis failed, see {work}/synth.log")
+    production = os.path.join(ROOT, "build", "synth", unit, f"{unit}.v")
+    if not args.keep and os.path.exists(production):
+        with open(production, "rb") as first, open(os.path.join(out, f"{unit}.v"), "rb") as second:
+            same = first.read() == second.read()
+        print(f"equiv: netlist {'equals' if same else 'differs from'} {os.path.relpath(production, ROOT)}",
+              flush=True)
+
+    # Write the RTL reference, the macros as boxes
+    print("equiv: writing the reference", flush=True)
+    command = ["gatesyn", "ref", "--top", unit, "-o", os.path.join(out, "ref.v"),
+               "--findings", os.path.join(work, "findings.txt"), "-I", "rtl", "-F", "rtl/pvl.f"]
+    for lib in macro_libs:
+        command += ["--lib", lib]
+    for param in args.param:
+        command += ["-G", param]
+    if run(command, os.path.join(work, "ref.log")) != 0:
+        fail(f"the reference was not written, see {work}/ref.log")
+
+    # Refuse undriven nets, latches and the like in the reference. An x that
+    # the RTL assigns on purpose is a don't-care, so the netlist may hold any
+    # value there, and the result names it.
+    with open(os.path.join(work, "findings.txt")) as handle:
+        findings = [line.strip() for line in handle if line.strip()]
+    refused = [line for line in findings if line.split()[0] in REFUSED_FINDINGS]
+    if refused:
+        fail("the reference holds " + "; ".join(refused[:10]))
+    dont_care = [line for line in findings if line.split()[0] in DONT_CARE_FINDINGS]
+    golden_x = "dont_care" if dont_care else "free"
+    if dont_care:
+        print("equiv: x of the RTL taken as don't-care: " + "; ".join(dont_care), flush=True)
+
+    # Write the job
+    quoted = ", ".join(f"'{lib}'" for lib in cell_libs + macro_libs)
+    job = f"""input_paths:
+  - ['out/ref.v', 'out/ref.v.boxes']
+  - ['out/{unit}.v', 'out/ref.v.boxes']
+verilog_design1_top: '{unit}'
+verilog_design2_top: '{unit}'
+liberty_files: [{quoted}]
+mode: replace
+golden_x: {golden_x}
+coarse_cells: true
+clock: ['clk']
+hints: ['out/stages']
+budget_wall_s: {args.budget}
+threads: {args.jobs}
+report_json: report.json
+log_file: eqcheck.log
+"""
+    with open(os.path.join(work, "job.yaml"), "w") as handle:
+        handle.write(job)
+
+    # Prove, where only exit 0 passes
+    print(f"equiv: proving, budget {args.budget}s, log in {work}/eqcheck.log", flush=True)
+    code = run(["eqcheck", "--config", "job.yaml"], os.path.join(work, "run.log"), cwd=work)
+    with open(os.path.join(work, "run.log")) as handle:
+        verdicts = [line.split("Verdict: ", 1)[1].strip() for line in handle if "Verdict: " in line]
+    verdict = verdicts[-1] if verdicts else f"no verdict (exit {code})"
+    seconds = time.time() - start
+    passed = code == 0 and verdict.startswith("EQUIVALENT")
+    summary = f"{unit} {' '.join(args.param)} {'PROVED' if passed else 'FAILED'} in {seconds:.0f}s".replace("  ", " ")
+    with open(os.path.join(work, "result"), "w") as handle:
+        handle.write(summary + "\n" + verdict + "\n")
+        for line in dont_care:
+            handle.write(f"x of the RTL taken as don't-care: {line}\n")
+    print(f"equiv: {verdict}", flush=True)
+    print(f"equiv: {summary}", flush=True)
+    sys.exit(0 if passed else 1)
+
+
+if __name__ == "__main__":
+    main()

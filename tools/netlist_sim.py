@@ -1,0 +1,231 @@
+#!/usr/bin/env python3
+"""Netlist simulation of one unit test"""
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+CELL_DIR = os.path.join(os.environ.get("FLOW_HOME", "/opt/orfs/flow"), "platforms", "asap7", "verilog", "stdcell")
+CELL_MODELS = ["asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
+               "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
+               "asap7sc7p5t_SIMPLE_RVT_TT_201020.v", "empty.v"]
+TIMEOUT_S = 3600
+
+
+def fail(message):
+    print(f"netlist-sim: FAILED: {message}", flush=True)
+    sys.exit(1)
+
+
+def read_test(name):
+    with open(os.path.join(ROOT, "dv", "tests.list")) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if len(words) >= 4 and words[0] == name:
+                return words[1], words[2], words[3:]
+    fail(f"no test {name} in dv/tests.list")
+
+
+def read_netlist(path):
+    with open(path) as handle:
+        text = handle.read()
+    return text
+
+
+def module_ports(text, unit):
+    match = re.search(r"^module\s+" + re.escape(unit) + r"\s*\(([^;]*)\);", text, re.M)
+    if not match:
+        fail(f"no module {unit} in the netlist")
+    return set(word.strip() for word in match.group(1).replace("\n", " ").split(","))
+
+
+def register_bits(text):
+    """Map each register of the netlist to its bits: name -> {index: (pin, net)}."""
+    registers = {}
+    pattern = re.compile(r"^\s*(\w+)\s+\\?(\S+)\s*\(\s*\n((?:\s*\.\w+\s*\([^)]*\)\s*,?\s*\n)+)\s*\);", re.M)
+    for match in pattern.finditer(text):
+        cell, instance, pins = match.groups()
+        if "DFF" not in cell:
+            continue
+        name_match = re.match(r"^([A-Za-z_][\w.]*?)(?:\[(\d+)\])?\$", instance)
+        if not name_match:
+            continue
+        connections = dict(re.findall(r"\.(\w+)\s*\(\s*([^)]*?)\s*\)", pins))
+        if "QN" in connections:
+            bit = ("QN", connections["QN"])
+        elif "Q" in connections:
+            bit = ("Q", connections["Q"])
+        else:
+            continue
+        name, index = name_match.group(1), name_match.group(2)
+        registers.setdefault(name, {})[None if index is None else int(index)] = bit
+    return registers
+
+
+def checker_taps(unit, sources):
+    """Names that the bound checkers and the testbench read inside the unit."""
+    names = set()
+    for path in sources:
+        if not path.endswith(".sv") or not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            text = re.sub(r"//[^\n]*", "", handle.read())
+        for match in re.finditer(r"\bbind\s+" + re.escape(unit) + r"\s+\w+\s+\w+\s*\((.*?)\);", text, re.S):
+            for expression in re.findall(r"\.\w+\s*\(([^()]*(?:\([^()]*\)[^()]*)*)\)", match.group(1)):
+                expression = re.sub(r"`\w+", "", expression)
+                expression = re.sub(r"\d*'s?[bdhoBDHO][0-9a-fA-F_xXzZ]+", "", expression)
+                names.update(re.findall(r"\b[A-Za-z_]\w*\b", expression))
+        names.update(re.findall(r"\bdut\.(\w+)", text))
+    return names
+
+
+def localparam_value(name, rtl_files):
+    for path in rtl_files:
+        with open(path) as handle:
+            text = handle.read()
+        match = re.search(r"\blocalparam\b[^;]*?\b" + name + r"\s*=\s*([^,;]+)", text)
+        if match:
+            value = match.group(1).strip()
+            if not re.fullmatch(r"\d*'?[sbdhoBDHO]?[0-9a-fA-F_]+", value):
+                fail(f"the value of {name} ({value}) is not a plain number")
+            return value
+    fail(f"{name} is read by a checker, but the unit defines no such localparam")
+
+
+def run_synthesis(unit, out, params, libs, jobs, keep):
+    command = ["gatesyn", os.path.join(ROOT, "tools", "synth.tcl"), f"top={unit}", "files=rtl/pvl.f",
+               "sdc=syn/pvl_top.sdc", "units=0", f"out={out}", f"threads={jobs}", f"libs={libs}",
+               f"keep={' '.join(sorted(keep))}"]
+    command += [f"param={param}" for param in params]
+    with open(os.path.join(out, "synth.log"), "w") as log:
+        result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        fail(f"synthesis with kept nets failed, see {out}/synth.log")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the synthesized unit")
+    parser.add_argument("--libs", required=True, help="Liberty files of synthesis, cells first")
+    parser.add_argument("--jobs", default="3")
+    args = parser.parse_args()
+    unit = args.unit
+
+    top, seed, words = read_test(args.test)
+    print(f"netlist-sim: {unit} in test {args.test} (top {top}, seed {seed})", flush=True)
+    if "rtl/pvl.f" in words:
+        fail("the test reads the whole RTL list, so the unit cannot be swapped for its netlist")
+
+    # Split the test sources into RTL and the rest
+    rtl_files = [os.path.join(ROOT, word) for word in words if word.startswith("rtl/") and word.endswith(".v")]
+    kept = []
+    previous = ""
+    for word in words:
+        if word.startswith("rtl/") and word.endswith(".v"):
+            continue
+        if previous in ("-f", "-F") or not (word.startswith(("+", "-", "@")) or "=" in word):
+            word = os.path.join(ROOT, word)
+        kept.append(word)
+        previous = word
+    print(f"netlist-sim: {len(rtl_files)} RTL files replaced by the netlist", flush=True)
+
+    # Read the production netlist
+    production = os.path.join(ROOT, "build", "synth", unit, f"{unit}.v")
+    if not os.path.exists(production):
+        fail(f"{production} is missing, run synthesis of the unit first")
+    text = read_netlist(production)
+    ports = module_ports(text, unit)
+    registers = register_bits(text)
+
+    # Sort the checker taps into ports, registers, localparams and nets
+    taps = checker_taps(unit, kept) - ports
+    constants = sorted(name for name in taps if name.isupper())
+    register_taps = sorted(name for name in taps if name in registers)
+    net_taps = sorted(taps - set(constants) - set(register_taps))
+    print(f"netlist-sim: checker taps: registers {register_taps or '-'}, nets {net_taps or '-'}, "
+          f"constants {constants or '-'}", flush=True)
+
+    # Synthesize again with the tapped nets kept, or use the production netlist
+    out = os.path.join(ROOT, "build", "netlist", unit)
+    os.makedirs(out, exist_ok=True)
+    if net_taps:
+        print(f"netlist-sim: synthesizing {unit} with nets {' '.join(net_taps)} kept", flush=True)
+        run_synthesis(unit, out, args.param, args.libs, args.jobs, net_taps)
+        print(f"netlist-sim: prove this netlist with make equiv UNIT={unit} KEEP=\"{' '.join(net_taps)}\"", flush=True)
+        text = read_netlist(os.path.join(out, f"{unit}.v"))
+        registers = register_bits(text)
+        for name in net_taps:
+            if not re.search(r"^\s*wire\s+(\[[^\]]*\]\s*)?" + re.escape(name) + r"\s*;", text, re.M):
+                fail(f"net {name} is not in the netlist with kept nets")
+    else:
+        print("netlist-sim: simulating the production netlist", flush=True)
+
+    # Add the taps that the checkers read
+    lines = ["", "  // Checker taps of the netlist simulation"]
+    for param in args.param:
+        name, value = param.split("=", 1)
+        lines.append(f"  parameter {name} = {value};")
+        lines.append(f"  initial if ({name} != {value}) $fatal(1, \"netlist built with {name}={value}\");")
+    for name in constants:
+        lines.append(f"  localparam {name} = {localparam_value(name, rtl_files)};")
+    for name in register_taps:
+        bits = registers.get(name)
+        if not bits:
+            fail(f"register {name} is not in the netlist")
+        if None in bits:
+            pin, net = bits[None]
+            lines.append(f"  wire {name} = {'~' if pin == 'QN' else ''}{net};")
+            continue
+        width = max(bits) + 1
+        missing = [index for index in range(width) if index not in bits]
+        if missing:
+            fail(f"bits {missing} of register {name} are not in the netlist")
+        lines.append(f"  wire [{width - 1}:0] {name};")
+        for index in range(width):
+            pin, net = bits[index]
+            lines.append(f"  assign {name}[{index}] = {'~' if pin == 'QN' else ''}{net};")
+    tapped = re.sub(r"^module\s+" + re.escape(unit) + r"\s*\(.*?^endmodule",
+                    lambda match: match.group(0)[:-len("endmodule")] + "\n".join(lines) + "\nendmodule",
+                    text, count=1, flags=re.M | re.S)
+    # Run three folders below the root, as the test runner does, since some tests open files relative to it
+    run_dir = os.path.join(ROOT, "build", "netlist", args.test)
+    os.makedirs(run_dir, exist_ok=True)
+    netlist = os.path.join(run_dir, f"{unit}_tapped.v")
+    with open(netlist, "w") as handle:
+        handle.write(tapped)
+
+    # Simulate without timing, every register of the cells starting unknown
+    command = [os.path.join(ROOT, "tools", "sim.sh"), top, seed, "-nospecify"] + kept + [netlist]
+    for model in CELL_MODELS:
+        command += ["-v", os.path.join(CELL_DIR, model)]
+    with open(os.path.join(run_dir, "command"), "w") as handle:
+        handle.write(" ".join(command) + "\n")
+    print(f"netlist-sim: simulating, log in {run_dir}/log", flush=True)
+    start = time.time()
+    try:
+        result = subprocess.run(command, cwd=run_dir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, timeout=TIMEOUT_S)
+        output, code = result.stdout, result.returncode
+    except subprocess.TimeoutExpired as error:
+        output, code = (error.stdout or "") + "\nwall-clock time-out\n", 124
+    seconds = time.time() - start
+    with open(os.path.join(run_dir, "log"), "w") as handle:
+        handle.write(output)
+    passed = code == 0 and re.search(r"^TEST PASSED", output, re.M) is not None
+    verdict = "PASSED" if passed else "FAILED"
+    summary = f"{unit} {args.test} {verdict} in {seconds:.0f}s"
+    with open(os.path.join(run_dir, "result"), "w") as handle:
+        handle.write(summary + "\n")
+    if not passed:
+        print("\n".join(output.splitlines()[-20:]))
+    print(f"netlist-sim: {summary}", flush=True)
+    sys.exit(0 if passed else 1)
+
+
+if __name__ == "__main__":
+    main()
