@@ -15,6 +15,11 @@ ci: tools-check lint test elab mutants
 
 include tools/tools.mk
 
+# Netlist simulation and equivalence of one unit, not run by continuous integration:
+#   make netlist-sim UNIT=pvl_sco TEST=sco_loop
+#   make equiv UNIT=pvl_sco
+# The recipes are in tools/tools.mk and tools/README.rst describes them.
+
 # Lint both builds with Verilator and slang
 lint: lint-verilator lint-slang
 
