@@ -2,6 +2,7 @@
 """Netlist simulation of one unit test"""
 import argparse
 import os
+import itertools
 import re
 import subprocess
 import sys
@@ -43,26 +44,35 @@ def module_ports(text, unit):
 
 
 def register_bits(text):
-    """Map each register of the netlist to its bits: name -> {index: (pin, net)}."""
+    """Map each register of the netlist to its bits: name -> {indices: (pin, net)}."""
     registers = {}
     pattern = re.compile(r"^\s*(\w+)\s+\\?(\S+)\s*\(\s*\n((?:\s*\.\w+\s*\([^)]*\)\s*,?\s*\n)+)\s*\);", re.M)
     for match in pattern.finditer(text):
         cell, instance, pins = match.groups()
         if "DFF" not in cell:
             continue
-        name_match = re.match(r"^([A-Za-z_][\w.]*?)(?:\[(\d+)\])?\$", instance)
+        name_match = re.match(r"^([A-Za-z_][\w.]*?)((?:\[\d+\])*)\$", instance)
         if not name_match:
             continue
-        connections = dict(re.findall(r"\.(\w+)\s*\(\s*([^)]*?)\s*\)", pins))
+        connections = dict(re.findall(r"\.(\w+)\s*\(\s*(\S+)\s*\)", pins))
         if "QN" in connections:
             bit = ("QN", connections["QN"])
         elif "Q" in connections:
             bit = ("Q", connections["Q"])
         else:
             continue
-        name, index = name_match.group(1), name_match.group(2)
-        registers.setdefault(name, {})[None if index is None else int(index)] = bit
+        indices = tuple(int(index) for index in re.findall(r"\d+", name_match.group(2)))
+        registers.setdefault(name_match.group(1), {})[indices] = bit
     return registers
+
+
+def net_bits(text, name):
+    """Bits of a kept net written as scalar wires: {indices: ("", net)}."""
+    bits = {}
+    for match in re.finditer(r"^\s*wire\s+\\" + re.escape(name) + r"((?:\[\d+\])+)\s*;", text, re.M):
+        indices = tuple(int(index) for index in re.findall(r"\d+", match.group(1)))
+        bits[indices] = ("", "\\" + name + match.group(1))
+    return bits
 
 
 def checker_taps(unit, sources):
@@ -73,13 +83,35 @@ def checker_taps(unit, sources):
             continue
         with open(path) as handle:
             text = re.sub(r"//[^\n]*", "", handle.read())
-        for match in re.finditer(r"\bbind\s+" + re.escape(unit) + r"\s+\w+\s+\w+\s*\((.*?)\);", text, re.S):
+        binds = r"\bbind\s+" + re.escape(unit) + r"\s+\w+\s*(?:#\s*\((?:[^()]*|\([^()]*\))*\))?\s*\w+\s*\((.*?)\);"
+        for match in re.finditer(binds, text, re.S):
             for expression in re.findall(r"\.\w+\s*\(([^()]*(?:\([^()]*\)[^()]*)*)\)", match.group(1)):
-                expression = re.sub(r"`\w+", "", expression)
+                expression = re.sub(r"[`$]\w+", "", expression)
                 expression = re.sub(r"\d*'s?[bdhoBDHO][0-9a-fA-F_xXzZ]+", "", expression)
-                names.update(re.findall(r"\b[A-Za-z_]\w*\b", expression))
-        names.update(re.findall(r"\bdut\.(\w+)", text))
+                names.update(re.findall(r"\b[A-Za-z_]\w*(?:\.[A-Za-z_]\w*)*", expression))
+        names.update(re.findall(r"\bdut\.(\w+(?:\.[A-Za-z_]\w*)*)", text))
     return names
+
+
+def unbound_checkers(unit, sources, rtl_files):
+    """Checkers of modules that the unit instantiates and synthesis flattens, so the netlist has no target for them."""
+    defined = {unit}
+    targets = {}
+    for path in sources:
+        if not path.endswith((".sv", ".v")) or not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            text = re.sub(r"//[^\n]*", "", handle.read())
+        defined.update(re.findall(r"^\s*module\s+(\w+)", text, re.M))
+        for target, checker in re.findall(r"\bbind\s+(\w+)\s+(\w+)", text):
+            targets[target] = checker
+    used = set()
+    for path in rtl_files:
+        with open(path) as handle:
+            text = re.sub(r"//[^\n]*", "", handle.read())
+        used.update(re.findall(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", text, re.M))
+    return sorted(f"{checker} of {target}" for target, checker in targets.items()
+                  if target not in defined and target in used)
 
 
 def localparam_value(name, rtl_files):
@@ -93,6 +125,47 @@ def localparam_value(name, rtl_files):
                 fail(f"the value of {name} ({value}) is not a plain number")
             return value
     fail(f"{name} is read by a checker, but the unit defines no such localparam")
+
+
+def tap_lines(name, bits):
+    """Declare a tap and drive it from its bits, as lines of the scope that its dotted name gives."""
+    leaf = name.split(".")[-1]
+    ranks = {len(indices) for indices in bits}
+    if len(ranks) != 1 or max(ranks) > 2:
+        fail(f"the bits of {name} do not form a vector or an array of vectors")
+    rank = ranks.pop()
+    shape = [max(indices[position] for indices in bits) + 1 for position in range(rank)]
+    missing = [indices for indices in itertools.product(*[range(size) for size in shape]) if indices not in bits]
+    if missing:
+        fail(f"bits {missing[:8]} of {name} are not in the netlist")
+    if rank == 0:
+        lines = [f"wire {leaf};"]
+    elif rank == 1:
+        lines = [f"wire [{shape[0] - 1}:0] {leaf};"]
+    else:
+        lines = [f"wire [{shape[1] - 1}:0] {leaf} [0:{shape[0] - 1}];"]
+    for indices in sorted(bits):
+        pin, net = bits[indices]
+        select = "".join(f"[{index}]" for index in indices)
+        lines.append(f"assign {leaf}{select} = {'~' if pin == 'QN' else ''}{net} ;")
+    return lines
+
+
+def scope_lines(tree, depth=1):
+    """Write a tree of scopes, {"lines": [...], "scopes": {name: tree}}, as named generate blocks."""
+    indent = "  " * depth
+    lines = [indent + line for line in tree["lines"]]
+    for name, subtree in sorted(tree["scopes"].items()):
+        lines.append(f"{indent}if (1) begin : {name}")
+        lines += scope_lines(subtree, depth + 1)
+        lines.append(f"{indent}end")
+    return lines
+
+
+def add_tap(tree, name, lines):
+    for scope in name.split(".")[:-1]:
+        tree = tree["scopes"].setdefault(scope, {"lines": [], "scopes": {}})
+    tree["lines"] += lines
 
 
 def run_synthesis(unit, out, params, libs, jobs, keep):
@@ -134,6 +207,11 @@ def main():
         previous = word
     print(f"netlist-sim: {len(rtl_files)} RTL files replaced by the netlist", flush=True)
 
+    # Find the checkers of modules that the netlist flattens, which cannot run
+    unbound = unbound_checkers(unit, kept, rtl_files)
+    if unbound:
+        print(f"netlist-sim: checkers that cannot be bound to the netlist: {', '.join(unbound)}", flush=True)
+
     # Read the production netlist
     production = os.path.join(ROOT, "build", "synth", unit, f"{unit}.v")
     if not os.path.exists(production):
@@ -159,40 +237,34 @@ def main():
         print(f"netlist-sim: prove this netlist with make equiv UNIT={unit} KEEP=\"{' '.join(net_taps)}\"", flush=True)
         text = read_netlist(os.path.join(out, f"{unit}.v"))
         registers = register_bits(text)
-        for name in net_taps:
-            if not re.search(r"^\s*wire\s+(\[[^\]]*\]\s*)?" + re.escape(name) + r"\s*;", text, re.M):
-                fail(f"net {name} is not in the netlist with kept nets")
     else:
         print("netlist-sim: simulating the production netlist", flush=True)
 
     # Add the taps that the checkers read
-    lines = ["", "  // Checker taps of the netlist simulation"]
+    tree = {"lines": [], "scopes": {}}
     for param in args.param:
         name, value = param.split("=", 1)
-        lines.append(f"  parameter {name} = {value};")
-        lines.append(f"  initial if ({name} != {value}) $fatal(1, \"netlist built with {name}={value}\");")
+        tree["lines"].append(f"parameter {name} = {value};")
+        tree["lines"].append(f"initial if ({name} != {value}) $fatal(1, \"netlist built with {name}={value}\");")
     for name in constants:
-        lines.append(f"  localparam {name} = {localparam_value(name, rtl_files)};")
+        tree["lines"].append(f"localparam {name} = {localparam_value(name, rtl_files)};")
     for name in register_taps:
-        bits = registers.get(name)
-        if not bits:
+        if not registers.get(name):
             fail(f"register {name} is not in the netlist")
-        if None in bits:
-            pin, net = bits[None]
-            lines.append(f"  wire {name} = {'~' if pin == 'QN' else ''}{net};")
+        add_tap(tree, name, tap_lines(name, registers[name]))
+    for name in net_taps:
+        if "." not in name and re.search(r"^\s*wire\s+(\[[^\]]*\]\s*)?" + re.escape(name) + r"\s*;", text, re.M):
             continue
-        width = max(bits) + 1
-        missing = [index for index in range(width) if index not in bits]
-        if missing:
-            fail(f"bits {missing} of register {name} are not in the netlist")
-        lines.append(f"  wire [{width - 1}:0] {name};")
-        for index in range(width):
-            pin, net = bits[index]
-            lines.append(f"  assign {name}[{index}] = {'~' if pin == 'QN' else ''}{net};")
+        bits = net_bits(text, name)
+        if not bits:
+            fail(f"net {name} is not in the netlist with kept nets")
+        add_tap(tree, name, tap_lines(name, bits))
+    lines = ["", "  // Checker taps of the netlist simulation"] + scope_lines(tree)
     tapped = re.sub(r"^module\s+" + re.escape(unit) + r"\s*\(.*?^endmodule",
                     lambda match: match.group(0)[:-len("endmodule")] + "\n".join(lines) + "\nendmodule",
                     text, count=1, flags=re.M | re.S)
-    # Run three folders below the root, as the test runner does, since some tests open files relative to it
+
+    # Run three folders below the root, as the test runner does, because some tests open files relative to it
     run_dir = os.path.join(ROOT, "build", "netlist", args.test)
     os.makedirs(run_dir, exist_ok=True)
     netlist = os.path.join(run_dir, f"{unit}_tapped.v")
@@ -216,12 +288,15 @@ def main():
     seconds = time.time() - start
     with open(os.path.join(run_dir, "log"), "w") as handle:
         handle.write(output)
-    passed = code == 0 and re.search(r"^TEST PASSED", output, re.M) is not None
+    reached = code == 0 and re.search(r"^TEST PASSED", output, re.M) is not None
+    passed = reached and not unbound
     verdict = "PASSED" if passed else "FAILED"
     summary = f"{unit} {args.test} {verdict} in {seconds:.0f}s"
+    if reached and unbound:
+        summary += f", TEST PASSED reached without the checkers {', '.join(unbound)}"
     with open(os.path.join(run_dir, "result"), "w") as handle:
         handle.write(summary + "\n")
-    if not passed:
+    if not reached:
         print("\n".join(output.splitlines()[-20:]))
     print(f"netlist-sim: {summary}", flush=True)
     sys.exit(0 if passed else 1)

@@ -90,12 +90,18 @@ read_sdc $opt(sdc)
 # Keep the nets that a bound checker reads
 if {$opt(keep) ne ""} {
   puts "synth: keeping nets $opt(keep)"
+  set kept {}
   foreach name $opt(keep) {
-    if {[llength [get_nets $name]] == 0} {
+    set nets [get_nets $name]
+    if {[llength $nets] == 0} {
+      set nets [get_nets "$name\\\[*\\\]"]
+    }
+    if {[llength $nets] == 0} {
       error "synth.tcl: no net $name to keep"
     }
+    lappend kept {*}$nets
   }
-  set_dont_touch [get_nets $opt(keep)]
+  set_dont_touch $kept
 }
 
 # Build the netlist, with the stages for the equivalence check if asked
