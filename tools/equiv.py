@@ -22,6 +22,38 @@ def run(command, log, cwd=ROOT):
         return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT).returncode
 
 
+def prove(work, unit, libs, golden_x, args):
+    """Write the job and run the proof, where only exit 0 passes."""
+    quoted = ", ".join(f"'{lib}'" for lib in libs)
+    job = f"""input_paths:
+  - ['out/ref.v', 'out/ref.v.boxes']
+  - ['out/{unit}.v', 'out/ref.v.boxes']
+verilog_design1_top: '{unit}'
+verilog_design2_top: '{unit}'
+liberty_files: [{quoted}]
+mode: replace
+golden_x: {golden_x}
+coarse_cells: true
+clock: ['clk']
+hints: ['out/stages']
+budget_wall_s: {args.budget}
+threads: {args.jobs}
+report_json: report_{golden_x}.json
+log_file: eqcheck_{golden_x}.log
+"""
+    with open(os.path.join(work, f"job_{golden_x}.yaml"), "w") as handle:
+        handle.write(job)
+    print(f"equiv: proving with golden_x {golden_x}, budget {args.budget}s, log in {work}/eqcheck_{golden_x}.log",
+          flush=True)
+    log = os.path.join(work, f"run_{golden_x}.log")
+    code = run(["eqcheck", "--config", f"job_{golden_x}.yaml"], log, cwd=work)
+    with open(log) as handle:
+        verdicts = [line.split("Verdict: ", 1)[1].strip() for line in handle if "Verdict: " in line]
+    verdict = verdicts[-1] if verdicts else f"no verdict (exit {code})"
+    print(f"equiv: {verdict}", flush=True)
+    return verdict, code
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", required=True)
@@ -42,7 +74,7 @@ def main():
     shutil.rmtree(work, ignore_errors=True)
     out = os.path.join(work, "out")
     os.makedirs(out)
-    print(f"equiv: {unit} {' '.join(args.param)} in {work}", flush=True)
+    print(f"equiv: {' '.join([unit] + args.param)} in {work}", flush=True)
     start = time.time()
 
     # Synthesize as the unit layout does, with the stages that guide the proof
@@ -71,54 +103,32 @@ def main():
     if run(command, os.path.join(work, "ref.log")) != 0:
         fail(f"the reference was not written, see {work}/ref.log")
 
-    # Refuse undriven nets, latches and the like in the reference. An x that
-    # the RTL assigns on purpose is a don't-care, so the netlist may hold any
-    # value there, and the result names it.
+    # Refuse undriven nets, latches and the like in the reference
     with open(os.path.join(work, "findings.txt")) as handle:
         findings = [line.strip() for line in handle if line.strip()]
     refused = [line for line in findings if line.split()[0] in REFUSED_FINDINGS]
     if refused:
         fail("the reference holds " + "; ".join(refused[:10]))
     dont_care = [line for line in findings if line.split()[0] in DONT_CARE_FINDINGS]
-    golden_x = "dont_care" if dont_care else "free"
-    if dont_care:
-        print("equiv: x of the RTL taken as don't-care: " + "; ".join(dont_care), flush=True)
 
-    # Write the job
-    quoted = ", ".join(f"'{lib}'" for lib in cell_libs + macro_libs)
-    job = f"""input_paths:
-  - ['out/ref.v', 'out/ref.v.boxes']
-  - ['out/{unit}.v', 'out/ref.v.boxes']
-verilog_design1_top: '{unit}'
-verilog_design2_top: '{unit}'
-liberty_files: [{quoted}]
-mode: replace
-golden_x: {golden_x}
-coarse_cells: true
-clock: ['clk']
-hints: ['out/stages']
-budget_wall_s: {args.budget}
-threads: {args.jobs}
-report_json: report.json
-log_file: eqcheck.log
-"""
-    with open(os.path.join(work, "job.yaml"), "w") as handle:
-        handle.write(job)
-
-    # Prove, where only exit 0 passes
-    print(f"equiv: proving, budget {args.budget}s, log in {work}/eqcheck.log", flush=True)
-    code = run(["eqcheck", "--config", "job.yaml"], os.path.join(work, "run.log"), cwd=work)
-    with open(os.path.join(work, "run.log")) as handle:
-        verdicts = [line.split("Verdict: ", 1)[1].strip() for line in handle if "Verdict: " in line]
-    verdict = verdicts[-1] if verdicts else f"no verdict (exit {code})"
+    # Prove with every x of the RTL free first. An x that the RTL assigns on
+    # purpose may hold any value in the netlist, so a difference there is
+    # proved again with golden_x: dont_care, and the result names those x.
+    verdict, code = prove(work, unit, cell_libs + macro_libs, "free", args)
+    golden_x = "free"
+    if code == 1 and dont_care:
+        print("equiv: proving again with the x of the RTL as don't-cares: " + "; ".join(dont_care), flush=True)
+        verdict, code = prove(work, unit, cell_libs + macro_libs, "dont_care", args)
+        golden_x = "dont_care"
     seconds = time.time() - start
     passed = code == 0 and verdict.startswith("EQUIVALENT")
-    summary = f"{unit} {' '.join(args.param)} {'PROVED' if passed else 'FAILED'} in {seconds:.0f}s".replace("  ", " ")
+    summary = f"{' '.join([unit] + args.param)} {'PROVED' if passed else 'FAILED'} in {seconds:.0f}s"
+    if passed:
+        summary += f" (golden_x {golden_x})"
     with open(os.path.join(work, "result"), "w") as handle:
         handle.write(summary + "\n" + verdict + "\n")
         for line in dont_care:
-            handle.write(f"x of the RTL taken as don't-care: {line}\n")
-    print(f"equiv: {verdict}", flush=True)
+            handle.write(f"x findings of the reference: {line}\n")
     print(f"equiv: {summary}", flush=True)
     sys.exit(0 if passed else 1)
 

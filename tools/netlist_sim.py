@@ -43,6 +43,34 @@ def module_ports(text, unit):
     return set(word.strip() for word in match.group(1).replace("\n", " ").split(","))
 
 
+def scalar_outputs(text):
+    return re.findall(r"^\s*output\s+(\w+)\s*;", text, re.M)
+
+
+def unknown_census(text, registers):
+    """Lines that count the registers left unknown by the reset and refuse an unknown valid output."""
+    nets = [f"{'~' if pin == 'QN' else ''}{net} " for bits in registers.values() for pin, net in bits.values()]
+    valids = [name for name in scalar_outputs(text) if name.endswith("valid")]
+    lines = ["", "// Unknown values after the reset",
+             "reg netlist_reset_seen = 1'b0;",
+             "reg netlist_census_done = 1'b0;",
+             f"wire [{len(nets) - 1}:0] netlist_registers = {{{', '.join(nets)}}};",
+             "always @(posedge clk) if (!rst_n) netlist_reset_seen <= 1'b1;",
+             "always @(negedge clk) begin",
+             "  if (netlist_reset_seen && !netlist_census_done && rst_n) begin",
+             "    netlist_census_done <= 1'b1;",
+             f"    $display(\"netlist census: %0d of {len(nets)} register bits unknown after the reset\", "
+             "$countbits(netlist_registers, 1'bx, 1'bz));"]
+    for name, bits in sorted(registers.items()):
+        word = ", ".join(f"{'~' if pin == 'QN' else ''}{net} " for pin, net in bits.values())
+        lines.append(f"    if ($isunknown({{{word}}})) $display(\"netlist census: {name} unknown after the reset\");")
+    lines.append("  end")
+    for name in valids:
+        lines.append(f"  if (netlist_reset_seen && $isunknown({name})) $error(\"{name} is unknown after the reset\");")
+    lines.append("end")
+    return lines
+
+
 def register_bits(text):
     """Map each register of the netlist to its bits: name -> {indices: (pin, net)}."""
     registers = {}
@@ -259,6 +287,7 @@ def main():
         if not bits:
             fail(f"net {name} is not in the netlist with kept nets")
         add_tap(tree, name, tap_lines(name, bits))
+    tree["lines"] += unknown_census(text, registers)
     lines = ["", "  // Checker taps of the netlist simulation"] + scope_lines(tree)
     tapped = re.sub(r"^module\s+" + re.escape(unit) + r"\s*\(.*?^endmodule",
                     lambda match: match.group(0)[:-len("endmodule")] + "\n".join(lines) + "\nendmodule",
