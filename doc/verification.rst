@@ -143,6 +143,88 @@ calibration commit. Run with the other rows of their units (seq, hdr, regs,
 led_lut, eleven rows), all eleven are killed. The whole table has not been
 run since they were added.
 
+Gate-level simulation and equivalence
+-------------------------------------
+
+The synthesized netlist of a unit is checked one unit at a time, outside
+continuous integration. Run a unit test on the gate netlist with::
+
+    make netlist-sim UNIT=pvl_sco TEST=sco_loop
+
+The target synthesizes the unit as ``make synth-unit`` does and runs the test
+of ``dv/tests.list`` with the netlist in place of the RTL files of the test.
+The cells run from the untimed ASAP7 models of the flow's platform, every
+flip-flop starts unknown, and the RAM macros keep their models in
+``dv/ram_models``. The test passes as it does in ``make test``, with the same
+testbench, the same bound checkers and its ``TEST PASSED`` line. Prove the
+same netlist equal to the RTL of the unit with::
+
+    make equiv UNIT=pvl_sco
+
+The memory macros are compared at their pins. Only a proof passes, and a
+time-out or an open result fails. For a parameter of the unit, such as the
+ACO build, add ``UNIT_PARAM=ACO_BUILD=1`` to both targets. A testbench that
+sets the parameter must get the same value, or the run stops. ``tools/README.rst``
+describes both scripts and the logs under ``build/netlist`` and
+``build/equiv``.
+
+The bound checkers read registers and nets inside the unit. A register is
+rebuilt from its flip-flops in a copy of the netlist. A net that synthesis
+would take apart is kept by a second synthesis with those nets marked, so
+the SCO loop, demapper, resampler, FFT and equalizer are simulated on that
+second netlist. It is proved equal to the RTL by itself, with the
+``make equiv ... KEEP="..."`` line that ``make netlist-sim`` prints. A
+checker that is bound to a module inside the unit, such as the RAM wrapper
+checkers, has no target in the flat netlist. The run then fails even when
+the test reaches ``TEST PASSED``, because those assertions did not run.
+
+The netlist copy also counts the register bits that are still unknown when
+the first reset ends and names their registers in the log (``netlist census``
+lines). An output whose name ends in ``valid`` must be known from the first
+reset clock on, and the run fails if it is not.
+
+Every proof passed with registers free (synthesis removes and merges
+registers, so they are not paired one to one) and with each x of the RTL
+free, so the netlist agrees whatever value an x of the RTL would take.
+
+The table gives the results on the RTL of commit 48f588b, measured with
+``make netlist-sim UNIT=UNIT TEST=TEST JOBS=3`` and ``make equiv UNIT=UNIT
+JOBS=3``, each with ``UNIT_PARAM=ACO_BUILD=0`` or ``1`` where the build column
+names one, and the ``KEEP`` line that the simulation printed. Where two proofs
+are given, the first is of the netlist of ``make synth-unit`` and the second
+of the simulated netlist with its kept nets. Run times are wall-clock seconds
+on the shared machine, first the simulation and then each proof with its
+synthesis.
+
+==============  =====  =====================  ==========  ===============  ============
+Unit            Build  Test                   Netlist     Equivalence      Run time (s)
+                                              simulation
+==============  =====  =====================  ==========  ===============  ============
+pvl_sco         \-     sco_loop               passed      proved, proved   4; 3, 4
+pvl_dc_bias     \-     dc_bias_random         passed      proved           3; 4
+pvl_dc_bias     \-     dc_bias_gapfree        passed      (as above)       1
+pvl_dc_bias     \-     dc_bias_random_init    passed      (as above)       41
+pvl_demapper    0      demapper_dco           passed      proved, proved   9; 24, 31
+pvl_demapper    1      demapper_aco           passed      proved, proved   13; 23, 20
+pvl_resampler   \-     resampler_frames       passed      proved, proved   13; 28, 30
+pvl_resampler   \-     resampler_gaps         passed      (as above)       12
+pvl_fft         \-     fft_random             failed      proved, proved   18; 42, 46
+pvl_detect      0      detect_frames          failed      proved           41; 28
+pvl_detect      1      detect_aco             failed      proved           31; 28
+pvl_equalizer   0      equalizer_dco          passed      proved, proved   36; 63, 55
+pvl_equalizer   1      equalizer_aco          passed      proved, proved   31; 56, 63
+==============  =====  =====================  ==========  ===============  ============
+
+Every netlist run printed the same log as the RTL run of its test. Note
+that the FFT and detection runs reach ``TEST PASSED`` on the netlist but
+fail, because the checkers of ``pvl_ram_checker.sv`` cannot be bound there. No ``valid`` output was
+unknown after the reset in any run. The reset leaves mostly datapath
+registers unknown (products, sums, pipelines and data outputs), but also
+some whose names suggest control state, which ``dv/known_issues.list``
+names. The other units, the top-level tests, the full netlist of
+``pvl_top`` and the routed netlists have not been simulated or proved, and
+no simulation with timing has been run.
+
 Frame-control unit tests
 ------------------------
 
