@@ -89,7 +89,8 @@ def main():
     if not args.keep and os.path.exists(production):
         with open(production, "rb") as first, open(os.path.join(out, f"{unit}.v"), "rb") as second:
             same = first.read() == second.read()
-        print(f"equiv: netlist {'equals' if same else 'differs from'} {os.path.relpath(production, ROOT)}",
+        note = "equals" if same else "differs from (another UNIT_PARAM or older RTL?)"
+        print(f"equiv: netlist {note} the last make synth-unit netlist, {os.path.relpath(production, ROOT)}",
               flush=True)
 
     # Write the RTL reference, the macros as boxes
