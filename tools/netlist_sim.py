@@ -104,8 +104,9 @@ def net_bits(text, name):
 
 
 def checker_taps(unit, sources):
-    """Names that the bound checkers and the testbench read inside the unit."""
-    names = set()
+    """Names that the bound checkers and the testbench read inside the unit, each with the
+    constant bit selects it is read through (None where it is read whole)."""
+    names = {}
     for path in sources:
         if not path.endswith(".sv") or not os.path.exists(path):
             continue
@@ -116,8 +117,11 @@ def checker_taps(unit, sources):
             for expression in re.findall(r"\.\w+\s*\(([^()]*(?:\([^()]*\)[^()]*)*)\)", match.group(1)):
                 expression = re.sub(r"[`$]\w+", "", expression)
                 expression = re.sub(r"\d*'s?[bdhoBDHO][0-9a-fA-F_xXzZ]+", "", expression)
-                names.update(re.findall(r"\b[A-Za-z_]\w*(?:\.[A-Za-z_]\w*)*", expression))
-        names.update(re.findall(r"\bdut\.(\w+(?:\.[A-Za-z_]\w*)*)", text))
+                for name, select in re.findall(r"\b([A-Za-z_]\w*(?:\.[A-Za-z_]\w*)*)(\s*\[\s*\d+\s*\](?!\s*\[))?",
+                                               expression):
+                    names.setdefault(name, set()).add(int(select.strip(" []")) if select else None)
+        for name in re.findall(r"\bdut\.(\w+(?:\.[A-Za-z_]\w*)*)", text):
+            names.setdefault(name, set()).add(None)
     return names
 
 
@@ -155,7 +159,7 @@ def localparam_value(name, rtl_files):
     fail(f"{name} is read by a checker, but the unit defines no such localparam")
 
 
-def tap_lines(name, bits):
+def tap_lines(name, bits, selects):
     """Declare a tap and drive it from its bits, as lines of the scope that its dotted name gives."""
     leaf = name.split(".")[-1]
     ranks = {len(indices) for indices in bits}
@@ -164,7 +168,8 @@ def tap_lines(name, bits):
     rank = ranks.pop()
     shape = [max(indices[position] for indices in bits) + 1 for position in range(rank)]
     missing = [indices for indices in itertools.product(*[range(size) for size in shape]) if indices not in bits]
-    if missing:
+    # A bit that synthesis removed is unknown in the tap, which only a checker that never reads it may allow
+    if missing and (rank != 1 or None in selects or any((index,) in missing for index in selects)):
         fail(f"bits {missing[:8]} of {name} are not in the netlist")
     if rank == 0:
         lines = [f"wire {leaf};"]
@@ -176,6 +181,8 @@ def tap_lines(name, bits):
         pin, net = bits[indices]
         select = "".join(f"[{index}]" for index in indices)
         lines.append(f"assign {leaf}{select} = {'~' if pin == 'QN' else ''}{net} ;")
+    for indices in missing:
+        lines.append(f"assign {leaf}[{indices[0]}] = 1'bx;")
     return lines
 
 
@@ -249,7 +256,8 @@ def main():
     registers = register_bits(text)
 
     # Sort the checker taps into ports, registers, localparams and nets
-    taps = checker_taps(unit, kept) - ports
+    selects = checker_taps(unit, kept)
+    taps = set(selects) - ports
     constants = sorted(name for name in taps if name.isupper())
     register_taps = sorted(name for name in taps if name in registers)
     net_taps = sorted(taps - set(constants) - set(register_taps))
@@ -279,14 +287,14 @@ def main():
     for name in register_taps:
         if not registers.get(name):
             fail(f"register {name} is not in the netlist")
-        add_tap(tree, name, tap_lines(name, registers[name]))
+        add_tap(tree, name, tap_lines(name, registers[name], selects[name]))
     for name in net_taps:
         if "." not in name and re.search(r"^\s*wire\s+(\[[^\]]*\]\s*)?" + re.escape(name) + r"\s*;", text, re.M):
             continue
         bits = net_bits(text, name)
         if not bits:
             fail(f"net {name} is not in the netlist with kept nets")
-        add_tap(tree, name, tap_lines(name, bits))
+        add_tap(tree, name, tap_lines(name, bits, selects[name]))
     tree["lines"] += unknown_census(text, registers)
     lines = ["", "  // Checker taps of the netlist simulation"] + scope_lines(tree)
     tapped = re.sub(r"^module\s+" + re.escape(unit) + r"\s*\(.*?^endmodule",
