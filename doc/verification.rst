@@ -171,8 +171,8 @@ describes both scripts and the logs under ``build/netlist`` and
 The bound checkers read registers and nets inside the unit. A register is
 rebuilt from its flip-flops in a copy of the netlist. A net that synthesis
 would take apart is kept by a second synthesis with those nets marked, so
-the SCO loop, demapper, resampler, FFT and equalizer are simulated on that
-second netlist. It is proved equal to the RTL by itself, with the
+the SCO loop, demapper, resampler, FFT, equalizer, sequencer, LED table and
+AFE front are simulated on that second netlist. It is proved equal to the RTL by itself, with the
 ``make equiv ... KEEP="..."`` line that ``make netlist-sim`` prints. A
 checker that is bound to a module inside the unit, such as the RAM wrapper
 checkers, has no target in the flat netlist. The run then fails even when
@@ -196,34 +196,62 @@ of the simulated netlist with its kept nets. Run times are wall-clock seconds
 on the shared machine, first the simulation and then each proof with its
 synthesis.
 
-==============  =====  =====================  ==========  ===============  ============
-Unit            Build  Test                   Netlist     Equivalence      Run time (s)
-                                              simulation
-==============  =====  =====================  ==========  ===============  ============
-pvl_sco         \-     sco_loop               passed      proved, proved   4; 3, 4
-pvl_dc_bias     \-     dc_bias_random         passed      proved           3; 4
-pvl_dc_bias     \-     dc_bias_gapfree        passed      (as above)       1
-pvl_dc_bias     \-     dc_bias_random_init    passed      (as above)       41
-pvl_demapper    0      demapper_dco           passed      proved, proved   9; 24, 31
-pvl_demapper    1      demapper_aco           passed      proved, proved   13; 23, 20
-pvl_resampler   \-     resampler_frames       passed      proved, proved   13; 28, 30
-pvl_resampler   \-     resampler_gaps         passed      (as above)       12
-pvl_fft         \-     fft_random             failed      proved, proved   18; 42, 46
-pvl_detect      0      detect_frames          failed      proved           41; 28
-pvl_detect      1      detect_aco             failed      proved           31; 28
-pvl_equalizer   0      equalizer_dco          passed      proved, proved   36; 63, 55
-pvl_equalizer   1      equalizer_aco          passed      proved, proved   31; 56, 63
-==============  =====  =====================  ==========  ===============  ============
+=================  =====  =====================  ==========  ===============  ============
+Unit               Build  Test                   Netlist     Equivalence      Run time (s)
+                                                 simulation
+=================  =====  =====================  ==========  ===============  ============
+pvl_sco            \-     sco_loop               passed      proved, proved   4; 3, 4
+pvl_dc_bias        \-     dc_bias_random         passed      proved           3; 4
+pvl_dc_bias        \-     dc_bias_gapfree        passed      (as above)       1
+pvl_dc_bias        \-     dc_bias_random_init    passed      (as above)       41
+pvl_demapper       0      demapper_dco           passed      proved, proved   9; 24, 31
+pvl_demapper       1      demapper_aco           passed      proved, proved   13; 23, 20
+pvl_resampler      \-     resampler_frames       passed      proved, proved   13; 28, 30
+pvl_resampler      \-     resampler_gaps         passed      (as above)       12
+pvl_fft            \-     fft_random             failed      proved, proved   18; 42, 46
+pvl_detect         0      detect_frames          failed      proved           41; 28
+pvl_detect         1      detect_aco             failed      proved           31; 28
+pvl_equalizer      0      equalizer_dco          passed      proved, proved   36; 63, 55
+pvl_equalizer      1      equalizer_aco          passed      proved, proved   31; 56, 63
+pvl_seq            0      seq_directed           passed      proved, proved   3; 12, 8
+pvl_seq            1      seq_aco                passed      proved, proved   2; 8, 8
+pvl_led_lut        \-     lut_random             passed      proved, proved   2; 3, 4
+pvl_stats_report   0      stats_report_directed  failed      proved           15; 21
+pvl_afe_front      0      afe_front_random       failed      proved, proved   50; 12, 12
+pvl_sample_buffer  \-     sample_buffer_random   failed      proved           1; 1
+pvl_llr_out        \-     llr_out_directed       not run     proved           \-; 6
+pvl_regs           0      regs_dco_seed2         not run     proved           \-; 14
+pvl_regs           1      regs_directed          not run     proved           \-; 14
+=================  =====  =====================  ==========  ===============  ============
 
-Every netlist run printed the same log as the RTL run of its test. Note
-that the FFT and detection runs reach ``TEST PASSED`` on the netlist but
-fail, because the checkers of ``pvl_ram_checker.sv`` cannot be bound there. No ``valid`` output was
-unknown after the reset in any run. The reset leaves mostly datapath
-registers unknown (products, sums, pipelines and data outputs), but also
-some whose names suggest control state, which ``dv/known_issues.list``
-names. The other units, the top-level tests, the full netlist of
-``pvl_top`` and the routed netlists have not been simulated or proved, and
-no simulation with timing has been run.
+Every netlist run of the first 13 rows printed the same log as the RTL run
+of its test. The failures have these causes.
+
+* ``fft_random``, ``detect_frames``, ``detect_aco``, ``afe_front_random`` and
+  ``sample_buffer_random`` reach ``TEST PASSED`` on the netlist, but the
+  checkers of ``pvl_ram_checker.sv`` cannot be bound there.
+* ``stats_report_directed`` reaches ``TEST PASSED``, but ``a_beat_known``
+  fires on about 2,100 report beats whose data are unknown on the netlist.
+  The same netlist passes with every register and RAM word of the unit
+  started from random values (``@random-init``), and the proof holds, so the
+  unknowns come from start-up state that the logic discards and the cell
+  models cannot resolve. Note that the testbench compares beats with ``!=``,
+  which lets an unknown beat through, so only the checker sees them.
+* ``llr_out_directed`` cannot run, because its checker reads
+  ``pack_overflow``, a net that elaboration already removes, so it cannot be
+  kept.
+* ``regs_directed`` and ``regs_dco_seed2`` cannot run, because the testbench
+  writes registers inside ``pvl_regs``, which the netlist holds as
+  flip-flops.
+
+No ``valid`` output was unknown after the reset in any run. The reset leaves
+mostly datapath registers unknown (products, sums, pipelines and data
+outputs), but also some whose names suggest control state, which
+``dv/known_issues.list`` names. An RTL run of ``lut_random`` shows the same
+registers of the LED table unknown after the reset. The channel estimator,
+the top-level tests, the full netlist of ``pvl_top`` and the routed netlists
+have not been simulated or proved, and no simulation with timing has been
+run.
 
 Frame-control unit tests
 ------------------------
