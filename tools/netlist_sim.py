@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Netlist simulation of one unit test"""
 import argparse
-import os
 import itertools
+import os
 import re
 import subprocess
 import sys
@@ -226,6 +226,13 @@ def main():
 
     top, seed, words = read_test(args.test)
     print(f"netlist-sim: {unit} in test {args.test} (top {top}, seed {seed})", flush=True)
+
+    # Run three folders below the root, as the test runner does, because some tests open files relative to it
+    run_dir = os.path.join(ROOT, "build", "netlist", args.test)
+    os.makedirs(run_dir, exist_ok=True)
+    for name in ("result", "log"):
+        if os.path.exists(os.path.join(run_dir, name)):
+            os.remove(os.path.join(run_dir, name))
     if "rtl/pvl.f" in words:
         fail("the test reads the whole RTL list, so the unit cannot be swapped for its netlist")
 
@@ -301,9 +308,6 @@ def main():
                     lambda match: match.group(0)[:-len("endmodule")] + "\n".join(lines) + "\nendmodule",
                     text, count=1, flags=re.M | re.S)
 
-    # Run three folders below the root, as the test runner does, because some tests open files relative to it
-    run_dir = os.path.join(ROOT, "build", "netlist", args.test)
-    os.makedirs(run_dir, exist_ok=True)
     netlist = os.path.join(run_dir, f"{unit}_tapped.v")
     with open(netlist, "w") as handle:
         handle.write(tapped)
@@ -321,7 +325,10 @@ def main():
                                 text=True, timeout=TIMEOUT_S)
         output, code = result.stdout, result.returncode
     except subprocess.TimeoutExpired as error:
-        output, code = (error.stdout or "") + "\nwall-clock time-out\n", 124
+        partial = error.stdout or ""
+        if isinstance(partial, bytes):
+            partial = partial.decode(errors="replace")
+        output, code = partial + "\nwall-clock time-out\n", 124
     seconds = time.time() - start
     with open(os.path.join(run_dir, "log"), "w") as handle:
         handle.write(output)
