@@ -222,10 +222,13 @@ pvl_sample_buffer  \-     sample_buffer_random   failed      proved           1;
 pvl_llr_out        \-     llr_out_directed       not run     proved           \-; 6
 pvl_regs           0      regs_dco_seed2         not run     proved           \-; 14
 pvl_regs           1      regs_directed          not run     proved           \-; 14
+pvl_chest          0      chest_dco              failed      proved, proved   1258; 259, 256
+pvl_chest          1      \-                     not run     proved           \-; 267
 =================  =====  =====================  ==========  ===============  ============
 
 Every netlist run of the first 13 rows printed the same log as the RTL run
-of its test. The failures have these causes.
+of its test. The channel estimator's simulation took 21 minutes against 5
+seconds on the RTL. The failures have these causes.
 
 * ``fft_random``, ``detect_frames``, ``detect_aco``, ``afe_front_random`` and
   ``sample_buffer_random`` reach ``TEST PASSED`` on the netlist, but the
@@ -243,15 +246,22 @@ of its test. The failures have these causes.
 * ``regs_directed`` and ``regs_dco_seed2`` cannot run, because the testbench
   writes registers inside ``pvl_regs``, which the netlist holds as
   flip-flops.
+* ``chest_dco`` ends with ``TEST FAILED`` on the netlist. ``a_rate_known``
+  fires first (the initial rate is unknown), and then ``pg_valid`` and
+  ``sco_err_valid`` turn unknown while frames run, so unknown start-up state
+  reaches the control outputs. The checker of ``pvl_chest_pass`` cannot be
+  bound either. The RTL itself depends on its start-up state: run with
+  ``@random-init=pvl_chest:N``, ``chest_dco`` fails for seeds 5 and 7 (the
+  header pilot values before any training are not unity and zero) and
+  passes for seed 6.
 
 No ``valid`` output was unknown after the reset in any run. The reset leaves
 mostly datapath registers unknown (products, sums, pipelines and data
 outputs), but also some whose names suggest control state, which
 ``dv/known_issues.list`` names. An RTL run of ``lut_random`` shows the same
-registers of the LED table unknown after the reset. The channel estimator,
-the top-level tests, the full netlist of ``pvl_top`` and the routed netlists
-have not been simulated or proved, and no simulation with timing has been
-run.
+registers of the LED table unknown after the reset. The top-level tests, the
+full netlist of ``pvl_top`` and the routed netlists have not been simulated
+or proved, and no simulation with timing has been run.
 
 Frame-control unit tests
 ------------------------

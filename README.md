@@ -130,8 +130,8 @@ the equalizer and its clip unit were split into smaller files, a change that
 moves no register. Detection meets hold only with 10 ps of hold-repair margin and about 14,000
 hold buffers on its flip-flop shift registers; with the default 20 ps, 11
 endpoints miss hold by up to 0.93 ps. The full design has not been placed
-and routed. The synthesized netlists of 14 of the 15 units are proved equal
-to their RTL, and their unit tests were run on the gate netlists with the
+and routed. The synthesized netlists of all 15 units are proved equal to
+their RTL, and their unit tests were run on the gate netlists with the
 results and failures given in doc/verification.rst.
 
 ## Known issues
@@ -144,5 +144,5 @@ single clipped frames by up to about 1 dB more than the model does, a few
 products are still written whole, and the channel estimation, equalizer and
 statistics still show negative slack in their per-unit synthesis reports.
 Coverage, formal proofs and the full layout have not been run, and
-equivalence checks and netlist simulation cover 14 of the 15 units. The test runner
+equivalence checks and netlist simulation cover the 15 units one by one. The test runner
 reports the listed failing tests as `KNOWN` and does not fail on them.
