@@ -164,16 +164,17 @@ same netlist equal to the RTL of the unit with::
 The memory macros are compared at their pins. Only a proof passes, and a
 time-out or an open result fails. For a parameter of the unit, such as the
 ACO build, add ``UNIT_PARAM=ACO_BUILD=1`` to both targets. A testbench that
-sets the parameter must get the same value, or the run stops. ``tools/README.rst``
-describes both scripts and the logs under ``build/netlist`` and
-``build/equiv``.
+sets the parameter must get the same value, or the run stops.
+``tools/README.rst`` describes both scripts and the logs under
+``build/netlist`` and ``build/equiv``.
 
 The bound checkers read registers and nets inside the unit. A register is
 rebuilt from its flip-flops in a copy of the netlist. A net that synthesis
 would take apart is kept by a second synthesis with those nets marked, so
-the SCO loop, demapper, resampler, FFT, equalizer, sequencer, LED table and
-AFE front are simulated on that second netlist. It is proved equal to the RTL by itself, with the
-``make equiv ... KEEP="..."`` line that ``make netlist-sim`` prints. A
+the SCO loop, demapper, resampler, FFT, equalizer, sequencer, LED table, AFE
+front and channel estimator are simulated on that second netlist. It is
+proved equal to the RTL by itself, with the ``make equiv ... KEEP="..."``
+line that ``make netlist-sim`` prints. A
 checker that is bound to a module inside the unit, such as the RAM wrapper
 checkers, has no target in the flat netlist. The run then fails even when
 the test reaches ``TEST PASSED``, because those assertions did not run.
