@@ -138,8 +138,11 @@ the count of failing endpoints is given in brackets.
 | Sequencer | `make pnr-unit UNIT=pvl_seq` | none | 1,925 | +554.4 ps | +12.9 ps | +105.2 / +213.3 ps |
 | Register file | `make pnr-unit UNIT=pvl_regs` | none | 5,378 | +479.0 ps | +14.0 ps | +205.5 / +61.8 ps |
 
-The full design has not been placed and routed, and no netlist of the full
-design has been proved equal to the RTL.
+The full design has not been placed and routed. The synthesized netlists of
+all 15 units are proved equal to their RTL (`make equiv UNIT=name`), and their
+unit tests were run on the gate netlists (`make netlist-sim UNIT=name
+TEST=test`) with the results and failures given in `doc/verification.rst`.
+No netlist of the full design has been proved equal to the RTL.
 
 ## Known issues
 
@@ -147,9 +150,9 @@ Every known issue stands in `dv/known_issues.list`, one line and a reason
 each. In short: the frame-start target is missed at +/-100 ppm, where a short
 frame takes its rate from its own three symbols, and the EVM target is
 missed by 0.04 dB on one ACO frame. The effective SNR misstates the error of
-single clipped frames by up to about 1 dB more than the model does, a few
-products are still written whole, and the channel estimation, equalizer and
-statistics still show negative slack in their per-unit synthesis reports.
-Coverage, formal proofs, equivalence checks, netlist simulation and the full
-layout have not been run. The test runner reports the listed failing tests as
-`KNOWN` and does not fail on them.
+single clipped frames by up to about 1 dB more than the model does, and
+seven units still show negative slack in the per-unit figures of synthesis
+before buffering, although every unit layout meets timing.
+Coverage, formal proofs and the full layout have not been run, and
+equivalence checks and netlist simulation cover the 15 units one by one. The test runner
+reports the listed failing tests as `KNOWN` and does not fail on them.
