@@ -178,13 +178,14 @@ module pvl_fft (
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       store_valid_reg <= 1'b0;
+      store_pos_reg   <= {POS_W{1'b0}};
     end else begin
       store_valid_reg <= st9_valid;
+      store_pos_reg   <= st9_pos;
     end
   end
 
   always @(posedge clk) begin
-    store_pos_reg  <= st9_pos;
     store_word_reg <= {store_saturate(st9_re), store_saturate(st9_im)};
   end
 
@@ -239,9 +240,16 @@ module pvl_fft (
   end
 
   always @(posedge clk) begin
-    if (tag_pop && head_has_bins && !busy) begin
+    if (!rst_n) begin
+      read_bank_reg <= 1'b0;
+    end else if (tag_pop && head_has_bins && !busy) begin
       read_bank_reg <= store_bank;
-      pass_tag_reg  <= tag_head;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tag_pop && head_has_bins && !busy) begin
+      pass_tag_reg <= tag_head;
     end
   end
 
@@ -305,8 +313,15 @@ module pvl_fft (
   endgenerate
 
   always @(posedge clk) begin
-    if (read_valid) begin
+    if (!rst_n) begin
+      read_bank_out_reg <= 1'b0;
+    end else if (read_valid) begin
       read_bank_out_reg <= read_bank_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_valid) begin
       upper_half_reg    <= read_k[K_W-1];
       mirror_half_reg   <= mirror_k[K_W-1];
     end
