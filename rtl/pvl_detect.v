@@ -343,14 +343,23 @@ module pvl_detect #(
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      for (k = 1; k <= 6; k = k + 1) begin
+        peak_open_reg[k] <= 1'b0;
+      end
+    end else begin
+      peak_open_reg[1] <= w_open_reg[2];
+      for (k = 2; k <= 6; k = k + 1) begin
+        peak_open_reg[k] <= peak_open_reg[k-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n || flush || kill) begin
       peak_valid_reg <= 6'd0;
     end else begin
       peak_valid_reg <= {peak_valid_reg[5:1], form};
-    end
-    peak_open_reg[1] <= w_open_reg[2];
-    for (k = 2; k <= 6; k = k + 1) begin
-      peak_open_reg[k] <= peak_open_reg[k-1];
     end
     for (k = 0; k <= 4; k = k + 1) begin
       first_mag_reg[k] <= w_mag_reg[k];
@@ -480,6 +489,19 @@ module pvl_detect #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      for (k = 1; k <= 4; k = k + 1) begin
+        change_seen_reg[k] <= 1'b0;
+      end
+    end else begin
+      change_seen_reg[1] <= epoch_seen_reg;
+      for (k = 2; k <= 4; k = k + 1) begin
+        change_seen_reg[k] <= change_seen_reg[k-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n || flush) begin
       check_valid_reg <= 4'd0;
       decide_reg      <= 1'b0;
@@ -500,7 +522,6 @@ module pvl_detect #(
     stamp_delta_reg <= timebase[15:0] - first_tb_reg;
     gain_index_reg[1] <= gain_settled_index;
     change_index_reg[1] <= epoch_index_reg;
-    change_seen_reg[1] <= epoch_seen_reg;
 
     boundary_reg[2] <= {boundary_reg[1][31:16] - {15'd0, boundary_borrow_reg}, boundary_low_reg};
     start_reg[2] <= {boundary_reg[1][31:16] - {15'd0, start_borrow_reg}, start_low_reg};
@@ -523,9 +544,6 @@ module pvl_detect #(
       stamp_base_reg[k]   <= stamp_base_reg[k-1];
       gain_index_reg[k]   <= gain_index_reg[k-1];
       change_index_reg[k] <= change_index_reg[k-1];
-    end
-    for (k = 2; k <= 4; k = k + 1) begin
-      change_seen_reg[k] <= change_seen_reg[k-1];
     end
     for (k = 3; k <= 5; k = k + 1) begin
       boundary_reg[k] <= boundary_reg[k-1];

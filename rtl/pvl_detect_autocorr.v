@@ -45,7 +45,14 @@ module pvl_detect_autocorr (
     end else begin
       valid_reg <= {valid_reg[LATENCY-1:1], s_valid};
     end
-    epoch_reg <= {epoch_reg[9:1], s_epoch};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_reg <= 10'd0;
+    end else begin
+      epoch_reg <= {epoch_reg[9:1], s_epoch};
+    end
   end
 
   // Delay line of 256 samples with four taps
@@ -196,9 +203,13 @@ module pvl_detect_autocorr (
   reg [13:8] gate_reg;
 
   always @(posedge clk) begin
-    gate_reg[8] <= (half_sum_reg < (cross_sum_reg >>> 2));
-    for (k = 9; k <= 13; k = k + 1) begin
-      gate_reg[k] <= gate_reg[k-1];
+    if (!rst_n) begin
+      gate_reg <= 6'd0;
+    end else begin
+      gate_reg[8] <= (half_sum_reg < (cross_sum_reg >>> 2));
+      for (k = 9; k <= 13; k = k + 1) begin
+        gate_reg[k] <= gate_reg[k-1];
+      end
     end
   end
 
@@ -327,8 +338,13 @@ module pvl_detect_autocorr (
   reg off_reg;
 
   always @(posedge clk) begin
-    on_reg  <= gate_reg[13] && !energy_zero_reg[13] && on_pass;
-    off_reg <= energy_zero_reg[13] || off_fail;
+    if (!rst_n) begin
+      on_reg  <= 1'b0;
+      off_reg <= 1'b0;
+    end else begin
+      on_reg  <= gate_reg[13] && !energy_zero_reg[13] && on_pass;
+      off_reg <= energy_zero_reg[13] || off_fail;
+    end
   end
 
   assign m_valid = valid_reg[LATENCY];
