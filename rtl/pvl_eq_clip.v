@@ -163,6 +163,7 @@ module pvl_eq_clip #(
       .ACO_BUILD(ACO_BUILD)
   ) u_datapath (
       .clk         (clk),
+      .rst_n       (rst_n),
       .state       (state_reg),
       .wait_count  (wait_reg),
       .start_data  (start_data),

@@ -5,6 +5,7 @@ module pvl_eq_clip_datapath #(
     parameter ACO_BUILD = 0
 ) (
     input  wire                   clk,
+    input  wire                   rst_n,
     input  wire [            5:0] state,
     input  wire [            3:0] wait_count,
     input  wire                   start_data,
@@ -552,8 +553,14 @@ module pvl_eq_clip_datapath #(
         end
       endcase
     end
-  end
 
+    // Clear the frame flag and step count
+    // The reset is placed last to override the steps above.
+    if (!rst_n) begin
+      frame_valid_reg <= 1'b0;
+      count_reg       <= 5'd0;
+    end
+  end
 
   assign mul_a        = mul_a_reg;
   assign mul_b        = mul_b_reg;
