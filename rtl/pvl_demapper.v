@@ -598,15 +598,16 @@ module pvl_demapper #(
       out_valid_reg     <= 1'b0;
       out_hdr_valid_reg <= 1'b0;
       out_err_valid_reg <= 1'b0;
+      out_count_reg     <= 4'd0;
     end else begin
       out_valid_reg     <= late_group_reg[LATE_LAST];
       out_hdr_valid_reg <= late_hdr_reg[LATE_LAST];
       out_err_valid_reg <= late_err_reg[LATE_LAST];
+      out_count_reg     <= stage18_count;
     end
   end
 
   always @(posedge clk) begin
-    out_count_reg      <= stage18_count;
     out_llrs_reg       <= llrs_next;
     out_first_reg      <= stage18[L_FIRST];
     out_last_reg       <= stage18[L_LAST];

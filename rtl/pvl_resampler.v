@@ -464,14 +464,16 @@ module pvl_resampler (
       out_valid_reg  <= 1'b0;
       out_slip_reg   <= 1'b0;
       out_insert_reg <= 1'b0;
+      out_first_reg  <= 1'b0;
+      out_last_reg   <= 1'b0;
     end else begin
       out_valid_reg  <= farrow_valid;
       out_slip_reg   <= farrow_valid && delayed_first && slip_delay_reg[FARROW_LATENCY-1];
       out_insert_reg <= farrow_valid && delayed_first && insert_delay_reg[FARROW_LATENCY-1];
+      out_first_reg  <= delayed_first;
+      out_last_reg   <= last_delay_reg[FARROW_LATENCY-1];
     end
     out_sample_reg <= flush_delay_reg[FARROW_LATENCY-1] ? {`PVL_SAMPLE_W{1'b0}} : farrow_sample;
-    out_first_reg  <= delayed_first;
-    out_last_reg   <= last_delay_reg[FARROW_LATENCY-1];
     out_tag_reg    <= symbol_tag;
   end
 
