@@ -197,9 +197,16 @@ module pvl_led_lut (
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      in_epoch_reg <= 1'b0;
+    end else begin
+      in_epoch_reg <= s_epoch;
+    end
+  end
+
+  always @(posedge clk) begin
     in_sample_reg <= s_sample;
     in_index_reg  <= s_index;
-    in_epoch_reg  <= s_epoch;
   end
 
   // Active background and fine gain
@@ -231,12 +238,23 @@ module pvl_led_lut (
   // Sideband pipeline
   always @(posedge clk) begin
     index_reg[2]  <= in_index_reg;
-    epoch_reg[2]  <= in_epoch_reg;
     sample_reg[2] <= in_sample_reg;
     for (i = 3; i <= 8; i = i + 1) begin
       index_reg[i]  <= index_reg[i-1];
-      epoch_reg[i]  <= epoch_reg[i-1];
       sample_reg[i] <= sample_reg[i-1];
+    end
+  end
+
+  // Clear the epoch and bank pipelines
+  // The bank select reaches lut_rd_ready and the read mux, so it must be
+  // known before the first sample arrives.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_reg <= 7'd0;
+      bank_reg  <= 5'd0;
+    end else begin
+      epoch_reg <= {epoch_reg[7:2], in_epoch_reg};
+      bank_reg  <= {bank_reg[5:2], in_cfg[`PVL_CFG_LUT_BANK]};
     end
   end
 
@@ -245,13 +263,9 @@ module pvl_led_lut (
     diff_reg      <= {in_sample_reg[SAMPLE_W-1], in_sample_reg} - {use_background[SAMPLE_W-1], use_background};
     gain_reg <= use_fine_gain;
     enable_reg[2] <= in_cfg[`PVL_CFG_LUT_EN];
-    bank_reg[2] <= in_cfg[`PVL_CFG_LUT_BANK];
     bias_reg[2] <= in_cfg[`PVL_CFG_LUT_BIAS];
     for (i = 3; i <= 8; i = i + 1) begin
       enable_reg[i] <= enable_reg[i-1];
-    end
-    for (i = 3; i <= 6; i = i + 1) begin
-      bank_reg[i] <= bank_reg[i-1];
     end
     for (i = 3; i <= 4; i = i + 1) begin
       bias_reg[i] <= bias_reg[i-1];
@@ -368,15 +382,16 @@ module pvl_led_lut (
   always @(posedge clk) begin
     if (!rst_n) begin
       m_valid <= 1'b0;
+      m_epoch <= 1'b0;
     end else begin
       m_valid <= valid_reg[8];
+      m_epoch <= epoch_reg[8];
     end
   end
 
   always @(posedge clk) begin
     m_sample <= enable_reg[8] ? out_lut : sample_reg[8];
     m_index  <= index_reg[8];
-    m_epoch  <= epoch_reg[8];
   end
 
 endmodule
