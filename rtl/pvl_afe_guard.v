@@ -519,6 +519,15 @@ module pvl_afe_guard #(
     end
   end
 
+  // Count the history reads
+  always @(posedge clk) begin
+    if (!rst_n || state_reg == STATE_AGE) begin
+      read_count_reg <= {READ_COUNT_W{1'b0}};
+    end else if (read_enable) begin
+      read_count_reg <= read_count_reg + 1'b1;
+    end
+  end
+
   // Engine datapath
   always @(posedge clk) begin
     if (start) begin
@@ -535,15 +544,11 @@ module pvl_afe_guard #(
     if (state_reg == STATE_AGE) begin
       guard_ok_reg   <= (guard_age >= GUARD_AGE_MIN) && (guard_age <= AGE_MAX);
       fine_ok_reg    <= (fine_age >= FINE_AGE_MIN) && (fine_age <= AGE_MAX);
-      read_count_reg <= {READ_COUNT_W{1'b0}};
       guard_sum_reg  <= GUARD_ROUND;
       fine_sum_reg   <= {FINE_SUM_W{1'b0}};
     end
 
     // Sum the blocks
-    if (read_enable) begin
-      read_count_reg <= read_count_reg + 1'b1;
-    end
     if (data_valid_reg) begin
       if (data_fine_reg) begin
         fine_sum_reg <= fine_sum_reg + {{(FINE_SUM_W - BLOCK_Q_W) {1'b0}}, data_q};

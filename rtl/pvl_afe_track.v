@@ -290,6 +290,18 @@ module pvl_afe_track #(
     end
   end
 
+  integer slot_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+        slot_count_reg[slot_index] <= {COUNT_W{1'b0}};
+      end
+    end else if (symbol_active && current_phase == PHASE_CP) begin
+      slot_count_reg[current_symbol[SLOT_W-1:0]] <= frame_count_reg;
+    end
+  end
+
   always @(posedge clk) begin
     if (frame_start) begin
       boundary_reg    <= frame_boundary;
@@ -301,7 +313,7 @@ module pvl_afe_track #(
     if (frame_sample) begin
       last_pos_reg <= t_pos_reg;
     end
-    if (frame_start || flush) begin
+    if (!rst_n || frame_start || flush) begin
       frame_count_reg <= {COUNT_W{1'b0}};
       frame_high_reg  <= {COUNT_W{1'b0}};
       frame_sat_reg   <= {SAT_W{1'b0}};
@@ -312,7 +324,6 @@ module pvl_afe_track #(
     end
     if (symbol_active && current_phase == PHASE_CP) begin
       slot_pos_reg[current_symbol[SLOT_W-1:0]]   <= t_pos_reg;
-      slot_count_reg[current_symbol[SLOT_W-1:0]] <= frame_count_reg;
       slot_high_reg[current_symbol[SLOT_W-1:0]]  <= frame_high_reg;
       slot_sat_reg[current_symbol[SLOT_W-1:0]]   <= frame_sat_reg;
     end
