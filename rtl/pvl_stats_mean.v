@@ -1,6 +1,7 @@
 // Report mean fields
 module pvl_stats_mean (
     input  wire        clk,
+    input  wire        rst_n,
     input  wire [32:0] s_error_total,
     input  wire [38:0] s_snr_total,
     input  wire [ 9:0] s_count,
@@ -67,7 +68,14 @@ module pvl_stats_mean (
   reg [4:1] snr_zero_reg;
 
   always @(posedge clk) begin
-    empty_reg      <= {empty_reg[3:1], s_count == 10'd0};
+    if (!rst_n) begin
+      empty_reg <= 4'b1111;
+    end else begin
+      empty_reg <= {empty_reg[3:1], s_count == 10'd0};
+    end
+  end
+
+  always @(posedge clk) begin
     error_zero_reg <= {error_zero_reg[3:1], s_error_total == 33'd0};
     snr_zero_reg   <= {snr_zero_reg[3:1], s_snr_total == 39'd0};
   end

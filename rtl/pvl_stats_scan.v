@@ -67,6 +67,7 @@ module pvl_stats_scan #(
 
   pvl_stats_mean u_mean (
       .clk          (clk),
+      .rst_n        (rst_n),
       .s_error_total({error_high_reg, error_low_reg}),
       .s_snr_total  ({snr_high_reg, snr_low_reg}),
       .s_count      (scan_count_reg),
@@ -102,6 +103,15 @@ module pvl_stats_scan #(
     end
   end
 
+  // Count the scanned entries
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      scan_count_reg <= 10'd0;
+    end else if (scan_take) begin
+      scan_count_reg <= scan_count_reg + 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     scan_skip_reg <= {scan_skip_reg[1], ACO_BUILD != 0 && !scan_k_reg[0]};
     if (start) begin
@@ -113,7 +123,6 @@ module pvl_stats_scan #(
       snr_low_reg     <= 16'd0;
       snr_high_reg    <= {SNR_HIGH_W{1'b0}};
       snr_carry_reg   <= 1'b0;
-      scan_count_reg  <= 10'd0;
     end else begin
       if (scan_issue) begin
         scan_k_reg <= scan_k_reg + 1'b1;
@@ -130,7 +139,6 @@ module pvl_stats_scan #(
       if (scan_take) begin
         error_low_reg  <= error_low_sum[15:0];
         snr_low_reg    <= snr_low_sum[15:0];
-        scan_count_reg <= scan_count_reg + 1'b1;
       end
     end
   end
