@@ -191,7 +191,7 @@ module tb_stats_report;
       errors++;
     end
     for (int b = 0; b < length && b < BEATS; b++) begin
-      if (received[b] != e.beats[b]) begin
+      if (received[b] !== e.beats[b]) begin
         $error("cycle %0d: report beat %0d is %h, expected %h", cyc, b, received[b], e.beats[b]);
         errors++;
         break;
