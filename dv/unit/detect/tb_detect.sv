@@ -230,11 +230,22 @@ module tb_detect #(
     end
   end
 
+  // Note the first reset clock
+  // The outputs hold their start-up values until the first clock edge in
+  // reset, so outcomes are collected only after that edge.
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Collect outcomes
   always @(posedge clk) begin
-    if (cand_valid) check_outcome(1, cand_boundary, cand_timestamp);
-    if (ev_reject) check_outcome(2, cand_boundary, 0);
-    if (ev_false_alarm) check_outcome(3, 0, 0);
+    if (reset_seen) begin
+      if (cand_valid) check_outcome(1, cand_boundary, cand_timestamp);
+      if (ev_reject) check_outcome(2, cand_boundary, 0);
+      if (ev_false_alarm) check_outcome(3, 0, 0);
+    end
   end
 
   initial begin

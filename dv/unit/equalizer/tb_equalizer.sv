@@ -249,9 +249,18 @@ module tb_equalizer;
     return e;
   endfunction
 
+  // Note the first reset clock
+  // The outputs hold their start-up values until the first clock edge in
+  // reset, so bins are checked only after that edge.
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Check every output bin against the reference and the fixed latency
   always @(posedge clk) begin
-    if (m_valid) begin
+    if (reset_seen && m_valid) begin
       expect_t e;
       real bound_eq, bound_snr, err_re, err_im, clamp_re, clamp_im, want_snr;
       if (expected.size() == 0) begin

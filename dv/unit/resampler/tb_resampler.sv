@@ -506,9 +506,18 @@ module tb_resampler;
     end
   endtask
 
+  // Note the first reset clock
+  // The outputs hold their start-up values until the first clock edge in
+  // reset, so samples are compared only after that edge.
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Compare every output sample
   always @(posedge clk) begin
-    if (m_valid) begin
+    if (reset_seen && m_valid) begin
       expect_t e;
       if (expected.size() == 0) begin
         $error("[%0d] unexpected output sample", cycle);
