@@ -434,11 +434,19 @@ module pvl_resampler (
   reg [FARROW_LATENCY-1:0] insert_delay_reg;
 
   always @(posedge clk) begin
-    first_delay_reg  <= {first_delay_reg[FARROW_LATENCY-2:0], t1_first_reg};
-    last_delay_reg   <= {last_delay_reg[FARROW_LATENCY-2:0], t1_last_reg};
-    flush_delay_reg  <= {flush_delay_reg[FARROW_LATENCY-2:0], t1_flush_reg};
-    slip_delay_reg   <= {slip_delay_reg[FARROW_LATENCY-2:0], t1_slip_reg};
-    insert_delay_reg <= {insert_delay_reg[FARROW_LATENCY-2:0], t1_insert_reg};
+    if (!rst_n) begin
+      first_delay_reg  <= {FARROW_LATENCY{1'b0}};
+      last_delay_reg   <= {FARROW_LATENCY{1'b0}};
+      flush_delay_reg  <= {FARROW_LATENCY{1'b0}};
+      slip_delay_reg   <= {FARROW_LATENCY{1'b0}};
+      insert_delay_reg <= {FARROW_LATENCY{1'b0}};
+    end else begin
+      first_delay_reg  <= {first_delay_reg[FARROW_LATENCY-2:0], t1_first_reg};
+      last_delay_reg   <= {last_delay_reg[FARROW_LATENCY-2:0], t1_last_reg};
+      flush_delay_reg  <= {flush_delay_reg[FARROW_LATENCY-2:0], t1_flush_reg};
+      slip_delay_reg   <= {slip_delay_reg[FARROW_LATENCY-2:0], t1_slip_reg};
+      insert_delay_reg <= {insert_delay_reg[FARROW_LATENCY-2:0], t1_insert_reg};
+    end
   end
 
   // Output stage
