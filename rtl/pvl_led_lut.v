@@ -245,16 +245,18 @@ module pvl_led_lut (
     end
   end
 
-  // Clear the epoch and bank pipelines
+  // Clear the epoch, enable and bank pipelines
   // The bank select reaches lut_rd_ready and the read mux, so it must be
   // known before the first sample arrives.
   always @(posedge clk) begin
     if (!rst_n) begin
-      epoch_reg <= 7'd0;
-      bank_reg  <= 5'd0;
+      epoch_reg  <= 7'd0;
+      enable_reg <= 7'd0;
+      bank_reg   <= 5'd0;
     end else begin
-      epoch_reg <= {epoch_reg[7:2], in_epoch_reg};
-      bank_reg  <= {bank_reg[5:2], in_cfg[`PVL_CFG_LUT_BANK]};
+      epoch_reg  <= {epoch_reg[7:2], in_epoch_reg};
+      enable_reg <= {enable_reg[7:2], in_cfg[`PVL_CFG_LUT_EN]};
+      bank_reg   <= {bank_reg[5:2], in_cfg[`PVL_CFG_LUT_BANK]};
     end
   end
 
@@ -262,11 +264,7 @@ module pvl_led_lut (
   always @(posedge clk) begin
     diff_reg      <= {in_sample_reg[SAMPLE_W-1], in_sample_reg} - {use_background[SAMPLE_W-1], use_background};
     gain_reg <= use_fine_gain;
-    enable_reg[2] <= in_cfg[`PVL_CFG_LUT_EN];
     bias_reg[2] <= in_cfg[`PVL_CFG_LUT_BIAS];
-    for (i = 3; i <= 8; i = i + 1) begin
-      enable_reg[i] <= enable_reg[i-1];
-    end
     for (i = 3; i <= 4; i = i + 1) begin
       bias_reg[i] <= bias_reg[i-1];
     end
@@ -349,7 +347,9 @@ module pvl_led_lut (
   endgenerate
 
   always @(posedge clk) begin
-    if (lut_rd && lut_rd_ready) begin
+    if (!rst_n) begin
+      apb_read_bank_reg <= 1'b0;
+    end else if (lut_rd && lut_rd_ready) begin
       apb_read_bank_reg <= apb_bank;
     end
   end
