@@ -45,7 +45,14 @@ module pvl_detect_xcorr #(
     end else begin
       valid_reg <= {valid_reg[LATENCY-1:1], s_valid};
     end
-    epoch_reg <= {epoch_reg[4:1], s_epoch};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_reg <= 5'd0;
+    end else begin
+      epoch_reg <= {epoch_reg[4:1], s_epoch};
+    end
   end
 
   // Sample history, newest first
