@@ -599,22 +599,25 @@ module pvl_demapper #(
       out_hdr_valid_reg <= 1'b0;
       out_err_valid_reg <= 1'b0;
       out_count_reg     <= 4'd0;
+      out_first_reg     <= 1'b0;
+      out_last_reg      <= 1'b0;
+      out_hdr_last_reg  <= 1'b0;
     end else begin
       out_valid_reg     <= late_group_reg[LATE_LAST];
       out_hdr_valid_reg <= late_hdr_reg[LATE_LAST];
       out_err_valid_reg <= late_err_reg[LATE_LAST];
       out_count_reg     <= stage18_count;
+      out_first_reg     <= stage18[L_FIRST];
+      out_last_reg      <= stage18[L_LAST];
+      out_hdr_last_reg  <= stage18[L_HDR_LAST];
     end
   end
 
   always @(posedge clk) begin
     out_llrs_reg       <= llrs_next;
-    out_first_reg      <= stage18[L_FIRST];
-    out_last_reg       <= stage18[L_LAST];
     out_tag_reg        <= stage18[L_TAG-:TAG_W];
     out_hdr_llr_reg    <= -llr_re[0];
     out_hdr_index_reg  <= stage18[L_HDR_INDEX-:6];
-    out_hdr_last_reg   <= stage18[L_HDR_LAST];
     out_err_k_reg      <= stage18[L_K-:K_W];
     out_err_energy_reg <= energy;
   end
