@@ -85,7 +85,14 @@ module pvl_eq_clip_sums #(
     noise_pipe_reg[1] <= s_noise;
     noise_pipe_reg[2] <= noise_pipe_reg[1];
     noise_pipe_reg[3] <= noise_pipe_reg[2];
-    if (header_bin && s_last) header_epoch_reg <= s_tag[`PVL_STAG_EPOCH];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      header_epoch_reg <= 1'b0;
+    end else if (header_bin && s_last) begin
+      header_epoch_reg <= s_tag[`PVL_STAG_EPOCH];
+    end
   end
 
   // Add each sum in two halves, the carry one clock later
