@@ -250,8 +250,8 @@ seconds on the RTL. The failures have these causes.
   The same netlist passes with every register and RAM word of the unit
   started from random values (``@random-init``), and the proof holds, so the
   unknowns come from start-up state that the logic discards and the cell
-  models cannot resolve. Note that the testbench compares beats with ``!=``,
-  which lets an unknown beat through, so only the checker sees them.
+  models cannot resolve. The testbench now compares beats with ``!==``, so a
+  netlist run also reports the unknown beats as mismatches (26 of them).
 * ``llr_out_directed`` cannot run, because its checker reads
   ``pack_overflow``, a net that elaboration already removes, so it cannot be
   kept.
@@ -274,6 +274,37 @@ outputs), but also some whose names suggest control state, which
 registers of the LED table unknown after the reset. The top-level tests, the
 full netlist of ``pvl_top`` and the routed netlists have not been simulated
 or proved, and no simulation with timing has been run.
+
+Start-up state
+--------------
+
+The registers that the census named as control state now have a synchronous
+reset: bank and read selects, epoch pipelines, step and scan counts, and
+frame, peak and gate flags. After that change the census of ``make netlist-sim`` (run for ``resampler_frames``,
+``lut_random``, ``demapper_dco``, ``stats_report_directed``,
+``afe_front_random``, ``detect_frames``, ``equalizer_dco`` and ``fft_random``)
+no longer names the registers that the earlier census listed. The registers
+that are still unknown after the reset, and those that carry control-like
+names, are listed in ``dv/known_issues.list``.
+
+Each unit test below starts every register of its unit from random values
+(``@random-init=MODULE:SEED`` in ``dv/tests.list``). The testbenches check
+outputs from the first reset clock on, because a synchronous reset cannot
+define them earlier. Note that these tests also pass on the RTL before the
+reset change, so the census, not these tests, shows that the reset reaches
+the registers.
+
+========================  ================  ======
+Test                      Unit              Result
+========================  ================  ======
+equalizer_random_init     pvl_equalizer     passed
+demapper_random_init      pvl_demapper      passed
+detect_random_init        pvl_detect        passed
+resampler_random_init     pvl_resampler     passed
+lut_random_init           pvl_led_lut       passed
+afe_front_random_init     pvl_afe_front     passed
+stats_report_random_init  pvl_stats_report  passed
+========================  ================  ======
 
 Frame-control unit tests
 ------------------------
