@@ -542,10 +542,10 @@ module pvl_afe_guard #(
       fine_first_reg  <= fine_start[LOW_INDEX_W-1:BLOCK_SHIFT];
     end
     if (state_reg == STATE_AGE) begin
-      guard_ok_reg   <= (guard_age >= GUARD_AGE_MIN) && (guard_age <= AGE_MAX);
-      fine_ok_reg    <= (fine_age >= FINE_AGE_MIN) && (fine_age <= AGE_MAX);
-      guard_sum_reg  <= GUARD_ROUND;
-      fine_sum_reg   <= {FINE_SUM_W{1'b0}};
+      guard_ok_reg  <= (guard_age >= GUARD_AGE_MIN) && (guard_age <= AGE_MAX);
+      fine_ok_reg   <= (fine_age >= FINE_AGE_MIN) && (fine_age <= AGE_MAX);
+      guard_sum_reg <= GUARD_ROUND;
+      fine_sum_reg  <= {FINE_SUM_W{1'b0}};
     end
 
     // Sum the blocks

@@ -323,9 +323,9 @@ module pvl_afe_track #(
       frame_sat_reg   <= frame_sat_next;
     end
     if (symbol_active && current_phase == PHASE_CP) begin
-      slot_pos_reg[current_symbol[SLOT_W-1:0]]   <= t_pos_reg;
-      slot_high_reg[current_symbol[SLOT_W-1:0]]  <= frame_high_reg;
-      slot_sat_reg[current_symbol[SLOT_W-1:0]]   <= frame_sat_reg;
+      slot_pos_reg[current_symbol[SLOT_W-1:0]]  <= t_pos_reg;
+      slot_high_reg[current_symbol[SLOT_W-1:0]] <= frame_high_reg;
+      slot_sat_reg[current_symbol[SLOT_W-1:0]]  <= frame_sat_reg;
     end
   end
 

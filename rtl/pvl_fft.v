@@ -322,8 +322,8 @@ module pvl_fft (
 
   always @(posedge clk) begin
     if (read_valid) begin
-      upper_half_reg    <= read_k[K_W-1];
-      mirror_half_reg   <= mirror_k[K_W-1];
+      upper_half_reg  <= read_k[K_W-1];
+      mirror_half_reg <= mirror_k[K_W-1];
     end
   end
 

@@ -137,8 +137,8 @@ module pvl_stats_scan #(
       snr_high_reg <= snr_high_reg + {{(SNR_HIGH_W - SNR_FIXED_W + 16) {1'b0}}, scan_take ? snr_fixed[SNR_FIXED_W-1:16] : 14'd0} +
           {{(SNR_HIGH_W - 1) {1'b0}}, snr_carry_reg};
       if (scan_take) begin
-        error_low_reg  <= error_low_sum[15:0];
-        snr_low_reg    <= snr_low_sum[15:0];
+        error_low_reg <= error_low_sum[15:0];
+        snr_low_reg   <= snr_low_sum[15:0];
       end
     end
   end
