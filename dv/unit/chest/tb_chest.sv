@@ -433,72 +433,78 @@ module tb_chest;
 
   // Measure the latencies that the datapath specification states
   always @(posedge clk) begin
-    if (s_valid && s_pilot && s_k == 9'd497 && s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_DATA)
-      last_pilot_cycle = cycle;
-    if (s_valid && s_pilot && s_first && s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER)
-      header_pilot_cycle = cycle;
-    if (pg_valid && last_pilot_cycle < header_pilot_cycle && cycle - header_pilot_cycle > latency_header)
-      latency_header = cycle - header_pilot_cycle;
-    if (pg_valid && last_pilot_cycle < header_pilot_cycle && header_pg_delay < 0)
-      header_pg_delay = cycle - header_pilot_cycle;
-    if (s_valid && !s_pilot && s_last && s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_TRAIN2)
-      last_train2_cycle = cycle;
-    if (hdr_done) header_done_cycle = cycle;
-    if (pg_valid && last_pilot_cycle > header_pilot_cycle && cycle - last_pilot_cycle > latency_pilot)
-      latency_pilot = cycle - last_pilot_cycle;
-    if (sco_init_valid && cycle - last_train2_cycle > latency_init)
-      latency_init = cycle - last_train2_cycle;
-    if (fine_valid && cycle - header_done_cycle > latency_fine)
-      latency_fine = cycle - header_done_cycle;
-    if (dut.u_pass.m_done && cycle - last_train2_cycle > latency_pass)
-      latency_pass = cycle - last_train2_cycle;
+    // Skip outputs while reset is asserted
+    if (rst_n) begin
+      if (s_valid && s_pilot && s_k == 9'd497 && s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_DATA)
+        last_pilot_cycle = cycle;
+      if (s_valid && s_pilot && s_first && s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER)
+        header_pilot_cycle = cycle;
+      if (pg_valid && last_pilot_cycle < header_pilot_cycle && cycle - header_pilot_cycle > latency_header)
+        latency_header = cycle - header_pilot_cycle;
+      if (pg_valid && last_pilot_cycle < header_pilot_cycle && header_pg_delay < 0)
+        header_pg_delay = cycle - header_pilot_cycle;
+      if (s_valid && !s_pilot && s_last && s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_TRAIN2)
+        last_train2_cycle = cycle;
+      if (hdr_done) header_done_cycle = cycle;
+      if (pg_valid && last_pilot_cycle > header_pilot_cycle && cycle - last_pilot_cycle > latency_pilot)
+        latency_pilot = cycle - last_pilot_cycle;
+      if (sco_init_valid && cycle - last_train2_cycle > latency_init)
+        latency_init = cycle - last_train2_cycle;
+      if (fine_valid && cycle - header_done_cycle > latency_fine)
+        latency_fine = cycle - header_done_cycle;
+      if (dut.u_pass.m_done && cycle - last_train2_cycle > latency_pass)
+        latency_pass = cycle - last_train2_cycle;
+    end
   end
 
   always @(posedge clk) begin
-    if (pg_valid) begin
-      pilot_seen = 1'b1;
-      pg_gain_log_re.push_back($itor($signed(pg_gain_re)) / 16384.0);
-      pg_gain_log_im.push_back($itor($signed(pg_gain_im)) / 16384.0);
-      pg_slope_log.push_back($itor($signed(pg_slope)) / 16384.0);
-      if (!sco_err_valid || sco_err != pg_slope) begin
-        $error("sco_err does not follow pg_slope");
-        errors++;
+    // Skip outputs while reset is asserted
+    if (rst_n) begin
+      if (pg_valid) begin
+        pilot_seen = 1'b1;
+        pg_gain_log_re.push_back($itor($signed(pg_gain_re)) / 16384.0);
+        pg_gain_log_im.push_back($itor($signed(pg_gain_im)) / 16384.0);
+        pg_slope_log.push_back($itor($signed(pg_slope)) / 16384.0);
+        if (!sco_err_valid || sco_err != pg_slope) begin
+          $error("sco_err does not follow pg_slope");
+          errors++;
+        end
       end
-    end
-    if (sco_init_valid) begin
-      init_rate = $signed(sco_init_rate);
-      init_seen = 1'b1;
-    end
-    if (fine_valid) begin
-      fine = $signed(fine_offset);
-      fine_seen = 1'b1;
-      fine_pulses++;
-      if (fine_frame !== frame_tag) begin
-        $error("fine offset for frame %0d, expected frame %0d", fine_frame, frame_tag);
-        errors++;
+      if (sco_init_valid) begin
+        init_rate = $signed(sco_init_rate);
+        init_seen = 1'b1;
       end
-    end
-    if (m_valid) begin
-      if (m_k != expect_k) begin
-        $error("forwarded k=%0d, expected %0d", m_k, expect_k);
-        errors++;
+      if (fine_valid) begin
+        fine = $signed(fine_offset);
+        fine_seen = 1'b1;
+        fine_pulses++;
+        if (fine_frame !== frame_tag) begin
+          $error("fine offset for frame %0d, expected frame %0d", fine_frame, frame_tag);
+          errors++;
+        end
       end
-      if (m_first != (m_k == 1) || m_last != (m_k == 511)) begin
-        $error("first or last wrong at k=%0d", m_k);
-        errors++;
+      if (m_valid) begin
+        if (m_k != expect_k) begin
+          $error("forwarded k=%0d, expected %0d", m_k, expect_k);
+          errors++;
+        end
+        if (m_first != (m_k == 1) || m_last != (m_k == 511)) begin
+          $error("first or last wrong at k=%0d", m_k);
+          errors++;
+        end
+        if (m_k == 1 && !pilot_seen) begin
+          $error("first data bin forwarded before the pilot estimate");
+          errors++;
+        end
+        if (m_k == 511) pilot_seen = 1'b0;
+        expect_k = (m_k == 511) ? 1 : m_k + 1;
+        if (m_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER) begin
+          out_h_re[m_k]  = $itor($signed(m_h_re));
+          out_h_im[m_k]  = $itor($signed(m_h_im));
+          out_noise[m_k] = $itor(m_noise);
+        end
+        forwarded++;
       end
-      if (m_k == 1 && !pilot_seen) begin
-        $error("first data bin forwarded before the pilot estimate");
-        errors++;
-      end
-      if (m_k == 511) pilot_seen = 1'b0;
-      expect_k = (m_k == 511) ? 1 : m_k + 1;
-      if (m_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER) begin
-        out_h_re[m_k]  = $itor($signed(m_h_re));
-        out_h_im[m_k]  = $itor($signed(m_h_im));
-        out_noise[m_k] = $itor(m_noise);
-      end
-      forwarded++;
     end
   end
 
