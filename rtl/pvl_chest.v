@@ -390,6 +390,7 @@ module pvl_chest #(
       replay_k_reg     <= 9'd1;
       replay_index_reg <= 9'd0;
       replay_valid_reg <= {READ_LAT{1'b0}};
+      scramble_reg     <= SCRAMBLE_SEED;
     end else begin
       replay_valid_reg <= {replay_valid_reg[READ_LAT-2:0], replay_issue};
       if (replay_start) begin
@@ -725,7 +726,10 @@ module pvl_chest #(
   end
 
   always @(posedge clk) begin
-    if (clip_valid) begin
+    if (!rst_n) begin
+      clip_ratio_reg <= UNITY_RATIO;
+      clip_tag_reg   <= {`PVL_STAG_W{1'b0}};
+    end else if (clip_valid) begin
       clip_ratio_reg <= clip_ratio;
       clip_tag_reg   <= clip_tag;
     end
@@ -772,8 +776,13 @@ module pvl_chest #(
   end
 
   always @(posedge clk) begin
-    if (pilot_bin && s_first) predict_bulk_reg <= s_tag[`PVL_STAG_BULK];
-    if (predict_pipe_reg[PREDICT_LAT-1]) predict_slope_reg <= predicted_slope;
+    if (!rst_n || flush) begin
+      predict_bulk_reg  <= 16'd0;
+      predict_slope_reg <= 16'd0;
+    end else begin
+      if (pilot_bin && s_first) predict_bulk_reg <= s_tag[`PVL_STAG_BULK];
+      if (predict_pipe_reg[PREDICT_LAT-1]) predict_slope_reg <= predicted_slope;
+    end
   end
 
   pvl_chest_mac2 #(

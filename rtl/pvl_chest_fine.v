@@ -172,6 +172,10 @@ module pvl_chest_fine (
       end_seen_reg      <= 1'b0;
       final_done_reg    <= 1'b0;
       training_fine_reg <= 16'd0;
+      angle2_reg        <= 16'd0;
+      angle3_reg        <= 16'd0;
+      span_angle1_reg   <= 16'd0;
+      span_angle2_reg   <= 16'd0;
     end else begin
       angle_start_reg <= 1'b0;
       m_angles_valid  <= 1'b0;
