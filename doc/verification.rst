@@ -260,12 +260,23 @@ seconds on the RTL. The failures have these causes.
   flip-flops.
 * ``chest_dco`` ends with ``TEST FAILED`` on the netlist. ``a_rate_known``
   fires first (the initial rate is unknown), and then ``pg_valid`` and
-  ``sco_err_valid`` turn unknown while frames run, so unknown start-up state
-  reaches the control outputs. The checker of ``pvl_chest_pass`` cannot be
-  bound either. The RTL itself depends on its start-up state: run with
-  ``@random-init=pvl_chest:N``, ``chest_dco`` fails for seeds 5 and 7 (the
-  header pilot values before any training are not unity and zero) and
-  passes for seed 6.
+  ``sco_err_valid`` turn unknown while frames run. The unknowns come from the
+  copy tables of the RAM wrappers (``live_reg`` in ``pvl_ram_1r1w``), which
+  are not reset. In the RTL an unknown table bit selects copy 0, but in the
+  gates it makes the copy enables unknown, so the words that the estimator
+  writes into its channel, training and delay RAMs read back unknown. The
+  same netlist with every flip-flop started from random values
+  (``@random-init=pvl_chest:5``, and again with seed 7) printed the same
+  log as the RTL through the first three of the 47 frames, with no assertion
+  failing, where the run from unknown values had failed in the second frame.
+  Both runs were stopped there, because they run far slower than the others.
+  The checker of ``pvl_chest_pass`` cannot be bound either. Since these runs,
+  the estimator's own start-up state has been given a reset, and
+  ``chest_dco_random_init5``, ``chest_dco_random_init7``,
+  ``chest_dco_random_init8`` and ``chest_aco_random_init9`` pass on the RTL.
+  The netlist of that RTL has not been simulated. The testbench ignores the
+  outputs while reset is asserted, because they still hold their start-up
+  values then.
 
 No ``valid`` output was unknown after the reset in any run. The reset leaves
 mostly datapath registers unknown (products, sums, pipelines and data
