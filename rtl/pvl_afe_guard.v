@@ -291,6 +291,7 @@ module pvl_afe_guard #(
       .WIDTH(WORD_W)
   ) u_history (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (write_reg),
       .wr_addr(write_addr_reg),
       .wr_data(write_word_reg),

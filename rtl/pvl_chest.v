@@ -580,6 +580,7 @@ module pvl_chest #(
       .WIDTH(Y_W)
   ) u_y1_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (y1_we),
       .wr_addr(s_k),
       .wr_data({s_re, s_im}),
@@ -593,6 +594,7 @@ module pvl_chest #(
       .WIDTH(Y_W)
   ) u_y2_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (y2_we),
       .wr_addr(s_k),
       .wr_data({s_re, s_im}),
@@ -609,6 +611,7 @@ module pvl_chest #(
       .WIDTH(Y_W)
   ) u_h_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (pass_wr_en),
       .wr_addr(pass_wr_addr),
       .wr_data(pass_wr_h),
@@ -622,6 +625,7 @@ module pvl_chest #(
       .WIDTH(16)
   ) u_noise_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (pass_wr_en),
       .wr_addr(pass_wr_addr),
       .wr_data(pass_wr_noise),

@@ -430,6 +430,7 @@ module pvl_chest_pass #(
       .WIDTH(DELAY_W)
   ) u_delay (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (1'b1),
       .wr_addr(delay_write_reg),
       .wr_data(delay_in),

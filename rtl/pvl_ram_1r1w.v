@@ -4,6 +4,7 @@ module pvl_ram_1r1w #(
     parameter WIDTH = 32
 ) (
     input  wire                     clk,
+    input  wire                     rst_n,
     input  wire                     wr_en,
     input  wire [$clog2(DEPTH)-1:0] wr_addr,
     input  wire [        WIDTH-1:0] wr_data,
@@ -29,6 +30,11 @@ module pvl_ram_1r1w #(
       assign copy_read  = 2'b00;
       assign copy_write = 2'b00;
 
+      // The flip-flop form has no copy table to reset
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_rst_n = rst_n;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       always @(posedge clk) begin
         if (wr_en) begin
           memory[wr_addr] <= wr_data;
@@ -51,8 +57,6 @@ module pvl_ram_1r1w #(
       wire [WIDTH-1:0] copy_rdata    [      0:1];
 
       // Choose the copies
-      // An unwritten word has no defined table bit. The read then takes copy 0
-      // so that the write still lands in a defined copy.
       always @(*) begin
         read_copy = 1'b0;
         if (live_reg[rd_addr]) begin
@@ -63,8 +67,15 @@ module pvl_ram_1r1w #(
       assign write_copy = !read_copy;
 
       // Record the copy of each write
+      // Reset points every word at copy 0, so the table is never unknown.
+      integer word;
+
       always @(posedge clk) begin
-        if (wr_en) begin
+        if (!rst_n) begin
+          for (word = 0; word < DEPTH; word = word + 1) begin
+            live_reg[word] <= 1'b0;
+          end
+        end else if (wr_en) begin
           live_reg[wr_addr] <= write_copy;
         end
       end

@@ -86,6 +86,7 @@ module pvl_stats_bank (
           .WIDTH(WORD_W)
       ) u_word_ram (
           .clk    (clk),
+          .rst_n  (rst_n),
           .wr_en  (acc_write || scrub_write[b]),
           .wr_addr(acc_write ? a3_k_reg : scrub_address_reg[b]),
           .wr_data(acc_write ? a3_word_reg : {WORD_W{1'b0}}),
@@ -99,6 +100,7 @@ module pvl_stats_bank (
           .WIDTH(SNR_W)
       ) u_snr_ram (
           .clk    (clk),
+          .rst_n  (rst_n),
           .wr_en  (snr_write || scrub_write[b]),
           .wr_addr(snr_write ? s_snr_k : scrub_address_reg[b]),
           .wr_data(snr_write ? s_snr_value : {SNR_W{1'b0}}),

@@ -53,6 +53,7 @@ module pvl_sync_fifo #(
       .WIDTH(WIDTH)
   ) u_storage (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (push),
       .wr_addr(write_addr_reg),
       .wr_data(s_data),

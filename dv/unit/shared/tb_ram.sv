@@ -104,12 +104,14 @@ module ram_1r1w_harness #(
   logic rd_en = 1'b0;
   logic [ADDR_W-1:0] rd_addr = '0;
   logic [WIDTH-1:0] rd_data;
+  logic rst_n = 1'b0;
 
   pvl_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) dut (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_data),
@@ -154,6 +156,8 @@ module ram_1r1w_harness #(
     errors = 0;
     done   = 1'b0;
     $display("ram 1r1w %0dx%0d: fill while reading, then random traffic", DEPTH, WIDTH);
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
     for (int index = 0; index < DEPTH; index++) begin
       @(posedge clk);
       wr_en   <= 1'b1;
