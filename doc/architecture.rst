@@ -141,7 +141,8 @@ Wrapper                 Construction
                         Words not yet in the macro are forwarded to a fetch.
 ``pvl_ram_1r1w``        one read and one write per clock at any addresses, on two
                         full copies and a table of one bit per word that names the
-                        copy holding the latest word. The read goes to that copy and
+                        copy holding the latest word. Reset points every word at
+                        copy 0. The read goes to that copy and
                         the write to the other, so a read of the word being written
                         returns the old word.
 ======================  ==============================================================
