@@ -152,7 +152,9 @@ frame takes its rate from its own three symbols, and the EVM target is
 missed by 0.04 dB on one ACO frame. The effective SNR misstates the error of
 single clipped frames by up to about 1 dB more than the model does, and
 seven units still show negative slack in the per-unit figures of synthesis
-before buffering, although every unit layout meets timing.
-Coverage, formal proofs and the full layout have not been run, and
-equivalence checks and netlist simulation cover the 15 units one by one. The test runner
-reports the listed failing tests as `KNOWN` and does not fail on them.
+before buffering, although every unit layout meets timing. Some unit tests
+cannot run on the gate netlists, or fail there, for the reasons listed.
+Coverage, formal proofs and the full layout have not been run, and the
+equivalence checks and netlist simulations cover the 15 units one by one.
+The test runner reports the listed failing tests as `KNOWN` and does not
+fail on them.
