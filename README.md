@@ -99,8 +99,8 @@ requirements' own figures.
 | Bit errors of 1024-QAM at +100 ppm and 45 dB | within the model's limit (3.1e-2, with the Farrow error) | 6.0e-3 to 6.5e-3 (9.5e-3 to 9.8e-3 before the leakage subtraction and the pilot subset) | `make test` (`top_sco_qam1024`) |
 | Missed frames at 15 dB with the reset `XCORR_THRESH` | none stated; for the reset value | 0 of 200 in both builds on the flat channel and at +/-100 ppm | `make test` (`top_detect_rate_*`) |
 | Header peak-to-average ratio, median of 100 frames | close to that of data | 10.0 dB against 10.5 dB for QPSK data (DCO), 9.7 against 10.0 dB (ACO); 21.1 and 17.4 dB before scrambling | `make test` (`dv/model/check_tx.py`) |
-| Synthesis, DCO build | 533.33 MHz | 422,058 cells, 85,920 um2 with macros, +26 ps by the layout estimate at the slow corner | `make synth` |
-| Synthesis, ACO build | 533.33 MHz | 420,677 cells, 85,925 um2 with macros, +65 ps by the layout estimate | `make synth` |
+| Synthesis, DCO build | 533.33 MHz | 425,172 cells, 86,372 um2 with macros, +52 ps by the layout estimate at the slow corner | `make synth` |
+| Synthesis, ACO build | 533.33 MHz | 423,138 cells, 86,291 um2 with macros, +9 ps by the layout estimate | `make synth` |
 
 ## Unit layouts
 
@@ -117,26 +117,29 @@ The last column is the unit's worst slack in the synthesis of the whole
 design (`make synth`, `build/synth/acoN/units.rpt`), DCO and ACO build. It
 is taken before any buffering, with ideal clocks and wire loads by fan-out
 alone, so it is more pessimistic than the layout estimate of the same run
-and than the routed layouts. Six units still show negative slack there, and
-the count of failing endpoints is given in brackets.
+and than the routed layouts. Ten units show negative slack there in at least
+one build, with the count of failing endpoints in brackets. These figures
+move by up to about 150 ps between runs whose logic differs only in other
+units, because synthesis trades the time its layout estimate leaves over for
+area.
 
 | Unit | Make target | Macros | Cell area (um2) | Setup slack | Hold slack | Synthesis slack, DCO / ACO |
 |---|---|---|---|---|---|---|
-| Sample buffer | `make pnr-unit UNIT=pvl_sample_buffer` | 4 x fakeram7_256x34 | 1,759 | +681.9 ps | +19.8 ps | +471.4 / +488.5 ps |
-| AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,106 | +246.8 ps | +16.5 ps | -12.5 ps (16) / +65.0 ps |
-| DC bias | `make pnr-unit UNIT=pvl_dc_bias` | none | 642 | +506.8 ps | +17.8 ps | +160.0 / +206.1 ps |
-| LED LUT | `make pnr-unit UNIT=pvl_led_lut` | 8 x fakeram7_256x32 | 3,644 | +307.5 ps | +15.3 ps | -94.7 ps (3) / +91.4 ps |
-| Detection | `make pnr-unit UNIT=pvl_detect` | 1 x fakeram7_128x64, 1 x fakeram7_256x32, 4 x fakeram7_64x25 | 5,481 | +390.2 ps | +12.3 ps | +57.7 / +5.4 ps |
-| Resampler | `make pnr-unit UNIT=pvl_resampler` | none | 2,227 | +380.7 ps | +17.1 ps | +52.0 ps / -40.4 ps (1) |
-| SCO loop | `make pnr-unit UNIT=pvl_sco` | none | 472 | +392.4 ps | +17.8 ps | +13.3 / +56.7 ps |
-| FFT | `make pnr-unit UNIT=pvl_fft` | 4 x fakeram_256x64, 10 x fakeram7_64x25 | 12,482 | +285.8 ps | +13.5 ps | -145.6 ps (31) / -32.6 ps (13) |
-| Channel estimation | `make pnr-unit UNIT=pvl_chest` | 4 x fakeram7_128x64, 12 x fakeram7_256x32, 4 x fakeram_512x8 | 39,474 | +132.4 ps | +12.7 ps | -154.2 ps (109) / -100.6 ps (65) |
-| Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 11,003 | +172.9 ps | +13.4 ps | -221.8 ps (95) / -75.0 ps (36) |
-| Demapper | `make pnr-unit UNIT=pvl_demapper` | 2 x fakeram7_256x32 | 5,893 | +259.0 ps | +16.8 ps | -103.1 ps (12) / -74.4 ps (14) |
-| LLR output | `make pnr-unit UNIT=pvl_llr_out` | 9 x fakeram7_128x64 | 4,946 | +633.1 ps | +16.1 ps | +225.0 / +231.0 ps |
-| Statistics and report | `make pnr-unit UNIT=pvl_stats_report` | 8 x fakeram7_256x32, 8 x fakeram_512x8 | 7,520 | +433.8 ps | +16.7 ps | +151.5 / +223.7 ps |
-| Sequencer | `make pnr-unit UNIT=pvl_seq` | none | 1,925 | +554.4 ps | +12.9 ps | +105.2 / +213.3 ps |
-| Register file | `make pnr-unit UNIT=pvl_regs` | none | 5,378 | +479.0 ps | +14.0 ps | +205.5 / +61.8 ps |
+| Sample buffer | `make pnr-unit UNIT=pvl_sample_buffer` | 4 x fakeram7_256x34 | 1,759 | +681.9 ps | +19.8 ps | +569.6 ps / +478.7 ps |
+| AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,105 | +241.0 ps | +16.6 ps | +4.9 ps / -17.9 ps (2) |
+| DC bias | `make pnr-unit UNIT=pvl_dc_bias` | none | 642 | +506.8 ps | +17.8 ps | +154.8 ps / +202.6 ps |
+| LED LUT | `make pnr-unit UNIT=pvl_led_lut` | 8 x fakeram7_256x32 | 3,644 | +334.6 ps | +16.1 ps | +28.0 ps / +52.0 ps |
+| Detection | `make pnr-unit UNIT=pvl_detect` | 1 x fakeram7_128x64, 1 x fakeram7_256x32, 4 x fakeram7_64x25 | 5,499 | +394.4 ps | +13.7 ps | -25.7 ps (4) / -76.6 ps (16) |
+| Resampler | `make pnr-unit UNIT=pvl_resampler` | none | 2,229 | +369.9 ps | +17.1 ps | +83.2 ps / +86.3 ps |
+| SCO loop | `make pnr-unit UNIT=pvl_sco` | none | 472 | +392.4 ps | +17.8 ps | +22.5 ps / -42.6 ps (3) |
+| FFT | `make pnr-unit UNIT=pvl_fft` | 4 x fakeram_256x64, 10 x fakeram7_64x25 | 12,461 | +284.7 ps | +11.7 ps | -48.5 ps (102) / -150.9 ps (167) |
+| Channel estimation | `make pnr-unit UNIT=pvl_chest` | 4 x fakeram7_128x64, 12 x fakeram7_256x32, 4 x fakeram_512x8 | 39,409 | +136.9 ps | +8.1 ps | -119.8 ps (114) / -167.8 ps (243) |
+| Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 11,002 | +154.8 ps | +15.5 ps | -125.1 ps (47) / -211.5 ps (234) |
+| Demapper | `make pnr-unit UNIT=pvl_demapper` | 2 x fakeram7_256x32 | 5,895 | +283.9 ps | +14.3 ps | -52.9 ps (4) / -116.4 ps (41) |
+| LLR output | `make pnr-unit UNIT=pvl_llr_out` | 9 x fakeram7_128x64 | 4,946 | +633.1 ps | +16.1 ps | +307.8 ps / +63.8 ps |
+| Statistics and report | `make pnr-unit UNIT=pvl_stats_report` | 8 x fakeram7_256x32, 8 x fakeram_512x8 | 7,692 | +453.4 ps | +14.4 ps | +113.8 ps / +180.1 ps |
+| Sequencer | `make pnr-unit UNIT=pvl_seq` | none | 1,925 | +554.4 ps | +12.8 ps | -5.2 ps (6) / +52.5 ps |
+| Register file | `make pnr-unit UNIT=pvl_regs` | none | 5,378 | +479.0 ps | +14.0 ps | +236.5 ps / -23.1 ps (2) |
 
 The full design has not been placed and routed. The synthesized netlists of
 all 15 units are proved equal to their RTL (`make equiv UNIT=name`), and their
