@@ -117,7 +117,7 @@ The last column is the unit's worst slack in the synthesis of the whole
 design (`make synth`, `build/synth/acoN/units.rpt`), DCO and ACO build. It
 is taken before any buffering, with ideal clocks and wire loads by fan-out
 alone, so it is more pessimistic than the layout estimate of the same run
-and than the routed layouts. Ten units show negative slack there in at least
+and than the routed layouts. Nine units show negative slack there in at least
 one build, with the count of failing endpoints in brackets. These figures
 move by up to about 150 ps between runs whose logic differs only in other
 units, because synthesis trades the time its layout estimate leaves over for
