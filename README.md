@@ -154,7 +154,7 @@ each. In short: the frame-start target is missed at +/-100 ppm, where a short
 frame takes its rate from its own three symbols, and the EVM target is
 missed by 0.04 dB on one ACO frame. The effective SNR misstates the error of
 single clipped frames by up to about 1 dB more than the model does, and
-seven units still show negative slack in the per-unit figures of synthesis
+nine units still show negative slack in the per-unit figures of synthesis
 before buffering, although every unit layout meets timing. Some unit tests
 cannot run on the gate netlists, or fail there, for the reasons listed.
 Coverage, formal proofs and the full layout have not been run, and the
