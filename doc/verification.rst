@@ -238,6 +238,13 @@ pvl_chest          0      chest_dco              failed      proved, proved   12
 pvl_chest          1      \-                     not run     proved           \-; 267
 =================  =====  =====================  ==========  ===============  ============
 
+The proofs were run again on the RTL of the timing and start-up work that
+followed (``make equiv UNIT=UNIT JOBS=3``, with ``UNIT_PARAM=ACO_BUILD=0`` and
+``1`` for the channel estimator, equalizer, demapper, detection, statistics,
+sequencer and register file). All 22 proofs of the 15 units passed, the
+longest being the channel estimator's at 218 and 224 seconds. The netlist
+simulations of the table were not run again on that RTL.
+
 Every netlist run of the first 13 rows printed the same log as the RTL run
 of its test. The channel estimator's simulation took 21 minutes against 5
 seconds on the RTL. The failures have these causes.
