@@ -142,9 +142,10 @@ area.
 | Register file | `make pnr-unit UNIT=pvl_regs` | none | 5,378 | +479.0 ps | +14.0 ps | +236.5 ps / -23.1 ps (2) |
 
 The full design has not been placed and routed. The synthesized netlists of
-all 15 units are proved equal to their RTL (`make equiv UNIT=name`), and their
-unit tests were run on the gate netlists (`make netlist-sim UNIT=name
-TEST=test`) with the results and failures given in `doc/verification.rst`.
+all 15 units are proved equal to their RTL (`make equiv UNIT=name`), and
+their unit tests were run on the gate netlists of an earlier RTL (`make
+netlist-sim UNIT=name TEST=test`), with the results and failures given in
+`doc/verification.rst`.
 No netlist of the full design has been proved equal to the RTL.
 
 ## Known issues
