@@ -58,6 +58,9 @@ module pvl_mult #(
       : (BOTTOM_W + 2 <= SUM_LIMIT && TOP_W <= SUM_LIMIT);
   localparam FOUR_PARTS = (SPLIT_BOTH != 0) && (STAGES == 2 || STAGES == 3) && PARTS_FIT && SUMS_FIT;
 
+  // The last sum of the chosen form
+  wire [PRODUCT_W-1:0] product_next;
+
   generate
     if (!FOUR_PARTS) begin : g_split_one
 
@@ -111,22 +114,8 @@ module pvl_mult #(
 
       if (STAGES == 2) begin : g_two
 
-        wire [PRODUCT_W-1:0] product_next;
-
         // Add the parts
         assign product_next = {high_operand + low_operand, low_part_reg[LOW_W-1:0]};
-
-        if (REGISTER_PRODUCT != 0) begin : g_product_reg
-          reg [PRODUCT_W-1:0] product_reg;
-
-          always @(posedge clk) begin
-            product_reg <= product_next;
-          end
-
-          assign product = product_reg;
-        end else begin : g_product_wire
-          assign product = product_next;
-        end
 
       end else begin : g_three
 
@@ -135,7 +124,6 @@ module pvl_mult #(
         reg  [  UPPER_W-1:0] low_upper_reg;
         reg  [    LOW_W-1:0] bottom_reg;
         wire [  UPPER_W-1:0] upper_sum;
-        wire [PRODUCT_W-1:0] product_next;
 
         // Add the lower halves and keep the carry
         always @(posedge clk) begin
@@ -149,18 +137,6 @@ module pvl_mult #(
         assign upper_sum = high_upper_reg + low_upper_reg + {{(UPPER_W - 1) {1'b0}}, lower_sum_reg[SPLIT_W]};
 
         assign product_next = {upper_sum, lower_sum_reg[SPLIT_W-1:0], bottom_reg};
-
-        if (REGISTER_PRODUCT != 0) begin : g_product_reg
-          reg [PRODUCT_W-1:0] product_reg;
-
-          always @(posedge clk) begin
-            product_reg <= product_next;
-          end
-
-          assign product = product_reg;
-        end else begin : g_product_wire
-          assign product = product_next;
-        end
 
       end
 
@@ -197,7 +173,6 @@ module pvl_mult #(
         wire [   JOIN_W-1:0] high_low_wide;
         wire [   JOIN_W-1:0] high_high_wide;
         wire [   JOIN_W-1:0] join_sum;
-        wire [PRODUCT_W-1:0] product_next;
 
         // Align the parts above the lower split; the sum is taken modulo 2^JOIN_W
         assign low_low_upper = {{TOP_W{1'b0}}, low_low_reg[BOTTOM_W-1:MIN_LOW_W]};
@@ -213,18 +188,6 @@ module pvl_mult #(
         assign join_sum = low_low_upper + low_high_wide + high_low_wide + high_high_wide;
         assign product_next = {join_sum, low_low_reg[MIN_LOW_W-1:0]};
 
-        if (REGISTER_PRODUCT != 0) begin : g_product_reg
-          reg [PRODUCT_W-1:0] product_reg;
-
-          always @(posedge clk) begin
-            product_reg <= product_next;
-          end
-
-          assign product = product_reg;
-        end else begin : g_product_wire
-          assign product = product_next;
-        end
-
       end else begin : g_three
 
         wire [ BOTTOM_W+1:0] bottom_sum;
@@ -234,7 +197,6 @@ module pvl_mult #(
         reg  [   A_HIGH_W:0] high_low_top_reg;
         reg  [    TOP_W-1:0] high_high_delay_reg;
         wire [    TOP_W-1:0] top_sum;
-        wire [PRODUCT_W-1:0] product_next;
 
         // Add the parts below bit BOTTOM_W and keep the carry
         assign bottom_sum = {2'b00, low_low_reg}
@@ -258,20 +220,21 @@ module pvl_mult #(
 
         assign product_next = {top_sum, bottom_sum_reg};
 
-        if (REGISTER_PRODUCT != 0) begin : g_product_reg
-          reg [PRODUCT_W-1:0] product_reg;
-
-          always @(posedge clk) begin
-            product_reg <= product_next;
-          end
-
-          assign product = product_reg;
-        end else begin : g_product_wire
-          assign product = product_next;
-        end
-
       end
 
+    end
+
+    // Register the product, or hand the last sum on unregistered
+    if (REGISTER_PRODUCT != 0) begin : g_product_reg
+      reg [PRODUCT_W-1:0] product_reg;
+
+      always @(posedge clk) begin
+        product_reg <= product_next;
+      end
+
+      assign product = product_reg;
+    end else begin : g_product_wire
+      assign product = product_next;
     end
   endgenerate
 
