@@ -179,6 +179,19 @@
 `define PVL_WIN_LUT_BASE      16'h4000
 `define PVL_WIN_TABLE_BASE    16'h8000
 
+// Event counters of the register file, by index
+`define PVL_COUNTERS          10
+`define PVL_COUNT_FRAMES      0
+`define PVL_COUNT_HDR_ERR     1
+`define PVL_COUNT_LLR_DROP    2
+`define PVL_COUNT_RPT_DROP    3
+`define PVL_COUNT_FALSE       4
+`define PVL_COUNT_REJECT      5
+`define PVL_COUNT_NO_STATS    6
+`define PVL_COUNT_SLIPS       7
+`define PVL_COUNT_INSERTS     8
+`define PVL_COUNT_CAND_DROP   9
+
 // Link phase calibration table (64 entries of 16 bits, signed)
 `define PVL_CAL_ENTRIES       64
 `define PVL_CAL_W             16

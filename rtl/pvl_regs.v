@@ -87,19 +87,6 @@ module pvl_regs #(
   localparam IRQ_NO_STATS = 7;
   localparam IRQ_CAND_DROP = 8;
 
-  // Event counters
-  localparam COUNTERS = 10;
-  localparam COUNT_FRAMES = 0;
-  localparam COUNT_HDR_ERR = 1;
-  localparam COUNT_LLR_DROP = 2;
-  localparam COUNT_RPT_DROP = 3;
-  localparam COUNT_FALSE = 4;
-  localparam COUNT_REJECT = 5;
-  localparam COUNT_NO_STATS = 6;
-  localparam COUNT_SLIPS = 7;
-  localparam COUNT_INSERTS = 8;
-  localparam COUNT_CAND_DROP = 9;
-
   // Table entries above this many bits are refused
   localparam [`PVL_TABLE_ENTRY_W-1:0] TABLE_ENTRY_MAX = 4'd10;
   localparam TABLE_ENTRIES_PER_WORD = 8;
@@ -554,22 +541,22 @@ module pvl_regs #(
   end
 
   // Event counters
-  wire [COUNTERS-1:0] count_events;
+  wire [`PVL_COUNTERS-1:0] count_events;
   wire [        31:0] count_view;
 
-  assign count_events[COUNT_FRAMES] = ev_frame_ok;
-  assign count_events[COUNT_HDR_ERR] = ev_hdr_err;
-  assign count_events[COUNT_LLR_DROP] = ev_llr_drop;
-  assign count_events[COUNT_RPT_DROP] = ev_rpt_discard;
-  assign count_events[COUNT_FALSE] = ev_false_alarm;
-  assign count_events[COUNT_REJECT] = ev_reject;
-  assign count_events[COUNT_NO_STATS] = ev_no_stats;
-  assign count_events[COUNT_SLIPS] = ev_slip;
-  assign count_events[COUNT_INSERTS] = ev_insert;
-  assign count_events[COUNT_CAND_DROP] = ev_cand_drop;
+  assign count_events[`PVL_COUNT_FRAMES] = ev_frame_ok;
+  assign count_events[`PVL_COUNT_HDR_ERR] = ev_hdr_err;
+  assign count_events[`PVL_COUNT_LLR_DROP] = ev_llr_drop;
+  assign count_events[`PVL_COUNT_RPT_DROP] = ev_rpt_discard;
+  assign count_events[`PVL_COUNT_FALSE] = ev_false_alarm;
+  assign count_events[`PVL_COUNT_REJECT] = ev_reject;
+  assign count_events[`PVL_COUNT_NO_STATS] = ev_no_stats;
+  assign count_events[`PVL_COUNT_SLIPS] = ev_slip;
+  assign count_events[`PVL_COUNT_INSERTS] = ev_insert;
+  assign count_events[`PVL_COUNT_CAND_DROP] = ev_cand_drop;
 
   pvl_regs_counters #(
-      .COUNTERS(COUNTERS)
+      .COUNTERS(`PVL_COUNTERS)
   ) u_counters (
       .clk     (clk),
       .rst_n   (rst_n),

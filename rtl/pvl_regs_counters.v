@@ -2,7 +2,7 @@
 `include "pvl_defs.vh"
 
 module pvl_regs_counters #(
-    parameter COUNTERS = 10
+    parameter COUNTERS = `PVL_COUNTERS
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -11,16 +11,6 @@ module pvl_regs_counters #(
     output reg  [               31:0] m_view
 );
 
-  localparam COUNT_FRAMES = 0;
-  localparam COUNT_HDR_ERR = 1;
-  localparam COUNT_LLR_DROP = 2;
-  localparam COUNT_RPT_DROP = 3;
-  localparam COUNT_FALSE = 4;
-  localparam COUNT_REJECT = 5;
-  localparam COUNT_NO_STATS = 6;
-  localparam COUNT_SLIPS = 7;
-  localparam COUNT_INSERTS = 8;
-  localparam COUNT_CAND_DROP = 9;
   localparam HALF_W = 16;
   localparam [HALF_W-1:0] HALF_BELOW_MAX = 16'hFFFE;
 
@@ -82,20 +72,20 @@ module pvl_regs_counters #(
   always @(*) begin
     case (s_addr)
       `PVL_REG_CNT_HDR_ERR:
-      m_view = {count_high_next[COUNT_HDR_ERR], count_low_next[COUNT_HDR_ERR]};
+      m_view = {count_high_next[`PVL_COUNT_HDR_ERR], count_low_next[`PVL_COUNT_HDR_ERR]};
       `PVL_REG_CNT_LLR_DROP:
-      m_view = {count_high_next[COUNT_LLR_DROP], count_low_next[COUNT_LLR_DROP]};
+      m_view = {count_high_next[`PVL_COUNT_LLR_DROP], count_low_next[`PVL_COUNT_LLR_DROP]};
       `PVL_REG_CNT_RPT_DROP:
-      m_view = {count_high_next[COUNT_RPT_DROP], count_low_next[COUNT_RPT_DROP]};
-      `PVL_REG_CNT_FALSE: m_view = {count_high_next[COUNT_FALSE], count_low_next[COUNT_FALSE]};
-      `PVL_REG_CNT_REJECT: m_view = {count_high_next[COUNT_REJECT], count_low_next[COUNT_REJECT]};
+      m_view = {count_high_next[`PVL_COUNT_RPT_DROP], count_low_next[`PVL_COUNT_RPT_DROP]};
+      `PVL_REG_CNT_FALSE: m_view = {count_high_next[`PVL_COUNT_FALSE], count_low_next[`PVL_COUNT_FALSE]};
+      `PVL_REG_CNT_REJECT: m_view = {count_high_next[`PVL_COUNT_REJECT], count_low_next[`PVL_COUNT_REJECT]};
       `PVL_REG_CNT_NO_STATS:
-      m_view = {count_high_next[COUNT_NO_STATS], count_low_next[COUNT_NO_STATS]};
-      `PVL_REG_SLIPS: m_view = {count_high_next[COUNT_SLIPS], count_low_next[COUNT_SLIPS]};
-      `PVL_REG_INSERTS: m_view = {count_high_next[COUNT_INSERTS], count_low_next[COUNT_INSERTS]};
+      m_view = {count_high_next[`PVL_COUNT_NO_STATS], count_low_next[`PVL_COUNT_NO_STATS]};
+      `PVL_REG_SLIPS: m_view = {count_high_next[`PVL_COUNT_SLIPS], count_low_next[`PVL_COUNT_SLIPS]};
+      `PVL_REG_INSERTS: m_view = {count_high_next[`PVL_COUNT_INSERTS], count_low_next[`PVL_COUNT_INSERTS]};
       `PVL_REG_CNT_CAND_DROP:
-      m_view = {count_high_next[COUNT_CAND_DROP], count_low_next[COUNT_CAND_DROP]};
-      default: m_view = {count_high_next[COUNT_FRAMES], count_low_next[COUNT_FRAMES]};
+      m_view = {count_high_next[`PVL_COUNT_CAND_DROP], count_low_next[`PVL_COUNT_CAND_DROP]};
+      default: m_view = {count_high_next[`PVL_COUNT_FRAMES], count_low_next[`PVL_COUNT_FRAMES]};
     endcase
   end
 
