@@ -91,7 +91,21 @@ says "no test yet" is not covered today.
      - High
      - The second pass subtracts the leakage with a 96-tap kernel driven by the initial rate, leaving below -40 dB up to k = 400. The equalized error then lies within 1.4 dB of the drift-free model in every block up to k = 400.
      - ``top_eq_leak_plus100ppm``, ``top_eq_leak_minus100ppm``, ``top_eq_leak_aco_plus100ppm``, ``top_eq_leak_aco_minus100ppm`` (equalized error per block of 64 subcarriers against the model's receiver plus -40 dB; in the ACO build the model channel's own aliasing at +/-100 ppm hides the leakage)
-   * - R2-1
+   * - DR-20
+     - The leakage kernel took no neighbour above k = 511, so the residual rose from -44 dB at k = 400 to -29 dB at k = 511 at 100 ppm, and the effective SNR overstated the upper band (subcarriers k = 434 to 452 up to 2.9 dB past the bound of the model's SNR at +/-100 ppm).
+     - Medium
+     - Neighbours above k = 511 are taken from the mirror image of the spectrum, each as the negated conjugate of the source at 1024 - j (its signed frequency j - 1024). The expected residual at k = 511 falls to -40.4 dB (-38.1 dB at -100 ppm). Taking the source at the index j instead would flip every mirrored term and leave -27 dB at k = 505 to 511.
+     - ``chest_dco``, ``chest_dco_seed2``, ``chest_aco`` (mean over k = 401 to 511 below -36 dB), ``top_eq_invariant_sco_plus100ppm``, ``top_eq_invariant_sco_minus100ppm``
+   * - DR-21
+     - The residual that the kernel leaves (-49 to -38 dB at 100 ppm) was not part of the effective SNR, so the demapper's LLR scale and the bit loader overrated every data subcarrier at +/-100 ppm where the noise lies near that level.
+     - Medium
+     - A table of the expected residual per subcarrier and sign of the rate, scaled by the squared rate, is added to the rate term of every data bin beside the Farrow interpolation error.
+     - ``equalizer_dco``, ``equalizer_dco_seed3``, ``equalizer_aco`` (the term against its tables), ``top_eq_invariant_sco_plus100ppm``, ``top_eq_invariant_sco_minus100ppm``
+   * - DR-22
+     - The header body is placed at rate zero, so at 100 ppm it carries the drift leakage of an uncorrected body (-20.8 dB at k = 511), while its effective SNR counted only the noise, and the soft header combining overweighted the upper band.
+     - Medium
+     - The header's effective SNR takes the header body's own leakage plus the kernel's residual from a table per subcarrier, scaled by the squared rate at the header's first bin.
+     - ``equalizer_dco``, ``equalizer_dco_seed3``, ``equalizer_aco`` (the header term against its table); at the top no test yet
      - COMMIT_PENDING never cleared when no frame followed a commit, and every shadow write was then refused.
      - High
      - The pending state clears when the tagged sample has left the sample buffer and every older frame has ended, with or without a later frame.

@@ -95,7 +95,28 @@ source          ``P[k] = sat15(rnd(A e[k], 17))`` per component
 phi21 moves TRAIN2 onto the timing of TRAIN1, so A is twice the average of
 the two symbols and D is their difference, both still carrying the slope of
 TRAIN1. P[k] is the drift of bin k over the body times A, in units of half
-an LSB of A. Bins outside 1 to 511 have ``P = 0``.
+an LSB of A.
+
+Above k = 511 the sources come from the mirror image of the spectrum. The
+signal is real, so bin j above 512 holds ``conj(A[1024 - j])`` at the signed
+frequency j - 1024, and its drift is ``(j - 1024) rate``. Its source is
+therefore the negated conjugate of the source at 1024 - j:
+
+==================  =======================================================
+Bin j               Source P[j]
+==================  =======================================================
+1 to 511            ``sat15(rnd(A e[j], 17))`` as above
+512                 0 (the Nyquist bin carries no signal)
+513 to 607          ``(sat15(-Pr[1024 - j]), Pi[1024 - j])``
+0 and below         0
+==================  =======================================================
+
+The real part saturates only when ``Pr[1024 - j]`` is -16384. Bin 0 has
+no drift, and the mirrored sources below it are left out, because they
+would be needed before the first source of the pass is formed. They would
+lower the expected residual below k = 96 by at most 0.4 dB. Note that the mirrored source must not be taken at the bin index j, which
+gives the drift the wrong sign. That form flips every mirrored term and
+leaves about -27 dB at k = 505 to 511, worse than leaving the terms out.
 
 The leakage correction of bin k uses the sources of its 96 neighbours on
 either side:
@@ -247,9 +268,21 @@ L      DCO              ACO
 
 L = 80 is the shortest kernel, in steps of 16, whose worst block lies
 below -40 dB in both builds, and L = 96 leaves another 0.4 dB for the
-quantization, the noise and the error of the initial rate. Above k = 400 the kernel is cut at the band
-edge and misses the mirrored frequencies, and the residual rises to about
--29 dB at k = 511.
+quantization, the noise and the error of the initial rate.
+
+Near the band edge the kernel reaches into the mirrored sources. Without
+them the residual would rise to about -29 dB at k = 511. With them the
+expected residual at 100 ppm stays between -44 and -43 dB from k = 400 to
+510 and is -40.4 dB at k = 511 (-38.1 dB at -100 ppm, where the second-order
+terms add to the first-order residual instead of partly cancelling it).
+Over the same 33 delays and plus or minus 100 ppm, the worst mean over
+k = 401 to 511 is -39.7 dB on a flat channel and -37.2 dB on an LED
+low-pass with its corner at fs/8 (-34.8 dB without the mirror), and single
+bins reach about -31 dB. A second kernel pass over the corrected bins is
+not built.
+
+The residual is a known function of k and the rate. The equalizer adds its
+expected value to the noise of every data bin (see the equalizer section).
 An error in ``sco_init_rate`` scales the subtracted leakage, so an error of
 r ppm adds a residual of ``-23 + 20 log10(r / 100)`` dB at k = 400.
 
@@ -326,6 +359,10 @@ and its pilots carry the leakage of their neighbours, which nothing removes
 from them. With the leakage power ``3.29 (k rate)^2`` of pilot k from the
 table above, the measured header gain is off by about ``126 |rate|`` RMS
 (0.013 at 100 ppm) and the slope by about ``125 |rate|`` samples RMS.
+The header's data bins carry the same leakage, about -21 dB at k = 511 at
+100 ppm. It is not removed from them either, because the header is
+forwarded bin by bin three clocks after it arrives. The equalizer adds it
+to the effective SNR of every header bin instead.
 
 ``sco_err`` equals ``pg_slope`` and is pulsed on ``sco_err_valid`` in the
 same clock as ``pg_valid``, for the header and every data symbol.
@@ -565,7 +602,8 @@ double-precision LS estimate made from drift-free training bins with the
 same noise. Over every block of 64 subcarriers from k = 1 to 400, the mean
 power of the difference must lie below -40 dB of the mean ``|H|^2`` of the
 block, in both builds. Without the correction the block from 337 to 400
-shows about -23 dB.
+shows about -23 dB. Over the active subcarriers from k = 401 to 511 the
+mean must lie below -36 dB.
 
 The header pilot gain and slope are measured and checked like those of a
 data symbol, with the header's gain of 1 and its delay of 3264 samples at

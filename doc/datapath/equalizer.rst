@@ -27,17 +27,20 @@ With one tap per subcarrier the MMSE weight is the zero-forcing weight
 multiplied by a real factor ``snr / (1 + snr)``. The demapper and the EVM
 take the output with that bias removed, which is ``Y / Heff`` in both
 modes. ``EQ_CTRL.MMSE_EN`` therefore changes the output point only through
-rho, and adds the clipping noise, the interpolation error and the
-channel-estimation error to the effective SNR:
+rho, and adds the clipping noise, the errors that the sampling-clock rate
+causes and the channel-estimation error to the effective SNR:
 
 ``snr = 1 / (kq + ki + 16 nt / |Heff|^2)``
 
 with ``kq = kc / alpha^2`` the clipping noise of the symbol relative to
-its attenuated signal, ki the Farrow interpolation error of the subcarrier
-at the current sampling-clock rate, and nt the noise n of the bin
-(``s_noise``, the noise variance of Y divided by 16) with the estimation
-error added. With ``MMSE_EN`` clear, rho is 1, kq and ki are 0 and nt is
-n, so the SNR is ``|Heff|^2 / (16 n)`` as in the zero-forcing release.
+its attenuated signal, ki the rate term of the subcarrier, and nt the noise
+n of the bin (``s_noise``, the noise variance of Y divided by 16) with the
+estimation error added. For a DATA bin ki is the Farrow interpolation error
+at the current rate plus the drift leakage that the channel estimator's
+kernel leaves in H. For a HEADER bin, whose body is placed at rate zero, it
+is the header body's own drift leakage plus that residual. With
+``MMSE_EN`` clear, rho is 1, kq and ki are 0 and nt is n, so the SNR is
+``|Heff|^2 / (16 n)`` as in the zero-forcing release.
 ``MMSE_EN``, ``SCO_EN`` and the clip fields are read from the configuration
 of the tag's epoch (``cfg_new`` when the epoch equals ``cfg_epoch``, else
 ``cfg_old``).
@@ -52,12 +55,15 @@ of the symbol use them.
 The clip unit writes rho (unsigned Q2.14) and kq (unsigned, 36 bits,
 2^-30 units) of a DATA symbol into one of two slots, chosen by bit 0 of
 the symbol number of its tag, and the symbol's first bin writes its squared
-rate sr (see below) into a third slot of the same pair. Every DATA bin
-reads the slots of its own symbol number, rho as it arrives, sr 29 clocks
-and kq 33 clocks later, so a slot must not be rewritten while the bins of
-its symbol pass. The ratio of symbol n + 2 comes at least 300 clocks after
-the last bin of symbol n. Every other bin uses rho = 16384, kq = 0 and
-sr = 0. Reset and ``flush`` set every slot to these values.
+rate sr and the rate's sign (see below) into a third slot of the same pair.
+Every DATA bin reads the slots of its own symbol number, rho as it arrives,
+sr 29 clocks and kq 33 clocks later, so a slot must not be rewritten while
+the bins of its symbol pass. The ratio of symbol n + 2 comes at least 300
+clocks after the last bin of symbol n. The HEADER's first bin writes its sr
+into a register of its own, which every HEADER bin reads 29 clocks after it
+arrives. HEADER bins use rho = 16384 and kq = 0, and every other bin also
+uses sr = 0. Reset and ``flush`` set every slot and the header register to
+these values and the sign to zero.
 
 Per-bin arithmetic
 ~~~~~~~~~~~~~~~~~~
@@ -104,18 +110,27 @@ estimation      ``nt = n + rnd(n R[c], 16)`` with ``MMSE_EN`` set, ``nt = n``
 product         ``A = nt r`` (33 bits unsigned)
 alignment       ``v = 2q - sh + 12``; ``Ia = min(A << v, 2^36 - 1)`` when
                 v >= 0, else ``Ia = A >> -v``
-interpolation   ``ki = (TI[k] sr) >> 16`` for a DATA bin, 0 for any other
-                (see below)
+rate term       ``ki = (T sr) >> 16``, with ``T = TI[k] + TR[512 g + k]``
+                for a DATA bin, ``T = TH[k]`` for a HEADER bin and T = 0
+                for any other (see below)
 inverse SNR     ``J = min(Ia + kq + ki, 2^36 - 1)``
 normalization   ``t = max(0, bitlen(J) - 24)``, ``pvl_recip`` of ``J >> t``
                 gives r2 and s2
 float           see below
 ==============  ===============================================================
 
-The interpolation term uses the rate of the symbol, ``sr = min((|sco_rate|^2)
->> 18, 2^18 - 1)`` from ``sco_rate`` (2^-30 samples per sample) in the
-clock of the DATA bin with ``s_first``, and sr = 0 when ``MMSE_EN`` or
-``SCO_EN`` of that bin is clear, kept in the symbol's slot. TI is the table of ``rtl/pvl_eq_interp_table.vh``, made by
+The rate term uses the rate of the symbol, ``sr = min((|sco_rate|^2)
+>> 18, 2^18 - 1)`` and the sign ``g`` (bit 23 of ``sco_rate``, 1 for a
+negative rate) from ``sco_rate`` (2^-30 samples per sample) in the
+clock of the DATA or HEADER bin with ``s_first``. sr and g are 0 when
+``MMSE_EN`` or ``SCO_EN`` of that bin is clear. A DATA symbol keeps them
+in its slot and the HEADER in the header register. T is at most
+``2^24 - 1``, so ki fits in 26 bits.
+
+Interpolation error
+^^^^^^^^^^^^^^^^^^^
+
+TI is the table of ``rtl/pvl_eq_interp_table.vh``, made by
 ``scripts/gen_eq_interp.py``:
 
 ``TI[k] = round(16 M2 |a1(k)|^2)``, ``a1(k) = R1(k) - j w``,
@@ -128,6 +143,60 @@ interpolator at an offset of d samples, and M2 is the mean square of
 for a rate r in samples per sample. The script checks that this first-order
 term stays within 3% plus 2e-6 of the exact mean error over a body at 20,
 100 and 120 ppm.
+
+Drift leakage
+^^^^^^^^^^^^^
+
+TR and TH are the tables of ``rtl/pvl_eq_leak_table.vh``, made by
+``scripts/gen_leak_residual.py`` (``leak_residual_dco`` and
+``header_drift_dco`` in the DCO build, ``leak_residual_aco`` and
+``header_drift_aco`` in the ACO build). TR has 1024 entries, the first 512
+for positive rates and the rest for negative ones, and TH has 512. Each
+entry is ``floor(16 x + 1/2)`` of a leakage power x relative to
+``|H[k]|^2`` and divided by ``r^2``, so ``(T sr) >> 16`` is ``x r^2`` in
+2^-30 units, as for TI. Entry 0 and the entries of inactive k (even k in
+the ACO build) are zero.
+
+The script follows the drift of a training body exactly: bin k of a body
+whose delay grows by r per sample is ``sum_m W[m] K(m - k, m r)`` over the
+positive and the mirrored negative frequencies, with K as in the channel
+estimation section. It then applies the estimator's kernel in double
+precision with the quantized coefficients c[t] and the signed mirror
+sources. x is the expected power of the difference from W[k], taken over
+independent sources of random phase with unit power on the active
+subcarriers and ``1 - 2/pi`` on the even ones in the ACO build (the
+zero clip's share):
+
+* ``TR[k]`` and ``TR[512 + k]`` hold the residual after the kernel at
+  r = +100 ppm and r = -100 ppm.
+* ``TH[k]`` holds the residual after the kernel plus the leakage of an
+  uncorrected body, the larger of its values at +100 and -100 ppm. A header
+  bin is divided by the corrected training estimate, while its own body
+  keeps all of its leakage.
+
+The residual has first-order and second-order parts, and the second-order
+part adds to the first with the sign of the rate, so the table of the data
+bins has one half per sign. At plus or minus 100 ppm the term equals the
+expected residual. At smaller rates, where the second-order part has
+shrunk, it overstates it by up to 4.1 dB (at 50 ppm, where the largest
+value is -44 dB), and at 120 ppm it understates it by up to 1.3 dB. In the
+DCO build the term reaches -40.4 dB at k = 511 at +100 ppm and -38.1 dB at
+-100 ppm (-42.0 and -39.7 dB in the ACO build), and lies between -49 and
+-43 dB elsewhere. TH reaches -20.8 dB (-23.6 dB in the ACO build).
+The tables take a flat channel. On an LED low-pass with its corner at fs/8
+the expected residual lies up to 0.6 dB above them from k = 400 up and
+below them further down.
+
+The expected value is all that the SNR can carry. The residual of a given
+frame depends on the training sequence, the channel and the delay, and is
+strongly correlated across neighbouring bins, so blocks of bins lie up to
+about 4 dB above it on a flat channel and 6 dB on an LED low-pass, and
+single bins scatter about it like the power of one complex Gaussian draw.
+TH leaves out the error of the header's pilot gain and slope, which the
+same leakage causes (about ``126 |rate|`` in gain and ``125 |rate|``
+samples in slope, RMS, as in the channel estimation section). At 100 ppm
+the slope error adds up to about -28 dB at k = 511, against the -21 dB of
+TH there.
 
 ``1 / J`` is ``r2 2^(-15 - s2 - t)``, so the SNR is
 ``r2 2^(15 - s2 - t)``. It leaves as the unsigned float of the shared
