@@ -1,8 +1,11 @@
 // Drift-leakage kernel
 module pvl_chest_leak (
     input  wire        clk,
+    input  wire        rst_n,
+    input  wire        flush,
     input  wire [14:0] s_p_re,
     input  wire [14:0] s_p_im,
+    input  wire        s_last,
     output wire [23:0] m_t_re,
     output wire [23:0] m_t_im
 );
@@ -24,9 +27,21 @@ module pvl_chest_leak (
   localparam L3 = L2 / 2;
   localparam L4 = L3 / 2;
   localparam L5 = L4 / 2;
+  localparam MIRROR_COUNT = LEAK_HALF - 1;
+  localparam MIRROR_W = 7;
+  localparam [MIRROR_W-1:0] MIRROR_END = MIRROR_COUNT - 1;
+  localparam signed [SOURCE_W-1:0] SOURCE_MIN = {1'b1, {(SOURCE_W - 1) {1'b0}}};
+  localparam signed [SOURCE_W-1:0] SOURCE_MAX = {1'b0, {(SOURCE_W - 1) {1'b1}}};
 
   reg signed [SOURCE_W-1:0] line_re_reg[0:LINE-1];
   reg signed [SOURCE_W-1:0] line_im_reg[0:LINE-1];
+  reg mirror_take_reg;
+  reg mirror_use_reg;
+  reg [MIRROR_W-1:0] mirror_count_reg;
+  reg signed [SOURCE_W-1:0] mirror_re_reg;
+  reg signed [SOURCE_W-1:0] mirror_im_reg;
+  reg signed [SOURCE_W-1:0] mirror_pick_re;
+  reg signed [SOURCE_W-1:0] mirror_pick_im;
   reg signed [PAIR_W-1:0] pair_re_reg[1:LEAK_HALF];
   reg signed [PAIR_W-1:0] pair_im_reg[1:LEAK_HALF];
   reg [COEFF_W-1:0] coefficient;
@@ -59,10 +74,42 @@ module pvl_chest_leak (
   reg signed [23:0] total_im_reg;
   integer tap;
 
+  // Count the mirrored sources after the last bin
+  // Bin 512 enters as the zero that follows s_last, and bins 513 to 607
+  // follow it. Source 1024 - j is read at line position 2 (j - 513) and
+  // registered, and enters the line as source j in the next clock.
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      mirror_take_reg  <= 1'b0;
+      mirror_use_reg   <= 1'b0;
+      mirror_count_reg <= {MIRROR_W{1'b0}};
+    end else begin
+      mirror_use_reg <= mirror_take_reg;
+      if (s_last) begin
+        mirror_take_reg  <= 1'b1;
+        mirror_count_reg <= {MIRROR_W{1'b0}};
+      end else if (mirror_take_reg) begin
+        if (mirror_count_reg == MIRROR_END) mirror_take_reg <= 1'b0;
+        mirror_count_reg <= mirror_count_reg + 1'b1;
+      end
+    end
+  end
+
+  // Negate the real part of the mirrored source
+  always @(*) begin
+    mirror_pick_re = line_re_reg[{mirror_count_reg, 1'b0}];
+    mirror_pick_im = line_im_reg[{mirror_count_reg, 1'b0}];
+  end
+
+  always @(posedge clk) begin
+    mirror_re_reg <= (mirror_pick_re == SOURCE_MIN) ? SOURCE_MAX : -mirror_pick_re;
+    mirror_im_reg <= mirror_pick_im;
+  end
+
   // Shift the sources every clock
   always @(posedge clk) begin
-    line_re_reg[0] <= s_p_re;
-    line_im_reg[0] <= s_p_im;
+    line_re_reg[0] <= mirror_use_reg ? mirror_re_reg : s_p_re;
+    line_im_reg[0] <= mirror_use_reg ? mirror_im_reg : s_p_im;
     for (tap = 1; tap < LINE; tap = tap + 1) begin
       line_re_reg[tap] <= line_re_reg[tap-1];
       line_im_reg[tap] <= line_im_reg[tap-1];

@@ -85,6 +85,7 @@ module pvl_chest_pass #(
   reg signed  [            15:0] drift_reg;
   reg signed  [            14:0] source_re_reg;
   reg signed  [            14:0] source_im_reg;
+  reg                            source_last_reg;
   reg         [DELAY_ADDR_W-1:0] delay_write_reg;
 
   // Kernel and slope removal
@@ -401,10 +402,20 @@ module pvl_chest_pass #(
     end
   end
 
+  // Mark the source of the last bin, after which the kernel adds the mirror
+  always @(posedge clk) begin
+    if (!rst_n || flush) source_last_reg <= 1'b0;
+    else source_last_reg <= front_valid_reg[STAGE_SOURCE-2]
+        && front_k_reg[STAGE_SOURCE-2] == K_LAST[`PVL_K_W-1:0];
+  end
+
   pvl_chest_leak u_leak (
       .clk   (clk),
+      .rst_n (rst_n),
+      .flush (flush),
       .s_p_re(source_re_reg),
       .s_p_im(source_im_reg),
+      .s_last(source_last_reg),
       .m_t_re(kernel_re),
       .m_t_im(kernel_im)
   );
