@@ -586,9 +586,13 @@ module tb_chest;
       if (!active(k)) continue;
       c_re = a_re[k];
       c_im = a_im[k];
+      // Sources above k = 511 are the negated conjugates of their mirror images
       for (int t = 1; t <= 96; t++) begin
-        c_re += kernel[t] * (((k + t < 512) ? p_re[k+t] : 0.0) - ((k - t > 0) ? p_re[k-t] : 0.0));
-        c_im += kernel[t] * (((k + t < 512) ? p_im[k+t] : 0.0) - ((k - t > 0) ? p_im[k-t] : 0.0));
+        real up_re, up_im;
+        up_re = (k + t < 512) ? p_re[k+t] : (k + t > 512) ? -p_re[1024-k-t] : 0.0;
+        up_im = (k + t < 512) ? p_im[k+t] : (k + t > 512) ? p_im[1024-k-t] : 0.0;
+        c_re += kernel[t] * (up_re - ((k - t > 0) ? p_re[k-t] : 0.0));
+        c_im += kernel[t] * (up_im - ((k - t > 0) ? p_im[k-t] : 0.0));
       end
       a1   = -k * theta1 / 32.0;
       r_re = c_re * $cos(a1) - c_im * $sin(a1);
@@ -996,14 +1000,17 @@ module tb_chest;
       plain_re = ref_h_re;
       plain_im = ref_h_im;
       reference_estimate(0, 1'b1);
-      for (int block = 0; block < 7; block++) begin
-        real error_power, power, ratio_db, plain_power;
-        int first;
-        first = (block < 6) ? 1 + 64 * block : 337;
+      // The last block is the band edge, from k = 401 to 511
+      for (int block = 0; block < 8; block++) begin
+        real error_power, power, ratio_db, plain_power, limit_db;
+        int first, last;
+        first = (block < 6) ? 1 + 64 * block : (block == 6) ? 337 : 401;
+        last = (block < 7) ? first + 63 : 511;
+        limit_db = (block < 7) ? -40.0 : -36.0;
         error_power = 0.0;
         plain_power = 0.0;
         power = 0.0;
-        for (int k = first; k < first + 64; k++) begin
+        for (int k = first; k <= last; k++) begin
           if (!active(k)) continue;
           error_power += (out_h_re[k] - ref_h_re[k]) ** 2 + (out_h_im[k] - ref_h_im[k]) ** 2;
           plain_power += (plain_re[k] - ref_h_re[k]) ** 2 + (plain_im[k] - ref_h_im[k]) ** 2;
@@ -1011,10 +1018,10 @@ module tb_chest;
         end
         ratio_db = 10.0 * $log10(error_power / power);
         $display("  leakage k=%0d..%0d: %0.1f dB, %0.1f dB without the correction, power %0.1f dB",
-                 first, first + 63, ratio_db, 10.0 * $log10(plain_power / power),
-                 10.0 * $log10(power / 64.0 / AMPLITUDE ** 2));
-        if (ratio_db > -40.0) begin
-          $error("leakage of %0.1f dB in k=%0d..%0d, limit -40 dB", ratio_db, first, first + 63);
+                 first, last, ratio_db, 10.0 * $log10(plain_power / power),
+                 10.0 * $log10(power / (last - first + 1) / AMPLITUDE ** 2));
+        if (ratio_db > limit_db) begin
+          $error("leakage of %0.1f dB in k=%0d..%0d, limit %0.0f dB", ratio_db, first, last, limit_db);
           errors++;
         end
       end
