@@ -80,6 +80,7 @@ module pvl_equalizer #(
   localparam TERM_W = 26;
 
   `include "pvl_eq_interp_table.vh"
+  `include "pvl_eq_leak_table.vh"
 
   // Pipeline
   reg        [       LATENCY-1:0] valid_pipe_reg;
@@ -104,6 +105,7 @@ module pvl_equalizer #(
   reg        [     INVERSE_W-1:0] slot_kq_reg             [                  0:1];
   reg        [       LATENCY-1:0] slot_pipe_reg;
   reg        [       LATENCY-1:0] data_pipe_reg;
+  reg        [       AT_TERM-1:0] header_pipe_reg;
 
   // Operand copies, one per multiplier, kept apart in synthesis to cut the
   // fan-out of the registers that feed several multipliers
@@ -120,9 +122,16 @@ module pvl_equalizer #(
 
   // Interpolation term
   reg        [ RATE_SQUARE_W-1:0] rate_slot_reg           [                  0:1];
+  reg        [                1:0] rate_negative_slot_reg;
+  reg        [ RATE_SQUARE_W-1:0] rate_header_reg;
   reg        [       AT_RATE-1:0] rate_first_pipe_reg;
+  reg        [       AT_RATE-1:0] rate_header_pipe_reg;
   reg                             rate_over_reg;
   reg        [    SQUARE_LAT-1:0] rate_over_pipe_reg;
+  reg                             rate_negative_reg;
+  reg        [    SQUARE_LAT-1:0] rate_negative_pipe_reg;
+  reg        [              23:0] interp_lookup_reg;
+  reg        [              23:0] leak_lookup_reg;
   reg        [              23:0] interp_table_reg;
   reg        [ RATE_SQUARE_W-1:0] interp_rate_reg;
 
@@ -148,6 +157,8 @@ module pvl_equalizer #(
   // verilator lint_on UNUSEDSIGNAL
   wire       [              15:0] ratio;
   wire                            data_bin;
+  wire                            header_bin;
+  wire       [               9:0] leak_index;
   wire       [              23:0] rate_magnitude;
   wire                            rate_used;
   // The squared rate keeps bits 35 to 18, and the term the product from bit 16 up.
@@ -181,6 +192,7 @@ module pvl_equalizer #(
   assign bin_parity  = bin_symbol[0];
   assign clip_parity = clip_symbol[0];
   assign data_bin    = s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_DATA;
+  assign header_bin  = s_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER;
   assign ratio       = data_bin ? slot_ratio_reg[bin_parity] : RATIO_ONE;
   assign cfg_bin     = (s_tag[`PVL_STAG_EPOCH] == cfg_epoch) ? cfg_new : cfg_old;
 
@@ -196,22 +208,27 @@ module pvl_equalizer #(
     end
   end
 
-  // Square the rate at a DATA symbol's first bin
+  // Square the rate at a DATA or HEADER symbol's first bin
   // A rate of 2^18 or more squares to 2^36 or more, which saturates the kept
   // bits, so only the low 18 bits are multiplied and the rest is a flag.
   assign rate_magnitude = sco_rate[23] ? (~sco_rate + 24'd1) : sco_rate;
 
-  assign rate_used = data_bin && s_first && cfg_bin[`PVL_CFG_MMSE_EN] && cfg_bin[`PVL_CFG_SCO_EN];
+  assign rate_used = (data_bin || header_bin) && s_first && cfg_bin[`PVL_CFG_MMSE_EN]
+      && cfg_bin[`PVL_CFG_SCO_EN];
 
   always @(posedge clk) begin
     rate_a_reg <= rate_used ? rate_magnitude[RATE_W-1:0] : {RATE_W{1'b0}};
     rate_b_reg <= rate_used ? rate_magnitude[RATE_W-1:0] : {RATE_W{1'b0}};
     rate_over_reg <= rate_used && rate_magnitude[23:RATE_W] != {(24 - RATE_W) {1'b0}};
     rate_over_pipe_reg <= {rate_over_pipe_reg[SQUARE_LAT-2:0], rate_over_reg};
+    rate_negative_reg <= rate_used && sco_rate[23];
+    rate_negative_pipe_reg <= {rate_negative_pipe_reg[SQUARE_LAT-2:0], rate_negative_reg};
     if (!rst_n || flush) begin
-      rate_first_pipe_reg <= {AT_RATE{1'b0}};
+      rate_first_pipe_reg  <= {AT_RATE{1'b0}};
+      rate_header_pipe_reg <= {AT_RATE{1'b0}};
     end else begin
-      rate_first_pipe_reg <= {rate_first_pipe_reg[AT_RATE-2:0], s_valid && data_bin && s_first};
+      rate_first_pipe_reg  <= {rate_first_pipe_reg[AT_RATE-2:0], s_valid && data_bin && s_first};
+      rate_header_pipe_reg <= {rate_header_pipe_reg[AT_RATE-2:0], s_valid && header_bin && s_first};
     end
   end
 
@@ -229,19 +246,46 @@ module pvl_equalizer #(
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      rate_slot_reg[0] <= {RATE_SQUARE_W{1'b0}};
-      rate_slot_reg[1] <= {RATE_SQUARE_W{1'b0}};
-    end else if (rate_first_pipe_reg[AT_RATE-1]) begin
-      rate_slot_reg[slot_pipe_reg[AT_RATE-1]] <= rate_over_pipe_reg[SQUARE_LAT-1] ?
-          {RATE_SQUARE_W{1'b1}} : rate_square[35:18];
+      rate_slot_reg[0]       <= {RATE_SQUARE_W{1'b0}};
+      rate_slot_reg[1]       <= {RATE_SQUARE_W{1'b0}};
+      rate_negative_slot_reg <= 2'b00;
+      rate_header_reg        <= {RATE_SQUARE_W{1'b0}};
+    end else begin
+      if (rate_first_pipe_reg[AT_RATE-1]) begin
+        rate_slot_reg[slot_pipe_reg[AT_RATE-1]] <= rate_over_pipe_reg[SQUARE_LAT-1] ?
+            {RATE_SQUARE_W{1'b1}} : rate_square[35:18];
+        rate_negative_slot_reg[slot_pipe_reg[AT_RATE-1]] <= rate_negative_pipe_reg[SQUARE_LAT-1];
+      end
+      if (rate_header_pipe_reg[AT_RATE-1]) begin
+        rate_header_reg <= rate_over_pipe_reg[SQUARE_LAT-1] ?
+            {RATE_SQUARE_W{1'b1}} : rate_square[35:18];
+      end
     end
   end
 
-  // Look up the interpolation error of the subcarrier
+  // Look up the interpolation error and the drift leakage of the subcarrier
+  // A DATA bin takes the leakage half of its rate's sign. The sums stay
+  // below 2^24, which the table generator checks.
+  assign leak_index = {
+    data_pipe_reg[AT_TERM-2] && rate_negative_slot_reg[slot_pipe_reg[AT_TERM-2]],
+    meta_pipe_reg[AT_TERM-2][META_W-1:META_W-`PVL_K_W]
+  };
+
   always @(posedge clk) begin
-    interp_table_reg <= interp_error(meta_pipe_reg[AT_TERM-1][META_W-1:META_W-`PVL_K_W]);
-    interp_rate_reg  <= data_pipe_reg[AT_TERM-1] ? rate_slot_reg[slot_pipe_reg[AT_TERM-1]] :
-        {RATE_SQUARE_W{1'b0}};
+    interp_lookup_reg <= data_pipe_reg[AT_TERM-2] ?
+        interp_error(meta_pipe_reg[AT_TERM-2][META_W-1:META_W-`PVL_K_W]) : 24'd0;
+    if (data_pipe_reg[AT_TERM-2])
+      leak_lookup_reg <= (ACO_BUILD != 0) ? leak_residual_aco(leak_index) : leak_residual_dco(leak_index);
+    else if (header_pipe_reg[AT_TERM-2])
+      leak_lookup_reg <= (ACO_BUILD != 0) ? header_drift_aco(leak_index) : header_drift_dco(leak_index);
+    else leak_lookup_reg <= 24'd0;
+  end
+
+  always @(posedge clk) begin
+    interp_table_reg <= interp_lookup_reg + leak_lookup_reg;
+    if (data_pipe_reg[AT_TERM-1]) interp_rate_reg <= rate_slot_reg[slot_pipe_reg[AT_TERM-1]];
+    else if (header_pipe_reg[AT_TERM-1]) interp_rate_reg <= rate_header_reg;
+    else interp_rate_reg <= {RATE_SQUARE_W{1'b0}};
   end
 
   pvl_mult #(
@@ -261,6 +305,7 @@ module pvl_equalizer #(
   always @(posedge clk) begin
     slot_pipe_reg <= {slot_pipe_reg[LATENCY-2:0], bin_parity};
     data_pipe_reg <= {data_pipe_reg[LATENCY-2:0], data_bin};
+    header_pipe_reg <= {header_pipe_reg[AT_TERM-2:0], header_bin};
   end
 
   // Compute the clip terms once per symbol
