@@ -62,6 +62,8 @@ module tb_equalizer;
   logic [ `PVL_CFG_W-1:0] cfg = '0;
   logic [           23:0] sco_rate = '0;
   longint                 rate_square = 0;
+  bit                     rate_negative = 1'b0;
+  logic [            2:0] rate_kind = '0;
   logic                   clip_valid;
   logic [           15:0] clip_ratio;
   logic [`PVL_STAG_W-1:0] clip_tag;
@@ -182,6 +184,20 @@ module tb_equalizer;
     return longint'($floor(16.0 * (1024.0 * 1024.0 - 1.0) / 12.0 * (response - w) * (response - w) + 0.5));
   endfunction
 
+  // Drift leakage tables of the specification, from their generator
+  `include "pvl_eq_leak_table.vh"
+
+  // Table of the rate term of a bin, as specified
+  function automatic longint rate_table(input int k);
+    logic [9:0] index;
+    index = {(rate_kind == `PVL_TYPE_DATA) && rate_negative, 9'(k)};
+    if (rate_kind == `PVL_TYPE_DATA)
+      return interp_entry(k) + longint'((ACO_BUILD != 0) ? leak_residual_aco(index) : leak_residual_dco(index));
+    if (rate_kind == `PVL_TYPE_HEADER)
+      return longint'((ACO_BUILD != 0) ? header_drift_aco(index) : header_drift_dco(index));
+    return 0;
+  endfunction
+
   // Squared rate of a symbol, as specified
   function automatic longint square_rate(input logic [23:0] rate);
     longint magnitude, square;
@@ -239,7 +255,7 @@ module tb_equalizer;
       e.eq_re = 4096.0 * (y_re * c_re + y_im * c_im) / power;
       e.eq_im = 4096.0 * (y_im * c_re - y_re * c_im) / power;
       if (noise == 0 && kq == 0) e.snr = 1.0e12;
-      else e.snr = 1.0 / ($itor(kq + ((interp_entry(k) * rate_square) >>> 16)) * 2.0 ** -30 +
+      else e.snr = 1.0 / ($itor(kq + ((rate_table(k) * rate_square) >>> 16)) * 2.0 ** -30 +
                           16.0 * noise_total(k, noise) / power);
     end else begin
       e.eq_re = 0.0;
@@ -551,7 +567,11 @@ module tb_equalizer;
       s_tag[`PVL_STAG_BULK]   = bulk;
       s_tag[`PVL_STAG_SYMBOL] = symbol[10:0];
       s_tag[`PVL_STAG_TYPE]   = kind;
-      if (k == 1) rate_square = (kind == `PVL_TYPE_DATA) ? square_rate(sco_rate) : 0;
+      if (k == 1) begin
+        rate_kind = kind;
+        rate_square = (kind == `PVL_TYPE_DATA || kind == `PVL_TYPE_HEADER) ? square_rate(sco_rate) : 0;
+        rate_negative = sco_rate[23] && rate_square != 0;
+      end
       if (kind == `PVL_TYPE_HEADER && (ACO_BUILD == 0 || k % 2 == 1)) begin
         header_power += longint'($signed(hr)) * longint'($signed(hr)) + longint'($signed(hi)) * longint'($signed(hi));
         header_noise += longint'(noise);
@@ -627,16 +647,20 @@ module tb_equalizer;
     send_pilot(16'd16384, 16'd0, 16'd0);
     send_symbol(MODE_CONSTELLATION, 16'd16384, 16'd0, 16'd0, 16'd0, 30);
 
-    $display("interpolation error at +100, -120 and +20 ppm, and with SCO_EN clear");
+    $display("interpolation error and drift leakage at +100, -120 and +20 ppm, and with SCO_EN clear");
     cfg[`PVL_CFG_SCO_EN] = 1'b1;
     foreach (test_rates[i]) begin
       sco_rate = 24'(test_rates[i]);
       send_pilot(16'd16384, 16'd0, 16'd0);
       send_symbol(MODE_SWEEP, 16'd16384, 16'd0, 16'd0, 16'd0, 31 + i);
+      send_pilot(16'd16384, 16'd0, 16'd0);
+      send_symbol(MODE_SWEEP, 16'd16384, 16'd0, 16'd0, 16'd0, 0, 16384, 0, `PVL_TYPE_HEADER);
     end
     cfg[`PVL_CFG_SCO_EN] = 1'b0;
     send_pilot(16'd16384, 16'd0, 16'd0);
     send_symbol(MODE_SWEEP, 16'd16384, 16'd0, 16'd0, 16'd0, 35);
+    send_pilot(16'd16384, 16'd0, 16'd0);
+    send_symbol(MODE_SWEEP, 16'd16384, 16'd0, 16'd0, 16'd0, 0, 16384, 0, `PVL_TYPE_HEADER);
     sco_rate = '0;
     cfg = '0;
 
