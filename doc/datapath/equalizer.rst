@@ -57,7 +57,7 @@ The clip unit writes rho (unsigned Q2.14) and kq (unsigned, 36 bits,
 the symbol number of its tag, and the symbol's first bin writes its squared
 rate sr and the rate's sign (see below) into a third slot of the same pair.
 Every DATA bin reads the slots of its own symbol number, rho as it arrives,
-sr 29 clocks and kq 33 clocks later, so a slot must not be rewritten while
+the sign 28 clocks, sr 29 clocks and kq 33 clocks later, so a slot must not be rewritten while
 the bins of its symbol pass. The ratio of symbol n + 2 comes at least 300
 clocks after the last bin of symbol n. The HEADER's first bin writes its sr
 into a register of its own, which every HEADER bin reads 29 clocks after it
