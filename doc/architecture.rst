@@ -160,7 +160,7 @@ Reorder buffer    2 x 512 x 36         ``pvl_ram_1p``      4 x fakeram_256x64 (5
 Channel           512 x 32, 512 x 16   ``pvl_ram_1r1w``    4 x fakeram7_256x32, 4 x          H and noise, written in the second pass
                                                            fakeram_512x8, both copies
 Training stash    2 x 512 x 32         ``pvl_ram_1r1w``    8 x fakeram7_256x32, both copies  both training symbols
-Leakage delay     128 x 77             ``pvl_ram_1r1w``    4 x fakeram7_128x64, both copies  averaged bins held for the leakage kernel
+Leakage delay     128 x 77             ``pvl_ram_stream``  7 x fakeram7_64x25 (88 %)         averaged bins held for the leakage kernel
 Loading tables    2 x 256 x 32         ``pvl_ram_1p``      2 x fakeram7_256x32 (100 %)       datapath reads one bank, APB the other
 LLR buffer        640 x 76             ``pvl_ram_stream``  9 x fakeram7_128x64 (66 %)        one symbol of 1024-QAM with header and abort
 Statistics        2 x 512 x 25,        ``pvl_ram_1r1w``    8 x fakeram7_256x32, 8 x          read-modify-write per clock
@@ -177,9 +177,12 @@ asserts.
 The copies of ``pvl_ram_1r1w`` double the macro area of the channel
 estimator and the statistics banks, whose reads and writes do not step
 through the addresses in order. The leakage delay steps through its
-addresses in order but also sits on ``pvl_ram_1r1w``, which
-``pvl_ram_stream`` could hold in half the macros. The design holds 79
-macros in each build, as counted in the synthesized netlist (``make synth``).
+addresses in order, so it sits on ``pvl_ram_stream``, whose 64 pairs of
+154 bits take the seven smallest macros (1,197 against 2,120 units of the
+placed footprint for the four macros of the two copies). The design held
+79 macros in each build, as counted in the synthesized netlist (``make
+synth``) before the leakage delay moved, and holds 82 by the wrapper's
+choice of shape.
 
 Timing rules
 ------------

@@ -436,7 +436,8 @@ module pvl_chest_pass #(
     else delay_write_reg <= delay_write_reg + 1'b1;
   end
 
-  pvl_ram_1r1w #(
+  // Both ports step through the addresses in order, as the streaming RAM needs
+  pvl_ram_stream #(
       .DEPTH(DELAY_DEPTH),
       .WIDTH(DELAY_W)
   ) u_delay (
