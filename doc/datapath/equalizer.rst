@@ -398,6 +398,25 @@ alpha is within 5e-4 and kc within ``0.02 kc + 2^-30`` when every rail in
 use lies at least one sigma from the bias, and within ``0.02 kc + 1e-3``
 for closer rails, where the linear interpolation of M2 dominates. rho is within 1e-3 of the ratio of the two attenuations. The unit testbench checks these bounds.
 
+Two approximations of the clip terms stay in the design, because neither
+can be replaced by an exact step of the same cost:
+
+* The window variance of a DATA symbol is referred back to sigma in one
+  first-order step, so a rail near the bias leaves kc low. For both rails
+  at d sigma from the bias in the DCO build, with exact tables and no
+  noise, kc is low by 15% at d = 1, 12% at 1.5, 4.1% at 2 and 0.7% at 2.5
+  (kq by 1.8, 0.73, 0.20 and 0.03 dB), by analysis of the steps above in
+  double precision. Repeating the step converges slowly (6% at 1.5 after a
+  second step), and an exact inverse would need a table over both
+  distances. The training takes no referral step. The ACO build's step
+  has not been analysed.
+* The HEADER is equalized with rho = 1 and kq = 0, because the frame
+  values that refer its variance to the transmitter come from its own
+  bins, which have left the equalizer by the time the values are known.
+  Its effective SNR therefore leaves out its clipping noise, and its
+  points keep the ratio of its attenuation to the training's.
+
+
 Latency
 ~~~~~~~
 
