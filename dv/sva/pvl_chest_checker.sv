@@ -241,3 +241,42 @@ bind pvl_chest_pass pvl_chest_pass_checker u_pvl_chest_pass_checker (
     .smooth_advance (smooth_advance),
     .ram_wr_en      (ram_wr_en)
 );
+
+// Leakage kernel checker
+module pvl_chest_leak_checker (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        flush,
+    input wire        s_last,
+    input wire [14:0] s_p_re,
+    input wire [14:0] s_p_im,
+    input wire        mirror_take,
+    input wire        mirror_use
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  // The mirror follows the last bin with sources 513 to 607
+  a_mirror_length :
+  assert property (s_last |=> mirror_take [* 95] ##1 !mirror_take)
+  else $error("pvl_chest_leak: mirrored sources do not follow the last bin for 95 clocks");
+
+  // A mirrored source only ever replaces the zeros after a pass
+  a_mirror_free_slot :
+  assert property (mirror_use |-> s_p_re == 15'd0 && s_p_im == 15'd0 && !s_last)
+  else $error("pvl_chest_leak: mirrored source meets a live source");
+
+endmodule
+
+bind pvl_chest_leak pvl_chest_leak_checker u_pvl_chest_leak_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .s_last     (s_last),
+    .s_p_re     (s_p_re),
+    .s_p_im     (s_p_im),
+    .mirror_take(mirror_take_reg),
+    .mirror_use (mirror_use_reg)
+);
