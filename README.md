@@ -40,8 +40,9 @@ These work today and are covered by the tests named in `doc/verification.rst`.
 - Equalizer with the effective SNR per subcarrier as a 16-bit float (-18 to
   72 dB). With `MMSE_EN` the clip unit adds the Bussgang clip ratio of each
   data symbol and its clipping noise, from the clip levels, the bias and the
-  window variance, and the SNR takes the channel-estimation error and the
-  Farrow interpolation error at the loop's rate.
+  window variance, and the SNR takes the channel-estimation error, the
+  Farrow interpolation error at the loop's rate and the drift leakage that
+  the training and header bodies leave at that rate.
 - Max-log LLRs for 1 to 10 bits per subcarrier, modulation codes and four
   loading tables in two banks.
 - LLR stream with header beat, symbol markers, a 640-beat buffer, the last beat
