@@ -114,9 +114,10 @@ Bin j               Source P[j]
 The real part saturates only when ``Pr[1024 - j]`` is -16384. Bin 0 has
 no drift, and the mirrored sources below it are left out, because they
 would be needed before the first source of the pass is formed. They would
-lower the expected residual below k = 96 by at most 0.4 dB. Note that the mirrored source must not be taken at the bin index j, which
-gives the drift the wrong sign. That form flips every mirrored term and
-leaves about -27 dB at k = 505 to 511, worse than leaving the terms out.
+lower the expected residual below k = 96 by at most 0.4 dB. Note that the
+mirrored source must not be taken at the bin index j, which gives the drift
+the wrong sign. That form flips every mirrored term and leaves about -27 dB
+at k = 505 to 511, worse than leaving the terms out.
 
 The leakage correction of bin k uses the sources of its 96 neighbours on
 either side:
@@ -272,14 +273,19 @@ quantization, the noise and the error of the initial rate.
 
 Near the band edge the kernel reaches into the mirrored sources. Without
 them the residual would rise to about -29 dB at k = 511. With them the
-expected residual at 100 ppm stays between -44 and -43 dB from k = 400 to
-510 and is -40.4 dB at k = 511 (-38.1 dB at -100 ppm, where the second-order
-terms add to the first-order residual instead of partly cancelling it).
-Over the same 33 delays and plus or minus 100 ppm, the worst mean over
-k = 401 to 511 is -39.7 dB on a flat channel and -37.2 dB on an LED
-low-pass with its corner at fs/8 (-34.8 dB without the mirror), and single
-bins reach about -31 dB. A second kernel pass over the corrected bins is
-not built.
+expected residual at +100 ppm stays between -44 and -43 dB from k = 400 to
+510 and is -40.4 dB at k = 511. At -100 ppm the second-order terms add to
+the first-order residual instead of partly cancelling it, and the expected
+residual rises from -44.6 dB at k = 400 to -41.3 dB at k = 505 and
+-38.1 dB at k = 511. Over the same 33 delays and plus or minus 100 ppm,
+the worst mean over k = 401 to 511 is -39.7 dB on a flat channel and
+-37.2 dB on an LED low-pass with its corner at fs/8 (-34.8 dB without the
+mirror), and single bins reach about -31 dB.
+
+A second pass of the kernel, with L = 64 and sources taken from the
+corrected bins, is not built. In the same model it lowers the expected
+residual at k = 511 by 1.6 to 1.9 dB but raises it by up to 1.9 dB from
+k = 256 to 500.
 
 The residual is a known function of k and the rate. The equalizer adds its
 expected value to the noise of every data bin (see the equalizer section).
