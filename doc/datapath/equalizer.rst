@@ -181,8 +181,9 @@ expected residual. At smaller rates, where the second-order part has
 shrunk, it overstates it by up to 4.1 dB (at 50 ppm, where the largest
 value is -44 dB), and at 120 ppm it understates it by up to 1.3 dB. In the
 DCO build the term reaches -40.4 dB at k = 511 at +100 ppm and -38.1 dB at
--100 ppm (-42.0 and -39.7 dB in the ACO build), and lies between -49 and
--43 dB elsewhere. TH reaches -20.8 dB (-23.6 dB in the ACO build).
+-100 ppm (-42.0 and -39.7 dB in the ACO build). Below k = 511 it lies
+between -49 and -43 dB at +100 ppm and rises to -40.2 dB near k = 510 at
+-100 ppm. TH reaches -20.8 dB (-23.6 dB in the ACO build).
 The tables take a flat channel. On an LED low-pass with its corner at fs/8
 the expected residual lies up to 0.6 dB above them from k = 400 up and
 below them further down.
