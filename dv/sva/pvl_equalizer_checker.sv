@@ -24,7 +24,9 @@ module pvl_equalizer_checker #(
     input wire [`PVL_STAG_W-1:0] mv_tag,
     input wire                   clip_valid,
     input wire [           15:0] clip_ratio,
-    input wire [`PVL_STAG_W-1:0] clip_tag
+    input wire [`PVL_STAG_W-1:0] clip_tag,
+    input wire [           23:0] interp_lookup,
+    input wire [           23:0] leak_lookup
 );
 
   localparam LATENCY = 48;
@@ -80,6 +82,12 @@ module pvl_equalizer_checker #(
   assert property (clip_valid |-> !$isunknown({clip_ratio, clip_tag}))
   else $error("pvl_equalizer: unknown clip pulse");
 
+  // The interpolation and leakage entries of a bin add without a carry out
+  a_rate_table_sum :
+  assert property (!$isunknown({interp_lookup, leak_lookup}) |->
+                   {1'b0, interp_lookup} + {1'b0, leak_lookup} < 25'h100_0000)
+  else $error("pvl_equalizer: rate table sum %0d overflows 24 bits", {1'b0, interp_lookup} + {1'b0, leak_lookup});
+
 endmodule
 
 bind pvl_equalizer pvl_equalizer_checker #(
@@ -105,5 +113,7 @@ bind pvl_equalizer pvl_equalizer_checker #(
     .mv_tag    (mv_tag),
     .clip_valid(clip_valid),
     .clip_ratio(clip_ratio),
-    .clip_tag  (clip_tag)
+    .clip_tag  (clip_tag),
+    .interp_lookup(interp_lookup_reg),
+    .leak_lookup  (leak_lookup_reg)
 );
