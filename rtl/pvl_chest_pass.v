@@ -405,7 +405,8 @@ module pvl_chest_pass #(
   // Mark the source of the last bin, after which the kernel adds the mirror
   always @(posedge clk) begin
     if (!rst_n || flush) source_last_reg <= 1'b0;
-    else source_last_reg <= front_valid_reg[STAGE_SOURCE-2]
+    else
+      source_last_reg <= front_valid_reg[STAGE_SOURCE-2]
         && front_k_reg[STAGE_SOURCE-2] == K_LAST[`PVL_K_W-1:0];
   end
 

@@ -122,7 +122,7 @@ module pvl_equalizer #(
 
   // Interpolation term
   reg        [ RATE_SQUARE_W-1:0] rate_slot_reg           [                  0:1];
-  reg        [                1:0] rate_negative_slot_reg;
+  reg        [               1:0] rate_negative_slot_reg;
   reg        [ RATE_SQUARE_W-1:0] rate_header_reg;
   reg        [       AT_RATE-1:0] rate_first_pipe_reg;
   reg        [       AT_RATE-1:0] rate_header_pipe_reg;
@@ -159,6 +159,9 @@ module pvl_equalizer #(
   wire                            data_bin;
   wire                            header_bin;
   wire       [               9:0] leak_index;
+  wire       [      `PVL_K_W-1:0] term_k;
+  reg        [              23:0] data_leak;
+  reg        [              23:0] header_leak;
   wire       [              23:0] rate_magnitude;
   wire                            rate_used;
   // The squared rate keeps bits 35 to 18, and the term the product from bit 16 up.
@@ -227,7 +230,7 @@ module pvl_equalizer #(
       rate_first_pipe_reg  <= {AT_RATE{1'b0}};
       rate_header_pipe_reg <= {AT_RATE{1'b0}};
     end else begin
-      rate_first_pipe_reg  <= {rate_first_pipe_reg[AT_RATE-2:0], s_valid && data_bin && s_first};
+      rate_first_pipe_reg <= {rate_first_pipe_reg[AT_RATE-2:0], s_valid && data_bin && s_first};
       rate_header_pipe_reg <= {rate_header_pipe_reg[AT_RATE-2:0], s_valid && header_bin && s_first};
     end
   end
@@ -266,18 +269,25 @@ module pvl_equalizer #(
   // Look up the interpolation error and the drift leakage of the subcarrier
   // A DATA bin takes the leakage half of its rate's sign. The sums stay
   // below 2^24, which the table generator checks.
+  assign term_k = meta_pipe_reg[AT_TERM-2][META_W-1:META_W-`PVL_K_W];
   assign leak_index = {
-    data_pipe_reg[AT_TERM-2] && rate_negative_slot_reg[slot_pipe_reg[AT_TERM-2]],
-    meta_pipe_reg[AT_TERM-2][META_W-1:META_W-`PVL_K_W]
+    data_pipe_reg[AT_TERM-2] && rate_negative_slot_reg[slot_pipe_reg[AT_TERM-2]], term_k
   };
 
+  always @(*) begin
+    if (ACO_BUILD != 0) begin
+      data_leak   = leak_residual_aco(leak_index);
+      header_leak = header_drift_aco(leak_index);
+    end else begin
+      data_leak   = leak_residual_dco(leak_index);
+      header_leak = header_drift_dco(leak_index);
+    end
+  end
+
   always @(posedge clk) begin
-    interp_lookup_reg <= data_pipe_reg[AT_TERM-2] ?
-        interp_error(meta_pipe_reg[AT_TERM-2][META_W-1:META_W-`PVL_K_W]) : 24'd0;
-    if (data_pipe_reg[AT_TERM-2])
-      leak_lookup_reg <= (ACO_BUILD != 0) ? leak_residual_aco(leak_index) : leak_residual_dco(leak_index);
-    else if (header_pipe_reg[AT_TERM-2])
-      leak_lookup_reg <= (ACO_BUILD != 0) ? header_drift_aco(leak_index) : header_drift_dco(leak_index);
+    interp_lookup_reg <= data_pipe_reg[AT_TERM-2] ? interp_error(term_k) : 24'd0;
+    if (data_pipe_reg[AT_TERM-2]) leak_lookup_reg <= data_leak;
+    else if (header_pipe_reg[AT_TERM-2]) leak_lookup_reg <= header_leak;
     else leak_lookup_reg <= 24'd0;
   end
 
@@ -303,8 +313,8 @@ module pvl_equalizer #(
   assign interp_term = interp_product[41:16];
 
   always @(posedge clk) begin
-    slot_pipe_reg <= {slot_pipe_reg[LATENCY-2:0], bin_parity};
-    data_pipe_reg <= {data_pipe_reg[LATENCY-2:0], data_bin};
+    slot_pipe_reg   <= {slot_pipe_reg[LATENCY-2:0], bin_parity};
+    data_pipe_reg   <= {data_pipe_reg[LATENCY-2:0], data_bin};
     header_pipe_reg <= {header_pipe_reg[AT_TERM-2:0], header_bin};
   end
 
