@@ -166,6 +166,51 @@ def check_chain(model, checks):
             checks.check(f"{tag}: fine offset near the true start", fine_ok)
 
 
+def check_pilot_estimate(model, checks):
+    """The bit-exact equalizer against the double-precision receiver with the same pilot estimate."""
+    for aco, sigma in ((0, 0.20), (1, 0.45)):
+        model.pvl_model_reset()
+        model.pvl_model_set_channel(b"flat")
+        model.pvl_model_set_build(aco)
+        model.pvl_model_set_snr(30.0)
+        model.pvl_model_set_seed(7)
+        model.pvl_model_set_drive(sigma, sigma)
+        model.pvl_model_set_frames(2)
+        for frame in range(2):
+            model.pvl_model_set_frame(frame, 4, 0, 8, 8704)
+        length = model.pvl_model_build()
+        levels, bias = ctypes.c_int(), ctypes.c_int()
+        model.pvl_model_clip_levels(ctypes.byref(levels), ctypes.byref(bias))
+        model.pvl_model_gain_apply(8, 0)
+        model.pvl_model_set_register(0x134, levels.value)
+        model.pvl_model_set_register(0x138, bias.value)
+        model.pvl_model_set_register(0x144, 1)
+        model.pvl_model_set_register(0x008, 5)
+        model.pvl_model_advance(length)
+        k = np.arange(512)
+        data = (k >= 1) & ((k % 2 == 1) | (not aco)) & ~((k >= 17) & ((k - 17) % 32 == 0))
+        worst = 0.0
+        complete = True
+        for frame in range(2):
+            error = energy = 0.0
+            for symbol in range(8):
+                x = model_lib.spectrum(model, frame, 3 + symbol)
+                for j in np.nonzero(data)[0]:
+                    re, im, snr = ctypes.c_int(), ctypes.c_int(), ctypes.c_int()
+                    if model.pvl_model_fixed_eq(frame, symbol, int(j), ctypes.byref(re),
+                                                ctypes.byref(im), ctypes.byref(snr)):
+                        complete = False
+                        continue
+                    error += abs((re.value + 1j * im.value) / 4096 - x[j]) ** 2
+                    energy += abs(x[j]) ** 2
+            fixed = 10 * np.log10(error / energy) if energy > 0 else 0.0
+            worst = max(worst, abs(fixed - model.pvl_model_rx_evm_pilot_db(frame)))
+        # Rounding below -45 dB adds at most 0.1 dB to an EVM of -28 dB or above
+        checks.check(f"{'ACO' if aco else 'DCO'} sigma {sigma:.2f} 30 dB: bit-exact EVM against the "
+                     f"double-precision receiver with the specified pilot gain and slope",
+                     complete and worst <= 0.1, f"worst {worst:.3f} dB")
+
+
 def run():
     model = model_lib.load()
     checks = model_lib.Checks("bit-exact path against the specification's bounds")
@@ -173,6 +218,7 @@ def run():
     check_fft(model, checks)
     check_equalizer(model, checks)
     check_chain(model, checks)
+    check_pilot_estimate(model, checks)
     return checks
 
 

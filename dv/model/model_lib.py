@@ -186,6 +186,11 @@ PROTOTYPES.update({
     "pvl_model_rx_evm_mmse_db": (ctypes.c_double, [ctypes.c_int]),
     "pvl_model_rx_k_error_db": (ctypes.c_double, [ctypes.c_int, ctypes.c_int]),
     "pvl_model_loading_from_snr": (ctypes.c_int, [ctypes.c_int, ctypes.c_double, ctypes.c_int]),
+    "pvl_model_rx_k_error_pilot_db": (ctypes.c_double, [ctypes.c_int, ctypes.c_int]),
+    "pvl_model_rx_evm_pilot_db": (ctypes.c_double, [ctypes.c_int]),
+    "pvl_model_rx_k_claim_db": (ctypes.c_double, [ctypes.c_int] * 3),
+    "pvl_model_fixed_eq": (ctypes.c_int, [ctypes.c_int] * 3 + [c_int_p] * 3),
+    "pvl_model_clip_levels": (None, [c_int_p, c_int_p]),
 })
 
 

@@ -153,6 +153,9 @@ typedef struct {
     double evm_mmse_db;
     double k_error[NHALF];
     int k_count[NHALF];
+    double evm_pilot_db;
+    double k_error_pilot[NHALF];
+    double k_claim[2][NHALF];
     double ber;
     int64_t bit_errors;
     int64_t bit_count;
@@ -169,6 +172,7 @@ typedef struct {
     int lut_on;
     int64_t lut_clamped;
     int8_t *chain_llrs;
+    int32_t *chain_eq;
     uint64_t chain_report[134];
 } frame_t;
 
@@ -252,6 +256,7 @@ static int64_t eq_snr_field(int64_t snr);
 static int64_t eq_snr_fixed(int64_t snr);
 static double eq_drive_sigma(double sigma);
 static double eq_data_gain(void);
+static void eq_clip_terms(double sigma, double *alpha, double *relative);
 static double eq_snr_terms(int k, double *clip, double *noise, double *interp,
                            double *estimate);
 
@@ -620,6 +625,7 @@ static void free_frames(void)
         free(f->body);
         free(f->bins);
         free(f->chain_llrs);
+        free(f->chain_eq);
     }
     memset(model.frames, 0, sizeof(model.frames));
 }
@@ -1050,6 +1056,8 @@ int pvl_model_build(void)
         free(f->bins);
         free(f->chain_llrs);
         f->chain_llrs = NULL;
+        free(f->chain_eq);
+        f->chain_eq = NULL;
         f->chain_done = 0;
         f->chain_ok = 0;
         f->chain_header_done = 0;
@@ -1766,6 +1774,53 @@ static int symbol_bins(const frame_t *f, int symbol, const double *linear,
     return 0;
 }
 
+/*
+ * Pilot gain and slope of a data symbol as the channel estimator specifies
+ * them, in double precision: the slope from the pilot pairs 256 subcarriers
+ * apart and the gain from pilots 0 to 13 after derotation.
+ */
+static void rx_pilot_estimate(const cplx *h, const cplx *y, const cplx *x, cplx *gain,
+                              double *slope)
+{
+    cplx z[NUM_PILOTS];
+    double energy = 0;
+    for (int m = 0; m < NUM_PILOTS; m++) {
+        int k = 17 + 32 * m;
+        z[m] = y[k] * conj(x[k]) * conj(h[k]);
+        if (m < 14)
+            energy += creal(h[k] * conj(h[k]));
+    }
+    cplx lag = 0;
+    for (int m = 8; m < 14; m++)
+        lag += z[m] * conj(z[m - 8]);
+    *slope = carg(lag) / 256.0;
+    cplx sum = 0;
+    for (int m = 0; m < 14; m++)
+        sum += z[m] * cexp(-I * *slope * (17 + 32 * m));
+    *gain = energy > 0 ? sum / energy : 1.0;
+}
+
+/* Drive sigma of a transmitted body, from its spectrum and scale */
+static double rx_symbol_sigma(const frame_t *f, int symbol)
+{
+    const cplx *x = f->spec + (size_t)symbol * NHALF;
+    double power = 0;
+    for (int k = 1; k < NHALF; k++)
+        power += creal(x[k] * conj(x[k]));
+    return f->scale[symbol] * sqrt(2.0 * power);
+}
+
+/* Number of active subcarriers in the smoothing window of subcarrier k */
+static int rx_window(int k)
+{
+    int index = 0, count = 0;
+    for (int j = 1; j < k; j++)
+        index += is_active(j);
+    for (int j = index - model.smooth; j <= index + model.smooth; j++)
+        count += j >= 0 && j < active_count();
+    return count;
+}
+
 static double axis_llrs(int bits, double u, double noise, double *llr)
 {
     int m = 1 << bits;
@@ -1894,13 +1949,18 @@ int pvl_model_rx_frame(int frame)
     double error = 0;
     double error_mmse = 0;
     double energy = 0;
-    double clip_term[NHALF], interp_term[NHALF], estimate_term[NHALF];
+    double clip_term[NHALF], interp_term[NHALF], estimate_term[NHALF], window[NHALF];
     for (int k = 0; k < NHALF; k++) {
         double noise_term;
+        window[k] = rx_window(k);
         eq_snr_terms(k, &clip_term[k], &noise_term, &interp_term[k], &estimate_term[k]);
         f->k_error[k] = 0;
         f->k_count[k] = 0;
+        f->k_error_pilot[k] = 0;
+        f->k_claim[0][k] = 0;
+        f->k_claim[1][k] = 0;
     }
+    double error_pilot = 0;
     int64_t errors = 0;
     int64_t total = 0;
     for (int n = 0; n < f->nsym; n++) {
@@ -1916,6 +1976,11 @@ int pvl_model_rx_frame(int frame)
             den += creal(ref * conj(ref));
         }
         cplx gain = den > 0 ? num / den : 1.0;
+        cplx pilot_gain;
+        double pilot_slope;
+        rx_pilot_estimate(f->h, y, x, &pilot_gain, &pilot_slope);
+        double symbol_alpha, symbol_clip;
+        eq_clip_terms(rx_symbol_sigma(f, 3 + n), &symbol_alpha, &symbol_clip);
         const uint8_t *bits = f->bits + f->bit_offset[n];
         for (int k = 0; k < NHALF; k++) {
             int b = bits_on(f, k);
@@ -1935,6 +2000,17 @@ int pvl_model_rx_frame(int frame)
             error_mmse += creal(em * conj(em));
             f->k_error[k] += creal(e * conj(e));
             f->k_count[k]++;
+
+            /* Repeat with the specified pilot gain and slope, and form the specified SNR */
+            cplx hp = pilot_gain * f->h[k] * cexp(I * pilot_slope * k);
+            cplx ep = y[k] / hp - x[k];
+            double hp2 = creal(hp * conj(hp));
+            double zf_term = f->noise[k] / (hp2 > 0 ? hp2 : 1e-30);
+            error_pilot += creal(ep * conj(ep));
+            f->k_error_pilot[k] += creal(ep * conj(ep));
+            f->k_claim[0][k] += zf_term;
+            f->k_claim[1][k] += zf_term * (1.0 + 1.0 / (2.0 * window[k])) + symbol_clip +
+                                interp_term[k];
             double sigma2 = f->noise[k] / (h2 > 0 ? h2 : 1e-30);
             double norm = sqrt(qam_energy(b));
             int bi = (b + 1) / 2;
@@ -1958,6 +2034,7 @@ int pvl_model_rx_frame(int frame)
     f->evm_db = energy > 0 ? 10.0 * log10(error / energy) : 0.0;
     f->evm_zf_db = f->evm_db;
     f->evm_mmse_db = energy > 0 ? 10.0 * log10(error_mmse / energy) : 0.0;
+    f->evm_pilot_db = energy > 0 ? 10.0 * log10(error_pilot / energy) : 0.0;
     f->bit_errors = errors;
     f->bit_count = total;
     f->ber = total ? (double)errors / (double)total : 0.0;
@@ -3549,6 +3626,8 @@ static int chain_run(frame_t *f)
     f->chain_per_symbol = per_symbol;
     free(f->chain_llrs);
     f->chain_llrs = calloc((size_t)nsym * per_symbol + 1, 1);
+    free(f->chain_eq);
+    f->chain_eq = calloc((size_t)nsym * NHALF * 3 + 1, sizeof(int32_t));
     int64_t error_sum[NHALF];
     int64_t last_snr[NHALF];
     int touched[NHALF];
@@ -3568,6 +3647,10 @@ static int chain_run(frame_t *f)
             if (model.aco && !(k & 1))
                 snr = 0;
             last_snr[k] = snr;
+            int32_t *kept = f->chain_eq + ((size_t)n * NHALF + k) * 3;
+            kept[0] = (int32_t)eq.re;
+            kept[1] = (int32_t)eq.im;
+            kept[2] = (int32_t)snr;
             if (!is_data(k))
                 continue;
             int b = mod ? mod : model.tables[table][k];
@@ -3676,6 +3759,20 @@ int pvl_model_fixed_llr(int frame, int symbol, int index)
         index >= f->chain_per_symbol)
         return 0;
     return f->chain_llrs[(size_t)symbol * f->chain_per_symbol + index];
+}
+
+/* Equalizer output and eq_snr word of a data bin in the bit-exact path */
+int pvl_model_fixed_eq(int frame, int symbol, int k, int *re, int *im, int *snr)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !chain_ready(f) || !f->chain_eq || symbol < 0 || symbol >= f->nsym || k < 1 ||
+        k >= NHALF)
+        return -1;
+    const int32_t *kept = f->chain_eq + ((size_t)symbol * NHALF + k) * 3;
+    *re = kept[0];
+    *im = kept[1];
+    *snr = kept[2];
+    return 0;
 }
 
 /* Unit-level access to the shared pieces */
@@ -4017,6 +4114,39 @@ double pvl_model_rx_k_error_db(int frame, int k)
     if (!f || k < 1 || k >= NHALF || pvl_model_rx_frame(frame) || !f->k_count[k])
         return 0.0;
     return 10.0 * log10(f->k_error[k] / f->k_count[k] + 1e-30);
+}
+
+/* Mean error of one subcarrier with the specified pilot gain and slope, in dB */
+double pvl_model_rx_k_error_pilot_db(int frame, int k)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || k < 1 || k >= NHALF || pvl_model_rx_frame(frame) || !f->k_count[k])
+        return 0.0;
+    return 10.0 * log10(f->k_error_pilot[k] / f->k_count[k] + 1e-30);
+}
+
+/* EVM of a frame with the specified pilot gain and slope */
+double pvl_model_rx_evm_pilot_db(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || pvl_model_rx_frame(frame))
+        return 0.0;
+    return f->evm_pilot_db;
+}
+
+/*
+ * Mean inverse SNR of one subcarrier over the data symbols of a frame, in dB,
+ * as the equalizer's formula gives it from this receiver's noise estimate and
+ * pilot gain: the noise alone for zero forcing, and with MMSE the estimation
+ * error of the window, the clipping noise of each symbol's own drive sigma
+ * and the interpolation error.
+ */
+double pvl_model_rx_k_claim_db(int frame, int k, int mmse)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || k < 1 || k >= NHALF || pvl_model_rx_frame(frame) || !f->k_count[k])
+        return 0.0;
+    return 10.0 * log10(f->k_claim[mmse ? 1 : 0][k] / f->k_count[k] + 1e-30);
 }
 
 /*

@@ -112,6 +112,7 @@ int pvl_model_lut_fine_ref(int frame);
 int64_t pvl_model_lut_clamped(int frame);
 int pvl_model_lut_on(int frame);
 int pvl_model_fixed_report_beat(int frame, int beat, int64_t *data);
+int pvl_model_fixed_eq(int frame, int symbol, int k, int *re, int *im, int *snr);
 int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int noise,
                              int gain_re, int gain_im, int slope, int *eq_re, int *eq_im);
 void pvl_model_fft_fixed(const int *x, int *out_re, int *out_im);
@@ -132,6 +133,9 @@ double pvl_model_rx_snr_db(int k, double *clip, double *noise, double *interp, d
 double pvl_model_rx_evm_zf_db(int frame);
 double pvl_model_rx_evm_mmse_db(int frame);
 double pvl_model_rx_k_error_db(int frame, int k);
+double pvl_model_rx_k_error_pilot_db(int frame, int k);
+double pvl_model_rx_evm_pilot_db(int frame);
+double pvl_model_rx_k_claim_db(int frame, int k, int mmse);
 int pvl_model_loading_from_snr(int table, double gap_db, int max_bits);
 void pvl_model_clip_levels(int *levels, int *bias);
 
