@@ -1729,7 +1729,7 @@ static void solve_resample(double *b)
 }
 
 static int symbol_bins(const frame_t *f, int symbol, const double *linear,
-                       int64_t base, cplx *out)
+                       int64_t base, cplx *out, double *variance)
 {
     double start = raw_of_tx((double)tx_body(f, symbol) + f->shift);
     double ratio = model.ratio;
@@ -1750,8 +1750,13 @@ static int symbol_bins(const frame_t *f, int symbol, const double *linear,
     if (window - base < 0 || window + NFFT > model.next)
         return -1;
     cplx x[NFFT];
-    for (int t = 0; t < NFFT; t++)
+    double sum = 0, square = 0;
+    for (int t = 0; t < NFFT; t++) {
         x[t] = linear[window - base + t];
+        sum += linear[window - base + t];
+        square += linear[window - base + t] * linear[window - base + t];
+    }
+    *variance = square / NFFT - (sum / NFFT) * (sum / NFFT);
     fft_complex(x, NFFT, 0);
 
     /* Undo the time scale of the window */
@@ -1800,14 +1805,52 @@ static void rx_pilot_estimate(const cplx *h, const cplx *y, const cplx *x, cplx 
     *gain = energy > 0 ? sum / energy : 1.0;
 }
 
-/* Drive sigma of a transmitted body, from its spectrum and scale */
-static double rx_symbol_sigma(const frame_t *f, int symbol)
+/*
+ * Drive sigma of a data symbol as the clip unit estimates it, in double
+ * precision: the window variance less the noise, times the inverse power
+ * gain of the first eight active subcarriers, then referred from the
+ * clipped drive back to sigma in one first-order step.
+ */
+static double rx_clip_sigma(const frame_t *f, double window_var)
 {
-    const cplx *x = f->spec + (size_t)symbol * NHALF;
-    double power = 0;
-    for (int k = 1; k < NHALF; k++)
-        power += creal(x[k] * conj(x[k]));
-    return f->scale[symbol] * sqrt(2.0 * power);
+    double noise = 0, all = 0, low = 0;
+    int count = 0;
+    for (int k = 1; k < NHALF; k++) {
+        if (!is_active(k))
+            continue;
+        double power = creal(f->h[k] * conj(f->h[k]));
+        noise += f->noise[k];
+        all += power;
+        if (count < 8)
+            low += power;
+        count++;
+    }
+    if (all <= 0 || low <= 0)
+        return drive_sigma() * eq_data_gain();
+    double gain = count * low / (8.0 * all);
+    if (model.aco)
+        gain *= 2.0 * M_PI / (M_PI - 1.0);
+    double variance = (window_var - noise / count / NFFT) * gain;
+    if (variance <= 0)
+        return 0.0;
+    double sigma = sqrt(variance);
+
+    /* Ratio of the clipped drive's variance to sigma^2 */
+    double ratio;
+    if (model.aco) {
+        double d = 1.0 / sigma;
+        double pdf = exp(-0.5 * d * d) / sqrt(2.0 * M_PI);
+        double tail = 0.5 * erfc(d / M_SQRT2);
+        double m1 = pdf - d * tail;
+        double m2 = (1.0 + d * d) * tail - d * pdf;
+        double mean = 1.0 / sqrt(2.0 * M_PI) - m1;
+        ratio = (0.5 - m2 - 2.0 * d * m1 - mean * mean) * 2.0 * M_PI / (M_PI - 1.0);
+    } else {
+        double alpha, clip_var;
+        pvl_model_bussgang(0.0, 1.0, 0.5, sigma, &alpha, &clip_var);
+        ratio = alpha * alpha + clip_var / (sigma * sigma);
+    }
+    return sigma * 2.0 / (1.0 + ratio);
 }
 
 /* Number of active subcarriers in the smoothing window of subcarrier k */
@@ -1877,8 +1920,10 @@ int pvl_model_rx_frame(int frame)
     /* Transform every body */
     free(f->bins);
     f->bins = calloc((size_t)(3 + f->nsym) * NHALF, sizeof(cplx));
+    double *window_var = calloc((size_t)(3 + f->nsym), sizeof(double));
     for (int s = 0; s < 3 + f->nsym; s++) {
-        if (symbol_bins(f, s, linear, base, f->bins + (size_t)s * NHALF)) {
+        if (symbol_bins(f, s, linear, base, f->bins + (size_t)s * NHALF, &window_var[s])) {
+            free(window_var);
             free(linear);
             return -1;
         }
@@ -1980,7 +2025,7 @@ int pvl_model_rx_frame(int frame)
         double pilot_slope;
         rx_pilot_estimate(f->h, y, x, &pilot_gain, &pilot_slope);
         double symbol_alpha, symbol_clip;
-        eq_clip_terms(rx_symbol_sigma(f, 3 + n), &symbol_alpha, &symbol_clip);
+        eq_clip_terms(rx_clip_sigma(f, window_var[3 + n]), &symbol_alpha, &symbol_clip);
         const uint8_t *bits = f->bits + f->bit_offset[n];
         for (int k = 0; k < NHALF; k++) {
             int b = bits_on(f, k);
@@ -2031,6 +2076,7 @@ int pvl_model_rx_frame(int frame)
             bits += b;
         }
     }
+    free(window_var);
     f->evm_db = energy > 0 ? 10.0 * log10(error / energy) : 0.0;
     f->evm_zf_db = f->evm_db;
     f->evm_mmse_db = energy > 0 ? 10.0 * log10(error_mmse / energy) : 0.0;
