@@ -647,13 +647,31 @@ The checks are:
   block of 64 subcarriers, plus the -40 dB that the estimator may leave of
   the drift leakage, is the limit of the leakage tests.
 * SNR calibration. Over a frame, the mean measured error divided by the
-  mean of ``1 / eq_snr`` must match the model within 0.5 dB. With MMSE on
-  the model expects about +0.3 dB (the pilot gain's share and the training
-  clipping), and with zero forcing the clipping noise above the noise
-  estimate, 2 to 11 dB at the levels used. This is where the MMSE receiver
-  beats zero forcing: its LLR weights follow the clipping noise, while zero
-  forcing makes them overconfident by that margin. The equalized point is
-  the same in both modes.
+  mean of ``1 / eq_snr`` over every symbol must lie within 0.5 dB of the
+  same ratio in the model's receiver on the same frame: its own error on the
+  same samples over the inverse SNR that the equalizer's formula gives from
+  its own noise estimate and pilot gain, with zero forcing the noise alone,
+  and with MMSE the estimation error of the window, the Bussgang clipping
+  term of each symbol's drive sigma as the clip unit estimates it from the
+  window variance (in double precision) and the interpolation error. The
+  ratio moves from frame to frame with the clipping that the frame's symbols
+  actually suffered, which no SNR predicts, so it is not compared with an
+  average over frames. With zero forcing the ratio is the clipping noise
+  above the noise estimate, 2 to 11 dB at the levels used. This is where the
+  MMSE receiver beats zero forcing: its LLR weights follow the clipping
+  noise, while zero forcing makes them overconfident by that margin. The
+  equalized point is the same in both modes.
+
+Each EVM and calibration line also prints the model's receiver with the
+pilot gain and slope that the channel estimator specifies (slope from the
+pilot pairs 256 subcarriers apart, gain from pilots 0 to 13), computed in
+double precision. The bit-exact path lies within 0.1 dB of that receiver
+(``dv/model/check_fixed.py``), so the difference between the two model
+figures is the error of the per-symbol pilot estimate, which the model's
+reference receiver (gain from all 16 pilots, no slope) does not have, and
+which ``eq_snr`` does not include. Against that receiver the calibration
+ratio of the equalizer lies within 0.05 dB in every frame of the
+``top_eq_evm_clip_*`` runs, and the EVM within 0.02 dB.
 
 Header scrambling
 -----------------

@@ -8,6 +8,9 @@
                                                    output real interp, output real estimate);
   import "DPI-C" function real pvl_model_rx_evm_zf_db(input int frame);
   import "DPI-C" function real pvl_model_rx_k_error_db(input int frame, input int k);
+  import "DPI-C" function real pvl_model_rx_evm_pilot_db(input int frame);
+  import "DPI-C" function real pvl_model_rx_k_error_pilot_db(input int frame, input int k);
+  import "DPI-C" function real pvl_model_rx_k_claim_db(input int frame, input int k, input int mmse);
   import "DPI-C" function int pvl_model_loading_from_snr(input int loading, input real gap_db,
                                                          input int max_bits);
   import "DPI-C" function void pvl_model_clip_levels(output int levels, output int bias);
@@ -31,6 +34,7 @@
   real eq_k_pow[EqFrames][512];
   int eq_k_count[EqFrames][512];
   int eq_k_snr[EqFrames][512];
+  real eq_k_inverse_snr[EqFrames][512];
   real eq_sym_err[EqFrames][MaxNsym];
   real eq_sym_pow[EqFrames][MaxNsym];
   real eq_band_err[EqFrames][EqBands];
@@ -203,6 +207,7 @@
     eq_k_pow[eq_frame][k] += pow;
     eq_k_count[eq_frame][k]++;
     eq_k_snr[eq_frame][k] = snr;
+    if (eq_snr_value(snr) > 0.0) eq_k_inverse_snr[eq_frame][k] += 1.0 / eq_snr_value(snr);
     if (symbol < MaxNsym) begin
       eq_sym_err[eq_frame][symbol] += err;
       eq_sym_pow[eq_frame][symbol] += pow;
@@ -291,8 +296,10 @@
     reported = real'($signed(rpt_beats[5][47:32])) / 4.0;
     if (eq_checks) begin
       expected = pvl_model_rx_evm_db(rpt_frame);
-      $display("[%0d] report %0d: EVM at the equalizer output %.2f dB, double-precision model %.2f dB, report %.2f dB",
-               cycle, rpt_frame, measured, expected, reported);
+      $display("[%0d] report %0d: EVM at the equalizer output %.2f dB, double-precision model %.2f dB (%+.2f dB), report %.2f dB",
+               cycle, rpt_frame, measured, expected, measured - expected, reported);
+      $display("[%0d] report %0d: double-precision model with the specified pilot gain and slope %.2f dB",
+               cycle, rpt_frame, pvl_model_rx_evm_pilot_db(rpt_frame));
       eq_evm_checked++;
       if ((measured - expected > eq_evm_worst) || (expected - measured > eq_evm_worst))
         eq_evm_worst = measured > expected ? measured - expected : expected - measured;
@@ -377,22 +384,27 @@
     if (checked == 0) fail($sformatf("frame %0d: no subcarrier to check against its bound", frame));
   endtask
 
-  // Compare the measured error with the error that the reported SNR claims
+  // Compare the measured error with the error that eq_snr claims, frame by frame against the model's receiver
   task automatic eq_check_calibration(input int frame);
     real measured = 0.0;
     real claimed = 0.0;
-    real expected_num = 0.0;
-    real expected_den = 0.0;
-    real clip, noise, interp, estimate, ratio, expected;
+    real model_measured = 0.0;
+    real model_pilot = 0.0;
+    real model_claimed = 0.0;
+    real clip, noise, interp, estimate, ratio, expected, pilot;
     bit mmse = eq_zf_from < 0 || frame < eq_zf_from;
     int count = 0;
     for (int k = 1; k < 512; k++) begin
-      if (eq_k_count[frame][k] == 0 || eq_snr_value(eq_k_snr[frame][k]) <= 0.0) continue;
+      int n = eq_k_count[frame][k];
+      if (n == 0 || eq_k_inverse_snr[frame][k] <= 0.0) continue;
       void'(pvl_model_rx_snr_db(k, clip, noise, interp, estimate));
-      measured += eq_k_err[frame][k] / eq_k_count[frame][k];
-      claimed += 1.0 / eq_snr_value(eq_k_snr[frame][k]);
-      expected_num += (clip + noise + interp) * (1.0 + 1.0 / 16.0) + estimate;
-      expected_den += mmse ? clip + noise * (1.0 + 1.0 / (2.0 * eq_window(k))) : noise;
+      measured += eq_k_err[frame][k] / n;
+      claimed += eq_k_inverse_snr[frame][k] / n;
+
+      // Take the model's error on the same samples, with the Farrow error that it leaves out
+      model_measured += 10.0 ** (pvl_model_rx_k_error_db(frame, k) / 10.0) + interp;
+      model_pilot += 10.0 ** (pvl_model_rx_k_error_pilot_db(frame, k) / 10.0) + interp;
+      model_claimed += 10.0 ** (pvl_model_rx_k_claim_db(frame, k, int'(mmse)) / 10.0);
       count++;
     end
     if (count == 0) begin
@@ -400,11 +412,12 @@
       return;
     end
     ratio = 10.0 * $log10(measured / claimed);
-    expected = 10.0 * $log10(expected_num / expected_den);
-    $display("  frame %0d (%s): measured error %.2f dB above what eq_snr claims, model %.2f dB",
-             frame, mmse ? "MMSE" : "zero forcing", ratio, expected);
+    expected = 10.0 * $log10(model_measured / model_claimed);
+    pilot = 10.0 * $log10(model_pilot / model_claimed);
+    $display("  frame %0d (%s): measured error %.2f dB above what eq_snr claims, model's receiver %.2f dB (%.2f dB with the specified pilot gain and slope)",
+             frame, mmse ? "MMSE" : "zero forcing", ratio, expected, pilot);
     if (ratio - expected > 0.5 || expected - ratio > 0.5)
-      fail($sformatf("frame %0d: eq_snr understates the error by %.2f dB, the model by %.2f dB",
+      fail($sformatf("frame %0d: eq_snr understates the error by %.2f dB, the model's receiver by %.2f dB",
                      frame, ratio, expected));
   endtask
 
