@@ -3487,11 +3487,17 @@ static void chain_second_pass(const ival_t *y1, const ival_t *y2, const int *kno
         source[k].im = sat(rnd_shift(a[k].im * e, 17), 15);
     }
 
-    /* Add back the leakage from 48 neighbours on either side */
+    /* Take the sources above k = 511 from the mirror image at their signed frequency */
+    for (int j = NHALF + 1; j < NHALF + LEAK_TAPS; j++) {
+        source[j].re = sat(-source[NFFT - j].re, 15);
+        source[j].im = source[NFFT - j].im;
+    }
+
+    /* Add back the leakage from 96 neighbours on either side */
     for (int k = 1; k < NHALF; k++) {
         int64_t tr = 0, ti = 0;
         for (int t = 1; t <= LEAK_TAPS; t++) {
-            ival_t up = k + t < NHALF ? source[k + t] : (ival_t){0, 0};
+            ival_t up = source[k + t];
             ival_t down = k - t >= 1 ? source[k - t] : (ival_t){0, 0};
             int64_t c = leak_coeff(t);
             tr += rnd_shift(c * (up.re - down.re), 12);
@@ -4092,6 +4098,103 @@ double pvl_model_train_alpha(void)
     return eqt.alpha;
 }
 
+/*
+ * Drift leakage of a training body placed at rate zero, relative to |H|^2 at
+ * 100 ppm of either sign: what the estimator's kernel leaves after its
+ * correction, and that plus the leakage of an uncorrected body for the
+ * header. Bin k of the body is sum_m W[m] K(m - k, m r) over the positive
+ * and the mirrored negative frequencies, the kernel takes its sources above
+ * k = 511 from the mirror image at their signed frequency, and every source
+ * has a random phase, with unit power on the active subcarriers and 1 - 2/pi
+ * on the even ones in the ACO build.
+ */
+#define LEAK_RATE 1e-4
+
+static struct {
+    int ready;
+    int aco;
+    double residual[2][NHALF];
+    double header[NHALF];
+} leakt;
+
+static cplx drift_kernel(int t, double x)
+{
+    return cexp(I * M_PI * x * (NFFT - 1) / NFFT) * kernel(t - x) / NFFT;
+}
+
+static void leak_prepare(void)
+{
+    if (leakt.ready && leakt.aco == model.aco)
+        return;
+    double coeff[LEAK_TAPS + 1];
+    for (int t = 1; t <= LEAK_TAPS; t++)
+        coeff[t] = leak_coeff(t) / 4096.0;
+    memset(leakt.header, 0, sizeof(leakt.header));
+    for (int sign = 0; sign < 2; sign++) {
+        double rate = sign ? -LEAK_RATE : LEAK_RATE;
+        double residual[NHALF], plain[NHALF];
+        memset(residual, 0, sizeof(residual));
+        memset(plain, 0, sizeof(plain));
+        for (int m = 1; m < NHALF; m++) {
+            double power = model.aco && !(m & 1) ? 1.0 - 2.0 / M_PI : 1.0;
+
+            /* Drive the source with 1 and with j, whose mean covers a random phase */
+            for (int probe = 0; probe < 2; probe++) {
+                cplx w = probe ? I : 1.0;
+                cplx y[NHALF];
+                cplx source[NHALF + LEAK_TAPS];
+                memset(source, 0, sizeof(source));
+                for (int k = 1; k < NHALF; k++) {
+                    y[k] = w * drift_kernel(m - k, m * rate) +
+                           conj(w) * drift_kernel(-m - k, -m * rate);
+                    source[k] = k * rate * y[k];
+                }
+                for (int j = NHALF + 1; j < NHALF + LEAK_TAPS; j++)
+                    source[j] = -conj(source[NFFT - j]);
+                for (int k = 1; k < NHALF; k++) {
+                    if (!is_active(k))
+                        continue;
+                    cplx sum = 0;
+                    for (int t = 1; t <= LEAK_TAPS; t++)
+                        sum += coeff[t] * (source[k + t] - (k - t >= 1 ? source[k - t] : 0));
+                    cplx target = k == m ? w : 0;
+                    cplx after = y[k] + sum - target;
+                    cplx before = y[k] - target;
+                    residual[k] += 0.5 * power * creal(after * conj(after));
+                    plain[k] += 0.5 * power * creal(before * conj(before));
+                }
+            }
+        }
+        for (int k = 1; k < NHALF; k++) {
+            leakt.residual[sign][k] = residual[k];
+            if (residual[k] + plain[k] > leakt.header[k])
+                leakt.header[k] = residual[k] + plain[k];
+        }
+    }
+    leakt.aco = model.aco;
+    leakt.ready = 1;
+}
+
+/* Kernel residual of a data subcarrier at a rate of ppm, scaled from 100 ppm of the same sign */
+static double leak_residual(int k, double ppm)
+{
+    if (ppm == 0.0 || k < 1 || k >= NHALF)
+        return 0.0;
+    leak_prepare();
+    double scale = ppm * 1e-6 / LEAK_RATE;
+    return leakt.residual[ppm < 0][k] * scale * scale;
+}
+
+/* Own leakage of the header body plus the kernel residual, scaled like the residual */
+static double leak_header(int k, double ppm)
+{
+    if (ppm == 0.0 || k < 1 || k >= NHALF)
+        return 0.0;
+    leak_prepare();
+    double scale = ppm * 1e-6 / LEAK_RATE;
+    return leakt.header[k] * scale * scale;
+}
+
 static double eq_snr_terms(int k, double *clip, double *noise, double *interp,
                            double *estimate)
 {
@@ -4110,7 +4213,7 @@ static double eq_snr_terms(int k, double *clip, double *noise, double *interp,
     if (ppm != 0.0) {
         load_farrow_error();
         double reach = 16.0 * 511.5 * fabs(ppm) * 1e-6;
-        *interp = farrow_error[k] * reach * reach;
+        *interp = farrow_error[k] * reach * reach + leak_residual(k, ppm);
     }
 
     /*
@@ -4160,6 +4263,51 @@ double pvl_model_rx_k_error_db(int frame, int k)
     if (!f || k < 1 || k >= NHALF || pvl_model_rx_frame(frame) || !f->k_count[k])
         return 0.0;
     return 10.0 * log10(f->k_error[k] / f->k_count[k] + 1e-30);
+}
+
+/* Leakage residual that the rate term of a data subcarrier carries, in dB */
+double pvl_model_rx_leak_db(int k)
+{
+    ensure_init();
+    double ppm = model.built || model.sco_set ? model.sco_ppm : model.channel.sco_ppm;
+    double x = is_active(k) ? leak_residual(k, ppm) : 0.0;
+    return x > 0.0 ? 10.0 * log10(x) : -999.0;
+}
+
+/*
+ * Effective SNR of a header subcarrier in dB and its terms: the header is
+ * equalized with rho = 1 and its rate term is the header body's own drift
+ * leakage plus the kernel's residual. clip is the Bussgang clipping noise of
+ * the training drive, which the header's SNR leaves out.
+ */
+double pvl_model_rx_header_snr_db(int k, double *clip, double *noise, double *drift,
+                                  double *estimate)
+{
+    double data_noise, interp;
+    *clip = *noise = *drift = *estimate = 0.0;
+    if (k < 1 || k >= NHALF || !is_active(k))
+        return -99.0;
+    eq_snr_terms(k, clip, &data_noise, &interp, estimate);
+    double alpha;
+    eq_clip_terms(drive_sigma(), &alpha, clip);
+    *noise = eq_noise_term(k, drive_sigma(), alpha);
+    double ppm = model.built || model.sco_set ? model.sco_ppm : model.channel.sco_ppm;
+    *drift = leak_header(k, ppm);
+    return -10.0 * log10(*clip + *noise + *drift + *estimate);
+}
+
+/* Transmitted point of a header subcarrier, 0 where the header sends none */
+int pvl_model_header_point(int frame, int k, double *re, double *im)
+{
+    frame_t *f = frame_of(frame);
+    *re = 0.0;
+    *im = 0.0;
+    if (!f || !f->spec || k < 1 || k >= NHALF || is_pilot(k))
+        return 0;
+    cplx x = f->spec[(size_t)PVL_SYM_HEADER * NHALF + k];
+    *re = creal(x);
+    *im = cimag(x);
+    return cabs(x) > 0.0;
 }
 
 /* Mean error of one subcarrier with the specified pilot gain and slope, in dB */
