@@ -6,6 +6,7 @@ import check_bussgang
 import check_chest
 import check_fft
 import check_fixed
+import check_leak
 import check_tx
 import model_lib
 
@@ -21,7 +22,7 @@ def main():
         unit += 1
 
     passed = failed = 0
-    for module in (check_fft, check_tx, check_chest, check_bussgang, check_fixed):
+    for module in (check_fft, check_tx, check_chest, check_bussgang, check_fixed, check_leak):
         result = module.run()
         passed += result.passed
         failed += result.failed

@@ -192,7 +192,9 @@ PROTOTYPES.update({
     "pvl_model_fixed_eq": (ctypes.c_int, [ctypes.c_int] * 3 + [c_int_p] * 3),
     "pvl_model_clip_levels": (None, [c_int_p, c_int_p]),
     "pvl_model_rx_leak_db": (ctypes.c_double, [ctypes.c_int]),
+    "pvl_model_rx_k_common": (ctypes.c_int, [ctypes.c_int, ctypes.c_int, c_double_p, c_double_p]),
     "pvl_model_rx_header_snr_db": (ctypes.c_double, [ctypes.c_int] + [c_double_p] * 4),
+    "pvl_model_rx_header_pilot": (ctypes.c_double, [ctypes.c_int]),
     "pvl_model_header_point": (ctypes.c_int, [ctypes.c_int, ctypes.c_int, c_double_p, c_double_p]),
 })
 

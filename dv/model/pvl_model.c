@@ -156,6 +156,7 @@ typedef struct {
     double evm_pilot_db;
     double k_error_pilot[NHALF];
     double k_claim[2][NHALF];
+    cplx k_common[NHALF];
     double ber;
     int64_t bit_errors;
     int64_t bit_count;
@@ -2004,6 +2005,7 @@ int pvl_model_rx_frame(int frame)
         f->k_error_pilot[k] = 0;
         f->k_claim[0][k] = 0;
         f->k_claim[1][k] = 0;
+        f->k_common[k] = 0;
     }
     double error_pilot = 0;
     int64_t errors = 0;
@@ -2045,6 +2047,7 @@ int pvl_model_rx_frame(int frame)
             error_mmse += creal(em * conj(em));
             f->k_error[k] += creal(e * conj(e));
             f->k_count[k]++;
+            f->k_common[k] += e / x[k];
 
             /* Repeat with the specified pilot gain and slope, and form the specified SNR */
             cplx hp = pilot_gain * f->h[k] * cexp(I * pilot_slope * k);
@@ -4265,6 +4268,19 @@ double pvl_model_rx_k_error_db(int frame, int k)
     return 10.0 * log10(f->k_error[k] / f->k_count[k] + 1e-30);
 }
 
+/* Mean relative error e / x of one subcarrier over the data symbols of a frame */
+int pvl_model_rx_k_common(int frame, int k, double *re, double *im)
+{
+    frame_t *f = frame_of(frame);
+    *re = 0.0;
+    *im = 0.0;
+    if (!f || k < 1 || k >= NHALF || pvl_model_rx_frame(frame) || !f->k_count[k])
+        return -1;
+    *re = creal(f->k_common[k]) / f->k_count[k];
+    *im = cimag(f->k_common[k]) / f->k_count[k];
+    return 0;
+}
+
 /* Leakage residual that the rate term of a data subcarrier carries, in dB */
 double pvl_model_rx_leak_db(int k)
 {
@@ -4294,6 +4310,31 @@ double pvl_model_rx_header_snr_db(int k, double *clip, double *noise, double *dr
     double ppm = model.built || model.sco_set ? model.sco_ppm : model.channel.sco_ppm;
     *drift = leak_header(k, ppm);
     return -10.0 * log10(*clip + *noise + *drift + *estimate);
+}
+
+/*
+ * Error that the header's pilot gain and slope leave at subcarrier k,
+ * relative to the point. Of the noise at pilots 0 to 13 the gain keeps 1/14,
+ * and the slope from the six pairs 256 subcarriers apart an angle variance
+ * of 1/6, which grows with the distance from the pilots' centre at k = 225.
+ * The header body's own leakage adds 126 |rate| RMS to the gain and 125
+ * |rate| samples RMS to the slope, as the channel estimation section states.
+ */
+double pvl_model_rx_header_pilot(int k)
+{
+    double clip, noise, drift, estimate, mean = 0.0;
+    if (k < 1 || k >= NHALF || !is_active(k))
+        return 0.0;
+    for (int m = 0; m < 14; m++) {
+        pvl_model_rx_header_snr_db(17 + 32 * m, &clip, &noise, &drift, &estimate);
+        mean += (clip + noise + estimate) / 14.0;
+    }
+    double span = (k - 225.0) / 256.0;
+    double ppm = model.built || model.sco_set ? model.sco_ppm : model.channel.sco_ppm;
+    double rate = fabs(ppm) * 1e-6;
+    double gain = 126.0 * rate;
+    double slope = 2.0 * M_PI * k * 125.0 * rate / NFFT;
+    return mean * (1.0 / 14.0 + span * span / 6.0) + gain * gain + slope * slope;
 }
 
 /* Transmitted point of a header subcarrier, 0 where the header sends none */
