@@ -460,6 +460,19 @@ top_eq_leak_plus100ppm,    two QPSK frames of 16 symbols at 45 dB and +100 or -1
 top_eq_leak_minus100ppm,   in both builds. The equalized error of every block of 64
 top_eq_leak_aco_*          subcarriers from k = 1 to 400 must stay below the model's
                            drift-free error plus -40 dB
+top_eq_leak_band_*         two QPSK frames of 16 symbols at 45 dB and +100 or -100 ppm
+                           on the flat channel and on the LED low-pass with its
+                           corner at fs/8 (``_fs8``), in both builds (``_aco``).
+                           Every block of 8 subcarriers up to k = 511 is printed
+                           and checked as described under the equalizer
+                           observation point below
+top_eq_header_*            twelve QPSK frames of one symbol at 15 dB (30 dB for
+                           ``_s30``) and +100 or -100 ppm with MMSE on, in both
+                           builds. Every header must be decided, and the header's
+                           error is checked per subcarrier and per block of 64
+                           subcarriers as described below. At 15 dB the noise
+                           hides the header's drift term, so only the 30 dB runs
+                           resolve it in the effective SNR
 top_eq_snr_range           two 64-QAM frames of four symbols on a flat 45 dB link with
                            MMSE on. The model's SNR must exceed 40 dB, and the report's
                            mean SNR must exceed 40 dB and lie within 4.75 standard
@@ -627,7 +640,14 @@ of two training symbols over the window, and the clipping of the training
 symbol itself, which has a low crest factor and clips far less than a
 Gaussian body. ``dv/model/check_bussgang.py`` checks alpha and the clipping
 noise per subcarrier against clipped OFDM bodies made with NumPy, and the
-model's own MMSE error against its effective SNR, within 0.5 dB.
+model's own MMSE error against its effective SNR, within 0.5 dB. At a clock
+offset the model adds the drift leakage that the channel estimator's kernel
+leaves to sigma_i^2. It computes that residual itself, relative to ``|H|^2``
+at 100 ppm of each sign, by following the drift of a training body over the
+positive and mirrored negative frequencies through the quantized kernel
+with the mirrored sources, and scales it by the squared rate as the
+equalizer does. For a header subcarrier it adds the header body's own
+leakage, the larger value of the two signs.
 ``pvl_model_clip_levels`` gives ``CLIP_LEVELS`` and ``BIAS`` for the drive
 rails in LUT output units with the LUT in bypass (12,000 units per unit of
 drive).
@@ -646,6 +666,33 @@ The checks are:
   sent on the subcarrier. The same bound with its chi-square margin over a
   block of 64 subcarriers, plus the -40 dB that the estimator may leave of
   the drift leakage, is the limit of the leakage tests.
+* Leakage per block of 8. For ``top_eq_leak_band_*`` the mean error of every
+  block of 8 subcarriers from k = 1 to 511 must stay below the model's
+  drift-free error on the same samples plus the rate term of the effective
+  SNR (the Farrow error and the residual that the leakage kernel leaves,
+  both as the equalizer section states them), times the chi-square margin
+  of the block's symbol count as in the error bound. Each block also prints
+  the error that every symbol of the frame shares, the mean of ``e / x``
+  over the symbols less the same mean in the model's receiver, which is the
+  channel estimate's error against the drift-free estimate, beside the
+  stated residual.
+* Header. For ``top_eq_header_*`` the mean error of every header subcarrier
+  over the frames must stay below ``(sigma_c^2 + sigma_n^2 + sigma_e^2 +
+  sigma_p^2) q + 13.8 sigma_d^2``, with q the chi-square margin over the
+  frames, because every frame draws its own noise, estimate and pilot
+  error, sigma_d^2 the header body's own drift leakage plus the kernel's
+  residual, which is one draw for all frames because the header's bits
+  hardly change between frames, and sigma_p^2 the error of the header's
+  pilot gain and slope. The gain
+  from pilots 0 to 13 carries 1/14 of their mean noise, and the angle of the
+  slope, from six pairs 256 subcarriers apart, 1/6 of it, which reaches
+  subcarrier k scaled by ``((k - 225) / 256)^2``. The header body's leakage
+  adds the gain and slope errors that the channel estimation section gives
+  for it, ``(126 rate)^2`` and ``(2 pi k 125 rate / 1024)^2``. Over each block of 64
+  subcarriers the measured error divided by the mean of ``1 / eq_snr`` must
+  match the model's ratio, these terms over the noise with its estimation
+  error plus the drift term, within 4.75 standard deviations of the mean
+  over the frames, taken from the spread of the frames' own ratios.
 * SNR calibration. Over a frame, the mean measured error divided by the
   mean of ``1 / eq_snr`` over every symbol must lie within 0.5 dB of the
   same ratio in the model's receiver on the same frame: its own error on the

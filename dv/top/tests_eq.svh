@@ -11,6 +11,14 @@
   import "DPI-C" function real pvl_model_rx_evm_pilot_db(input int frame);
   import "DPI-C" function real pvl_model_rx_k_error_pilot_db(input int frame, input int k);
   import "DPI-C" function real pvl_model_rx_k_claim_db(input int frame, input int k, input int mmse);
+  import "DPI-C" function real pvl_model_rx_leak_db(input int k);
+  import "DPI-C" function int pvl_model_rx_k_common(input int frame, input int k, output real re,
+                                                    output real im);
+  import "DPI-C" function real pvl_model_rx_header_snr_db(input int k, output real clip, output real noise,
+                                                          output real drift, output real estimate);
+  import "DPI-C" function real pvl_model_rx_header_pilot(input int k);
+  import "DPI-C" function int pvl_model_header_point(input int frame, input int k, output real re,
+                                                     output real im);
   import "DPI-C" function int pvl_model_loading_from_snr(input int loading, input real gap_db,
                                                          input int max_bits);
   import "DPI-C" function void pvl_model_clip_levels(output int levels, output int bias);
@@ -35,6 +43,15 @@
   int eq_k_count[EqFrames][512];
   int eq_k_snr[EqFrames][512];
   real eq_k_inverse_snr[EqFrames][512];
+  real eq_k_common_re[EqFrames][512];
+  real eq_k_common_im[EqFrames][512];
+  real eq_h_err[512];
+  real eq_h_pow[512];
+  real eq_h_inverse_snr[512];
+  int eq_h_count[512];
+  real eq_h_block_err[EqFrames][8];
+  real eq_h_frame_err[EqFrames][512];
+  real eq_h_block_claim[EqFrames][8];
   real eq_sym_err[EqFrames][MaxNsym];
   real eq_sym_pow[EqFrames][MaxNsym];
   real eq_band_err[EqFrames][EqBands];
@@ -56,6 +73,8 @@
   bit eq_invariant = 1'b0;
   bit eq_calibrate = 1'b0;
   bit eq_leak = 1'b0;
+  bit eq_leak_band = 1'b0;
+  bit eq_header = 1'b0;
   bit eq_snr_range = 1'b0;
   int eq_zf_from = -1;
   real eq_drive = 0.0;
@@ -109,6 +128,21 @@
         snr_db = 45.0;
         eq_leak = 1'b1;
         for (int f = 0; f < 2; f++) pvl_model_set_frame(f, 2, 0, 16, 8704);
+      end
+      "top_eq_leak_band": begin
+        // Training drift leakage: error per block of 8 subcarriers up to k = 511 against the residual
+        num_frames = 2;
+        snr_db = 45.0;
+        eq_leak_band = 1'b1;
+        for (int f = 0; f < 2; f++) pvl_model_set_frame(f, 2, 0, 16, 8704);
+      end
+      "top_eq_header_sco": begin
+        // Header error per subcarrier against its effective SNR with the header body's leakage
+        num_frames = 12;
+        snr_db = 15.0;
+        eq_mmse = 1'b1;
+        eq_header = 1'b1;
+        for (int f = 0; f < 12; f++) pvl_model_set_frame(f, 2, 0, 1, 8704);
       end
       "top_eq_invariant_sco": begin
         // Every subcarrier's error against the effective SNR with the interpolation error
@@ -193,6 +227,20 @@
     eq_probe_seen = 1'b1;
     eq_bins++;
     if (kind == int'(`PVL_TYPE_HEADER) && first) eq_frame++;
+    if (kind == int'(`PVL_TYPE_HEADER) && eq_frame >= 0 && eq_frame < EqFrames &&
+        pvl_model_header_point(eq_frame, k, x_re, x_im) > 0) begin
+      e_re = real'(re) / EqUnit - x_re;
+      e_im = real'(im) / EqUnit - x_im;
+      eq_h_err[k] += e_re * e_re + e_im * e_im;
+      eq_h_frame_err[eq_frame][k] = e_re * e_re + e_im * e_im;
+      eq_h_pow[k] += x_re * x_re + x_im * x_im;
+      eq_h_count[k]++;
+      if (eq_snr_value(snr) > 0.0) begin
+        eq_h_inverse_snr[k] += 1.0 / eq_snr_value(snr);
+        eq_h_block_err[eq_frame][k / 64] += e_re * e_re + e_im * e_im;
+        eq_h_block_claim[eq_frame][k / 64] += 1.0 / eq_snr_value(snr);
+      end
+    end
     if (kind != int'(`PVL_TYPE_DATA) || eq_frame < 0 || eq_frame >= EqFrames) return;
     bits = pvl_model_tx_point(eq_frame, symbol, k, x_re, x_im);
     if (bits <= 0) return;
@@ -206,6 +254,8 @@
     eq_k_err[eq_frame][k] += err;
     eq_k_pow[eq_frame][k] += pow;
     eq_k_count[eq_frame][k]++;
+    eq_k_common_re[eq_frame][k] += (e_re * x_re + e_im * x_im) / pow;
+    eq_k_common_im[eq_frame][k] += (e_im * x_re - e_re * x_im) / pow;
     eq_k_snr[eq_frame][k] = snr;
     if (eq_snr_value(snr) > 0.0) eq_k_inverse_snr[eq_frame][k] += 1.0 / eq_snr_value(snr);
     if (symbol < MaxNsym) begin
@@ -432,7 +482,9 @@
         if (eq_k_count[frame][k] == 0) continue;
         void'(pvl_model_rx_snr_db(k, clip, noise, interp, estimate));
         err += eq_k_err[frame][k];
-        // Take the model receiver's own error on the same samples, with the Farrow error that it leaves out
+        // Take the model receiver's own error on the same samples, with the Farrow error that it leaves
+        // out; the kernel's residual is left to the -40 dB below
+        interp -= 10.0 ** (pvl_model_rx_leak_db(k) / 10.0);
         allowed += (10.0 ** (pvl_model_rx_k_error_db(frame, k) / 10.0) + interp) * eq_k_count[frame][k];
         count += eq_k_count[frame][k];
       end
@@ -449,6 +501,154 @@
         fail($sformatf("frame %0d k %0d to %0d: equalized error %.2f dB above the bound %.2f dB",
                        frame, first, first + 63 > 400 ? 400 : first + 63,
                        10.0 * $log10(err / count), 10.0 * $log10(bound)));
+    end
+  endtask
+
+  // Error per block of 8 subcarriers up to k = 511 against the drift-free model and the kernel's residual
+  task automatic eq_check_leak_band(input int frame);
+    int blocks = 0;
+    int misses = 0;
+    for (int first = 1; first < 512; first += 8) begin
+      real err = 0.0;
+      real allowed = 0.0;
+      real residual = 0.0;
+      real drift_free = 0.0;
+      real common = 0.0;
+      real model_re, model_im, common_re, common_im;
+      int count = 0;
+      int used = 0;
+      real clip, noise, interp, estimate, bound;
+      for (int k = first; k < first + 8 && k < 512; k++) begin
+        if (eq_k_count[frame][k] == 0) continue;
+        void'(pvl_model_rx_snr_db(k, clip, noise, interp, estimate));
+        err += eq_k_err[frame][k];
+        drift_free += 10.0 ** (pvl_model_rx_k_error_db(frame, k) / 10.0) * eq_k_count[frame][k];
+        residual += 10.0 ** (pvl_model_rx_leak_db(k) / 10.0) * eq_k_count[frame][k];
+
+        // Split off the error that every symbol shares, which is the channel estimate's
+        void'(pvl_model_rx_k_common(frame, k, model_re, model_im));
+        common_re = eq_k_common_re[frame][k] / eq_k_count[frame][k] - model_re;
+        common_im = eq_k_common_im[frame][k] / eq_k_count[frame][k] - model_im;
+        common += (common_re * common_re + common_im * common_im) * eq_k_count[frame][k];
+
+        // The rate term holds the Farrow error and the residual that the kernel may leave
+        allowed += (10.0 ** (pvl_model_rx_k_error_db(frame, k) / 10.0) + interp) * eq_k_count[frame][k];
+        count += eq_k_count[frame][k];
+        used++;
+      end
+      if (used == 0) continue;
+      blocks++;
+      bound = (allowed / count) * eq_chi2_margin(2.0 * count);
+      $display("  frame %0d k %3d to %3d: error %.2f dB, drift-free model %.2f dB, bound %.2f dB%s; shared error against the model %.2f dB, residual %.2f dB",
+               frame, first, first + 7 > 511 ? 511 : first + 7, 10.0 * $log10(err / count),
+               10.0 * $log10(drift_free / count), 10.0 * $log10(bound),
+               err / count > bound ? " (above)" : "", 10.0 * $log10(common / count + 1e-30),
+               10.0 * $log10(residual / count + 1e-30));
+      if (err / count > bound) begin
+        misses++;
+        if (misses <= 8)
+          fail($sformatf("frame %0d k %0d to %0d: equalized error %.2f dB above the bound %.2f dB",
+                         frame, first, first + 7 > 511 ? 511 : first + 7,
+                         10.0 * $log10(err / count), 10.0 * $log10(bound)));
+      end
+    end
+    $display("  frame %0d: %0d of %0d blocks of 8 subcarriers above the bound", frame, misses, blocks);
+    if (blocks == 0) fail($sformatf("frame %0d: no block of data subcarriers to check", frame));
+  endtask
+
+  // Every header subcarrier's error over the frames within the bound of the header's effective SNR
+  task automatic eq_check_header();
+    int checked = 0;
+    int misses = 0;
+    real worst = 0.0;
+    real measured = 0.0;
+    real claimed = 0.0;
+    real model_claim = 0.0;
+    real clip, noise, drift, estimate, bound, mean, margin;
+    for (int k = 1; k < 512; k++) begin
+      int n = eq_h_count[k];
+      if (n == 0) continue;
+      void'(pvl_model_rx_header_snr_db(k, clip, noise, drift, estimate));
+
+      // Each frame draws its own noise, estimate and pilot gain and slope. The header's bits hardly
+      // change between frames, so its own leakage is one draw for every frame (13.8 = -ln 1e-6).
+      margin = eq_chi2_margin(2.0 * n);
+      bound = ((clip + noise + estimate + pvl_model_rx_header_pilot(k)) * margin + drift * 13.8155) *
+              eq_h_pow[k] / n + 2.0 * (2.0 / EqUnit) ** 2;
+      mean = eq_h_err[k] / n;
+      measured += mean;
+      claimed += eq_h_inverse_snr[k] / n;
+      model_claim += noise + drift + estimate;
+      checked++;
+      if (mean / bound > worst) worst = mean / bound;
+      if (mean > bound) begin
+        int worst_frame = 0;
+        for (int f = 1; f < EqFrames && f < num_frames; f++)
+          if (eq_h_frame_err[f][k] > eq_h_frame_err[worst_frame][k]) worst_frame = f;
+        misses++;
+        if (misses <= 5)
+          fail($sformatf("header k %0d: mean error %.2f dB over %0d frames above the bound %.2f dB (model SNR %.2f dB, drift %.2f dB; frame %0d alone %.2f dB)",
+                         k, 10.0 * $log10(mean), n, 10.0 * $log10(bound),
+                         -10.0 * $log10(clip + noise + drift + estimate), 10.0 * $log10(drift + 1e-30),
+                         worst_frame, 10.0 * $log10(eq_h_frame_err[worst_frame][k] + 1e-30)));
+      end
+    end
+    if (checked == 0) begin
+      fail("no header subcarrier to check against its bound");
+      return;
+    end
+    $display("  header: %0d subcarriers within the bound of the model's effective SNR, %0d above, worst %.2f dB of the bound",
+             checked - misses, misses, 10.0 * $log10(worst + 1e-30));
+    $display("  header: measured error %.2f dB, eq_snr claims %.2f dB, model's SNR %.2f dB (means over subcarriers)",
+             10.0 * $log10(measured / checked), 10.0 * $log10(claimed / checked + 1e-30),
+             10.0 * $log10(model_claim / checked));
+    // Compare the error that eq_snr claims with the model's, per block of 64 subcarriers
+    for (int first = 1; first < 512; first += 64) begin
+      real e = 0.0;
+      real c = 0.0;
+      real d = 0.0;
+      real num = 0.0;
+      real den = 0.0;
+      real ratio, expected, sum, square, spread, margin;
+      int frames = 0;
+      int count = 0;
+      for (int k = first; k < first + 64 && k < 512; k++) begin
+        if (eq_h_count[k] == 0 || eq_h_inverse_snr[k] <= 0.0) continue;
+        void'(pvl_model_rx_header_snr_db(k, clip, noise, drift, estimate));
+        e += eq_h_err[k] / eq_h_count[k];
+        c += eq_h_inverse_snr[k] / eq_h_count[k];
+        d += drift;
+        num += clip + noise + drift + estimate + pvl_model_rx_header_pilot(k);
+        den += noise * (1.0 + 1.0 / (2.0 * eq_window(k))) + drift;
+        count++;
+      end
+      if (count == 0) continue;
+      ratio = 10.0 * $log10(e / c);
+      expected = 10.0 * $log10(num / den);
+
+      // Allow 4.75 standard deviations of the mean over frames, from the spread of the frames' own ratios
+      sum = 0.0;
+      square = 0.0;
+      for (int f = 0; f < EqFrames && f < num_frames; f++) begin
+        real r;
+        if (eq_h_block_claim[f][first / 64] <= 0.0 || eq_h_block_err[f][first / 64] <= 0.0) continue;
+        r = 10.0 * $log10(eq_h_block_err[f][first / 64] / eq_h_block_claim[f][first / 64]);
+        sum += r;
+        square += r * r;
+        frames++;
+      end
+      if (frames < 4) begin
+        fail($sformatf("header k %0d to %0d: %0d frames, too few to judge the SNR", first, first + 63, frames));
+        continue;
+      end
+      spread = $sqrt((square - sum * sum / frames) / (frames - 1));
+      margin = 4.75 * spread / $sqrt(real'(frames));
+      $display("    header k %3d to %3d: error %.2f dB, eq_snr claims %.2f dB (%.2f dB below the error, model %.2f dB, margin %.2f dB), drift term %.2f dB",
+               first, first + 63, 10.0 * $log10(e / count), 10.0 * $log10(c / count), ratio, expected,
+               margin, 10.0 * $log10(d / count + 1e-30));
+      if (ratio - expected > margin || expected - ratio > margin)
+        fail($sformatf("header k %0d to %0d: eq_snr understates the error by %.2f dB, the model by %.2f dB (margin %.2f dB)",
+                       first, first + 63, ratio, expected, margin));
     end
   endtask
 
@@ -473,7 +673,7 @@
   task automatic eq_summary();
     string path;
     if (!eq_probe_seen) begin
-      if (eq_checks || eq_invariant || eq_leak || eq_snr_range)
+      if (eq_checks || eq_invariant || eq_leak || eq_leak_band || eq_header || eq_snr_range)
         fail("the equalizer probe saw no bin, so its checks did not run");
       return;
     end
@@ -490,5 +690,7 @@
       if (eq_invariant) eq_check_invariant(f);
       if (eq_calibrate) eq_check_calibration(f);
       if (eq_leak) eq_check_leak(f);
+      if (eq_leak_band) eq_check_leak_band(f);
     end
+    if (eq_header) eq_check_header();
   endtask
