@@ -84,7 +84,10 @@ for each unit whether its fixed-point path is bit-exact, and ``tb_top``
 prints that summary at the end of each test. The Python scripts in ``dv/model``
 (``check_fft.py``, ``check_chest.py``, ``check_bussgang.py`` and others)
 cross-check the model's FFT, channel estimates and Bussgang figures with
-NumPy and SciPy.
+NumPy and SciPy. ``check_leak.py`` drifts bodies of random-phase sources in
+the time domain, applies the leakage kernel with the mirrored sources and
+compares the mean residual per block with the model's residual at +100 and
+-100 ppm in both builds, within 0.5 dB.
 
 ``tb_reset`` needs no model. It builds its own test frame from the frame
 format of the interface specification (PN sequences, scrambled header with
