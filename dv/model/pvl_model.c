@@ -153,6 +153,10 @@ typedef struct {
     double evm_mmse_db;
     double k_error[NHALF];
     int k_count[NHALF];
+    double evm_pilot_db;
+    double k_error_pilot[NHALF];
+    double k_claim[2][NHALF];
+    cplx k_common[NHALF];
     double ber;
     int64_t bit_errors;
     int64_t bit_count;
@@ -169,6 +173,7 @@ typedef struct {
     int lut_on;
     int64_t lut_clamped;
     int8_t *chain_llrs;
+    int32_t *chain_eq;
     uint64_t chain_report[134];
 } frame_t;
 
@@ -252,6 +257,7 @@ static int64_t eq_snr_field(int64_t snr);
 static int64_t eq_snr_fixed(int64_t snr);
 static double eq_drive_sigma(double sigma);
 static double eq_data_gain(void);
+static void eq_clip_terms(double sigma, double *alpha, double *relative);
 static double eq_snr_terms(int k, double *clip, double *noise, double *interp,
                            double *estimate);
 
@@ -620,6 +626,7 @@ static void free_frames(void)
         free(f->body);
         free(f->bins);
         free(f->chain_llrs);
+        free(f->chain_eq);
     }
     memset(model.frames, 0, sizeof(model.frames));
 }
@@ -1050,6 +1057,8 @@ int pvl_model_build(void)
         free(f->bins);
         free(f->chain_llrs);
         f->chain_llrs = NULL;
+        free(f->chain_eq);
+        f->chain_eq = NULL;
         f->chain_done = 0;
         f->chain_ok = 0;
         f->chain_header_done = 0;
@@ -1721,7 +1730,7 @@ static void solve_resample(double *b)
 }
 
 static int symbol_bins(const frame_t *f, int symbol, const double *linear,
-                       int64_t base, cplx *out)
+                       int64_t base, cplx *out, double *variance)
 {
     double start = raw_of_tx((double)tx_body(f, symbol) + f->shift);
     double ratio = model.ratio;
@@ -1742,8 +1751,13 @@ static int symbol_bins(const frame_t *f, int symbol, const double *linear,
     if (window - base < 0 || window + NFFT > model.next)
         return -1;
     cplx x[NFFT];
-    for (int t = 0; t < NFFT; t++)
+    double sum = 0, square = 0;
+    for (int t = 0; t < NFFT; t++) {
         x[t] = linear[window - base + t];
+        sum += linear[window - base + t];
+        square += linear[window - base + t] * linear[window - base + t];
+    }
+    *variance = square / NFFT - (sum / NFFT) * (sum / NFFT);
     fft_complex(x, NFFT, 0);
 
     /* Undo the time scale of the window */
@@ -1764,6 +1778,91 @@ static int symbol_bins(const frame_t *f, int symbol, const double *linear,
     for (int k = 1; k < NHALF; k++)
         out[k] = x[k] * cexp(I * 2.0 * M_PI * k * delta * ratio / NFFT);
     return 0;
+}
+
+/*
+ * Pilot gain and slope of a data symbol as the channel estimator specifies
+ * them, in double precision: the slope from the pilot pairs 256 subcarriers
+ * apart and the gain from pilots 0 to 13 after derotation.
+ */
+static void rx_pilot_estimate(const cplx *h, const cplx *y, const cplx *x, cplx *gain,
+                              double *slope)
+{
+    cplx z[NUM_PILOTS];
+    double energy = 0;
+    for (int m = 0; m < NUM_PILOTS; m++) {
+        int k = 17 + 32 * m;
+        z[m] = y[k] * conj(x[k]) * conj(h[k]);
+        if (m < 14)
+            energy += creal(h[k] * conj(h[k]));
+    }
+    cplx lag = 0;
+    for (int m = 8; m < 14; m++)
+        lag += z[m] * conj(z[m - 8]);
+    *slope = carg(lag) / 256.0;
+    cplx sum = 0;
+    for (int m = 0; m < 14; m++)
+        sum += z[m] * cexp(-I * *slope * (17 + 32 * m));
+    *gain = energy > 0 ? sum / energy : 1.0;
+}
+
+/*
+ * Drive sigma of a data symbol as the clip unit estimates it, in double
+ * precision: the window variance less the noise, times the inverse power
+ * gain of the first eight active subcarriers, then referred from the
+ * clipped drive back to sigma in one first-order step.
+ */
+static double rx_clip_sigma(const frame_t *f, double window_var)
+{
+    double noise = 0, all = 0, low = 0;
+    int count = 0;
+    for (int k = 1; k < NHALF; k++) {
+        if (!is_active(k))
+            continue;
+        double power = creal(f->h[k] * conj(f->h[k]));
+        noise += f->noise[k];
+        all += power;
+        if (count < 8)
+            low += power;
+        count++;
+    }
+    if (all <= 0 || low <= 0)
+        return drive_sigma() * eq_data_gain();
+    double gain = count * low / (8.0 * all);
+    if (model.aco)
+        gain *= 2.0 * M_PI / (M_PI - 1.0);
+    double variance = (window_var - noise / count / NFFT) * gain;
+    if (variance <= 0)
+        return 0.0;
+    double sigma = sqrt(variance);
+
+    /* Ratio of the clipped drive's variance to sigma^2 */
+    double ratio;
+    if (model.aco) {
+        double d = 1.0 / sigma;
+        double pdf = exp(-0.5 * d * d) / sqrt(2.0 * M_PI);
+        double tail = 0.5 * erfc(d / M_SQRT2);
+        double m1 = pdf - d * tail;
+        double m2 = (1.0 + d * d) * tail - d * pdf;
+        double mean = 1.0 / sqrt(2.0 * M_PI) - m1;
+        ratio = (0.5 - m2 - 2.0 * d * m1 - mean * mean) * 2.0 * M_PI / (M_PI - 1.0);
+    } else {
+        double alpha, clip_var;
+        pvl_model_bussgang(0.0, 1.0, 0.5, sigma, &alpha, &clip_var);
+        ratio = alpha * alpha + clip_var / (sigma * sigma);
+    }
+    return sigma * 2.0 / (1.0 + ratio);
+}
+
+/* Number of active subcarriers in the smoothing window of subcarrier k */
+static int rx_window(int k)
+{
+    int index = 0, count = 0;
+    for (int j = 1; j < k; j++)
+        index += is_active(j);
+    for (int j = index - model.smooth; j <= index + model.smooth; j++)
+        count += j >= 0 && j < active_count();
+    return count;
 }
 
 static double axis_llrs(int bits, double u, double noise, double *llr)
@@ -1822,8 +1921,10 @@ int pvl_model_rx_frame(int frame)
     /* Transform every body */
     free(f->bins);
     f->bins = calloc((size_t)(3 + f->nsym) * NHALF, sizeof(cplx));
+    double *window_var = calloc((size_t)(3 + f->nsym), sizeof(double));
     for (int s = 0; s < 3 + f->nsym; s++) {
-        if (symbol_bins(f, s, linear, base, f->bins + (size_t)s * NHALF)) {
+        if (symbol_bins(f, s, linear, base, f->bins + (size_t)s * NHALF, &window_var[s])) {
+            free(window_var);
             free(linear);
             return -1;
         }
@@ -1894,13 +1995,19 @@ int pvl_model_rx_frame(int frame)
     double error = 0;
     double error_mmse = 0;
     double energy = 0;
-    double clip_term[NHALF], interp_term[NHALF], estimate_term[NHALF];
+    double clip_term[NHALF], interp_term[NHALF], estimate_term[NHALF], window[NHALF];
     for (int k = 0; k < NHALF; k++) {
         double noise_term;
+        window[k] = rx_window(k);
         eq_snr_terms(k, &clip_term[k], &noise_term, &interp_term[k], &estimate_term[k]);
         f->k_error[k] = 0;
         f->k_count[k] = 0;
+        f->k_error_pilot[k] = 0;
+        f->k_claim[0][k] = 0;
+        f->k_claim[1][k] = 0;
+        f->k_common[k] = 0;
     }
+    double error_pilot = 0;
     int64_t errors = 0;
     int64_t total = 0;
     for (int n = 0; n < f->nsym; n++) {
@@ -1916,6 +2023,11 @@ int pvl_model_rx_frame(int frame)
             den += creal(ref * conj(ref));
         }
         cplx gain = den > 0 ? num / den : 1.0;
+        cplx pilot_gain;
+        double pilot_slope;
+        rx_pilot_estimate(f->h, y, x, &pilot_gain, &pilot_slope);
+        double symbol_alpha, symbol_clip;
+        eq_clip_terms(rx_clip_sigma(f, window_var[3 + n]), &symbol_alpha, &symbol_clip);
         const uint8_t *bits = f->bits + f->bit_offset[n];
         for (int k = 0; k < NHALF; k++) {
             int b = bits_on(f, k);
@@ -1935,6 +2047,18 @@ int pvl_model_rx_frame(int frame)
             error_mmse += creal(em * conj(em));
             f->k_error[k] += creal(e * conj(e));
             f->k_count[k]++;
+            f->k_common[k] += e / x[k];
+
+            /* Repeat with the specified pilot gain and slope, and form the specified SNR */
+            cplx hp = pilot_gain * f->h[k] * cexp(I * pilot_slope * k);
+            cplx ep = y[k] / hp - x[k];
+            double hp2 = creal(hp * conj(hp));
+            double zf_term = f->noise[k] / (hp2 > 0 ? hp2 : 1e-30);
+            error_pilot += creal(ep * conj(ep));
+            f->k_error_pilot[k] += creal(ep * conj(ep));
+            f->k_claim[0][k] += zf_term;
+            f->k_claim[1][k] += zf_term * (1.0 + 1.0 / (2.0 * window[k])) + symbol_clip +
+                                interp_term[k];
             double sigma2 = f->noise[k] / (h2 > 0 ? h2 : 1e-30);
             double norm = sqrt(qam_energy(b));
             int bi = (b + 1) / 2;
@@ -1955,9 +2079,11 @@ int pvl_model_rx_frame(int frame)
             bits += b;
         }
     }
+    free(window_var);
     f->evm_db = energy > 0 ? 10.0 * log10(error / energy) : 0.0;
     f->evm_zf_db = f->evm_db;
     f->evm_mmse_db = energy > 0 ? 10.0 * log10(error_mmse / energy) : 0.0;
+    f->evm_pilot_db = energy > 0 ? 10.0 * log10(error_pilot / energy) : 0.0;
     f->bit_errors = errors;
     f->bit_count = total;
     f->ber = total ? (double)errors / (double)total : 0.0;
@@ -3364,11 +3490,17 @@ static void chain_second_pass(const ival_t *y1, const ival_t *y2, const int *kno
         source[k].im = sat(rnd_shift(a[k].im * e, 17), 15);
     }
 
-    /* Add back the leakage from 48 neighbours on either side */
+    /* Take the sources above k = 511 from the mirror image at their signed frequency */
+    for (int j = NHALF + 1; j < NHALF + LEAK_TAPS; j++) {
+        source[j].re = sat(-source[NFFT - j].re, 15);
+        source[j].im = source[NFFT - j].im;
+    }
+
+    /* Add back the leakage from 96 neighbours on either side */
     for (int k = 1; k < NHALF; k++) {
         int64_t tr = 0, ti = 0;
         for (int t = 1; t <= LEAK_TAPS; t++) {
-            ival_t up = k + t < NHALF ? source[k + t] : (ival_t){0, 0};
+            ival_t up = source[k + t];
             ival_t down = k - t >= 1 ? source[k - t] : (ival_t){0, 0};
             int64_t c = leak_coeff(t);
             tr += rnd_shift(c * (up.re - down.re), 12);
@@ -3549,6 +3681,8 @@ static int chain_run(frame_t *f)
     f->chain_per_symbol = per_symbol;
     free(f->chain_llrs);
     f->chain_llrs = calloc((size_t)nsym * per_symbol + 1, 1);
+    free(f->chain_eq);
+    f->chain_eq = calloc((size_t)nsym * NHALF * 3 + 1, sizeof(int32_t));
     int64_t error_sum[NHALF];
     int64_t last_snr[NHALF];
     int touched[NHALF];
@@ -3568,6 +3702,10 @@ static int chain_run(frame_t *f)
             if (model.aco && !(k & 1))
                 snr = 0;
             last_snr[k] = snr;
+            int32_t *kept = f->chain_eq + ((size_t)n * NHALF + k) * 3;
+            kept[0] = (int32_t)eq.re;
+            kept[1] = (int32_t)eq.im;
+            kept[2] = (int32_t)snr;
             if (!is_data(k))
                 continue;
             int b = mod ? mod : model.tables[table][k];
@@ -3676,6 +3814,20 @@ int pvl_model_fixed_llr(int frame, int symbol, int index)
         index >= f->chain_per_symbol)
         return 0;
     return f->chain_llrs[(size_t)symbol * f->chain_per_symbol + index];
+}
+
+/* Equalizer output and eq_snr word of a data bin in the bit-exact path */
+int pvl_model_fixed_eq(int frame, int symbol, int k, int *re, int *im, int *snr)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !chain_ready(f) || !f->chain_eq || symbol < 0 || symbol >= f->nsym || k < 1 ||
+        k >= NHALF)
+        return -1;
+    const int32_t *kept = f->chain_eq + ((size_t)symbol * NHALF + k) * 3;
+    *re = kept[0];
+    *im = kept[1];
+    *snr = kept[2];
+    return 0;
 }
 
 /* Unit-level access to the shared pieces */
@@ -3949,6 +4101,103 @@ double pvl_model_train_alpha(void)
     return eqt.alpha;
 }
 
+/*
+ * Drift leakage of a training body placed at rate zero, relative to |H|^2 at
+ * 100 ppm of either sign: what the estimator's kernel leaves after its
+ * correction, and that plus the leakage of an uncorrected body for the
+ * header. Bin k of the body is sum_m W[m] K(m - k, m r) over the positive
+ * and the mirrored negative frequencies, the kernel takes its sources above
+ * k = 511 from the mirror image at their signed frequency, and every source
+ * has a random phase, with unit power on the active subcarriers and 1 - 2/pi
+ * on the even ones in the ACO build.
+ */
+#define LEAK_RATE 1e-4
+
+static struct {
+    int ready;
+    int aco;
+    double residual[2][NHALF];
+    double header[NHALF];
+} leakt;
+
+static cplx drift_kernel(int t, double x)
+{
+    return cexp(I * M_PI * x * (NFFT - 1) / NFFT) * kernel(t - x) / NFFT;
+}
+
+static void leak_prepare(void)
+{
+    if (leakt.ready && leakt.aco == model.aco)
+        return;
+    double coeff[LEAK_TAPS + 1];
+    for (int t = 1; t <= LEAK_TAPS; t++)
+        coeff[t] = leak_coeff(t) / 4096.0;
+    memset(leakt.header, 0, sizeof(leakt.header));
+    for (int sign = 0; sign < 2; sign++) {
+        double rate = sign ? -LEAK_RATE : LEAK_RATE;
+        double residual[NHALF], plain[NHALF];
+        memset(residual, 0, sizeof(residual));
+        memset(plain, 0, sizeof(plain));
+        for (int m = 1; m < NHALF; m++) {
+            double power = model.aco && !(m & 1) ? 1.0 - 2.0 / M_PI : 1.0;
+
+            /* Drive the source with 1 and with j, whose mean covers a random phase */
+            for (int probe = 0; probe < 2; probe++) {
+                cplx w = probe ? I : 1.0;
+                cplx y[NHALF];
+                cplx source[NHALF + LEAK_TAPS];
+                memset(source, 0, sizeof(source));
+                for (int k = 1; k < NHALF; k++) {
+                    y[k] = w * drift_kernel(m - k, m * rate) +
+                           conj(w) * drift_kernel(-m - k, -m * rate);
+                    source[k] = k * rate * y[k];
+                }
+                for (int j = NHALF + 1; j < NHALF + LEAK_TAPS; j++)
+                    source[j] = -conj(source[NFFT - j]);
+                for (int k = 1; k < NHALF; k++) {
+                    if (!is_active(k))
+                        continue;
+                    cplx sum = 0;
+                    for (int t = 1; t <= LEAK_TAPS; t++)
+                        sum += coeff[t] * (source[k + t] - (k - t >= 1 ? source[k - t] : 0));
+                    cplx target = k == m ? w : 0;
+                    cplx after = y[k] + sum - target;
+                    cplx before = y[k] - target;
+                    residual[k] += 0.5 * power * creal(after * conj(after));
+                    plain[k] += 0.5 * power * creal(before * conj(before));
+                }
+            }
+        }
+        for (int k = 1; k < NHALF; k++) {
+            leakt.residual[sign][k] = residual[k];
+            if (residual[k] + plain[k] > leakt.header[k])
+                leakt.header[k] = residual[k] + plain[k];
+        }
+    }
+    leakt.aco = model.aco;
+    leakt.ready = 1;
+}
+
+/* Kernel residual of a data subcarrier at a rate of ppm, scaled from 100 ppm of the same sign */
+static double leak_residual(int k, double ppm)
+{
+    if (ppm == 0.0 || k < 1 || k >= NHALF)
+        return 0.0;
+    leak_prepare();
+    double scale = ppm * 1e-6 / LEAK_RATE;
+    return leakt.residual[ppm < 0][k] * scale * scale;
+}
+
+/* Own leakage of the header body plus the kernel residual, scaled like the residual */
+static double leak_header(int k, double ppm)
+{
+    if (ppm == 0.0 || k < 1 || k >= NHALF)
+        return 0.0;
+    leak_prepare();
+    double scale = ppm * 1e-6 / LEAK_RATE;
+    return leakt.header[k] * scale * scale;
+}
+
 static double eq_snr_terms(int k, double *clip, double *noise, double *interp,
                            double *estimate)
 {
@@ -3967,7 +4216,7 @@ static double eq_snr_terms(int k, double *clip, double *noise, double *interp,
     if (ppm != 0.0) {
         load_farrow_error();
         double reach = 16.0 * 511.5 * fabs(ppm) * 1e-6;
-        *interp = farrow_error[k] * reach * reach;
+        *interp = farrow_error[k] * reach * reach + leak_residual(k, ppm);
     }
 
     /*
@@ -4017,6 +4266,122 @@ double pvl_model_rx_k_error_db(int frame, int k)
     if (!f || k < 1 || k >= NHALF || pvl_model_rx_frame(frame) || !f->k_count[k])
         return 0.0;
     return 10.0 * log10(f->k_error[k] / f->k_count[k] + 1e-30);
+}
+
+/* Mean relative error e / x of one subcarrier over the data symbols of a frame */
+int pvl_model_rx_k_common(int frame, int k, double *re, double *im)
+{
+    frame_t *f = frame_of(frame);
+    *re = 0.0;
+    *im = 0.0;
+    if (!f || k < 1 || k >= NHALF || pvl_model_rx_frame(frame) || !f->k_count[k])
+        return -1;
+    *re = creal(f->k_common[k]) / f->k_count[k];
+    *im = cimag(f->k_common[k]) / f->k_count[k];
+    return 0;
+}
+
+/* Leakage residual that the rate term of a data subcarrier carries, in dB */
+double pvl_model_rx_leak_db(int k)
+{
+    ensure_init();
+    double ppm = model.built || model.sco_set ? model.sco_ppm : model.channel.sco_ppm;
+    double x = is_active(k) ? leak_residual(k, ppm) : 0.0;
+    return x > 0.0 ? 10.0 * log10(x) : -999.0;
+}
+
+/*
+ * Effective SNR of a header subcarrier in dB and its terms: the header is
+ * equalized with rho = 1 and its rate term is the header body's own drift
+ * leakage plus the kernel's residual. clip is the Bussgang clipping noise of
+ * the training drive, which the header's SNR leaves out.
+ */
+double pvl_model_rx_header_snr_db(int k, double *clip, double *noise, double *drift,
+                                  double *estimate)
+{
+    double data_noise, interp;
+    *clip = *noise = *drift = *estimate = 0.0;
+    if (k < 1 || k >= NHALF || !is_active(k))
+        return -99.0;
+    eq_snr_terms(k, clip, &data_noise, &interp, estimate);
+    double alpha;
+    eq_clip_terms(drive_sigma(), &alpha, clip);
+    *noise = eq_noise_term(k, drive_sigma(), alpha);
+    double ppm = model.built || model.sco_set ? model.sco_ppm : model.channel.sco_ppm;
+    *drift = leak_header(k, ppm);
+    return -10.0 * log10(*clip + *noise + *drift + *estimate);
+}
+
+/*
+ * Error that the header's pilot gain and slope leave at subcarrier k,
+ * relative to the point. Of the noise at pilots 0 to 13 the gain keeps 1/14,
+ * and the slope from the six pairs 256 subcarriers apart an angle variance
+ * of 1/6, which grows with the distance from the pilots' centre at k = 225.
+ * The header body's own leakage adds 126 |rate| RMS to the gain and 125
+ * |rate| samples RMS to the slope, as the channel estimation section states.
+ */
+double pvl_model_rx_header_pilot(int k)
+{
+    double clip, noise, drift, estimate, mean = 0.0;
+    if (k < 1 || k >= NHALF || !is_active(k))
+        return 0.0;
+    for (int m = 0; m < 14; m++) {
+        pvl_model_rx_header_snr_db(17 + 32 * m, &clip, &noise, &drift, &estimate);
+        mean += (clip + noise + estimate) / 14.0;
+    }
+    double span = (k - 225.0) / 256.0;
+    double ppm = model.built || model.sco_set ? model.sco_ppm : model.channel.sco_ppm;
+    double rate = fabs(ppm) * 1e-6;
+    double gain = 126.0 * rate;
+    double slope = 2.0 * M_PI * k * 125.0 * rate / NFFT;
+    return mean * (1.0 / 14.0 + span * span / 6.0) + gain * gain + slope * slope;
+}
+
+/* Transmitted point of a header subcarrier, 0 where the header sends none */
+int pvl_model_header_point(int frame, int k, double *re, double *im)
+{
+    frame_t *f = frame_of(frame);
+    *re = 0.0;
+    *im = 0.0;
+    if (!f || !f->spec || k < 1 || k >= NHALF || is_pilot(k))
+        return 0;
+    cplx x = f->spec[(size_t)PVL_SYM_HEADER * NHALF + k];
+    *re = creal(x);
+    *im = cimag(x);
+    return cabs(x) > 0.0;
+}
+
+/* Mean error of one subcarrier with the specified pilot gain and slope, in dB */
+double pvl_model_rx_k_error_pilot_db(int frame, int k)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || k < 1 || k >= NHALF || pvl_model_rx_frame(frame) || !f->k_count[k])
+        return 0.0;
+    return 10.0 * log10(f->k_error_pilot[k] / f->k_count[k] + 1e-30);
+}
+
+/* EVM of a frame with the specified pilot gain and slope */
+double pvl_model_rx_evm_pilot_db(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || pvl_model_rx_frame(frame))
+        return 0.0;
+    return f->evm_pilot_db;
+}
+
+/*
+ * Mean inverse SNR of one subcarrier over the data symbols of a frame, in dB,
+ * as the equalizer's formula gives it from this receiver's noise estimate and
+ * pilot gain: the noise alone for zero forcing, and with MMSE the estimation
+ * error of the window, the clipping noise of each symbol's own drive sigma
+ * and the interpolation error.
+ */
+double pvl_model_rx_k_claim_db(int frame, int k, int mmse)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || k < 1 || k >= NHALF || pvl_model_rx_frame(frame) || !f->k_count[k])
+        return 0.0;
+    return 10.0 * log10(f->k_claim[mmse ? 1 : 0][k] / f->k_count[k] + 1e-30);
 }
 
 /*
