@@ -294,7 +294,12 @@ beat.
 Beat  Bits           Field
 ====  =============  ===========================================================
 0     15:0           status (table below)
-0     31:16          reserved, 0
+0     31:16          fit rate, signed, 2^-27 samples per sample, with the sign
+                     of the SCO rate. It is the rate r of the joint fit that
+                     gave the fine offset (datapath specification, Joint fit),
+                     rounded to nearest with halves up and clamped to -32768
+                     and 32767 (about 244 ppm either way). It is zero when
+                     the frame got no fine offset.
 0     63:32          frame count since reset, counting every validated frame
 1     63:0           timebase captured for raw sample B
 2     15:0           fine offset, signed, in 1/64 sample: the frame's first

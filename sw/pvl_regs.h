@@ -212,6 +212,10 @@
 #define PVL_RPT_NO_STATS            0x0020u
 #define PVL_RPT_HDR_TIMEOUT         0x0040u
 
+/* Report fit rate, beat 0 bits 31:16, signed, 2^-27 samples per sample */
+#define PVL_RPT_FIT_RATE_SHIFT      16
+#define PVL_RPT_FIT_RATE_MASK       0xFFFF0000u
+
 /* Header deadline after the training boundary B, raw samples */
 #define PVL_HDR_DEADLINE            9216u
 

@@ -449,6 +449,7 @@ rate               ``r = r_f + rnd(W (r_l - r_f), 15)``
 centroid           ``m = 32 t_1 + 14 d_2 + 4 d_3`` in 2^-19 sample
 referral           ``g = floor(r (5095 - 2 BACKOFF) / 2^12)``
 result             ``fine_offset = rnd(wrap24(m - g), 13)`` in 1/64 sample
+reported rate      ``fine_rate = sat16(rnd(r, 3))`` in 2^-27 samples per sample
 =================  =============================================================
 
 N is the header's NSYM. With ``SCO_EN`` clear the receiver runs at rate
@@ -472,8 +473,10 @@ the value at N = 2000. With other loop gains the weights are no longer the
 best ones, but the result stays unbiased.
 
 The fine offset is given on ``fine_valid`` with ``fine_frame``, the frame
-field of the tags of the frame's TRAIN1. A failed header gives one value and
-a passed header two, the second replacing the first:
+field of the tags of the frame's TRAIN1, and with ``fine_rate``, taken from
+the r of the same fit. r is a 22-bit value, so ``rnd(r, 3)`` lies within
+2^18 and ``sat16`` clamps it at about 244 ppm either way. A failed header
+gives one value and a passed header two, the second replacing the first:
 
 * When ``hdr_done`` comes with ``hdr_ok`` low, the value with the header
   failed (d_3 from d_2, and W as for a failed header) is given two clocks

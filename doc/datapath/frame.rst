@@ -137,11 +137,11 @@ older frame is still in its data symbols, and the strict order keeps its
 report behind that frame's, because the report generator stops collecting
 statistics at the next ``fr_valid``.
 
-``fine_valid`` writes ``fine_offset`` into the record of ``fine_frame``
-(the frame id of the fine offset) while that record is open, its end hold
-included, and is ignored otherwise. Every pulse replaces the value before
-it, so a frame that is dropped keeps the value it had when it ended.
-``fr_fine`` is zero when no fine offset came.
+``fine_valid`` writes ``fine_offset`` and ``fine_rate`` into the record of
+``fine_frame`` (the frame id of the fine offset) while that record is open,
+its end hold included, and is ignored otherwise. Every pulse replaces the
+values before it, so a frame that is dropped keeps the values it had when it
+ended. ``fr_fine`` and ``fr_rate`` are zero when no fine offset came.
 
 =============  =========================================================
 Output         Value at ``fr_valid``
@@ -151,6 +151,7 @@ fr_status      status bits of the interface specification, bits 15:7
 fr_timestamp   ``cand_timestamp`` of the accepted candidate
 fr_boundary    ``cand_boundary`` (B)
 fr_fine        the frame's last fine offset, or zero
+fr_rate        the ``fine_rate`` that came with that fine offset, or zero
 fr_header      h as decided, or zero when the header was never decoded
 =============  =========================================================
 
@@ -294,7 +295,7 @@ one included. Its slip and insert counts are the ``ev_slip`` and
 ``ev_insert`` pulses after the previous ``fr_valid`` up to and including this
 one's clock (16 bits each, saturating). Its status is ``fr_status`` with
 NO_STATS added when its frame found no bank. ``sco_rate`` is sign-extended
-to 32 bits.
+to 32 bits. ``fr_rate`` is the fit rate of beat 0.
 
 One report is sent and one can wait. In the clock after ``fr_valid`` the new
 report starts when nothing is being sent, waits when nothing waits, and is
