@@ -50,6 +50,7 @@ module pvl_chest #(
     output wire [             23:0] sco_init_rate,
     output wire                     fine_valid,
     output wire [             15:0] fine_offset,
+    output wire [             15:0] fine_rate,
     output reg  [              1:0] fine_frame
 );
 
@@ -540,7 +541,8 @@ module pvl_chest #(
       .m_init_valid  (sco_init_valid),
       .m_init_rate   (sco_init_rate),
       .m_fine_valid  (fine_valid),
-      .m_fine_offset (fine_offset)
+      .m_fine_offset (fine_offset),
+      .m_fine_rate   (fine_rate)
   );
 
   // Second pass in the header slot

@@ -24,7 +24,8 @@ module pvl_chest_fine (
     output reg         m_init_valid,
     output reg  [23:0] m_init_rate,
     output reg         m_fine_valid,
-    output reg  [15:0] m_fine_offset
+    output reg  [15:0] m_fine_offset,
+    output reg  [15:0] m_fine_rate
 );
 
   localparam SUM_W = 40;
@@ -32,6 +33,7 @@ module pvl_chest_fine (
   localparam RATE_W = 22;
   localparam MIX_W = 24;
   localparam FINE_W = 12;
+  localparam REPORT_RATE_W = 16;
   localparam signed [15:0] RATE_GAIN = -16'sd964;
   localparam [3:0] RATE_LAT = 4'd5;
   localparam signed [17:0] FIT_RATE_GAIN = 18'sd119622;
@@ -76,6 +78,7 @@ module pvl_chest_fine (
   reg                       end_seen_reg;
   reg                       final_done_reg;
   reg         [       15:0] training_fine_reg;
+  reg         [       15:0] training_rate_reg;
   reg         [  SUM_W-1:0] span1_re_reg;
   reg         [  SUM_W-1:0] span1_im_reg;
   reg         [  SUM_W-1:0] span2_re_reg;
@@ -112,6 +115,7 @@ module pvl_chest_fine (
   reg signed  [ RATE_W-1:0] rate_reg;
   reg signed  [       13:0] span_reg;
   reg         [  MIX_W-1:0] offset_reg;
+  reg         [       15:0] report_rate_reg;
 
   wire                      angle_valid;
   wire        [       15:0] angle;
@@ -132,6 +136,7 @@ module pvl_chest_fine (
   wire        [  MIX_W-1:0] offset_high;
   wire        [ FINE_W-1:0] fine_rounded;
   wire signed [DELAY_W-1:0] training_step;
+  wire signed [   RATE_W:0] rate_half_up;
 
   function signed [RATE_W-1:0] saturate_rate;
     input [23:0] value;
@@ -166,12 +171,14 @@ module pvl_chest_fine (
       m_delta           <= 16'd0;
       m_init_rate       <= 24'd0;
       m_fine_offset     <= 16'd0;
+      m_fine_rate       <= 16'd0;
       have_angle1_reg   <= 1'b0;
       prefit_reg        <= 1'b0;
       header_known_reg  <= 1'b0;
       end_seen_reg      <= 1'b0;
       final_done_reg    <= 1'b0;
       training_fine_reg <= 16'd0;
+      training_rate_reg <= 16'd0;
       angle2_reg        <= 16'd0;
       angle3_reg        <= 16'd0;
       span_angle1_reg   <= 16'd0;
@@ -184,6 +191,7 @@ module pvl_chest_fine (
       if (s_end) end_seen_reg <= 1'b1;
       if (s_fit) begin
         m_fine_offset <= training_fine_reg;
+        m_fine_rate   <= training_rate_reg;
         m_fine_valid  <= 1'b1;
       end
       case (state_reg)
@@ -270,8 +278,10 @@ module pvl_chest_fine (
           if (step_reg == STEP_DONE) begin
             if (prefit_reg) begin
               training_fine_reg <= {{(16 - FINE_W) {fine_rounded[FINE_W-1]}}, fine_rounded};
+              training_rate_reg <= report_rate_reg;
             end else begin
               m_fine_offset <= {{(16 - FINE_W) {fine_rounded[FINE_W-1]}}, fine_rounded};
+              m_fine_rate   <= report_rate_reg;
               m_fine_valid  <= 1'b1;
             end
             state_reg <= STATE_IDLE;
@@ -439,6 +449,19 @@ module pvl_chest_fine (
   always @(posedge clk) begin
     if (step_reg == STEP_REFERRAL) begin
       offset_reg <= centre_reg - referral_product[35:12];
+    end
+  end
+
+  // Round the fit's rate to 2^-27 and clamp it to the report field
+  assign rate_half_up = {rate_reg[RATE_W-1], rate_reg} + 23'sd4;
+
+  always @(posedge clk) begin
+    if (step_reg == STEP_REFERRAL) begin
+      if (rate_half_up[RATE_W:REPORT_RATE_W+2] != {(RATE_W - REPORT_RATE_W - 1) {rate_half_up[RATE_W]}}) begin
+        report_rate_reg <= rate_half_up[RATE_W] ? 16'h8000 : 16'h7FFF;
+      end else begin
+        report_rate_reg <= rate_half_up[REPORT_RATE_W+2:3];
+      end
     end
   end
 

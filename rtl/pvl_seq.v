@@ -33,6 +33,7 @@ module pvl_seq #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       fine_valid,
     input  wire [               15:0] fine_offset,
+    input  wire [               15:0] fine_rate,
     input  wire [                1:0] fine_frame,
     input  wire                       ev_llr_drop,
     input  wire                       llr_idle,
@@ -53,6 +54,7 @@ module pvl_seq #(
     output wire [`PVL_TIMEBASE_W-1:0] fr_timestamp,
     output wire [   `PVL_INDEX_W-1:0] fr_boundary,
     output wire [               15:0] fr_fine,
+    output wire [               15:0] fr_rate,
     output wire [  `PVL_HDR_BITS-1:0] fr_header,
     output wire                       seq_busy,
     output wire                       ev_frame_ok,
@@ -107,6 +109,7 @@ module pvl_seq #(
   reg     [    INDEX_W-1:0] rec_deadline_reg    [0:NUM_RECORDS-1];
   reg     [    STAMP_W-1:0] rec_timestamp_reg   [0:NUM_RECORDS-1];
   reg     [           15:0] rec_fine_reg        [0:NUM_RECORDS-1];
+  reg     [           15:0] rec_rate_reg        [0:NUM_RECORDS-1];
   reg     [      HDR_W-1:0] rec_header_reg      [0:NUM_RECORDS-1];
   reg     [   SYMBOL_W-1:0] rec_last_sym_reg    [0:NUM_RECORDS-1];
   reg     [       ID_W-1:0] next_id_reg;
@@ -446,6 +449,7 @@ module pvl_seq #(
       rec_deadline_reg[next_id_reg]  <= c2_deadline_reg;
       rec_timestamp_reg[next_id_reg] <= c2_timestamp_reg;
       rec_fine_reg[next_id_reg]      <= 16'd0;
+      rec_rate_reg[next_id_reg]      <= 16'd0;
       rec_header_reg[next_id_reg]    <= {HDR_W{1'b0}};
     end
     if (decode_done) begin
@@ -455,6 +459,7 @@ module pvl_seq #(
     // Every fine offset of an open record replaces the one before
     if (fine_valid && rec_state_reg[fine_frame] == REC_ACTIVE) begin
       rec_fine_reg[fine_frame] <= fine_offset;
+      rec_rate_reg[fine_frame] <= fine_rate;
     end
   end
 
@@ -532,6 +537,7 @@ module pvl_seq #(
   reg [ STAMP_W-1:0] fr_timestamp_reg;
   reg [ INDEX_W-1:0] fr_boundary_reg;
   reg [        15:0] fr_fine_reg;
+  reg [        15:0] fr_rate_reg;
   reg [   HDR_W-1:0] fr_header_reg;
   reg                rs_stop_reg;
   reg                cand_drop_reg;
@@ -554,6 +560,7 @@ module pvl_seq #(
       fr_timestamp_reg <= rec_timestamp_reg[report_pick];
       fr_boundary_reg  <= rec_boundary_reg[report_pick];
       fr_fine_reg      <= rec_fine_reg[report_pick];
+      fr_rate_reg      <= rec_rate_reg[report_pick];
       fr_header_reg    <= rec_header_reg[report_pick];
     end
   end
@@ -572,6 +579,7 @@ module pvl_seq #(
   assign fr_timestamp    = fr_timestamp_reg;
   assign fr_boundary     = fr_boundary_reg;
   assign fr_fine         = fr_fine_reg;
+  assign fr_rate         = fr_rate_reg;
   assign fr_header       = fr_header_reg;
   assign ev_frame_ok     = decode_done && decode_ok;
   assign ev_hdr_err      = header_fail;

@@ -34,6 +34,7 @@ module pvl_stats_report #(
     input  wire [ `PVL_TIMEBASE_W-1:0] fr_timestamp,
     input  wire [    `PVL_INDEX_W-1:0] fr_boundary,
     input  wire [                15:0] fr_fine,
+    input  wire [                15:0] fr_rate,
     input  wire [   `PVL_HDR_BITS-1:0] fr_header,
     input  wire [     `PVL_GAIN_W-1:0] gain_code,
     input  wire [                15:0] ambient,
@@ -81,7 +82,8 @@ module pvl_stats_report #(
   localparam integer D_STATUS = 0;
   localparam integer D_STAMP = D_STATUS + STATUS_W;
   localparam integer D_FINE = D_STAMP + 64;
-  localparam integer D_BOUNDARY = D_FINE + 16;
+  localparam integer D_RATE = D_FINE + 16;
+  localparam integer D_BOUNDARY = D_RATE + 16;
   localparam integer D_GAIN = D_BOUNDARY + 32;
   localparam integer D_HEADER = D_GAIN + `PVL_GAIN_W;
   localparam integer D_AMBIENT = D_HEADER + 64;
@@ -162,6 +164,7 @@ module pvl_stats_report #(
           ((fr_status[`PVL_ST_HDR_OK] && no_stats_reg) ? ST_NO_STATS : {STATUS_W{1'b0}});
       cap_desc_reg[D_STAMP+:64] <= fr_timestamp;
       cap_desc_reg[D_FINE+:16] <= fr_fine;
+      cap_desc_reg[D_RATE+:16] <= fr_rate;
       cap_desc_reg[D_BOUNDARY+:32] <= fr_boundary;
       cap_desc_reg[D_GAIN+:`PVL_GAIN_W] <= hdr_done ? gain_code : frame_gain_reg;
       cap_desc_reg[D_HEADER+:64] <= fr_header;
@@ -249,7 +252,8 @@ module pvl_stats_report #(
       fixed_beat = {
         count_high,
         send_desc_reg[D_COUNT_LOW+:COUNT_W],
-        {(32 - STATUS_W) {1'b0}},
+        send_desc_reg[D_RATE+:16],
+        {(16 - STATUS_W) {1'b0}},
         send_desc_reg[D_STATUS+:STATUS_W]
       };
       3'd1: fixed_beat = send_desc_reg[D_STAMP+:64];

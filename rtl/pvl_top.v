@@ -129,6 +129,7 @@ module pvl_top #(
   wire [`PVL_TIMEBASE_W-1:0]     fr_timestamp;
   wire [`PVL_INDEX_W-1:0]        fr_boundary;
   wire [15:0]                    fr_fine;
+  wire [15:0]                    fr_rate;
   wire [`PVL_HDR_BITS-1:0]       fr_header;
   wire                           seq_busy;
   wire                           ev_frame_ok;
@@ -189,6 +190,7 @@ module pvl_top #(
   wire [23:0]                    sco_init_rate;
   wire                           fine_valid;
   wire [15:0]                    fine_offset;
+  wire [15:0]                    fine_rate;
   wire [1:0]                     fine_frame;
 
   // Equalizer
@@ -428,6 +430,7 @@ module pvl_top #(
       .dm_tag          (dm_tag),
       .fine_valid      (fine_valid),
       .fine_offset     (fine_offset),
+      .fine_rate       (fine_rate),
       .fine_frame      (fine_frame),
       .ev_llr_drop     (ev_llr_drop),
       .llr_idle        (llr_idle),
@@ -448,6 +451,7 @@ module pvl_top #(
       .fr_timestamp    (fr_timestamp),
       .fr_boundary     (fr_boundary),
       .fr_fine         (fr_fine),
+      .fr_rate         (fr_rate),
       .fr_header       (fr_header),
       .seq_busy        (seq_busy),
       .ev_frame_ok     (ev_frame_ok),
@@ -599,6 +603,7 @@ module pvl_top #(
       .sco_init_rate  (sco_init_rate),
       .fine_valid     (fine_valid),
       .fine_offset    (fine_offset),
+      .fine_rate      (fine_rate),
       .fine_frame     (fine_frame)
   );
 
@@ -734,6 +739,7 @@ module pvl_top #(
       .fr_timestamp   (fr_timestamp),
       .fr_boundary    (fr_boundary),
       .fr_fine        (fr_fine),
+      .fr_rate        (fr_rate),
       .fr_header      (fr_header),
       .gain_code      (m_gain_code),
       .ambient        (ambient),

@@ -29,7 +29,8 @@ module pvl_chest_checker (
     input wire                sco_init_valid,
     input wire [        23:0] sco_init_rate,
     input wire                fine_valid,
-    input wire [        15:0] fine_offset
+    input wire [        15:0] fine_offset,
+    input wire [        15:0] fine_rate
 );
 
   localparam FORWARD_LATENCY = 3;
@@ -139,6 +140,10 @@ module pvl_chest_checker (
   assert property (fine_valid |-> !$isunknown(fine_offset))
   else $error("pvl_chest: unknown fine offset");
 
+  a_fine_rate_known :
+  assert property (fine_valid |-> !$isunknown(fine_rate))
+  else $error("pvl_chest: unknown fit rate");
+
 endmodule
 
 bind pvl_chest pvl_chest_checker u_pvl_chest_checker (
@@ -169,7 +174,8 @@ bind pvl_chest pvl_chest_checker u_pvl_chest_checker (
     .sco_init_valid(sco_init_valid),
     .sco_init_rate (sco_init_rate),
     .fine_valid    (fine_valid),
-    .fine_offset   (fine_offset)
+    .fine_offset   (fine_offset),
+    .fine_rate     (fine_rate)
 );
 
 // Second-pass checker

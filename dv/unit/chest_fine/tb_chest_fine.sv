@@ -42,6 +42,7 @@ module tb_chest_fine;
   wire  [23:0] init_rate;
   wire         fine_valid;
   wire  [15:0] fine_offset;
+  wire  [15:0] fine_rate;
 
   pvl_chest_fine dut (
       .clk           (clk),
@@ -66,7 +67,8 @@ module tb_chest_fine;
       .m_init_valid  (init_valid),
       .m_init_rate   (init_rate),
       .m_fine_valid  (fine_valid),
-      .m_fine_offset (fine_offset)
+      .m_fine_offset (fine_offset),
+      .m_fine_rate   (fine_rate)
   );
 
   longint cycle = 0;
@@ -84,6 +86,8 @@ module tb_chest_fine;
   bit     init_seen = 1'b0;
 
   int     pulse_values[$];
+  int     pulse_rates[$];
+  int     rates_saturated = 0;
   longint pulse_cycles[$];
 
   always @(posedge clk) begin
@@ -92,6 +96,7 @@ module tb_chest_fine;
       fine = $signed(fine_offset);
       fine_cycle = cycle;
       pulse_values.push_back($signed(fine_offset));
+      pulse_rates.push_back($signed(fine_rate));
       pulse_cycles.push_back(cycle);
     end
     if (init_valid) init_seen = 1'b1;
@@ -164,7 +169,7 @@ module tb_chest_fine;
   // angle unit gave
   function automatic int spec_fine(input logic [15:0] lag32[3], input logic [15:0] lag256[2],
                                    input bit header, input int backoff_value, input int weight_value,
-                                   input longint loop_rate);
+                                   input longint loop_rate, output int report_rate);
     longint y[3], residual, blend, first, step2, step3, slope_sum, fit_rate, rate_value, centre,
         referral;
     for (int i = 0; i < 2; i++) begin
@@ -181,24 +186,32 @@ module tb_chest_fine;
     rate_value = fit_rate + round_shift(weight_value * (saturate(loop_rate, 22) - fit_rate), 15);
     centre = 32 * first + 14 * step2 + 4 * step3;
     referral = (rate_value * (5095 - 2 * backoff_value)) >>> 12;
+    report_rate = int'(saturate(round_shift(rate_value, 3), 16));
     return int'(round_shift(wrap(centre - referral, 24), 13));
   endfunction
 
   // Compare one fine offset with the specification's integer fit
-  task automatic check_exact(input int index, input string which, input int value, input bit header,
-                             input int weight_value, input longint loop_rate);
+  task automatic check_exact(input int index, input string which, input int value,
+                             input int rate_value, input bit header, input int weight_value,
+                             input longint loop_rate);
     logic [15:0] lag32[3];
     logic [15:0] lag256[2];
-    int want;
+    int want, want_rate;
     lag32  = '{dut.m_angle1, dut.angle2_reg, dut.angle3_reg};
     lag256 = '{dut.span_angle1_reg, dut.span_angle2_reg};
-    want = spec_fine(lag32, lag256, header, backoff, weight_value, loop_rate);
+    want = spec_fine(lag32, lag256, header, backoff, weight_value, loop_rate, want_rate);
     exact_checked++;
     if (value != want) begin
       $error("frame %0d: %s fine offset %0d/64, the specification's integer fit gives %0d/64", index,
              which, value, want);
       errors++;
     end
+    if (rate_value != want_rate) begin
+      $error("frame %0d: %s fit rate %0d, the specification's integer fit gives %0d (2^-27)", index,
+             which, rate_value, want_rate);
+      errors++;
+    end
+    if (want_rate == 32767 || want_rate == -32768) rates_saturated++;
   endtask
 
   task automatic run_frame(input int index);
@@ -213,6 +226,8 @@ module tb_chest_fine;
     backoff = 6'($urandom_range(63));
     if (index % 4 == 0) backoff = 6'd8;
     ppm = uniform(-120.0, 120.0);
+    // Rates beyond the report field's range
+    if (index % 11 == 5) ppm = (index % 2 == 1) ? 290.0 : -290.0;
     first = uniform(-3.4, 3.4);
     noise = (index % 3 == 0) ? 0.0 : 0.02;
     header_good = (index % 5 != 1);
@@ -253,6 +268,7 @@ module tb_chest_fine;
     init_seen = 1'b0;
     count_before = fine_count;
     pulse_values.delete();
+    pulse_rates.delete();
     pulse_cycles.delete();
     present_training(2'd0, lag32[0], lag256[0]);
     repeat (60) @(negedge clk);
@@ -336,10 +352,10 @@ module tb_chest_fine;
 
     // Bit for bit against the specification
     if (!header_good && pulse_values.size() == 1)
-      check_exact(index, "training", pulse_values[0], 1'b0, train_weight, 0);
+      check_exact(index, "training", pulse_values[0], pulse_rates[0], 1'b0, train_weight, 0);
     if (header_good && pulse_values.size() == 2) begin
-      check_exact(index, "header", pulse_values[0], 1'b1, train_weight, 0);
-      check_exact(index, "final", pulse_values[1], 1'b1, weight, $signed(rate));
+      check_exact(index, "header", pulse_values[0], pulse_rates[0], 1'b1, train_weight, 0);
+      check_exact(index, "final", pulse_values[1], pulse_rates[1], 1'b1, weight, $signed(rate));
     end
 
     miss = fine - expected;
@@ -401,6 +417,11 @@ module tb_chest_fine;
              exact_checked);
     if (exact_checked < FRAMES) begin
       $error("only %0d fine offsets compared bit for bit", exact_checked);
+      errors++;
+    end
+    $display("%0d fit rates at the limits of the report field", rates_saturated);
+    if (rates_saturated == 0) begin
+      $error("no fit rate reached the limits of the report field");
       errors++;
     end
     if (errors == 0) $display("TEST PASSED");

@@ -56,6 +56,7 @@ module tb_seq;
   logic [    `PVL_STAG_W-1:0] dm_tag;
   logic                       fine_valid;
   logic [               15:0] fine_offset;
+  logic [               15:0] fine_rate;
   logic [                1:0] fine_frame;
   logic                       ev_llr_drop;
   logic                       llr_idle;
@@ -76,6 +77,7 @@ module tb_seq;
   wire  [`PVL_TIMEBASE_W-1:0] fr_timestamp;
   wire  [   `PVL_INDEX_W-1:0] fr_boundary;
   wire  [               15:0] fr_fine;
+  wire  [               15:0] fr_rate;
   wire  [  `PVL_HDR_BITS-1:0] fr_header;
   wire                        seq_busy;
   wire                        ev_frame_ok;
@@ -108,6 +110,7 @@ module tb_seq;
       .dm_tag         (dm_tag),
       .fine_valid     (fine_valid),
       .fine_offset    (fine_offset),
+      .fine_rate      (fine_rate),
       .fine_frame     (fine_frame),
       .ev_llr_drop    (ev_llr_drop),
       .llr_idle       (llr_idle),
@@ -128,6 +131,7 @@ module tb_seq;
       .fr_timestamp   (fr_timestamp),
       .fr_boundary    (fr_boundary),
       .fr_fine        (fr_fine),
+      .fr_rate        (fr_rate),
       .fr_header      (fr_header),
       .seq_busy       (seq_busy),
       .ev_frame_ok    (ev_frame_ok),
@@ -200,6 +204,7 @@ module tb_seq;
     logic [63:0] timestamp;
     logic [31:0] boundary;
     logic [15:0] fine;
+    logic [15:0] rate;
     logic [63:0] header;
   } report_t;
 
@@ -283,11 +288,11 @@ module tb_seq;
           report_t e;
           e = exp_report.pop_front();
           if (e.cycle != cyc || e.status != fr_status || e.timestamp != fr_timestamp || e.boundary != fr_boundary ||
-              e.fine != fr_fine || e.header != fr_header) begin
-            $error("cycle %0d: fr_valid status %h ts %h b %h fine %h hdr %h", cyc, fr_status,
-                   fr_timestamp, fr_boundary, fr_fine, fr_header);
-            $error("  expected cycle %0d status %h ts %h b %h fine %h hdr %h", e.cycle, e.status,
-                   e.timestamp, e.boundary, e.fine, e.header);
+              e.fine != fr_fine || e.rate != fr_rate || e.header != fr_header) begin
+            $error("cycle %0d: fr_valid status %h ts %h b %h fine %h rate %h hdr %h", cyc, fr_status,
+                   fr_timestamp, fr_boundary, fr_fine, fr_rate, fr_header);
+            $error("  expected cycle %0d status %h ts %h b %h fine %h rate %h hdr %h", e.cycle,
+                   e.status, e.timestamp, e.boundary, e.fine, e.rate, e.header);
             errors++;
           end
         end
@@ -315,6 +320,7 @@ module tb_seq;
   logic [31:0] model_boundary[4];
   logic [63:0] model_stamp   [4];
   logic [15:0] model_fine    [4];
+  logic [15:0] model_rate    [4];
   logic [63:0] model_header  [4];
   logic [15:0] model_status  [4];
   logic [31:0] model_end     [4];
@@ -349,6 +355,7 @@ module tb_seq;
     r.timestamp = model_stamp[id];
     r.boundary = model_boundary[id];
     r.fine = model_fine[id];
+    r.rate = model_rate[id];
     r.header = model_header[id];
     exp_report.push_back(r);
   endtask
@@ -370,6 +377,7 @@ module tb_seq;
       model_boundary[id] = boundary;
       model_stamp[id] = stamp;
       model_fine[id] = 16'd0;
+      model_rate[id] = 16'd0;
       model_header[id] = 64'd0;
       model_status[id] = 16'd0;
       model_end[id] = boundary + 4288;
@@ -471,12 +479,21 @@ module tb_seq;
     dm_last  = 1'b0;
   endtask
 
+  // A fit rate that differs from its fine offset in every bit position
+  function automatic logic [15:0] rate_of(input logic [15:0] value);
+    return {value[10:0], value[15:11]} ^ 16'hA5C3;
+  endfunction
+
   task automatic give_fine(input logic [1:0] id, input logic [15:0] value, input bit taken);
     @(negedge clk);
     fine_valid  = 1'b1;
     fine_offset = value;
+    fine_rate   = rate_of(value);
     fine_frame  = id;
-    if (taken) model_fine[id] = value;
+    if (taken) begin
+      model_fine[id] = value;
+      model_rate[id] = rate_of(value);
+    end
     @(negedge clk);
     fine_valid = 1'b0;
   endtask
@@ -630,6 +647,7 @@ module tb_seq;
     dm_tag = '0;
     fine_valid = 1'b0;
     fine_offset = '0;
+    fine_rate = '0;
     fine_frame = '0;
     ev_llr_drop = 1'b0;
     llr_idle = 1'b1;
@@ -758,6 +776,7 @@ module tb_seq;
     // A fine offset in the end hold still replaces the last one
     give_fine(id_a, 16'h2468, 1'b1);
     exp_report[$].fine = 16'h2468;
+    exp_report[$].rate = rate_of(16'h2468);
     step(40);
     send_header(make_header(4'd1, 4'd6, 2'd0, 11'd9), id_b, 0, 1'b1, decided);
     step(10);

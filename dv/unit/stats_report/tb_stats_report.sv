@@ -62,6 +62,7 @@ module tb_stats_report;
   logic [           63:0] fr_timestamp;
   logic [           31:0] fr_boundary;
   logic [           15:0] fr_fine;
+  logic [           15:0] fr_rate;
   logic [           63:0] fr_header;
   logic [            5:0] gain_code;
   logic [           15:0] ambient;
@@ -100,6 +101,7 @@ module tb_stats_report;
       .fr_timestamp  (fr_timestamp),
       .fr_boundary   (fr_boundary),
       .fr_fine       (fr_fine),
+      .fr_rate       (fr_rate),
       .fr_header     (fr_header),
       .gain_code     (gain_code),
       .ambient       (ambient),
@@ -205,6 +207,7 @@ module tb_stats_report;
     logic [63:0] stamp;
     logic [31:0] boundary;
     logic [15:0] fine;
+    logic [15:0] rate;
     logic [63:0] header;
     logic [5:0]  gain;
     logic [15:0] ambient;
@@ -226,7 +229,7 @@ module tb_stats_report;
   function automatic report_t build_report(input frame_t f);
     report_t r;
     r.aborted  = 1'b0;
-    r.beats[0] = {32'(frame_count), 16'd0, f.status};
+    r.beats[0] = {32'(frame_count), f.rate, f.status};
     r.beats[1] = f.stamp;
     r.beats[2] = {10'd0, f.gain, f.boundary, f.fine};
     r.beats[3] = f.header;
@@ -267,6 +270,7 @@ module tb_stats_report;
     f.stamp = {$urandom, $urandom};
     f.boundary = $urandom;
     f.fine = 16'($urandom);
+    f.rate = 16'($urandom);
     f.header = {$urandom, $urandom};
     f.gain = 6'($urandom);
     gain_code = f.gain;
@@ -358,6 +362,7 @@ module tb_stats_report;
     fr_timestamp = f.stamp;
     fr_boundary = f.boundary;
     fr_fine = f.fine;
+    fr_rate = f.rate;
     fr_header = f.header;
     // The AGC may already drive the next frame's code when the report is captured
     gain_code = 6'($urandom);
@@ -440,6 +445,7 @@ module tb_stats_report;
     fr_timestamp = '0;
     fr_boundary = '0;
     fr_fine = '0;
+    fr_rate = '0;
     fr_header = '0;
     gain_code = '0;
     ambient = '0;
