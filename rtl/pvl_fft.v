@@ -58,8 +58,16 @@ module pvl_fft (
 
   always @(posedge clk) begin
     in_sample_reg <= s_sample;
-    in_first_reg  <= s_first;
-    in_tag_reg    <= s_tag;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_first_reg <= 1'b0;
+      in_tag_reg   <= {TAG_W{1'b0}};
+    end else begin
+      in_first_reg <= s_first;
+      in_tag_reg   <= s_tag;
+    end
   end
 
   // Count samples within the body, restarting on the first
@@ -98,19 +106,24 @@ module pvl_fft (
   end
 
   // Tags of symbols in the pipeline
-  reg  [    TAG_W-1:0] tag_queue_reg [0:TAGS-1];
-  reg  [TAG_PTR_W-1:0] tag_write_reg;
-  reg  [TAG_PTR_W-1:0] tag_read_reg;
-  reg  [  TAG_PTR_W:0] tag_count_reg;
-  wire                 tag_push;
-  wire                 tag_pop;
-  wire [    TAG_W-1:0] tag_head;
+  reg     [    TAG_W-1:0] tag_queue_reg [0:TAGS-1];
+  integer                 i;
+  reg     [TAG_PTR_W-1:0] tag_write_reg;
+  reg     [TAG_PTR_W-1:0] tag_read_reg;
+  reg     [  TAG_PTR_W:0] tag_count_reg;
+  wire                    tag_push;
+  wire                    tag_pop;
+  wire    [    TAG_W-1:0] tag_head;
 
   assign tag_push = in_valid_reg && in_first_reg;
   assign tag_head = tag_queue_reg[tag_read_reg];
 
   always @(posedge clk) begin
-    if (tag_push) begin
+    if (!rst_n) begin
+      for (i = 0; i < TAGS; i = i + 1) begin
+        tag_queue_reg[i] <= {TAG_W{1'b0}};
+      end
+    end else if (tag_push) begin
       tag_queue_reg[tag_write_reg] <= in_tag_reg;
     end
   end
@@ -248,7 +261,9 @@ module pvl_fft (
   end
 
   always @(posedge clk) begin
-    if (tag_pop && head_has_bins && !busy) begin
+    if (!rst_n) begin
+      pass_tag_reg <= {TAG_W{1'b0}};
+    end else if (tag_pop && head_has_bins && !busy) begin
       pass_tag_reg <= tag_head;
     end
   end
@@ -321,7 +336,10 @@ module pvl_fft (
   end
 
   always @(posedge clk) begin
-    if (read_valid) begin
+    if (!rst_n) begin
+      upper_half_reg  <= 1'b0;
+      mirror_half_reg <= 1'b0;
+    end else if (read_valid) begin
       upper_half_reg  <= read_k[K_W-1];
       mirror_half_reg <= mirror_k[K_W-1];
     end
@@ -410,10 +428,17 @@ module pvl_fft (
   end
 
   always @(posedge clk) begin
-    m_k   <= split_side[SIDE_W-1:3];
-    m_re  <= bin_saturate(split_re);
-    m_im  <= bin_saturate(split_im);
-    m_tag <= pass_tag_reg;
+    m_k  <= split_side[SIDE_W-1:3];
+    m_re <= bin_saturate(split_re);
+    m_im <= bin_saturate(split_im);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_tag <= {TAG_W{1'b0}};
+    end else begin
+      m_tag <= pass_tag_reg;
+    end
   end
 
 endmodule

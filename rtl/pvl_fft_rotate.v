@@ -75,9 +75,15 @@ module pvl_fft_rotate #(
   end
 
   always @(posedge clk) begin
-    pos_pipe_reg[0] <= s_pos;
-    for (i = 1; i < DEPTH; i = i + 1) begin
-      pos_pipe_reg[i] <= pos_pipe_reg[i-1];
+    if (!rst_n) begin
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        pos_pipe_reg[i] <= 9'd0;
+      end
+    end else begin
+      pos_pipe_reg[0] <= s_pos;
+      for (i = 1; i < DEPTH; i = i + 1) begin
+        pos_pipe_reg[i] <= pos_pipe_reg[i-1];
+      end
     end
   end
 
@@ -189,9 +195,16 @@ module pvl_fft_rotate #(
   assign sum_im = im_cos_term - re_sin_term + {{(SUM_W - 2) {1'b0}}, 2'd2};
 
   always @(posedge clk) begin
-    m_re  <= sum_re[WIDTH+1:2];
-    m_im  <= sum_im[WIDTH+1:2];
-    m_pos <= pos_pipe_reg[DEPTH-1];
+    m_re <= sum_re[WIDTH+1:2];
+    m_im <= sum_im[WIDTH+1:2];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_pos <= 9'd0;
+    end else begin
+      m_pos <= pos_pipe_reg[DEPTH-1];
+    end
   end
 
   always @(posedge clk) begin

@@ -120,10 +120,17 @@ module pvl_fft_stage #(
   end
 
   always @(posedge clk) begin
-    if (s_valid) begin
+    if (!rst_n) begin
+      m_pos <= 9'd0;
+    end else if (s_valid) begin
       m_pos <= s_pos - HALF_POS;
-      m_re  <= upper ? sum_out_re : line_out[LINE_W-1:OUT_W];
-      m_im  <= upper ? sum_out_im : line_out[OUT_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      m_re <= upper ? sum_out_re : line_out[LINE_W-1:OUT_W];
+      m_im <= upper ? sum_out_im : line_out[OUT_W-1:0];
     end
   end
 
