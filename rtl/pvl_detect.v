@@ -81,12 +81,23 @@ module pvl_detect #(
     end
     in_sample_reg[0] <= (s_sample == SAMPLE_MIN) ? SAMPLE_CLAMP : s_sample;
     in_index_reg[0]  <= s_index;
-    in_epoch_reg[0]  <= s_epoch;
     in_tb_reg        <= tb_delay_reg[`PVL_LAT_DET-1];
     for (k = 1; k <= 2; k = k + 1) begin
       in_sample_reg[k] <= in_sample_reg[k-1];
       in_index_reg[k]  <= in_index_reg[k-1];
-      in_epoch_reg[k]  <= in_epoch_reg[k-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (k = 0; k <= 2; k = k + 1) begin
+        in_epoch_reg[k] <= 1'b0;
+      end
+    end else begin
+      in_epoch_reg[0] <= s_epoch;
+      for (k = 1; k <= 2; k = k + 1) begin
+        in_epoch_reg[k] <= in_epoch_reg[k-1];
+      end
     end
   end
 
@@ -356,6 +367,18 @@ module pvl_detect #(
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      for (k = 0; k <= 4; k = k + 1) begin
+        first_side_reg[k] <= {SIDE_W{1'b0}};
+      end
+    end else if (form) begin
+      for (k = 0; k <= 4; k = k + 1) begin
+        first_side_reg[k] <= w_side_reg[k];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n || flush || kill) begin
       peak_valid_reg <= 6'd0;
     end else begin
@@ -363,11 +386,6 @@ module pvl_detect #(
     end
     for (k = 0; k <= 4; k = k + 1) begin
       first_mag_reg[k] <= w_mag_reg[k];
-    end
-    if (form) begin
-      for (k = 0; k <= 4; k = k + 1) begin
-        first_side_reg[k] <= w_side_reg[k];
-      end
     end
 
     second_mag_reg[0] <= (first_mag_reg[3] > first_mag_reg[4]) ? first_mag_reg[3] : first_mag_reg[4];
@@ -402,9 +420,19 @@ module pvl_detect #(
   always @(posedge clk) begin
     for (k = 0; k < ENTRIES; k = k + 1) begin
       distance_reg[k] <= best_index[15:0] - entry_index_reg[k][15:0];
-      match_reg[k]    <= distance_valid_reg[k] && (distance_reg[k] >= PAIR_LOW) && (distance_reg[k] <= PAIR_HIGH);
     end
-    distance_valid_reg <= entry_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      match_reg          <= {ENTRIES{1'b0}};
+      distance_valid_reg <= {ENTRIES{1'b0}};
+    end else begin
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        match_reg[k]    <= distance_valid_reg[k] && (distance_reg[k] >= PAIR_LOW) && (distance_reg[k] <= PAIR_HIGH);
+      end
+      distance_valid_reg <= entry_valid_reg;
+    end
   end
 
   // Oldest matching entry
@@ -455,8 +483,16 @@ module pvl_detect #(
       entry_index_reg[entry_pointer_reg] <= best_index;
       entry_tb_reg[entry_pointer_reg]    <= best_tb;
     end
-    first_index_reg <= entry_index_reg[match_select];
-    first_tb_reg    <= entry_tb_reg[match_select];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_index_reg <= {`PVL_INDEX_W{1'b0}};
+      first_tb_reg    <= {TB_W{1'b0}};
+    end else begin
+      first_index_reg <= entry_index_reg[match_select];
+      first_tb_reg    <= entry_tb_reg[match_select];
+    end
   end
 
   // Candidate checks and timestamp

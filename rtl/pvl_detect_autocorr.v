@@ -322,10 +322,20 @@ module pvl_detect_autocorr (
   always @(posedge clk) begin
     cross_square_hold_reg[12] <= cross_square;
     cross_square_hold_reg[13] <= cross_square_hold_reg[12];
-    energy_zero10_reg         <= (energy_norm_reg[NORM_W-1:ENERGY_ZERO_BITS] == {(NORM_W - ENERGY_ZERO_BITS) {1'b0}});
-    energy_zero11_reg <= energy_zero10_reg;
-    energy_zero12_reg <= energy_zero11_reg;
-    energy_zero_reg[13] <= energy_zero12_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      energy_zero10_reg   <= 1'b0;
+      energy_zero11_reg   <= 1'b0;
+      energy_zero12_reg   <= 1'b0;
+      energy_zero_reg[13] <= 1'b0;
+    end else begin
+      energy_zero10_reg         <= (energy_norm_reg[NORM_W-1:ENERGY_ZERO_BITS] == {(NORM_W - ENERGY_ZERO_BITS) {1'b0}});
+      energy_zero11_reg <= energy_zero10_reg;
+      energy_zero12_reg <= energy_zero11_reg;
+      energy_zero_reg[13] <= energy_zero12_reg;
+    end
   end
 
   // Compare against the scaled energy

@@ -151,7 +151,6 @@ module pvl_detect_xcorr #(
     magnitude_reg[6]  <= correlation_abs[MAG_W-1:0];
     positive_reg      <= {positive_reg[8:6], !correlation_reg[14] && correlation_reg != 15'sd0};
     energy_scaled_reg <= energy_hold_reg[ENERGY_W-1:5];
-    energy_zero6_reg  <= (energy_hold_reg[ENERGY_W-1:5] == 16'd0);
     for (k = 7; k <= 10; k = k + 1) begin
       magnitude_reg[k] <= magnitude_reg[k-1];
     end
@@ -196,9 +195,17 @@ module pvl_detect_xcorr #(
   );
 
   always @(posedge clk) begin
-    energy_zero7_reg <= energy_zero6_reg;
-    energy_zero8_reg <= energy_zero7_reg;
-    energy_zero9_reg <= energy_zero8_reg;
+    if (!rst_n) begin
+      energy_zero6_reg <= 1'b0;
+      energy_zero7_reg <= 1'b0;
+      energy_zero8_reg <= 1'b0;
+      energy_zero9_reg <= 1'b0;
+    end else begin
+      energy_zero6_reg <= (energy_hold_reg[ENERGY_W-1:5] == 16'd0);
+      energy_zero7_reg <= energy_zero6_reg;
+      energy_zero8_reg <= energy_zero7_reg;
+      energy_zero9_reg <= energy_zero8_reg;
+    end
   end
 
   // Compare in two halves
