@@ -407,14 +407,22 @@ module pvl_eq_clip #(
 
   // Output the ratio and the clip term
   always @(posedge clk) begin
+    if (!rst_n) begin
+      m_tag <= {`PVL_STAG_W{1'b0}};
+    end else if (header_pulse) begin
+      m_tag <= header_tag;
+    end else if (wait_reg == 4'd0 && state_reg == ST_OUTPUT) begin
+      m_tag <= job_tag;
+    end
+  end
+
+  always @(posedge clk) begin
     if (header_pulse) begin
       m_ratio <= RATIO_ONE;
       m_kq    <= {KQ_W{1'b0}};
-      m_tag   <= header_tag;
     end else if (wait_reg == 4'd0 && state_reg == ST_OUTPUT) begin
       m_ratio <= ratio;
       m_kq    <= kq;
-      m_tag   <= job_tag;
     end
   end
 

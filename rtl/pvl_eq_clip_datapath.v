@@ -559,6 +559,13 @@ module pvl_eq_clip_datapath #(
     if (!rst_n) begin
       frame_valid_reg <= 1'b0;
       count_reg       <= 5'd0;
+      job_train_reg   <= 1'b0;
+      job_mmse_reg    <= 1'b0;
+      job_var_reg     <= 32'd0;
+      job_tag_reg     <= {`PVL_STAG_W{1'b0}};
+      train_recip_reg <= 16'd0;
+      train_code_reg  <= {SHIFT_CODE_W{1'b0}};
+      train_zero_reg  <= 1'b0;
     end
   end
 

@@ -76,13 +76,22 @@ module pvl_eq_clip_request (
   wire [16:0] train_high_sum = {1'b0, train_high_a_reg} + {1'b0, train_high_b_reg} + {16'd0, train_low_reg[16]};
 
   always @(posedge clk) begin
-    if (mv_train1) train1_var_reg <= mv_var;
-    train_add_reg    <= mv_train2;
-    train_low_reg    <= {1'b0, train1_var_reg[15:0]} + {1'b0, mv_var[15:0]} + 17'd1;
-    train_high_a_reg <= train1_var_reg[31:16];
-    train_high_b_reg <= mv_var[31:16];
-    if (train_add_reg) begin
-      train_var_reg <= {train_high_sum, train_low_reg[15:1]};
+    if (!rst_n) begin
+      train1_var_reg   <= 32'd0;
+      train_add_reg    <= 1'b0;
+      train_low_reg    <= 17'd0;
+      train_high_a_reg <= 16'd0;
+      train_high_b_reg <= 16'd0;
+      train_var_reg    <= 32'd0;
+    end else begin
+      if (mv_train1) train1_var_reg <= mv_var;
+      train_add_reg    <= mv_train2;
+      train_low_reg    <= {1'b0, train1_var_reg[15:0]} + {1'b0, mv_var[15:0]} + 17'd1;
+      train_high_a_reg <= train1_var_reg[31:16];
+      train_high_b_reg <= mv_var[31:16];
+      if (train_add_reg) begin
+        train_var_reg <= {train_high_sum, train_low_reg[15:1]};
+      end
     end
   end
 
@@ -139,10 +148,18 @@ module pvl_eq_clip_request (
   end
 
   always @(posedge clk) begin
-    header_tag_reg <= mv_tag;
     if (mv_data) begin
       data_var_reg <= mv_var;
-      data_tag_reg <= mv_tag;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      header_tag_reg <= {`PVL_STAG_W{1'b0}};
+      data_tag_reg   <= {`PVL_STAG_W{1'b0}};
+    end else begin
+      header_tag_reg <= mv_tag;
+      if (mv_data) data_tag_reg <= mv_tag;
     end
   end
 

@@ -358,13 +358,20 @@ module pvl_equalizer #(
   endfunction
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      zero_pipe_reg <= {(LATENCY - 1 - AT_SCALE) {1'b0}};
+    end else begin
+      zero_pipe_reg[AT_SCALE] <= (channel_re == 16'd0) && (channel_im == 16'd0);
+      for (stage = AT_SCALE + 1; stage <= LATENCY - 2; stage = stage + 1) begin
+        zero_pipe_reg[stage] <= zero_pipe_reg[stage-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
     heff_re_reg <= channel_re;
     heff_im_reg <= channel_im;
     magnitude_reg <= (channel_re ^ {16{channel_re[15]}}) | (channel_im ^ {16{channel_im[15]}});
-    zero_pipe_reg[AT_SCALE] <= (channel_re == 16'd0) && (channel_im == 16'd0);
-    for (stage = AT_SCALE + 1; stage <= LATENCY - 2; stage = stage + 1) begin
-      zero_pipe_reg[stage] <= zero_pipe_reg[stage-1];
-    end
     scaled_re_reg <= heff_re_reg << (5'd15 - bit_length16(magnitude_reg));
     scaled_im_reg <= heff_im_reg << (5'd15 - bit_length16(magnitude_reg));
     scale_pipe_reg[AT_SCALE+1] <= 5'd15 - bit_length16(magnitude_reg);
