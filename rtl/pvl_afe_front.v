@@ -209,13 +209,12 @@ module pvl_afe_front #(
 
   // Stage 1 registers the accepted code
   always @(posedge clk) begin
-    code_reg          <= s_adc_data;
-    gain_code_reg     <= sample_code;
-    index_reg[1]      <= sample_index;
-    epoch_pipe_reg[1] <= sample_epoch;
-    mask_reg[1]       <= sample_mask;
-    rail_reg[1]       <= (s_adc_data == RAIL_LOW) || (s_adc_data == RAIL_HIGH);
-    gap_reg[1]        <= gap_open;
+    code_reg      <= s_adc_data;
+    gain_code_reg <= sample_code;
+    index_reg[1]  <= sample_index;
+    mask_reg[1]   <= sample_mask;
+    rail_reg[1]   <= (s_adc_data == RAIL_LOW) || (s_adc_data == RAIL_HIGH);
+    gap_reg[1]    <= gap_open;
   end
 
   // Stage 2 centres the code and selects the table entry
@@ -232,14 +231,13 @@ module pvl_afe_front #(
 
   // Sideband through the multiply
   always @(posedge clk) begin
-    index_reg[2]        <= index_reg[1];
-    index_reg[3]        <= index_reg[2];
-    index_reg[4]        <= index_reg[3];
-    epoch_pipe_reg[4:2] <= epoch_pipe_reg[3:1];
-    mask_reg[4:2]       <= mask_reg[3:1];
-    rail_reg[4:2]       <= rail_reg[3:1];
-    gap_reg[4:2]        <= gap_reg[3:1];
-    high_reg[4]         <= high_reg[3];
+    index_reg[2]  <= index_reg[1];
+    index_reg[3]  <= index_reg[2];
+    index_reg[4]  <= index_reg[3];
+    mask_reg[4:2] <= mask_reg[3:1];
+    rail_reg[4:2] <= rail_reg[3:1];
+    gap_reg[4:2]  <= gap_reg[3:1];
+    high_reg[4]   <= high_reg[3];
   end
 
   // Compare the ADC-referred level with the AGC target
@@ -282,7 +280,6 @@ module pvl_afe_front #(
   always @(posedge clk) begin
     afe_sample   <= converted;
     afe_index    <= index_reg[4];
-    afe_epoch    <= epoch_pipe_reg[4];
     out_mask_reg <= mask_reg[4];
     out_rail_reg <= rail_reg[4];
     out_high_reg <= high_reg[4];
@@ -322,7 +319,6 @@ module pvl_afe_front #(
     det_diff_reg        <= {afe_sample[SAMPLE_W-1], afe_sample} -
         {running_reg[RUN_W-1], running_reg[RUN_W-1:RUN_FRACTION]};
     det_stage_index_reg <= afe_index;
-    det_stage_epoch_reg <= afe_epoch;
   end
 
   // Quantize the detection sample
@@ -344,7 +340,21 @@ module pvl_afe_front #(
         DET_MIN : (!det_rounded[DET_ROUNDED_W-1] && (|det_rounded[DET_ROUNDED_W-2:DET_W-1])) ?
         DET_MAX : det_rounded[DET_W-1:0];
     det_index <= det_stage_index_reg;
-    det_epoch <= det_stage_epoch_reg;
+  end
+
+  // Carry the epoch sideband to both outputs
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_pipe_reg      <= 4'd0;
+      afe_epoch           <= 1'b0;
+      det_stage_epoch_reg <= 1'b0;
+      det_epoch           <= 1'b0;
+    end else begin
+      epoch_pipe_reg      <= {epoch_pipe_reg[3:1], sample_epoch};
+      afe_epoch           <= epoch_pipe_reg[4];
+      det_stage_epoch_reg <= afe_epoch;
+      det_epoch           <= det_stage_epoch_reg;
+    end
   end
 
   // Frame tracking, background and fine gain

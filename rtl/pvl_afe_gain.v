@@ -144,10 +144,17 @@ module pvl_afe_gain (
   end
 
   always @(posedge clk) begin
-    if (measure_valid) begin
+    if (!rst_n) begin
+      decide_count_reg <= {COUNT_W{1'b0}};
+    end else if (measure_valid) begin
       decide_count_reg <= measure_count;
-      decide_high_reg  <= measure_high;
-      decide_sat_reg   <= measure_sat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (measure_valid) begin
+      decide_high_reg <= measure_high;
+      decide_sat_reg  <= measure_sat;
     end
   end
 

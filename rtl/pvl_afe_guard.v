@@ -623,6 +623,20 @@ module pvl_afe_guard #(
       operand_a_reg <= {guard_background[SAMPLE_W-1], guard_background};
       operand_b_reg <= GAIN_MAX;
     end
+
+    // Clear the group limits, their flags and the step counters
+    // The reset is placed last to override the steps above.
+    if (!rst_n) begin
+      start_gen_reg   <= {GEN_W{1'b0}};
+      start_block_reg <= {BLOCK_NUMBER_W{1'b0}};
+      guard_first_reg <= {BLOCK_NUMBER_W{1'b0}};
+      fine_first_reg  <= {BLOCK_NUMBER_W{1'b0}};
+      guard_ok_reg    <= 1'b0;
+      fine_ok_reg     <= 1'b0;
+      step_reg        <= STEP_VY;
+      wait_reg        <= 2'd0;
+      second_pass_reg <= 1'b0;
+    end
   end
 
 endmodule

@@ -185,7 +185,6 @@ module pvl_afe_track #(
   always @(posedge clk) begin
     t_sample_reg <= s_sample;
     t_index_reg  <= s_index;
-    t_epoch_reg  <= s_epoch;
     t_mask_reg   <= s_mask;
     t_rail_reg   <= s_rail;
     t_high_reg   <= s_high;
@@ -302,10 +301,20 @@ module pvl_afe_track #(
     end
   end
 
+  // Hold the epoch of the sample stream and of the frame
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t_epoch_reg     <= 1'b0;
+      frame_epoch_reg <= 1'b0;
+    end else begin
+      t_epoch_reg <= s_epoch;
+      if (frame_start) frame_epoch_reg <= s_epoch;
+    end
+  end
+
   always @(posedge clk) begin
     if (frame_start) begin
-      boundary_reg    <= frame_boundary;
-      frame_epoch_reg <= s_epoch;
+      boundary_reg <= frame_boundary;
     end
     if (frame_end && !end_known_reg) begin
       end_pos_reg <= frame_end_index[POS_W-1:0] - boundary_reg[POS_W-1:0];
