@@ -167,24 +167,42 @@ module pvl_stats_bank (
     end
   end
 
+  // Carry the bank and address of each update and read
   always @(posedge clk) begin
-    a1_bank_reg   <= s_acc_bank;
-    a1_k_reg      <= s_acc_k;
+    if (!rst_n) begin
+      a1_bank_reg <= 1'b0;
+      a1_k_reg    <= {K_W{1'b0}};
+      a2_bank_reg <= 1'b0;
+      a2_k_reg    <= {K_W{1'b0}};
+      a3_bank_reg <= 1'b0;
+      a3_k_reg    <= {K_W{1'b0}};
+      w1_bank_reg <= 1'b0;
+      w1_k_reg    <= {K_W{1'b0}};
+      w2_bank_reg <= 1'b0;
+      w2_k_reg    <= {K_W{1'b0}};
+      r1_bank_reg <= 1'b0;
+    end else begin
+      a1_bank_reg <= s_acc_bank;
+      a1_k_reg    <= s_acc_k;
+      a2_bank_reg <= a1_bank_reg;
+      a2_k_reg    <= a1_k_reg;
+      a3_bank_reg <= a2_bank_reg;
+      a3_k_reg    <= a2_k_reg;
+      w1_bank_reg <= a3_bank_reg;
+      w1_k_reg    <= a3_k_reg;
+      w2_bank_reg <= w1_bank_reg;
+      w2_k_reg    <= w1_k_reg;
+      r1_bank_reg <= s_rd_bank;
+    end
+  end
+
+  always @(posedge clk) begin
     a1_energy_reg <= s_acc_energy;
-    a2_bank_reg   <= a1_bank_reg;
-    a2_k_reg      <= a1_k_reg;
     a2_energy_reg <= a1_energy_reg;
     a2_word_reg   <= word_rd_data[a1_bank_reg][SUM_W-1:0];
-    a3_bank_reg   <= a2_bank_reg;
-    a3_k_reg      <= a2_k_reg;
     a3_word_reg   <= {1'b1, a2_sum_saturated};
-    w1_bank_reg   <= a3_bank_reg;
-    w1_k_reg      <= a3_k_reg;
     w1_word_reg   <= a3_word_reg[SUM_W-1:0];
-    w2_bank_reg   <= w1_bank_reg;
-    w2_k_reg      <= w1_k_reg;
     w2_word_reg   <= w1_word_reg;
-    r1_bank_reg   <= s_rd_bank;
     if (r1_valid_reg) begin
       r2_word_reg <= word_rd_data[r1_bank_reg];
       r2_snr_reg  <= snr_rd_data[r1_bank_reg];

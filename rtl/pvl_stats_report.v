@@ -351,11 +351,18 @@ module pvl_stats_report #(
   end
 
   always @(posedge clk) begin
-    pipe_lane_reg[1]    <= issue_lane_reg[LANE_W-1:0];
-    pipe_no_bank_reg[1] <= !send_has_bank || (ACO_BUILD != 0 && !issue_lane_reg[0]);
-    for (i = 2; i <= RESULT_LAT; i = i + 1) begin
-      pipe_lane_reg[i]    <= pipe_lane_reg[i-1];
-      pipe_no_bank_reg[i] <= pipe_no_bank_reg[i-1];
+    if (!rst_n) begin
+      pipe_no_bank_reg <= {RESULT_LAT{1'b0}};
+      for (i = 1; i <= RESULT_LAT; i = i + 1) begin
+        pipe_lane_reg[i] <= {LANE_W{1'b0}};
+      end
+    end else begin
+      pipe_lane_reg[1]    <= issue_lane_reg[LANE_W-1:0];
+      pipe_no_bank_reg[1] <= !send_has_bank || (ACO_BUILD != 0 && !issue_lane_reg[0]);
+      for (i = 2; i <= RESULT_LAT; i = i + 1) begin
+        pipe_lane_reg[i]    <= pipe_lane_reg[i-1];
+        pipe_no_bank_reg[i] <= pipe_no_bank_reg[i-1];
+      end
     end
   end
 
@@ -391,11 +398,14 @@ module pvl_stats_report #(
   // Build the next beat
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      next_valid_reg <= 1'b0;
-      build_busy_reg <= 1'b0;
-      issue_lane_reg <= 3'd0;
-      issue_k_reg    <= {`PVL_K_W{1'b0}};
-      beat_reg       <= {BEAT_INDEX_W{1'b0}};
+      next_valid_reg   <= 1'b0;
+      build_busy_reg   <= 1'b0;
+      issue_lane_reg   <= 3'd0;
+      issue_k_reg      <= {`PVL_K_W{1'b0}};
+      beat_reg         <= {BEAT_INDEX_W{1'b0}};
+      next_last_reg    <= 1'b0;
+      next_release_reg <= 1'b0;
+      next_bank_reg    <= 1'b0;
     end else begin
       if (load_next) begin
         next_valid_reg <= 1'b0;
@@ -478,6 +488,7 @@ module pvl_stats_report #(
       out_last_reg      <= 1'b0;
       out_abort_reg     <= 1'b0;
       out_release_reg   <= 1'b0;
+      out_bank_reg      <= 1'b0;
       open_reg          <= 1'b0;
       abort_pending_reg <= 1'b0;
     end else if (flush) begin
