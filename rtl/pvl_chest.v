@@ -672,14 +672,8 @@ module pvl_chest #(
   always @(posedge clk) begin
     k_pipe_reg[0]     <= s_k;
     y_pipe_reg[0]     <= {s_re, s_im};
-    first_pipe_reg[0] <= (s_k == 9'd1);
-    last_pipe_reg[0]  <= s_last;
-    tag_pipe_reg[0]   <= s_tag;
     k_pipe_reg[1]     <= k_pipe_reg[0];
     y_pipe_reg[1]     <= y_pipe_reg[0];
-    first_pipe_reg[1] <= first_pipe_reg[0];
-    last_pipe_reg[1]  <= last_pipe_reg[0];
-    tag_pipe_reg[1]   <= tag_pipe_reg[0];
     h_reg             <= channel_ready_reg ? h_rdata : {Y_W{1'b0}};
     noise_reg         <= channel_ready_reg ? noise_rdata : 16'd0;
   end
@@ -694,9 +688,31 @@ module pvl_chest #(
     m_h_re  <= even_bin ? 16'd0 : h_reg[31:16];
     m_h_im  <= even_bin ? 16'd0 : h_reg[15:0];
     m_noise <= even_bin ? 16'd0 : noise_reg;
-    m_first <= first_pipe_reg[READ_LAT-1];
-    m_last  <= last_pipe_reg[READ_LAT-1];
-    m_tag   <= tag_pipe_reg[READ_LAT-1];
+  end
+
+  // Carry the bin flags and tag beside the read
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_pipe_reg[0] <= 1'b0;
+      last_pipe_reg[0]  <= 1'b0;
+      tag_pipe_reg[0]   <= {`PVL_STAG_W{1'b0}};
+      first_pipe_reg[1] <= 1'b0;
+      last_pipe_reg[1]  <= 1'b0;
+      tag_pipe_reg[1]   <= {`PVL_STAG_W{1'b0}};
+      m_first           <= 1'b0;
+      m_last            <= 1'b0;
+      m_tag             <= {`PVL_STAG_W{1'b0}};
+    end else begin
+      first_pipe_reg[0] <= (s_k == 9'd1);
+      last_pipe_reg[0]  <= s_last;
+      tag_pipe_reg[0]   <= s_tag;
+      first_pipe_reg[1] <= first_pipe_reg[0];
+      last_pipe_reg[1]  <= last_pipe_reg[0];
+      tag_pipe_reg[1]   <= tag_pipe_reg[0];
+      m_first           <= first_pipe_reg[READ_LAT-1];
+      m_last            <= last_pipe_reg[READ_LAT-1];
+      m_tag             <= tag_pipe_reg[READ_LAT-1];
+    end
   end
 
   // Measure the header pilots once the second pass has written the channel

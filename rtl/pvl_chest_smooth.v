@@ -131,8 +131,18 @@ module pvl_chest_smooth (
         masked_noise_reg[tap] <= 16'd0;
       end
     end
-    count_a_reg    <= count_next;
     center_k_a_reg <= center_k;
+  end
+
+  // Carry the tap count to the reciprocal
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_a_reg <= {COUNT_W{1'b0}};
+      count_b_reg <= {COUNT_W{1'b0}};
+    end else begin
+      count_a_reg <= count_next;
+      count_b_reg <= count_a_reg;
+    end
   end
 
   always @(posedge clk) begin
@@ -167,7 +177,6 @@ module pvl_chest_smooth (
       group_im_reg[group]    <= group_im_next[group];
       group_noise_reg[group] <= group_noise_next[group];
     end
-    count_b_reg    <= count_a_reg;
     center_k_b_reg <= center_k_a_reg;
   end
 

@@ -88,23 +88,38 @@ module pvl_dc_bias (
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      first1_reg <= 1'b0;
+      last1_reg  <= 1'b0;
+      tag1_reg   <= {`PVL_STAG_W{1'b0}};
+      first2_reg <= 1'b0;
+      last2_reg  <= 1'b0;
+      tag2_reg   <= {`PVL_STAG_W{1'b0}};
+      first3_reg <= 1'b0;
+      last3_reg  <= 1'b0;
+      tag3_reg   <= {`PVL_STAG_W{1'b0}};
+    end else begin
+      first1_reg <= s_first;
+      last1_reg  <= s_last;
+      tag1_reg   <= s_tag;
+      first2_reg <= first1_reg;
+      last2_reg  <= last1_reg;
+      tag2_reg   <= tag1_reg;
+      first3_reg <= first2_reg;
+      last3_reg  <= last2_reg;
+      tag3_reg   <= tag2_reg;
+    end
+  end
+
+  always @(posedge clk) begin
     sample1_reg   <= s_sample;
-    first1_reg    <= s_first;
-    last1_reg     <= s_last;
-    tag1_reg      <= s_tag;
 
     sample2_reg   <= sample1_reg;
-    first2_reg    <= first1_reg;
-    last2_reg     <= last1_reg;
-    tag2_reg      <= tag1_reg;
     use_bias2_reg <= (type1 == `PVL_TYPE_TRAIN1);
     pass2_reg     <= (type1 == `PVL_TYPE_FLUSH);
     bias2_reg     <= bias1;
 
     sample3_reg   <= sample2_reg;
-    first3_reg    <= first2_reg;
-    last3_reg     <= last2_reg;
-    tag3_reg      <= tag2_reg;
     use_bias3_reg <= use_bias2_reg;
     pass3_reg     <= pass2_reg;
     bias3_reg     <= bias2_reg;
@@ -223,7 +238,9 @@ module pvl_dc_bias (
   end
 
   always @(posedge clk) begin
-    if (valid1_reg && last1_reg) begin
+    if (!rst_n) begin
+      done_tag_reg <= {`PVL_STAG_W{1'b0}};
+    end else if (valid1_reg && last1_reg) begin
       done_tag_reg <= tag1_reg;
     end
   end
@@ -333,7 +350,14 @@ module pvl_dc_bias (
     if (done8_reg) begin
       mv_mean <= mean_reg;
       mv_var  <= var_hi[VAR_HI_W] ? 32'd0 : {1'b0, var_hi[VAR_HI_W-1:0], var_lo_reg[VAR_LO_W-1:0]};
-      mv_tag  <= done_tag_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mv_tag <= {`PVL_STAG_W{1'b0}};
+    end else if (done8_reg) begin
+      mv_tag <= done_tag_reg;
     end
   end
 
@@ -357,7 +381,14 @@ module pvl_dc_bias (
   end
 
   always @(posedge clk) begin
-    m_tag <= tag3_reg;
+    if (!rst_n) begin
+      m_tag <= {`PVL_STAG_W{1'b0}};
+    end else begin
+      m_tag <= tag3_reg;
+    end
+  end
+
+  always @(posedge clk) begin
     case (difference[SAMPLE_W:SAMPLE_W-1])
       2'b01:   m_sample <= SAMPLE_MAX;
       2'b10:   m_sample <= SAMPLE_MIN;

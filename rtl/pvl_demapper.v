@@ -113,13 +113,22 @@ module pvl_demapper #(
   end
 
   always @(posedge clk) begin
-    in_k_reg     <= s_k;
-    in_re_reg    <= s_re;
-    in_im_reg    <= s_im;
-    in_snr_reg   <= s_snr;
-    in_first_reg <= s_first;
-    in_last_reg  <= s_last;
-    in_tag_reg   <= s_tag;
+    in_k_reg   <= s_k;
+    in_re_reg  <= s_re;
+    in_im_reg  <= s_im;
+    in_snr_reg <= s_snr;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_first_reg <= 1'b0;
+      in_last_reg  <= 1'b0;
+      in_tag_reg   <= {TAG_W{1'b0}};
+    end else begin
+      in_first_reg <= s_first;
+      in_last_reg  <= s_last;
+      in_tag_reg   <= s_tag;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -204,7 +213,11 @@ module pvl_demapper #(
   end
 
   always @(posedge clk) begin
-    retry_bank_reg <= table_bank;
+    if (!rst_n) begin
+      retry_bank_reg <= 1'b0;
+    end else begin
+      retry_bank_reg <= table_bank;
+    end
     retry_addr_reg <= fetch_addr;
   end
 

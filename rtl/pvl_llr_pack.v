@@ -146,7 +146,14 @@ module pvl_llr_pack (
         symbol_reg[slot]  <= s_symbol;
         release_reg[slot] <= s_release;
       end
-      if (accept && s_last && (eos_slot == slot[SLOT_W-1:0])) begin
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (!rst_n) begin
+        keep_count_reg[slot] <= 4'd0;
+      end else if (accept && s_last && (eos_slot == slot[SLOT_W-1:0])) begin
         keep_count_reg[slot] <= eos_keep;
       end
     end

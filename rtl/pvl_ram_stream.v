@@ -94,8 +94,15 @@ module pvl_ram_stream #(
   end
 
   always @(posedge clk) begin
-    if (complete && !write_complete) begin
+    if (!rst_n) begin
+      pending_pair_reg <= {PAIR_W{1'b0}};
+    end else if (complete && !write_complete) begin
       pending_pair_reg <= wr_pair;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (complete && !write_complete) begin
       pending_data_reg <= complete_data;
     end
   end

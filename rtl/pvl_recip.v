@@ -157,9 +157,15 @@ module pvl_recip #(
   end
 
   always @(posedge clk) begin
-    tag_pipe_reg[0] <= s_tag;
-    for (stage = 1; stage < LATENCY; stage = stage + 1) begin
-      tag_pipe_reg[stage] <= tag_pipe_reg[stage-1];
+    if (!rst_n) begin
+      for (stage = 0; stage < LATENCY; stage = stage + 1) begin
+        tag_pipe_reg[stage] <= {TAG_W{1'b0}};
+      end
+    end else begin
+      tag_pipe_reg[0] <= s_tag;
+      for (stage = 1; stage < LATENCY; stage = stage + 1) begin
+        tag_pipe_reg[stage] <= tag_pipe_reg[stage-1];
+      end
     end
   end
 

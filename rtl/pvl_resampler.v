@@ -80,8 +80,15 @@ module pvl_resampler (
     end
     in_sample_reg <= s_sample;
     in_index_reg  <= s_index;
-    in_epoch_reg  <= s_epoch;
     in_cycle_reg  <= cycle_count;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_epoch_reg <= 1'b0;
+    end else begin
+      in_epoch_reg <= s_epoch;
+    end
   end
 
   // Index of the latest input sample
@@ -390,13 +397,21 @@ module pvl_resampler (
   wire [TAPS*`PVL_SAMPLE_W-1:0] farrow_taps;
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      t1_first_reg <= 1'b0;
+      t1_last_reg  <= 1'b0;
+    end else begin
+      t1_first_reg <= begin_body;
+      t1_last_reg  <= end_sample;
+    end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n || flush) begin
       t1_valid_reg <= 1'b0;
     end else begin
       t1_valid_reg <= trigger;
     end
-    t1_first_reg <= begin_body;
-    t1_last_reg <= end_sample;
     t1_flush_reg    <= begin_body ? (begin_type == `PVL_TYPE_FLUSH) : (symbol_type_reg == `PVL_TYPE_FLUSH);
     t1_slip_reg <= begin_body && pending_slip_reg;
     t1_insert_reg <= begin_body && pending_insert_reg;
@@ -482,7 +497,14 @@ module pvl_resampler (
       out_last_reg   <= last_delay_reg[FARROW_LATENCY-1];
     end
     out_sample_reg <= flush_delay_reg[FARROW_LATENCY-1] ? {`PVL_SAMPLE_W{1'b0}} : farrow_sample;
-    out_tag_reg    <= symbol_tag;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_tag_reg <= {`PVL_STAG_W{1'b0}};
+    end else begin
+      out_tag_reg <= symbol_tag;
+    end
   end
 
   assign m_valid   = out_valid_reg;

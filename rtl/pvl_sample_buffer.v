@@ -93,8 +93,15 @@ module pvl_sample_buffer (
   always @(posedge clk) begin
     if (read_valid_reg) begin
       m_sample <= read_word[`PVL_SAMPLE_W-1:0];
-      m_epoch  <= read_word[`PVL_SAMPLE_W];
       m_index  <= {read_index_high_reg, read_index_low_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_epoch <= 1'b0;
+    end else if (read_valid_reg) begin
+      m_epoch <= read_word[`PVL_SAMPLE_W];
     end
   end
 
