@@ -40,15 +40,32 @@ def unit_of(path, prefixes):
     return max(matches, key=len)
 
 
-def candidates(files):
+def changed_lines(since):
+    """Map each RTL file to the line numbers that differ from revision since."""
+    result = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "--", "rtl"], capture_output=True,
+                            text=True, check=True)
+    changed, path = {}, None
+    for line in result.stdout.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            new = line.split()[2][1:].split(",")
+            start, count = int(new[0]), int(new[1]) if len(new) > 1 else 1
+            changed.setdefault(path, set()).update(range(start, start + count))
+    return changed
+
+
+def candidates(files, only=None, taken=frozenset()):
     control, data = [], []
     for path in files:
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, 1):
+                if only is not None and number not in only.get(path, ()):
+                    continue
                 body = text.split("//", 1)[0].rstrip()
                 if not body.strip() or SKIP.match(body) or "=" not in body and "?" not in body:
                     continue
-                if mutate(body) is None:
+                if mutate(body) is None or (path, text.strip()) in taken:
                     continue
                 entry = f"{path}:{number}"
                 (control if CONTROL.search(body) else data).append(entry)
@@ -87,6 +104,7 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="pamplona")
     parser.add_argument("--tests", default=os.path.join(HERE, "unit_tests.tsv"))
+    parser.add_argument("--since", help="draw only from RTL lines changed since this revision")
     options = parser.parse_args()
 
     unit_tests = {}
@@ -98,15 +116,18 @@ def main():
     files = sorted(f"rtl/{name}" for name in os.listdir(os.path.join(ROOT, "rtl"))
                    if name.endswith(".v") and name != "pvl_top.v")
     os.makedirs(os.path.join(ROOT, "build"), exist_ok=True)
-    control, data = candidates(files)
-    drawn = [(e, "control") for e in shuf(control, options.count // 2, options.seed)]
-    drawn += [(e, "data") for e in shuf(data, options.count - options.count // 2, options.seed)]
-
     rows = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             rows = [l for l in handle.read().splitlines()[1:] if l.strip()]
-    next_id = len(rows) + 1
+    # A line that a row already holds is not drawn again
+    taken = {(row.split("\t")[3], row.split("\t")[5]) for row in rows}
+    control, data = candidates(files, changed_lines(options.since) if options.since else None, taken)
+    print(f"candidates: {len(control)} control and {len(data)} data lines")
+    drawn = [(e, "control") for e in shuf(control, options.count // 2, options.seed)]
+    drawn += [(e, "data") for e in shuf(data, options.count - options.count // 2, options.seed)]
+
+    next_id = max([int(row.split("\t")[0][1:]) for row in rows], default=0) + 1
     with open(TABLE, "a" if rows else "w") as handle:
         if not rows:
             handle.write(HEADER)
