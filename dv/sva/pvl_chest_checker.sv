@@ -190,7 +190,12 @@ module pvl_chest_pass_checker (
     input wire [`PVL_K_W-1:0] bin_k,
     input wire                smooth_in_valid,
     input wire                smooth_advance,
-    input wire                ram_wr_en
+    input wire                ram_wr_en,
+    input wire [        16:0] slope_free_re,
+    input wire [        16:0] slope_free_im,
+    input wire                ls_negative,
+    input wire [        15:0] ls_re,
+    input wire [        15:0] ls_im
 );
 
   default clocking cb @(posedge clk);
@@ -232,6 +237,24 @@ module pvl_chest_pass_checker (
   assert property (ram_wr_en |-> busy_reg)
   else $error("pvl_chest_pass: channel RAM written outside a pass");
 
+  // LS estimate Hd = sat16(X[k] rnd(S, 1)) of the channel estimation section
+  function automatic logic [15:0] ls_value(input logic [16:0] sum, input logic negative);
+    longint value;
+    value = (longint'($signed(sum)) + 1) >>> 1;
+    if (negative) value = -value;
+    if (value > 32767) value = 32767;
+    if (value < -32768) value = -32768;
+    return value[15:0];
+  endfunction
+
+  a_ls_estimate :
+  assert property (!$isunknown({$past(slope_free_re), $past(slope_free_im), $past(ls_negative)}) |->
+      ls_re == ls_value($past(slope_free_re), $past(ls_negative)) &&
+      ls_im == ls_value($past(slope_free_im), $past(ls_negative)))
+  else $error("pvl_chest_pass: LS estimate %0d %0d, expected %0d %0d", $signed(ls_re), $signed(ls_im),
+              $signed(ls_value($past(slope_free_re), $past(ls_negative))),
+              $signed(ls_value($past(slope_free_im), $past(ls_negative))));
+
 endmodule
 
 bind pvl_chest_pass pvl_chest_pass_checker u_pvl_chest_pass_checker (
@@ -245,5 +268,10 @@ bind pvl_chest_pass pvl_chest_pass_checker u_pvl_chest_pass_checker (
     .bin_k          (hold_k_reg[HOLD_LAT-1]),
     .smooth_in_valid(smooth_in_valid),
     .smooth_advance (smooth_advance),
-    .ram_wr_en      (ram_wr_en)
+    .ram_wr_en      (ram_wr_en),
+    .slope_free_re  (slope_free_re),
+    .slope_free_im  (slope_free_im),
+    .ls_negative    (hold_negative_reg[HOLD_LAT-2]),
+    .ls_re          (ls_re_reg),
+    .ls_im          (ls_im_reg)
 );
