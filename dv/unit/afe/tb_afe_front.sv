@@ -212,6 +212,8 @@ module tb_afe_front;
   int noise_amplitude = 3;
   int rail_percent = 0;
   int modulation = 0;
+  int frame_modulation = 600;
+  longint model_fine_sum = -1;
   logic [31:0] mod_b = 32'hFFFF_FFFF;
   logic [31:0] mod_end = 32'h0;
   int preamble_table[512];
@@ -355,6 +357,7 @@ module tb_afe_front;
       if (fine_ok) sum_q += block_q(k);
     end
     if (guard_ok) model_background = 16'((sum_x + 16) >>> 5);
+    model_fine_sum = fine_ok ? sum_q : -1;
     if (fine_ok) begin
       model_fine_gain = fine_gain_of(2 * sum_q, cfg[`PVL_CFG_FINE_REF]);
       // Compare with the double-precision gain over the same window
@@ -939,7 +942,7 @@ module tb_afe_front;
     e = b + 4288 + 1088 * n;
     mod_b = b;
     mod_end = e;
-    modulation = 600;
+    modulation = frame_modulation;
     run_to_index(b - 1152);
     gap_open = 1'b0;
     run_to_index(b + start_delay);
@@ -1177,6 +1180,29 @@ module tb_afe_front;
       bump_first = 64 * ((int'(b) - 1216) / 64 - 4);
       run_frame(b, 1, 600, -1);
       bump_first = -1;
+      noise_amplitude = 3;
+    end
+
+    // A dark link gives a fine sum of zero, for which the fine gain is 0xFFFF
+    $display("tb_afe_front: dark preamble with a fine sum of zero");
+    begin
+      int step_index_kept;
+      int ambient_kept;
+      step_index_kept = ambient_step_index;
+      ambient_kept = ambient_level;
+      noise_amplitude = 0;
+      flicker_amplitude = 0;
+      ambient_step_index = -1;
+      ambient_level = 0;
+      frame_modulation = 0;
+      run_frame(model_index + 6000, 1, 600, -1);
+      if (model_fine_sum != 0) begin
+        $error("the dark preamble gave a fine sum of %0d, not zero", model_fine_sum);
+        errors++;
+      end
+      frame_modulation = 600;
+      ambient_level = ambient_kept;
+      ambient_step_index = step_index_kept;
       noise_amplitude = 3;
     end
 
