@@ -232,6 +232,27 @@ module tb_fft;
     drop_pending();
   endtask
 
+  // Check the control sidebands after a reset clock edge
+  // The house rule resets control state to zero, so these registers hold
+  // zero from the first reset edge on, whatever their start-up value.
+  bit reset_edge = 1'b0;
+
+  always @(posedge clk) reset_edge <= !rst_n;
+
+  always @(negedge clk) begin
+    if (reset_edge) begin
+      if ({dut.upper_half_reg, dut.mirror_half_reg, dut.in_first_reg} !== 3'b000 ||
+          dut.in_tag_reg !== '0 || dut.tag_queue_reg[0] !== '0 || dut.tag_queue_reg[1] !== '0 ||
+          dut.tag_queue_reg[2] !== '0 || dut.tag_queue_reg[3] !== '0 ||
+          dut.u_pipeline.u_stage1.m_pos !== '0 || dut.u_pipeline.u_rotate2.m_pos !== '0 ||
+          dut.u_pipeline.u_rotate8.pos_pipe_reg[0] !== '0 || dut.u_pipeline.u_stage9.m_pos !== '0) begin
+        $error("control sideband not zero after a reset edge: halves %b%b, first %b, tag %h",
+               dut.upper_half_reg, dut.mirror_half_reg, dut.in_first_reg, dut.in_tag_reg);
+        errors++;
+      end
+    end
+  end
+
   // Check every bin against the model
   always @(posedge clk) begin
     if (rst_n && !flush && m_valid) begin

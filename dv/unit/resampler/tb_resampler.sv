@@ -515,6 +515,27 @@ module tb_resampler;
     if (!rst_n) reset_seen <= 1'b1;
   end
 
+  // Check the control sidebands after a reset clock edge
+  // The house rule resets control state to zero, so these registers hold
+  // zero from the first reset edge on, whatever their start-up value.
+  bit reset_edge = 1'b0;
+
+  always @(posedge clk) reset_edge <= !rst_n;
+
+  always @(negedge clk) begin
+    if (reset_edge) begin
+      if (dut.first_delay_reg !== '0 || dut.last_delay_reg !== '0 || dut.flush_delay_reg !== '0 ||
+          dut.slip_delay_reg !== '0 || dut.insert_delay_reg !== '0 ||
+          {dut.in_epoch_reg, dut.t1_first_reg, dut.t1_last_reg} !== 3'b000 ||
+          dut.out_tag_reg !== '0) begin
+        $error("control sideband not zero after a reset edge: delays %b %b %b %b %b, epoch %b, tag %h",
+               dut.first_delay_reg, dut.last_delay_reg, dut.flush_delay_reg, dut.slip_delay_reg,
+               dut.insert_delay_reg, dut.in_epoch_reg, dut.out_tag_reg);
+        errors++;
+      end
+    end
+  end
+
   // Compare every output sample
   always @(posedge clk) begin
     if (reset_seen && m_valid) begin
