@@ -305,9 +305,15 @@ module pvl_equalizer #(
   end
 
   always @(posedge clk) begin
-    meta_pipe_reg[0] <= {s_k, s_first, s_last, s_tag};
-    for (stage = 1; stage < LATENCY; stage = stage + 1) begin
-      meta_pipe_reg[stage] <= meta_pipe_reg[stage-1];
+    if (!rst_n) begin
+      for (stage = 0; stage < LATENCY; stage = stage + 1) begin
+        meta_pipe_reg[stage] <= {META_W{1'b0}};
+      end
+    end else begin
+      meta_pipe_reg[0] <= {s_k, s_first, s_last, s_tag};
+      for (stage = 1; stage < LATENCY; stage = stage + 1) begin
+        meta_pipe_reg[stage] <= meta_pipe_reg[stage-1];
+      end
     end
   end
 

@@ -39,9 +39,15 @@ module pvl_fft_split #(
   end
 
   always @(posedge clk) begin
-    side_pipe_reg[0] <= s_side;
-    for (i = 1; i < DEPTH; i = i + 1) begin
-      side_pipe_reg[i] <= side_pipe_reg[i-1];
+    if (!rst_n) begin
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        side_pipe_reg[i] <= {SIDE_W{1'b0}};
+      end
+    end else begin
+      side_pipe_reg[0] <= s_side;
+      for (i = 1; i < DEPTH; i = i + 1) begin
+        side_pipe_reg[i] <= side_pipe_reg[i-1];
+      end
     end
   end
 
@@ -219,9 +225,16 @@ module pvl_fft_split #(
   assign shifted_im = out_im[OUT_SUM_W-1:3];
 
   always @(posedge clk) begin
-    m_re   <= shifted_re;
-    m_im   <= shifted_im;
-    m_side <= side_pipe_reg[DEPTH-1];
+    m_re <= shifted_re;
+    m_im <= shifted_im;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_side <= {SIDE_W{1'b0}};
+    end else begin
+      m_side <= side_pipe_reg[DEPTH-1];
+    end
   end
 
   always @(posedge clk) begin
