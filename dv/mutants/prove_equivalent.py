@@ -30,10 +30,11 @@ def hierarchy(module):
     return found
 
 
-def reader(sources):
+def reader(sources, boxed=()):
     macros = os.path.join(ROOT, "syn", "macro_ports.v")
     return (f"read_verilog -sv -lib {macros}\n"
-            + "".join(f"read_verilog -sv -I {ROOT}/rtl {path}\n" for path in sources))
+            + "".join(f"read_verilog -sv -I {ROOT}/rtl {'-lib ' if path in boxed else ''}{path}\n"
+                      for path in sources))
 
 
 def prove(row):
@@ -46,9 +47,12 @@ def prove(row):
     module = os.path.basename(row["file"])[:-2]
     gold = hierarchy(module)
     gate = [mutated if os.path.basename(p) == os.path.basename(row["file"]) else p for p in gold]
+    # The modules below the changed one are the same on both sides, so they
+    # are read as black boxes, whose inputs the proof still compares
+    boxed = set(gold[1:])
     with open(os.path.join(work, "proof.eqy"), "w") as handle:
-        handle.write(f"[gold]\n{reader(gold)}prep -top {module}\n\n"
-                     f"[gate]\n{reader(gate)}prep -top {module}\n\n"
+        handle.write(f"[gold]\n{reader(gold, boxed)}prep -top {module}\n\n"
+                     f"[gate]\n{reader(gate, boxed)}prep -top {module}\n\n"
                      "[strategy sat]\nuse sat\ndepth 5\n")
     try:
         result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, stdout=subprocess.PIPE,
