@@ -142,17 +142,26 @@ mutant is killed when that test fails. Only the units named in
 tests first pass.
 
 The first 30 rows were drawn, 15 from control logic and 15 from the
-datapath. With every unit enabled, ``make mutants`` kills 27 of them. Two
-(M17, M25) are proved equivalent to the RTL by ``eqy`` in
+datapath, and rows M31 to M36 were written by hand for the header
+descrambling, the header deadline, the candidate-drop count, held LUT window
+reads and the calibration commit. After the RTL had changed, 20 more rows
+(M37 to M56, 10 from control logic) were drawn from the lines that differ
+from the commit of the first draw, with ``python3
+dv/mutants/draw_mutants.py --since 08993fc --count 20``. Two of them (M43,
+M52) do not build and left the table, which now holds 53 rows, 26 of them
+from control logic.
+
+``make mutants JOBS=3`` on the whole table kills 47 rows. Five (M17, M25,
+M41, M51, M54) are proved equivalent to the RTL by ``eqy`` in
 ``dv/mutants/prove_equivalent.py``, which runs again on every ``make
-mutants``, and one (M16) is waived with its reason in the table. Eight rows
-survived the first run, and five of them were then killed by new directed
-cases in the detection, channel-estimation, sequencer and AFE testbenches.
-Rows M31 to M36 were written by hand for the header descrambling, the header
-deadline, the candidate-drop count, held LUT window reads and the
-calibration commit. Run with the other rows of their units (seq, hdr, regs,
-led_lut, eleven rows), all eleven are killed. The whole table has not been
-run since they were added.
+mutants``, and one (M16) is waived with its reason in the table. The proof
+reads the modules below the changed one as black boxes on both sides and
+still compares their inputs. A real fault at the top of the detector (M24)
+fails it. The first run of the new rows left seven alive. Three of them were
+proved equivalent, and new checks kill the other four: the LS estimate of
+the channel estimator's second pass against its rounding rule (M55), a dark
+preamble whose fine sum is zero in the AFE front test (M45), and the reset
+value of the FFT and resampler sidebands (M50, M38).
 
 Gate-level simulation and equivalence
 -------------------------------------
@@ -259,6 +268,12 @@ seconds on the RTL. The failures have these causes.
   unknowns come from start-up state that the logic discards and the cell
   models cannot resolve. The testbench now compares beats with ``!==``, so a
   netlist run also reports the unknown beats as mismatches (26 of them).
+  The unknowns came from the copy tables (``live_reg``) of the bank RAMs in
+  ``pvl_ram_1r1w``. A netlist of the RTL just before those tables got their
+  reset still fails this way (4,238 ``a_beat_known`` failures and 26
+  mismatches), and a netlist of the RTL with that reset passes. On the
+  current RTL, ``make netlist-sim UNIT=pvl_stats_report
+  UNIT_PARAM=ACO_BUILD=0 TEST=stats_report_directed JOBS=3`` passes.
 * ``llr_out_directed`` cannot run, because its checker reads
   ``pack_overflow``, a net that elaboration already removes, so it cannot be
   kept.
@@ -304,6 +319,36 @@ frame, peak and gate flags. After that change the census of ``make netlist-sim``
 no longer names the registers that the earlier census listed. The registers
 that are still unknown after the reset, and those that carry control-like
 names, are listed in ``dv/known_issues.list``.
+
+The registers with control-like names that the second census still found
+unknown are reset too. These are the FFT's position sidebands, tag queue,
+pass tag and read-half selects, the detector's first-peak registers, input
+epochs and energy-zero flags, the equalizer's zero-channel pipeline and the
+clip unit's job and training registers, the AFE epoch sidebands, the AGC's
+decision count and the guard engine's group limits, flags and step
+registers, and the statistics bank pipeline and the report's beat
+sidebands. A search of the RTL for unreset registers whose names hold
+valid, count, state, epoch, bank, tag, flag or pending gave the tag, flag
+and epoch sidebands of the channel estimator, smoother, CORDIC, reciprocal,
+DC bias, demapper input, LLR packer, stream RAM, resampler and sample
+buffer, which are reset as well. Data registers that are loaded before
+anything reads them stay unreset.
+
+The census was run again on this RTL for ``fft_random``, ``detect_frames``,
+``equalizer_dco``, ``afe_front_random``, ``resampler_frames``,
+``demapper_dco`` and ``stats_report_directed``. It no longer names any of
+the registers above. The registers with control-like names that it still
+finds unknown travel with a sample, bin or table entry and are read only
+with it, and ``dv/known_issues.list`` lists them. The FFT split's side
+pipeline and the equalizer's bin metadata pipeline were reset after that
+census.
+
+The FFT and resampler testbenches check, from the first reset clock edge
+on, that the position, tag, half-select and flag sidebands reset in this
+change hold zero. ``fft_random_init`` and ``resampler_random_init`` start
+every register from a random value, so there the check shows that the reset
+reaches those registers. The mutants that reset ``mirror_half_reg`` and
+``last_delay_reg`` to one (M50, M38) fail it.
 
 Each unit test below starts every register of its unit from random values
 (``@random-init=MODULE:SEED`` in ``dv/tests.list``). The testbenches check

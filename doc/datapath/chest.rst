@@ -585,7 +585,9 @@ unit, and the angle unit's error of up to 2 angle units moves the result by
 less than 0.1/64, so the fine offset must lie within 0.6/64 sample of the
 double-precision value. Every value must also equal, bit for bit, the
 integer steps of this section applied to the angles that the angle unit
-gave. A failed header must give one value, in the clock
+gave, and so must the ``fine_rate`` given with it. Every eleventh frame is
+placed at 290 ppm, beyond the range of ``fine_rate``, so that its clamp is
+reached. A failed header must give one value, in the clock
 after ``s_fit``. A passed header must give two: the fit with the header
 within 64 clocks of its angle, and the final value within 64 clocks of the
 later of the header angle and the end pulse. The channel estimator's own
