@@ -273,7 +273,8 @@ seconds on the RTL. The failures have these causes.
   reset still fails this way (4,238 ``a_beat_known`` failures and 26
   mismatches), and a netlist of the RTL with that reset passes. On the
   current RTL, ``make netlist-sim UNIT=pvl_stats_report
-  UNIT_PARAM=ACO_BUILD=0 TEST=stats_report_directed JOBS=3`` passes.
+  UNIT_PARAM=ACO_BUILD=0 TEST=stats_report_directed JOBS=3`` passes, and so
+  does ``stats_report_aco`` with ``UNIT_PARAM=ACO_BUILD=1``.
 * ``llr_out_directed`` cannot run, because its checker reads
   ``pack_overflow``, a net that elaboration already removes, so it cannot be
   kept.
