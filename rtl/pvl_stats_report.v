@@ -34,6 +34,7 @@ module pvl_stats_report #(
     input  wire [ `PVL_TIMEBASE_W-1:0] fr_timestamp,
     input  wire [    `PVL_INDEX_W-1:0] fr_boundary,
     input  wire [                15:0] fr_fine,
+    input  wire [                15:0] fr_rate,
     input  wire [   `PVL_HDR_BITS-1:0] fr_header,
     input  wire [     `PVL_GAIN_W-1:0] gain_code,
     input  wire [                15:0] ambient,
@@ -81,7 +82,8 @@ module pvl_stats_report #(
   localparam integer D_STATUS = 0;
   localparam integer D_STAMP = D_STATUS + STATUS_W;
   localparam integer D_FINE = D_STAMP + 64;
-  localparam integer D_BOUNDARY = D_FINE + 16;
+  localparam integer D_RATE = D_FINE + 16;
+  localparam integer D_BOUNDARY = D_RATE + 16;
   localparam integer D_GAIN = D_BOUNDARY + 32;
   localparam integer D_HEADER = D_GAIN + `PVL_GAIN_W;
   localparam integer D_AMBIENT = D_HEADER + 64;
@@ -162,6 +164,7 @@ module pvl_stats_report #(
           ((fr_status[`PVL_ST_HDR_OK] && no_stats_reg) ? ST_NO_STATS : {STATUS_W{1'b0}});
       cap_desc_reg[D_STAMP+:64] <= fr_timestamp;
       cap_desc_reg[D_FINE+:16] <= fr_fine;
+      cap_desc_reg[D_RATE+:16] <= fr_rate;
       cap_desc_reg[D_BOUNDARY+:32] <= fr_boundary;
       cap_desc_reg[D_GAIN+:`PVL_GAIN_W] <= hdr_done ? gain_code : frame_gain_reg;
       cap_desc_reg[D_HEADER+:64] <= fr_header;
@@ -249,7 +252,8 @@ module pvl_stats_report #(
       fixed_beat = {
         count_high,
         send_desc_reg[D_COUNT_LOW+:COUNT_W],
-        {(32 - STATUS_W) {1'b0}},
+        send_desc_reg[D_RATE+:16],
+        {(16 - STATUS_W) {1'b0}},
         send_desc_reg[D_STATUS+:STATUS_W]
       };
       3'd1: fixed_beat = send_desc_reg[D_STAMP+:64];
@@ -347,11 +351,18 @@ module pvl_stats_report #(
   end
 
   always @(posedge clk) begin
-    pipe_lane_reg[1]    <= issue_lane_reg[LANE_W-1:0];
-    pipe_no_bank_reg[1] <= !send_has_bank || (ACO_BUILD != 0 && !issue_lane_reg[0]);
-    for (i = 2; i <= RESULT_LAT; i = i + 1) begin
-      pipe_lane_reg[i]    <= pipe_lane_reg[i-1];
-      pipe_no_bank_reg[i] <= pipe_no_bank_reg[i-1];
+    if (!rst_n) begin
+      pipe_no_bank_reg <= {RESULT_LAT{1'b0}};
+      for (i = 1; i <= RESULT_LAT; i = i + 1) begin
+        pipe_lane_reg[i] <= {LANE_W{1'b0}};
+      end
+    end else begin
+      pipe_lane_reg[1]    <= issue_lane_reg[LANE_W-1:0];
+      pipe_no_bank_reg[1] <= !send_has_bank || (ACO_BUILD != 0 && !issue_lane_reg[0]);
+      for (i = 2; i <= RESULT_LAT; i = i + 1) begin
+        pipe_lane_reg[i]    <= pipe_lane_reg[i-1];
+        pipe_no_bank_reg[i] <= pipe_no_bank_reg[i-1];
+      end
     end
   end
 
@@ -387,11 +398,14 @@ module pvl_stats_report #(
   // Build the next beat
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      next_valid_reg <= 1'b0;
-      build_busy_reg <= 1'b0;
-      issue_lane_reg <= 3'd0;
-      issue_k_reg    <= {`PVL_K_W{1'b0}};
-      beat_reg       <= {BEAT_INDEX_W{1'b0}};
+      next_valid_reg   <= 1'b0;
+      build_busy_reg   <= 1'b0;
+      issue_lane_reg   <= 3'd0;
+      issue_k_reg      <= {`PVL_K_W{1'b0}};
+      beat_reg         <= {BEAT_INDEX_W{1'b0}};
+      next_last_reg    <= 1'b0;
+      next_release_reg <= 1'b0;
+      next_bank_reg    <= 1'b0;
     end else begin
       if (load_next) begin
         next_valid_reg <= 1'b0;
@@ -474,6 +488,7 @@ module pvl_stats_report #(
       out_last_reg      <= 1'b0;
       out_abort_reg     <= 1'b0;
       out_release_reg   <= 1'b0;
+      out_bank_reg      <= 1'b0;
       open_reg          <= 1'b0;
       abort_pending_reg <= 1'b0;
     end else if (flush) begin
