@@ -127,6 +127,26 @@ clock of the DATA or HEADER bin with ``s_first``. sr and g are 0 when
 in its slot and the HEADER in the header register. T is at most
 ``2^24 - 1``, so ki fits in 26 bits.
 
+``1 / J`` is ``r2 2^(-15 - s2 - t)``, so the SNR is
+``r2 2^(15 - s2 - t)``. It leaves as the unsigned float of the shared
+definitions (``PVL_SNR_EXP``, ``PVL_SNR_FRAC``: zero when EXP is zero,
+otherwise ``(1 + FRAC / 2^11) 2^(EXP - 8)``):
+
+* When r2 is 0x8000, ``EXP = 38 - s2 - t`` and FRAC = 0.
+* Otherwise ``f = (r2[13:0] + 4) >> 3``. When f is 2048,
+  ``EXP = 38 - s2 - t`` and FRAC = 0, else ``EXP = 37 - s2 - t`` and
+  FRAC = f.
+* When EXP is above 31, ``eq_snr`` is 0xFFFF.
+
+EXP is never below 2, so the float covers SNRs from 2^-6 to
+``(2 - 2^-11) 2^23`` (-18 to 72 dB) without saturation.
+
+Special cases:
+
+* When Heff is zero, eq and eq_snr are zero.
+* When J is zero and Heff is not, eq_snr is 0xFFFF.
+* In the ACO build every even k is forwarded with eq and eq_snr zero.
+
 Interpolation error
 ^^^^^^^^^^^^^^^^^^^
 
@@ -198,26 +218,6 @@ same leakage causes (about ``126 |rate|`` in gain and ``125 |rate|``
 samples in slope, RMS, as in the channel estimation section). At 100 ppm
 the slope error adds up to about -28 dB at k = 511, against the -21 dB of
 TH there.
-
-``1 / J`` is ``r2 2^(-15 - s2 - t)``, so the SNR is
-``r2 2^(15 - s2 - t)``. It leaves as the unsigned float of the shared
-definitions (``PVL_SNR_EXP``, ``PVL_SNR_FRAC``: zero when EXP is zero,
-otherwise ``(1 + FRAC / 2^11) 2^(EXP - 8)``):
-
-* When r2 is 0x8000, ``EXP = 38 - s2 - t`` and FRAC = 0.
-* Otherwise ``f = (r2[13:0] + 4) >> 3``. When f is 2048,
-  ``EXP = 38 - s2 - t`` and FRAC = 0, else ``EXP = 37 - s2 - t`` and
-  FRAC = f.
-* When EXP is above 31, ``eq_snr`` is 0xFFFF.
-
-EXP is never below 2, so the float covers SNRs from 2^-6 to
-``(2 - 2^-11) 2^23`` (-18 to 72 dB) without saturation.
-
-Special cases:
-
-* When Heff is zero, eq and eq_snr are zero.
-* When J is zero and Heff is not, eq_snr is 0xFFFF.
-* In the ACO build every even k is forwarded with eq and eq_snr zero.
 
 Zero-forcing case
 ~~~~~~~~~~~~~~~~~
