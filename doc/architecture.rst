@@ -181,8 +181,10 @@ addresses in order, so it sits on ``pvl_ram_stream``, whose 64 pairs of
 154 bits take the seven smallest macros (1,197 against 2,120 units of the
 placed footprint for the four macros of the two copies). The design held
 79 macros in each build, as counted in the synthesized netlist (``make
-synth``) before the leakage delay moved, and holds 82 by the wrapper's
-choice of shape.
+synth``) before the leakage delay moved. The channel estimator's own
+netlist now holds 23 (``make synth-unit UNIT=pvl_chest``: 12
+fakeram7_256x32, 7 fakeram7_64x25 and 4 fakeram_512x8), so the design
+holds 82.
 
 Timing rules
 ------------
