@@ -81,12 +81,15 @@ static const struct {
     {"Datapath: LED post-distortion", 2, "queue and interpolation, with the model's own table"},
     {"Datapath: detection and timing", 2, "trigger, marks, peaks, pairs, span limit, "
                                           "candidate checks"},
-    {"Datapath: resampler", 1, "rate zero only (SCO_EN 0): no Farrow, no slips"},
-    {"Datapath: SCO loop", 0, "not modelled bit for bit"},
+    {"Datapath: resampler", 1, "schedule, slips and inserts, bulk fraction and Farrow, with "
+                               "samples in every clock; no rs_stop or held frame_start"},
+    {"Datapath: SCO loop", 1, "late initial rate during the HEADER (m = 0), the error of DATA n "
+                              "applied at DATA n + 3 as the stated latencies give"},
     {"Datapath: DC-bias removal", 2, "centering and mean"},
     {"Datapath: FFT", 2, "pipeline, reorder and split"},
-    {"Datapath: channel estimation", 1, "rate and bulk zero (SCO_EN 0), with the drift-leakage "
-                                         "correction, measured header pilots and the clip ratio"},
+    {"Datapath: channel estimation", 1, "with the drift-leakage correction, the bulk fraction, "
+                                         "measured header pilots, the clip ratio and the loop's "
+                                         "rate in the fit; no predicted header pilots"},
     {"Datapath: equalizer", 2, "clip unit, MMSE SNR and SNR float"},
     {"Datapath: soft demapper", 2, "LLRs, header LLRs, error energy"},
     {"Datapath: frame sequencer", 1, "header descrambling, decision and checks only"},
@@ -132,6 +135,7 @@ typedef struct {
     int decoy_length;
     int decoy_gap;
     int cut;
+    double fraction;
     int seq;
     uint64_t header;
     int64_t tx_b;
@@ -170,6 +174,11 @@ typedef struct {
     int64_t lut_clamped;
     int8_t *chain_llrs;
     uint64_t chain_report[134];
+    int64_t chain_rate;
+    int64_t chain_fit;
+    int64_t chain_fine_rate;
+    int chain_slips;
+    int chain_inserts;
 } frame_t;
 
 typedef struct {
@@ -265,6 +274,8 @@ static void timing_reset(void);
 static void timing_register(int addr, int value);
 static int timing_calibrated(void);
 static void timing_frame_epoch(int64_t boundary);
+static void sco_model_reset(void);
+static void sco_set_register(int addr, int value);
 
 /* Random numbers */
 static uint64_t splitmix(uint64_t *state)
@@ -648,6 +659,7 @@ void pvl_model_reset(void)
     free(model.gains);
     memset(&model, 0, sizeof(model));
     timing_reset();
+    sco_model_reset();
     channel_defaults(&model.channel, "flat");
     model.snr_db = 40.0;
     model.seed = 1;
@@ -677,6 +689,7 @@ void pvl_model_reset(void)
         model.frames[i].nsym = 4;
         model.frames[i].guard = GUARD_MIN;
         model.frames[i].gain = UNITY_GAIN_CODE;
+        model.frames[i].fraction = -1.0;
     }
     default_tables();
     eq_model_reset();
@@ -783,6 +796,13 @@ void pvl_model_set_frame_cut(int frame, int on)
     ensure_init();
     if (frame >= 0 && frame < MAX_FRAMES)
         model.frames[frame].cut = on ? 1 : 0;
+}
+
+void pvl_model_set_frame_fraction(int frame, double fraction)
+{
+    ensure_init();
+    if (frame >= 0 && frame < MAX_FRAMES)
+        model.frames[frame].fraction = fraction < 0.0 ? -1.0 : fraction - floor(fraction);
 }
 
 void pvl_model_set_table_entry(int table, int k, int bits)
@@ -1125,6 +1145,13 @@ int pvl_model_build(void)
             }
         }
         f->shift = model.frame_jitter ? rng_uniform(rng) : 0.0;
+
+        /* Place the TRAIN1 body at a chosen fraction of a receiver sample */
+        if (f->fraction >= 0.0) {
+            double first = raw_of_tx((double)f->tx_b) + model.channel_delay;
+            double step = f->fraction - (first - floor(first));
+            f->shift = (step - floor(step)) * model.ratio;
+        }
         double start = raw_of_tx((double)f->tx_b + f->shift) + model.channel_delay;
         f->true_start = start;
         f->b = (int64_t)floor(start + 0.5);
@@ -2175,6 +2202,7 @@ void pvl_model_set_register(int addr, int value)
 {
     ensure_init();
     timing_register(addr, value);
+    sco_set_register(addr, value);
     switch (addr) {
     case 0x100:
         model.adc_offset = ((value & 0xFFF) ^ 0x800) - 0x800;
@@ -3166,6 +3194,8 @@ static int chain_symbol(int64_t start, int64_t bias, int64_t *mean, int64_t *var
 typedef struct {
     ival_t gain;
     int64_t slope;
+    int64_t tau;
+    int64_t bulk;
 } pilot_t;
 
 /* Leave pilots 14 and 15 out, where the Farrow error is largest */
@@ -3200,6 +3230,8 @@ static pilot_t chain_pilots(const ival_t *y, const ival_t *h, int sp, int symbol
     int64_t ap = fx_angle(acc);
     pilot_t out;
     out.slope = sat(-ap, 16);
+    out.tau = -ap;
+    out.bulk = 0;
     ival_t gs = {0, 0};
     for (int m = 0; m < GAIN_PILOTS; m++) {
         ival_t r = fx_rot(zn[m], rnd_shift(-(17 + 32 * m) * ap, 8));
@@ -3238,7 +3270,7 @@ static void chain_equalize(int k, ival_t y, ival_t h, int64_t noise, pilot_t pg,
     eq->re = 0;
     eq->im = 0;
     *snr = 0;
-    int64_t theta = rnd_shift(-(int64_t)k * pg.slope, 8);
+    int64_t theta = rnd_shift(-(int64_t)k * (pg.slope + pg.bulk), 8);
     int64_t sn, cs;
     fx_sincos(theta, &sn, &cs);
     ival_t w = {sat(rnd_shift(pg.gain.re * cs - pg.gain.im * sn, 14), 16),
@@ -3395,6 +3427,15 @@ static ival_t cal_corr32(const ival_t *y, const int *known);
 static ival_t cal_corr256(const ival_t *y, const int *known);
 static int timing_fine(const ival_t *y1, const ival_t *y2, const ival_t *yh, const int *known,
                        uint64_t header, int hdr_ok);
+#define SCO_RATE_LIMIT 128849
+static int sco_load_tables(void);
+static void sco_frame(frame_t *f, int64_t boundary, int nsym, int64_t init_rate, int64_t *bias,
+                      int64_t *window_var, ival_t *bins, const ival_t *h, int sp,
+                      const uint8_t *pilot_bits, pilot_t *pilots, int64_t *symbol_rate);
+static int64_t sco_interp_term(int k, int64_t rate);
+static int64_t sco_rate_weight(int nsym, int hdr_ok);
+static void timing_loop(int64_t rate, int64_t weight);
+static int64_t timing_last_fit(int64_t *reported_rate);
 
 static int chain_run(frame_t *f)
 {
@@ -3405,7 +3446,7 @@ static int chain_run(frame_t *f)
     f->chain_ok = 0;
     f->lut_on = -1;
     f->lut_clamped = -1;
-    if (model.sco_en || f->hdr_error == PVL_HDR_TIMEOUT)
+    if (f->hdr_error == PVL_HDR_TIMEOUT || (model.sco_en && sco_load_tables()))
         return -1;
     if (pvl_model_fixed_frame(index, &boundary, &background, &fine_gain, &ambient))
         return -1;
@@ -3432,7 +3473,8 @@ static int chain_run(frame_t *f)
     /* Centre and transform every body */
     int64_t bias = model.bias_reg;
     int64_t *window_var = calloc(nspec, sizeof(int64_t));
-    for (int s = 0; s < nspec; s++) {
+    /* With SCO_EN set the DATA bodies follow the loop, once the estimator has run */
+    for (int s = 0; s < (model.sco_en ? 3 : nspec); s++) {
         int64_t offset = s == 0 ? 0 : s == 1 ? OFS_TRAIN2 : s == 2 ? OFS_HEADER
                                                                  : OFS_DATA0 + (int64_t)SYM_LEN * (s - 3);
         int64_t start = boundary + offset - model.backoff;
@@ -3534,10 +3576,31 @@ static int chain_run(frame_t *f)
                  mod <= 10 && ((header >> 43) & 0x7FF) == (uint64_t)nsym;
 
     /* Fit the delay of the frame's first sample */
-    f->chain_fine = timing_fine(y1, y2, yh, known, header, hdr_ok);
+    timing_loop(0, 32768);
+    if (!model.sco_en) {
+        f->chain_fine = timing_fine(y1, y2, yh, known, header, hdr_ok);
+        f->chain_fit = timing_last_fit(&f->chain_fine_rate);
+    }
 
     /* Take the frame values of the clip unit from the header bins */
     eq_clip_frame(h, noise, window_var[0], window_var[1]);
+
+    /* Run the resampler and the loop over the DATA bodies, then fit with the loop's rate */
+    pilot_t *sco_pilots = NULL;
+    int64_t *symbol_rate = NULL;
+    if (model.sco_en) {
+        sco_pilots = calloc((size_t)nsym + 1, sizeof(pilot_t));
+        symbol_rate = calloc((size_t)nsym + 1, sizeof(int64_t));
+        sco_frame(f, boundary, nsym, init_rate, &bias, window_var, bins, h, sp, pilot_bits,
+                  sco_pilots, symbol_rate);
+        f->lut_clamped = lut_clamp_count;
+        f->chain_rate = nsym ? symbol_rate[nsym - 1]
+                             : init_rate > SCO_RATE_LIMIT ? SCO_RATE_LIMIT
+                             : init_rate < -SCO_RATE_LIMIT ? -SCO_RATE_LIMIT : init_rate;
+        timing_loop(sat(f->chain_rate, 22), sco_rate_weight(nsym, hdr_ok));
+        f->chain_fine = timing_fine(y1, y2, yh, known, header, hdr_ok);
+        f->chain_fit = timing_last_fit(&f->chain_fine_rate);
+    }
 
     /* Demap the data symbols */
     int per_symbol = 0;
@@ -3559,12 +3622,13 @@ static int chain_run(frame_t *f)
         const ival_t *y = bins + (size_t)(3 + n) * NHALF;
         int64_t rho, kq;
         eq_clip_symbol(window_var[3 + n], &rho, &kq);
-        pilot_t pgd = chain_pilots(y, h, sp, n + 1, pilot_bits, rho);
+        pilot_t pgd = model.sco_en ? sco_pilots[n] : chain_pilots(y, h, sp, n + 1, pilot_bits, rho);
         int8_t *out = f->chain_llrs + (size_t)n * per_symbol;
         for (int k = 1; k < NHALF; k++) {
             ival_t eq;
             int64_t snr, energy;
-            chain_equalize(k, y[k], h[k], noise[k], pgd, rho, kq, &eq, &snr);
+            int64_t ki = model.sco_en ? sco_interp_term(k, symbol_rate[n + 2 < nsym ? n + 2 : nsym - 1]) : 0;
+            chain_equalize(k, y[k], h[k], noise[k], pgd, rho, kq + ki, &eq, &snr);
             if (model.aco && !(k & 1))
                 snr = 0;
             last_snr[k] = snr;
@@ -3580,6 +3644,8 @@ static int chain_run(frame_t *f)
         }
     }
     report_fields(f, nsym, error_sum, last_snr, touched);
+    free(sco_pilots);
+    free(symbol_rate);
     free(bins);
     free(window_var);
     f->chain_ok = hdr_ok && header == f->header;
@@ -4407,7 +4473,25 @@ static struct {
     int commit_table[CAL_COMMITS][CAL_ENTRIES];
     int frame_en;
     int frame_table[CAL_ENTRIES];
+    int64_t loop_rate;
+    int64_t loop_weight;
+    int64_t fit;
+    int64_t rate;
 } timing;
+
+/* Fit before its final rounding (2^-19 sample) and its rate as the report gives it */
+static int64_t timing_last_fit(int64_t *reported_rate)
+{
+    *reported_rate = sat(rnd_shift(timing.rate, 3), 16);
+    return timing.fit;
+}
+
+/* Loop rate and its weight for the next fit */
+static void timing_loop(int64_t rate, int64_t weight)
+{
+    timing.loop_rate = rate;
+    timing.loop_weight = weight;
+}
 
 static void timing_reset(void)
 {
@@ -4633,10 +4717,491 @@ static int timing_fine(const ival_t *y1, const ival_t *y2, const ival_t *yh, con
     }
     int64_t u = 3 * d_2 + 10 * d_3;
     int64_t fit_rate = sat(rnd_shift(119622 * u, 16), 22);
-    int64_t loop_rate = 0;
-    int64_t weight = 32768;
+    int64_t loop_rate = timing.loop_rate;
+    int64_t weight = timing.loop_weight;
     int64_t rate = fit_rate + rnd_shift(weight * (loop_rate - fit_rate), 15);
     int64_t centroid = 32 * t_1 + 14 * d_2 + 4 * d_3;
     int64_t referral = (rate * (5095 - 2 * (int64_t)model.backoff)) >> 12;
-    return (int)rnd_shift(wrap_bits(centroid - referral, 24), 13);
+    timing.fit = wrap_bits(centroid - referral, 24);
+    timing.rate = rate;
+    return (int)rnd_shift(timing.fit, 13);
+}
+
+/* Resampler, Farrow interpolator and SCO loop of the bit-exact chain */
+#define SCO_STEP_LIMIT 262143
+
+/*
+ * The pilot error of DATA n reaches the loop after the first sample of DATA
+ * n + 2 has left the resampler: its first pilot bin leaves the FFT 1135
+ * clocks after the last sample of DATA n + 1 and pg_valid follows 75 clocks
+ * later, so the loop applies it at DATA n + 3.
+ */
+#define SCO_ERROR_DELAY 3
+
+static struct {
+    int loaded;
+    int ok;
+    int kp;
+    int ki;
+    int frac[4];
+    int64_t c[4][5];
+    int64_t weight[64];
+    int64_t interp[NHALF];
+} scof;
+
+static void sco_model_reset(void)
+{
+    scof.kp = 1024;
+    scof.ki = 64;
+}
+
+static void sco_set_register(int addr, int value)
+{
+    if (addr == 0x12C) {
+        scof.kp = value & 0xFFFF;
+        scof.ki = (value >> 16) & 0xFFFF;
+    }
+}
+
+/* Open a generated constant header of the RTL, beside the model or above the working folder */
+static FILE *open_rtl_header(const char *name)
+{
+    char path[8192];
+    snprintf(path, sizeof(path), "%s", __FILE__);
+    char *slash = strrchr(path, '/');
+    if (slash) {
+        snprintf(slash, sizeof(path) - (size_t)(slash - path), "/../../rtl/%s", name);
+        FILE *file = fopen(path, "r");
+        if (file)
+            return file;
+    }
+    char dir[4096];
+    if (!getcwd(dir, sizeof(dir)))
+        return NULL;
+    for (;;) {
+        snprintf(path, sizeof(path), "%s/rtl/%s", dir, name);
+        FILE *file = fopen(path, "r");
+        if (file)
+            return file;
+        slash = strrchr(dir, '/');
+        if (!slash || slash == dir)
+            return NULL;
+        *slash = 0;
+    }
+}
+
+/* Read a Verilog number such as -16'sd8192 or 24'd53 */
+static int verilog_number(const char *text, int64_t *value)
+{
+    const char *tick = strchr(text, '\'');
+    if (!tick)
+        return -1;
+    const char *digits = tick + 1;
+    while (*digits == 's' || *digits == 'd')
+        digits++;
+    int sign = strchr(text, '-') && strchr(text, '-') < tick ? -1 : 1;
+    *value = sign * strtoll(digits, NULL, 10);
+    return 0;
+}
+
+/* Load the Farrow coefficients, the rate weights and the interpolation table */
+static int sco_load_tables(void)
+{
+    if (scof.loaded)
+        return scof.ok ? 0 : -1;
+    scof.loaded = 1;
+    char line[256];
+    int found = 0;
+    FILE *file = open_rtl_header("pvl_farrow_coeffs.vh");
+    if (!file) {
+        set_error("cannot open pvl_farrow_coeffs.vh");
+        return -1;
+    }
+    while (fgets(line, sizeof(line), file)) {
+        int k, t;
+        char *name = strstr(line, "FARROW_");
+        char *equals = strchr(line, '=');
+        if (!name || !equals)
+            continue;
+        if (sscanf(name, "FARROW_FRAC%d", &k) == 1 && k >= 1 && k <= 3) {
+            scof.frac[k] = atoi(equals + 1);
+            found++;
+        } else if (sscanf(name, "FARROW_C%d_%d", &k, &t) == 2 && k >= 1 && k <= 3 && t >= 0 &&
+                   t <= 4 && verilog_number(equals + 1, &scof.c[k][t]) == 0) {
+            found++;
+        }
+    }
+    fclose(file);
+    if (found != 16) {
+        set_error("pvl_farrow_coeffs.vh: %d of 16 values read", found);
+        return -1;
+    }
+
+    found = 0;
+    file = open_rtl_header("pvl_chest_weights.vh");
+    if (!file) {
+        set_error("cannot open pvl_chest_weights.vh");
+        return -1;
+    }
+    while (fgets(line, sizeof(line), file)) {
+        char *mark = strstr(line, "// N = ");
+        int64_t value;
+        int n;
+        if (mark && sscanf(mark, "// N = %d", &n) == 1 && n >= 0 && n < 64 &&
+            verilog_number(line, &value) == 0) {
+            scof.weight[n] = value;
+            found++;
+        }
+    }
+    fclose(file);
+    if (found != 64) {
+        set_error("pvl_chest_weights.vh: %d of 64 weights read", found);
+        return -1;
+    }
+
+    found = 0;
+    file = open_rtl_header("pvl_eq_interp_table.vh");
+    if (!file) {
+        set_error("cannot open pvl_eq_interp_table.vh");
+        return -1;
+    }
+    while (fgets(line, sizeof(line), file)) {
+        int k;
+        int64_t value;
+        char *equals = strchr(line, '=');
+        if (strstr(line, "interp_error =") && sscanf(line, " 9'd%d:", &k) == 1 && k >= 0 &&
+            k < NHALF && equals && verilog_number(equals + 1, &value) == 0) {
+            scof.interp[k] = value;
+            found++;
+        }
+    }
+    fclose(file);
+    if (found != NHALF) {
+        set_error("pvl_eq_interp_table.vh: %d of %d entries read", found, NHALF);
+        return -1;
+    }
+    scof.ok = 1;
+    return 0;
+}
+
+/* Sample that enters the resampler: the AFE output, through the LUT when it is enabled */
+static int64_t resampler_input(int64_t n)
+{
+    return model.lut_en ? lut_sample(n) : fx.afe[n];
+}
+
+/* Farrow output for body sample j at raw index p with the rate r */
+static int64_t farrow_sample(const int64_t *x, int j, int64_t rate)
+{
+    int64_t u = rnd_shift(rate * (2 * (int64_t)j - 1023), 12);
+    u = u > 32767 ? 32767 : u < -32767 ? -32767 : u;
+    int64_t v1 = 0, v3 = 0;
+    int64_t v2 = rnd_shift(scof.c[2][0] * x[0], scof.frac[2] - 4);
+    for (int t = 1; t <= 4; t++) {
+        int64_t a = x[t] - x[-t];
+        int64_t s = x[t] + x[-t];
+        v1 += rnd_shift(scof.c[1][t] * a, scof.frac[1] - 4);
+        v2 += rnd_shift(scof.c[2][t] * s, scof.frac[2] - 4);
+        v3 += rnd_shift(scof.c[3][t] * a, scof.frac[3] - 4);
+    }
+    int64_t h2 = v2 + rnd_shift(u * v3, 15);
+    int64_t h1 = v1 + rnd_shift(u * h2, 15);
+    return sat(x[0] + rnd_shift(u * h1, 19), 16);
+}
+
+/* Resample, centre and transform one DATA body that starts at raw index start */
+static void sco_symbol(int64_t start, int64_t rate, int64_t bias, int64_t *mean,
+                       int64_t *variance, ival_t *bins)
+{
+    int64_t raw[NFFT + 2 * LOOKAHEAD];
+    int x[NFFT];
+    int re[NHALF];
+    int im[NHALF];
+    int64_t sum = 0;
+    int64_t square = 0;
+
+    /* Count LUT clamps on the body samples only, as for the bodies at rate zero */
+    for (int i = 0; i < NFFT + 2 * LOOKAHEAD; i++) {
+        int64_t clamps = lut_clamp_count;
+        raw[i] = resampler_input(start - LOOKAHEAD + i);
+        if (i < LOOKAHEAD || i >= NFFT + LOOKAHEAD)
+            lut_clamp_count = clamps;
+    }
+    for (int j = 0; j < NFFT; j++) {
+        int64_t sample = farrow_sample(raw + LOOKAHEAD + j, j, rate);
+        sum += sample;
+        square += sample * sample;
+        x[j] = (int)sat(sample - bias, 16);
+    }
+    *mean = rnd_shift(sum, 10);
+    *variance = rnd_shift(square, 10) - *mean * *mean;
+    if (*variance < 0)
+        *variance = 0;
+    pvl_model_fft_fixed(x, re, im);
+    for (int k = 0; k < NHALF; k++) {
+        bins[k].re = re[k];
+        bins[k].im = im[k];
+    }
+}
+
+/* Place, transform and measure the DATA bodies with the loop running */
+static void sco_frame(frame_t *f, int64_t boundary, int nsym, int64_t init_rate, int64_t *bias,
+                      int64_t *window_var, ival_t *bins, const ival_t *h, int sp,
+                      const uint8_t *pilot_bits, pilot_t *pilots, int64_t *symbol_rate)
+{
+    const int64_t wrap = (int64_t)1 << 40;
+    int64_t r0 = init_rate > SCO_RATE_LIMIT ? SCO_RATE_LIMIT
+                 : init_rate < -SCO_RATE_LIMIT ? -SCO_RATE_LIMIT
+                                               : init_rate;
+
+    /* Take the late initial rate during the HEADER body (m = 0) */
+    int64_t r = r0;
+    int64_t phi = r * OFS_DATA0;
+    int64_t out_phase = sat(rnd_shift(phi, 16), 24);
+    int64_t out_rate = r;
+    int64_t net = 0;
+    int64_t *error = calloc((size_t)nsym + 1, sizeof(int64_t));
+    f->chain_slips = 0;
+    f->chain_inserts = 0;
+    for (int n = 0; n < nsym; n++) {
+        /* Decide the CP before the body from the latched phase */
+        int64_t b = out_phase - net * 16384;
+        if (b > 8192) {
+            net++;
+            b -= 16384;
+            f->chain_slips++;
+        } else if (b < -8192) {
+            net--;
+            b += 16384;
+            f->chain_inserts++;
+        }
+        int64_t bulk = sat(b, 16);
+        int64_t start = boundary + OFS_DATA0 + (int64_t)SYM_LEN * n - model.backoff + net;
+        int64_t rate = out_rate;
+
+        /* Update the loop at the body's first sample with the error that waits */
+        if (n >= SCO_ERROR_DELAY) {
+            int64_t e = error[n - SCO_ERROR_DELAY];
+            phi += 4 * (int64_t)scof.kp * e;
+            int64_t step = rnd_shift((int64_t)scof.ki * e, 9);
+            step = step > SCO_STEP_LIMIT ? SCO_STEP_LIMIT : step < -SCO_STEP_LIMIT ? -SCO_STEP_LIMIT : step;
+            r += step;
+            r = r > SCO_RATE_LIMIT ? SCO_RATE_LIMIT : r < -SCO_RATE_LIMIT ? -SCO_RATE_LIMIT : r;
+        }
+        phi += r * SYM_LEN;
+        phi = ((phi % wrap) + wrap + wrap / 2) % wrap - wrap / 2;
+        out_phase = sat(rnd_shift(phi, 16), 24);
+        out_rate = r;
+        symbol_rate[n] = r;
+
+        /* Transform the body and measure its pilots */
+        int64_t mean, rho, kq;
+        ival_t *y = bins + (size_t)(3 + n) * NHALF;
+        sco_symbol(start, rate, *bias, &mean, &window_var[3 + n], y);
+        *bias = mean;
+        eq_clip_symbol(window_var[3 + n], &rho, &kq);
+        pilots[n] = chain_pilots(y, h, sp, n + 1, pilot_bits, rho);
+        pilots[n].slope = sat(pilots[n].tau - bulk, 16);
+        pilots[n].bulk = bulk;
+        error[n] = pilots[n].slope;
+    }
+
+    /* Count the CP change before the FLUSH body that ends the frame */
+    int64_t b = out_phase - net * 16384;
+    if (b > 8192)
+        f->chain_slips++;
+    else if (b < -8192)
+        f->chain_inserts++;
+    free(error);
+}
+
+/*
+ * Interpolation term of a DATA bin. The symbol's first bin reaches the
+ * equalizer 1218 clocks after its last sample, after the loop's update at
+ * DATA n + 2, so the rate is the one after that update.
+ */
+static int64_t sco_interp_term(int k, int64_t rate)
+{
+    if (!eqf.mmse || !model.sco_en)
+        return 0;
+    int64_t sr = (rate * rate) >> 18;
+    if (sr > ((int64_t)1 << 18) - 1)
+        sr = ((int64_t)1 << 18) - 1;
+    return (scof.interp[k] * sr) >> 16;
+}
+
+/* Weight of the loop's end-of-frame rate in the fine-offset fit */
+static int64_t sco_rate_weight(int nsym, int hdr_ok)
+{
+    if (!hdr_ok)
+        return 0;
+    return scof.weight[nsym < 63 ? nsym : 63];
+}
+
+int pvl_model_fixed_sco(int frame, int *rate, int *slips, int *inserts)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !chain_ready(f))
+        return -1;
+    *rate = (int)f->chain_rate;
+    *slips = f->chain_slips;
+    *inserts = f->chain_inserts;
+    return 0;
+}
+
+/*
+ * First-order noise of one symbol's delay as the estimator forms it. The
+ * angle of a correlation sum S moves by Im(g N) for the noise N of a bin, and
+ * g collects the bin's place at both ends of every pair. Returns the gradient
+ * of the delay in samples per unit noise, bin by bin.
+ */
+static void delay_gradient(const frame_t *f, const int *known, int lag, double scale, cplx *gradient)
+{
+    cplx sum = 0;
+    for (int k = lag + 1; k < NHALF; k++)
+        if (known[k] && known[k - lag])
+            sum += f->h[k] * conj(f->h[k - lag]);
+    double power = creal(sum * conj(sum));
+    if (power <= 0)
+        return;
+    for (int k = lag + 1; k < NHALF; k++) {
+        if (!known[k] || !known[k - lag])
+            continue;
+        cplx c = conj(f->h[k - lag]) * conj(sum) / power;
+        cplx d = f->h[k] * conj(sum) / power;
+        gradient[k] += scale * c;
+        gradient[k - lag] -= scale * conj(d);
+    }
+}
+
+static double gradient_variance(const frame_t *f, const cplx *gradient)
+{
+    double variance = 0;
+    for (int k = 1; k < NHALF; k++)
+        variance += creal(gradient[k] * conj(gradient[k])) * f->noise[k] / 2.0;
+    return variance;
+}
+
+/*
+ * RMS of the fine offset's error that the joint fit's own variance predicts,
+ * in samples, from the double-precision receiver's channel and noise, the
+ * rate weight that the fit uses and the loop's linear model at its gains.
+ * The 1/64 rounding of the result is not part of it.
+ */
+double pvl_model_fine_rms(int frame, double *train_rms)
+{
+    frame_t *f = frame_of(frame);
+    *train_rms = 0.0;
+    if (!f || pvl_model_rx_frame(frame) || sco_load_tables())
+        return -1.0;
+    uint8_t seq[511];
+    uint8_t pilots[511];
+    pn_sequence(SEED_TRAINING, 511, seq);
+    pn_sequence(SEED_PILOTS, 511, pilots);
+    int known[NHALF];
+    int header_known[NHALF];
+    memset(known, 0, sizeof(known));
+    memset(header_known, 0, sizeof(header_known));
+    int copies = model.aco ? HDR_COPIES_ACO : HDR_COPIES_DCO;
+    int j = 0;
+    for (int k = 1; k < NHALF; k++) {
+        known[k] = is_active(k);
+        if (is_pilot(k))
+            header_known[k] = 1;
+        else if (is_data(k))
+            header_known[k] = j++ < 64 * copies;
+    }
+
+    /* Blend 1/8 of the lag-32 delay with 7/8 of the lag-256 delay */
+    cplx gradient[NHALF];
+    memset(gradient, 0, sizeof(gradient));
+    delay_gradient(f, known, 32, -NFFT / (2.0 * M_PI * 32.0) / 8.0, gradient);
+    delay_gradient(f, known, 256, -NFFT / (2.0 * M_PI * 256.0) * 7.0 / 8.0, gradient);
+    double train = gradient_variance(f, gradient);
+    memset(gradient, 0, sizeof(gradient));
+    delay_gradient(f, header_known, 32, -NFFT / (2.0 * M_PI * 32.0), gradient);
+    double header = gradient_variance(f, gradient);
+    *train_rms = sqrt(train);
+
+    /* Fit coefficients of the sources: TRAIN1, TRAIN2, header, then the DATA pilots */
+    int hdr_ok = f->hdr_error == PVL_HDR_GOOD;
+    int nsym = hdr_ok ? f->nsym : 0;
+    int sources = 3 + nsym;
+    double *variance = calloc((size_t)sources, sizeof(double));
+    double *rate = calloc((size_t)sources, sizeof(double));
+    double *phase = calloc((size_t)sources, sizeof(double));
+    double *errors = calloc((size_t)sources * (size_t)(nsym + 1), sizeof(double));
+    double *fine = calloc((size_t)sources, sizeof(double));
+    variance[0] = variance[1] = train;
+    variance[2] = hdr_ok ? header : 0.0;
+    for (int n = 0; n < nsym; n++)
+        variance[3 + n] = 32.0 * train;
+    double centroid[3] = {7.0 / 16.0, 7.0 / 16.0, 2.0 / 16.0};
+    double fit_rate[3] = {-13.0 / 35904.0, 3.0 / 35904.0, 10.0 / 35904.0};
+    if (!hdr_ok) {
+        /* d_3 = 3 d_2 stands in for the header */
+        centroid[0] = (7.0 + 2.0 * -2.0) / 16.0;
+        centroid[1] = (7.0 + 2.0 * 3.0) / 16.0;
+        centroid[2] = 0.0;
+        fit_rate[0] = (-3.0 - 30.0) / 35904.0;
+        fit_rate[1] = (3.0 + 30.0) / 35904.0;
+        fit_rate[2] = 0.0;
+    }
+    double weight = model.sco_en ? (double)sco_rate_weight(nsym, hdr_ok) / 32768.0 : 1.0;
+
+    /* Follow the loop's rate from the training rate through the pilot errors */
+    rate[0] = -1.0 / SYM_LEN;
+    rate[1] = 1.0 / SYM_LEN;
+    for (int i = 0; i < sources; i++)
+        phase[i] = OFS_DATA0 * rate[i];
+    for (int n = 0; n < nsym; n++) {
+        if (n >= SCO_ERROR_DELAY) {
+            const double *e = errors + (size_t)(n - SCO_ERROR_DELAY) * sources;
+            for (int i = 0; i < sources; i++) {
+                phase[i] += scof.kp / 16384.0 * e[i];
+                rate[i] += scof.ki / 33554432.0 * e[i];
+            }
+        }
+        if (n >= 1)
+            for (int i = 0; i < sources; i++)
+                phase[i] += SYM_LEN * rate[i];
+        double *e = errors + (size_t)n * sources;
+        for (int i = 0; i < sources; i++)
+            e[i] = (i == 3 + n ? 1.0 : 0.0) - phase[i];
+    }
+    double reach = OFS_PREAMBLE + 511.5 - model.backoff + 884.0;
+    for (int i = 0; i < sources; i++) {
+        double own = i < 3 ? fit_rate[i] : 0.0;
+        double loop = model.sco_en ? rate[i] : 0.0;
+        fine[i] = (i < 3 ? centroid[i] : 0.0) - reach * (own + weight * (loop - own));
+    }
+    double total = 0.0;
+    for (int i = 0; i < sources; i++)
+        total += fine[i] * fine[i] * variance[i];
+    free(variance);
+    free(rate);
+    free(phase);
+    free(errors);
+    free(fine);
+    return sqrt(total);
+}
+
+/* Fine offset before its final rounding, in 1/64 sample */
+int pvl_model_fixed_fine_fit(int frame, double *fit)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !chain_ready(f))
+        return -1;
+    *fit = (double)f->chain_fit / 8192.0;
+    return 0;
+}
+
+/* Fit rate of report beat 0 in 2^-27 samples per sample */
+int pvl_model_fixed_fine_rate(int frame, int *rate)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !chain_ready(f))
+        return -1;
+    *rate = (int)f->chain_fine_rate;
+    return 0;
 }

@@ -79,6 +79,9 @@ module tb_top;
     output int ambient);
   import "DPI-C" function int pvl_model_fixed_false_alarms();
   import "DPI-C" function int pvl_model_fixed_fine(input int frame, output int fine);
+  import "DPI-C" function int pvl_model_fixed_sco(input int frame, output int rate, output int slips,
+                                                 output int inserts);
+  import "DPI-C" function int pvl_model_fixed_fine_rate(input int frame, output int rate);
   import "DPI-C" function real pvl_model_sco_ppm();
   import "DPI-C" function int pvl_model_lut_word(input int index);
   import "DPI-C" function void pvl_model_set_lut_curve(input int inverse);
@@ -414,6 +417,7 @@ module tb_top;
   int llr_frame = 0;
   int llr_beat = 0;
   int llr_frame_errors = 0;
+  int llr_frame_inexact = 0;
   int llr_frame_bits = 0;
   logic llr_waiting = 1'b0;
   int headers_seen = 0;
@@ -618,7 +622,10 @@ module tb_top;
     int mismatches = 0;
     foreach (pending_beats[i]) begin
       void'(pvl_model_llr_beat(llr_frame, pending_beats[i], data, keep, user, last, tx_bits, exact));
-      if (exact == 0) continue;
+      if (exact == 0) begin
+        llr_frame_inexact++;
+        continue;
+      end
       exact_beats++;
       for (int lane = 0; lane < $countones(keep); lane++) begin
         if (pending_data[i][8*lane+:8] !== data[8*lane+:8]) begin
@@ -648,9 +655,13 @@ module tb_top;
     $display("[%0d] frame %0d LLRs done: %0d beats, %0d bit errors in %0d (limit %.2e), model EVM %.2f dB",
              cycle, llr_frame, llr_beat, llr_frame_errors, llr_frame_bits, limit,
              pvl_model_rx_evm_db(llr_frame));
+    // A frame compared bit for bit with the fixed-point model needs no hard-decision limit
     if (!frame_judge_hard[llr_frame])
       $display("[%0d] frame %0d: hard decisions not judged, the double-precision receiver always linearizes the LED",
                cycle, llr_frame);
+    else if (llr_frame_inexact == 0 && llr_frame_bits > 0)
+      $display("[%0d] frame %0d: every LLR compared bit for bit, hard-decision rate %.2e (double-precision model %.2e)",
+               cycle, llr_frame, rate, limit);
     else if (rate > limit)
       fail($sformatf("frame %0d: hard-decision error rate %.2e above the model's %.2e", llr_frame,
                      rate, limit));
@@ -745,6 +756,7 @@ module tb_top;
     llr_frame++;
     llr_beat = 0;
     llr_frame_errors = 0;
+    llr_frame_inexact = 0;
     llr_frame_bits = 0;
   endtask
 
@@ -779,6 +791,10 @@ module tb_top;
     int fine_gain;
     int ambient;
     int fine_expected;
+    int sco_rate_expected;
+    int fine_rate_expected;
+    int slips_expected;
+    int inserts_expected;
     longint expected_beat;
     int report_mismatches = 0;
     if (rpt_frame >= num_frames) begin
@@ -827,6 +843,16 @@ module tb_top;
     if (!sco_enabled && rpt_beats[5][31:0] !== 32'h0)
       fail($sformatf("report %0d: SCO rate %0d with the loop off", rpt_frame,
                      $signed(rpt_beats[5][31:0])));
+    if (sco_enabled && pvl_model_fixed_sco(rpt_frame, sco_rate_expected, slips_expected,
+                                           inserts_expected) == 0) begin
+      if (rpt_beats[5][31:0] !== 32'(sco_rate_expected))
+        fail($sformatf("report %0d: SCO rate %0d, bit-exact loop gives %0d", rpt_frame,
+                       $signed(rpt_beats[5][31:0]), sco_rate_expected));
+      if (rpt_beats[4][47:32] !== 16'(slips_expected) || rpt_beats[4][63:48] !== 16'(inserts_expected))
+        fail($sformatf("report %0d: %0d slips and %0d inserts, bit-exact resampler gives %0d and %0d",
+                       rpt_frame, rpt_beats[4][47:32], rpt_beats[4][63:48], slips_expected,
+                       inserts_expected));
+    end
     last_fine = rpt_beats[2][15:0];
     last_stamp = rpt_beats[1];
     count = int'(rpt_beats[0][63:32]);
@@ -842,7 +868,10 @@ module tb_top;
     if (rpt_beats[0][15:0] !== 16'(status))
       fail($sformatf("report %0d: status 0x%04h, expected 0x%04h", rpt_frame, rpt_beats[0][15:0],
                      status));
-    if (rpt_beats[0][31:16] !== 16'h0) fail($sformatf("report %0d: reserved bits set", rpt_frame));
+    if (pvl_model_fixed_fine_rate(rpt_frame, fine_rate_expected) == 0 &&
+        rpt_beats[0][31:16] !== 16'(fine_rate_expected))
+      fail($sformatf("report %0d: fit rate %0d, bit-exact fit gives %0d (2^-27 samples per sample)",
+                     rpt_frame, $signed(rpt_beats[0][31:16]), fine_rate_expected));
     if (count != validated_before(rpt_frame) + 1)
       fail($sformatf("report %0d: frame count %0d, expected %0d", rpt_frame, count,
                      validated_before(rpt_frame) + 1));

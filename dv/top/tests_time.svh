@@ -3,6 +3,9 @@
   import "DPI-C" function int pvl_model_cal_entry(input int entry);
   import "DPI-C" function real pvl_model_true_first(input int frame);
   import "DPI-C" function real pvl_model_drift(input real offset);
+  import "DPI-C" function real pvl_model_fine_rms(input int frame, output real train_rms);
+  import "DPI-C" function int pvl_model_fixed_fine_fit(input int frame, output real fit);
+  import "DPI-C" function void pvl_model_set_frame_fraction(input int frame, input real fraction);
 
   localparam int CalEntries = `PVL_CAL_ENTRIES;
   localparam int StampOffset = 1152;
@@ -15,6 +18,8 @@
   localparam real ResidualRms = 1.0 / 32.0;
   localparam int SlipSymbols = 24;
   localparam int SlipFrames = 4;
+  localparam int FractionSteps = 32;
+  localparam real FractionSnrDb = 30.0;
 
   // Test channel set of the timestamp target
   string target_channels[TargetChannels] = '{
@@ -26,6 +31,8 @@
   int target_lengths[LengthCycle] = '{1, 3, 1, 8, 1, 20};
 
   bit calibrate = 1'b0;
+  bit fraction_check = 1'b0;
+  real fraction_worst = 0.0;
   bit loop_always = 1'b0;
   int target_segment = 0;
   int target_frames = TargetFrames;
@@ -34,6 +41,16 @@
   real segment_worst[TargetChannels];
   int segment_one_checked[TargetChannels];
   int segment_one_misses[TargetChannels];
+
+  // Stamp error statistics per channel, in samples
+  real segment_sum[TargetChannels];
+  real segment_square[TargetChannels];
+  real segment_fit_sum[TargetChannels];
+  real segment_fit_square[TargetChannels];
+  int segment_fit_count[TargetChannels];
+  real segment_predicted[TargetChannels];
+  real segment_train[TargetChannels];
+  int segment_predicted_count[TargetChannels];
 
   // Slip and insert accounting from the EOS times
   bit slip_check = 1'b0;
@@ -66,6 +83,18 @@
         pvl_model_set_frame_jitter(1);
         for (int f = 0; f < num_frames; f++)
           pvl_model_set_frame(f, 2, 0, target_lengths[f % LengthCycle], guard);
+        return 1'b1;
+      end
+      "top_timestamp_fraction": begin
+        // Sweep the TRAIN1 body across one receiver sample, with one and with eight data symbols
+        num_frames = 2 * FractionSteps;
+        snr_db = FractionSnrDb;
+        calibrate = 1'b1;
+        fraction_check = 1'b1;
+        for (int f = 0; f < num_frames; f++) begin
+          pvl_model_set_frame(f, 2, 0, f < FractionSteps ? 1 : 8, guard);
+          pvl_model_set_frame_fraction(f, real'(f % FractionSteps) / real'(FractionSteps));
+        end
         return 1'b1;
       end
       "top_slip_cp": begin
@@ -112,27 +141,59 @@
     real stamped;
     real truth;
     real miss;
+    real fit;
+    real predicted;
+    real train_rms;
     stamped = real'(boundary - StampOffset) + real'(fine) / 64.0;
     truth = pvl_model_true_first(rpt_frame);
     miss = stamped - truth;
+
+    // Split the error into the fit's own and the final rounding to 1/64 sample
+    segment_sum[target_segment] += miss;
+    segment_square[target_segment] += miss * miss;
+    if (pvl_model_fixed_fine_fit(rpt_frame, fit) == 0) begin
+      fit = real'(boundary - StampOffset) + fit / 64.0 - truth;
+      segment_fit_sum[target_segment] += fit;
+      segment_fit_square[target_segment] += fit * fit;
+      segment_fit_count[target_segment]++;
+    end
+    predicted = pvl_model_fine_rms(rpt_frame, train_rms);
+    if (predicted >= 0.0) begin
+      segment_predicted[target_segment] += predicted * predicted;
+      segment_train[target_segment] += train_rms * train_rms;
+      segment_predicted_count[target_segment]++;
+    end
+    if (fraction_check) check_fraction_stamp(miss, predicted, truth, boundary, fine);
     if (miss < 0) miss = -miss;
     if (miss > fine_worst) fine_worst = miss;
     fine_checked++;
-    if (test_name == "top_time_target") begin
-      segment_checked[target_segment]++;
-      if (miss > segment_worst[target_segment]) segment_worst[target_segment] = miss;
-      if (pvl_model_frame_field(rpt_frame, 2) == 1) segment_one_checked[target_segment]++;
-    end
+    segment_checked[target_segment]++;
+    if (miss > segment_worst[target_segment]) segment_worst[target_segment] = miss;
+    if (pvl_model_frame_field(rpt_frame, 2) == 1) segment_one_checked[target_segment]++;
     if (miss > StampLimit + 1e-9) begin
       fine_misses++;
-      if (test_name == "top_time_target") begin
-        segment_misses[target_segment]++;
-        if (pvl_model_frame_field(rpt_frame, 2) == 1) segment_one_misses[target_segment]++;
-      end
+      segment_misses[target_segment]++;
+      if (pvl_model_frame_field(rpt_frame, 2) == 1) segment_one_misses[target_segment]++;
       $display("[%0d] report %0d: first sample stamped at %.4f, %.4f samples from the true %.4f",
                cycle, rpt_frame, stamped, miss, truth);
     end
     if (slip_check) check_frame_slips();
+  endtask
+
+  // Hold a stamp of the fraction sweep to the rounding plus four times the fit's predicted RMS
+  task automatic check_fraction_stamp(input real miss, input real predicted, input real truth,
+                                      input longint boundary, input int fine);
+    real limit = 0.5 / 64.0 + 4.0 * predicted;
+    real size = miss < 0 ? -miss : miss;
+    real train1 = pvl_model_true_start(rpt_frame);
+    $display("[%0d] report %0d: TRAIN1 at %.4f (fraction %.4f), B %0d, fine %0d/64, stamp error %+.3f/64, limit %.3f/64",
+             cycle, rpt_frame, train1, train1 - $floor(train1), boundary, fine, 64.0 * miss,
+             64.0 * limit);
+    if (size > fraction_worst) fraction_worst = size;
+    if (predicted < 0.0) fail($sformatf("report %0d: the model gives no predicted RMS", rpt_frame));
+    else if (size > limit)
+      fail($sformatf("report %0d: stamp %.4f samples from the true first sample with TRAIN1 at fraction %.4f, limit %.4f",
+                     rpt_frame, miss, train1 - $floor(train1), limit));
   endtask
 
   // Count the commanded slips and inserts of a frame from the net shift of each EOS beat
@@ -187,6 +248,7 @@
     llr_frame = 0;
     llr_beat = 0;
     llr_frame_errors = 0;
+    llr_frame_inexact = 0;
     llr_frame_bits = 0;
     headers_seen = 0;
     pending_beats.delete();
@@ -226,10 +288,35 @@
     target_segment = TargetChannels - 1;
   endtask
 
+  // Print the stamp error of one channel beside the RMS that the fit's variance predicts
+  task automatic stamp_statistics(input int s, input string name);
+    real count = real'(segment_checked[s]);
+    real fits = real'(segment_fit_count[s]);
+    real predictions = real'(segment_predicted_count[s]);
+    if (segment_checked[s] == 0) return;
+    $display("    %s stamp error in 1/64 sample: mean %+.3f, RMS %.3f, worst %.3f; fit before rounding mean %+.3f, RMS %.3f; predicted RMS %.3f (one training symbol %.3f)",
+             name, 64.0 * segment_sum[s] / count,
+             64.0 * $sqrt(segment_square[s] / count), 64.0 * segment_worst[s],
+             fits > 0 ? 64.0 * segment_fit_sum[s] / fits : 0.0,
+             fits > 0 ? 64.0 * $sqrt(segment_fit_square[s] / fits) : 0.0,
+             predictions > 0 ? 64.0 * $sqrt(segment_predicted[s] / predictions) : 0.0,
+             predictions > 0 ? 64.0 * $sqrt(segment_train[s] / predictions) : 0.0);
+    if (fits < count)
+      fail($sformatf("channel %s: %0d of %0d stamps without the bit-exact fit", name, segment_fit_count[s],
+                     segment_checked[s]));
+    if (predictions < count)
+      fail($sformatf("channel %s: %0d of %0d stamps without the predicted RMS", name,
+                     segment_predicted_count[s], segment_checked[s]));
+  endtask
+
   // Print the shares of the target and the slip accounting
   task automatic time_summary();
     logic [31:0] slips;
     logic [31:0] inserts;
+    if (test_name == "top_timestamp" || test_name == "top_timestamp_fraction") begin
+      $display("  frame start, channel %s, %.1f dB, SCO_EN %0d:", channel_name, snr_db, sco_enabled);
+      stamp_statistics(0, channel_name);
+    end
     if (test_name == "top_time_target") begin
       $display("  frame start within 1/64 sample, %s build, %.1f dB (target %.0f%% of all frames):",
                AcoBuild ? "ACO" : "DCO", TargetSnrDb, 100.0 * StampShare);
@@ -242,6 +329,7 @@
       $display("    %s %3d of %3d (%5.1f%%), worst %.4f", "all", fine_checked - fine_misses,
                fine_checked, fine_checked ? 100.0 * (fine_checked - fine_misses) / fine_checked : 0.0,
                fine_worst);
+      for (int s = 0; s < TargetChannels; s++) stamp_statistics(s, target_channels[s]);
       for (int s = 0; s < TargetChannels; s++)
         if (segment_checked[s] < target_frames)
           fail($sformatf("channel %s: %0d of %0d frame starts measured", target_channels[s],
