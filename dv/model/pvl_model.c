@@ -3774,6 +3774,8 @@ int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int 
     pg.gain.re = gain_re;
     pg.gain.im = gain_im;
     pg.slope = slope;
+    pg.tau = slope;
+    pg.bulk = 0;
     ival_t eq;
     int64_t snr;
     chain_equalize(k, y, h, noise, pg, 16384, 0, &eq, &snr);
