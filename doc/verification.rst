@@ -77,9 +77,16 @@ fault (``pvl_model_set_frame_header_error``): a wrong CRC, a field out of
 range, a transmitter that stops after the training, or a frame that the
 scenario arranges to miss its header deadline, which the model then expects
 to report ``HDR_TIMEOUT``. ``pvl_model_set_frame_cut`` sends a frame only up
-to its header body, so that the next frame follows at once. ``pvl_model_set_cal_entry``
+to its header body, so that the next frame follows at once.
+``pvl_model_set_frame_fraction`` places a frame's TRAIN1 body at a chosen
+fraction of a receiver sample. ``pvl_model_set_cal_entry``
 writes the model's shadow calibration table, and each commit records it with
-``CAL_EN`` for the frames of the new epoch. The model states
+``CAL_EN`` for the frames of the new epoch. The fixed-point chain gives each frame's LLRs, fine offset
+(``pvl_model_fixed_fine``, and before its rounding ``pvl_model_fixed_fine_fit``),
+fit rate (``pvl_model_fixed_fine_rate``), loop rate with the slip and insert
+counts (``pvl_model_fixed_sco``) and statistics beats, and
+``pvl_model_fine_rms`` gives the RMS of the fine offset that the fit's
+variance predicts. The model states
 for each unit whether its fixed-point path is bit-exact, and ``tb_top``
 prints that summary at the end of each test. The Python scripts in ``dv/model``
 (``check_fft.py``, ``check_chest.py``, ``check_bussgang.py`` and others)
@@ -363,9 +370,15 @@ Model-driven top-level tests
 
 Each ``tb_top`` test is one scenario, chosen with ``+test=NAME``. All of
 them check every LLR beat's markers, the LLR values where the model is
-bit-exact, the hard-decision error rate against the model's limit, the
-latency of every EOS beat, every report field that the model predicts, the
-frame start against the true start, and the counters after the run.
+bit-exact, the latency of every EOS beat, every report field that the model
+predicts, the frame start against the true start, and the counters after the
+run. The model's fixed-point chain covers every frame whose header it
+decodes, with ``SCO_EN`` set or clear, so such a frame is compared LLR for
+LLR, and its report in the fine offset, the fit rate, the SCO rate, the slip
+and insert counts and the statistics beats. The hard-decision error rate is
+judged against the limit of the model's double-precision receiver only for a
+frame whose LLRs were not all compared bit for bit. For the other frames the
+test prints it beside that limit.
 
 A scenario states for each frame whether its LLRs arrive whole, end in an
 abort beat or do not arrive, whether its report is sent, discarded or never
@@ -373,6 +386,17 @@ made, and which status bits it adds. The testbench derives the expected
 counters, the frame count of each report and the ``IRQ_STATUS`` bits from
 that. A frame that is skipped on either stream against this plan fails the
 test.
+
+With ``SCO_EN`` set, the model places every DATA body as the resampler
+does (the slip or insert before it, the bulk fraction and the Farrow
+interpolator) and runs the SCO loop on its own pilot errors. The loop takes
+the late initial rate during the HEADER body. The error of DATA n reaches it
+after the first sample of DATA n + 2 has left the resampler, because the
+first pilot bin of DATA n leaves the FFT 1135 clocks after the last sample
+of DATA n + 1 and ``pg_valid`` comes 75 clocks after that bin, so the model
+applies it at DATA n + 3, as the design does. The FLUSH body that ends a
+frame takes its CP from the loop's last output, and a slip or insert there
+counts in the frame's report.
 
 With SCO on and ``tready`` always high, the testbench reads the net slips of
 every data symbol from the clock of its EOS beat, assuming ``L_FIX``. The
@@ -742,9 +766,26 @@ value, so it is not written. After the linear interpolation of the interface
 specification, the quantized table leaves at most 3.3e-4 rad of phase error
 and 0.005/64 sample of delay on the fs/8 LED channel. The model's bit-exact
 fine offset follows the fine-offset arithmetic of the datapath specification,
-the calibration and the header replay included, and is compared in every
-frame that runs with ``SCO_EN`` clear. Every stamp is also compared with the
-true start.
+the calibration, the header replay and the loop's end-of-frame rate with its
+weight included, and is compared in every frame. The fit rate of report beat
+0 is compared with the model's in the same frames. Every stamp is also
+compared with the true start.
+
+Each timestamp test prints, for each channel, the mean, RMS and worst stamp
+error, the mean and RMS of the fit's error before the final rounding to 1/64
+sample, and the RMS that the fit's own variance predicts. The model forms
+that prediction for each frame (``pvl_model_fine_rms``). It takes the noise
+of one symbol's delay from the double-precision receiver's channel and noise
+estimates, to first order in the noise of each bin, for the blend of the
+lag-32 and lag-256 delays of a training symbol and for the lag-32 delay of
+the header replay. It gives each DATA pilot error 32 times the variance of a
+training symbol, as the rate-weight script does, follows the loop at its
+programmed gains, and combines the sources with the fit's weights, the rate
+weight W that the fit uses and the distance of 2547.5 - BACKOFF samples from
+the first sample to the centroid. The rounding to 1/64 sample, which adds
+0.29/64 sample RMS for a start that is uniform over a sample, is not part of
+the prediction. A test fails when the fixed-point fit or the prediction is
+missing for a stamp.
 
 The slip tests read the net shift D_n of each data symbol from the clock of
 its EOS beat, with ``tready`` always high, as every SCO test does. Each
@@ -777,6 +818,14 @@ top_timestamp_*               100 one-symbol frames on one channel each at 15 dB
                               calibration programmed, judged at 99% of their own frames.
                               ``top_timestamp_flat_loop`` runs the flat channel with
                               ``SCO_EN`` set, as software that always enables the loop would
+top_timestamp_fraction_*      the TRAIN1 body swept across one receiver sample in 32 steps
+                              at +100 or -100 ppm and 30 dB, once with one and once with eight
+                              data symbols (64 QPSK frames). B is the accepted first peak and
+                              the second peak, 1,087 to 1,089 samples later, only accepts the
+                              pair, so the stamp must follow the fraction through B and the
+                              fine offset. Every stamp must lie within 1/128 sample (the
+                              rounding) plus four times the RMS that the model predicts for
+                              the frame's fit
 top_slip_cp_first,            four QPSK frames of 24 data symbols at 30 dB. The SCO is chosen so
 top_slip_cp_last,             that the drift since the first training body reaches half a sample
 top_insert_cp_first,          exactly at the first sample (+93.006 ppm) or the last sample
@@ -790,34 +839,104 @@ top_sco_sweep_*_step          ``ambient_flicker``, or with an ambient step of 0.
                               of data symbol 1000
 ============================  ===================================================================
 
-Results of the last run, on the design with the joint fine-offset fit, the
-calibration table wired to the channel estimator and the header scrambling:
+Results of the last run of ``top_time_target`` and ``top_time_target_aco``,
+on the design with the joint fine-offset fit, the calibration table wired to
+the channel estimator and the header scrambling, with the model's SCO path
+bit for bit. Errors are in 1/64 sample. "Fit" is the error of the fit before
+its rounding, and "predicted" the RMS that the model gives for the same
+frames:
 
-=============================  ==========================  ==========================
-Channel (84 frames each)       DCO, within 1/64 sample     ACO, within 1/64 sample
-=============================  ==========================  ==========================
-flat                           83                          81
-LED corner at fs/8             83                          84
-LED corner at fs/4             83                          84
-flicker at 100 and 120 Hz      84                          82
-+100 ppm                       67                          54
--100 ppm                       69                          64
-all                            469 of 504 (93.1%)          449 of 504 (89.1%)
-=============================  ==========================  ==========================
+=================  =====  =========  ======  =====  =====  ========  ==========
+Channel            Build  Within     Mean    RMS    Worst  Fit RMS   Predicted
+=================  =====  =========  ======  =====  =====  ========  ==========
+flat               DCO    83 of 84   +0.06   0.39   1.10   0.26      0.29
+LED corner fs/8    DCO    83 of 84   +0.02   0.40   1.12   0.32      0.35
+LED corner fs/4    DCO    83 of 84   -0.02   0.43   1.06   0.31      0.30
+flicker            DCO    84 of 84   +0.07   0.42   0.98   0.28      0.29
++100 ppm           DCO    67 of 84   +0.04   0.90   2.81   0.84      0.75
+-100 ppm           DCO    69 of 84   +0.01   0.82   2.76   0.76      0.75
+all                DCO    469 of 504 (93.1%)
+flat               ACO    81 of 84   +0.01   0.46   1.17   0.34      0.34
+LED corner fs/8    ACO    84 of 84   -0.02   0.39   0.94   0.31      0.41
+LED corner fs/4    ACO    84 of 84   -0.02   0.41   0.92   0.33      0.35
+flicker            ACO    82 of 84   -0.08   0.47   1.10   0.37      0.34
++100 ppm           ACO    54 of 84   +0.10   1.16   2.60   1.08      0.92
+-100 ppm           ACO    64 of 84   -0.23   0.89   2.32   0.88      0.92
+all                ACO    449 of 504 (89.1%)
+=================  =====  =========  ======  =====  =====  ========  ==========
 
-At +/-100 ppm the misses are as often early as late, on frames of every
-length from 1 to 20 data symbols. Every fine offset of the frames with
-``SCO_EN`` clear equals the bit-exact chain. On the fs/8 LED channel, frame
-0 has LLRs and report SNR and EVM one step off the model in both builds,
-and two DCO frames exceed the model's hard-decision limit. Before the joint
-fit, with the fine offset referred to B by the training rate and no
-calibration, the DCO run gave 322 of 504 (flat 83, fs/8 76, fs/4 81,
-flicker 82 and 0 at +/-100 ppm).
+Both builds miss the 99% target. On the channels with ``SCO_EN`` clear the
+fit's own error agrees with its predicted RMS (0.44 times the variance of one
+training symbol), its mean is within 0.08/64 sample, and no outlier stands
+out. The rounding of the offset to 1/64 sample adds 0.29/64 sample RMS, as
+much as the fit, and with the two together about 0.9% of stamps lie outside
+1/64 sample where the fit alone would leave 0.05%. So the flat channel sits
+at the 99% limit by the resolution of the fine offset, not by an excess of
+the fit. At +/-100 ppm the fit of a frame of up to 20 data symbols takes most
+of its rate from its own three symbols, and its predicted RMS of 0.75/64
+sample (about three times the variance of one training symbol) leaves some
+20% of stamps outside 1/64 sample, as measured.
 
-The four slip and insert cases pass in the DCO build, each with 12 slips or
-inserts counted exactly, and both ACO cases pass. The SCO sweeps with flicker and with the
+Every LLR of both runs equals the model bit for bit, the frames at
++/-100 ppm included, and so do the fine offsets and the loop rates. Frames
+5, 13, 21, 69 and 81 of the fs/8 LED channel exceed the hard-decision limit
+of the double-precision receiver (worst 2.4e-3 against 8.2e-4). Their LLRs
+equal the fixed-point model's, so the design follows its specification
+there. The double-precision receiver applies a common pilot gain and no
+pilot slope, and at 15 dB the per-symbol slope from six pilot pairs turns
+the weak subcarriers above k = 256 of that channel. In a probe of the model
+over 40 frames of eight QPSK symbols, the fixed-point chain made 97 errors
+against 32 of the double-precision receiver, and 46 with its pilot slope
+held at zero. The reports of one-symbol frames at +/-100 ppm count a slip or
+insert before the FLUSH body that the loop's phase does not give (14 frames
+in the DCO run), and every report of a frame with ``SCO_EN`` set fails on
+the fit rate of beat 0, which the design does not send yet. Both are in the
+known issues.
+
+The single-channel tests of 100 one-symbol frames gave:
+
+===================================  ==============  ======  =====  =====  ========  ==========
+Test                                 Within 1/64     Mean    RMS    Worst  Fit RMS   Predicted
+===================================  ==============  ======  =====  =====  ========  ==========
+top_timestamp_flat                   99 of 100       -0.01   0.42   1.00   0.31      0.29
+top_timestamp_led_corner_fs8         98 of 100       -0.07   0.49   1.16   0.35      0.35
+top_timestamp_ambient_flicker        99 of 100       +0.04   0.40   1.05   0.33      0.29
+top_timestamp_sco_plus100ppm         75 of 100       -0.14   0.90   2.45   0.81      0.75
+top_timestamp_sco_minus100ppm        78 of 100       +0.20   0.81   2.52   0.78      0.75
+top_timestamp_flat_loop              79 of 100       +0.16   0.83   2.17   0.77      0.75
+top_timestamp_fraction_plus100ppm    64 of 64        -0.05   0.50   0.63   0.17      0.13
+top_timestamp_fraction_minus100ppm   64 of 64        +0.00   0.48   0.63   0.16      0.13
+===================================  ==============  ======  =====  =====  ========  ==========
+
+In the fraction sweeps (30 dB) every stamp lies within its limit, at every
+position of the TRAIN1 body across the sample, with one and with eight data
+symbols, so the stamp follows the fraction through B and the fine offset as
+it should. Their stamp errors take only the values +0.63 and -0.37/64,
+because the true starts of the sweep lie on a 1/32-sample grid.
+
+Before the joint fit, with the fine offset referred to B by the training
+rate and no calibration, the DCO run gave 322 of 504 (flat 83, fs/8 76,
+fs/4 81, flicker 82 and 0 at +/-100 ppm). On a machine shared with other
+runs, ``top_time_target`` and ``top_time_target_aco`` took 296 and 286
+seconds, the six ``top_timestamp_*`` tests of 100 frames 103 to 194 seconds
+and the two fraction sweeps 107 and 129 seconds, so on eight cores the
+timestamp tests take about as long as the longest of them, some five minutes.
+
+The four slip and insert cases count 12 slips or inserts exactly in the DCO
+build, and so do both ACO cases. The SCO sweeps with flicker and with the
 ambient step give an RMS residual timing error of 0.0087 to 0.0098 sample
 after equalization and 0.0086 to 0.0091 sample at the loop input.
+
+With the model's SCO path, the SCO sweeps (2,000 symbols), the slip and
+insert cases, ``top_lfix_sco``, ``top_sco_qam1024``, ``top_eq_mmse_sco``,
+``top_eq_leak_*`` and ``top_eq_invariant_sco_*`` equal the model in every
+LLR, fine offset, loop rate and slip count. Each of them fails only on the
+fit rate of report beat 0, which the design does not send yet.
+``top_eq_sco_table_*`` (1024-QAM at 45 dB with ``MMSE_EN`` set) leave 3 to 9
+LLRs per frame one step smaller in magnitude than the model, out of up to
+135,000, with a cause not yet traced. ``top_detect_rate_*`` at +/-100 ppm
+also show the slip count of one-symbol frames. All are listed in the known
+issues.
 
 Top-level reset and register tests
 ----------------------------------
@@ -949,7 +1068,10 @@ Target: frame-start timestamp           top_time_target, top_time_target_aco,   
                                         top_timestamp_*                               sample of the true start in 99% of 504
                                                                                       frames at 15 dB over six channels with
                                                                                       the link calibration programmed, in both
-                                                                                      builds (both listed as known issues)
+                                                                                      builds (both listed as known issues),
+                                                                                      with the fit's error against its
+                                                                                      predicted RMS, and the TRAIN1 body swept
+                                                                                      across one sample at +/-100 ppm
 Target: SCO tracking                    sco_loop, top_sco_sweep_plus100ppm,           loop outputs against the reference loop,
                                         top_sco_sweep_minus100ppm,                    and at the top the RMS residual timing
                                                                                       error over a 2,000-symbol frame at
@@ -1018,8 +1140,8 @@ DR-03                                   resampler_frames                        
 DR-04                                   chest_dco, chest_dco_seed2, chest_aco         noise estimate at +100 ppm against the
                                                                                       true noise. Partly: report SNR not checked
 DR-05                                   top_sco_qam1024                               1024-QAM frames of one and 30 data
-                                                                                      symbols at +100 ppm, hard-decision
-                                                                                      error rate within the model's limit.
+                                                                                      symbols at +100 ppm, every LLR bit for
+                                                                                      bit against the model's SCO path.
                                                                                       Partly: EVM of data symbol 1 not checked
 DR-06                                   chest_dco, chest_dco_seed2, chest_aco,        fine offset against a known delay and the
                                         chest_fine_random, chest_fine_seed2,          joint fit against double precision within
