@@ -4892,7 +4892,7 @@ static int64_t resampler_input(int64_t n)
     return model.lut_en ? lut_sample(n) : fx.afe[n];
 }
 
-/* Farrow output for body sample j at raw index p with the rate r */
+/* Farrow output for body sample j around raw sample x[0] at the rate r */
 static int64_t farrow_sample(const int64_t *x, int j, int64_t rate)
 {
     int64_t u = rnd_shift(rate * (2 * (int64_t)j - 1023), 12);
