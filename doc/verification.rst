@@ -934,7 +934,10 @@ LLR, fine offset, loop rate and slip count. Each of them fails only on the
 fit rate of report beat 0, which the design does not send yet.
 ``top_eq_sco_table_*`` (1024-QAM at 45 dB with ``MMSE_EN`` set) leave 3 to 9
 LLRs per frame one step smaller in magnitude than the model, out of up to
-135,000, with a cause not yet traced. ``top_detect_rate_*`` at +/-100 ppm
+135,000. A probe of the equalizer output found every equalized point equal
+and the SNR word one step lower in a few percent of the bins of about a
+third of the DATA symbols, as if their inverse SNR were larger by about one
+unit. The cause is not yet traced. ``top_detect_rate_*`` at +/-100 ppm
 also show the slip count of one-symbol frames. All are listed in the known
 issues.
 
