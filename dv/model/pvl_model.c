@@ -4276,7 +4276,7 @@ static int64_t eq_table_at(int which, int64_t d)
     int64_t f = d & 255;
     int64_t a = eq_table(which, i);
     int64_t b = eq_table(which, i + 1);
-    return a - rnd_shift((a - b) * f, 8);
+    return a - (((a - b) * f) >> 8);
 }
 
 static int64_t eq_isqrt(int64_t x)
@@ -4303,7 +4303,7 @@ static void eq_clip_tables(int64_t up, int64_t low, int64_t *attenuation, int64_
     } else {
         *attenuation = rnd_shift(((int64_t)1 << 32) - qu - ql, 9);
         int64_t s = (qu + ql) >> 16;
-        int64_t m = llabs(m1u - m1l) >> 16;
+        int64_t m = (int64_t)(ones(m1u - m1l) >> 16);
         kc = m2u + m2l - s * s - m * m;
     }
     *clip_noise = kc < 0 ? 0 : kc > top ? top : kc;
