@@ -929,17 +929,21 @@ after equalization and 0.0086 to 0.0091 sample at the loop input.
 
 With the model's SCO path, the SCO sweeps (2,000 symbols), the slip and
 insert cases, ``top_lfix_sco``, ``top_sco_qam1024``, ``top_eq_mmse_sco``,
-``top_eq_leak_*`` and ``top_eq_invariant_sco_*`` equal the model in every
-LLR, fine offset, loop rate and slip count. Each of them fails only on the
-fit rate of report beat 0, which the design does not send yet.
-``top_eq_sco_table_*`` (1024-QAM at 45 dB with ``MMSE_EN`` set) leave 3 to 9
-LLRs per frame one step smaller in magnitude than the model, out of up to
-135,000. A probe of the equalizer output found every equalized point equal
-and the SNR word one step lower in a few percent of the bins of about a
-third of the DATA symbols, as if their inverse SNR were larger by about one
-unit. The cause is not yet traced. ``top_detect_rate_*`` at +/-100 ppm
-also show the slip count of one-symbol frames. All are listed in the known
-issues.
+``top_eq_leak_*``, ``top_eq_sco_table_*`` and ``top_eq_invariant_sco_*``
+equal the model in every LLR, fine offset, loop rate and slip count. Each of
+them fails only on the fit rate of report beat 0, which the design does not
+send yet. ``top_detect_rate_*`` at +/-100 ppm also show the slip count of
+one-symbol frames. All are listed in the known issues.
+
+``top_eq_sco_table_*`` first left a few LLRs per frame one step smaller than
+the model (1024-QAM at 45 dB with ``MMSE_EN`` set), also on the flat channel
+with ``SCO_EN`` clear. A probe of the equalizer output found every point
+equal and the SNR word one step lower in a few percent of the bins of about
+a third of the symbols. The model had interpolated the clip unit's tables
+with rounding and taken the magnitude of ``M1u - M1l`` where the
+specification truncates and takes ``ones``. At this small clipping noise
+the clip term has no bits to spare, so a step in kc moved kq by one unit.
+The clip tests with more clipping do not show it.
 
 Top-level reset and register tests
 ----------------------------------
