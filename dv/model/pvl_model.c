@@ -4739,6 +4739,7 @@ static int timing_fine(const ival_t *y1, const ival_t *y2, const ival_t *yh, con
  * later, so the loop applies it at DATA n + 3.
  */
 #define SCO_ERROR_DELAY 3
+#define SCO_SLOTS_BEFORE_HEADER 2
 
 static struct {
     int loaded;
@@ -5008,12 +5009,29 @@ static void sco_frame(frame_t *f, int64_t boundary, int nsym, int64_t init_rate,
         error[n] = pilots[n].slope;
     }
 
-    /* Count the CP change before the FLUSH body that ends the frame */
-    int64_t b = out_phase - net * 16384;
-    if (b > 8192)
-        f->chain_slips++;
-    else if (b < -8192)
-        f->chain_inserts++;
+    /*
+     * Place the DATA slots that begin before hdr_done as data bodies too. The
+     * bin of the header's last LLR leaves the FFT 1,791 (DCO) or 1,725 (ACO)
+     * clocks after the header's last sample and DATA 1 begins 1,153 clocks
+     * after it, so a one-symbol frame runs DATA 1 and ends with the FLUSH in
+     * the slot of DATA 2. No error is applied there.
+     */
+    int flush_slot = nsym > SCO_SLOTS_BEFORE_HEADER ? nsym : SCO_SLOTS_BEFORE_HEADER;
+    for (int n = nsym; n <= flush_slot; n++) {
+        int64_t b = out_phase - net * 16384;
+        if (b > 8192) {
+            net++;
+            f->chain_slips++;
+        } else if (b < -8192) {
+            net--;
+            f->chain_inserts++;
+        }
+        if (n == flush_slot)
+            break;
+        phi += r * SYM_LEN;
+        phi = ((phi % wrap) + wrap + wrap / 2) % wrap - wrap / 2;
+        out_phase = sat(rnd_shift(phi, 16), 24);
+    }
     free(error);
 }
 
