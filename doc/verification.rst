@@ -394,9 +394,14 @@ the late initial rate during the HEADER body. The error of DATA n reaches it
 after the first sample of DATA n + 2 has left the resampler, because the
 first pilot bin of DATA n leaves the FFT 1135 clocks after the last sample
 of DATA n + 1 and ``pg_valid`` comes 75 clocks after that bin, so the model
-applies it at DATA n + 3, as the design does. The FLUSH body that ends a
-frame takes its CP from the loop's last output, and a slip or insert there
-counts in the frame's report.
+applies it at DATA n + 3, as the design does. The resampler keeps placing DATA bodies until
+``hdr_done`` arrives, which comes after DATA 1 has begun (the bin of the
+header's last LLR leaves the FFT 1,791 clocks after the header's last
+sample in the DCO build and 1,725 in the ACO build, and DATA 1 begins 1,153
+clocks after it). A one-symbol frame therefore also runs DATA 1, and its
+FLUSH takes the slot of DATA 2. The model places those bodies and counts a
+slip or insert before each of them, and before the FLUSH, in the frame's
+report.
 
 With SCO on and ``tready`` always high, the testbench reads the net slips of
 every data symbol from the clock of its EOS beat, assuming ``L_FIX``. The
@@ -887,11 +892,13 @@ pilot slope, and at 15 dB the per-symbol slope from six pilot pairs turns
 the weak subcarriers above k = 256 of that channel. In a probe of the model
 over 40 frames of eight QPSK symbols, the fixed-point chain made 97 errors
 against 32 of the double-precision receiver, and 46 with its pilot slope
-held at zero. The reports of one-symbol frames at +/-100 ppm count a slip or
-insert before the FLUSH body that the loop's phase does not give (14 frames
-in the DCO run), and every report of a frame with ``SCO_EN`` set fails on
-the fit rate of beat 0, which the design does not send yet. Both are in the
-known issues.
+held at zero. Every report of a frame with ``SCO_EN`` set fails on the fit rate of beat
+0, which the design does not send yet (a known issue). The slip counts of
+one-symbol frames at +/-100 ppm first differed in 14 frames of each build,
+because the model ended such a frame with the FLUSH in the slot of DATA 1.
+The design runs DATA 1 as a data body, as the resampler specification
+says, because ``hdr_done`` comes after DATA 1 has begun, and the model now
+does the same.
 
 The single-channel tests of 100 one-symbol frames gave:
 
@@ -932,8 +939,8 @@ insert cases, ``top_lfix_sco``, ``top_sco_qam1024``, ``top_eq_mmse_sco``,
 ``top_eq_leak_*``, ``top_eq_sco_table_*`` and ``top_eq_invariant_sco_*``
 equal the model in every LLR, fine offset, loop rate and slip count. Each of
 them fails only on the fit rate of report beat 0, which the design does not
-send yet. ``top_detect_rate_*`` at +/-100 ppm also show the slip count of
-one-symbol frames. All are listed in the known issues.
+send yet, as do ``top_detect_rate_*`` at +/-100 ppm. All are listed in the
+known issues.
 
 ``top_eq_sco_table_*`` first left a few LLRs per frame one step smaller than
 the model (1024-QAM at 45 dB with ``MMSE_EN`` set), also on the flat channel
