@@ -391,11 +391,12 @@ With ``SCO_EN`` set, the model places every DATA body as the resampler
 does (the slip or insert before it, the bulk fraction and the Farrow
 interpolator) and runs the SCO loop on its own pilot errors. The loop takes
 the late initial rate during the HEADER body. The error of DATA n reaches it
-after the first sample of DATA n + 2 has left the resampler, because the
-first pilot bin of DATA n leaves the FFT 1135 clocks after the last sample
-of DATA n + 1 and ``pg_valid`` comes 75 clocks after that bin, so the model
-applies it at DATA n + 3, as the design does. The resampler keeps placing DATA bodies until
-``hdr_done`` arrives, which comes after DATA 1 has begun (the bin of the
+after the first sample of DATA n + 2 has left the resampler. The first pilot
+bin of DATA n leaves the FFT 1,135 clocks after the last sample of DATA n
+and ``pg_valid`` comes 75 clocks after that bin, while DATA n + 2 begins
+1,153 clocks after that sample. The model therefore applies the error at
+DATA n + 3, as the design does. The resampler keeps placing DATA bodies
+until ``hdr_done`` arrives, which comes after DATA 1 has begun (the bin of the
 header's last LLR leaves the FFT 1,791 clocks after the header's last
 sample in the DCO build and 1,725 in the ACO build, and DATA 1 begins 1,153
 clocks after it). A one-symbol frame therefore also runs DATA 1, and its
@@ -892,7 +893,9 @@ pilot slope, and at 15 dB the per-symbol slope from six pilot pairs turns
 the weak subcarriers above k = 256 of that channel. In a probe of the model
 over 40 frames of eight QPSK symbols, the fixed-point chain made 97 errors
 against 32 of the double-precision receiver, and 46 with its pilot slope
-held at zero. Every report of a frame with ``SCO_EN`` set fails on the fit rate of beat
+held at zero.
+
+Every report of a frame with ``SCO_EN`` set fails on the fit rate of beat
 0, which the design does not send yet (a known issue). The slip counts of
 one-symbol frames at +/-100 ppm first differed in 14 frames of each build,
 because the model ended such a frame with the FLUSH in the slot of DATA 1.

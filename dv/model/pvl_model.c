@@ -4734,9 +4734,10 @@ static int timing_fine(const ival_t *y1, const ival_t *y2, const ival_t *yh, con
 
 /*
  * The pilot error of DATA n reaches the loop after the first sample of DATA
- * n + 2 has left the resampler: its first pilot bin leaves the FFT 1135
- * clocks after the last sample of DATA n + 1 and pg_valid follows 75 clocks
- * later, so the loop applies it at DATA n + 3.
+ * n + 2 has left the resampler: its first pilot bin leaves the FFT 1,135
+ * clocks after the last sample of DATA n and pg_valid follows 75 clocks
+ * later, while DATA n + 2 begins 1,153 clocks after that sample. The loop
+ * applies it at DATA n + 3.
  */
 #define SCO_ERROR_DELAY 3
 #define SCO_SLOTS_BEFORE_HEADER 2
