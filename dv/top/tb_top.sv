@@ -206,6 +206,8 @@ module tb_top;
   bit count_misses = 1'b0;
   bit judge_start = 1'b1;
   int cand_drops = 0;
+  bit require_exact = 1'b0;
+  bit ignore_streams = 1'b0;
 
   // Results
   int errors = 0;
@@ -246,9 +248,21 @@ module tb_top;
   int symbol_errors[MaxNsym];
   int symbol_bits[MaxNsym];
 
+  // Failures are also counted against the frame whose beat or report was being checked
+  int fail_frame = -1;
+  int frame_fails[MaxFrames];
+  int frame_unmodelled[MaxFrames];
+
   task automatic fail(input string message);
     errors++;
+    if (fail_frame >= 0 && fail_frame < MaxFrames) frame_fails[fail_frame]++;
     $error("[%0d] %s", cycle, message);
+  endtask
+
+  // A comparison that the model's bit-exact path cannot make fails where every value is required
+  task automatic fail_unmodelled(input string message);
+    if (fail_frame >= 0 && fail_frame < MaxFrames) frame_unmodelled[fail_frame]++;
+    fail(message);
   endtask
 
   // ADC driver: one sample per clock from the model, stalled only where a scenario pauses it
@@ -434,13 +448,18 @@ module tb_top;
       m_rpt_tready <= 1'b0;
       llr_waiting <= 1'b0;
     end else begin
-      if (m_llr_tvalid && !llr_waiting) check_presentation();
-      if (m_llr_tvalid && m_llr_tready) begin
-        check_llr_beat();
-        llr_last_transfer = cycle;
+      if (!ignore_streams) begin
+        fail_frame = llr_frame;
+        if (m_llr_tvalid && !llr_waiting) check_presentation();
+        if (m_llr_tvalid && m_llr_tready) begin
+          check_llr_beat();
+          llr_last_transfer = cycle;
+        end
+        fail_frame = rpt_frame;
+        if (m_rpt_tvalid && m_rpt_tready) take_report_beat();
+        fail_frame = -1;
       end
       llr_waiting <= m_llr_tvalid && !m_llr_tready;
-      if (m_rpt_tvalid && m_rpt_tready) take_report_beat();
 
       // Stall the LLR stream from the first beat of the chosen symbol
       if (m_llr_tvalid && !llr_stall_done && llr_frame == llr_stall_frame &&
@@ -476,7 +495,7 @@ module tb_top;
     if (lfix_checked == 0 || latency < lfix_min) lfix_min = latency;
     if (lfix_checked == 0 || latency > lfix_max) lfix_max = latency;
     lfix_checked++;
-    if (sco_enabled && llr_ready_pct == 100) begin
+    if (sco_enabled && llr_ready_pct == 100 && llr_frame != llr_stall_frame) begin
       track_slips(symbol, sample);
     end else if (sco_enabled) begin
       // Slips move the last raw sample, so only the bound is checked here
@@ -558,7 +577,7 @@ module tb_top;
         fail($sformatf("frame %0d: abort beat tdata 0x%016h tkeep 0x%02h tuser 0x%04h tlast %0d",
                        llr_frame, m_llr_tdata, m_llr_tkeep, m_llr_tuser, m_llr_tlast));
       drops_seen++;
-      check_llr_values();
+      defer_llr_values();
       next_llr_frame();
       return;
     end
@@ -609,6 +628,65 @@ module tb_top;
 
   // Compare LLR values once the model has the whole frame
   task automatic check_llr_values();
+    compare_llr_values(llr_frame, pending_beats, pending_data);
+    pending_beats.delete();
+    pending_data.delete();
+  endtask
+
+  // An aborted frame can end before its last sample reaches the model, so its beats wait
+  int deferred_frame[$];
+  int deferred_beats[$];
+  logic [63:0] deferred_data[$];
+  int deferred_count[$];
+
+  int deferred_fine_frame[$];
+  int deferred_fine[$];
+
+  task automatic defer_llr_values();
+    deferred_frame.push_back(llr_frame);
+    deferred_count.push_back(pending_beats.size());
+    foreach (pending_beats[i]) begin
+      deferred_beats.push_back(pending_beats[i]);
+      deferred_data.push_back(pending_data[i]);
+    end
+    pending_beats.delete();
+    pending_data.delete();
+  endtask
+
+  always @(posedge clk) begin
+    if (deferred_frame.size() > 0 &&
+        adc_driven > pvl_model_frame_end(deferred_frame[0]) + 16) begin
+      int beats[$];
+      logic [63:0] values[$];
+      beats.delete();
+      values.delete();
+      for (int i = 0; i < deferred_count[0]; i++) begin
+        beats.push_back(deferred_beats.pop_front());
+        values.push_back(deferred_data.pop_front());
+      end
+      fail_frame = deferred_frame[0];
+      compare_llr_values(deferred_frame[0], beats, values);
+      fail_frame = -1;
+      void'(deferred_frame.pop_front());
+      void'(deferred_count.pop_front());
+    end
+    if (deferred_fine_frame.size() > 0 &&
+        adc_driven > pvl_model_frame_end(deferred_fine_frame[0]) + 16) begin
+      int expected;
+      fail_frame = deferred_fine_frame[0];
+      if (pvl_model_fixed_fine(deferred_fine_frame[0], expected) != 0)
+        fail_unmodelled($sformatf("report %0d: the model's bit-exact path gives no fine offset (SCO_EN %0d)",
+                                  deferred_fine_frame[0], sco_enabled));
+      else if (deferred_fine[0] != expected)
+        fail($sformatf("report %0d: fine offset %0d/64, bit-exact chain gives %0d/64",
+                       deferred_fine_frame[0], deferred_fine[0], expected));
+      fail_frame = -1;
+      void'(deferred_fine_frame.pop_front());
+      void'(deferred_fine.pop_front());
+    end
+  end
+
+  task automatic compare_llr_values(input int frame, input int beats[$], input logic [63:0] values[$]);
     longint data;
     int keep;
     int user;
@@ -616,25 +694,30 @@ module tb_top;
     int tx_bits;
     int exact;
     int mismatches = 0;
-    foreach (pending_beats[i]) begin
-      void'(pvl_model_llr_beat(llr_frame, pending_beats[i], data, keep, user, last, tx_bits, exact));
-      if (exact == 0) continue;
+    int unmodelled = 0;
+    foreach (beats[i]) begin
+      void'(pvl_model_llr_beat(frame, beats[i], data, keep, user, last, tx_bits, exact));
+      if (exact == 0) begin
+        unmodelled++;
+        continue;
+      end
       exact_beats++;
       for (int lane = 0; lane < $countones(keep); lane++) begin
-        if (pending_data[i][8*lane+:8] !== data[8*lane+:8]) begin
+        if (values[i][8*lane+:8] !== data[8*lane+:8]) begin
           mismatches++;
           if (mismatches <= 8)
-            fail($sformatf("frame %0d beat %0d lane %0d: LLR %0d, expected %0d", llr_frame,
-                           pending_beats[i], lane, $signed(pending_data[i][8*lane+:8]),
+            fail($sformatf("frame %0d beat %0d lane %0d: LLR %0d, expected %0d", frame,
+                           beats[i], lane, $signed(values[i][8*lane+:8]),
                            $signed(data[8*lane+:8])));
         end
       end
     end
     if (mismatches > 8)
-      fail($sformatf("frame %0d: %0d LLR values differ from the model in all", llr_frame,
+      fail($sformatf("frame %0d: %0d LLR values differ from the model in all", frame,
                      mismatches));
-    pending_beats.delete();
-    pending_data.delete();
+    if (require_exact && unmodelled > 0)
+      fail_unmodelled($sformatf("frame %0d: the model's bit-exact path gives no value for %0d LLR beats (SCO_EN %0d)",
+                                frame, unmodelled, sco_enabled));
   endtask
 
   task automatic finish_llr_frame();
@@ -819,11 +902,21 @@ module tb_top;
     end else begin
       $display("[%0d] report %0d: the bit-exact detection found no boundary for this frame", cycle,
                rpt_frame);
+      if (require_exact)
+        fail_unmodelled($sformatf("report %0d: no bit-exact boundary to compare", rpt_frame));
     end
-    if (pvl_model_fixed_fine(rpt_frame, fine_expected) == 0 &&
-        $signed(rpt_beats[2][15:0]) != fine_expected)
-      fail($sformatf("report %0d: fine offset %0d/64, bit-exact chain gives %0d/64", rpt_frame,
-                     $signed(rpt_beats[2][15:0]), fine_expected));
+    if (pvl_model_fixed_fine(rpt_frame, fine_expected) == 0) begin
+      if ($signed(rpt_beats[2][15:0]) != fine_expected)
+        fail($sformatf("report %0d: fine offset %0d/64, bit-exact chain gives %0d/64", rpt_frame,
+                       $signed(rpt_beats[2][15:0]), fine_expected));
+    end else if (require_exact && adc_driven <= pvl_model_frame_end(rpt_frame) + 16) begin
+      // A dropped frame reports before its last sample reaches the model
+      deferred_fine_frame.push_back(rpt_frame);
+      deferred_fine.push_back(int'($signed(rpt_beats[2][15:0])));
+    end else if (require_exact) begin
+      fail_unmodelled($sformatf("report %0d: the model's bit-exact path gives no fine offset (SCO_EN %0d)",
+                                rpt_frame, sco_enabled));
+    end
     if (!sco_enabled && rpt_beats[5][31:0] !== 32'h0)
       fail($sformatf("report %0d: SCO rate %0d with the loop off", rpt_frame,
                      $signed(rpt_beats[5][31:0])));
@@ -868,8 +961,12 @@ module tb_top;
     if (!sco_enabled && rpt_beats[4][63:32] !== 32'h0)
       fail($sformatf("report %0d: %0d slips and %0d inserts without SCO", rpt_frame,
                      rpt_beats[4][47:32], rpt_beats[4][63:48]));
+    // The CP before the FLUSH that ends a frame can still take one slip or insert in the
+    // direction of the drift (datapath specification, Resampler), after the last EOS beat
     if (slip_tracked[rpt_frame] && frame_llr_mode[rpt_frame] == LlrFull &&
-        int'(rpt_beats[4][47:32]) - int'(rpt_beats[4][63:48]) != slip_track[rpt_frame])
+        int'(rpt_beats[4][47:32]) - int'(rpt_beats[4][63:48]) != slip_track[rpt_frame] &&
+        int'(rpt_beats[4][47:32]) - int'(rpt_beats[4][63:48]) !=
+        slip_track[rpt_frame] + (pvl_model_sco_ppm() > 0.0 ? 1 : -1))
       fail($sformatf("report %0d: %0d slips and %0d inserts, but the last EOS beat shows %0d net",
                      rpt_frame, rpt_beats[4][47:32], rpt_beats[4][63:48], slip_track[rpt_frame]));
     if (check_evm) check_report_evm();
@@ -897,6 +994,9 @@ module tb_top;
                            rpt_beats[j], expected_beat));
         end
       end
+    end else if (require_exact && status == 1) begin
+      fail_unmodelled($sformatf("report %0d: the model's bit-exact path gives no statistics beats (SCO_EN %0d)",
+                                rpt_frame, sco_enabled));
     end
     for (int j = 0; j < RptBeats - 6; j++) begin
       for (int i = 0; i < 4; i++) begin

@@ -182,6 +182,15 @@
     adc_running <= 1'b0;
     rst_n <= 1'b0;
     @(posedge clk);
+    clear_run_state();
+    repeat (ResetClocks) @(posedge clk);
+    rst_n <= 1'b1;
+    $display("[%0d] reset released for channel %s", cycle, channel_name);
+    repeat (3) @(posedge clk);
+  endtask
+
+  // Clear the checkers and build the model of the next run, with the ADC stopped
+  task automatic clear_run_state();
     adc_driven = 0;
     adc_first_cycle = -1;
     llr_frame = 0;
@@ -191,6 +200,12 @@
     headers_seen = 0;
     pending_beats.delete();
     pending_data.delete();
+    deferred_frame.delete();
+    deferred_beats.delete();
+    deferred_data.delete();
+    deferred_count.delete();
+    deferred_fine_frame.delete();
+    deferred_fine.delete();
     llr_last_transfer = 0;
     rpt_frame = 0;
     rpt_index = 0;
@@ -205,10 +220,6 @@
     data_k.delete();
     setup_scenario();
     watchdog_limit = longint'(cycle) + stream_length + 200000;
-    repeat (ResetClocks) @(posedge clk);
-    rst_n <= 1'b1;
-    $display("[%0d] reset released for channel %s", cycle, channel_name);
-    repeat (3) @(posedge clk);
   endtask
 
   // Run the timestamp target over the channel set, one reset and one model build a channel
