@@ -868,6 +868,82 @@ random initial state. The scenarios run in this order:
    Registers must read their reset values, no beat may follow, and a clean
    frame after the last reset must be received whole.
 
+Random top-level regression
+---------------------------
+
+``top_random_s1`` to ``top_random_s4`` (DCO) and ``top_random_aco_s1`` to
+``top_random_aco_s4`` (ACO) run ``tb_top`` with ``+test=top_random`` on fixed
+simulator seeds. Each run starts every register of ``pvl_top`` from random
+values (``@random-init``) and every RAM word, and the read register of every
+RAM model, from a seeded random fill (``+ram_random_fill=SEED``). All bound
+checkers are on, and the scenario, stream checkers and APB tasks are those of
+the other ``tb_top`` tests.
+
+A run is a series of segments (``+segments``, 24 in the listed rows). Each
+segment builds a new model stream and draws:
+
+* a channel from flat, LED corner at fs/8 and fs/4, 100/120 Hz flicker and
+  the ambient step, and either no clock offset with ``SCO_EN`` clear or an
+  offset uniform in -100 to +100 ppm with ``SCO_EN`` set;
+* 30 to 45 dB SNR, four random loading tables (a quarter of the entries
+  zero), the initial ``LLR_SCALE``, ``LUT_EN`` (identity LUT) and ``MMSE_EN``;
+* three to six frames, each with a random ``MOD`` (0 to 10) and table, 1 to 4
+  symbols in 70% of frames, 5 to 16 in 22% and 17 to 120 in the rest, and in
+  ``+long_frames`` segments of the run (three in the listed rows) one frame of
+  600 to 2000 symbols. A third of the guards are the 4352-sample minimum, so
+  frames follow back to back, and the others add up to 30,000 samples. A
+  quarter of the frames are preceded by a burst that repeats at lag 512 (a
+  false alarm);
+* the ``tready`` rate of each stream (70 to 100% for LLRs, 10 to 100% for
+  reports) and, in half of the segments, one stall of the LLR stream that
+  outlasts the 640-beat buffer in a frame of ``MOD`` 4 to 10 that has a frame
+  behind it. That frame must end in an abort beat with ``LLR_DROP`` in its
+  report, and the next frame must arrive whole.
+
+While the frames run, APB traffic reads status, counters and shadow
+registers at random samples, and at random points inside data symbols or
+in guards clear of the next preamble it writes random words into the
+inactive LUT and table banks and reads them back, then changes a random
+set of ``LLR_SCALE``, ``LUT_EN``, ``LUT_BANK`` (after reloading the
+inactive bank), ``TABLE_BANK`` (likewise) and ``MMSE_EN``, and commits. A
+shadow write or a second ``COMMIT`` while the commit is pending must get
+``PSLVERR``, and ``STATUS.EPOCH`` must toggle once it clears. The model
+records each commit, so every frame is compared under the settings of its
+own epoch.
+
+Each segment ends with a tail frame that is not checked. ``rst_n`` is
+asserted for 2 to 24 clocks at a random sample of it, mostly while its beats
+and report leave, with ADC samples and random ``tready`` throughout. An ID
+read is placed with its access phase in the first clock after release (held
+by ``pready`` low), with its setup phase there, or one clock later. Control,
+status, counters and ``LLR_SCALE`` must then read their reset values, and
+the next segment's first frame must be found at the right sample, which
+shows that the sample presented in the first clock was not accepted.
+
+Every LLR beat is compared with the model's bit-exact path, and so are the
+boundary, fine offset and statistics beats of every report with ``HDR_OK``
+alone. A beat or field for which the bit-exact path has no value fails the
+test, so frames with ``SCO_EN`` set fail until the model follows the
+resampler, the Farrow interpolator and the loop bit for bit. The log prints
+every segment's settings, each commit, each reset and, for every frame, its
+index, length, ``MOD``, table, clock offset, channel and result. The summary
+counts the frames with ``SCO_EN`` clear that match, the frames with
+``SCO_EN`` set that fail only for want of a model value, and any other
+mismatch. The ``+random_*`` plusargs fix one setting each (channel, offset,
+SNR, ``MOD``, ``LLR_SCALE``, ``LUT_EN``, ``MMSE_EN``, the ACO ``LUT_BIAS``)
+and turn off stalls or commits, which is how a failing frame is reduced.
+
+The regression does not cover the AGC, gain changes between frames, the
+link calibration table, header errors and deadlines, the cut frames of the
+candidate-drop scenarios, report discards, soft reset and disable, ADC
+stalls, LED nonlinearity or clipping channels, or SNR below 30 dB. The
+statistics beats of a dropped frame are not compared, because the model
+does not follow the drop. In the ACO build the identity LUT runs with
+``LUT_BIAS`` 0x4000, because with 0 it clamps the samples below the dark
+level, which the double-precision receiver behind the hard-decision limit
+does not do. Eight runs take about 30 minutes of one core in all, measured on
+a loaded machine.
+
 Cover points
 ------------
 

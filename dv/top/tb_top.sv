@@ -207,6 +207,7 @@ module tb_top;
   bit judge_start = 1'b1;
   int cand_drops = 0;
   bit require_exact = 1'b0;
+  int aco_lut_bias = 0;
   bit ignore_streams = 1'b0;
 
   // Results
@@ -1133,6 +1134,7 @@ module tb_top;
   `include "tests_eq.svh"
   `include "tests_records.svh"
   `include "tests_calibration.svh"
+  `include "tests_random.svh"
 
   // Scenario set-up
   task automatic setup_scenario();
@@ -1316,7 +1318,7 @@ module tb_top;
       end
       default:
         if (!frame_test_setup() && !time_scenario() && !eq_setup() && !record_test_setup() &&
-            !calibration_test_setup())
+            !calibration_test_setup() && !random_test_setup())
           $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("snr=%f", snr_db));
@@ -1543,7 +1545,7 @@ module tb_top;
     write_config(`PVL_REG_GAIN_TIMING, {16'h0, 8'd32, 8'(gain_delay)});
     write_config(`PVL_REG_AGC_CTRL, {18'h0, 6'(pvl_model_frame_gain(0)), 8'h0});
     write_config(`PVL_REG_ADC_OFFSET, 32'h0000_0800);
-    write_config(`PVL_REG_LUT_BIAS, AcoBuild ? 32'h0 : 32'h0000_8000);
+    write_config(`PVL_REG_LUT_BIAS, AcoBuild ? 32'(aco_lut_bias) : 32'h0000_8000);
     if (llr_scale != 32'h100) write_config(`PVL_REG_LLR_SCALE, 32'(llr_scale));
 
     // Turn the SCO loop off on channels without SCO, so the model can follow every LLR
@@ -1758,6 +1760,9 @@ module tb_top;
     end else if (test_name == "top_time_target") begin
       repeat (3) @(posedge clk);
       run_time_target();
+    end else if (test_name == "top_random") begin
+      repeat (3) @(posedge clk);
+      run_random();
     end else begin
       repeat (3) @(posedge clk);
       adc_running <= 1'b1;
