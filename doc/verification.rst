@@ -891,7 +891,7 @@ segment builds a new model stream and draws:
   symbols in 70% of frames, 5 to 16 in 22% and 17 to 120 in the rest, and in
   ``+long_frames`` segments of the run (three in the listed rows) one frame of
   600 to 2000 symbols. A third of the guards are the 4352-sample minimum, so
-  frames follow back to back, and the others add up to 30,000 samples. A
+  frames follow back to back, and the others are up to 30,000 samples longer. A
   quarter of the frames are preceded by a burst that repeats at lag 512 (a
   false alarm);
 * the ``tready`` rate of each stream (70 to 100% for LLRs, 10 to 100% for
@@ -941,8 +941,23 @@ statistics beats of a dropped frame are not compared, because the model
 does not follow the drop. In the ACO build the identity LUT runs with
 ``LUT_BIAS`` 0x4000, because with 0 it clamps the samples below the dark
 level, which the double-precision receiver behind the hard-decision limit
-does not do. Eight runs take about 30 minutes of one core in all, measured on
-a loaded machine.
+does not do.
+
+A run simulates 7 to 9 million clocks. The simulator took about 35 seconds
+for the 2.2 million clocks of ``top_nsym_2000``, so the eight runs need
+about three minutes on eight cores; on the shared machine, at a load of six
+jobs a core, each took 3 to 12 minutes.
+
+In the listed runs every frame with ``SCO_EN`` set fails for want of a
+model value, as stated above. Of the 458 frames with ``SCO_EN`` clear, all
+with ``MMSE_EN`` clear match bit for bit. Ten frames with ``MMSE_EN`` set
+carry LLRs whose magnitude is one step below the model's, and
+``top_eq_mmse_sweep_snr41`` shows the same at 41 dB with the default drive (two
+subcarrier SNRs one quarter dB below the model's and one LLR). One frame
+misses the hard-decision limit with every LLR equal to the model. These
+rows are listed in ``dv/known_issues.list``. No assertion fired, no abort
+or report was missed or misplaced, and every reset, commit, bank swap and
+refused access behaved as the interface specification states.
 
 Cover points
 ------------
@@ -997,6 +1012,11 @@ Held frame dropped 38,000 samples after its watch sample       resampler_frames,
 False alarm just before a real preamble                        detect_frames, detect_aco,
                                                                top_false_alarm
 Gain change between back-to-back frames                        top_gain_change
+``rst_n`` under frame traffic with random ``tready`` and an    top_random_*, top_random_aco_*
+APB access across the release
+Commits with bank swaps at random points of data and guards    top_random_*, top_random_aco_*
+LLR stall past the buffer followed by a clean frame            top_random_*, top_random_aco_*
+Random register and RAM contents at the start of a run         top_random_*, top_random_aco_*
 Ambient step inside a frame                                    afe_front_random,
                                                                top_ambient_step,
                                                                top_lut_ambient_step,

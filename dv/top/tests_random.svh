@@ -30,7 +30,6 @@
   real seg_ppm = 0.0;
   bit seg_sco = 1'b0;
   int seg_decoys = 0;
-  longint seg_reset_at = 0;
   int seg_mod[RandomMaxFrames + 1];
   int seg_table[RandomMaxFrames + 1];
   int seg_nsym[RandomMaxFrames + 1];
@@ -74,7 +73,6 @@
 
   // Draw one segment and lay it out in the model; returns 0 for another test
   function automatic bit random_test_setup();
-    int guard;
     int frames;
     int long_frame;
     int stall_frame;
@@ -395,7 +393,6 @@
     while (adc_driven < at) @(posedge clk);
     $display("[%0d] rst_n low for %0d clocks at sample %0d of the tail frame (B %0d), LLR valid %0d, report valid %0d",
              cycle, length, adc_driven, tail_b, m_llr_tvalid, m_rpt_tvalid);
-    seg_reset_at = adc_driven;
     seg_beat_at_reset = m_llr_tvalid || m_rpt_tvalid;
     fork
       begin
