@@ -930,11 +930,16 @@ index, length, ``MOD``, table, clock offset, channel and result. The summary
 counts the frames with ``SCO_EN`` clear that match, the frames with
 ``SCO_EN`` set that fail only for want of a model value, and any other
 mismatch. The ``+random_*`` plusargs fix one setting each (channel, offset,
-SNR, ``MOD``, ``LLR_SCALE``, ``LUT_EN``, ``MMSE_EN``, the ACO ``LUT_BIAS``)
-and turn off stalls or commits, which is how a failing frame is reduced.
+SNR, ``MOD``, ``LLR_SCALE``, ``LUT_EN``, ``MMSE_EN``, the ACO ``LUT_BIAS``,
+``CLIP_LEVELS``) and turn off stalls or commits, and ``+random_first`` and
+``+random_last`` run a range of segments alone, because each segment draws
+from its own seed. This is how a failing frame is reduced.
 
-The regression does not cover the AGC, gain changes between frames, the
-link calibration table, header errors and deadlines, the cut frames of the
+The regression does not cover commits of the other shadowed registers,
+because the model applies ``ADC_OFFSET``, the detection thresholds,
+``FINE_REF``, ``LUT_BIAS``, ``BACKOFF``, the smoothing and ``BIAS`` when they
+are written rather than from the frame's epoch. Nor does it cover the AGC,
+gain changes between frames, the link calibration table, header errors and deadlines, the cut frames of the
 candidate-drop scenarios, report discards, soft reset and disable, ADC
 stalls, LED nonlinearity or clipping channels, or SNR below 30 dB. The
 statistics beats of a dropped frame are not compared, because the model
@@ -953,7 +958,9 @@ model value, as stated above. Of the 458 frames with ``SCO_EN`` clear, all
 with ``MMSE_EN`` clear match bit for bit. Ten frames with ``MMSE_EN`` set
 carry LLRs whose magnitude is one step below the model's, and
 ``top_eq_mmse_sweep_snr41`` shows the same at 41 dB with the default drive (two
-subcarrier SNRs one quarter dB below the model's and one LLR). One frame
+subcarrier SNRs one quarter dB below the model's and one LLR). The same
+frames match once ``CLIP_LEVELS`` is moved to its reset value, so the
+difference lies in the clip unit's terms. One frame
 misses the hard-decision limit with every LLR equal to the model. These
 rows are listed in ``dv/known_issues.list``. No assertion fired, no abort
 or report was missed or misplaced, and every reset, commit, bank swap and

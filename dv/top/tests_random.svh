@@ -470,6 +470,7 @@
 
   // Run every segment: program, traffic, outputs, counters, then a reset in the tail
   task automatic run_random();
+    logic [31:0] rails;
     for (int s = random_first; s <= random_last; s++) begin
       if (s > random_first) begin
         random_segment = s;
@@ -492,6 +493,15 @@
                llr_ready_pct, rpt_ready_pct, llr_stall_frame, llr_scale, uses_lut, eq_mmse);
       adc_running <= 1'b1;
       program_receiver();
+      if ($value$plusargs("random_rails=%h", rails)) begin
+        // Move the clip rails in the lead-in, ahead of the first preamble
+        write_config(`PVL_REG_CLIP_LEVELS, rails);
+        apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+        pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
+        expected_epoch = !expected_epoch;
+        wait_commit(CommitClocks + 200);
+        $display("[%0d] CLIP_LEVELS 0x%08h committed at sample %0d", cycle, rails, adc_driven);
+      end
       fork
         wait_outputs();
         random_traffic();
