@@ -1118,6 +1118,104 @@ random initial state. The scenarios run in this order:
    Registers must read their reset values, no beat may follow, and a clean
    frame after the last reset must be received whole.
 
+Random top-level regression
+---------------------------
+
+``top_random_s1`` to ``top_random_s4`` (DCO) and ``top_random_aco_s1`` to
+``top_random_aco_s4`` (ACO) run ``tb_top`` with ``+test=top_random`` on fixed
+simulator seeds. Each run starts every register of ``pvl_top`` from random
+values (``@random-init``) and every RAM word, and the read register of every
+RAM model, from a seeded random fill (``+ram_random_fill=SEED``). All bound
+checkers are on, and the scenario, stream checkers and APB tasks are those of
+the other ``tb_top`` tests.
+
+A run is a series of segments (``+segments``, 24 in the listed rows). Each
+segment builds a new model stream and draws:
+
+* a channel from flat, LED corner at fs/8 and fs/4, 100/120 Hz flicker and
+  the ambient step, and either no clock offset with ``SCO_EN`` clear or an
+  offset uniform in -100 to +100 ppm with ``SCO_EN`` set;
+* 30 to 45 dB SNR, four random loading tables (a quarter of the entries
+  zero), the initial ``LLR_SCALE``, ``LUT_EN`` (identity LUT) and ``MMSE_EN``;
+* three to six frames, each with a random ``MOD`` (0 to 10) and table, 1 to 4
+  symbols in 70% of frames, 5 to 16 in 22% and 17 to 120 in the rest, and in
+  ``+long_frames`` segments of the run (three in the listed rows) one frame of
+  600 to 2000 symbols. A third of the guards are the 4352-sample minimum, so
+  frames follow back to back, and the others are up to 30,000 samples longer. A
+  quarter of the frames are preceded by a burst that repeats at lag 512 (a
+  false alarm);
+* the ``tready`` rate of each stream (70 to 100% for LLRs, 10 to 100% for
+  reports) and, in half of the segments, one stall of the LLR stream that
+  outlasts the 640-beat buffer in a frame of ``MOD`` 4 to 10 that has a frame
+  behind it. That frame must end in an abort beat with ``LLR_DROP`` in its
+  report, and the next frame must arrive whole.
+
+While the frames run, APB traffic reads status, counters and shadow
+registers at random samples, and at random points inside data symbols or
+in guards clear of the next preamble it writes random words into the
+inactive LUT and table banks and reads them back, then changes a random
+set of ``LLR_SCALE``, ``LUT_EN``, ``LUT_BANK`` (after reloading the
+inactive bank), ``TABLE_BANK`` (likewise) and ``MMSE_EN``, and commits. A
+shadow write or a second ``COMMIT`` while the commit is pending must get
+``PSLVERR``, and ``STATUS.EPOCH`` must toggle once it clears. The model
+records each commit, so every frame is compared under the settings of its
+own epoch.
+
+Each segment ends with a tail frame that is not checked. ``rst_n`` is
+asserted for 2 to 24 clocks at a random sample of it, mostly while its beats
+and report leave, with ADC samples and random ``tready`` throughout. An ID
+read is placed with its access phase in the first clock after release (held
+by ``pready`` low), with its setup phase there, or one clock later. Control,
+status, counters and ``LLR_SCALE`` must then read their reset values, and
+the next segment's first frame must be found at the right sample, which
+shows that the sample presented in the first clock was not accepted.
+
+Every LLR beat is compared with the model's bit-exact path, and so are the
+boundary, fine offset and statistics beats of every report with ``HDR_OK``
+alone. A beat or field for which the bit-exact path has no value fails the
+test, so frames with ``SCO_EN`` set fail until the model follows the
+resampler, the Farrow interpolator and the loop bit for bit. The log prints
+every segment's settings, each commit, each reset and, for every frame, its
+index, length, ``MOD``, table, clock offset, channel and result. The summary
+counts the frames with ``SCO_EN`` clear that match, the frames with
+``SCO_EN`` set that fail only for want of a model value, and any other
+mismatch. The ``+random_*`` plusargs fix one setting each (channel, offset,
+SNR, ``MOD``, ``LLR_SCALE``, ``LUT_EN``, ``MMSE_EN``, the ACO ``LUT_BIAS``,
+``CLIP_LEVELS``) and turn off stalls or commits, and ``+random_first`` and
+``+random_last`` run a range of segments alone, because each segment draws
+from its own seed. This is how a failing frame is reduced.
+
+The regression does not cover commits of the other shadowed registers,
+because the model applies ``ADC_OFFSET``, the detection thresholds,
+``FINE_REF``, ``LUT_BIAS``, ``BACKOFF``, the smoothing and ``BIAS`` when they
+are written rather than from the frame's epoch. Nor does it cover the AGC,
+gain changes between frames, the link calibration table, header errors and deadlines, the cut frames of the
+candidate-drop scenarios, report discards, soft reset and disable, ADC
+stalls, LED nonlinearity or clipping channels, or SNR below 30 dB. The
+statistics beats of a dropped frame are not compared, because the model
+does not follow the drop. In the ACO build the identity LUT runs with
+``LUT_BIAS`` 0x4000, because with 0 it clamps the samples below the dark
+level, which the double-precision receiver behind the hard-decision limit
+does not do.
+
+A run simulates 7 to 9 million clocks. The simulator took about 35 seconds
+for the 2.2 million clocks of ``top_nsym_2000``, so the eight runs need
+about three minutes on eight cores; on the shared machine, at a load of six
+jobs a core, each took 3 to 12 minutes.
+
+In the listed runs every frame with ``SCO_EN`` set fails for want of a
+model value, as stated above. Of the 458 frames with ``SCO_EN`` clear, all
+with ``MMSE_EN`` clear match bit for bit. Ten frames with ``MMSE_EN`` set
+carry LLRs whose magnitude is one step below the model's, and
+``top_eq_mmse_sweep_snr41`` shows the same at 41 dB with the default drive (two
+subcarrier SNRs one quarter dB below the model's and one LLR). The same
+frames match once ``CLIP_LEVELS`` is moved to its reset value, so the
+difference lies in the clip unit's terms. One frame
+misses the hard-decision limit with every LLR equal to the model. These
+rows are listed in ``dv/known_issues.list``. No assertion fired, no abort
+or report was missed or misplaced, and every reset, commit, bank swap and
+refused access behaved as the interface specification states.
+
 Cover points
 ------------
 
@@ -1171,6 +1269,11 @@ Held frame dropped 38,000 samples after its watch sample       resampler_frames,
 False alarm just before a real preamble                        detect_frames, detect_aco,
                                                                top_false_alarm
 Gain change between back-to-back frames                        top_gain_change
+``rst_n`` under frame traffic with random ``tready`` and an    top_random_*, top_random_aco_*
+APB access across the release
+Commits with bank swaps at random points of data and guards    top_random_*, top_random_aco_*
+LLR stall past the buffer followed by a clean frame            top_random_*, top_random_aco_*
+Random register and RAM contents at the start of a run         top_random_*, top_random_aco_*
 Ambient step inside a frame                                    afe_front_random,
                                                                top_ambient_step,
                                                                top_lut_ambient_step,
