@@ -85,7 +85,7 @@ def main():
     command += [f"param={param}" for param in args.param]
     if run(command, os.path.join(work, "synth.log")) != 0:
         fail(f"synthesis failed, see {work}/synth.log")
-    production = os.path.join(ROOT, "build", "synth", unit, f"{unit}.v")
+    production = os.path.join(ROOT, "build", "synth", "_".join([unit] + [param.replace("=", "") for param in args.param]), f"{unit}.v")
     if not args.keep and os.path.exists(production):
         with open(production, "rb") as first, open(os.path.join(out, f"{unit}.v"), "rb") as second:
             same = first.read() == second.read()

@@ -255,7 +255,7 @@ def main():
         print(f"netlist-sim: checkers that cannot be bound to the netlist: {', '.join(unbound)}", flush=True)
 
     # Read the production netlist
-    production = os.path.join(ROOT, "build", "synth", unit, f"{unit}.v")
+    production = os.path.join(ROOT, "build", "synth", "_".join([unit] + [param.replace("=", "") for param in args.param]), f"{unit}.v")
     if not os.path.exists(production):
         fail(f"{production} is missing, run synthesis of the unit first")
     text = read_netlist(production)

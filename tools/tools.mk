@@ -55,27 +55,48 @@ $(addprefix synth-aco,$(BUILDS)): synth-aco%:
 LAYPNR     ?= $(shell command -v laypnr)
 UNIT       ?= pvl_demapper
 UNIT_PARAM ?=
+UNIT_NAME   = $(UNIT)$(subst =,,$(addprefix _,$(UNIT_PARAM)))
 PNR_DIR    := build/pnr
 
-.PHONY: synth-unit pnr-unit
+.PHONY: synth-unit pnr-unit pnr
 
 synth-unit:
-	@mkdir -p $(SYNTH_DIR)/$(UNIT)
-	@echo "synth: $(UNIT) started, log in $(SYNTH_DIR)/$(UNIT)/synth.log"
+	@mkdir -p $(SYNTH_DIR)/$(UNIT_NAME)
+	@echo "synth: $(UNIT_NAME) started, log in $(SYNTH_DIR)/$(UNIT_NAME)/synth.log"
+	@python3 tools/pnr_check.py --pnr-dir $(PNR_DIR) --stamp $(SYNTH_DIR)/$(UNIT_NAME)
 	@$(GATESYN) tools/synth.tcl top=$(UNIT) files=$(RTL_LIST) sdc=$(SYNTH_SDC) units=0 \
-	  out=$(SYNTH_DIR)/$(UNIT) $(if $(UNIT_PARAM),param=$(UNIT_PARAM)) threads=$(JOBS) libs="$(SYNTH_LIBS)" \
-	  > $(SYNTH_DIR)/$(UNIT)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/$(UNIT)/synth.log; exit 1; }
-	@grep -h "FLOW-04[0-2]" $(SYNTH_DIR)/$(UNIT)/synth.log
+	  out=$(SYNTH_DIR)/$(UNIT_NAME) $(if $(UNIT_PARAM),param=$(UNIT_PARAM)) threads=$(JOBS) libs="$(SYNTH_LIBS)" \
+	  > $(SYNTH_DIR)/$(UNIT_NAME)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/$(UNIT_NAME)/synth.log; exit 1; }
+	@grep -h "FLOW-04[0-2]" $(SYNTH_DIR)/$(UNIT_NAME)/synth.log
 
+# Lay out one unit, write the sign-off report from the final step and check it
 pnr-unit: synth-unit
-	@rm -rf $(PNR_DIR)/$(UNIT)
-	@mkdir -p $(PNR_DIR)/$(UNIT)
-	@echo "pnr: $(UNIT) started, log in $(PNR_DIR)/$(UNIT)/flow.log"
+	@rm -rf $(PNR_DIR)/$(UNIT_NAME)
+	@mkdir -p $(PNR_DIR)/$(UNIT_NAME)
+	@echo "pnr: $(UNIT_NAME) started, log in $(PNR_DIR)/$(UNIT_NAME)/flow.log"
 	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  DESIGN_NAME=$(UNIT) OPENROAD_EXE=$(LAYPNR) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(UNIT) NUM_CORES=$(JOBS) \
-	  > $(PNR_DIR)/$(UNIT)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$(UNIT)/flow.log; exit 1; }
-	@grep -h "Number of violations" $(PNR_DIR)/$(UNIT)/logs/asap7/$(UNIT)/base/5_2_route.log | tail -1
-	@grep -h "worst slack\|tns max\|violation count" $(PNR_DIR)/$(UNIT)/reports/asap7/$(UNIT)/base/6_finish.rpt
+	  DESIGN_NAME=$(UNIT) OPENROAD_EXE=$(LAYPNR) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(UNIT_NAME) NUM_CORES=$(JOBS) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(UNIT_NAME)/$(UNIT).v \
+	  POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_report.tcl \
+	  > $(PNR_DIR)/$(UNIT_NAME)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$(UNIT_NAME)/flow.log; exit 1; }
+	@python3 tools/pnr_check.py --pnr-dir $(PNR_DIR) --record $(UNIT_NAME)
+
+# Every unit layout, smallest first, two at a time on three cores each, then
+# the ACO build of the units that take ACO_BUILD
+PNR_UNITS     := pvl_sco pvl_dc_bias pvl_sample_buffer pvl_seq pvl_resampler pvl_led_lut pvl_afe_front \
+                 pvl_llr_out pvl_regs pvl_detect pvl_demapper pvl_stats_report pvl_equalizer pvl_fft pvl_chest
+PNR_ACO_UNITS := pvl_seq pvl_afe_front pvl_regs pvl_detect pvl_demapper pvl_stats_report pvl_equalizer pvl_chest
+PNR_LAYOUTS   := $(PNR_UNITS) $(addsuffix _ACO_BUILD1,$(PNR_ACO_UNITS))
+PNR_PARALLEL  ?= 2
+PNR_CORES     ?= 3
+
+pnr:
+	@-nice -n 10 $(MAKE) --no-print-directory -k -j $(PNR_PARALLEL) $(addprefix pnr-layout-,$(PNR_LAYOUTS))
+	@python3 tools/pnr_check.py --pnr-dir $(PNR_DIR) $(PNR_LAYOUTS)
+
+pnr-layout-%:
+	@-$(MAKE) --no-print-directory pnr-unit UNIT=$(patsubst %_ACO_BUILD1,%,$*) \
+	  UNIT_PARAM=$(if $(filter %_ACO_BUILD1,$*),ACO_BUILD=1) JOBS=$(PNR_CORES)
 
 # Netlist simulation and equivalence of one unit, outside continuous integration
 TEST ?=
