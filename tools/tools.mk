@@ -69,12 +69,14 @@ synth-unit:
 	  > $(SYNTH_DIR)/$(UNIT_NAME)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/$(UNIT_NAME)/synth.log; exit 1; }
 	@grep -h "FLOW-04[0-2]" $(SYNTH_DIR)/$(UNIT_NAME)/synth.log
 
-# Lay out one unit, write the sign-off report from the final step and check it
+# Lay out one unit, write the sign-off report from the final step and check it.
+# The stock flow runs as a make of its own, without the options and variables
+# of this one, because it breaks under -j and -k.
 pnr-unit: synth-unit
 	@rm -rf $(PNR_DIR)/$(UNIT_NAME)
 	@mkdir -p $(PNR_DIR)/$(UNIT_NAME)
 	@echo "pnr: $(UNIT_NAME) started, log in $(PNR_DIR)/$(UNIT_NAME)/flow.log"
-	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	@MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DESIGN_NAME=$(UNIT) OPENROAD_EXE=$(LAYPNR) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(UNIT_NAME) NUM_CORES=$(JOBS) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(UNIT_NAME)/$(UNIT).v \
 	  POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_report.tcl \
