@@ -181,8 +181,10 @@ module pvl_demapper_axis (
   end
 
   // Scale by the level difference
+  // Form the product at the kept width, so its last sum is a 22-bit chain
+  // and not the 25 bits of the whole product.
   reg signed [LLR_DIST_W-1:0] product_distance_reg[0:AXIS_BITS-1];
-  wire signed [DIFF_W+DIST_W-1:0] product_distance_full[0:AXIS_BITS-1];
+  wire signed [LLR_DIST_W-1:0] product_distance_full[0:AXIS_BITS-1];
 
   genvar d;
   generate
@@ -193,7 +195,7 @@ module pvl_demapper_axis (
 
   always @(posedge clk) begin
     for (lane = 0; lane < AXIS_BITS; lane = lane + 1) begin
-      product_distance_reg[lane] <= product_distance_full[lane][LLR_DIST_W-1:0];
+      product_distance_reg[lane] <= product_distance_full[lane];
     end
   end
 

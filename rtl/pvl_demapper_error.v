@@ -9,7 +9,6 @@ module pvl_demapper_error (
     output wire [15:0] m_energy
 );
 
-  localparam PRODUCT_W = 25;
   localparam POINT_W = 21;
   localparam ERROR_W = 21;
   localparam MAG_W = 15;
@@ -19,11 +18,10 @@ module pvl_demapper_error (
   localparam [MAG_W-1:0] MAG_LIMIT = 15'd16384;
 
   // Scale the decided levels
+  // Form the products at the point width, so the last sum is a 21-bit chain.
   // The level and the point scale bound the product to 18 bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PRODUCT_W-1:0] point_re_full;
-  wire signed [PRODUCT_W-1:0] point_im_full;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [  POINT_W-1:0] point_re_full;
+  wire signed [  POINT_W-1:0] point_im_full;
   reg signed  [  POINT_W-1:0] point_re_reg;
   reg signed  [  POINT_W-1:0] point_im_reg;
   reg signed  [  POINT_W-1:0] point_re_hold_reg;
@@ -37,8 +35,8 @@ module pvl_demapper_error (
   assign point_im_full = $signed(s_level_im) * $signed({1'b0, s_point_scale});
 
   always @(posedge clk) begin
-    point_re_reg      <= point_re_full[POINT_W-1:0];
-    point_im_reg      <= point_im_full[POINT_W-1:0];
+    point_re_reg      <= point_re_full;
+    point_im_reg      <= point_im_full;
     point_re_hold_reg <= point_re_reg;
     point_im_hold_reg <= point_im_reg;
     re_d1_reg         <= s_re;
