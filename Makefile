@@ -20,7 +20,8 @@ include tools/tools.mk
 #   make equiv UNIT=pvl_sco
 # The recipes are in tools/tools.mk and tools/README.rst describes them.
 
-# Lint both builds with Verilator and slang, and hold every RTL file to 24-bit carry chains
+# Lint both builds with Verilator and slang, and hold every RTL file to 24-bit carry chains and
+# the listed files to 24-bit products
 lint: lint-verilator lint-slang lint-chains
 
 lint-verilator:
@@ -37,8 +38,11 @@ lint-slang:
 	    -Wextra -Werror || exit 1; \
 	done
 
+# Products are held in the files below; those of other units are listed as notes
+PRODUCT_HELD := rtl/pvl_demapper_axis.v rtl/pvl_demapper_error.v rtl/pvl_recip.v rtl/pvl_led_lut.v rtl/pvl_sincos.v
+
 lint-chains:
-	python3 scripts/add_chain_audit.py --files $(wildcard rtl/*.v)
+	python3 scripts/add_chain_audit.py --files $(wildcard rtl/*.v) --product-files $(PRODUCT_HELD)
 
 # Cross-check the reference model with NumPy and SciPy, then run the unit and top-level tests
 test:

@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
-"""List the adders and magnitude comparators wider than 24 bits in the RTL.
+"""List the adders, magnitude comparators and products wider than 24 bits in the RTL.
 
 Yosys elaborates each build, maps every expression to its word-level cells
 and trims their widths. Every add, subtract, negate or magnitude compare whose
-carry chain is still longer than the limit is listed by source line. The script fails when
-one of them lies in a file given with --files, so a unit can be held to the
+carry chain is still longer than the limit is listed by source line, and so is
+every product whose result is wider than the limit, because the last sum of a
+product written with * in one stage is a carry chain of its result width. The
+script fails when an adder or compare lies in a file given with --files, or a
+product in a file given with --product-files, so a unit can be held to the
 limit while the others are only reported.
 """
 import argparse
@@ -17,7 +20,7 @@ import sys
 import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-ARITHMETIC = {"$add", "$sub", "$alu", "$neg", "$lt", "$le", "$gt", "$ge"}
+ARITHMETIC = {"$add", "$sub", "$alu", "$neg", "$lt", "$le", "$gt", "$ge", "$mul"}
 
 
 def elaborate(build, workdir):
@@ -55,6 +58,10 @@ def chain_width(cell):
         return high_a - low_a
     if cell["type"] in {"$lt", "$le", "$gt", "$ge"}:
         return max(high_a, high_b)
+    if cell["type"] == "$mul":
+        # Count the result bits that the live operand bits can reach
+        width = min(int(cell["parameters"]["Y_WIDTH"], 2), (high_a - low_a) + (high_b - low_b))
+        return width
     width = min(int(cell["parameters"]["Y_WIDTH"], 2), max(high_a, high_b))
     return width - max(low_a, low_b)
 
@@ -78,10 +85,12 @@ def wide_cells(netlist, limit):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--limit", type=int, default=24, help="widest allowed carry chain in bits")
-    parser.add_argument("--files", nargs="*", default=[], help="RTL files held to the limit")
+    parser.add_argument("--files", nargs="*", default=[], help="RTL files whose adders are held to the limit")
+    parser.add_argument("--product-files", nargs="*", default=[], help="RTL files whose products are held to the limit")
     options = parser.parse_args()
 
     held = {os.path.normpath(name) for name in options.files}
+    held_products = {os.path.normpath(name) for name in options.product_files}
     failures = 0
     with tempfile.TemporaryDirectory() as workdir:
         for build in (0, 1):
@@ -89,7 +98,7 @@ def main():
             found = wide_cells(elaborate(build, workdir), options.limit)
             for (source, kind, width), count in sorted(found.items()):
                 file_name = source.split(":")[0]
-                mark = "FAIL" if file_name in held else "note"
+                mark = "FAIL" if file_name in (held_products if kind == "$mul" else held) else "note"
                 failures += mark == "FAIL"
                 print(f"  {mark} {source:40s} {kind:4s} {width:3d} bits x{count}")
     print(f"add-chain audit: {failures} wide operators in the held files")
