@@ -22,12 +22,12 @@ def run(command, log, cwd=ROOT):
         return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT).returncode
 
 
-def prove(work, unit, libs, golden_x, args):
+def prove(work, unit, libs, golden_x, args, netlist):
     """Write the job and run the proof, where only exit 0 passes."""
     quoted = ", ".join(f"'{lib}'" for lib in libs)
     job = f"""input_paths:
   - ['out/ref.v', 'out/ref.v.boxes']
-  - ['out/{unit}.v', 'out/ref.v.boxes']
+  - ['out/{netlist}', 'out/ref.v.boxes']
 verilog_design1_top: '{unit}'
 verilog_design2_top: '{unit}'
 liberty_files: [{quoted}]
@@ -62,6 +62,7 @@ def main():
     parser.add_argument("--keep", default="", help="nets kept as in the netlist simulation")
     parser.add_argument("--jobs", default="3")
     parser.add_argument("--budget", type=int, default=1800, help="wall-clock budget of the proof in seconds")
+    parser.add_argument("--netlist", help="prove this netlist (the routed one of the layout) instead of synthesis's")
     args = parser.parse_args()
     unit = args.unit
     libs = args.libs.split()
@@ -69,7 +70,8 @@ def main():
     macro_libs = [lib for lib in libs if "fakeram" in os.path.basename(lib)]
 
     # Work in a real folder, with the inputs one folder below it
-    name = "_".join([unit] + [param.replace("=", "") for param in args.param] + (["kept"] if args.keep else []))
+    name = "_".join([unit] + [param.replace("=", "") for param in args.param] + (["kept"] if args.keep else [])
+                    + (["routed"] if args.netlist else []))
     work = os.path.realpath(os.path.join(ROOT, "build", "equiv", name))
     shutil.rmtree(work, ignore_errors=True)
     out = os.path.join(work, "out")
@@ -86,12 +88,21 @@ def main():
     if run(command, os.path.join(work, "synth.log")) != 0:
         fail(f"synthesis failed, see {work}/synth.log")
     production = os.path.join(ROOT, "build", "synth", "_".join([unit] + [param.replace("=", "") for param in args.param]), f"{unit}.v")
-    if not args.keep and os.path.exists(production):
+    if not args.keep and not args.netlist and os.path.exists(production):
         with open(production, "rb") as first, open(os.path.join(out, f"{unit}.v"), "rb") as second:
             same = first.read() == second.read()
         note = "equals" if same else "differs from (another UNIT_PARAM or older RTL?)"
         print(f"equiv: netlist {note} the last make synth-unit netlist, {os.path.relpath(production, ROOT)}",
               flush=True)
+
+    # Take the routed netlist in place of synthesis's, the stages still guiding the proof
+    netlist = f"{unit}.v"
+    if args.netlist:
+        if not os.path.exists(args.netlist):
+            fail(f"no netlist {args.netlist}")
+        netlist = f"{unit}_routed.v"
+        shutil.copyfile(args.netlist, os.path.join(out, netlist))
+        print(f"equiv: proving the netlist {os.path.relpath(os.path.abspath(args.netlist), ROOT)}", flush=True)
 
     # Write the RTL reference, the macros as boxes
     print("equiv: writing the reference", flush=True)
@@ -115,15 +126,16 @@ def main():
     # Prove with every x of the RTL free first. An x that the RTL assigns on
     # purpose may hold any value in the netlist, so a difference there is
     # proved again with golden_x: dont_care, and the result names those x.
-    verdict, code = prove(work, unit, cell_libs + macro_libs, "free", args)
+    verdict, code = prove(work, unit, cell_libs + macro_libs, "free", args, netlist)
     golden_x = "free"
     if code == 1 and dont_care:
         print("equiv: proving again with the x of the RTL as don't-cares: " + "; ".join(dont_care), flush=True)
-        verdict, code = prove(work, unit, cell_libs + macro_libs, "dont_care", args)
+        verdict, code = prove(work, unit, cell_libs + macro_libs, "dont_care", args, netlist)
         golden_x = "dont_care"
     seconds = time.time() - start
     passed = code == 0 and verdict.startswith("EQUIVALENT")
-    summary = f"{' '.join([unit] + args.param)} {'PROVED' if passed else 'FAILED'} in {seconds:.0f}s"
+    summary = (f"{' '.join([unit] + args.param)}{' routed' if args.netlist else ''} "
+               f"{'PROVED' if passed else 'FAILED'} in {seconds:.0f}s")
     if passed:
         summary += f" (golden_x {golden_x})"
     with open(os.path.join(work, "result"), "w") as handle:

@@ -110,5 +110,19 @@ netlist-sim: synth-unit
 	@test -n "$(TEST)" || { echo "netlist-sim: name a unit test, as in TEST=sco_loop" >&2; exit 1; }
 	@python3 tools/netlist_sim.py --unit $(UNIT) --test $(TEST) $(NETLIST_PARAMS) --libs "$(SYNTH_LIBS)" --jobs $(JOBS)
 
+# ROUTED=1 proves the routed netlist of make pnr-unit instead of synthesis's
+ROUTED ?=
+ROUTED_NETLIST = $(PNR_DIR)/$(UNIT_NAME)/results/asap7/$(UNIT)/base/6_final.v
+
+.PHONY: equiv-pnr
+
 equiv:
-	@python3 tools/equiv.py --unit $(UNIT) $(NETLIST_PARAMS) $(if $(KEEP),--keep "$(KEEP)") --libs "$(SYNTH_LIBS)" --jobs $(JOBS)
+	@python3 tools/equiv.py --unit $(UNIT) $(NETLIST_PARAMS) $(if $(KEEP),--keep "$(KEEP)") --libs "$(SYNTH_LIBS)" --jobs $(JOBS) \
+	  $(if $(ROUTED),--netlist $(ROUTED_NETLIST))
+
+# Prove the routed netlist of every layout of make pnr, one after another
+equiv-pnr:
+	@failed=0; for layout in $(PNR_LAYOUTS); do \
+	  unit=$${layout%_ACO_BUILD1}; param=$$(test "$$unit" = "$$layout" || echo ACO_BUILD=1); \
+	  nice -n 10 $(MAKE) --no-print-directory equiv UNIT=$$unit UNIT_PARAM=$$param ROUTED=1 JOBS=$(PNR_CORES) || failed=$$((failed + 1)); \
+	done; echo "equiv-pnr: $$failed of $(words $(PNR_LAYOUTS)) routed netlists not proved"; test $$failed -eq 0
