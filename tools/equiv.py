@@ -54,6 +54,33 @@ log_file: eqcheck_{golden_x}.log
     return verdict, code
 
 
+def prove_paired(work, unit, libs, args):
+    """Prove the routed netlist equal to the synthesis netlist it was laid out from, register by register."""
+    quoted = ", ".join(f"'{lib}'" for lib in libs)
+    job = f"""input_paths: ['out/synthesis.v', 'out/{unit}_routed.v']
+verilog_design1_top: '{unit}'
+verilog_design2_top: '{unit}'
+liberty_files: [{quoted}]
+registers: paired
+clock: ['clk']
+budget_wall_s: {args.budget}
+threads: {args.jobs}
+report_json: report_paired.json
+log_file: eqcheck_paired.log
+"""
+    with open(os.path.join(work, "job_paired.yaml"), "w") as handle:
+        handle.write(job)
+    print(f"equiv: proving the routed netlist against synthesis's register by register, log in "
+          f"{work}/eqcheck_paired.log", flush=True)
+    log = os.path.join(work, "run_paired.log")
+    code = run(["eqcheck", "--config", "job_paired.yaml"], log, cwd=work)
+    with open(log) as handle:
+        verdicts = [line.split("Verdict: ", 1)[1].strip() for line in handle if "Verdict: " in line]
+    verdict = verdicts[-1] if verdicts else f"no verdict (exit {code})"
+    print(f"equiv: {verdict}", flush=True)
+    return verdict, code
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", required=True)
@@ -102,6 +129,9 @@ def main():
             fail(f"no netlist {args.netlist}")
         netlist = f"{unit}_routed.v"
         shutil.copyfile(args.netlist, os.path.join(out, netlist))
+        if not os.path.exists(production):
+            fail(f"no synthesis netlist {os.path.relpath(production, ROOT)} that the layout was made from")
+        shutil.copyfile(production, os.path.join(out, "synthesis.v"))
         print(f"equiv: proving the netlist {os.path.relpath(os.path.abspath(args.netlist), ROOT)}", flush=True)
 
     # Write the RTL reference, the macros as boxes
@@ -132,8 +162,14 @@ def main():
         print("equiv: proving again with the x of the RTL as don't-cares: " + "; ".join(dont_care), flush=True)
         verdict, code = prove(work, unit, cell_libs + macro_libs, "dont_care", args, netlist)
         golden_x = "dont_care"
-    seconds = time.time() - start
     passed = code == 0 and verdict.startswith("EQUIVALENT")
+
+    # Pair the registers of the routed netlist with those of synthesis
+    if passed and args.netlist:
+        verdict_paired, code = prove_paired(work, unit, cell_libs + macro_libs, args)
+        passed = code == 0 and verdict_paired.startswith("EQUIVALENT")
+        verdict += "\nrouted against synthesis: " + verdict_paired
+    seconds = time.time() - start
     summary = (f"{' '.join([unit] + args.param)}{' routed' if args.netlist else ''} "
                f"{'PROVED' if passed else 'FAILED'} in {seconds:.0f}s")
     if passed:
