@@ -15,7 +15,11 @@ ENDPOINT = re.compile(r"^\S.*\s(-?\d+\.\d+)\s+\((MET|VIOLATED)\)\s*$")
 
 
 def rtl_commit():
-    """Commit of the RTL, marked when rtl/ differs from it."""
+    """Commit of the RTL, marked when rtl/ differs from it, or that of the exported tree the flow runs in."""
+    exported = os.path.join(ROOT, "rtl_commit")
+    if os.path.exists(exported):
+        with open(exported) as handle:
+            return handle.read().strip()
     commit = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT, capture_output=True,
                             text=True).stdout.strip() or "unknown"
     dirty = subprocess.run(["git", "status", "--porcelain", "rtl"], cwd=ROOT, capture_output=True,

@@ -92,6 +92,18 @@ PNR_LAYOUTS   := $(PNR_UNITS) $(addsuffix _ACO_BUILD1,$(PNR_ACO_UNITS))
 PNR_PARALLEL  ?= 2
 PNR_CORES     ?= 3
 
+# Export the committed tree into build/ and lay it out there, so edits made
+# during the hours of the run do not reach it and every figure has its commit
+PNR_TREE = build/tree_$(shell git rev-parse --short HEAD)
+
+.PHONY: pnr-export
+
+pnr-export:
+	@rm -rf $(PNR_TREE) && mkdir -p $(PNR_TREE)
+	@git archive HEAD | tar -x -C $(PNR_TREE)
+	@git rev-parse --short HEAD > $(PNR_TREE)/rtl_commit
+	@echo "pnr: exported $$(cat $(PNR_TREE)/rtl_commit) into $(PNR_TREE), run make pnr there"
+
 pnr:
 	@-nice -n 10 $(MAKE) --no-print-directory -k -j $(PNR_PARALLEL) $(addprefix pnr-layout-,$(PNR_LAYOUTS))
 	@python3 tools/pnr_check.py --pnr-dir $(PNR_DIR) $(PNR_LAYOUTS)
