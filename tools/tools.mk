@@ -122,6 +122,14 @@ netlist-sim: synth-unit
 	@test -n "$(TEST)" || { echo "netlist-sim: name a unit test, as in TEST=sco_loop" >&2; exit 1; }
 	@python3 tools/netlist_sim.py --unit $(UNIT) --test $(TEST) $(NETLIST_PARAMS) --libs "$(SYNTH_LIBS)" --jobs $(JOBS)
 
+# One top-level test on the synthesized netlist of pvl_top, from unknown
+BUILD ?= 0
+
+.PHONY: top-netlist-sim
+
+top-netlist-sim:
+	@python3 tools/top_netlist_sim.py --test $(if $(TEST),$(TEST),top_clean_mod2) --build $(BUILD)
+
 # ROUTED=1 proves the routed netlist of make pnr-unit instead of synthesis's
 ROUTED ?=
 ROUTED_NETLIST = $(PNR_DIR)/$(UNIT_NAME)/results/asap7/$(UNIT)/base/6_final.v
