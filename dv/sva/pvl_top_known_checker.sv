@@ -27,14 +27,14 @@ module pvl_top_known_checker (
   else
     $error(
         "control output unknown after the reset: llr_tvalid %b llr_tlast %b rpt_tvalid %b rpt_tlast %b pready %b pslverr %b gain_apply %b irq %b",
-        m_llr_tvalid,
-        m_llr_tlast,
-        m_rpt_tvalid,
-        m_rpt_tlast,
-        s_apb_pready,
-        s_apb_pslverr,
-        m_gain_apply,
-        irq
+        $sampled(m_llr_tvalid),
+        $sampled(m_llr_tlast),
+        $sampled(m_rpt_tvalid),
+        $sampled(m_rpt_tlast),
+        $sampled(s_apb_pready),
+        $sampled(s_apb_pslverr),
+        $sampled(m_gain_apply),
+        $sampled(irq)
     );
 
 endmodule
