@@ -289,9 +289,28 @@ No ``valid`` output was unknown after the reset in any run. The reset leaves
 mostly datapath registers unknown (products, sums, pipelines and data
 outputs), but also some whose names suggest control state, which
 ``dv/known_issues.list`` names. An RTL run of ``lut_random`` shows the same
-registers of the LED table unknown after the reset. The top-level tests, the
-full netlist of ``pvl_top`` and the routed netlists have not been simulated
-or proved, and no simulation with timing has been run.
+registers of the LED table unknown after the reset.
+
+The routed netlist of every unit layout of ``make pnr`` is proved with
+``make equiv-pnr`` (or ``make equiv UNIT=UNIT ROUTED=1`` for one layout) in
+two steps. The first proves it equal to the RTL as above, with free
+registers. The second proves it equal to the synthesis netlist that it was
+laid out from, with ``registers: paired``, so the layout added buffers and
+resized cells but kept every register. The results are in the unit layout
+table of the README.
+
+The synthesized netlist of ``pvl_top`` runs ``top_clean_mod2`` (DCO) and
+``top_clean_mod2_aco`` (ACO) with ``make top-netlist-sim``, from unknown
+flip-flops and without the random start of the RTL tests. The checkers on
+the ports of ``pvl_top`` and of ``pvl_regs`` run there, together with
+``pvl_top_known_checker``, which fails the run when a control output of the
+top is unknown on a clock after the first reset. The checkers of the units
+and of the RAM wrappers cannot be bound, so on the netlist the RAM wrappers
+are checked only through the frame comparison against the model. Both runs
+print the same frame results as the RTL run, but fail on ``m_llr_tlast``,
+which stays unknown from the reset to the first LLR beat. The full netlist
+has not been proved equal to the RTL, no routed netlist has been simulated,
+and no simulation with timing has been run.
 
 Start-up state
 --------------
