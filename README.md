@@ -76,13 +76,16 @@ make ci
 ```
 
 This runs `lint` (Verilator `-Wall` and slang on both builds, and the
-add-chain audit, which fails on any carry chain over 24 bits in one stage), `test` (unit
+add-chain audit, which fails on any carry chain over 24 bits in one stage and
+on any product over 24 bits in the files it holds), `test` (unit
 and top-level tests in the simulator), `elab` (synthesis reads each build and
 refuses latches, combinational loops, undriven and multiply driven nets) and
 `mutants` (deliberate one-line faults applied to copies of the RTL, each run
 against its unit's tests). The tool commands sit in `tools/`. `make synth`
-synthesizes both builds and `make pnr-unit UNIT=name` lays out one unit; both
-run outside continuous integration.
+synthesizes both builds, `make pnr` lays out every unit and `make pnr-unit
+UNIT=name` one unit, `make equiv-pnr` proves the routed netlists and `make
+top-netlist-sim` runs a top-level test on the synthesized netlist; these run
+outside continuous integration.
 
 ## Measured results
 
@@ -99,54 +102,107 @@ requirements' own figures.
 | Bit errors of 1024-QAM at +100 ppm and 45 dB | within the model's limit (3.1e-2, with the Farrow error) | 6.0e-3 to 6.5e-3 (9.5e-3 to 9.8e-3 before the leakage subtraction and the pilot subset) | `make test` (`top_sco_qam1024`) |
 | Missed frames at 15 dB with the reset `XCORR_THRESH` | none stated; for the reset value | 0 of 200 in both builds on the flat channel and at +/-100 ppm | `make test` (`top_detect_rate_*`) |
 | Header peak-to-average ratio, median of 100 frames | close to that of data | 10.0 dB against 10.5 dB for QPSK data (DCO), 9.7 against 10.0 dB (ACO); 21.1 and 17.4 dB before scrambling | `make test` (`dv/model/check_tx.py`) |
-| Synthesis, DCO build | 533.33 MHz | 425,172 cells, 86,372 um2 with macros, +52 ps by the layout estimate at the slow corner | `make synth` |
-| Synthesis, ACO build | 533.33 MHz | 423,138 cells, 86,291 um2 with macros, +9 ps by the layout estimate | `make synth` |
+| Synthesis, DCO build (RTL c195164) | 533.33 MHz | 425,172 cells, 86,372 um2 with macros, +52 ps by the layout estimate at the slow corner | `make synth` |
+| Synthesis, ACO build (RTL c195164) | 533.33 MHz | 423,138 cells, 86,291 um2 with macros, +9 ps by the layout estimate | `make synth` |
+| Unit layouts, 15 units and eight ACO builds | every net routed, no router DRC violation, no negative setup or hold slack at either corner | all 23 met: no router DRC violation, no open or unrouted net, worst setup slack +108.5 ps (AFE front, slow corner), worst hold slack +11.5 ps (FFT, fast corner), with the same settings in every unit (table under Unit layouts) | `make pnr` |
+| Routed unit netlists against the RTL | proved | all 23 proved equal to the RTL with free registers and to their synthesis netlists register by register | `make equiv-pnr` |
+| Top-level test on the synthesized netlists, from unknown | passes with every control output known after the reset | `TEST PASSED` in both builds, but `m_llr_tlast` unknown until the first LLR beat | `make top-netlist-sim` |
 
 ## Unit layouts
 
-Each unit below was synthesized alone and placed and routed on ASAP7 at
-533.33 MHz (1.875 ns) with `syn/config.mk` and `syn/pvl_unit.sdc`
-(`make pnr-unit UNIT=name`). Setup is timed at the slow corner and hold at
-the fast corner. Every unit routed every net with no router DRC violation
-and has no negative setup or hold slack. Cell area includes the macros. The
-unit constraints leave the hold of input ports to the full layout, which
-has not been run, and the register file is laid out at 25% utilization
-because its 5,094 pins need a larger die than its cells do.
+The design has about 425,000 cells, so each unit is synthesized alone and
+placed and routed on ASAP7 at 533.33 MHz (1.875 ns), every one from
+`syn/config.mk` and `syn/pvl_unit.sdc` with the same settings, hold included
+(`HOLD_SLACK_MARGIN` of 20 ps). Lay out every unit with `make pnr-export` and
+then `make pnr` in the exported tree `build/tree_COMMIT`, which holds the
+committed RTL while you edit. It lays out the 15 units in the DCO build and
+then the eight units that take `ACO_BUILD` in the ACO build, two at a time.
+Lay out one unit with `make pnr-unit UNIT=name` (add
+`UNIT_PARAM=ACO_BUILD=1` for the ACO build). The steps and the reports are
+described in `tools/README.rst`.
 
-The last column is the unit's worst slack in the synthesis of the whole
-design (`make synth`, `build/synth/acoN/units.rpt`), DCO and ACO build. It
-is taken before any buffering, with ideal clocks and wire loads by fan-out
-alone, so it is more pessimistic than the layout estimate of the same run
-and than the routed layouts. Nine units show negative slack there in at least
-one build, with the count of failing endpoints in brackets. These figures
-move by up to about 150 ps between runs whose logic differs only in other
-units, because synthesis trades the time its layout estimate leaves over for
-area.
+The constraints stand for a register of the neighbouring unit on the same
+clock at every port. Port delays are timed from the clock pin of one
+flip-flop of the unit, so the neighbour's clock arrives with the latency of
+the unit's own clock tree. Inputs change from 30 ps (the clock-to-output time
+of the fastest flip-flop at the fast corner) to 375 ps after that edge.
+Outputs must arrive 375 ps before the next edge and may change from 10 ps
+after it (the flip-flop's hold time at the fast corner). Setup uncertainty is
+50 ps and hold uncertainty 20 ps, because period jitter does not enter a hold
+check. No path is false. Setup and hold are checked at the slow (WC) and the
+fast (BC) corner on the routed layout with extracted parasitics. A layout
+passes when the router reports no DRC violation, `check_wiring` finds no open
+or unrouted net, and no slack is negative at either corner. A missing or
+unparsed report section fails the check.
 
-| Unit | Make target | Macros | Cell area (um2) | Setup slack | Hold slack | Synthesis slack, DCO / ACO |
-|---|---|---|---|---|---|---|
-| Sample buffer | `make pnr-unit UNIT=pvl_sample_buffer` | 4 x fakeram7_256x34 | 1,759 | +681.9 ps | +19.8 ps | +569.6 ps / +478.7 ps |
-| AFE front | `make pnr-unit UNIT=pvl_afe_front` | none | 4,105 | +241.0 ps | +16.6 ps | +4.9 ps / -17.9 ps (2) |
-| DC bias | `make pnr-unit UNIT=pvl_dc_bias` | none | 642 | +506.8 ps | +17.8 ps | +154.8 ps / +202.6 ps |
-| LED LUT | `make pnr-unit UNIT=pvl_led_lut` | 8 x fakeram7_256x32 | 3,644 | +334.6 ps | +16.1 ps | +28.0 ps / +52.0 ps |
-| Detection | `make pnr-unit UNIT=pvl_detect` | 1 x fakeram7_128x64, 1 x fakeram7_256x32, 4 x fakeram7_64x25 | 5,499 | +394.4 ps | +13.7 ps | -25.7 ps (4) / -76.6 ps (16) |
-| Resampler | `make pnr-unit UNIT=pvl_resampler` | none | 2,229 | +369.9 ps | +17.1 ps | +83.2 ps / +86.3 ps |
-| SCO loop | `make pnr-unit UNIT=pvl_sco` | none | 472 | +392.4 ps | +17.8 ps | +22.5 ps / -42.6 ps (3) |
-| FFT | `make pnr-unit UNIT=pvl_fft` | 4 x fakeram_256x64, 10 x fakeram7_64x25 | 12,461 | +284.7 ps | +11.7 ps | -48.5 ps (102) / -150.9 ps (167) |
-| Channel estimation | `make pnr-unit UNIT=pvl_chest` | 4 x fakeram7_128x64, 12 x fakeram7_256x32, 4 x fakeram_512x8 | 39,409 | +136.9 ps | +8.1 ps | -119.8 ps (114) / -167.8 ps (243) |
-| Equalizer | `make pnr-unit UNIT=pvl_equalizer` | none | 11,002 | +154.8 ps | +15.5 ps | -125.1 ps (47) / -211.5 ps (234) |
-| Demapper | `make pnr-unit UNIT=pvl_demapper` | 2 x fakeram7_256x32 | 5,895 | +283.9 ps | +14.3 ps | -52.9 ps (4) / -116.4 ps (41) |
-| LLR output | `make pnr-unit UNIT=pvl_llr_out` | 9 x fakeram7_128x64 | 4,946 | +633.1 ps | +16.1 ps | +307.8 ps / +63.8 ps |
-| Statistics and report | `make pnr-unit UNIT=pvl_stats_report` | 8 x fakeram7_256x32, 8 x fakeram_512x8 | 7,692 | +453.4 ps | +14.4 ps | +113.8 ps / +180.1 ps |
-| Sequencer | `make pnr-unit UNIT=pvl_seq` | none | 1,925 | +554.4 ps | +12.8 ps | -5.2 ps (6) / +52.5 ps |
-| Register file | `make pnr-unit UNIT=pvl_regs` | none | 5,378 | +479.0 ps | +14.0 ps | +236.5 ps / -23.1 ps (2) |
+The table gives the results with the commit of the RTL each was measured on.
+The RTL of every unit but the demapper is the same at 662debd and eb3149e.
+The routed netlist column is the result of `make equiv UNIT=name ROUTED=1`
+(all layouts: `make equiv-pnr`), run in the same tree. The routed netlist is
+proved equal to the RTL with free registers, and equal to the synthesis
+netlist that it was laid out from, register by register. The pairing of the
+RTL's registers with those of synthesis stays open, because synthesis merges
+and removes registers. Cell area includes the macros. Every unit meets hold
+at the common margin, the detection unit included, with no setting of its
+own, and no path needed a change of the RTL or of the clock.
 
-The full design has not been placed and routed. The synthesized netlists of
-all 15 units are proved equal to their RTL (`make equiv UNIT=name`), and
-their unit tests were run on the gate netlists of an earlier RTL (`make
-netlist-sim UNIT=name TEST=test`), with the results and failures given in
-`doc/verification.rst`.
-No netlist of the full design has been proved equal to the RTL.
+| Unit | Build | RTL commit | Cell area (um2) | Setup slack WC / BC | Hold slack WC / BC | Input hold slack WC / BC | Routed netlist | Result |
+|---|---|---|---|---|---|---|---|---|
+| SCO loop | DCO | 662debd | 424 | +418.6 / +1086.5 ps | +31.7 / +19.1 ps | +31.7 / +19.1 ps | proved | met |
+| DC bias | DCO | 662debd | 543 | +561.0 / +1162.6 ps | +31.3 / +18.5 ps | +31.3 / +21.1 ps | proved | met |
+| Sample buffer | DCO | eb3149e | 1,711 | +602.1 / +1050.5 ps | +34.1 / +19.5 ps | +34.1 / +19.5 ps | proved | met |
+| Sequencer | DCO | eb3149e | 1,595 | +607.9 / +890.0 ps | +42.1 / +16.5 ps | +42.1 / +22.5 ps | proved | met |
+| Sequencer | ACO | eb3149e | 1,557 | +592.5 / +908.2 ps | +38.7 / +18.7 ps | +38.7 / +18.8 ps | proved | met |
+| Resampler | DCO | eb3149e | 1,914 | +426.6 / +1021.1 ps | +38.7 / +17.5 ps | +38.7 / +20.9 ps | proved | met |
+| LED LUT | DCO | eb3149e | 3,511 | +343.7 / +922.6 ps | +17.4 / +14.4 ps | +17.4 / +14.4 ps | proved | met |
+| AFE front | DCO | eb3149e | 3,374 | +108.5 / +794.6 ps | +45.6 / +18.4 ps | +45.6 / +20.6 ps | proved | met |
+| AFE front | ACO | eb3149e | 3,351 | +170.7 / +813.5 ps | +39.0 / +18.6 ps | +39.0 / +22.1 ps | proved | met |
+| LLR output | DCO | eb3149e | 4,654 | +620.1 / +997.6 ps | +27.9 / +17.4 ps | +27.9 / +17.4 ps | proved | met |
+| Register file | DCO | eb3149e | 4,471 | +403.3 / +745.5 ps | +27.8 / +17.8 ps | +27.8 / +20.1 ps | proved | met |
+| Register file | ACO | eb3149e | 4,334 | +394.9 / +735.8 ps | +35.3 / +18.2 ps | +35.3 / +19.8 ps | proved | met |
+| Detection | DCO | eb3149e | 4,794 | +407.1 / +989.7 ps | +36.9 / +16.7 ps | +36.9 / +18.9 ps | proved | met |
+| Detection | ACO | eb3149e | 4,783 | +418.3 / +969.8 ps | +42.0 / +16.6 ps | +42.0 / +20.4 ps | proved | met |
+| Demapper | DCO | eb3149e | 5,260 | +326.0 / +1099.6 ps | +39.5 / +18.2 ps | +39.5 / +20.9 ps | proved | met |
+| Demapper | ACO | eb3149e | 5,258 | +319.1 / +1096.0 ps | +47.9 / +15.8 ps | +47.9 / +22.1 ps | proved | met |
+| Statistics and report | DCO | eb3149e | 7,251 | +343.7 / +888.1 ps | +41.7 / +15.8 ps | +41.7 / +20.7 ps | proved | met |
+| Statistics and report | ACO | eb3149e | 7,210 | +239.2 / +833.7 ps | +29.6 / +18.0 ps | +29.6 / +18.3 ps | proved | met |
+| Equalizer | DCO | eb3149e | 9,310 | +147.0 / +894.6 ps | +28.1 / +14.7 ps | +28.1 / +17.4 ps | proved | met |
+| Equalizer | ACO | eb3149e | 9,314 | +172.3 / +910.8 ps | +27.2 / +15.6 ps | +27.2 / +17.7 ps | proved | met |
+| FFT | DCO | eb3149e | 11,051 | +343.4 / +1107.8 ps | +11.9 / +11.5 ps | +11.9 / +11.5 ps | proved | met |
+| Channel estimation | DCO | eb3149e | 34,713 | +186.3 / +832.0 ps | +26.3 / +13.0 ps | +26.3 / +18.1 ps | proved | met |
+| Channel estimation | ACO | eb3149e | 34,877 | +198.4 / +840.2 ps | +27.7 / +13.7 ps | +27.7 / +17.8 ps | proved | met |
+
+The per-unit worst slack of the whole-design synthesis (`make synth`,
+`build/synth/acoN/units.rpt`) is taken before any buffering, with ideal
+clocks and wire loads by fan-out alone. It is unchanged at the RTL of c195164
+and is listed under `weakness:unit-timing` in `dv/known_issues.list`.
+
+The full design has not been placed and routed, and no netlist of the full
+design has been proved equal to the RTL.
+
+## Netlist simulation of the top
+
+`make synth` writes the netlist of the whole design for each build, and
+`make top-netlist-sim TEST=name BUILD=n` runs a top-level test on it with
+the ASAP7 cell models and every register starting unknown. It fails on a
+control output of the top (`m_llr_tvalid`, `m_llr_tlast`, `m_rpt_tvalid`,
+`m_rpt_tlast`, `s_apb_pready`, `s_apb_pslverr`, `m_gain_apply`, `irq`) that
+is unknown on a clock after the first reset. Only the checkers on the ports
+of the top and of the register file bind to the netlist. The RAM wrapper
+checkers do not, so on the netlist their checks are left to the frame
+comparison against the model, which sees a RAM fault only where it changes
+an LLR or a report of the test.
+
+| Test | Target | Measured | Measured by |
+|---|---|---|---|
+| `top_clean_mod2`, DCO netlist (RTL c195164) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096; failed, `m_llr_tlast` unknown for 34,485 clocks from the reset to the first LLR beat (646 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
+| `top_clean_mod2_aco`, ACO netlist (RTL c195164) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096; failed, `m_llr_tlast` unknown for 34,419 clocks (183 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
+
+The unit tests `llr_out_directed` and `regs_directed` still cannot run on
+the unit netlists. The top-level netlist run passes LLR beats through the
+LLR output and programs registers over APB, but it does not reach the
+overflow drop of the LLR output or the register cases of `regs_directed`,
+so their gap stays open.
 
 ## Known issues
 
@@ -158,7 +214,10 @@ single clipped frames by up to about 1 dB more than the model does, and
 nine units still show negative slack in the per-unit figures of synthesis
 before buffering, although every unit layout meets timing. Some unit tests
 cannot run on the gate netlists, or fail there, for the reasons listed.
-Coverage, formal proofs and the full layout have not been run, and the
-equivalence checks and netlist simulations cover the 15 units one by one.
+Coverage, formal proofs and the full layout have not been run. The
+equivalence checks cover the 15 units one by one, their synthesis and routed
+netlists. On the synthesized netlist of the whole design, a frame test passes
+in both builds, but `m_llr_tlast` stays unknown from the reset to the first
+LLR beat.
 The test runner reports the listed failing tests as `KNOWN` and does not
 fail on them.
