@@ -213,14 +213,18 @@ about 1.5 ns and a 32-bit add about 1.1 ns, so the RTL keeps to these rules:
   longer than 24 bits in one stage. Longer sums are taken in registered
   halves. ``scripts/add_chain_audit.py`` lists every longer carry chain by
   source line, and ``make lint`` runs it on every RTL file of both builds
-  and fails on any such chain. The audit does not see the adders inside a
-  ``*`` operator, so a product written with ``*`` is one below 16 x 16 bits.
+  and fails on any such chain. It also counts the result width of a product
+  written with ``*`` as a chain, and fails on one over 24 bits in the files
+  it holds (the demapper, reciprocal, LED table and sine table), while it
+  lists those of other files. A product written with ``*`` is one below
+  16 x 16 bits, and it is formed at the width that is kept.
 * A pipeline stage added for timing never changes a value. Where it adds a
   clock, the clock is counted in the unit's latency and in the ``L_FIX``
   budget, which stays at 4096 clocks.
-* Unit layouts take ``syn/pvl_unit.sdc``, which leaves the hold check of
-  unit inputs to the full layout, because the driving registers of the
-  neighbouring unit are not part of a unit layout.
+* Unit layouts take ``syn/pvl_unit.sdc``, which times every port against
+  the clock pin of one flip-flop of the unit, standing for the register of
+  the neighbouring unit on the same clock. Inputs and outputs carry both a
+  minimum and a maximum delay, and no path is false.
 
 Builds
 ------
