@@ -105,7 +105,7 @@ requirements' own figures.
 | Synthesis, DCO build (RTL c195164) | 533.33 MHz | 425,172 cells, 86,372 um2 with macros, +52 ps by the layout estimate at the slow corner | `make synth` |
 | Synthesis, ACO build (RTL c195164) | 533.33 MHz | 423,138 cells, 86,291 um2 with macros, +9 ps by the layout estimate | `make synth` |
 | Unit layouts, 15 units and eight ACO builds | every net routed, no router DRC violation, no negative setup or hold slack at either corner | all 23 met: no router DRC violation, no open or unrouted net, worst setup slack +108.5 ps (AFE front, slow corner), worst hold slack +11.5 ps (FFT, fast corner), with the same settings in every unit (table under Unit layouts) | `make pnr` |
-| Routed unit netlists against the RTL | proved | all 23 proved equal to the RTL with free registers and to their synthesis netlists register by register | `make equiv-pnr` |
+| Routed unit netlists against the RTL | proved | all 23 proved equal to the RTL with free registers and to their synthesis netlists register by register | `make equiv UNIT=name ROUTED=1` for each layout, the recipe that `make equiv-pnr` runs in turn |
 | Top-level test on the synthesized netlists, from unknown | passes with every control output known after the reset | `TEST PASSED` in both builds, but `m_llr_tlast` unknown until the first LLR beat | `make top-netlist-sim` |
 
 ## Unit layouts
@@ -137,8 +137,9 @@ unparsed report section fails the check.
 
 The table gives the results with the commit of the RTL each was measured on.
 The RTL of every unit but the demapper is the same at 662debd and eb3149e.
-The routed netlist column is the result of `make equiv UNIT=name ROUTED=1`
-(all layouts: `make equiv-pnr`), run in the same tree. The routed netlist is
+The routed netlist column is the result of `make equiv UNIT=name ROUTED=1`,
+run in the same tree for each layout as it finished (`make equiv-pnr` runs
+them all in turn). The routed netlist is
 proved equal to the RTL with free registers, and equal to the synthesis
 netlist that it was laid out from, register by register. The pairing of the
 RTL's registers with those of synthesis stays open, because synthesis merges
