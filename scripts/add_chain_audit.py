@@ -27,7 +27,7 @@ def elaborate(build, workdir):
     """Write the word-level netlist of one build as JSON and return it."""
     netlist = os.path.join(workdir, f"aco{build}.json")
     script = (
-        f"read_slang -I{ROOT}/rtl -F {ROOT}/rtl/pvl.f -F {ROOT}/dv/ram_models.f "
+        f"read_slang --ignore-initial -I{ROOT}/rtl -F {ROOT}/rtl/pvl.f -F {ROOT}/dv/ram_models.f "
         f"--top pvl_top -G ACO_BUILD={build}; hierarchy -top pvl_top; proc; opt -fast; "
         f"wreduce; opt_clean; write_json {netlist}"
     )
