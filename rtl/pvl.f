@@ -42,6 +42,7 @@ pvl_chest_pass.v
 pvl_chest_pilot.v
 pvl_chest_fine.v
 pvl_chest_cal.v
+pvl_chest_forward.v
 pvl_chest.v
 pvl_eq_weight.v
 pvl_eq_inverse.v
