@@ -1,6 +1,7 @@
 +incdir+.
 pvl_ram_1p.v
 pvl_ram_1r1w.v
+pvl_ram_banked.v
 pvl_ram_stream.v
 pvl_sync_fifo.v
 pvl_recip.v

@@ -533,7 +533,7 @@ module pvl_chest #(
   assign y2_re   = pass_rd_en || span_rd_en && cal_train2;
   assign y2_addr = span_rd_en ? span_rd_addr : pass_rd_addr;
 
-  pvl_ram_1r1w #(
+  pvl_ram_banked #(
       .DEPTH(DEPTH),
       .WIDTH(Y_W)
   ) u_y1_ram (
@@ -547,7 +547,7 @@ module pvl_chest #(
       .rd_data(y1_rdata)
   );
 
-  pvl_ram_1r1w #(
+  pvl_ram_banked #(
       .DEPTH(DEPTH),
       .WIDTH(Y_W)
   ) u_y2_ram (

@@ -2,17 +2,18 @@
 
 module pvl_ram_1r1w_checker (
     input logic       clk,
+    input logic       rst_n,
     input logic [1:0] copy_read,
     input logic [1:0] copy_write
 );
 
   // No copy is read and written in the same clock
   a_copy_0_one_access :
-  assert property (@(posedge clk) !(copy_read[0] && copy_write[0]))
+  assert property (@(posedge clk) disable iff (!rst_n) !(copy_read[0] && copy_write[0]))
   else $error("RAM copy 0 read and written in the same clock");
 
   a_copy_1_one_access :
-  assert property (@(posedge clk) !(copy_read[1] && copy_write[1]))
+  assert property (@(posedge clk) disable iff (!rst_n) !(copy_read[1] && copy_write[1]))
   else $error("RAM copy 1 read and written in the same clock");
 
 endmodule
@@ -49,8 +50,22 @@ module pvl_ram_stream_checker #(
 
 endmodule
 
+module pvl_ram_banked_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic write_lost
+);
+
+  // A deferred write always finds the pending register free
+  a_no_write_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_lost)
+  else $error("banked RAM write deferred while another waits on a busy bank");
+
+endmodule
+
 bind pvl_ram_1r1w pvl_ram_1r1w_checker u_ram_checker (
     .clk       (clk),
+    .rst_n     (rst_n),
     .copy_read (copy_read),
     .copy_write(copy_write)
 );
@@ -67,4 +82,10 @@ bind pvl_ram_stream pvl_ram_stream_checker #(
     .even_pair    (even_pair_reg),
     .wr_pair      (wr_pair),
     .pending_valid(pending_valid_reg)
+);
+
+bind pvl_ram_banked pvl_ram_banked_checker u_ram_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .write_lost(write_lost)
 );
