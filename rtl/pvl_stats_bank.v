@@ -95,18 +95,18 @@ module pvl_stats_bank (
           .rd_data(word_rd_data[b])
       );
 
-      pvl_ram_1r1w #(
+      // The report reads the other bank while this one collects or is
+      // scrubbed, so the SNR words need only one port
+      pvl_ram_1p #(
           .DEPTH(DEPTH),
           .WIDTH(SNR_W)
       ) u_snr_ram (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .wr_en  (snr_write || scrub_write[b]),
-          .wr_addr(snr_write ? s_snr_k : scrub_address_reg[b]),
-          .wr_data(snr_write ? s_snr_value : {SNR_W{1'b0}}),
-          .rd_en  (report_read),
-          .rd_addr(s_rd_k),
-          .rd_data(snr_rd_data[b])
+          .clk  (clk),
+          .en   (snr_write || scrub_write[b] || report_read),
+          .we   (snr_write || scrub_write[b]),
+          .addr (snr_write ? s_snr_k : (scrub_write[b] ? scrub_address_reg[b] : s_rd_k)),
+          .wdata(snr_write ? s_snr_value : {SNR_W{1'b0}}),
+          .rdata(snr_rd_data[b])
       );
 
       // Scrub one word a clock

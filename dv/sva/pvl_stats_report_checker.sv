@@ -61,3 +61,37 @@ bind pvl_stats_report pvl_stats_report_checker u_stats_report_checker (
     .bank0_state (bank_state_reg[0]),
     .bank1_state (bank_state_reg[1])
 );
+
+// Statistics bank checker
+module pvl_stats_bank_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s_snr_valid,
+    input logic       s_snr_bank,
+    input logic       s_rd_valid,
+    input logic       s_rd_bank,
+    input logic [1:0] scrub_write
+);
+
+  // The one-port SNR RAM of a bank is never written and read in one clock
+  a_snr_one_access_0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(((s_snr_valid && !s_snr_bank) || scrub_write[0]) && s_rd_valid && !s_rd_bank))
+  else $error("statistics bank 0 SNR RAM written and read in the same clock");
+
+  a_snr_one_access_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(((s_snr_valid && s_snr_bank) || scrub_write[1]) && s_rd_valid && s_rd_bank))
+  else $error("statistics bank 1 SNR RAM written and read in the same clock");
+
+endmodule
+
+bind pvl_stats_bank pvl_stats_bank_checker u_stats_bank_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_snr_valid(s_snr_valid),
+    .s_snr_bank (s_snr_bank),
+    .s_rd_valid (s_rd_valid),
+    .s_rd_bank  (s_rd_bank),
+    .scrub_write(scrub_write)
+);
