@@ -53,7 +53,8 @@ Statistics            ``pvl_stats_report`      error energy banks and the report
 Register file         ``pvl_regs``             APB4 slave, shadow registers, commit, windows, interrupts
 ====================  =======================  ============================================================
 
-Shared pieces are ``pvl_ram_1p`` and ``pvl_ram_1r1w`` (RAM wrappers that map
+Shared pieces are ``pvl_ram_1p``, ``pvl_ram_stream``, ``pvl_ram_banked`` and
+``pvl_ram_1r1w`` (RAM wrappers that map
 arrays over 4,096 bits to the ASAP7 macros), ``pvl_sync_fifo``,
 ``pvl_recip`` (table seed and one Newton step), ``pvl_cordic`` (pipelined
 vectoring) and ``pvl_sincos`` (quarter-wave table).
@@ -139,6 +140,13 @@ Wrapper                 Construction
                         an even address fetches the pair, a write of an odd address
                         stores it, and a pair write that meets a fetch waits one clock.
                         Words not yet in the macro are forwarded to a fetch.
+``pvl_ram_banked``      one read and one write per clock on an even and an odd
+                        bank of one port each. A write that meets a read of its own
+                        bank waits in a pending register and goes in the next
+                        clock that leaves its bank free. A read of the waiting
+                        word returns it. Reads and writes must not hold one bank
+                        for two clocks in a row while a write waits, which the
+                        RAM checker asserts.
 ``pvl_ram_1r1w``        one read and one write per clock at any addresses, on two
                         full copies and a table of one bit per word that names the
                         copy holding the latest word. Reset points every word at
@@ -159,12 +167,13 @@ FFT delay lines   256 x 36, 128 x 36   ``pvl_ram_stream``  10 x fakeram7_64x25 (
 Reorder buffer    2 x 512 x 36         ``pvl_ram_1p``      4 x fakeram_256x64 (56 %)         one symbol written while one is read
 Channel           512 x 32, 512 x 16   ``pvl_ram_1r1w``    4 x fakeram7_256x32, 4 x          H and noise, written in the second pass
                                                            fakeram_512x8, both copies
-Training stash    2 x 512 x 32         ``pvl_ram_1r1w``    8 x fakeram7_256x32, both copies  both training symbols
+Training stash    2 x 512 x 32         ``pvl_ram_banked``  4 x fakeram7_256x32 (100 %)       both training symbols and the header
 Leakage delay     128 x 77             ``pvl_ram_1r1w``    4 x fakeram7_128x64, both copies  averaged bins held for the leakage kernel
 Loading tables    2 x 256 x 32         ``pvl_ram_1p``      2 x fakeram7_256x32 (100 %)       datapath reads one bank, APB the other
 LLR buffer        640 x 76             ``pvl_ram_stream``  9 x fakeram7_128x64 (66 %)        one symbol of 1024-QAM with header and abort
-Statistics        2 x 512 x 25,        ``pvl_ram_1r1w``    8 x fakeram7_256x32, 8 x          read-modify-write per clock
-                  2 x 512 x 16                             fakeram_512x8, both copies
+Statistics sums   2 x 512 x 25         ``pvl_ram_1r1w``    8 x fakeram7_256x32, both copies  read-modify-write per clock
+Statistics SNR    2 x 512 x 16         ``pvl_ram_1p``      4 x fakeram_512x8 (100 %)         written in the collecting bank, read in
+                                                                                             the reported one
 ================  ===================  ==================  ================================  ==========================================
 
 The reorder buffer keeps one bank per symbol and splits each bank into two
@@ -174,12 +183,33 @@ same clock, and these always lie in opposite halves or are the same word
 symbol into one bank while the other bank is read, which the FFT checker
 asserts.
 
-The copies of ``pvl_ram_1r1w`` double the macro area of the channel
-estimator and the statistics banks, whose reads and writes do not step
-through the addresses in order. The leakage delay steps through its
-addresses in order but also sits on ``pvl_ram_1r1w``, which
-``pvl_ram_stream`` could hold in half the macros. The design holds 79
-macros in each build, as counted in the synthesized netlist (``make synth``).
+The training stash is written in bin order and read in bin order by the
+lag-256 correlation, the second pass and the header replay, so even and odd
+banks serve it. The correlation reads bin k - 256 while bin k is written,
+and both lie in one bank, so each write waits one clock and lands while the
+next read takes the other bank.
+
+The channel and noise memories stay on ``pvl_ram_1r1w``. The pilot
+estimate reads bins 17, 49, 81 and so on, all odd, up to every clock while
+the second pass writes the channel in bin order, so the odd bank can be
+read in clock after clock while two writes wait on it. In a trial on even
+and odd banks ``chest_dco`` lost such a write and forwarded an unknown
+channel. The
+statistics sums stay on ``pvl_ram_1r1w`` for the same reason. Their
+read-modify-write reads a bin three clocks before it writes it back, and
+the report's reads of the same bank meet both, so in a trial on even and
+odd banks ``stats_report_directed`` lost writes and missed its expected
+report. The SNR words of a statistics bank are written only while the bank
+collects or is scrubbed and read only while it is reported, so a single
+port holds them, which the statistics bank checker asserts.
+
+The leakage delay steps through its addresses in order but also sits on
+``pvl_ram_1r1w``, which ``pvl_ram_stream`` could hold in half the macros.
+The design held 79 macros in each build, as counted in the synthesized
+netlist (``make synth``) before the training stash moved to
+``pvl_ram_banked`` and the statistics SNR words to ``pvl_ram_1p``. Counted
+from the table, these moves take out 4 training macros and 4 SNR macros,
+for 71 in each build, which has not been measured in synthesis yet.
 
 Timing rules
 ------------

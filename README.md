@@ -141,6 +141,12 @@ area.
 | Sequencer | `make pnr-unit UNIT=pvl_seq` | none | 1,925 | +554.4 ps | +12.8 ps | -5.2 ps (6) / +52.5 ps |
 | Register file | `make pnr-unit UNIT=pvl_regs` | none | 5,378 | +479.0 ps | +14.0 ps | +236.5 ps / -23.1 ps (2) |
 
+The channel estimation and statistics rows were laid out before the
+training stash moved to even and odd banks and the statistics SNR words to
+one port. Counted from the RTL, not yet laid out, the channel estimator now
+holds 4 x fakeram7_128x64, 8 x fakeram7_256x32 and 4 x fakeram_512x8, and
+the statistics 8 x fakeram7_256x32 and 4 x fakeram_512x8.
+
 The full design has not been placed and routed. The synthesized netlists of
 all 15 units are proved equal to their RTL (`make equiv UNIT=name`), and
 their unit tests were run on the gate netlists of an earlier RTL (`make
