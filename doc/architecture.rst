@@ -195,11 +195,10 @@ the second pass writes the channel in bin order, so the odd bank can be
 read in clock after clock while two writes wait on it. In a trial on even
 and odd banks ``chest_dco`` lost such a write and forwarded an unknown
 channel. The
-statistics sums stay on ``pvl_ram_1r1w`` for the same reason. Their
-read-modify-write reads a bin three clocks before it writes it back, and
-the report's reads of the same bank meet both, so in a trial on even and
-odd banks ``stats_report_directed`` lost writes and missed its expected
-report. The SNR words of a statistics bank are written only while the bank
+statistics sums stay on ``pvl_ram_1r1w`` too. Their read-modify-write
+reads a bin three clocks before it writes it back, and the same memory
+serves the report's reads. In a trial on even and odd banks
+``stats_report_directed`` lost writes and missed its expected report. The SNR words of a statistics bank are written only while the bank
 collects or is scrubbed and read only while it is reported, so a single
 port holds them, which the statistics bank checker asserts.
 
