@@ -194,11 +194,15 @@ estimate reads bins 17, 49, 81 and so on, all odd, up to every clock while
 the second pass writes the channel in bin order, so the odd bank can be
 read in clock after clock while two writes wait on it. In a trial on even
 and odd banks ``chest_dco`` lost such a write and forwarded an unknown
-channel. The
-statistics sums stay on ``pvl_ram_1r1w`` too. Their read-modify-write
-reads a bin three clocks before it writes it back, and the same memory
-serves the report's reads. In a trial on even and odd banks
-``stats_report_directed`` lost writes and missed its expected report. The SNR words of a statistics bank are written only while the bank
+channel. With a pending register for each bank and the bank chosen by
+bits 0 and 5 together, so that the pilot reads alternate banks,
+``chest_dco`` still lost a write in its frame whose header follows the
+second training symbol by one symbol period. The
+statistics sums stay on ``pvl_ram_1r1w`` too. The error updates may name
+bins in any order, and one bin again before its last update is written
+back, so reads and writes fall on any addresses in one clock. In a trial
+on even and odd banks ``stats_report_directed`` lost writes in its
+back-to-back updates of one word and missed its expected report. The SNR words of a statistics bank are written only while the bank
 collects or is scrubbed and read only while it is reported, so a single
 port holds them, which the statistics bank checker asserts.
 
