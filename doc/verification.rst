@@ -148,10 +148,12 @@ reads and the calibration commit. After the RTL had changed, 20 more rows
 (M37 to M56, 10 from control logic) were drawn from the lines that differ
 from the commit of the first draw, with ``python3
 dv/mutants/draw_mutants.py --since 08993fc --count 20``. Two of them (M43,
-M52) do not build and left the table, which now holds 53 rows, 26 of them
-from control logic.
+M52) do not build and left the table. Row M57 was written by hand for the
+forwarding of a waiting write in ``pvl_ram_banked``. The table now holds 54
+rows, 27 of them from control logic.
 
-``make mutants JOBS=3`` on the whole table kills 47 rows. Five (M17, M25,
+``make mutants JOBS=3`` on the whole table, before row M57 was added, kills
+47 rows. Row M57, run alone with ``--table``, is killed by ``shared_ram``. Five (M17, M25,
 M41, M51, M54) are proved equivalent to the RTL by ``eqy`` in
 ``dv/mutants/prove_equivalent.py``, which runs again on every ``make
 mutants``, and one (M16) is waived with its reason in the table. The proof

@@ -191,6 +191,135 @@ module ram_1r1w_harness #(
 
 endmodule
 
+module ram_banked_harness #(
+    parameter int DEPTH  = 512,
+    parameter int WIDTH  = 32,
+    parameter int CYCLES = 30000
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
+
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int BLOCK = 600;
+
+  logic wr_en = 1'b0;
+  logic [ADDR_W-1:0] wr_addr = '0;
+  logic [WIDTH-1:0] wr_data = '0;
+  logic rd_en = 1'b0;
+  logic [ADDR_W-1:0] rd_addr = '0;
+  logic [WIDTH-1:0] rd_data;
+  logic rst_n = 1'b0;
+
+  pvl_ram_banked #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+  logic [WIDTH-1:0] model[DEPTH];
+  bit written[DEPTH];
+  logic [WIDTH-1:0] last_read;
+  bit last_known = 1'b0;
+  int reads = 0;
+  int collisions = 0;
+  int waits = 0;
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32)
+    word = (word << 32) | WIDTH'($urandom());
+    return word;
+  endfunction
+
+  // Compare with a one-read one-write memory, and count waiting writes
+  always @(posedge clk) begin
+    if (last_known && rd_data !== last_read) begin
+      $error("banked %0dx%0d: rd_data %h, expected %h", DEPTH, WIDTH, rd_data, last_read);
+      errors++;
+    end
+    if (dut.write_lost != 2'b00) begin
+      $error("banked %0dx%0d: write lost at address %0d", DEPTH, WIDTH, wr_addr);
+      errors++;
+    end
+    if (rd_en) begin
+      last_known <= written[rd_addr];
+      last_read <= model[rd_addr];
+      reads <= reads + 1;
+      if (wr_en && wr_addr == rd_addr && written[rd_addr]) collisions <= collisions + 1;
+    end
+    if (wr_en) begin
+      model[wr_addr]   <= wr_data;
+      written[wr_addr] <= 1'b1;
+      if (rd_en && rd_addr[0] == wr_addr[0]) waits <= waits + 1;
+    end
+  end
+
+  initial begin
+    int write_pointer;
+    int read_pointer;
+    errors = 0;
+    done   = 1'b0;
+    $display("ram banked %0dx%0d: fill with a read one word behind, then two streams in order",
+             DEPTH, WIDTH);
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Fill in order, reading the word written in the clock before
+    for (int index = 0; index < DEPTH; index++) begin
+      @(posedge clk);
+      wr_en   <= 1'b1;
+      wr_addr <= index[ADDR_W-1:0];
+      wr_data <= random_word();
+      rd_en   <= (index > 0);
+      rd_addr <= ADDR_W'(index - 1);
+    end
+
+    // Step both streams through the addresses, with gaps and a new lag each block
+    write_pointer = 0;
+    read_pointer  = 0;
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      bit write_now;
+      bit read_now;
+      @(posedge clk);
+      if (cycle % BLOCK == 0) begin
+        case ($urandom_range(3))
+          0: read_pointer = write_pointer;
+          1: read_pointer = write_pointer - 1;
+          2: read_pointer = write_pointer - DEPTH / 2;
+          default: read_pointer = $urandom_range(DEPTH - 1);
+        endcase
+      end
+      write_now = ($urandom_range(3) != 0);
+      read_now  = ($urandom_range(3) != 0);
+      wr_en <= write_now;
+      wr_addr <= ADDR_W'(write_pointer);
+      wr_data <= random_word();
+      rd_en <= read_now;
+      rd_addr <= ADDR_W'(read_pointer);
+      if (write_now) write_pointer = (write_pointer + 1) % DEPTH;
+      if (read_now) read_pointer = (read_pointer + 1 + DEPTH) % DEPTH;
+    end
+    @(posedge clk);
+    wr_en <= 1'b0;
+    rd_en <= 1'b0;
+    repeat (3) @(posedge clk);
+    $display("ram banked %0dx%0d: %0d reads checked, %0d in the clock of a write to the same word, %0d writes waited",
+             DEPTH, WIDTH, reads, collisions, waits);
+    done = 1'b1;
+  end
+
+endmodule
+
 module ram_stream_harness #(
     parameter int DEPTH  = 256,
     parameter int WIDTH  = 32,
@@ -316,15 +445,18 @@ module tb_ram;
   localparam int SHAPES_1P = 5;
   localparam int SHAPES_1R1W = 7;
   localparam int SHAPES_STREAM = 6;
+  localparam int SHAPES_BANKED = 2;
   localparam int WATCHDOG_CYCLES = 200_000;
 
   logic clk = 1'b0;
   logic [SHAPES_1P-1:0] done_1p;
   logic [SHAPES_1R1W-1:0] done_1r1w;
   logic [SHAPES_STREAM-1:0] done_stream;
+  logic [SHAPES_BANKED-1:0] done_banked;
   int errors_1p[SHAPES_1P];
   int errors_1r1w[SHAPES_1R1W];
   int errors_stream[SHAPES_STREAM];
+  int errors_banked[SHAPES_BANKED];
 
   always #1 clk = ~clk;
 
@@ -483,13 +615,31 @@ module tb_ram;
       .errors(errors_stream[5])
   );
 
+  ram_banked_harness #(
+      .DEPTH(512),
+      .WIDTH(32)
+  ) u_banked_stash (
+      .clk(clk),
+      .done(done_banked[0]),
+      .errors(errors_banked[0])
+  );
+  ram_banked_harness #(
+      .DEPTH(128),
+      .WIDTH(20)
+  ) u_banked_small (
+      .clk(clk),
+      .done(done_banked[1]),
+      .errors(errors_banked[1])
+  );
+
   initial begin
     int errors;
-    wait (&done_1p && &done_1r1w && &done_stream);
+    wait (&done_1p && &done_1r1w && &done_stream && &done_banked);
     errors = 0;
     foreach (errors_1p[index]) errors += errors_1p[index];
     foreach (errors_1r1w[index]) errors += errors_1r1w[index];
     foreach (errors_stream[index]) errors += errors_stream[index];
+    foreach (errors_banked[index]) errors += errors_banked[index];
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;
