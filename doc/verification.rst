@@ -112,11 +112,17 @@ on a read of the word written in the same clock. It drives
 ``pvl_ram_stream`` with the orders the units use: a delay line that reads
 and writes one address in the same clock (the sample buffer), delay lines
 whose writes trail their reads by one or two clocks (the FFT and detection),
-and FIFO rings with random push and pop (the LLR buffer). The checkers in
+and FIFO rings with random push and pop (the LLR buffer). It drives
+``pvl_ram_banked`` with a write stream and a read stream that each step
+through the addresses with random gaps, at a lag drawn for each block of
+600 clocks (none, one word, half the depth or any), after a fill that reads
+the word written one clock before. The checkers in
 ``dv/sva/pvl_ram_checker.sv`` assert that no one-port macro is read and
-written in the same clock and that the stream wrapper's address rules hold,
-and ``pvl_fft_checker`` asserts that the reorder bank being read is never
-written.
+written in the same clock, that the stream wrapper's address rules hold and
+that the banked wrapper never loses a waiting write. The channel
+estimator's tests bind these checkers too. ``pvl_fft_checker`` asserts that
+the reorder bank being read is never written, and the statistics bank
+checker that no SNR memory is read and written in the same clock.
 
 The multiplier is checked in ``shared_mult``, which holds one instance of
 ``pvl_mult`` for every shape the design uses and for each form forced on
@@ -153,8 +159,8 @@ forwarding of a waiting write in ``pvl_ram_banked``. The table now holds 54
 rows, 27 of them from control logic.
 
 ``make mutants JOBS=3`` on the whole table, before row M57 was added, kills
-47 rows. Row M57, run alone with ``--table``, is killed by ``shared_ram``. Five (M17, M25,
-M41, M51, M54) are proved equivalent to the RTL by ``eqy`` in
+47 rows. Row M57, run alone with ``--table``, is killed by ``shared_ram``.
+Five (M17, M25, M41, M51, M54) are proved equivalent to the RTL by ``eqy`` in
 ``dv/mutants/prove_equivalent.py``, which runs again on every ``make
 mutants``, and one (M16) is waived with its reason in the table. The proof
 reads the modules below the changed one as black boxes on both sides and
