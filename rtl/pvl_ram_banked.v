@@ -15,10 +15,11 @@ module pvl_ram_banked #(
 
   // Even words sit in one one-port bank and odd words in the other. A read
   // takes its bank for the clock, and a write that meets a read of its own
-  // bank waits in the pending register until that bank is free. The users'
-  // reads and writes must not stay on one bank for two clocks in a row while
-  // a write waits, which the checker watches. A read of the waiting word
-  // returns it, so the wrapper reads like pvl_ram_1r1w.
+  // bank waits in the pending register until that bank is free. A read of
+  // the waiting word returns it, so the wrapper reads like pvl_ram_1r1w. A
+  // write is lost only after two reads or two writes in a row on one bank,
+  // so reads and writes that each step by one address never lose one. The
+  // checker watches for a lost write.
   localparam ADDR_W = $clog2(DEPTH);
   localparam ROW_W = ADDR_W - 1;
   localparam BANK_DEPTH = DEPTH / 2;
