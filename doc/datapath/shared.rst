@@ -9,8 +9,8 @@ presented to the clock in which the result is on the outputs.
 Memories
 ~~~~~~~~
 
-Every RAM of the design sits behind ``pvl_ram_1p``, ``pvl_ram_1r1w`` or
-``pvl_ram_stream``.
+Every RAM of the design sits behind ``pvl_ram_1p``, ``pvl_ram_1r1w``,
+``pvl_ram_stream`` or ``pvl_ram_banked``.
 
 ==================  =====================================================
 Wrapper             Behaviour
@@ -29,6 +29,12 @@ Wrapper             Behaviour
                     writes do the same. An odd address must be written right
                     after the even address below it. The checker
                     ``pvl_ram_stream_checker`` asserts both rules.
+``pvl_ram_banked``  The ports and timing of ``pvl_ram_1r1w``, for a user
+                    whose reads and whose writes each step through the
+                    addresses one by one (wrapping at ``DEPTH``, which must
+                    be even). Other orders can lose a write, which the
+                    checker ``pvl_ram_banked_checker`` asserts never
+                    happens.
 ==================  =====================================================
 
 Contents are not reset, and a word that was never written reads as
@@ -62,6 +68,16 @@ spacing of fetches always allows. A fetch takes the words written earlier
 that are not yet in the macro from these registers, and a write to the odd
 word of the held pair updates it, so the read data are those of a true
 one-read one-write RAM.
+
+``pvl_ram_banked`` keeps the even words in one one-port RAM of half the
+depth and the odd words in another. A read takes the RAM of its address. A
+write that meets a read of its own RAM waits in a pending register and is
+written in the next clock in which that RAM is not read.
+A read of the waiting word takes it from the register. A write is lost only
+when it must wait while an older one still waits, which needs two reads or
+two writes in a row on one RAM, so reads and writes that each step by one
+address never lose one. The pending register is reset, and
+the contents are not.
 
 FIFO
 ~~~~
