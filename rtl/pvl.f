@@ -1,6 +1,7 @@
 +incdir+.
 pvl_ram_1p.v
 pvl_ram_1r1w.v
+pvl_ram_banked.v
 pvl_ram_stream.v
 pvl_sync_fifo.v
 pvl_recip.v
@@ -42,6 +43,7 @@ pvl_chest_pass.v
 pvl_chest_pilot.v
 pvl_chest_fine.v
 pvl_chest_cal.v
+pvl_chest_forward.v
 pvl_chest.v
 pvl_eq_weight.v
 pvl_eq_inverse.v

@@ -206,6 +206,13 @@ LLR output and programs registers over APB, but it does not reach the
 overflow drop of the LLR output or the register cases of `regs_directed`,
 so their gap stays open.
 
+The channel estimation and statistics rows were laid out before the
+training stash moved to even and odd banks, the leakage delay to the
+streaming RAM and the statistics SNR words to one port. Counted from the
+RTL, not yet laid out, the channel estimator now holds 7 x fakeram7_64x25,
+8 x fakeram7_256x32 and 4 x fakeram_512x8, and the statistics
+8 x fakeram7_256x32 and 4 x fakeram_512x8.
+
 ## Known issues
 
 Every known issue stands in `dv/known_issues.list`, one line and a reason
