@@ -40,10 +40,14 @@ module pvl_mult #(
 
   // Both operands split. Two stages add all four parts at once, so both
   // low widths must reach NARROW_LOW_W to keep that sum within the limit.
+  // Three stages add the parts below BOTTOM_W first, so the low width of a is
+  // cut where that sum and its two carry bits would pass the limit.
   localparam A_HALF_W = A_W / 2;
   localparam B_HALF_W = B_W / 2;
-  localparam A_AUTO_W = (STAGES == 2 && NARROW_LOW_W > A_HALF_W) ? NARROW_LOW_W : A_HALF_W;
   localparam B_LOW_W = (STAGES == 2 && NARROW_LOW_W > B_HALF_W) ? NARROW_LOW_W : B_HALF_W;
+  localparam BOTTOM_FIT_W = SUM_LIMIT - 2 - B_LOW_W;
+  localparam A_AUTO_W = (STAGES == 2 && NARROW_LOW_W > A_HALF_W) ? NARROW_LOW_W
+      : (STAGES == 3 && A_HALF_W > BOTTOM_FIT_W) ? BOTTOM_FIT_W : A_HALF_W;
   localparam A_SPLIT_W = (A_LOW_W > 0) ? A_LOW_W : A_AUTO_W;
   localparam A_HIGH_W = A_W - A_SPLIT_W;
   localparam B_HIGH_W = B_W - B_LOW_W;
@@ -119,11 +123,11 @@ module pvl_mult #(
 
       end else begin : g_three
 
-        reg  [    SPLIT_W:0] lower_sum_reg;
-        reg  [  UPPER_W-1:0] high_upper_reg;
-        reg  [  UPPER_W-1:0] low_upper_reg;
-        reg  [    LOW_W-1:0] bottom_reg;
-        wire [  UPPER_W-1:0] upper_sum;
+        reg  [  SPLIT_W:0] lower_sum_reg;
+        reg  [UPPER_W-1:0] high_upper_reg;
+        reg  [UPPER_W-1:0] low_upper_reg;
+        reg  [  LOW_W-1:0] bottom_reg;
+        wire [UPPER_W-1:0] upper_sum;
 
         // Add the lower halves and keep the carry
         always @(posedge clk) begin
@@ -168,11 +172,11 @@ module pvl_mult #(
 
       if (STAGES == 2) begin : g_two
 
-        wire [   JOIN_W-1:0] low_low_upper;
-        wire [   JOIN_W-1:0] low_high_wide;
-        wire [   JOIN_W-1:0] high_low_wide;
-        wire [   JOIN_W-1:0] high_high_wide;
-        wire [   JOIN_W-1:0] join_sum;
+        wire [JOIN_W-1:0] low_low_upper;
+        wire [JOIN_W-1:0] low_high_wide;
+        wire [JOIN_W-1:0] high_low_wide;
+        wire [JOIN_W-1:0] high_high_wide;
+        wire [JOIN_W-1:0] join_sum;
 
         // Align the parts above the lower split; the sum is taken modulo 2^JOIN_W
         assign low_low_upper = {{TOP_W{1'b0}}, low_low_reg[BOTTOM_W-1:MIN_LOW_W]};
@@ -190,13 +194,13 @@ module pvl_mult #(
 
       end else begin : g_three
 
-        wire [ BOTTOM_W+1:0] bottom_sum;
-        reg  [ BOTTOM_W-1:0] bottom_sum_reg;
-        reg  [          1:0] carry_reg;
-        reg  [   B_HIGH_W:0] low_high_top_reg;
-        reg  [   A_HIGH_W:0] high_low_top_reg;
-        reg  [    TOP_W-1:0] high_high_delay_reg;
-        wire [    TOP_W-1:0] top_sum;
+        wire [BOTTOM_W+1:0] bottom_sum;
+        reg  [BOTTOM_W-1:0] bottom_sum_reg;
+        reg  [         1:0] carry_reg;
+        reg  [  B_HIGH_W:0] low_high_top_reg;
+        reg  [  A_HIGH_W:0] high_low_top_reg;
+        reg  [   TOP_W-1:0] high_high_delay_reg;
+        wire [   TOP_W-1:0] top_sum;
 
         // Add the parts below bit BOTTOM_W and keep the carry
         assign bottom_sum = {2'b00, low_low_reg}
