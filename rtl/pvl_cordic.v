@@ -156,31 +156,76 @@ module pvl_cordic #(
   end
 
   // Remove the gain from x after 14 iterations
-  reg [MAG_PRODUCT_W-1:0] mag_product_reg;
-  reg [MAG_PRODUCT_W-1:0] mag_product_delay_reg;
+  // P = X14 * INVERSE_GAIN is formed as three partial products of at most 24
+  // bits. The rounding of ((P >> (20 + s)) + 1) >> 1 is taken as
+  // (P + 2^(20 + s)) >> (21 + s), which is the same value.
+  localparam PART_LOW_W = 8;
+  localparam PART_MID_W = 7;
+  localparam PART_HIGH_W = MAGNITUDE_X_W - PART_LOW_W - PART_MID_W;
+  localparam MID_SHIFT = PART_LOW_W;
+  localparam HIGH_SHIFT = PART_LOW_W + PART_MID_W;
+  localparam LOW_PRODUCT_W = PART_LOW_W + GAIN_W;
+  localparam MID_PRODUCT_W = PART_MID_W + GAIN_W;
+  localparam HIGH_PRODUCT_W = PART_HIGH_W + GAIN_W;
+  localparam SCALE_SHIFT = 20;
+  localparam LOWER_SUM_W = SCALE_SHIFT + 2;
+  localparam UPPER_W = MAG_PRODUCT_W - SCALE_SHIFT;
+
+  wire [MAGNITUDE_X_W-1:0] magnitude_x;
+  reg [LOW_PRODUCT_W-1:0] low_product_reg;
+  reg [MID_PRODUCT_W-1:0] mid_product_reg;
+  reg [HIGH_PRODUCT_W-1:0] high_product_reg;
+  wire [LOWER_SUM_W-1:0] lower_sum;
+  reg [1:0] lower_carry_reg;
+  reg [LOW_PRODUCT_W-SCALE_SHIFT-1:0] low_upper_reg;
+  reg [MID_PRODUCT_W+MID_SHIFT-SCALE_SHIFT-1:0] mid_upper_reg;
+  reg [HIGH_PRODUCT_W+HIGH_SHIFT-SCALE_SHIFT-1:0] high_upper_reg;
+  wire [UPPER_W-1:0] upper_round;
+  wire [UPPER_W-1:0] upper_sum;
+  wire [UPPER_W-1:0] mag_scaled;
   reg [MAGNITUDE_W-1:0] magnitude_reg;
   reg signed [INPUT_W-1:0] angle_reg;
-  wire [MAGNITUDE_X_W-1:0] magnitude_x;
-  wire [MAG_PRODUCT_W-1:0] mag_scaled;
-  wire [MAGNITUDE_W:0] mag_rounded;
   wire signed [ANGLE_W-1:0] angle_rounded;
 
-  // Note that x is never negative after the quarter turn, and the scaled
-  // product is below 2^17, so the rounding add is 18 bits wide.
-  assign magnitude_x = x_reg[MAGNITUDE_ITERATIONS][MAGNITUDE_X_W-1:0];
-  assign mag_scaled = mag_product_delay_reg >> (6'd20 + {2'b00, shift_reg[ITERATIONS]});
-  assign mag_rounded = mag_scaled[MAGNITUDE_W:0] + 1'b1;
+  assign magnitude_x   = x_reg[MAGNITUDE_ITERATIONS][MAGNITUDE_X_W-1:0];
   assign angle_rounded = z_reg[ITERATIONS] + (22'sd1 <<< (ANGLE_GUARD_BITS - 1));
+
+  // Form the partial products
+  always @(posedge clk) begin
+    low_product_reg  <= magnitude_x[PART_LOW_W-1:0] * INVERSE_GAIN;
+    mid_product_reg  <= magnitude_x[HIGH_SHIFT-1:MID_SHIFT] * INVERSE_GAIN;
+    high_product_reg <= magnitude_x[MAGNITUDE_X_W-1:HIGH_SHIFT] * INVERSE_GAIN;
+  end
+
+  // Add the bits below 2^20 and keep the carry
+  assign lower_sum = {2'b00, low_product_reg[SCALE_SHIFT-1:0]}
+                   + {2'b00, mid_product_reg[SCALE_SHIFT-MID_SHIFT-1:0], {MID_SHIFT{1'b0}}}
+                   + {2'b00, high_product_reg[SCALE_SHIFT-HIGH_SHIFT-1:0], {HIGH_SHIFT{1'b0}}};
+
+  always @(posedge clk) begin
+    lower_carry_reg <= lower_sum[LOWER_SUM_W-1:SCALE_SHIFT];
+    low_upper_reg   <= low_product_reg[LOW_PRODUCT_W-1:SCALE_SHIFT];
+    mid_upper_reg   <= mid_product_reg[MID_PRODUCT_W-1:SCALE_SHIFT-MID_SHIFT];
+    high_upper_reg  <= high_product_reg[HIGH_PRODUCT_W-1:SCALE_SHIFT-HIGH_SHIFT];
+  end
+
+  // Add the bits from 2^20 up with the carry and the rounding bit
+  // The sum stays below 2^18 for every 22-bit X14.
+  assign upper_round = {{(UPPER_W - 1) {1'b0}}, 1'b1} << shift_reg[ITERATIONS];
+  assign upper_sum = {{(UPPER_W - LOW_PRODUCT_W + SCALE_SHIFT) {1'b0}}, low_upper_reg}
+                   + {{(UPPER_W - MID_PRODUCT_W - MID_SHIFT + SCALE_SHIFT) {1'b0}}, mid_upper_reg}
+                   + high_upper_reg
+                   + {{(UPPER_W - 2) {1'b0}}, lower_carry_reg}
+                   + upper_round;
+  assign mag_scaled = upper_sum >> shift_reg[ITERATIONS];
 
   // Bits outside the rounded results
   wire unused_round_bits;
-  assign unused_round_bits = ^{mag_scaled[MAG_PRODUCT_W-1:MAGNITUDE_W+1], mag_rounded[0],
-                               angle_rounded[ANGLE_W-1], angle_rounded[ANGLE_GUARD_BITS-1:0]};
+  assign unused_round_bits = ^{lower_sum[SCALE_SHIFT-1:0], mag_scaled[0], angle_rounded[ANGLE_W-1],
+                               angle_rounded[ANGLE_GUARD_BITS-1:0]};
 
   always @(posedge clk) begin
-    mag_product_reg <= {{GAIN_W{1'b0}}, magnitude_x} * {{MAGNITUDE_X_W{1'b0}}, INVERSE_GAIN};
-    mag_product_delay_reg <= mag_product_reg;
-    magnitude_reg <= mag_rounded[MAGNITUDE_W:1];
+    magnitude_reg <= mag_scaled[MAGNITUDE_W:1];
     angle_reg <= angle_rounded[ANGLE_GUARD_BITS+INPUT_W-1:ANGLE_GUARD_BITS];
   end
 
