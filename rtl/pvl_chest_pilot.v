@@ -80,8 +80,8 @@ module pvl_chest_pilot (
   reg signed  [                    15:0] diff_im_zn_im_reg;
   reg         [                    31:0] zn_store_reg        [ 0:PILOTS-1];
   reg         [                    15:0] angle_reg;
-  reg signed  [                    25:0] phase_product_reg   [  0:LANES-1];
-  reg signed  [                    25:0] phase_hold_reg      [  0:LANES-1];
+  reg         [                    23:0] phase_product_reg   [  0:LANES-1];
+  reg         [                    23:0] phase_hold_reg      [  0:LANES-1];
   reg         [                    15:0] phase_reg           [  0:LANES-1];
   reg         [                    31:0] issue_value_reg     [  0:LANES-1] [0:ISSUE_LAT-1];
   reg signed  [          GAIN_SUM_W-1:0] gain_sum_re_reg;
@@ -471,17 +471,16 @@ module pvl_chest_pilot (
   end
 
   // Derotate the pilots by the measured slope, two at a time
+  // The phase product is kept modulo 2^24, the turn that phase_of reads, so
+  // its carry chain stays at 24 bits.
   always @(posedge clk) begin
     if (angle_valid) angle_reg <= angle;
     if (angle_valid) bulk_reg <= s_bulk;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      phase_product_reg[lane] <= $signed(
-          {1'b0, step_reg[2:0], lane[0], 5'b10001}
-      ) * $signed(
-          angle_reg
-      );
+      phase_product_reg[lane] <= {14'd0, step_reg[2:0], lane[0], 5'b10001}
+                               * {{8{angle_reg[15]}}, angle_reg};
       phase_hold_reg[lane] <= phase_product_reg[lane];
-      phase_reg[lane] <= phase_of(phase_hold_reg[lane][23:0]);
+      phase_reg[lane] <= phase_of(phase_hold_reg[lane]);
       issue_value_reg[lane][0] <= zn_store_reg[{step_reg[2:0], lane[0]}];
       for (stage = 1; stage < ISSUE_LAT; stage = stage + 1)
       issue_value_reg[lane][stage] <= issue_value_reg[lane][stage-1];
