@@ -38,11 +38,9 @@ lint-slang:
 	    -Wextra -Werror || exit 1; \
 	done
 
-# Products are held in the files below; those of other units are listed as notes
-PRODUCT_HELD := rtl/pvl_demapper_axis.v rtl/pvl_demapper_error.v rtl/pvl_recip.v rtl/pvl_led_lut.v rtl/pvl_sincos.v
-
+# Hold every adder, compare and product of the RTL to 24 bits
 lint-chains:
-	python3 scripts/add_chain_audit.py --files $(wildcard rtl/*.v) --product-files $(PRODUCT_HELD)
+	python3 scripts/add_chain_audit.py
 
 # Cross-check the reference model with NumPy and SciPy, then run the unit and top-level tests
 test:

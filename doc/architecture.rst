@@ -235,7 +235,9 @@ about 1.5 ns and a 32-bit add about 1.1 ns, so the RTL keeps to these rules:
   carry chain, which starts at the smaller low width, and the low widths
   are raised until that chain is at most 24 bits. A three-stage instance
   (``STAGES = 3``) adds the parts below the split in its second stage and
-  the parts above it, with the carry, in its third. Where a shape cannot
+  the parts above it, with the carry, in its third, and narrows the low
+  part of ``a`` where the second-stage sum would pass 24 bits (the clip
+  unit's 28 x 18 splits ``a`` at 13 bits). Where a shape cannot
   keep these sums within 24 bits, or ``SPLIT_BOTH = 0`` is given, only the
   wider operand is split into two parts. Its two-stage form then widens the
   low part so that the second-stage sum is at most 24 bits, and its
@@ -253,10 +255,15 @@ about 1.5 ns and a 32-bit add about 1.1 ns, so the RTL keeps to these rules:
   halves. ``scripts/add_chain_audit.py`` lists every longer carry chain by
   source line, and ``make lint`` runs it on every RTL file of both builds
   and fails on any such chain. It also counts the result width of a product
-  written with ``*`` as a chain, and fails on one over 24 bits in the files
-  it holds (the demapper, reciprocal, LED table and sine table), while it
-  lists those of other files. A product written with ``*`` is one below
-  16 x 16 bits, and it is formed at the width that is kept.
+  written with ``*`` as a chain, including each partial product inside
+  ``pvl_mult``, and fails on one over 24 bits in any file. Each build is
+  elaborated twice for this: flat, as the whole design is synthesized, and
+  with the hierarchy kept, as a unit is synthesized on its own, where no
+  constant is folded across modules and an output that the design leaves
+  unread (the CORDIC's magnitude) is still built. A product written with
+  ``*`` is one below 16 x 16 bits, and it is formed at the width that is
+  kept, or modulo the width that is read (the pilot derotation's phase
+  product is kept modulo 2^24).
 * A pipeline stage added for timing never changes a value. Where it adds a
   clock, the clock is counted in the unit's latency and in the ``L_FIX``
   budget, which stays at 4096 clocks.

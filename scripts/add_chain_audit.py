@@ -5,10 +5,13 @@ Yosys elaborates each build, maps every expression to its word-level cells
 and trims their widths. Every add, subtract, negate or magnitude compare whose
 carry chain is still longer than the limit is listed by source line, and so is
 every product whose result is wider than the limit, because the last sum of a
-product written with * in one stage is a carry chain of its result width. The
-script fails when an adder or compare lies in a file given with --files, or a
-product in a file given with --product-files, so a unit can be held to the
-limit while the others are only reported.
+product written with * in one stage is a carry chain of its result width.
+
+Each build is elaborated twice. The flat elaboration folds constants across
+modules, as whole-design synthesis does. The elaboration that keeps the
+hierarchy sees every module as a unit's own synthesis sees it, including
+outputs that the design leaves unread, and is searched for products only.
+Every wide cell in any RTL file fails the audit.
 """
 import argparse
 import collections
@@ -23,11 +26,12 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 ARITHMETIC = {"$add", "$sub", "$alu", "$neg", "$lt", "$le", "$gt", "$ge", "$mul"}
 
 
-def elaborate(build, workdir):
+def elaborate(build, workdir, keep_hierarchy):
     """Write the word-level netlist of one build as JSON and return it."""
-    netlist = os.path.join(workdir, f"aco{build}.json")
+    netlist = os.path.join(workdir, f"aco{build}_{int(keep_hierarchy)}.json")
+    hierarchy_option = "--keep-hierarchy " if keep_hierarchy else ""
     script = (
-        f"read_slang --ignore-initial -I{ROOT}/rtl -F {ROOT}/rtl/pvl.f -F {ROOT}/dv/ram_models.f "
+        f"read_slang {hierarchy_option}--ignore-initial -I{ROOT}/rtl -F {ROOT}/rtl/pvl.f -F {ROOT}/dv/ram_models.f "
         f"--top pvl_top -G ACO_BUILD={build}; hierarchy -top pvl_top; proc; opt -fast; "
         f"wreduce; opt_clean; write_json {netlist}"
     )
@@ -66,12 +70,12 @@ def chain_width(cell):
     return width - max(low_a, low_b)
 
 
-def wide_cells(netlist, limit):
-    """Count the arithmetic cells over the limit by source line, type and width."""
+def wide_cells(netlist, limit, kinds):
+    """Count the cells of the given kinds over the limit by source line, type and width."""
     found = collections.Counter()
     for module in netlist["modules"].values():
         for cell in module.get("cells", {}).values():
-            if cell["type"] not in ARITHMETIC:
+            if cell["type"] not in kinds:
                 continue
             width = chain_width(cell)
             if width <= limit:
@@ -85,23 +89,20 @@ def wide_cells(netlist, limit):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--limit", type=int, default=24, help="widest allowed carry chain in bits")
-    parser.add_argument("--files", nargs="*", default=[], help="RTL files whose adders are held to the limit")
-    parser.add_argument("--product-files", nargs="*", default=[], help="RTL files whose products are held to the limit")
     options = parser.parse_args()
 
-    held = {os.path.normpath(name) for name in options.files}
-    held_products = {os.path.normpath(name) for name in options.product_files}
     failures = 0
     with tempfile.TemporaryDirectory() as workdir:
         for build in (0, 1):
-            print(f"add-chain audit: ACO_BUILD={build}, limit {options.limit} bits", flush=True)
-            found = wide_cells(elaborate(build, workdir), options.limit)
-            for (source, kind, width), count in sorted(found.items()):
-                file_name = source.split(":")[0]
-                mark = "FAIL" if file_name in (held_products if kind == "$mul" else held) else "note"
-                failures += mark == "FAIL"
-                print(f"  {mark} {source:40s} {kind:4s} {width:3d} bits x{count}")
-    print(f"add-chain audit: {failures} wide operators in the held files")
+            for keep_hierarchy, kinds in ((False, ARITHMETIC), (True, {"$mul"})):
+                view = "hierarchical products" if keep_hierarchy else "flat"
+                print(f"add-chain audit: ACO_BUILD={build}, {view}, limit {options.limit} bits", flush=True)
+                netlist = elaborate(build, workdir, keep_hierarchy)
+                found = wide_cells(netlist, options.limit, kinds)
+                for (source, kind, width), count in sorted(found.items()):
+                    failures += 1
+                    print(f"  FAIL {source:40s} {kind:4s} {width:3d} bits x{count}")
+    print(f"add-chain audit: {failures} wide operators")
     return 1 if failures else 0
 
 

@@ -77,8 +77,9 @@ make ci
 ```
 
 This runs `lint` (Verilator `-Wall` and slang on both builds, and the
-add-chain audit, which fails on any carry chain over 24 bits in one stage and
-on any product over 24 bits in the files it holds), `test` (unit
+add-chain audit, which fails on any carry chain or product over 24 bits in
+one stage in any RTL file, in a flat elaboration and in one that keeps the
+hierarchy), `test` (unit
 and top-level tests in the simulator), `elab` (synthesis reads each build and
 refuses latches, combinational loops, undriven and multiply driven nets) and
 `mutants` (deliberate one-line faults applied to copies of the RTL, each run
