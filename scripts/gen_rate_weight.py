@@ -23,6 +23,8 @@ PILOT_VARIANCE = 32.0
 # Reset values of SCO_GAINS
 GAIN_P = 1024
 GAIN_I = 64
+# Symbols from a pilot error's DATA symbol to the one at which the loop applies it
+ERROR_DELAY = 3
 # The fit's rate is 2^16 (3 d2 + 10 d3) / 35904 in the fit's units.
 FIT_DIVISOR = 35904.0
 
@@ -40,12 +42,12 @@ def weight(symbols):
     rate = delay2 / SYMBOL
     phase = FIRST_DATA * rate
 
-    # Run the loop; the error of DATA n is applied at DATA n + 2
+    # Run the loop; the error of DATA n is applied at DATA n + 3
     errors = []
     for n in range(symbols):
         if n >= 1:
-            if n >= 2:
-                error = errors[n - 2]
+            if n >= ERROR_DELAY:
+                error = errors[n - ERROR_DELAY]
                 phase = phase + GAIN_P / 2.0**14 * error
                 rate = rate + GAIN_I / 2.0**25 * error
             phase = phase + SYMBOL * rate

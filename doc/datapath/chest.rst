@@ -510,9 +510,12 @@ header and pilot noise through a linear model of the loop at the reset gains
 (KP = 1024, KI = 64) and takes the weight that minimizes the variance of r.
 It assumes a header variance of 3.5 and a pilot-timing variance of 32 times
 that of a training symbol. The loop starts from the training rate and applies
-the error of DATA n at DATA n + 2, so up to N = 2 its rate is the training
-rate again and W is 0. W grows to 1 (32768) at N = 43, and entry 63 holds
-the value at N = 2000. With other loop gains the weights are no longer the
+the error of DATA n at DATA n + 3, because the error reaches the loop only
+after DATA n + 2 has begun (``pg_valid`` of DATA n comes 1,210 clocks after
+the symbol's last sample, and DATA n + 2 begins 1,153 clocks after it). Up to
+N = 3 the rate at the frame's end is therefore the training rate again and W
+is 0. W grows to 1 (32768) at N = 42, and entry 63 holds the value at
+N = 2000. With other loop gains the weights are no longer the
 best ones, but the result stays unbiased.
 
 The fine offset is given on ``fine_valid`` with ``fine_frame``, the frame
