@@ -260,7 +260,7 @@ module tb_sco;
       if (n >= 1) begin
         truth = true_rate * (4352.0 + 1088.0 * (n - 1)) / 1073741824.0;
         measured = truth - phase_used[n-1] / 16384.0 +
-            noise * (int'($urandom_range(0, 2000)) - 1000) / 577.0;
+            noise * ($urandom_range(0, 2000) - 1000.0) / 577.0;
         error_value = $rtoi($floor(measured * 16384.0 + 0.5));
         if (error_value > 32767) error_value = 32767;
         if (error_value < -32768) error_value = -32768;
@@ -341,7 +341,7 @@ module tb_sco;
       if (n >= 2) begin
         truth = true_rate * (4352.0 + 1088.0 * (n - 2)) / 1073741824.0;
         residual = truth - phase_used[n-2] / 16384.0;
-        residual += noise * (int'($urandom_range(0, 2000)) - 1000) / 577.0;
+        residual += noise * ($urandom_range(0, 2000) - 1000.0) / 577.0;
         error_value = $rtoi($floor(residual * 16384.0 + 0.5));
         if (error_value > 32767) error_value = 32767;
         if (error_value < -32768) error_value = -32768;

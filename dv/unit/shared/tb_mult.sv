@@ -20,7 +20,7 @@ module tb_mult;
 
   // Shapes: A width, B width, A signed, B signed, stages, split both, low
   // width of A (0 to let the multiplier choose), last sum registered
-  localparam int SHAPE[SHAPES][FIELDS] = '{
+  localparam bit [0:SHAPES-1][0:FIELDS-1][7:0] SHAPE = '{
       // One operand split, forced
       '{16, 16, 1, 1, 2, 0, 0, 1},
       '{16, 16, 0, 0, 2, 0, 0, 1},
