@@ -212,6 +212,7 @@ module tb_afe_front;
   int noise_amplitude = 3;
   int rail_percent = 0;
   int modulation = 0;
+  int frame_modulation = 600;
   logic [31:0] mod_b = 32'hFFFF_FFFF;
   logic [31:0] mod_end = 32'h0;
   int preamble_table[512];
@@ -939,7 +940,7 @@ module tb_afe_front;
     e = b + 4288 + 1088 * n;
     mod_b = b;
     mod_end = e;
-    modulation = 600;
+    modulation = frame_modulation;
     run_to_index(b - 1152);
     gap_open = 1'b0;
     run_to_index(b + start_delay);
@@ -1177,6 +1178,20 @@ module tb_afe_front;
       bump_first = 64 * ((int'(b) - 1216) / 64 - 4);
       run_frame(b, 1, 600, -1);
       bump_first = -1;
+      noise_amplitude = 3;
+    end
+
+    if ($test$plusargs("dark_frame")) begin
+      logic [31:0] b;
+      $display("tb_afe_front: dark frame with a fine sum of zero");
+      ambient_level = 0;
+      ambient_step_index = -1;
+      noise_amplitude = 0;
+      frame_modulation = 0;
+      b = model_index + 6000;
+      run_frame(b, 1, 600, -1);
+      frame_modulation = 600;
+      ambient_level = 300;
       noise_amplitude = 3;
     end
 
