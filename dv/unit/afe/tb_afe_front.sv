@@ -253,9 +253,9 @@ module tb_afe_front;
     if (int'(i) >= bump_first && int'(i) < bump_first + 64) light += 1;
     if (flicker_amplitude != 0) begin
       // Mains flicker at the true sample rate, and a time-compressed one that moves within a frame
-      light += flicker_amplitude * $sin(6.283185307 * (int'(i) % flicker_period) / flicker_period);
-      light += 4 * flicker_amplitude * $sin(6.283185307 * 100.0 * int'(i) / 533.33e6 + 0.7);
-      light += 3 * flicker_amplitude * $sin(6.283185307 * 120.0 * int'(i) / 533.33e6 + 2.1);
+      light += flicker_amplitude * $sin(6.283185307 * ($signed(i) % flicker_period) / flicker_period);
+      light += 4 * flicker_amplitude * $sin(6.283185307 * 100.0 * $signed(i) / 533.33e6 + 0.7);
+      light += 3 * flicker_amplitude * $sin(6.283185307 * 120.0 * $signed(i) / 533.33e6 + 2.1);
     end
     light += $signed($urandom_range(2 * noise_amplitude)) - noise_amplitude;
     pos = int'(i - mod_b);

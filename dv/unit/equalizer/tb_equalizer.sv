@@ -160,6 +160,10 @@ module tb_equalizer;
     $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
   end
 
+  function automatic real magnitude(input real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
   function automatic real to_signed16(input logic [15:0] value);
     return $itor($signed(value));
   endfunction
@@ -167,7 +171,7 @@ module tb_equalizer;
   // Value of the SNR float
   function automatic real snr_value(input logic [15:0] value);
     if (value[15:11] == 5'd0) return 0.0;
-    return (1.0 + value[10:0] / 2048.0) * 2.0 ** (int'(value[15:11]) - 8);
+    return (1.0 + value[10:0] / 2048.0) * 2.0 ** (value[15:11] - 8.0);
   endfunction
 
   // Farrow subfilter 1 of the resampler, to form the interpolation error independently
@@ -569,10 +573,10 @@ module tb_equalizer;
       e.last  = (k == 511);
       e.tag   = s_tag;
       // A point beyond 16 bits wraps in the stimulus, so only the reference checks it.
-      if (mode == MODE_CONSTELLATION && !e.zero && !e.saturated && $abs(c_re * x_re - c_im * x_im) < 32767.0 &&
-          $abs(c_re * x_im + c_im * x_re) < 32767.0) begin
+      if (mode == MODE_CONSTELLATION && !e.zero && !e.saturated && magnitude(c_re * x_re - c_im * x_im) < 32767.0 &&
+          magnitude(c_re * x_im + c_im * x_re) < 32767.0) begin
         // Y is rounded to integers, which moves the point by up to 0.71 / |Heff| per axis.
-        if ($abs(e.eq_re - 4096.0 * x_re) > 40.0 + 4096.0 / e.heff) begin
+        if (magnitude(e.eq_re - 4096.0 * x_re) > 40.0 + 4096.0 / e.heff) begin
           $error("reference disagrees with the constellation point at k=%0d", k);
           errors++;
         end
