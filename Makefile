@@ -7,7 +7,7 @@ MACRO_LIST  := dv/ram_models.f
 JOBS        ?= $(shell nproc)
 
 # Lint, test and elaboration checks, run by continuous integration
-.PHONY: all ci tools-check lint lint-verilator lint-slang lint-chains test elab mutants mutants-draw clean
+.PHONY: all ci tools-check lint lint-verilator lint-slang lint-chains test elab mutants mutants-draw coverage clean
 
 all: ci
 
@@ -48,6 +48,10 @@ test:
 # Apply the mutant table to copies of the RTL and run each against its test
 mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+
+# Line, branch and cover-point coverage of both builds in Verilator
+coverage:
+	python3 dv/coverage/run_coverage.py --jobs $(JOBS)
 
 clean:
 	rm -rf build
