@@ -55,23 +55,26 @@ module pvl_resampler_cover (
 
   logic decide;
   longint excess;
-  longint drift;
+  longint samples;
   int place;
 
   assign decide = rst_n && end_sample && (next_slip || next_insert) &&
       (symbol_type == `PVL_TYPE_HEADER || symbol_type == `PVL_TYPE_DATA);
 
+  // Estimate how many samples before the next body the drift crossed half a
+  // sample, from the excess phase (Q14) over the drift per sample (rate in
+  // 2^-30, so 2^-16 of a Q14 step)
   always_comb begin
     longint phase;
-    phase  = longint'(bulk_high) * 16384 + longint'(bulk_low);
+    longint rate;
+    phase = longint'(bulk_high) * 16384 + longint'(bulk_low);
     excess = next_slip ? phase - 8192 : -phase - 8192;
-    drift  = longint'(signed'(loop_rate));
-    if (drift < 0) drift = -drift;
-    place = 2;
-    if (drift != 0) begin
-      if (excess <= drift) place = 0;
-      else if (excess > (CpLen - 1) * drift && excess <= CpLen * drift) place = 1;
-    end
+    rate = longint'(signed'(loop_rate));
+    if (rate < 0) rate = -rate;
+    samples = (rate == 0) ? -1 : (excess * 65536) / rate;
+    if (samples >= 0 && samples < CpLen) place = 1;
+    else if (samples >= CpLen && samples < 2 * CpLen) place = 0;
+    else place = 2;
   end
 
   covergroup cg_slip @(posedge clk iff decide);
@@ -84,7 +87,8 @@ module pvl_resampler_cover (
 
   always @(posedge clk) begin
     if (decide && $test$plusargs("cover_debug")) begin
-      $display("cover: %s excess %0d rate %0d place %0d", next_slip ? "slip" : "insert", excess, drift, place);
+      $display("cover: %s excess %0d, %0d samples of drift, place %0d", next_slip ? "slip" : "insert", excess,
+               samples, place);
     end
   end
 
@@ -166,17 +170,19 @@ module pvl_afe_front_cover (
     input logic        gap_open,
     input logic        frame_start,
     input logic        frame_end,
-    input logic [15:0] background
+    input logic        lutp_valid,
+    input logic [15:0] lutp_background
 );
 
   localparam int BackToBack = 16384;
-  localparam int StepLimit = 64;
+  localparam int StepLimit = 1024;
 
   logic in_frame_reg;
   logic gain_between_reg;
   int since_end;
   logic commit_req_reg;
   logic [15:0] background_reg;
+  logic background_seen_reg;
   int phase;
   int step;
 
@@ -201,7 +207,12 @@ module pvl_afe_front_cover (
     end
   end
 
-  always_ff @(posedge clk) background_reg <= background;
+  // Keep the last background of the frame
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_start) background_seen_reg <= 1'b0;
+    else if (lutp_valid) background_seen_reg <= 1'b1;
+    if (lutp_valid) background_reg <= lutp_background;
+  end
 
   // Classify the link when a commit is requested
   always_comb begin
@@ -210,7 +221,7 @@ module pvl_afe_front_cover (
     else if (in_frame_reg) phase = 4;
     else if (!gap_open) phase = 2;
     else phase = 1;
-    step = int'(signed'(background)) - int'(signed'(background_reg));
+    step = int'(signed'(lutp_background)) - int'(signed'(background_reg));
     if (step < 0) step = -step;
   end
 
@@ -218,7 +229,7 @@ module pvl_afe_front_cover (
     cp_between: coverpoint (gain_between_reg && since_end < BackToBack) {bins back_to_back_gain = {1};}
   endgroup
 
-  covergroup cg_ambient @(posedge clk iff (rst_n && in_frame_reg && background != background_reg));
+  covergroup cg_ambient @(posedge clk iff (rst_n && in_frame_reg && lutp_valid && background_seen_reg));
     cp_step: coverpoint (step >= StepLimit) {bins step_in_frame = {1};}
   endgroup
 
@@ -239,7 +250,7 @@ module pvl_afe_front_cover (
   always @(posedge clk) begin
     if (rst_n && $test$plusargs("cover_debug")) begin
       if (frame_start) $display("cover: frame start, gain between %0d, %0d samples after the last end", gain_between_reg, since_end);
-      if (in_frame_reg && background != background_reg) $display("cover: background step %0d in frame", step);
+      if (in_frame_reg && lutp_valid && background_seen_reg) $display("cover: background step %0d in frame", step);
       if (commit_req && !commit_req_reg) $display("cover: commit in phase %0d", phase);
     end
   end
@@ -357,8 +368,9 @@ bind pvl_afe_front pvl_afe_front_cover u_afe_front_cover (
     .commit_req  (commit_req),
     .gap_open    (gap_open),
     .frame_start (frame_start),
-    .frame_end   (frame_end),
-    .background  (background)
+    .frame_end      (frame_end),
+    .lutp_valid     (lutp_valid),
+    .lutp_background(lutp_background)
 );
 
 bind pvl_seq pvl_seq_cover u_seq_cover (

@@ -196,6 +196,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--filter", default="", help="run only the tests whose name matches")
     parser.add_argument("--plusargs", default="", help="plusargs added to every test, such as +cover_debug")
+    parser.add_argument("--report-only", action="store_true", help="merge and report the databases of the last run")
     options = parser.parse_args()
     wall = time.time()
 
@@ -211,45 +212,54 @@ def main():
     os.makedirs(OUT, exist_ok=True)
     print(f"coverage: {len(tests)} tests in {len(configs)} testbench configurations", flush=True)
 
-    # Build the large configurations first, two compiler jobs each, and run each
-    # configuration's tests as soon as its binary is ready
-    configs.sort(key=lambda c: (c["top"] not in ("tb_top", "tb_reset", "tb_chest"), -len(c["tests"])))
-    extra = options.plusargs.split()
     failures = 0
     databases = []
-    builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs // 2))
-    runners = concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs)
-    pending = {builders.submit(build, c, 2) for c in configs}
-    while pending:
-        finished, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
-        for future in finished:
-            result = future.result()
-            if isinstance(result[0], dict):
-                config, ok, seconds = result
-                print(f"{'BUILT' if ok else 'BUILD FAILED'} {config['label']} ({len(config['tests'])} tests) "
-                      f"{seconds:.0f}s", flush=True)
-                if not ok:
-                    failures += 1
-                    print(f"    log in build/coverage/build/{config['label']}/build.log")
-                    continue
-                for test in config["tests"]:
-                    pending.add(runners.submit(run, config, dict(test, plusargs=test["plusargs"] + extra)))
-                continue
-            name, passed, has_data, seconds, output = result
-            if has_data:
-                databases.append(os.path.join(OUT, "run", name, "coverage.dat"))
-            if passed and has_data:
-                print(f"PASS {name} {seconds:.0f}s", flush=True)
-            elif name in known and has_data:
-                print(f"KNOWN {name} {seconds:.0f}s: {known[name]}", flush=True)
+    if options.report_only:
+        for test in tests:
+            path = os.path.join(OUT, "run", test["name"], "coverage.dat")
+            if os.path.exists(path):
+                databases.append(path)
             else:
                 failures += 1
-                reason = "" if has_data else ", no coverage written"
-                print(f"FAIL {name} {seconds:.0f}s{reason}, log in build/coverage/run/{name}/log", flush=True)
-                for line in output.splitlines()[-10:]:
-                    print(f"    {line}")
-    builders.shutdown()
-    runners.shutdown()
+                print(f"NOT RUN {test['name']}: no database in build/coverage/run")
+    else:
+        # Build the large configurations first, two compiler jobs each, and run each
+        # configuration's tests as soon as its binary is ready
+        configs.sort(key=lambda c: (c["top"] not in ("tb_top", "tb_reset", "tb_chest"), -len(c["tests"])))
+        extra = options.plusargs.split()
+        builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs // 2))
+        runners = concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs)
+        pending = {builders.submit(build, c, 2) for c in configs}
+        while pending:
+            finished, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                result = future.result()
+                if isinstance(result[0], dict):
+                    config, ok, seconds = result
+                    print(f"{'BUILT' if ok else 'BUILD FAILED'} {config['label']} ({len(config['tests'])} tests) "
+                          f"{seconds:.0f}s", flush=True)
+                    if not ok:
+                        failures += 1
+                        print(f"    log in build/coverage/build/{config['label']}/build.log")
+                        continue
+                    for test in config["tests"]:
+                        pending.add(runners.submit(run, config, dict(test, plusargs=test["plusargs"] + extra)))
+                    continue
+                name, passed, has_data, seconds, output = result
+                if has_data:
+                    databases.append(os.path.join(OUT, "run", name, "coverage.dat"))
+                if passed and has_data:
+                    print(f"PASS {name} {seconds:.0f}s", flush=True)
+                elif name in known and has_data:
+                    print(f"KNOWN {name} {seconds:.0f}s: {known[name]}", flush=True)
+                else:
+                    failures += 1
+                    reason = "" if has_data else ", no coverage written"
+                    print(f"FAIL {name} {seconds:.0f}s{reason}, log in build/coverage/run/{name}/log", flush=True)
+                    for line in output.splitlines()[-10:]:
+                        print(f"    {line}")
+        builders.shutdown()
+        runners.shutdown()
 
     # Merge both builds and every test
     merged = os.path.join(OUT, "merged.dat")
