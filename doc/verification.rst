@@ -871,10 +871,8 @@ random initial state. The scenarios run in this order:
 Cover points
 ------------
 
-Line and branch coverage must come from Verilator, because the simulator
-counts none, and no coverage run exists yet. The functional cover points
-below are reached by directed scenarios, and the log of each test names the
-scenario as it starts.
+The functional cover points below are reached by directed scenarios, and the
+log of each test names the scenario as it starts.
 
 =============================================================  ==============================
 Cover point                                                    Tests
@@ -926,6 +924,124 @@ Ambient step inside a frame                                    afe_front_random,
                                                                top_lut_ambient_step,
                                                                top_lut_ambient_step_aco
 =============================================================  ==============================
+
+The covergroups of ``dv/coverage/pvl_cover.sv`` count the cover points of
+the plan in ``make coverage``. Each is bound to the unit that owns its
+signals, so a unit test and a top-level test of either build both count, and
+a new test counts without any change to the covergroups. Every bin must be
+hit by at least one test of the list.
+
+========================  ==============================================  ====================================
+Covergroup (unit)         Bins, and when the covergroup samples           Tests meant to hit it
+========================  ==============================================  ====================================
+``cg_modulation``         ``MOD`` 0 to 10 in each build, at every good    top_mod_sweep, top_table,
+(demapper)                header                                          demapper_dco, demapper_aco
+``cg_table``              ``TABLE`` 0 to 3 in each build, at every good   top_table, demapper_dco,
+(demapper)                header with ``MOD`` 0                           demapper_aco
+``cg_slip``               slip and insert, each decided with the half-    top_slip_cp_*, top_insert_cp_*
+(resampler)               sample boundary crossed within the last
+                          sample's drift (``cp_first``) or 63 to 64
+                          samples' drift earlier (``cp_last``), at the
+                          decision for a HEADER or DATA symbol
+``cg_llr_stall``          a stalled beat and a dropped symbol, while the  top_llr_drop, llr_out_directed
+(LLR output)              symbol being written carries 10 bits on a
+                          subcarrier
+``cg_false_alarm``        a candidate within 8,192 samples after a        top_false_alarm, detect_frames,
+(detection)               false alarm                                     detect_aco
+``cg_gain``               a gain change between two frames less than      top_gain_change
+(AFE front)               16,384 samples apart, at the second frame's
+                          start
+``cg_ambient``            a per-symbol background that moves by 1,024     top_ambient_step,
+(AFE front)               or more inside a frame                          top_lut_ambient_step_*,
+                                                                          afe_front_random
+``cg_header``             CRC error, field error and header timeout, at   top_hdr_crc, top_hdr_field,
+(sequencer)               every frame record                              top_hdr_timeout, seq_directed
+``cg_drop``               a dropped candidate                             top_cand_drop, seq_directed
+(sequencer)
+``cg_commit``             a ``COMMIT`` request while disabled, on an      top_reset, top_commit_preamble,
+(AFE front)               idle link, inside a preamble, inside a frame    top_commit_scale, top_cal_commit,
+                          and in the gap at the end of a frame            afe_front_random
+``cg_swap``               the datapath's LUT bank changing to bank 0 and  top_lut_swap, lut_random
+(LED LUT)                 to bank 1
+``cg_report_stall``       a frame record that arrives while the report    top_rpt_stall,
+(statistics report)       stream is stalled                               stats_report_directed
+========================  ==============================================  ====================================
+
+Coverage
+--------
+
+``make coverage`` runs every test of ``dv/tests.list`` in Verilator, with
+line, branch and covergroup coverage, and merges the results of both builds.
+It builds each testbench configuration once (the DCO and ACO builds of
+``tb_top`` and ``tb_reset``, the builds of ``tb_top`` with the SCO and
+equalizer probes, and every unit testbench with its own defines and
+parameters) and runs each test from that binary with its own seed and
+plusargs, as soon as the binary is ready. Verilator draws ``$urandom`` from
+its own generator, so a test sees other random stimulus than in the
+simulator, and every check keeps its own limit. A test that carries ``@random-init`` starts every register of the
+model from a random value (``+verilator+rand+reset+2``, seeded with the
+test's init seed), which in Verilator includes the testbench's own
+variables that have no initial value. A test passes as in the simulator, on
+exit 0 and ``TEST PASSED``, and also needs no ``%Error`` line, because
+Verilator keeps running after an ``$error`` and still exits with 0. Tests of
+the known-issues list count as in ``make test``. Each test leaves its log and
+coverage database in ``build/coverage-runs/NAME``, and the merged database is
+``build/coverage/merged.dat``. A test that runs longer than 1,500 s of wall
+clock fails. You can run a subset and report again without running::
+
+    python3 dv/coverage/run_coverage.py --jobs 4 --filter '^top_slip'
+    python3 dv/coverage/run_coverage.py --report-only
+
+``--plusargs +cover_debug`` makes the covergroup modules print every sample
+they take.
+
+The line and branch figures count the points of ``rtl/`` only, each merged
+over its instances and over both builds, so a branch counts as covered when
+any instance of either build takes it. The uncovered points are written to
+``build/coverage/missed.txt``. The target is 90% of each. The target fails on
+a missing tool, a failed build or test, a figure below 90%, a bin that no
+test hits, an exclusion that matches no point, or a database that holds no
+RTL or covergroup data.
+
+The last measurement ran on a shared machine in parts, and was merged with
+``--report-only``: 131 of the 151 tests wrote a database. It gave 97.9% of
+line points (1,325 of 1,354) and 98.8% of branch points (1,714 of 1,734) of
+``rtl/``, with 2,991 points excluded, and 70 of the 74 covergroup bins hit
+(``make coverage``). The bins left were the ambient step inside a frame, a
+commit while disabled, a dropped candidate and a gain change between
+back-to-back frames. The 20 tests without a database were the tests that had
+not finished (``top_reset``, ``top_reset_aco``, ``top_time_target``, the
+``top_sco_sweep_*`` runs and six ACO equalizer tests), ``top_time_target_aco``,
+which reached the wall-clock limit, and ``shared_recip``, ``shared_cordic``,
+``regs_directed`` and ``regs_dco_seed2``, which stop before they write one in
+Verilator. Nine more tests fail in Verilator although they pass in the
+simulator. The known-issues list names them all, so the target fails today.
+The guard engine's branch for a fine sum of 0 is reached by
+``afe_front_dark_frame`` alone.
+
+Every exclusion sits in ``dv/coverage/exclusions.list`` with its reason on
+its line. The classes are:
+
+- ROM words of constant tables. A table is written as one case item a word,
+  either by its generator (the sine and slope tables, the reciprocal seed,
+  the clip tail and moment tables, the interpolation error and the FFT
+  cosine) or by hand (the leakage kernel and the inverse square root seed of
+  the guard engine). Which words a run reads depends only on the data it
+  carries. The address logic, the table's default and every use of the word
+  are still counted.
+- Functions that only compute parameters (the RAM wrapper's macro shape and
+  tiling functions). They run during elaboration, so no simulation counts
+  them.
+
+A generate branch that a build does not elaborate, and a parameter form that
+no instance uses, have no points at all in Verilator, so neither needs an
+exclusion, and the merge over both builds counts the branches of each build
+once.
+
+The assertions of ``dv/sva`` use none of the sequence operators that
+Verilator does not check (``or``, ``within`` and ``[->N]``), so they are
+checked there as in the simulator. Toggle and expression coverage are not
+measured.
 
 Coverage of the requirements and the design review
 --------------------------------------------------

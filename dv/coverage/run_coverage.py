@@ -6,6 +6,7 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -16,6 +17,9 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 from run_tests import read_known, read_list  # noqa: E402
 
 OUT = os.path.join(ROOT, "build", "coverage")
+# Tests run three folders below the root, as in dv/run_tests.py, because some
+# testbenches open their data files at ../../../dv/tests/cases
+RUNS = os.path.join(ROOT, "build", "coverage-runs")
 COVER_FILE = os.path.join(ROOT, "dv", "coverage", "pvl_cover.sv")
 EXCLUDE_FILE = os.path.join(ROOT, "dv", "coverage", "exclusions.list")
 TARGET_PCT = 90.0
@@ -90,7 +94,7 @@ def build(config, jobs):
 
 def run(config, test):
     """Run one test from its configuration's binary with its own seed and plusargs."""
-    folder = os.path.join(OUT, "run", test["name"])
+    folder = os.path.join(RUNS, test["name"])
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     binary = os.path.join(OUT, "build", config["label"], "obj", config["top"])
@@ -216,12 +220,12 @@ def main():
     databases = []
     if options.report_only:
         for test in tests:
-            path = os.path.join(OUT, "run", test["name"], "coverage.dat")
+            path = os.path.join(RUNS, test["name"], "coverage.dat")
             if os.path.exists(path):
                 databases.append(path)
             else:
                 failures += 1
-                print(f"NOT RUN {test['name']}: no database in build/coverage/run")
+                print(f"NOT RUN {test['name']}: no database in build/coverage-runs")
     else:
         # Build the large configurations first, two compiler jobs each, and run each
         # configuration's tests as soon as its binary is ready
@@ -247,7 +251,7 @@ def main():
                     continue
                 name, passed, has_data, seconds, output = result
                 if has_data:
-                    databases.append(os.path.join(OUT, "run", name, "coverage.dat"))
+                    databases.append(os.path.join(RUNS, name, "coverage.dat"))
                 if passed and has_data:
                     print(f"PASS {name} {seconds:.0f}s", flush=True)
                 elif name in known and has_data:
@@ -255,7 +259,7 @@ def main():
                 else:
                     failures += 1
                     reason = "" if has_data else ", no coverage written"
-                    print(f"FAIL {name} {seconds:.0f}s{reason}, log in build/coverage/run/{name}/log", flush=True)
+                    print(f"FAIL {name} {seconds:.0f}s{reason}, log in build/coverage-runs/{name}/log", flush=True)
                     for line in output.splitlines()[-10:]:
                         print(f"    {line}")
         builders.shutdown()
@@ -309,7 +313,8 @@ def main():
           f"target {TARGET_PCT:.0f}%")
     print(f"Excluded points: {excluded} ({len(exclusions)} rules in dv/coverage/exclusions.list)")
     print(f"Cover-point bins hit: {len(bins) - unhit} of {len(bins)}")
-    print(f"coverage: {time.time() - wall:.0f}s wall")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"coverage: {time.time() - wall:.0f}s wall, {(usage.ru_utime + usage.ru_stime) / 60:.0f} CPU minutes")
     ok = failures == 0 and unhit == 0 and line_pct >= TARGET_PCT and branch_pct >= TARGET_PCT
     if not ok:
         print(f"coverage: FAILED ({failures} build, test or exclusion failures, {unhit} bins unhit, "

@@ -80,7 +80,10 @@ add-chain audit, which fails on any carry chain over 24 bits in one stage), `tes
 and top-level tests in the simulator), `elab` (synthesis reads each build and
 refuses latches, combinational loops, undriven and multiply driven nets) and
 `mutants` (deliberate one-line faults applied to copies of the RTL, each run
-against its unit's tests). The tool commands sit in `tools/`. `make synth`
+against its unit's tests). `make coverage` builds every testbench in Verilator,
+runs every test of the list, merges both builds and fails below 90% line or
+branch coverage of `rtl/` or on any cover point that no test hits
+(verification plan, Coverage). The tool commands sit in `tools/`. `make synth`
 synthesizes both builds and `make pnr-unit UNIT=name` lays out one unit; both
 run outside continuous integration.
 
