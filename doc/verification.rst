@@ -929,7 +929,10 @@ The covergroups of ``dv/coverage/pvl_cover.sv`` count the cover points of
 the plan in ``make coverage``. Each is bound to the unit that owns its
 signals, so a unit test and a top-level test of either build both count, and
 a new test counts without any change to the covergroups. Every bin must be
-hit by at least one test of the list.
+hit by at least one test of the list. The loop's phase noise at 30 dB is about
+0.01 sample, or about 100 samples of drift at 93 ppm, so ``cg_slip`` places
+the crossing only to within tens of samples; ``top_slip_cp_first`` and
+``top_slip_cp_last`` land at 85 to 120 and 23 to 39 samples.
 
 ========================  ==============================================  ====================================
 Covergroup (unit)         Bins, and when the covergroup samples           Tests meant to hit it
@@ -939,10 +942,11 @@ Covergroup (unit)         Bins, and when the covergroup samples           Tests 
 ``cg_table``              ``TABLE`` 0 to 3 in each build, at every good   top_table, demapper_dco,
 (demapper)                header with ``MOD`` 0                           demapper_aco
 ``cg_slip``               slip and insert, each decided with the half-    top_slip_cp_*, top_insert_cp_*
-(resampler)               sample boundary crossed within the last
-                          sample's drift (``cp_first``) or 63 to 64
-                          samples' drift earlier (``cp_last``), at the
-                          decision for a HEADER or DATA symbol
+(resampler)               sample crossing 0 to 63 samples of drift
+                          before the next body (``cp_last``) or 64 to
+                          127 (``cp_first``), from the excess phase over
+                          the loop's rate, at the decision for a HEADER
+                          or DATA symbol
 ``cg_llr_stall``          a stalled beat and a dropped symbol, while the  top_llr_drop, llr_out_directed
 (LLR output)              symbol being written carries 10 bits on a
                           subcarrier
