@@ -83,7 +83,10 @@ hierarchy), `test` (unit
 and top-level tests in the simulator), `elab` (synthesis reads each build and
 refuses latches, combinational loops, undriven and multiply driven nets) and
 `mutants` (deliberate one-line faults applied to copies of the RTL, each run
-against its unit's tests). The tool commands sit in `tools/`. `make synth`
+against its unit's tests). `make coverage` builds every testbench in Verilator,
+runs every test of the list, merges both builds and fails below 90% line or
+branch coverage of `rtl/` or on any cover point that no test hits
+(verification plan, Coverage). The tool commands sit in `tools/`. `make synth`
 synthesizes both builds, `make pnr` lays out every unit and `make pnr-unit
 UNIT=name` one unit, `make equiv-pnr` proves the routed netlists and `make
 top-netlist-sim` runs a top-level test on the synthesized netlist; these run
