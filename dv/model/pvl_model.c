@@ -90,7 +90,8 @@ static const struct {
     {"Datapath: channel estimation", 1, "with the drift-leakage correction, the bulk fraction, "
                                          "measured header pilots, the clip ratio and the loop's "
                                          "rate in the fit; no predicted header pilots"},
-    {"Datapath: equalizer", 2, "clip unit, MMSE SNR and SNR float"},
+    {"Datapath: equalizer", 2, "clip unit, MMSE SNR with the rate term of DATA and HEADER "
+                                "bins, and SNR float"},
     {"Datapath: soft demapper", 2, "LLRs, header LLRs, error energy"},
     {"Datapath: frame sequencer", 1, "header descrambling, decision and checks only"},
     {"Datapath: statistics and report", 1, "report fields, per-subcarrier SNR and EVM, means; "
@@ -3564,7 +3565,7 @@ static int sco_load_tables(void);
 static void sco_frame(frame_t *f, int64_t boundary, int nsym, int64_t init_rate, int64_t *bias,
                       int64_t *window_var, ival_t *bins, const ival_t *h, int sp,
                       const uint8_t *pilot_bits, pilot_t *pilots, int64_t *symbol_rate);
-static int64_t sco_interp_term(int k, int64_t rate);
+static int64_t sco_interp_term(int k, int64_t rate, int header);
 static int64_t sco_rate_weight(int nsym, int hdr_ok);
 static void timing_loop(int64_t rate, int64_t weight);
 static int64_t timing_last_fit(int64_t *reported_rate);
@@ -3680,6 +3681,8 @@ static int chain_run(frame_t *f)
     header_scramble(copies, scramble);
     const ival_t *yh = bins + 2 * NHALF;
     pilot_t pg = chain_pilots(yh, h, sp, 0, pilot_bits, 16384);
+    int64_t header_rate = init_rate > SCO_RATE_LIMIT ? SCO_RATE_LIMIT
+                          : init_rate < -SCO_RATE_LIMIT ? -SCO_RATE_LIMIT : init_rate;
     int64_t sums[64];
     memset(sums, 0, sizeof(sums));
     int j = 0;
@@ -3690,7 +3693,8 @@ static int chain_run(frame_t *f)
             ival_t eq;
             int64_t snr, energy;
             int8_t llr[10];
-            chain_equalize(k, yh[k], h[k], noise[k], pg, 16384, 0, &eq, &snr);
+            int64_t ki = model.sco_en ? sco_interp_term(k, header_rate, 1) : 0;
+            chain_equalize(k, yh[k], h[k], noise[k], pg, 16384, ki, &eq, &snr);
             demap_group(1, eq.re, eq.im, snr, llr, &energy);
             sums[j % 64] += scramble[j] ? llr[0] : -llr[0];
         }
@@ -3761,7 +3765,7 @@ static int chain_run(frame_t *f)
         for (int k = 1; k < NHALF; k++) {
             ival_t eq;
             int64_t snr, energy;
-            int64_t ki = model.sco_en ? sco_interp_term(k, symbol_rate[n + 2 < nsym ? n + 2 : nsym - 1]) : 0;
+            int64_t ki = model.sco_en ? sco_interp_term(k, symbol_rate[n + 2 < nsym ? n + 2 : nsym - 1], 0) : 0;
             chain_equalize(k, y[k], h[k], noise[k], pgd, rho, kq + ki, &eq, &snr);
             if (model.aco && !(k & 1))
                 snr = 0;
@@ -5116,6 +5120,8 @@ static struct {
     int64_t c[4][5];
     int64_t weight[64];
     int64_t interp[NHALF];
+    int64_t residual[2 * NHALF];
+    int64_t header_drift[NHALF];
 } scof;
 
 static void sco_model_reset(void)
@@ -5247,6 +5253,36 @@ static int sco_load_tables(void)
     fclose(file);
     if (found != NHALF) {
         set_error("pvl_eq_interp_table.vh: %d of %d entries read", found, NHALF);
+        return -1;
+    }
+
+    /* Read the build's drift-leakage tables, whose missing entries are zero */
+    file = open_rtl_header("pvl_eq_leak_table.vh");
+    if (!file) {
+        set_error("cannot open pvl_eq_leak_table.vh");
+        return -1;
+    }
+    const char *residual_name = model.aco ? "leak_residual_aco =" : "leak_residual_dco =";
+    const char *header_name = model.aco ? "header_drift_aco =" : "header_drift_dco =";
+    int residual_found = 0, header_found = 0;
+    while (fgets(line, sizeof(line), file)) {
+        int k;
+        int64_t value;
+        char *equals = strchr(line, '=');
+        if (sscanf(line, " 10'd%d:", &k) != 1 || !equals || verilog_number(equals + 1, &value))
+            continue;
+        if (strstr(line, residual_name) && k >= 0 && k < 2 * NHALF) {
+            scof.residual[k] = value;
+            residual_found++;
+        } else if (strstr(line, header_name) && k >= 0 && k < NHALF) {
+            scof.header_drift[k] = value;
+            header_found++;
+        }
+    }
+    fclose(file);
+    if (residual_found == 0 || header_found == 0) {
+        set_error("pvl_eq_leak_table.vh: %d residual and %d header entries read", residual_found,
+                  header_found);
         return -1;
     }
     scof.ok = 1;
@@ -5402,18 +5438,22 @@ static void sco_frame(frame_t *f, int64_t boundary, int nsym, int64_t init_rate,
 }
 
 /*
- * Interpolation term of a DATA bin. The symbol's first bin reaches the
- * equalizer 1218 clocks after its last sample, after the loop's update at
- * DATA n + 2, so the rate is the one after that update.
+ * Rate term of a DATA bin (header clear) or a HEADER bin. A DATA symbol's
+ * first bin reaches the equalizer 1218 clocks after its last sample, after
+ * the loop's update at DATA n + 2, so the rate is the one after that update.
+ * The HEADER's first bin comes before DATA 1's update with an error, so it
+ * reads the initial rate.
  */
-static int64_t sco_interp_term(int k, int64_t rate)
+static int64_t sco_interp_term(int k, int64_t rate, int header)
 {
     if (!eqf.mmse || !model.sco_en)
         return 0;
     int64_t sr = (rate * rate) >> 18;
     if (sr > ((int64_t)1 << 18) - 1)
         sr = ((int64_t)1 << 18) - 1;
-    return (scof.interp[k] * sr) >> 16;
+    int negative = rate < 0;
+    int64_t table = header ? scof.header_drift[k] : scof.interp[k] + scof.residual[NHALF * negative + k];
+    return (table * sr) >> 16;
 }
 
 /* Weight of the loop's end-of-frame rate in the fine-offset fit */
