@@ -532,7 +532,8 @@ top_eq_dr14,               three such frames whose data are driven 25% harder th
 top_eq_dr14_aco            training (sigma 0.17 against 0.21 in DCO, 0.36 against 0.45
                            in ACO), MMSE on, EVM and error bound as above
 top_eq_mmse_sweep,         MOD 1 to 10 and loading table 2 with MMSE on, at 45 dB on a
-top_eq_mmse_sweep_aco      drive that clips, every LLR and report field bit for bit
+top_eq_mmse_sweep_aco,     drive that clips, every LLR and report field bit for bit
+top_eq_mmse_sweep_snr41    (``_snr41`` at 41 dB with the channel's default drive)
 top_eq_mmse_sco            two 64-QAM frames of 20 symbols at +100 ppm and 45 dB with
                            MMSE on, hard decisions within the model's limit
 top_eq_leak_plus100ppm,    two QPSK frames of 16 symbols at 45 dB and +100 or -100 ppm,
@@ -969,25 +970,26 @@ frames:
 =================  =====  =========  ======  =====  =====  ========  ==========
 Channel            Build  Within     Mean    RMS    Worst  Fit RMS   Predicted
 =================  =====  =========  ======  =====  =====  ========  ==========
-flat               DCO    83 of 84   +0.06   0.39   1.10   0.26      0.29
-LED corner fs/8    DCO    83 of 84   +0.02   0.40   1.12   0.32      0.35
-LED corner fs/4    DCO    83 of 84   -0.02   0.43   1.06   0.31      0.30
-flicker            DCO    84 of 84   +0.07   0.42   0.98   0.28      0.29
-+100 ppm           DCO    67 of 84   +0.04   0.90   2.81   0.84      0.75
--100 ppm           DCO    69 of 84   +0.01   0.82   2.76   0.76      0.75
-all                DCO    469 of 504 (93.1%)
-flat               ACO    81 of 84   +0.01   0.46   1.17   0.34      0.34
-LED corner fs/8    ACO    84 of 84   -0.02   0.39   0.94   0.31      0.41
-LED corner fs/4    ACO    84 of 84   -0.02   0.41   0.92   0.33      0.35
-flicker            ACO    82 of 84   -0.08   0.47   1.10   0.37      0.34
-+100 ppm           ACO    54 of 84   +0.10   1.16   2.60   1.08      0.92
--100 ppm           ACO    64 of 84   -0.23   0.89   2.32   0.88      0.92
-all                ACO    449 of 504 (89.1%)
+flat               DCO    81 of 84   -0.03   0.46   1.36   0.34      0.29
+LED corner fs/8    DCO    83 of 84   +0.01   0.41   1.11   0.36      0.35
+LED corner fs/4    DCO    82 of 84   +0.07   0.38   1.29   0.31      0.30
+flicker            DCO    83 of 84   +0.00   0.41   1.21   0.28      0.29
++100 ppm           DCO    63 of 84   -0.04   0.88   2.22   0.82      0.75
+-100 ppm           DCO    67 of 84   +0.09   0.77   2.30   0.74      0.75
+all                DCO    459 of 504 (91.1%)
+flat               ACO    83 of 84   -0.02   0.41   1.01   0.30      0.34
+LED corner fs/8    ACO    83 of 84   -0.08   0.45   1.16   0.40      0.41
+LED corner fs/4    ACO    83 of 84   +0.03   0.43   1.07   0.33      0.35
+flicker            ACO    83 of 84   -0.01   0.42   1.03   0.34      0.34
++100 ppm           ACO    60 of 84   +0.01   0.95   2.23   0.93      0.92
+-100 ppm           ACO    50 of 84   -0.12   1.14   2.59   1.08      0.92
+all                ACO    442 of 504 (87.7%)
 =================  =====  =========  ======  =====  =====  ========  ==========
 
 Both builds miss the 99% target. On the channels with ``SCO_EN`` clear the
 fit's own error agrees with its predicted RMS (0.44 times the variance of one
-training symbol), its mean is within 0.08/64 sample, and no outlier stands
+training symbol) within 0.05/64 sample, except the DCO flat channel (0.34
+against 0.29/64), its mean is within 0.08/64 sample, and no outlier stands
 out. The rounding of the offset to 1/64 sample adds 0.29/64 sample RMS, as
 much as the fit, and with the two together about 0.9% of stamps lie outside
 1/64 sample where the fit alone would leave 0.05%. So the flat channel sits
@@ -1009,27 +1011,30 @@ over 40 frames of eight QPSK symbols, the fixed-point chain made 97 errors
 against 32 of the double-precision receiver, and 46 with its pilot slope
 held at zero.
 
-Every report of a frame with ``SCO_EN`` set fails on the fit rate of beat
-0, which the design does not send yet (a known issue). The slip counts of
+The fit rate of beat 0 equals the model's in every report of both runs.
+The slip counts of
 one-symbol frames at +/-100 ppm first differed in 14 frames of each build,
 because the model ended such a frame with the FLUSH in the slot of DATA 1.
 The design runs DATA 1 as a data body, as the resampler specification
 says, because ``hdr_done`` comes after DATA 1 has begun, and the model now
 does the same.
 
-The single-channel tests of 100 one-symbol frames gave:
+The single-channel tests of 100 one-symbol frames gave the figures below,
+and every fine offset, loop rate and fit rate in them equals the model.
+``top_timestamp_flat`` now misses 99 of 100 (a known issue), ``top_timestamp_ambient_flicker``
+and the two fraction sweeps pass:
 
 ===================================  ==============  ======  =====  =====  ========  ==========
 Test                                 Within 1/64     Mean    RMS    Worst  Fit RMS   Predicted
 ===================================  ==============  ======  =====  =====  ========  ==========
-top_timestamp_flat                   99 of 100       -0.01   0.42   1.00   0.31      0.29
-top_timestamp_led_corner_fs8         98 of 100       -0.07   0.49   1.16   0.35      0.35
-top_timestamp_ambient_flicker        99 of 100       +0.04   0.40   1.05   0.33      0.29
-top_timestamp_sco_plus100ppm         75 of 100       -0.14   0.90   2.45   0.81      0.75
-top_timestamp_sco_minus100ppm        78 of 100       +0.20   0.81   2.52   0.78      0.75
-top_timestamp_flat_loop              79 of 100       +0.16   0.83   2.17   0.77      0.75
+top_timestamp_flat                   96 of 100       -0.01   0.48   1.20   0.32      0.29
+top_timestamp_led_corner_fs8         97 of 100       -0.02   0.46   1.29   0.36      0.35
+top_timestamp_ambient_flicker        99 of 100       -0.01   0.39   1.01   0.28      0.28
+top_timestamp_sco_plus100ppm         81 of 100       -0.05   0.73   1.86   0.68      0.75
+top_timestamp_sco_minus100ppm        81 of 100       +0.05   0.80   2.74   0.75      0.75
+top_timestamp_flat_loop              76 of 100       +0.06   0.83   1.82   0.79      0.75
 top_timestamp_fraction_plus100ppm    64 of 64        -0.05   0.50   0.63   0.17      0.13
-top_timestamp_fraction_minus100ppm   64 of 64        +0.00   0.48   0.63   0.16      0.13
+top_timestamp_fraction_minus100ppm   64 of 64        -0.05   0.47   0.63   0.17      0.13
 ===================================  ==============  ======  =====  =====  ========  ==========
 
 In the fraction sweeps (30 dB) every stamp lies within its limit, at every
@@ -1054,10 +1059,11 @@ after equalization and 0.0086 to 0.0091 sample at the loop input.
 With the model's SCO path, the SCO sweeps (2,000 symbols), the slip and
 insert cases, ``top_lfix_sco``, ``top_sco_qam1024``, ``top_eq_mmse_sco``,
 ``top_eq_leak_*``, ``top_eq_sco_table_*`` and ``top_eq_invariant_sco_*``
-equal the model in every LLR, fine offset, loop rate and slip count. Each of
-them fails only on the fit rate of report beat 0, which the design does not
-send yet, as do ``top_detect_rate_*`` at +/-100 ppm. All are listed in the
-known issues.
+equal the model in every LLR, fine offset, loop rate, fit rate and slip
+count, and so do ``top_detect_rate_*``. Of these, only
+``top_eq_invariant_sco_plus100ppm`` and two of the eight
+``top_eq_leak_band_*`` runs fail, on their error bounds and not on a
+comparison with the model. The listed ones are in the known issues.
 
 ``top_eq_sco_table_*`` first left a few LLRs per frame one step smaller than
 the model (1024-QAM at 45 dB with ``MMSE_EN`` set), also on the flat channel
@@ -1068,6 +1074,15 @@ with rounding and taken the magnitude of ``M1u - M1l`` where the
 specification truncates and takes ``ones``. At this small clipping noise
 the clip term has no bits to spare, so a step in kc moved kq by one unit.
 The clip tests with more clipping do not show it.
+
+With ``SCO_EN`` and ``MMSE_EN`` set, ``top_eq_mmse_sco`` and
+``top_eq_sco_table_*`` then left LLRs a step off in every frame, because the
+model's rate term held only the interpolation table. The model now forms it
+as the equalizer section states: ``TI[k] + TR[512 g + k]`` for a DATA bin
+at the loop's rate after the update at DATA n + 2, and ``TH[k]`` for a
+HEADER bin at the clamped initial rate, which is in force when the header's
+first bin reaches the equalizer. All three tests then equal the model in
+every compared LLR and pass.
 
 Top-level reset and register tests
 ----------------------------------
@@ -1172,9 +1187,12 @@ shows that the sample presented in the first clock was not accepted.
 
 Every LLR beat is compared with the model's bit-exact path, and so are the
 boundary, fine offset and statistics beats of every report with ``HDR_OK``
-alone. A beat or field for which the bit-exact path has no value fails the
-test, so frames with ``SCO_EN`` set fail until the model follows the
-resampler, the Farrow interpolator and the loop bit for bit. The log prints
+alone, the fit rate of every report, and the loop rate and the slip and
+insert counts of every report with ``SCO_EN`` set. A beat or field for which the bit-exact path has
+no value fails the test. The model follows the resampler, the Farrow
+interpolator and the loop bit for bit, but not ``rs_stop``, so a frame with
+``SCO_EN`` set that an LLR drop ends before the loop's last update fails on
+its report fields (see below). The log prints
 every segment's settings, each commit, each reset and, for every frame, its
 index, length, ``MOD``, table, clock offset, channel and result. The summary
 counts the frames with ``SCO_EN`` clear that match, the frames with
@@ -1203,18 +1221,21 @@ for the 2.2 million clocks of ``top_nsym_2000``, so the eight runs need
 about three minutes on eight cores; on the shared machine, at a load of six
 jobs a core, each took 3 to 12 minutes.
 
-In the listed runs every frame with ``SCO_EN`` set fails for want of a
-model value, as stated above. Of the 458 frames with ``SCO_EN`` clear, all
-with ``MMSE_EN`` clear match bit for bit. Ten frames with ``MMSE_EN`` set
-carry LLRs whose magnitude is one step below the model's, and
-``top_eq_mmse_sweep_snr41`` shows the same at 41 dB with the default drive (two
-subcarrier SNRs one quarter dB below the model's and one LLR). The same
-frames match once ``CLIP_LEVELS`` is moved to its reset value, so the
-difference lies in the clip unit's terms. One frame
-misses the hard-decision limit with every LLR equal to the model. These
-rows are listed in ``dv/known_issues.list``. No assertion fired, no abort
-or report was missed or misplaced, and every reset, commit, bank swap and
-refused access behaved as the interface specification states.
+In the listed runs every frame with ``SCO_EN`` clear matches the model bit
+for bit (458 of 458), also with ``MMSE_EN`` set and the clip rails moved,
+since the model truncates the clip unit's table interpolation as the
+equalizer section states. Of the 400 frames with ``SCO_EN`` set, 383 match.
+Of the other 17, sixteen are frames that an LLR drop ended before the
+loop's last update, and one follows such a frame. Every LLR before their
+abort beats equals the model, and they differ only in report fields that the model does
+not follow at a drop: the loop rate, which the report samples at the drop,
+the fit rate and fine offset, which the frame keeps from before the drop,
+and a slip that the resampler made after the dropped frame's report, which
+the next report counts. ``top_random_s2`` passes, and the other seven rows are
+listed in ``dv/known_issues.list``. No assertion fired, no abort or report
+was missed or misplaced, and every reset, commit, bank swap and refused
+access behaved as the interface specification states. The runs took 163
+to 282 seconds each, three at a time.
 
 Cover points
 ------------
