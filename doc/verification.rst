@@ -976,17 +976,17 @@ LED corner fs/4    DCO    82 of 84   +0.07   0.38   1.29   0.31      0.30
 flicker            DCO    83 of 84   +0.00   0.41   1.21   0.28      0.29
 +100 ppm           DCO    63 of 84   -0.04   0.88   2.22   0.82      0.75
 -100 ppm           DCO    67 of 84   +0.09   0.77   2.30   0.74      0.75
-all                DCO    459 of 504 (91.1%)
+all                DCO    459/504
 flat               ACO    83 of 84   -0.02   0.41   1.01   0.30      0.34
 LED corner fs/8    ACO    83 of 84   -0.08   0.45   1.16   0.40      0.41
 LED corner fs/4    ACO    83 of 84   +0.03   0.43   1.07   0.33      0.35
 flicker            ACO    83 of 84   -0.01   0.42   1.03   0.34      0.34
 +100 ppm           ACO    60 of 84   +0.01   0.95   2.23   0.93      0.92
 -100 ppm           ACO    50 of 84   -0.12   1.14   2.59   1.08      0.92
-all                ACO    442 of 504 (87.7%)
+all                ACO    442/504
 =================  =====  =========  ======  =====  =====  ========  ==========
 
-Both builds miss the 99% target. On the channels with ``SCO_EN`` clear the
+Both builds miss the 99% target (91.1% and 87.7%). On the channels with ``SCO_EN`` clear the
 fit's own error agrees with its predicted RMS (0.44 times the variance of one
 training symbol) within 0.05/64 sample, except the DCO flat channel (0.34
 against 0.29/64), its mean is within 0.08/64 sample, and no outlier stands
