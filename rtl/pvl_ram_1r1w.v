@@ -1,7 +1,8 @@
 // One-read one-write RAM wrapper
 module pvl_ram_1r1w #(
     parameter DEPTH = 256,
-    parameter WIDTH = 32
+    parameter WIDTH = 32,
+    parameter FLOP_LIMIT_BITS = 4096
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -13,7 +14,6 @@ module pvl_ram_1r1w #(
     output wire [        WIDTH-1:0] rd_data
 );
 
-  localparam FLOP_LIMIT_BITS = 4096;
   localparam USE_FLOPS = (DEPTH * WIDTH <= FLOP_LIMIT_BITS);
 
   // Accesses of each one-port copy, watched by the checker
