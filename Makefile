@@ -7,7 +7,7 @@ MACRO_LIST  := dv/ram_models.f
 JOBS        ?= $(shell nproc)
 
 # Lint, test and elaboration checks, run by continuous integration
-.PHONY: all ci tools-check lint lint-verilator lint-slang lint-chains test elab mutants mutants-draw clean
+.PHONY: all ci tools-check lint lint-verilator lint-slang lint-chains test elab mutants mutants-draw formal clean
 
 all: ci
 
@@ -48,6 +48,10 @@ test:
 # Apply the mutant table to copies of the RTL and run each against its test
 mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+
+# Run the SymbiYosys proofs under formal/, which fail on any undecided or timed-out result
+formal:
+	python3 formal/run_formal.py --jobs $(JOBS)
 
 clean:
 	rm -rf build
