@@ -1,7 +1,9 @@
 // LLR output buffer and stream
 `include "pvl_defs.vh"
 
-module pvl_llr_out (
+module pvl_llr_out #(
+    parameter DEPTH = `PVL_LLR_BUF_BEATS
+) (
     input  wire                                clk,
     input  wire                                rst_n,
     input  wire                                flush,
@@ -28,7 +30,6 @@ module pvl_llr_out (
     output wire                                llr_idle
 );
 
-  localparam DEPTH = `PVL_LLR_BUF_BEATS;
   localparam ADDR_W = $clog2(DEPTH);
   localparam WORD_W = 64 + 8 + 3 + 1;
   localparam SYMBOL_W = `PVL_SYMNUM_W;
