@@ -77,6 +77,30 @@ module pvl_fifo_checker #(
                    rst_n && level != 0 && !m_valid |=> ##[0:1] m_valid || flush || !rst_n)
   else $error("FIFO holds words without presenting one");
 
+  // Words leave in the order they came, none lost or doubled
+  logic [WIDTH-1:0] expected[$];
+  logic [WIDTH-1:0] expected_head;
+
+  assign expected_head = (expected.size() != 0) ? expected[0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      expected.delete();
+    end else begin
+      if (pop && expected.size() != 0) void'(expected.pop_front());
+      if (push) expected.push_back(s_data);
+    end
+  end
+
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   pop |-> expected.size() != 0 && m_data == expected_head)
+  else $error("FIFO word out of order");
+
+  a_scoreboard_level :
+  assert property (@(posedge clk) disable iff (!rst_n) expected.size() == int'(level))
+  else $error("FIFO level differs from the words held");
+
 endmodule
 
 bind pvl_sync_fifo pvl_fifo_checker #(

@@ -30,7 +30,10 @@ module pvl_llr_out_checker (
     input logic                                release_valid,
     input logic                                header_pending,
     input logic                                head_valid,
-    input logic                                head_eos
+    input logic                                head_eos,
+    input logic                                read_issue,
+    input logic                                frame_drop,
+    input logic                                frame_open
 );
 
   default clocking cb @(posedge clk);
@@ -87,6 +90,65 @@ module pvl_llr_out_checker (
   a_release_slack :
   assert property (group_accept && s_last |-> slack >= 16'd7 && slack < 16'h8000);
 
+  // Buffer level counts every beat written and read, so none is lost or doubled
+  a_level_count :
+  assert property (!flush && $past(
+      rst_n && !flush
+  ) |-> level == $past(
+      level
+  ) + $past(
+      buffer_write
+  ) - $past(
+      read_issue
+  ));
+
+  // Number the frames by their header beats, written and taken, so that the
+  // frame of a drop is known at the output
+  logic       out_frame;
+  logic       out_dropped;
+  logic       dropped;
+  logic [3:0] dropped_frame;
+  logic [3:0] header_in;
+  logic [3:0] header_out;
+  logic       take;
+  logic       header_taken;
+
+  assign take = m_llr_tvalid && m_llr_tready;
+  assign header_taken = take && m_llr_tuser[`PVL_TUSER_HEADER];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_frame   <= 1'b0;
+      out_dropped <= 1'b0;
+      dropped     <= 1'b0;
+      header_in   <= 4'd0;
+      header_out  <= 4'd0;
+    end else begin
+      if (header_write) header_in <= header_in + 4'd1;
+      if (header_taken) header_out <= header_out + 4'd1;
+      if (frame_drop && frame_open && !header_pending && !flush) begin
+        dropped       <= 1'b1;
+        dropped_frame <= header_in;
+      end
+      if (header_taken) begin
+        out_frame   <= 1'b1;
+        out_dropped <= dropped && dropped_frame == header_out + 4'd1;
+      end else if (take && m_llr_tlast) begin
+        out_frame   <= 1'b0;
+        out_dropped <= 1'b0;
+        if (out_dropped) dropped <= 1'b0;
+      end
+      if (flush) dropped <= 1'b0;
+    end
+  end
+
+  // A header beat never lands inside a frame, and a dropped frame whose
+  // header went out ends with its abort beat
+  a_header_outside_frame :
+  assert property (m_llr_tvalid && m_llr_tuser[`PVL_TUSER_HEADER] |-> !out_frame);
+  a_dropped_frame_aborts :
+  assert property (m_llr_tvalid && m_llr_tlast && out_dropped |-> m_llr_tuser[`PVL_TUSER_ABORT]);
+
   // No drop unless the stream was held back
   logic stalled_reg;
 
@@ -132,5 +194,8 @@ bind pvl_llr_out pvl_llr_out_checker u_llr_out_checker (
     .release_valid (release_valid),
     .header_pending(hdr_pending_reg),
     .head_valid    (head_valid),
-    .head_eos      (head_eos)
+    .head_eos      (head_eos),
+    .read_issue    (read_issue),
+    .frame_drop    (frame_drop),
+    .frame_open    (frame_reg == 2'd1)
 );

@@ -1,9 +1,19 @@
 // RAM wrapper checkers
 
-module pvl_ram_1r1w_checker (
-    input logic       clk,
-    input logic [1:0] copy_read,
-    input logic [1:0] copy_write
+module pvl_ram_1r1w_checker #(
+    parameter int DEPTH = 256,
+    parameter int WIDTH = 32
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [              1:0] copy_read,
+    input logic [              1:0] copy_write,
+    input logic                     wr_en,
+    input logic [$clog2(DEPTH)-1:0] wr_addr,
+    input logic [        WIDTH-1:0] wr_data,
+    input logic                     rd_en,
+    input logic [$clog2(DEPTH)-1:0] rd_addr,
+    input logic [        WIDTH-1:0] rd_data
 );
 
   // No copy is read and written in the same clock
@@ -15,10 +25,37 @@ module pvl_ram_1r1w_checker (
   assert property (@(posedge clk) !(copy_read[1] && copy_write[1]))
   else $error("RAM copy 1 read and written in the same clock");
 
+  // A read returns the word last written there, the old one on a write in
+  // the same clock
+  logic [WIDTH-1:0] shadow  [DEPTH];
+  logic             written [DEPTH];
+  logic             expect_known;
+  logic [WIDTH-1:0] expect_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_known <= 1'b0;
+      for (int word = 0; word < DEPTH; word++) written[word] <= 1'b0;
+    end else begin
+      expect_known <= rd_en && written[rd_addr];
+      expect_word  <= shadow[rd_addr];
+      if (wr_en) begin
+        shadow[wr_addr]  <= wr_data;
+        written[wr_addr] <= 1'b1;
+      end
+    end
+  end
+
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n) expect_known |-> rd_data == expect_word)
+  else $error("RAM read returned another word");
+
 endmodule
 
 module pvl_ram_stream_checker #(
-    parameter int PAIR_W = 8
+    parameter int PAIR_W = 8,
+    parameter int DEPTH  = 256,
+    parameter int WIDTH  = 32
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -28,7 +65,13 @@ module pvl_ram_stream_checker #(
     input logic              even_valid,
     input logic [PAIR_W-1:0] even_pair,
     input logic [PAIR_W-1:0] wr_pair,
-    input logic              pending_valid
+    input logic              pending_valid,
+    input logic              wr_en,
+    input logic [PAIR_W:0]   wr_addr,
+    input logic [ WIDTH-1:0] wr_data,
+    input logic              rd_en,
+    input logic [PAIR_W:0]   rd_addr,
+    input logic [ WIDTH-1:0] rd_data
 );
 
   // The macro port carries a read or a write, never both
@@ -47,16 +90,55 @@ module pvl_ram_stream_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !(complete && fetch && pending_valid))
   else $error("stream RAM pending pair overwritten");
 
+  // A read returns the word last written there (the old one on a write in
+  // the same clock) and holds it until the next read
+  logic [WIDTH-1:0] shadow  [DEPTH];
+  logic             written [DEPTH];
+  logic             expect_known;
+  logic [WIDTH-1:0] expect_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_known <= 1'b0;
+      for (int word = 0; word < DEPTH; word++) written[word] <= 1'b0;
+    end else begin
+      if (rd_en) begin
+        expect_known <= written[rd_addr];
+        expect_word  <= shadow[rd_addr];
+      end
+      if (wr_en) begin
+        shadow[wr_addr]  <= wr_data;
+        written[wr_addr] <= 1'b1;
+      end
+    end
+  end
+
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n) expect_known |-> rd_data == expect_word)
+  else $error("stream RAM read returned another word");
+
 endmodule
 
-bind pvl_ram_1r1w pvl_ram_1r1w_checker u_ram_checker (
+bind pvl_ram_1r1w pvl_ram_1r1w_checker #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_ram_checker (
     .clk       (clk),
+    .rst_n     (rst_n),
     .copy_read (copy_read),
-    .copy_write(copy_write)
+    .copy_write(copy_write),
+    .wr_en     (wr_en),
+    .wr_addr   (wr_addr),
+    .wr_data   (wr_data),
+    .rd_en     (rd_en),
+    .rd_addr   (rd_addr),
+    .rd_data   (rd_data)
 );
 
 bind pvl_ram_stream pvl_ram_stream_checker #(
-    .PAIR_W(PAIR_W)
+    .PAIR_W(PAIR_W),
+    .DEPTH (DEPTH),
+    .WIDTH (WIDTH)
 ) u_ram_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -66,5 +148,11 @@ bind pvl_ram_stream pvl_ram_stream_checker #(
     .even_valid   (even_valid_reg),
     .even_pair    (even_pair_reg),
     .wr_pair      (wr_pair),
-    .pending_valid(pending_valid_reg)
+    .pending_valid(pending_valid_reg),
+    .wr_en        (wr_en),
+    .wr_addr      (wr_addr),
+    .wr_data      (wr_data),
+    .rd_en        (rd_en),
+    .rd_addr      (rd_addr),
+    .rd_data      (rd_data)
 );

@@ -140,6 +140,33 @@ module pvl_resampler_checker (
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       m_valid && m_first && m_type == TYPE_HEADER |-> out_type == TYPE_FLUSH);
 
+  // Raw samples from the first body sample of a symbol to that of the next
+  // symbol of the frame: the body, its CP and the reported slip or insert
+  int unsigned span_count;
+  int unsigned span;
+  logic        span_counting;
+  logic        span_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      span_count    <= 0;
+      span_counting <= 1'b0;
+      span_known    <= 1'b0;
+    end else if (begin_body) begin
+      span_count    <= 1;
+      span_counting <= 1'b1;
+      span_known    <= span_counting && in_gap && kind != TYPE_TRAIN1;
+      span          <= span_count;
+    end else if (span_counting && in_valid) begin
+      span_count <= span_count + 1;
+    end
+  end
+
+  a_span_matches_events :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      m_valid && m_first && span_known |->
+      span == 1088 + (ev_slip ? 1 : 0) - (ev_insert ? 1 : 0));
+
   a_events_with_first :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       (ev_slip || ev_insert) |-> m_valid && m_first && !(ev_slip && ev_insert));

@@ -22,7 +22,23 @@ module pvl_seq_checker (
     input logic [`PVL_STAG_W-1:0] dm_tag,
     input logic [            2:0] in_use_count,
     input logic [            3:0] record_active,
-    input logic [            3:0] record_hdr_good
+    input logic [            3:0] record_hdr_good,
+    input logic [            1:0] open_id,
+    input logic                   open_free,
+    input logic                   report_valid,
+    input logic [            1:0] report_id,
+    input logic                   deadline_hit,
+    input logic                   frame_last,
+    input logic [            1:0] frame_last_id,
+    input logic                   cand_valid,
+    input logic                   gap_open,
+    input logic                   flight_fail,
+    input logic [            1:0] flight_fail_id,
+    input logic                   end_valid,
+    input logic [           31:0] end_index,
+    input logic                   afe_valid,
+    input logic [           31:0] afe_index,
+    input logic                   rx_enable
 );
 
   wire [1:0] dm_id = dm_tag[`PVL_STAG_FRAME];
@@ -62,6 +78,84 @@ module pvl_seq_checker (
   a_drained_pulse :
   assert property (commit_drained |=> !commit_drained);
 
+  // A record is opened free and released once, by the frame that opened it
+  logic [3:0] owned;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned <= 4'd0;
+    end else begin
+      if (report_valid) owned[report_id] <= 1'b0;
+      if (accept) owned[open_id] <= 1'b1;
+    end
+  end
+
+  a_open_free :
+  assert property (accept |-> open_free && !owned[open_id]);
+  a_release_once :
+  assert property (report_valid |-> owned[report_id] && !(accept && open_id == report_id));
+
+  // A frame ends within two clocks of the sample at its header deadline, and
+  // within 33 clocks of its last data symbol
+  a_deadline_bound :
+  assert property (deadline_hit |-> ##[1:2] (timeout || hdr_done || flush));
+
+  logic [5:0] after_last[4];
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < 4; r++) begin
+      if (!rst_n || flush || !record_active[r]) begin
+        after_last[r] <= 6'd0;
+      end else if (after_last[r] != 6'd0 && after_last[r] != 6'd63) begin
+        after_last[r] <= after_last[r] + 6'd1;
+      end else if (frame_last && frame_last_id == r) begin
+        after_last[r] <= 6'd1;
+      end
+    end
+  end
+
+  a_last_symbol_bound :
+  assert property (after_last[0] <= 6'd33 && after_last[1] <= 6'd33 &&
+                   after_last[2] <= 6'd33 && after_last[3] <= 6'd33);
+
+  // The gap stays closed while a candidate is checked and while the newest
+  // frame is in flight at the ADC, so no epoch swap lands inside a frame
+  logic [1:0] cand_age;
+  logic       in_flight;
+  logic [1:0] flight_id;
+  logic       end_known;
+  logic [31:0] end_at;
+  logic [31:0] end_lead;
+
+  assign end_lead = afe_index - end_at;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      cand_age  <= 2'd0;
+      in_flight <= 1'b0;
+      end_known <= 1'b0;
+    end else begin
+      cand_age <= cand_valid ? 2'd3 : (cand_age != 2'd0 ? cand_age - 2'd1 : 2'd0);
+      if (accept) begin
+        in_flight <= 1'b1;
+        flight_id <= open_id;
+        end_known <= 1'b0;
+      end else begin
+        if (end_valid) begin
+          end_known <= 1'b1;
+          end_at    <= end_index;
+        end
+        if (flight_fail && flight_fail_id == flight_id) in_flight <= 1'b0;
+        if (end_known && afe_valid && !end_lead[31]) in_flight <= 1'b0;
+      end
+    end
+  end
+
+  a_gap_closed :
+  assert property ((cand_age != 2'd0 || in_flight) && !flush && $past(
+      rx_enable
+  ) |-> !gap_open);
+
 endmodule
 
 bind pvl_seq pvl_seq_checker u_seq_checker (
@@ -92,5 +186,23 @@ bind pvl_seq pvl_seq_checker u_seq_checker (
     }),
     .record_hdr_good({
       rec_hdr_good_reg[3], rec_hdr_good_reg[2], rec_hdr_good_reg[1], rec_hdr_good_reg[0]
-    })
+    }),
+    .open_id(next_id_reg),
+    .open_free(rec_state_reg[next_id_reg] == 2'd0),
+    .report_valid(report_pick_valid),
+    .report_id(report_pick),
+    .deadline_hit(afe_valid && header_target_valid && deadline_valid_reg &&
+                  deadline_id_reg == header_target && !rec_hdr_known_reg[header_target] &&
+                  afe_index == rec_deadline_reg[header_target]),
+    .frame_last(dm_frame_last),
+    .frame_last_id(dm_id),
+    .cand_valid(cand_valid),
+    .gap_open(gap_open),
+    .flight_fail(header_fail || drop_hit),
+    .flight_fail_id(drop_hit ? drop_target : header_target),
+    .end_valid(e2_valid_reg && e2_newest && e2_ok_reg),
+    .end_index(e2_end_index),
+    .afe_valid(afe_valid),
+    .afe_index(afe_index),
+    .rx_enable(rx_enable)
 );
