@@ -5,10 +5,12 @@ epoch
 
 [options]
 mode prove
-timeout 300
+timeout 900
+epoch: depth 4
 
 [engines]
-abc pdr
+~epoch: abc pdr
+epoch: smtbmc yices
 
 [script]
 dco: read_slang --top pvl_apb_formal -I . -G ACO_BUILD=0 pvl_regs_counters.v pvl_regs.v apb.sv

@@ -126,9 +126,10 @@ module pvl_apb_formal #(
   reg [               31:0] past_wdata_reg;
   reg [                3:0] past_strb_reg;
 
+  // The requester holds its access through a reset
   always @(posedge clk) begin
-    setup_reg      <= rst_n && psel && !penable;
-    waiting_reg    <= rst_n && psel && penable && !pready;
+    setup_reg      <= psel && !penable;
+    waiting_reg    <= psel && penable && !pready;
     past_write_reg <= pwrite;
     past_addr_reg  <= paddr;
     past_wdata_reg <= pwdata;
@@ -137,19 +138,25 @@ module pvl_apb_formal #(
 
   always @(*) begin
     if (penable) assume (psel);
-    if (rst_n && setup_reg) assume (psel && penable);
-    if (rst_n && (setup_reg || waiting_reg)) begin
+    if (started_reg && setup_reg) assume (psel && penable);
+    if (started_reg && (setup_reg || waiting_reg)) begin
       assume (pwrite == past_write_reg && paddr == past_addr_reg);
       assume (pwdata == past_wdata_reg && pstrb == past_strb_reg);
     end
-    if (rst_n && penable) assume (setup_reg || waiting_reg);
+    if (started_reg && penable) assume (setup_reg || waiting_reg);
   end
 
   // Count the wait states of the access and the clocks the LUT holds it
   localparam COUNT_W = 4;
   localparam [COUNT_W-1:0] COUNT_TOP = {COUNT_W{1'b1}};
 
-  wire               access = rst_n && psel && penable;
+  reg                out_of_reset_reg = 1'b0;
+
+  always @(posedge clk) begin
+    out_of_reset_reg <= rst_n;
+  end
+
+  wire               access = rst_n && out_of_reset_reg && psel && penable;
   wire               window = (paddr[15:12] == 4'h4) || (paddr[15:10] == 6'b1000_00);
   reg  [COUNT_W-1:0] waits_reg = {COUNT_W{1'b0}};
   reg  [COUNT_W-1:0] holds_reg = {COUNT_W{1'b0}};
@@ -220,6 +227,7 @@ module pvl_apb_formal #(
         assert (tia_new == past_tia_new_reg && tia_old == past_tia_old_reg);
         assert (cal_new == past_cal_new_reg && cal_old == past_cal_old_reg);
       end
+      if (draining_reg) assert (u_dut.pending_reg && u_dut.taken_reg);
     end
   end
 

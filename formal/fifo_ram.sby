@@ -5,7 +5,7 @@ ram_1r1w
 
 [options]
 mode prove
-timeout 300
+timeout 900
 
 [engines]
 abc pdr

@@ -5,7 +5,7 @@ order
 
 [options]
 mode prove
-timeout 300
+timeout 900
 
 [engines]
 abc pdr

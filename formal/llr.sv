@@ -229,11 +229,21 @@ module pvl_llr_formal (
   end
 
 `ifdef LLR_DROP
+  // A drop or a new header owes the abort beat of the open frame, and no data
+  // or header beat enters the buffer ahead of an owed abort beat; abort beats
+  // carry tlast
+  reg owe_reg = 1'b0;
+
+  always @(posedge clk) begin
+    owe_reg <= rst_n && !flush && (u_dut.frame_drop || u_dut.close_open) && u_dut.frame_reg == 2'd1;
+  end
+
   always @(*) begin
-    if (rst_n && started_reg && m_llr_tvalid) begin
-      if (m_llr_tuser[`PVL_TUSER_ABORT]) assert (m_llr_tlast);
-      if (m_llr_tuser[`PVL_TUSER_HEADER]) assert (!out_frame_reg);
-      if (out_dropped_reg && m_llr_tlast) assert (m_llr_tuser[`PVL_TUSER_ABORT]);
+    if (rst_n && started_reg) begin
+      if (u_dut.ring_write || u_dut.header_write) assert (u_dut.abort_count_reg == 2'd0);
+      if (owe_reg && !u_dut.abort_turn) assert (u_dut.abort_count_reg != 2'd0);
+      if (u_dut.abort_turn) assert (u_dut.write_word[u_dut.W_LAST]);
+      if (m_llr_tvalid && m_llr_tuser[`PVL_TUSER_ABORT]) assert (m_llr_tlast);
     end
   end
 `endif

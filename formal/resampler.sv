@@ -1,6 +1,37 @@
 // Resampler sample count proof harness
 `include "pvl_defs.vh"
 
+// Interpolator cut out: its valid pipeline is that of pvl_farrow, its sample is free
+module pvl_farrow (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       flush,
+    input  wire                       s_valid,
+    input  wire [9*`PVL_SAMPLE_W-1:0] s_taps,
+    input  wire [               23:0] s_rate,
+    input  wire [                9:0] s_position,
+    output wire                       m_valid,
+    output wire [  `PVL_SAMPLE_W-1:0] m_sample
+);
+
+  localparam integer LATENCY = 16;
+
+  reg  [      LATENCY-1:0] valid_reg;
+  wire [`PVL_SAMPLE_W-1:0] free_sample;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_reg <= {LATENCY{1'b0}};
+    end else begin
+      valid_reg <= {valid_reg[LATENCY-2:0], s_valid};
+    end
+  end
+
+  assign m_valid  = valid_reg[LATENCY-1];
+  assign m_sample = free_sample;
+
+endmodule
+
 module pvl_resampler_formal (
     input wire                     clk,
     input wire                     rst_n,

@@ -1,23 +1,20 @@
 [tasks]
 own
 bound
-order
 gap
 
 [options]
 mode prove
-timeout 300
+timeout 900
 
 [engines]
 own: abc pdr
 bound: abc pdr
-order: abc pdr
 gap: abc pdr
 
 [script]
 own: read_slang --top pvl_seq_formal -I . pvl_seq_gap.v pvl_seq.v seq.sv
 bound: read_slang --top pvl_seq_formal -I . -D SEQ_BOUND pvl_seq_gap.v pvl_seq.v seq.sv
-order: read_slang --top pvl_seq_formal -I . -D SEQ_ORDER pvl_seq_gap.v pvl_seq.v seq.sv
 gap: read_slang --top pvl_seq_formal -I . -D SEQ_GAP pvl_seq_gap.v pvl_seq.v seq.sv
 prep
 

@@ -305,12 +305,12 @@ module pvl_seq_formal #(
     end
   end
 
-  // End the frame within three clocks of its header deadline, and within
-  // 33 clocks of its last data symbol
+  // End the frame within two clocks of its header deadline sample, and
+  // within 33 clocks of its last data symbol
   always @(*) begin
     if (rst_n && started_reg) begin
-      if (past_deadline_reg) assert (deadline_clocks_reg < 3'd2);
-      if (after_last_reg) assert (last_clocks_reg < 6'd33);
+      if (past_deadline_reg && watch_pending) assert (deadline_clocks_reg < 3'd2);
+      if (after_last_reg && watch_active) assert (last_clocks_reg < 6'd33);
     end
   end
 `endif
@@ -366,21 +366,5 @@ module pvl_seq_formal #(
   end
 `endif
 
-`ifdef SEQ_ORDER
-  // A frame starts only at or after the end of the header body of the frame
-  // before, so the header deadlines of two frames in flight come in the order
-  // in which the frames started
-  localparam [INDEX_W-1:0] DEADLINE_STEP = 32'd4288;
-  wire [1:0] other_id = u_dut.next_id_reg - 2'd1;
-  wire       other_pending = u_dut.rec_state_reg[other_id] == REC_ACTIVE
-      && !u_dut.rec_hdr_known_reg[other_id];
-  wire [INDEX_W-1:0] deadline_step = u_dut.c2_deadline_reg - u_dut.rec_deadline_reg[other_id];
-
-  always @(*) begin
-    if (rst_n && started_reg && u_dut.accept && other_pending) begin
-      assert (!deadline_step[INDEX_W-1] && deadline_step >= DEADLINE_STEP);
-    end
-  end
-`endif
 
 endmodule

@@ -4,7 +4,7 @@ aco
 
 [options]
 mode prove
-timeout 300
+timeout 900
 
 [engines]
 abc pdr

@@ -95,7 +95,8 @@ module pvl_apb_checker #(
 
   a_window_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   psel && penable && !pready && !(lut_rd && !lut_rd_ready) |=> pready)
+                   out_of_reset && psel && penable && !pready && !(lut_rd && !lut_rd_ready)
+                   |=> pready)
   else $error("APB window access took more than its wait state");
 
   // Epoch swaps: only at a commit taken by the AFE, a flush or a disabled

@@ -94,7 +94,7 @@ module pvl_fifo_checker #(
 
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-                   pop |-> expected.size() != 0 && m_data == expected_head)
+                   pop |-> expected.size() != 0 && m_data === expected_head)
   else $error("FIFO word out of order");
 
   a_scoreboard_level :

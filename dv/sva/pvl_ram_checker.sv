@@ -47,7 +47,7 @@ module pvl_ram_1r1w_checker #(
   end
 
   a_read_order :
-  assert property (@(posedge clk) disable iff (!rst_n) expect_known |-> rd_data == expect_word)
+  assert property (@(posedge clk) disable iff (!rst_n) expect_known |-> rd_data === expect_word)
   else $error("RAM read returned another word");
 
 endmodule
@@ -91,31 +91,57 @@ module pvl_ram_stream_checker #(
   else $error("stream RAM pending pair overwritten");
 
   // A read returns the word last written there (the old one on a write in
-  // the same clock) and holds it until the next read
+  // the same clock) and holds it until the next read. The wrapper's rule is
+  // that each port steps through the addresses one by one, so a port that
+  // jumps (a unit restarting its pointers at a flush) ends the record of
+  // what was written, and only words written after the jump are judged.
+  localparam int LAST = DEPTH - 1;
+
   logic [WIDTH-1:0] shadow  [DEPTH];
   logic             written [DEPTH];
   logic             expect_known;
   logic [WIDTH-1:0] expect_word;
+  logic [PAIR_W:0]  expect_addr;
+  logic             wr_seen;
+  logic             rd_seen;
+  logic [PAIR_W:0]  wr_next;
+  logic [PAIR_W:0]  rd_next;
+  logic             jump;
+
+  assign jump = (wr_en && wr_seen && wr_addr != wr_next) || (rd_en && rd_seen && rd_addr != rd_next);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || jump) begin
       expect_known <= 1'b0;
       for (int word = 0; word < DEPTH; word++) written[word] <= 1'b0;
+    end else if (rd_en) begin
+      expect_known <= written[rd_addr];
+      expect_word  <= shadow[rd_addr];
+      expect_addr  <= rd_addr;
+    end
+    if (!rst_n) begin
+      wr_seen <= 1'b0;
+      rd_seen <= 1'b0;
     end else begin
-      if (rd_en) begin
-        expect_known <= written[rd_addr];
-        expect_word  <= shadow[rd_addr];
-      end
       if (wr_en) begin
-        shadow[wr_addr]  <= wr_data;
-        written[wr_addr] <= 1'b1;
+        wr_seen <= 1'b1;
+        wr_next <= (int'(wr_addr) == LAST) ? '0 : wr_addr + 1'b1;
       end
+      if (rd_en) begin
+        rd_seen <= 1'b1;
+        rd_next <= (int'(rd_addr) == LAST) ? '0 : rd_addr + 1'b1;
+      end
+    end
+    if (rst_n && wr_en) begin
+      shadow[wr_addr] <= wr_data;
+      if (!jump) written[wr_addr] <= 1'b1;
     end
   end
 
   a_read_order :
-  assert property (@(posedge clk) disable iff (!rst_n) expect_known |-> rd_data == expect_word)
-  else $error("stream RAM read returned another word");
+  assert property (@(posedge clk) disable iff (!rst_n) expect_known |-> rd_data === expect_word)
+  else $error("stream RAM read of word %0d returned %h, last written %h", expect_addr, rd_data,
+              expect_word);
 
 endmodule
 
