@@ -154,6 +154,138 @@ calibration commit. Run with the other rows of their units (seq, hdr, regs,
 led_lut, eleven rows), all eleven are killed. The whole table has not been
 run since they were added.
 
+Formal proofs
+-------------
+
+SymbiYosys proves at small sizes the properties that simulation reaches
+least easily. ``make formal`` runs every task of every ``.sby`` file under
+``formal/`` through ``formal/run_formal.py``, ``$(JOBS)`` at a time, and
+prints one line per proof with PASS or FAIL and its time. Each file has one
+harness (``formal/*.sv``) that instantiates the unit, drives its inputs
+freely within the interface rules (``assume``) and checks the property with
+immediate assertions. A proof fails the target when it ends with a
+counterexample, an error, an undecided result or its time limit of 900 s,
+and the target fails at once when ``sby``, ``yosys``, ``yosys-abc``,
+``yosys-smtbmc`` or ``yices-smt2`` is missing. The work folder and log of
+each proof are ``build/formal/NAME`` and ``build/formal/NAME.log``.
+
+Every proof is unbounded. Most run ``abc pdr``; ``apb_epoch`` runs k-induction
+with ``smtbmc yices`` at depth 4. The harnesses use these techniques:
+
+* Small sizes where the unit has a parameter: a 4-word FIFO, an 8-word
+  stream RAM, a 4-word two-copy RAM (``FLOP_LIMIT_BITS`` set to 0, so the
+  two-copy form of ``pvl_ram_1r1w`` is taken without macros) and a 6-beat
+  LLR buffer (``DEPTH``), which, like the 640-beat buffer, is not a power of
+  two.
+* Data independence: two marked values A and B enter once each, A first,
+  and no other word carries either mark. The proof asserts that each mark
+  leaves at most once, never before it entered, A before B, and that both
+  have left when the unit is empty. For the RAMs one watched address, chosen
+  by an unset register, stands for every address.
+* Arithmetic cut out where it cannot steer the property: the header decoder
+  in the sequencer proofs, the logarithm and the bank RAMs in the statistics
+  proofs and the interpolator datapath in the resampler proof are replaced in
+  the harness by modules whose outputs are free inputs (the interpolator
+  keeps its 16-clock valid pipeline). A free output covers every value the
+  real block can give, so the cut can hide no counterexample, but it can
+  give false ones, which the harness then excludes by the rule named below.
+
+=====================  =====================  ===========================================================
+Proof                  Module, size           Property and assumptions
+=====================  =====================  ===========================================================
+``fifo_ram_fifo``      ``pvl_sync_fifo``,     words leave in order, none lost or doubled (two marks), and
+                       4 x 2 bits             a presented word is held unchanged until taken. Free push,
+                                              pop and flush; marks that a flush discards are not followed
+``fifo_ram_stream``    ``pvl_ram_stream``,    a read returns the word last written at its address (the old
+                       8 x 2 bits             word on a write in the same clock) and holds it until the
+                                              next read. Assumes each port steps through the addresses one
+                                              by one from any start, with no relation between the ports
+``fifo_ram_ram_1r1w``  ``pvl_ram_1r1w``,      the same read rule for free addresses, and no copy is read
+                       4 x 2 bits, two copies and written in one clock
+``apb_dco``,           ``pvl_regs``, full     a register access completes in its first access clock, a
+``apb_aco``            size, each build       window access by its second, and a LUT read one clock later
+                                              for each clock in which ``lut_rd_ready`` held it. Assumes the
+                                              APB4 requester rules (setup then access, request held while
+                                              waiting, also across a reset); the first clock after reset
+                                              is exempt, as the interface specification allows
+``apb_epoch``          ``pvl_regs``, DCO      the epoch swaps only in the clock after a commit taken by the
+                                              AFE, a flush or a disabled receiver, never a second time
+                                              before ``commit_drained`` (or a flush or disable) ends the
+                                              first, the old configuration, TIA table and calibration
+                                              table after a swap are the new ones before it, and none of
+                                              the six changes without a swap
+``seq_own``            ``pvl_seq``, header    a record opens only when free, is released once by the frame
+                       decoder cut out        that opened it, and keeps that frame's boundary up to its
+                                              report, which carries it. Assumes a decision only for the
+                                              record that waits for its header, outside a flush and an
+                                              abort, with one result; the AFE index counts the samples;
+                                              a candidate boundary lies less than 2^14 samples behind the
+                                              current sample and candidates come at least three clocks apart
+``seq_bound``          as ``seq_own``         a frame that waits for its header ends (timeout recorded)
+                                              within two clocks of the sample at B + 9216 once it is the
+                                              oldest frame waiting for a header, and a frame ends within 33
+                                              clocks of its last data symbol. Same assumptions
+``seq_gap``            as ``seq_own``         the gap stays closed while a candidate is checked and while
+                                              the newest frame is in flight at the ADC, up to the sample at
+                                              its end index, unless its header fails, it is dropped or
+                                              flushed, so no commit (and no epoch swap) is taken inside a
+                                              frame. Assumes also that the receiver is disabled only
+                                              together with a flush
+``stats_dco``,         ``pvl_stats_report``,  a bank is claimed only when no frame and no report owns it,
+``stats_aco``          log and bank RAMs cut  scrubbed only then, and read for a report only while that
+                       out, each build        report owns it; a report gives up its bank only when its last
+                                              beat is taken, it is discarded or flushed. A scrub may end at
+                                              any time while it is requested; the other inputs are free
+``llr_hold``           ``pvl_llr_out``,       a presented beat stays, unchanged, until it is taken
+                       6-beat buffer
+``llr_drop``           as ``llr_hold``        a drop or a new header owes the abort beat of the open frame,
+                                              no data or header beat enters the buffer while an abort beat
+                                              is owed, and every abort beat carries ``tlast``
+``llr_order``          as ``llr_hold``        LLRs leave in order, none lost or doubled (two marks in two
+                                              symbols); loss is not judged for a frame that a flush, a drop
+                                              or a new header cut short
+``resampler_prove``    ``pvl_resampler``,     each symbol leaves with 1,024 samples, the next symbol of a
+                       interpolator cut out   frame starts 1,024 + 64 input samples after the one before,
+                                              one more with a reported slip and one fewer with a reported
+                                              insert, and the slip or insert is reported with the first
+                                              sample of the symbol that follows that CP
+=====================  =====================  ===========================================================
+
+The LLR proofs assume the demapper rules of the datapath specification: at
+most ten LLRs a group and 40 in any five clocks, and symbols that start with
+``s_first`` and end with ``s_last``. The frame-control inputs (``hdr_done``,
+``hdr_ok``, ``flush``, ``cycle_count``, the stream's ``tready``) are free.
+
+What the proofs do not cover: the sizes used on the chip (640 LLR beats,
+2,048-word stream RAMs, macros behind the RAM wrappers), whose control logic
+is the same at the small size but whose address arithmetic is only
+simulated; the datapath values that were cut out; how long the datapath
+holds a LUT window read; and the propagation of the epoch tag from the AFE
+through every unit to the streams, which is checked only in simulation by
+the top-level tests. The epoch property is proved at its source: the
+register file swaps only at a commit taken at a gap sample, and the
+sequencer keeps the gap closed for the whole frame. Likewise the header
+deadline bound holds once the frame is the oldest one waiting for its
+header. That the oldest waiting frame reaches its deadline first follows
+from the candidate check (a frame starts only at or after the end of the
+header body of the frame before), which was not proved; the proof of that
+ordering did not finish in 300 s and was taken out.
+
+Each property is also written as a concurrent assertion in the bound
+checker of its unit, so the existing tests check it in simulation:
+``a_order`` and ``a_scoreboard_level`` in ``pvl_fifo_checker``,
+``a_read_order`` in both RAM checkers (the stream checker judges reads only
+between address jumps, because units restart their pointers at a flush),
+``a_register_no_wait``, ``a_window_one_wait``, ``a_epoch_swap_cause``,
+``a_epoch_swap_drained`` and ``a_epoch_config_kept`` in
+``pvl_apb_checker``, ``a_open_free``, ``a_release_once``,
+``a_deadline_bound``, ``a_last_symbol_bound`` and ``a_gap_closed`` in
+``pvl_seq_checker``, ``a_read_not_scrubbed`` and ``a_read_not_collecting``
+in ``pvl_stats_bank_checker``, ``a_level_count``,
+``a_header_outside_frame`` and ``a_dropped_frame_aborts`` in
+``pvl_llr_out_checker``, and ``a_span_matches_events`` in
+``pvl_resampler_checker``.
+
 Gate-level simulation and equivalence
 -------------------------------------
 

@@ -4,9 +4,10 @@ prove
 [options]
 mode prove
 timeout 900
+depth 4
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang --top pvl_resampler_formal -I . pvl_resampler.v resampler.sv

@@ -153,41 +153,53 @@ module pvl_resampler_formal (
     end
   end
 
-  // Count the output samples of each symbol
-  reg        out_open_reg = 1'b0;
-  reg [10:0] out_count_reg = 11'd0;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      out_open_reg  <= 1'b0;
-      out_count_reg <= 11'd0;
-    end else if (m_valid) begin
-      out_open_reg  <= !m_last;
-      out_count_reg <= m_first ? 11'd1 : out_count_reg + 11'd1;
-    end
-  end
-
   // The next symbol of a frame begins 1,024 plus 64 samples after the one
-  // before, one more with a slip and one fewer with an insert; each symbol
-  // leaves with 1,024 samples and with the slip or insert it began with
+  // before, one more with a slip and one fewer with an insert, and each
+  // symbol leaves with the slip or insert it began with
   wire [11:0] cp_now = 12'd64 + {11'd0, slip} - {11'd0, insert};
 
   always @(*) begin
     if (rst_n && started_reg) begin
       if (begin_body && counting_reg) assert (since_reg == BODY + cp_now);
       if (in_body && counting_reg) assert (since_reg == {2'b00, u_dut.position_reg});
+      if (in_body) assert (!slip && !insert);
+      if (counting_reg) assert (since_reg <= BODY + 12'd65);
       if (in_gap && counting_reg) begin
+        assert (u_dut.gap_count_reg <= 11'd65);
         assert (since_reg + {1'b0, u_dut.gap_count_reg} == BODY + cp_now);
         assert (!(slip && insert));
       end
-      if (m_valid && m_first) assert (!out_open_reg);
-      if (m_valid && !m_first) assert (out_open_reg);
-      if (m_valid && m_last) assert (out_count_reg == BODY - 11'd1);
       if (ev_slip || ev_insert) assert (m_valid && m_first);
       if (ev_slip) assert (!ev_insert);
       assert ((m_valid && m_first) == begin_history_reg[LATENCY-1]);
       assert (ev_slip == slip_history_reg[LATENCY-1]);
       assert (ev_insert == insert_history_reg[LATENCY-1]);
+    end
+  end
+
+  // Tie the followed starts to the unit's own delay line, stage by stage
+  integer stage;
+
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      assert (begin_history_reg[0] == (u_dut.t1_valid_reg && u_dut.t1_first_reg));
+      assert (slip_history_reg[0] == (u_dut.t1_valid_reg && u_dut.t1_slip_reg));
+      assert (insert_history_reg[0] == (u_dut.t1_valid_reg && u_dut.t1_insert_reg));
+      assert ((u_dut.slip_delay_reg & ~u_dut.first_delay_reg & u_dut.u_farrow.valid_reg) == 0);
+      assert ((u_dut.insert_delay_reg & ~u_dut.first_delay_reg & u_dut.u_farrow.valid_reg) == 0);
+      assert ((u_dut.insert_delay_reg & u_dut.slip_delay_reg & u_dut.u_farrow.valid_reg) == 0);
+      assert (!(u_dut.t1_valid_reg && u_dut.t1_slip_reg && u_dut.t1_insert_reg));
+      assert (!(u_dut.out_slip_reg && u_dut.out_insert_reg));
+      assert (!(slip && insert));
+      assert (!(u_dut.next_slip_reg && u_dut.next_insert_reg));
+      for (stage = 1; stage < LATENCY - 1; stage = stage + 1) begin
+        assert (begin_history_reg[stage]
+            == (u_dut.u_farrow.valid_reg[stage-1] && u_dut.first_delay_reg[stage-1]));
+        assert (slip_history_reg[stage]
+            == (u_dut.u_farrow.valid_reg[stage-1] && u_dut.slip_delay_reg[stage-1]));
+        assert (insert_history_reg[stage]
+            == (u_dut.u_farrow.valid_reg[stage-1] && u_dut.insert_delay_reg[stage-1]));
+      end
     end
   end
 

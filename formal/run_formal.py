@@ -36,6 +36,17 @@ def proof_tasks(sby_file):
     return tasks or [None]
 
 
+def read_known(path):
+    """Map each proof listed as formal:NAME in the known-issues list to its reason."""
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.startswith("formal:"):
+                name, _, reason = line[len("formal:"):].partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
 def needed_tools(sby_files):
     """Name the programs that the engines of the proofs call."""
     tools = {"sby", "yosys", "yosys-smtbmc", "yosys-abc"}
@@ -90,6 +101,7 @@ def main():
                 proofs.append((sby_file, task))
     print("formal: %d proofs on %d jobs" % (len(proofs), args.jobs), flush=True)
 
+    known = read_known(ROOT / "dv" / "known_issues.list")
     failures = 0
     start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -98,6 +110,8 @@ def main():
             name, status, elapsed, log = future.result()
             verdict = "PASS" if status == "PASS" else "FAIL"
             note = "" if status == "PASS" else "  (%s, log %s)" % (status, log.relative_to(ROOT))
+            if status != "PASS" and name in known:
+                note += "  listed as a known issue, which does not excuse it"
             print("%s  %-32s %7.1f s%s" % (verdict, name, elapsed, note), flush=True)
             if status != "PASS":
                 failures += 1
