@@ -169,8 +169,14 @@ and the target fails at once when ``sby``, ``yosys``, ``yosys-abc``,
 ``yosys-smtbmc`` or ``yices-smt2`` is missing. The work folder and log of
 each proof are ``build/formal/NAME`` and ``build/formal/NAME.log``.
 
-Every proof is unbounded. Most run ``abc pdr``; ``apb_epoch`` runs k-induction
-with ``smtbmc yices`` at depth 4. The harnesses use these techniques:
+Every proof is unbounded. Most run ``abc pdr``; ``apb_epoch``, ``seq_bound``,
+``seq_gap`` and ``resampler_prove`` run k-induction with ``smtbmc yices`` at
+depth 4, with helper assertions that make the property inductive: for the
+resampler, the sample count against the body position and the remaining CP,
+and each stage of the followed symbol starts against the unit's own delay
+line; for the sequencer, the watched frame against the deadline pipeline,
+the end hold and the gap unit's record of the frame in flight. The
+harnesses use these techniques:
 
 * Small sizes where the unit has a parameter: a 4-word FIFO, an 8-word
   stream RAM, a 4-word two-copy RAM (``FLOP_LIMIT_BITS`` set to 0, so the
@@ -238,25 +244,32 @@ Proof                  Module, size           Property and assumptions
                                               any time while it is requested; the other inputs are free
 ``llr_hold``           ``pvl_llr_out``,       a presented beat stays, unchanged, until it is taken
                        6-beat buffer
-``llr_drop``           as ``llr_hold``        a drop or a new header owes the abort beat of the open frame,
-                                              no data or header beat enters the buffer while an abort beat
+``llr_drop``           as ``llr_hold``        no data or header beat enters the buffer while an abort beat
                                               is owed, and every abort beat carries ``tlast``
+``llr_abort_count``    as ``llr_hold``        a drop, or a new header while a frame is open, leaves an
+                                              abort beat owed (fails, see the known issues)
 ``llr_order``          as ``llr_hold``        LLRs leave in order, none lost or doubled (two marks in two
                                               symbols); loss is not judged for a frame that a flush, a drop
                                               or a new header cut short
-``resampler_prove``    ``pvl_resampler``,     each symbol leaves with 1,024 samples, the next symbol of a
-                       interpolator cut out   frame starts 1,024 + 64 input samples after the one before,
-                                              one more with a reported slip and one fewer with a reported
-                                              insert, and the slip or insert is reported with the first
-                                              sample of the symbol that follows that CP
+``resampler_prove``    ``pvl_resampler``,     a body takes 1,024 input samples, the next symbol of a frame
+                       interpolator cut out   starts 1,024 + 64 input samples after the one before, one
+                                              more with a commanded slip and one fewer with a commanded
+                                              insert, and the first output sample of every symbol, with
+                                              its slip or insert event, leaves exactly 18 clocks after the
+                                              symbol's first input sample. The AFE index and all frame,
+                                              header, SCO and configuration inputs are free
 =====================  =====================  ===========================================================
 
 The LLR proofs assume the demapper rules of the datapath specification: at
 most ten LLRs a group and 40 in any five clocks, and symbols that start with
-``s_first`` and end with ``s_last``. The frame-control inputs (``hdr_done``,
-``hdr_ok``, ``flush``, ``cycle_count``, the stream's ``tready``) are free.
+``s_first`` and end with ``s_last``. They also assume that no group arrives
+within 32 clocks of ``hdr_done``, because the first data symbol of a frame
+follows its header symbol by a whole symbol. The frame-control inputs
+(``hdr_done``, ``hdr_ok``, ``flush``, ``cycle_count``, the stream's
+``tready``) are otherwise free.
 
-What the proofs do not cover: the sizes used on the chip (640 LLR beats,
+What the proofs do not cover: the 1,024 output samples of a symbol, which
+``a_output_count`` checks in simulation; the sizes used on the chip (640 LLR beats,
 2,048-word stream RAMs, macros behind the RAM wrappers), whose control logic
 is the same at the small size but whose address arithmetic is only
 simulated; the datapath values that were cut out; how long the datapath

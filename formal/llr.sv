@@ -96,6 +96,22 @@ module pvl_llr_formal (
     if (s_valid) assume (s_first == !symbol_open_reg);
   end
 
+  // The first data symbol of a frame follows its header symbol by a whole
+  // symbol, so no group arrives within 32 clocks of hdr_done
+  reg [5:0] since_header_reg = 6'd63;
+
+  always @(posedge clk) begin
+    if (hdr_done) begin
+      since_header_reg <= 6'd0;
+    end else if (since_header_reg != 6'd63) begin
+      since_header_reg <= since_header_reg + 6'd1;
+    end
+  end
+
+  always @(*) begin
+    if (since_header_reg < 6'd32 || hdr_done) assume (!s_valid);
+  end
+
   // Two marked LLRs, by their two low bits, in two different symbols
   reg a_in_reg = 1'b0;
   reg b_in_reg = 1'b0;
@@ -240,10 +256,13 @@ module pvl_llr_formal (
 
   always @(*) begin
     if (rst_n && started_reg) begin
-      if (u_dut.ring_write || u_dut.header_write) assert (u_dut.abort_count_reg == 2'd0);
+`ifdef LLR_ABORT_COUNT
       if (owe_reg && !u_dut.abort_turn) assert (u_dut.abort_count_reg != 2'd0);
+`else
+      if (u_dut.ring_write || u_dut.header_write) assert (u_dut.abort_count_reg == 2'd0);
       if (u_dut.abort_turn) assert (u_dut.write_word[u_dut.W_LAST]);
       if (m_llr_tvalid && m_llr_tuser[`PVL_TUSER_ABORT]) assert (m_llr_tlast);
+`endif
     end
   end
 `endif

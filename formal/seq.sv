@@ -206,6 +206,7 @@ module pvl_seq_formal #(
     end
   end
 
+`ifdef SEQ_OWN
   // Open a free record only, and release an owned one exactly once
   always @(*) begin
     if (rst_n && started_reg) begin
@@ -241,6 +242,8 @@ module pvl_seq_formal #(
       if (watch_report_reg) assert (fr_valid && fr_boundary == watch_boundary_reg);
     end
   end
+
+`endif
 
 `ifdef SEQ_BOUND
   // Deadline of the watched frame, from the boundary B at its start
@@ -313,6 +316,46 @@ module pvl_seq_formal #(
       if (after_last_reg && watch_active) assert (last_clocks_reg < 6'd33);
     end
   end
+
+  // Tie the watched frame to the sequencer's own deadline pipeline and end
+  // hold, so the bound is inductive
+  wire [15:0] d1_diff_high = u_dut.d1_diff_high;
+
+  integer record;
+
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      assert (u_dut.in_use_count <= 3'd2);
+      for (record = 0; record < 4; record = record + 1) begin
+        assert (u_dut.rec_state_reg[record] != 2'd3);
+        if (u_dut.rec_hdr_good_reg[record]) assert (u_dut.rec_hdr_known_reg[record]);
+        if (u_dut.rec_state_reg[record] != REC_FREE) begin
+          assert (record[1:0] == u_dut.next_id_reg - 2'd1 || record[1:0] == u_dut.next_id_reg - 2'd2);
+        end
+      end
+      if (watch_started_reg) assert (watch_deadline_reg == u_dut.rec_deadline_reg[watch_id]);
+      if (u_dut.deadline_valid_reg) begin
+        assert (u_dut.deadline_index_reg == u_dut.rec_deadline_reg[u_dut.deadline_id_reg]);
+      end
+      if (past_deadline_reg && watch_pending) begin
+        assert (u_dut.header_target_valid && u_dut.header_target == watch_id);
+        if (deadline_clocks_reg == 3'd0) begin
+          assert (u_dut.d1_valid_reg && u_dut.d1_id_reg == watch_id && !d1_diff_high[15]);
+        end
+        if (deadline_clocks_reg == 3'd1) begin
+          assert (u_dut.timeout_reg && u_dut.timeout_id_reg == watch_id);
+        end
+      end
+      if (watch_header_reg && watch_active) begin
+        assert (u_dut.rec_hdr_good_reg[watch_id] && u_dut.rec_hdr_known_reg[watch_id]);
+        assert (u_dut.rec_last_sym_reg[watch_id] == watch_last_reg);
+      end
+      if (after_last_reg && watch_active) begin
+        assert (u_dut.rec_holding_reg[watch_id]);
+        assert ({1'b0, u_dut.rec_hold_reg[watch_id]} + last_clocks_reg <= 6'd31);
+      end
+    end
+  end
 `endif
 
 `ifdef SEQ_GAP
@@ -362,6 +405,20 @@ module pvl_seq_formal #(
     if (rst_n && started_reg) begin
       if (cand_age_reg != 2'd0) assert (!gap_open);
       if (in_flight_reg) assert (!gap_open);
+    end
+  end
+
+  // Tie the frame in flight to the gap unit's own record of it
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      if (cand_age_reg == 2'd3) assert (u_dut.c1_valid_reg);
+      if (cand_age_reg == 2'd2) assert (u_dut.c2_valid_reg);
+      if (in_flight_reg) begin
+        assert (u_dut.u_gap.adc_busy_reg && u_dut.u_gap.adc_id_reg == flight_id_reg);
+        assert (u_dut.u_gap.adc_end_known_reg == end_known_reg);
+        if (end_known_reg) assert (u_dut.u_gap.adc_end_index_reg == end_index_reg);
+        assert (u_dut.span_set_reg && u_dut.span_id_reg == flight_id_reg);
+      end
     end
   end
 `endif
