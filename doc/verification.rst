@@ -245,7 +245,8 @@ Proof                  Module, size           Property and assumptions
 ``llr_hold``           ``pvl_llr_out``,       a presented beat stays, unchanged, until it is taken
                        6-beat buffer
 ``llr_drop``           as ``llr_hold``        no data or header beat enters the buffer while an abort beat
-                                              is owed, and every abort beat carries ``tlast``
+                                              is owed, and every abort beat carries ``tlast`` (fails, see
+                                              the known issues)
 ``llr_abort_count``    as ``llr_hold``        a drop, or a new header while a frame is open, leaves an
                                               abort beat owed (fails, see the known issues)
 ``llr_order``          as ``llr_hold``        LLRs leave in order, none lost or doubled (two marks in two
@@ -262,9 +263,11 @@ Proof                  Module, size           Property and assumptions
 
 The LLR proofs assume the demapper rules of the datapath specification: at
 most ten LLRs a group and 40 in any five clocks, and symbols that start with
-``s_first`` and end with ``s_last``. They also assume that no group arrives
-within 32 clocks of ``hdr_done``, because the first data symbol of a frame
-follows its header symbol by a whole symbol. The frame-control inputs
+``s_first`` and end with ``s_last``. ``llr_hold`` and ``llr_order`` also
+assume that no group arrives within 32 clocks of ``hdr_done``, because the
+first data symbol of a frame follows its header symbol by a whole symbol.
+``llr_drop`` and ``llr_abort_count`` take the unit's own rule instead, which
+takes groups from the clock after ``hdr_done``. The frame-control inputs
 (``hdr_done``, ``hdr_ok``, ``flush``, ``cycle_count``, the stream's
 ``tready``) are otherwise free.
 

@@ -96,8 +96,11 @@ module pvl_llr_formal (
     if (s_valid) assume (s_first == !symbol_open_reg);
   end
 
+`ifndef LLR_DROP
   // The first data symbol of a frame follows its header symbol by a whole
-  // symbol, so no group arrives within 32 clocks of hdr_done
+  // symbol, so no group arrives within 32 clocks of hdr_done. The drop
+  // proofs take the unit's own rule instead, which allows a group from the
+  // clock after hdr_done.
   reg [5:0] since_header_reg = 6'd63;
 
   always @(posedge clk) begin
@@ -111,6 +114,7 @@ module pvl_llr_formal (
   always @(*) begin
     if (since_header_reg < 6'd32 || hdr_done) assume (!s_valid);
   end
+`endif
 
   // Two marked LLRs, by their two low bits, in two different symbols
   reg a_in_reg = 1'b0;

@@ -276,7 +276,8 @@ module pvl_seq_formal #(
     end else if (past_deadline_reg) begin
       if (deadline_clocks_reg != 3'd7) deadline_clocks_reg <= deadline_clocks_reg + 3'd1;
     end else if (watch_started_reg && watch_target && afe_valid && afe_index == watch_deadline_reg) begin
-      past_deadline_reg <= 1'b1;
+      past_deadline_reg   <= 1'b1;
+      deadline_clocks_reg <= 3'd0;
     end
   end
 
@@ -304,7 +305,8 @@ module pvl_seq_formal #(
     end else if (after_last_reg) begin
       if (last_clocks_reg != 6'd63) last_clocks_reg <= last_clocks_reg + 6'd1;
     end else if (watch_header_reg && watch_last_symbol) begin
-      after_last_reg <= 1'b1;
+      after_last_reg  <= 1'b1;
+      last_clocks_reg <= 6'd0;
     end
   end
 
@@ -326,6 +328,9 @@ module pvl_seq_formal #(
   always @(*) begin
     if (rst_n && started_reg) begin
       assert (u_dut.in_use_count <= 3'd2);
+      if (u_dut.rec_state_reg[u_dut.next_id_reg-2'd1] == REC_FREE) begin
+        assert (u_dut.rec_state_reg[u_dut.next_id_reg-2'd2] == REC_FREE);
+      end
       for (record = 0; record < 4; record = record + 1) begin
         assert (u_dut.rec_state_reg[record] != 2'd3);
         if (u_dut.rec_hdr_good_reg[record]) assert (u_dut.rec_hdr_known_reg[record]);
@@ -351,6 +356,7 @@ module pvl_seq_formal #(
         assert (u_dut.rec_last_sym_reg[watch_id] == watch_last_reg);
       end
       if (after_last_reg && watch_active) begin
+        assert (watch_header_reg);
         assert (u_dut.rec_holding_reg[watch_id]);
         assert ({1'b0, u_dut.rec_hold_reg[watch_id]} + last_clocks_reg <= 6'd31);
       end
