@@ -164,17 +164,17 @@ prints one line per proof with PASS or FAIL and its time. Each file has one
 harness (``formal/*.sv``) that instantiates the unit, drives its inputs
 freely within the interface rules (``assume``) and checks the property with
 immediate assertions. A proof fails the target when it ends with a
-counterexample, an error, an undecided result or its time limit of 900 s,
-and the target fails at once when ``sby``, ``yosys``, ``yosys-abc``,
-``yosys-smtbmc`` or ``yices-smt2`` is missing. The work folder and log of
+counterexample, an error, an undecided result or its time limit (900 s, and
+300 s for ``llr_order``), and the target fails at once when ``sby``,
+``yosys``, ``yosys-abc``, ``yosys-smtbmc`` or ``yices-smt2`` is missing. The work folder and log of
 each proof are ``build/formal/NAME`` and ``build/formal/NAME.log``.
 
-Every proof is unbounded. Most run ``abc pdr``; ``apb_epoch``, ``seq_bound``,
-``seq_gap`` and ``resampler_prove`` run k-induction with ``smtbmc yices`` at
-depth 4, with helper assertions that make the property inductive: for the
-resampler, the sample count against the body position and the remaining CP,
-and each stage of the followed symbol starts against the unit's own delay
-line; for the sequencer, the watched frame against the deadline pipeline,
+Every proof is unbounded. Most run ``abc pdr``; ``apb_epoch`` (depth 2),
+``seq_bound``, ``seq_gap`` and ``resampler_prove`` (depth 4) run k-induction
+with ``smtbmc yices``, with helper assertions that make the property
+inductive: for the resampler, the sample count against the body position and
+the remaining CP, and each stage of the followed symbol starts against the
+unit's own delay line; for the sequencer, the watched frame against the deadline pipeline,
 the end hold and the gap unit's record of the frame in flight. The
 harnesses use these techniques:
 
@@ -272,9 +272,9 @@ takes groups from the clock after ``hdr_done``. The frame-control inputs
 ``tready``) are otherwise free.
 
 What the proofs do not cover: the 1,024 output samples of a symbol, which
-``a_output_count`` checks in simulation; the sizes used on the chip (640 LLR beats,
-2,048-word stream RAMs, macros behind the RAM wrappers), whose control logic
-is the same at the small size but whose address arithmetic is only
+``a_output_count`` checks in simulation; the sizes used on the chip (640 LLR
+beats, 2,048-word stream RAMs, macros behind the RAM wrappers), whose control
+logic is the same at the small size but whose address arithmetic is only
 simulated; the datapath values that were cut out; how long the datapath
 holds a LUT window read; and the propagation of the epoch tag from the AFE
 through every unit to the streams, which is checked only in simulation by

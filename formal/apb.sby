@@ -6,7 +6,7 @@ epoch
 [options]
 mode prove
 timeout 900
-epoch: depth 4
+epoch: depth 2
 
 [engines]
 ~epoch: abc pdr

@@ -6,7 +6,8 @@ order
 
 [options]
 mode prove
-timeout 900
+~order: timeout 900
+order: timeout 300
 
 [engines]
 abc pdr

@@ -82,7 +82,9 @@ refuses latches, combinational loops, undriven and multiply driven nets) and
 `mutants` (deliberate one-line faults applied to copies of the RTL, each run
 against its unit's tests). The tool commands sit in `tools/`. `make synth`
 synthesizes both builds and `make pnr-unit UNIT=name` lays out one unit; both
-run outside continuous integration.
+run outside continuous integration. `make formal` runs the SymbiYosys proofs
+under `formal/` (see the verification plan, Formal proofs); it is not part of
+`make ci` yet.
 
 ## Measured results
 
