@@ -287,6 +287,15 @@ from the candidate check (a frame starts only at or after the end of the
 header body of the frame before), which was not proved; the proof of that
 ordering did not finish in 300 s and was taken out.
 
+The last run of ``make formal`` (``JOBS=8``, on a machine shared with other
+work at a load average near 30) took 309 s. Thirteen of the 16 proofs pass:
+the FIFO and RAM proofs, ``apb_dco``, ``apb_aco``, ``resampler_prove``,
+``seq_own`` and ``seq_gap`` in under 30 s each, ``stats_dco``, ``stats_aco``
+and ``llr_hold`` in under 60 s, and ``seq_bound`` and ``apb_epoch`` in 212 s
+and 247 s. ``llr_drop`` and ``llr_abort_count`` end with counterexamples in
+``pvl_llr_out``, and ``llr_order`` reaches its limit undecided, so the target
+fails; the three are listed in the known issues.
+
 Each property is also written as a concurrent assertion in the bound
 checker of its unit, so the existing tests check it in simulation:
 ``a_order`` and ``a_scoreboard_level`` in ``pvl_fifo_checker``,
