@@ -99,6 +99,9 @@ def main():
             name = sby_file.stem if task is None else "%s_%s" % (sby_file.stem, task)
             if re.search(args.filter, name):
                 proofs.append((sby_file, task))
+    if not proofs:
+        print("formal: no proof matches %r" % args.filter)
+        return 1
     print("formal: %d proofs on %d jobs" % (len(proofs), args.jobs), flush=True)
 
     known = read_known(ROOT / "dv" / "known_issues.list")
