@@ -35,6 +35,10 @@ module pvl_llr_out #(
   localparam SYMBOL_W = `PVL_SYMNUM_W;
   localparam QUEUE_DEPTH = 4;
   localparam QUEUE_W = 2;
+  localparam ABORT_W = 8;
+  localparam [ABORT_W-1:0] ABORT_NONE = {ABORT_W{1'b0}};
+  localparam [ABORT_W-1:0] ABORT_ONE = {{(ABORT_W - 1) {1'b0}}, 1'b1};
+  localparam [ABORT_W-1:0] ABORT_MAX = {ABORT_W{1'b1}};
   localparam [ADDR_W:0] DEPTH_FULL = DEPTH;
   localparam [ADDR_W:0] DEPTH_DATA = DEPTH - 1;
   localparam [ADDR_W-1:0] LAST_ADDR = DEPTH - 1;
@@ -61,7 +65,7 @@ module pvl_llr_out #(
   reg  [    SYMBOL_W-1:0] nsym_reg;
   reg                     hdr_pending_reg;
   reg  [            63:0] hdr_data_reg;
-  reg  [             1:0] abort_count_reg;
+  reg  [     ABORT_W-1:0] abort_count_reg;
   reg                     entry_open_reg;
   reg                     drop_reg;
   reg                     out_open_reg;
@@ -136,6 +140,7 @@ module pvl_llr_out #(
 
   wire                data_room;
   wire                ring_turn;
+  wire                ring_wait;
   wire                ring_drop;
   wire                ring_write;
   wire                abort_turn;
@@ -147,21 +152,25 @@ module pvl_llr_out #(
   wire                frame_drop;
   wire                close_open;
 
+  // Write owed abort beats first, then a pending header beat, then the ring.
+  // A ring beat that waits behind them is still dropped when the buffer has
+  // no room for it, so the ring cannot overrun during a stall.
   assign data_room = (level_reg < DEPTH_DATA);
   assign ring_turn = pack_valid && !flush;
-  assign ring_drop = ring_turn && (!data_room || (pack_sos && release_full));
-  assign ring_write = ring_turn && !ring_drop;
-  assign abort_turn = !ring_turn && !flush && (abort_count_reg != 2'd0) && (level_reg < DEPTH_FULL);
-  assign header_turn  = !ring_turn && !flush && (abort_count_reg == 2'd0) && hdr_pending_reg && pack_empty;
+  assign ring_wait = (abort_count_reg != ABORT_NONE) || hdr_pending_reg;
+  assign ring_drop = ring_turn && (!data_room || (!ring_wait && pack_sos && release_full));
+  assign ring_write = ring_turn && !ring_wait && !ring_drop;
+  assign abort_turn = !flush && (abort_count_reg != ABORT_NONE) && (level_reg < DEPTH_FULL);
+  assign header_turn = !flush && (abort_count_reg == ABORT_NONE) && hdr_pending_reg;
   assign header_drop = header_turn && !data_room;
   assign header_write = header_turn && data_room;
   assign buffer_write = ring_write || abort_turn || header_write;
   assign frame_drop = ring_drop || header_drop;
   assign pack_take = ring_write;
 
-  // A new header while a frame is still open ends that frame first
+  // End the open frame at a drop or a new header, and empty the ring with it
   assign close_open = hdr_done && !flush && (frame_reg == FRAME_OPEN);
-  assign pack_clear = flush || ring_drop || close_open;
+  assign pack_clear = flush || frame_drop || close_open;
 
   always @(*) begin
     if (ring_write) begin
@@ -181,7 +190,7 @@ module pvl_llr_out #(
       frame_reg       <= FRAME_IDLE;
       nsym_reg        <= {SYMBOL_W{1'b0}};
       hdr_pending_reg <= 1'b0;
-      abort_count_reg <= 2'd0;
+      abort_count_reg <= ABORT_NONE;
       entry_open_reg  <= 1'b0;
       drop_reg        <= 1'b0;
     end else if (flush) begin
@@ -189,15 +198,17 @@ module pvl_llr_out #(
       hdr_pending_reg <= 1'b0;
       entry_open_reg <= 1'b0;
       drop_reg <= 1'b0;
-      abort_count_reg <= ((frame_reg == FRAME_OPEN) || (abort_count_reg != 2'd0) || out_open_reg) ? 2'd1 : 2'd0;
+      abort_count_reg <= ((frame_reg == FRAME_OPEN) || (abort_count_reg != ABORT_NONE) || out_open_reg) ? ABORT_ONE : ABORT_NONE;
     end else begin
       drop_reg <= frame_drop;
 
-      // Count the abort beats still owed
+      // Count the abort beats still owed. Only the oldest of them can end a
+      // frame whose header beat was written, so the count saturates and the
+      // beats lost past ABORT_MAX are those of frames that sent no beat.
       if (abort_turn && !(frame_drop || close_open)) begin
-        abort_count_reg <= abort_count_reg - 2'd1;
-      end else if ((frame_drop || close_open) && !abort_turn) begin
-        abort_count_reg <= abort_count_reg + 2'd1;
+        abort_count_reg <= abort_count_reg - ABORT_ONE;
+      end else if ((frame_drop || close_open) && !abort_turn && (abort_count_reg != ABORT_MAX)) begin
+        abort_count_reg <= abort_count_reg + ABORT_ONE;
       end
 
       // Track the symbol whose release entry is open
@@ -209,7 +220,7 @@ module pvl_llr_out #(
         entry_open_reg <= 1'b0;
       end
 
-      if (header_write || header_drop) begin
+      if (header_write || frame_drop) begin
         hdr_pending_reg <= 1'b0;
       end
 
@@ -219,7 +230,8 @@ module pvl_llr_out #(
           nsym_reg        <= hdr_bits[HDR_NSYM_LSB+:SYMBOL_W];
           hdr_pending_reg <= 1'b1;
         end else begin
-          frame_reg <= FRAME_IDLE;
+          frame_reg       <= FRAME_IDLE;
+          hdr_pending_reg <= 1'b0;
         end
       end else if (frame_drop) begin
         frame_reg <= FRAME_DROPPED;
@@ -414,6 +426,6 @@ module pvl_llr_out #(
   assign ev_llr_drop = drop_reg;
   assign llr_idle     = (level_reg == {(ADDR_W + 1) {1'b0}}) && !read_flight_reg && !head_valid
                         && !out_valid_reg && pack_empty && (frame_reg != FRAME_OPEN)
-                        && (abort_count_reg == 2'd0) && !hdr_pending_reg;
+                        && (abort_count_reg == ABORT_NONE) && !hdr_pending_reg;
 
 endmodule

@@ -1,7 +1,9 @@
 // LLR output assertions
 `include "pvl_defs.vh"
 
-module pvl_llr_out_checker (
+module pvl_llr_out_checker #(
+    parameter ABORT_W = 8
+) (
     input logic                                clk,
     input logic                                rst_n,
     input logic                                flush,
@@ -22,7 +24,7 @@ module pvl_llr_out_checker (
     input logic                                abort_turn,
     input logic                                header_write,
     input logic [$clog2(`PVL_LLR_BUF_BEATS):0] level,
-    input logic [                         1:0] abort_count,
+    input logic [                 ABORT_W-1:0] abort_count,
     input logic                                pack_overflow,
     input logic                                release_push,
     input logic                                release_full,
@@ -33,6 +35,7 @@ module pvl_llr_out_checker (
     input logic                                head_eos,
     input logic                                read_issue,
     input logic                                frame_drop,
+    input logic                                close_open,
     input logic                                frame_open
 );
 
@@ -73,8 +76,18 @@ module pvl_llr_out_checker (
   assert property (level <= `PVL_LLR_BUF_BEATS);
   a_ring_room :
   assert property (!pack_overflow);
+  // Every frame end owes one abort beat until the count saturates
   a_abort_count :
-  assert property (abort_count != 2'd3);
+  assert property ((frame_drop || close_open) && !flush && !abort_turn && !(&abort_count)
+                   |=> abort_count == $past(
+      abort_count
+  ) + 1'b1);
+
+  // Owed abort beats go first, then the header beat, then the ring
+  a_abort_first :
+  assert property (ring_write || header_write |-> abort_count == 0);
+  a_header_first :
+  assert property (ring_write |-> !header_pending);
   a_release_room :
   assert property (release_push |-> !release_full);
   a_release_pop :
@@ -165,7 +178,9 @@ module pvl_llr_out_checker (
 
 endmodule
 
-bind pvl_llr_out pvl_llr_out_checker u_llr_out_checker (
+bind pvl_llr_out pvl_llr_out_checker #(
+    .ABORT_W(ABORT_W)
+) u_llr_out_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .flush         (flush),
@@ -197,5 +212,6 @@ bind pvl_llr_out pvl_llr_out_checker u_llr_out_checker (
     .head_eos      (head_eos),
     .read_issue    (read_issue),
     .frame_drop    (frame_drop),
+    .close_open    (close_open),
     .frame_open    (frame_reg == 2'd1)
 );

@@ -126,7 +126,7 @@ module tb_llr_out;
   endtask
 
   // Header of a new frame
-  task automatic send_header(input int symbols, input bit ok);
+  task automatic send_header(input int symbols, input bit ok, input bit sent = 1'b1);
     logic [63:0] bits;
     bits = {4'd1, 4'd0, 2'd0, 11'(symbols), 43'($urandom)};
     bits[31:0] = $urandom;
@@ -137,7 +137,8 @@ module tb_llr_out;
     hdr_bits <= bits;
     @(posedge clk);
     hdr_done <= 1'b0;
-    if (ok) begin
+    if (ok) nsym = symbols;
+    if (ok && sent) begin
       beat_t beat;
       frame_number++;
       nsym = symbols;
@@ -300,6 +301,72 @@ module tb_llr_out;
     end
   end
 
+  // Header of a one-symbol frame whose only group follows in the next clock,
+  // with tready high in the clock of hdr_done
+  task automatic header_with_group(input int count, input bit sent);
+    logic [63:0] bits;
+    logic [79:0] llrs;
+    logic [TAG_W-1:0] tag;
+    logic [15:0] release_cycle;
+    bits = {$urandom, $urandom};
+    bits[53:43] = 11'd1;
+    llrs = '0;
+    for (int i = 0; i < count; i++) llrs[8*i+:8] = byte'($urandom_range(0, 254) - 127);
+    @(posedge clk);
+    hdr_done <= 1'b1;
+    hdr_ok <= 1'b1;
+    hdr_bits <= bits;
+    m_llr_tready <= 1'b1;
+    release_cycle = cycle_count + 16'd40;
+    tag = '0;
+    tag[`PVL_STAG_TYPE] = `PVL_TYPE_DATA;
+    tag[`PVL_STAG_RELEASE] = release_cycle;
+    @(posedge clk);
+    hdr_done <= 1'b0;
+    m_llr_tready <= 1'b0;
+    s_valid <= 1'b1;
+    s_count <= 4'(count);
+    s_llrs <= llrs;
+    s_first <= 1'b1;
+    s_last <= 1'b1;
+    s_tag <= tag;
+    @(posedge clk);
+    s_valid <= 1'b0;
+    nsym = 1;
+    if (sent) begin
+      beat_t beat;
+      frame_number++;
+      beat.frame = frame_number;
+      beat.data = bits;
+      beat.keep = 8'hFF;
+      beat.user = 16'd1 << `PVL_TUSER_HEADER;
+      beat.last = 1'b0;
+      beat.eos = 1'b0;
+      beat.release_cycle = 16'd0;
+      expected.push_back(beat);
+      for (int i = 0; i < count; i++) pending_llrs.push_back(byte'(llrs[8*i+:8]));
+      model_symbol(0, release_cycle);
+    end
+  endtask
+
+  // Fill the buffer with a frame of two 321-beat symbols while the stream is
+  // held, leaving the RAM one beat short of full behind the output register
+  // and the three-beat read-ahead queue
+  task automatic fill_held(input int symbols);
+    @(posedge clk);
+    m_llr_tready <= 1'b0;
+    send_header(symbols, 1'b1);
+    idle(20);
+    drive_symbol(0, 321, 8, 100, 1'b1, 1'b1);
+    idle(40);
+    drive_symbol(1, 321, 8, 100, 1'b1, 1'b1);
+    idle(20);
+    if (dut.level_reg != `PVL_LLR_BUF_BEATS - 1) begin
+      fail($sformatf(
+           "buffer level %0d after the fill, expected %0d", dut.level_reg, `PVL_LLR_BUF_BEATS - 1));
+    end
+  endtask
+
   // One frame of symbols
   task automatic run_frame(input int symbols, input int fixed_count, input int groups,
                            input int slack, input bit every_clock);
@@ -328,6 +395,7 @@ module tb_llr_out;
 
   initial begin
     int aborts_before;
+    int drops_before;
     $display("tb_llr_out: packing, release, drop and flush");
     idle(3);
     @(posedge clk);
@@ -482,6 +550,77 @@ module tb_llr_out;
     @(posedge clk);
     if (m_llr_tvalid) fail("tvalid high after reset");
     run_frame(2, -1, 120, MIN_SLACK, 1'b0);
+    wait_idle(4000);
+
+    // A frame dropped at its header beat takes no group into the ring
+    $display("header beat refused with a group in the same clock");
+    strict_release = 1'b0;
+    aborts_before  = aborts_seen;
+    drops_before   = drops_seen;
+    fill_held(2);
+    header_with_group(6, 1'b0);
+    idle(20);
+    @(posedge clk);
+    m_llr_tready <= 1'b1;
+    wait_idle(4000);
+    if (aborts_seen != aborts_before + 1 || drops_seen != drops_before + 1) begin
+      fail($sformatf(
+           "%0d aborts and %0d drops after a refused header, expected 1 and 1",
+           aborts_seen - aborts_before,
+           drops_seen - drops_before
+           ));
+    end
+
+    // A group of a new frame waits behind the owed abort and its own header
+    $display("group of a new frame while an abort is owed");
+    strict_release = 1'b1;
+    aborts_before  = aborts_seen;
+    drops_before   = drops_seen;
+    send_header(3, 1'b1);
+    idle(20);
+    drive_symbol(0, 30, 8, MIN_SLACK, 1'b0, 1'b1);
+    idle(20);
+    abort_license++;
+    header_with_group(5, 1'b1);
+    @(posedge clk);
+    m_llr_tready <= 1'b1;
+    wait_idle(4000);
+    if (aborts_seen != aborts_before + 1 || drops_seen != drops_before) begin
+      fail($sformatf(
+           "%0d aborts and %0d drops after a new header, expected 1 and 0",
+           aborts_seen - aborts_before,
+           drops_seen - drops_before
+           ));
+    end
+
+    // Every frame ended during a stall with the buffer full owes its abort beat
+    $display("six frames end while the buffer is full");
+    strict_release = 1'b0;
+    aborts_before  = aborts_seen;
+    drops_before   = drops_seen;
+    fill_held(3);
+    drive_symbol(2, 4, 8, 100, 1'b1, 1'b1);
+    idle(20);
+    for (int f = 0; f < 5; f++) begin
+      send_header(2, 1'b1, 1'b0);
+      idle(10);
+    end
+    send_header(2, 1'b0);
+    abort_license += 4;
+    idle(20);
+    @(posedge clk);
+    m_llr_tready <= 1'b1;
+    wait_idle(4000);
+    if (aborts_seen != aborts_before + 6 || drops_seen != drops_before + 2) begin
+      fail($sformatf(
+           "%0d aborts and %0d drops after a stall, expected 6 and 2",
+           aborts_seen - aborts_before,
+           drops_seen - drops_before
+           ));
+    end
+    $display("clean frame after the stall");
+    strict_release = 1'b1;
+    run_frame(2, 8, 120, 60, 1'b0);
     wait_idle(4000);
 
     $display("checked %0d beats, %0d releases, %0d aborts, %0d drops", beats_checked,
