@@ -618,6 +618,34 @@ module tb_llr_out;
            drops_seen - drops_before
            ));
     end
+    // Past 255 owed abort beats the count saturates and never wraps
+    $display("300 frames end while the buffer is full");
+    aborts_before = aborts_seen;
+    drops_before  = drops_seen;
+    fill_held(3);
+    drive_symbol(2, 4, 8, 100, 1'b1, 1'b1);
+    idle(20);
+    for (int f = 0; f < 300; f++) begin
+      send_header(2, 1'b1, 1'b0);
+      idle(4);
+    end
+    send_header(2, 1'b0);
+    abort_license += 254;
+    idle(20);
+    if (dut.abort_count_reg != 8'd255) begin
+      fail($sformatf("%0d abort beats owed, expected the count to hold at 255", dut.abort_count_reg
+           ));
+    end
+    @(posedge clk);
+    m_llr_tready <= 1'b1;
+    wait_idle(8000);
+    if (aborts_seen != aborts_before + 256 || drops_seen != drops_before + 2) begin
+      fail($sformatf(
+           "%0d aborts and %0d drops after a long stall, expected 256 and 2",
+           aborts_seen - aborts_before,
+           drops_seen - drops_before
+           ));
+    end
     $display("clean frame after the stall");
     strict_release = 1'b1;
     run_frame(2, 8, 120, 60, 1'b0);
