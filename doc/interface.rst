@@ -282,6 +282,16 @@ receiver searches for the next preamble at once. The same drop is taken
 when a symbol starts while 16 earlier symbols still wait for their release,
 which only a long stall with symbols of very few LLRs can cause. A soft reset or disable in
 the middle of a frame that has sent its header beat ends it the same way.
+A frame dropped before its header beat was written sends its abort beat
+alone, and so does a frame whose header beat is still waiting when the next
+header arrives.
+
+Abort beats leave in the order of the frames they end, ahead of any later
+header or data beat, and up to 255 can wait while the stream is held. A
+frame that ends while 255 abort beats wait sends no beat at all. Such a
+frame has sent no header beat, because a header beat waits for every
+earlier abort beat, so every header beat is still followed by its frame's
+``tlast`` beat. Dropped frames are also counted in ``CNT_LLR_DROP``.
 
 Report stream
 -------------

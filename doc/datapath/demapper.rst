@@ -190,12 +190,14 @@ N - 1, with N latched at ``hdr_done``. Groups are taken only while a frame is
 open, from the clock after ``hdr_done`` with ``hdr_ok`` until its ``tlast``
 beat is written.
 
-At most one beat is written into the buffer in a clock. Groups enter a
-packing ring of four beats, which drains one beat a clock. The ring never
-overflows while the demapper gives at most 40 LLRs in any five clocks. A full
-beat that may still become the EOS beat is held in the ring until the next
-group of its symbol arrives. The header beat is written once the ring is
-empty, and it waits behind any abort beat that is owed.
+At most one beat is written into the buffer in a clock. Owed abort beats are
+written first, then a pending header beat, then the beats of the ring, so a
+frame's header beat always follows the abort beat of the frame before it and
+leads the frame's own data beats. Groups enter a packing ring of four beats,
+which drains one beat a clock. The ring never overflows while the demapper
+gives at most 40 LLRs in any five clocks and its first group of a frame
+comes a symbol after ``hdr_done``. A full beat that may still become the EOS
+beat is held in the ring until the next group of its symbol arrives.
 
 Release
 ~~~~~~~
@@ -210,10 +212,10 @@ that clock, behind a stalled beat, is presented as soon as it can be.
 ``SYMBOL`` of every data beat is the number of the symbol it belongs to.
 
 A group that arrives in clock T is written into the buffer in clock T + 1
-when the ring holds no earlier beat, and a beat written into an empty buffer
-in clock W is presented in clock W + 4. The ring can hold two beats ahead of
-the EOS beat, so the last group of a symbol must arrive at least 7 clocks
-before its release tag.
+when the ring holds no earlier beat and no abort or header beat is owed, and
+a beat written into an empty buffer in clock W is presented in clock W + 4.
+The ring can hold two beats ahead of the EOS beat, so the last group of a
+symbol must arrive at least 7 clocks before its release tag.
 
 Drop
 ~~~~
@@ -223,10 +225,19 @@ the output register sit behind it and are not counted. A data or header beat
 is written only when at least two beats of the RAM are free, so one is always
 left for the abort beat. An SOS beat also needs a free release entry. When
 either is missing, the frame is dropped: ``ev_llr_drop`` is pulsed for one
-clock, the ring is emptied, the abort beat is written as soon as a beat is
-free, and groups are ignored until the next ``hdr_done``. A ``hdr_done`` that
-arrives while a frame is still open ends that frame with an abort beat
-before the new header beat, without ``ev_llr_drop``.
+clock, the ring is emptied (a group taken in that clock included), the abort
+beat is written as soon as a beat is free, and groups are ignored until the
+next ``hdr_done``. A frame can be dropped at its header beat, and a ring beat
+that waits behind an owed abort or header beat is dropped as soon as the RAM
+has no room for it. A ``hdr_done`` that arrives while a frame is still open
+ends that frame with an abort beat before the new header beat, without
+``ev_llr_drop``, and discards that frame's header beat if it has not been
+written.
+
+The owed abort beats are counted in an 8-bit count, which saturates with
+the rule of the interface specification (LLR stream). A header beat is
+written only when no abort beat is owed, so of the owed abort beats only the
+oldest can end a frame whose header beat was written.
 
 Flush
 ~~~~~
