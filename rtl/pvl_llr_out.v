@@ -83,6 +83,7 @@ module pvl_llr_out #(
   wire [    SYMBOL_W-1:0] pack_symbol;
   wire [`PVL_CYCLE_W-1:0] pack_release;
   wire                    pack_empty;
+  wire                    pack_no_room;
   // Read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                    pack_overflow;
@@ -116,6 +117,7 @@ module pvl_llr_out #(
       .m_symbol  (pack_symbol),
       .m_release (pack_release),
       .m_empty   (pack_empty),
+      .m_no_room (pack_no_room),
       .m_overflow(pack_overflow)
   );
 
@@ -149,6 +151,7 @@ module pvl_llr_out #(
   wire                header_write;
   wire                buffer_write;
   reg  [  WORD_W-1:0] write_word;
+  wire                ring_overrun;
   wire                frame_drop;
   wire                close_open;
 
@@ -165,7 +168,9 @@ module pvl_llr_out #(
   assign header_drop = header_turn && !data_room;
   assign header_write = header_turn && data_room;
   assign buffer_write = ring_write || abort_turn || header_write;
-  assign frame_drop = ring_drop || header_drop;
+  // Drop the frame when a group finds the waiting ring full
+  assign ring_overrun = pack_no_room && !flush;
+  assign frame_drop = ring_drop || header_drop || ring_overrun;
   assign pack_take = ring_write;
 
   // End the open frame at a drop or a new header, and empty the ring with it

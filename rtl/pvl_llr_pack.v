@@ -23,6 +23,7 @@ module pvl_llr_pack (
     output wire [           `PVL_SYMNUM_W-1:0] m_symbol,
     output wire [            `PVL_CYCLE_W-1:0] m_release,
     output wire                                m_empty,
+    output wire                                m_no_room,
     output wire                                m_overflow
 );
 
@@ -196,12 +197,13 @@ module pvl_llr_pack (
   assign m_release  = release_reg[read_slot];
   assign m_empty    = (complete == 0) && (write_offset == 3'd0);
 
-  // Flag a ring overrun for the checker
+  // Flag a group that finds no room in the ring
   wire [SLOT_W:0] next_complete;
   wire [SLOT_W:0] next_read;
 
   assign next_read = read_reg + {{SLOT_W{1'b0}}, m_take};
   assign next_complete = write_next[POINTER_W-1:3] - next_read;
-  assign m_overflow    = accept && ((next_complete > 3'd4) || ((next_complete == 3'd4) && (write_next[2:0] != 3'd0)));
+  assign m_no_room     = s_valid && ((next_complete > 3'd4) || ((next_complete == 3'd4) && (write_next[2:0] != 3'd0)));
+  assign m_overflow = accept && m_no_room;
 
 endmodule

@@ -229,7 +229,9 @@ clock, the ring is emptied (a group taken in that clock included), the abort
 beat is written as soon as a beat is free, and groups are ignored until the
 next ``hdr_done``. A frame can be dropped at its header beat, and a ring beat
 that waits behind an owed abort or header beat is dropped as soon as the RAM
-has no room for it. A ``hdr_done`` that arrives while a frame is still open
+has no room for it. A group that finds no room in the ring is dropped the
+same way, which can happen only when groups come within a few clocks of
+``hdr_done`` while an abort or header beat is owed. A ``hdr_done`` that arrives while a frame is still open
 ends that frame with an abort beat before the new header beat, without
 ``ev_llr_drop``, and discards that frame's header beat if it has not been
 written.

@@ -349,6 +349,57 @@ module tb_llr_out;
     end
   endtask
 
+  // Header of a frame of one-group symbols of nine LLRs, one a clock from the
+  // clock after hdr_done, which the unit's group rule allows
+  task automatic header_with_short_symbols(input int symbols);
+    logic [63:0] bits;
+    logic [79:0] llrs;
+    logic [TAG_W-1:0] tag;
+    logic [15:0] release_cycle;
+    bits = {$urandom, $urandom};
+    bits[53:43] = 11'(symbols);
+    @(posedge clk);
+    hdr_done <= 1'b1;
+    hdr_ok   <= 1'b1;
+    hdr_bits <= bits;
+    release_cycle = cycle_count + 16'd60;
+    tag = '0;
+    tag[`PVL_STAG_TYPE] = `PVL_TYPE_DATA;
+    tag[`PVL_STAG_RELEASE] = release_cycle;
+    nsym = symbols;
+    begin
+      beat_t beat;
+      frame_number++;
+      beat.frame = frame_number;
+      beat.data = bits;
+      beat.keep = 8'hFF;
+      beat.user = 16'd1 << `PVL_TUSER_HEADER;
+      beat.last = 1'b0;
+      beat.eos = 1'b0;
+      beat.release_cycle = 16'd0;
+      expected.push_back(beat);
+    end
+    for (int n = 0; n < symbols; n++) begin
+      llrs = '0;
+      for (int i = 0; i < 9; i++) begin
+        llrs[8*i+:8] = byte'($urandom_range(0, 254) - 127);
+        pending_llrs.push_back(byte'(llrs[8*i+:8]));
+      end
+      model_symbol(n, release_cycle);
+      tag[`PVL_STAG_SYMBOL] = 11'(n);
+      @(posedge clk);
+      hdr_done <= 1'b0;
+      s_valid <= 1'b1;
+      s_count <= 4'd9;
+      s_llrs <= llrs;
+      s_first <= 1'b1;
+      s_last <= 1'b1;
+      s_tag <= tag;
+    end
+    @(posedge clk);
+    s_valid <= 1'b0;
+  endtask
+
   // Fill the buffer with a frame of two 321-beat symbols while the stream is
   // held, leaving the RAM one beat short of full behind the output register
   // and the three-beat read-ahead queue
@@ -588,6 +639,27 @@ module tb_llr_out;
     if (aborts_seen != aborts_before + 1 || drops_seen != drops_before) begin
       fail($sformatf(
            "%0d aborts and %0d drops after a new header, expected 1 and 0",
+           aborts_seen - aborts_before,
+           drops_seen - drops_before
+           ));
+    end
+
+    // Groups that find the ring full while it waits behind the owed abort
+    // and header beats drop the frame instead of overrunning the ring
+    $display("short symbols right after a new header while an abort is owed");
+    strict_release = 1'b0;
+    aborts_before  = aborts_seen;
+    drops_before   = drops_seen;
+    send_header(3, 1'b1);
+    idle(20);
+    drive_symbol(0, 30, 8, MIN_SLACK, 1'b0, 1'b1);
+    idle(20);
+    abort_license++;
+    header_with_short_symbols(3);
+    wait_idle(4000);
+    if (aborts_seen != aborts_before + 2 || drops_seen != drops_before + 1) begin
+      fail($sformatf(
+           "%0d aborts and %0d drops after short symbols, expected 2 and 1",
            aborts_seen - aborts_before,
            drops_seen - drops_before
            ));
