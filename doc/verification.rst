@@ -245,13 +245,12 @@ Proof                  Module, size           Property and assumptions
 ``llr_hold``           ``pvl_llr_out``,       a presented beat stays, unchanged, until it is taken
                        6-beat buffer
 ``llr_drop``           as ``llr_hold``        no data or header beat enters the buffer while an abort beat
-                                              is owed, and every abort beat carries ``tlast`` (fails, see
-                                              the known issues)
+                                              is owed, and every abort beat carries ``tlast``
 ``llr_abort_count``    as ``llr_hold``        a drop, or a new header while a frame is open, leaves an
-                                              abort beat owed (fails, see the known issues)
+                                              abort beat owed
 ``llr_order``          as ``llr_hold``        LLRs leave in order, none lost or doubled (two marks in two
                                               symbols); loss is not judged for a frame that a flush, a drop
-                                              or a new header cut short
+                                              or a new header cut short (undecided, see the known issues)
 ``resampler_prove``    ``pvl_resampler``,     a body takes 1,024 input samples, the next symbol of a frame
                        interpolator cut out   starts 1,024 + 64 input samples after the one before, one
                                               more with a commanded slip and one fewer with a commanded
@@ -288,13 +287,19 @@ header body of the frame before), which was not proved; the proof of that
 ordering did not finish in 300 s and was taken out.
 
 The last run of ``make formal`` (``JOBS=8``, on a machine shared with other
-work at a load average near 30) took 309 s. Thirteen of the 16 proofs pass:
-the FIFO and RAM proofs, ``apb_dco``, ``apb_aco``, ``resampler_prove``,
-``seq_own`` and ``seq_gap`` in under 30 s each, ``stats_dco``, ``stats_aco``
-and ``llr_hold`` in under 60 s, and ``seq_bound`` and ``apb_epoch`` in 212 s
-and 247 s. ``llr_drop`` and ``llr_abort_count`` end with counterexamples in
-``pvl_llr_out``, and ``llr_order`` reaches its limit undecided, so the target
-fails; the three are listed in the known issues.
+work at a load average near 30) took 309 s. Thirteen of its 16 proofs
+passed: the FIFO and RAM proofs, ``apb_dco``, ``apb_aco``,
+``resampler_prove``, ``seq_own`` and ``seq_gap`` in under 30 s each,
+``stats_dco``, ``stats_aco`` and ``llr_hold`` in under 60 s, and
+``seq_bound`` and ``apb_epoch`` in 212 s and 247 s. ``llr_drop`` and
+``llr_abort_count`` ended with counterexamples in ``pvl_llr_out``, and
+the unit was corrected to the drop rules of the datapath specification
+(LLR output). With the corrected unit, ``python3 formal/run_formal.py --jobs 3 --filter
+'llr_(drop|abort_count|hold)'`` (load average near 15) passes ``llr_hold``
+and ``llr_abort_count`` in 23 s and ``llr_drop`` in 126 s. The other proofs
+were not run again on that change. ``llr_order`` reaches its 300 s limit
+undecided on the corrected unit as well (``--filter llr_order``), so the
+target fails; it is listed in the known issues with the reason.
 
 Each property is also written as a concurrent assertion in the bound
 checker of its unit, so the existing tests check it in simulation:
@@ -308,7 +313,8 @@ between address jumps, because units restart their pointers at a flush),
 ``pvl_seq_checker``, ``a_read_not_scrubbed`` and ``a_read_not_collecting``
 in ``pvl_stats_bank_checker``, ``a_level_count``,
 ``a_header_outside_frame`` and ``a_dropped_frame_aborts`` in
-``pvl_llr_out_checker``, and ``a_span_matches_events`` in
+``pvl_llr_out_checker`` (with ``a_abort_count``, ``a_abort_first`` and
+``a_header_first`` for the drop rules), and ``a_span_matches_events`` in
 ``pvl_resampler_checker``.
 
 Gate-level simulation and equivalence
