@@ -7,7 +7,7 @@ MACRO_LIST  := dv/ram_models.f
 JOBS        ?= $(shell nproc)
 
 # Lint, test and elaboration checks, run by continuous integration
-.PHONY: all ci tools-check lint lint-verilator lint-slang lint-chains test elab mutants mutants-draw coverage clean
+.PHONY: all ci tools-check lint lint-verilator lint-slang lint-chains test elab mutants mutants-draw coverage formal clean
 
 all: ci
 
@@ -54,6 +54,10 @@ mutants:
 # Line, branch and cover-point coverage of both builds in Verilator
 coverage:
 	python3 dv/coverage/run_coverage.py --jobs $(JOBS)
+
+# Run the SymbiYosys proofs under formal/, which fail on any undecided or timed-out result
+formal:
+	python3 formal/run_formal.py --jobs $(JOBS)
 
 clean:
 	rm -rf build

@@ -1,7 +1,9 @@
 // LLR output assertions
 `include "pvl_defs.vh"
 
-module pvl_llr_out_checker (
+module pvl_llr_out_checker #(
+    parameter ABORT_W = 8
+) (
     input logic                                clk,
     input logic                                rst_n,
     input logic                                flush,
@@ -22,7 +24,7 @@ module pvl_llr_out_checker (
     input logic                                abort_turn,
     input logic                                header_write,
     input logic [$clog2(`PVL_LLR_BUF_BEATS):0] level,
-    input logic [                         1:0] abort_count,
+    input logic [                 ABORT_W-1:0] abort_count,
     input logic                                pack_overflow,
     input logic                                release_push,
     input logic                                release_full,
@@ -30,7 +32,11 @@ module pvl_llr_out_checker (
     input logic                                release_valid,
     input logic                                header_pending,
     input logic                                head_valid,
-    input logic                                head_eos
+    input logic                                head_eos,
+    input logic                                read_issue,
+    input logic                                frame_drop,
+    input logic                                close_open,
+    input logic                                frame_open
 );
 
   default clocking cb @(posedge clk);
@@ -70,8 +76,18 @@ module pvl_llr_out_checker (
   assert property (level <= `PVL_LLR_BUF_BEATS);
   a_ring_room :
   assert property (!pack_overflow);
+  // Every frame end owes one abort beat until the count saturates
   a_abort_count :
-  assert property (abort_count != 2'd3);
+  assert property ((frame_drop || close_open) && !flush && !abort_turn && !(&abort_count)
+                   |=> abort_count == $past(
+      abort_count
+  ) + 1'b1);
+
+  // Owed abort beats go first, then the header beat, then the ring
+  a_abort_first :
+  assert property (ring_write || header_write |-> abort_count == 0);
+  a_header_first :
+  assert property (ring_write |-> !header_pending);
   a_release_room :
   assert property (release_push |-> !release_full);
   a_release_pop :
@@ -86,6 +102,65 @@ module pvl_llr_out_checker (
   assign slack = s_tag[`PVL_STAG_RELEASE] - cycle_count;
   a_release_slack :
   assert property (group_accept && s_last |-> slack >= 16'd7 && slack < 16'h8000);
+
+  // Buffer level counts every beat written and read, so none is lost or doubled
+  a_level_count :
+  assert property (!flush && $past(
+      rst_n && !flush
+  ) |-> level == $past(
+      level
+  ) + $past(
+      buffer_write
+  ) - $past(
+      read_issue
+  ));
+
+  // Number the frames by their header beats, written and taken, so that the
+  // frame of a drop is known at the output
+  logic       out_frame;
+  logic       out_dropped;
+  logic       dropped;
+  logic [3:0] dropped_frame;
+  logic [3:0] header_in;
+  logic [3:0] header_out;
+  logic       take;
+  logic       header_taken;
+
+  assign take = m_llr_tvalid && m_llr_tready;
+  assign header_taken = take && m_llr_tuser[`PVL_TUSER_HEADER];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_frame   <= 1'b0;
+      out_dropped <= 1'b0;
+      dropped     <= 1'b0;
+      header_in   <= 4'd0;
+      header_out  <= 4'd0;
+    end else begin
+      if (header_write) header_in <= header_in + 4'd1;
+      if (header_taken) header_out <= header_out + 4'd1;
+      if (frame_drop && frame_open && !header_pending && !flush) begin
+        dropped       <= 1'b1;
+        dropped_frame <= header_in;
+      end
+      if (header_taken) begin
+        out_frame   <= 1'b1;
+        out_dropped <= dropped && dropped_frame == header_out + 4'd1;
+      end else if (take && m_llr_tlast) begin
+        out_frame   <= 1'b0;
+        out_dropped <= 1'b0;
+        if (out_dropped) dropped <= 1'b0;
+      end
+      if (flush) dropped <= 1'b0;
+    end
+  end
+
+  // A header beat never lands inside a frame, and a dropped frame whose
+  // header went out ends with its abort beat
+  a_header_outside_frame :
+  assert property (m_llr_tvalid && m_llr_tuser[`PVL_TUSER_HEADER] |-> !out_frame);
+  a_dropped_frame_aborts :
+  assert property (m_llr_tvalid && m_llr_tlast && out_dropped |-> m_llr_tuser[`PVL_TUSER_ABORT]);
 
   // No drop unless the stream was held back
   logic stalled_reg;
@@ -103,7 +178,9 @@ module pvl_llr_out_checker (
 
 endmodule
 
-bind pvl_llr_out pvl_llr_out_checker u_llr_out_checker (
+bind pvl_llr_out pvl_llr_out_checker #(
+    .ABORT_W(ABORT_W)
+) u_llr_out_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .flush         (flush),
@@ -132,5 +209,9 @@ bind pvl_llr_out pvl_llr_out_checker u_llr_out_checker (
     .release_valid (release_valid),
     .header_pending(hdr_pending_reg),
     .head_valid    (head_valid),
-    .head_eos      (head_eos)
+    .head_eos      (head_eos),
+    .read_issue    (read_issue),
+    .frame_drop    (frame_drop),
+    .close_open    (close_open),
+    .frame_open    (frame_reg == 2'd1)
 );

@@ -1,10 +1,19 @@
 // RAM wrapper checkers
 
-module pvl_ram_1r1w_checker (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [1:0] copy_read,
-    input logic [1:0] copy_write
+module pvl_ram_1r1w_checker #(
+    parameter int DEPTH = 256,
+    parameter int WIDTH = 32
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [              1:0] copy_read,
+    input logic [              1:0] copy_write,
+    input logic                     wr_en,
+    input logic [$clog2(DEPTH)-1:0] wr_addr,
+    input logic [        WIDTH-1:0] wr_data,
+    input logic                     rd_en,
+    input logic [$clog2(DEPTH)-1:0] rd_addr,
+    input logic [        WIDTH-1:0] rd_data
 );
 
   // No copy is read and written in the same clock
@@ -16,10 +25,37 @@ module pvl_ram_1r1w_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(copy_read[1] && copy_write[1]))
   else $error("RAM copy 1 read and written in the same clock");
 
+  // A read returns the word last written there, the old one on a write in
+  // the same clock
+  logic [WIDTH-1:0] shadow  [DEPTH];
+  logic             written [DEPTH];
+  logic             expect_known;
+  logic [WIDTH-1:0] expect_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_known <= 1'b0;
+      for (int word = 0; word < DEPTH; word++) written[word] <= 1'b0;
+    end else begin
+      expect_known <= rd_en && written[rd_addr];
+      expect_word  <= shadow[rd_addr];
+      if (wr_en) begin
+        shadow[wr_addr]  <= wr_data;
+        written[wr_addr] <= 1'b1;
+      end
+    end
+  end
+
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n) expect_known |-> rd_data === expect_word)
+  else $error("RAM read returned another word");
+
 endmodule
 
 module pvl_ram_stream_checker #(
-    parameter int PAIR_W = 8
+    parameter int PAIR_W = 8,
+    parameter int DEPTH  = 256,
+    parameter int WIDTH  = 32
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -29,7 +65,13 @@ module pvl_ram_stream_checker #(
     input logic              even_valid,
     input logic [PAIR_W-1:0] even_pair,
     input logic [PAIR_W-1:0] wr_pair,
-    input logic              pending_valid
+    input logic              pending_valid,
+    input logic              wr_en,
+    input logic [PAIR_W:0]   wr_addr,
+    input logic [ WIDTH-1:0] wr_data,
+    input logic              rd_en,
+    input logic [PAIR_W:0]   rd_addr,
+    input logic [ WIDTH-1:0] rd_data
 );
 
   // The macro port carries a read or a write, never both
@@ -48,6 +90,59 @@ module pvl_ram_stream_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !(complete && fetch && pending_valid))
   else $error("stream RAM pending pair overwritten");
 
+  // A read returns the word last written there (the old one on a write in
+  // the same clock) and holds it until the next read. The wrapper's rule is
+  // that each port steps through the addresses one by one, so a port that
+  // jumps (a unit restarting its pointers at a flush) ends the record of
+  // what was written, and only words written after the jump are judged.
+  localparam int LAST = DEPTH - 1;
+
+  logic [WIDTH-1:0] shadow  [DEPTH];
+  logic             written [DEPTH];
+  logic             expect_known;
+  logic [WIDTH-1:0] expect_word;
+  logic [PAIR_W:0]  expect_addr;
+  logic             wr_seen;
+  logic             rd_seen;
+  logic [PAIR_W:0]  wr_next;
+  logic [PAIR_W:0]  rd_next;
+  logic             jump;
+
+  assign jump = (wr_en && wr_seen && wr_addr != wr_next) || (rd_en && rd_seen && rd_addr != rd_next);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || jump) begin
+      expect_known <= 1'b0;
+      for (int word = 0; word < DEPTH; word++) written[word] <= 1'b0;
+    end else if (rd_en) begin
+      expect_known <= written[rd_addr];
+      expect_word  <= shadow[rd_addr];
+      expect_addr  <= rd_addr;
+    end
+    if (!rst_n) begin
+      wr_seen <= 1'b0;
+      rd_seen <= 1'b0;
+    end else begin
+      if (wr_en) begin
+        wr_seen <= 1'b1;
+        wr_next <= (int'(wr_addr) == LAST) ? '0 : wr_addr + 1'b1;
+      end
+      if (rd_en) begin
+        rd_seen <= 1'b1;
+        rd_next <= (int'(rd_addr) == LAST) ? '0 : rd_addr + 1'b1;
+      end
+    end
+    if (rst_n && wr_en) begin
+      shadow[wr_addr] <= wr_data;
+      if (!jump) written[wr_addr] <= 1'b1;
+    end
+  end
+
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n) expect_known |-> rd_data === expect_word)
+  else $error("stream RAM read of word %0d returned %h, last written %h", expect_addr, rd_data,
+              expect_word);
+
 endmodule
 
 module pvl_ram_banked_checker (
@@ -63,15 +158,26 @@ module pvl_ram_banked_checker (
 
 endmodule
 
-bind pvl_ram_1r1w pvl_ram_1r1w_checker u_ram_checker (
+bind pvl_ram_1r1w pvl_ram_1r1w_checker #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_ram_checker (
     .clk       (clk),
     .rst_n     (rst_n),
     .copy_read (copy_read),
-    .copy_write(copy_write)
+    .copy_write(copy_write),
+    .wr_en     (wr_en),
+    .wr_addr   (wr_addr),
+    .wr_data   (wr_data),
+    .rd_en     (rd_en),
+    .rd_addr   (rd_addr),
+    .rd_data   (rd_data)
 );
 
 bind pvl_ram_stream pvl_ram_stream_checker #(
-    .PAIR_W(PAIR_W)
+    .PAIR_W(PAIR_W),
+    .DEPTH (DEPTH),
+    .WIDTH (WIDTH)
 ) u_ram_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -81,7 +187,13 @@ bind pvl_ram_stream pvl_ram_stream_checker #(
     .even_valid   (even_valid_reg),
     .even_pair    (even_pair_reg),
     .wr_pair      (wr_pair),
-    .pending_valid(pending_valid_reg)
+    .pending_valid(pending_valid_reg),
+    .wr_en        (wr_en),
+    .wr_addr      (wr_addr),
+    .wr_data      (wr_data),
+    .rd_en        (rd_en),
+    .rd_addr      (rd_addr),
+    .rd_data      (rd_data)
 );
 
 bind pvl_ram_banked pvl_ram_banked_checker u_ram_checker (

@@ -66,10 +66,14 @@ bind pvl_stats_report pvl_stats_report_checker u_stats_report_checker (
 module pvl_stats_bank_checker (
     input logic       clk,
     input logic       rst_n,
+    input logic       flush,
+    input logic       s_acc_valid,
+    input logic       s_acc_bank,
     input logic       s_snr_valid,
     input logic       s_snr_bank,
     input logic       s_rd_valid,
     input logic       s_rd_bank,
+    input logic [1:0] scrub_request,
     input logic [1:0] scrub_write
 );
 
@@ -84,14 +88,27 @@ module pvl_stats_bank_checker (
                    !(((s_snr_valid && s_snr_bank) || scrub_write[1]) && s_rd_valid && s_rd_bank))
   else $error("statistics bank 1 SNR RAM written and read in the same clock");
 
+  // A bank read for a report is neither scrubbed nor collecting a new frame
+  a_read_not_scrubbed :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   s_rd_valid |-> !scrub_request[s_rd_bank]);
+  a_read_not_collecting :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   s_rd_valid |-> !(s_acc_valid && s_acc_bank == s_rd_bank) &&
+                                  !(s_snr_valid && s_snr_bank == s_rd_bank));
+
 endmodule
 
 bind pvl_stats_bank pvl_stats_bank_checker u_stats_bank_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .s_snr_valid(s_snr_valid),
-    .s_snr_bank (s_snr_bank),
-    .s_rd_valid (s_rd_valid),
-    .s_rd_bank  (s_rd_bank),
-    .scrub_write(scrub_write)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .s_acc_valid  (s_acc_valid),
+    .s_acc_bank   (s_acc_bank),
+    .s_snr_valid  (s_snr_valid),
+    .s_snr_bank   (s_snr_bank),
+    .s_rd_valid   (s_rd_valid),
+    .s_rd_bank    (s_rd_bank),
+    .scrub_request(scrub_request),
+    .scrub_write  (scrub_write)
 );
