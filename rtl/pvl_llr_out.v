@@ -417,6 +417,15 @@ module pvl_llr_out #(
     if (out_load) begin
       out_data_reg <= head[63:0];
       out_keep_reg <= head[W_KEEP-:8];
+    end
+  end
+
+  // Reset the beat's sidebands, so tlast and tuser are known from reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_user_reg <= {`PVL_LLR_TUSER_W{1'b0}};
+      out_last_reg <= 1'b0;
+    end else if (out_load) begin
       out_user_reg <= user_next;
       out_last_reg <= head[W_LAST];
     end
