@@ -6,12 +6,12 @@ RTL_LIST    := rtl/pvl.f
 MACRO_LIST  := dv/ram_models.f
 JOBS        ?= $(shell nproc)
 
-# Lint, test and elaboration checks, run by continuous integration
+# Checks run by continuous integration
 .PHONY: all ci tools-check lint lint-verilator lint-slang lint-chains test elab mutants mutants-draw coverage formal clean
 
 all: ci
 
-ci: tools-check lint test elab mutants
+ci: tools-check lint test elab formal mutants
 
 include tools/tools.mk
 
@@ -55,7 +55,7 @@ mutants:
 coverage:
 	python3 dv/coverage/run_coverage.py --jobs $(JOBS)
 
-# Run the SymbiYosys proofs under formal/, which fail on any undecided or timed-out result
+# Run the SymbiYosys proofs under formal/; an undecided, timed-out or failed proof fails unless the known-issues list names it
 formal:
 	python3 formal/run_formal.py --jobs $(JOBS)
 

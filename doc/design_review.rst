@@ -3,7 +3,9 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. A second reading of the plan added cases
-R2-1 to R2-5. Each row gives the failing case, its severity, the fix or the
+R2-1 to R2-5, and R3-1 is a fault that the top-level tests found in the
+built design. DR-19 to DR-23 come from the review of the changes for the
+release. Each row gives the failing case, its severity, the fix or the
 reason for none, and the test or run that covers it. A row whose test column
 says "no test yet" is not covered today.
 
@@ -105,7 +107,8 @@ says "no test yet" is not covered today.
      - The header body is placed at rate zero, so at 100 ppm it carries the drift leakage of an uncorrected body (-20.8 dB at k = 511), while its effective SNR counted only the noise, and the soft header combining overweighted the upper band.
      - Medium
      - The header's effective SNR takes the header body's own leakage plus the kernel's residual from a table per subcarrier, scaled by the squared rate at the header's first bin.
-     - ``equalizer_dco``, ``equalizer_dco_seed3``, ``equalizer_aco`` (the header term against its table); at the top no test yet
+     - ``equalizer_dco``, ``equalizer_dco_seed3``, ``equalizer_aco`` (the header term against its table); at the top ``top_eq_header_plus100ppm``, ``top_eq_header_minus100ppm`` and their ACO runs at 15 dB (every header decided, every subcarrier within its bound), and ``top_eq_header_s30_*`` at 30 dB, where the header's SNR is checked against its measured error (three of four listed as known issues)
+   * - R2-1
      - COMMIT_PENDING never cleared when no frame followed a commit, and every shadow write was then refused.
      - High
      - The pending state clears when the tagged sample has left the sample buffer and every older frame has ended, with or without a later frame.
@@ -145,8 +148,18 @@ says "no test yet" is not covered today.
      - Medium
      - These products take three stages in ``pvl_mult``, which splits both operands, registers four partial products of about 10 x 8 bits and adds them in two registered sums of at most 20 bits. The split stage's extra clock is counted in the FFT latency (49 clocks from x[1021] of the next body to the first pilot, 1,852 clocks to bin 511) and in the ``L_FIX`` budget. The rotations fetch their twiddle a clock earlier and keep their latency. Values are unchanged.
      - add-chain audit of the elaborated RTL (``scripts/add_chain_audit.py``), per-unit layout runs (``make pnr-unit UNIT=pvl_fft``), ``fft_cp_latency``, ``fft_numpy``, ``top_lfix``
-   * - DR-19
+   * - R3-1
      - The channel estimator takes a frame's epoch into its register with the first TRAIN1 bin, so that bin (k = 1) was calibrated with the epoch of the frame before. After a commit that changed ``CAL_EN`` or the table, the first lag-32 pair of TRAIN1 was formed with the wrong phase, which could move a1 by one unit and the equalized points of the whole frame by a few LSB (four report EVM fields one step off in frame 0 of ``top_cal_commit_aco``, and LLRs one step off in frame 0 of the fs/8 LED channel of ``top_time_target``).
      - Low
      - The first TRAIN1 bin is calibrated with the epoch of its own tag, and every later bin of the frame with the frame's epoch register.
      - ``top_cal_commit``, ``top_cal_commit_aco`` (frame 0 follows the commit of table A), ``top_time_target``, ``top_time_target_aco`` (frame 0 of each channel bit for bit against the model)
+   * - DR-19
+     - A one-symbol frame takes its rate from TRAIN1, TRAIN2 and the header, whose weighted centre lies 2,547.5 samples after the frame's first sample, so the stamp there has 3.1 times the delay variance of one training symbol, and about 20% of stamps at +/-100 ppm miss 1/64 sample.
+     - High
+     - The stamp stays at the first sample. The excess on the channels without a clock offset was traced first: the fit matches its predicted RMS there, and the rest is the rounding of the stamp to 1/64 sample (0.29/64 sample RMS). The short preamble body as a fourth symbol of the fit and a training sequence with more energy are not built.
+     - ``top_time_target``, ``top_time_target_aco`` and the ``top_timestamp_*`` tests, which print the mean, RMS and worst error per channel beside the RMS that the fit's variance predicts (the target is missed and listed)
+   * - DR-23
+     - At +/-100 ppm the two training peaks can lie 1,087 or 1,089 samples apart when the first body's fraction is near one half, so a stamp anchored to the second peak would be a whole sample off.
+     - Medium
+     - The stamp is anchored to the accepted first peak B and the fit's offset, and the second peak only accepts the pair.
+     - ``top_timestamp_fraction_plus100ppm``, ``top_timestamp_fraction_minus100ppm`` (the first training body's fraction swept across one sample in 32 steps, every stamp within its limit)

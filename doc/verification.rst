@@ -187,12 +187,15 @@ Formal proofs
 SymbiYosys proves at small sizes the properties that simulation reaches
 least easily. ``make formal`` runs every task of every ``.sby`` file under
 ``formal/`` through ``formal/run_formal.py``, ``$(JOBS)`` at a time, and
-prints one line per proof with PASS or FAIL and its time. Each file has one
+prints one line per proof with PASS, FAIL or KNOWN and its time. Each file has one
 harness (``formal/*.sv``) that instantiates the unit, drives its inputs
 freely within the interface rules (``assume``) and checks the property with
 immediate assertions. A proof fails the target when it ends with a
 counterexample, an error, an undecided result or its time limit (900 s, and
-300 s for ``llr_order``), and the target fails at once when ``sby``,
+300 s for ``llr_order``). A failing proof that the known-issues list names
+(``formal:NAME``) is printed as KNOWN with its reason and, as in ``make
+test``, does not fail the target; it is never counted as a pass. The target
+fails at once when ``sby``,
 ``yosys``, ``yosys-abc``, ``yosys-smtbmc`` or ``yices-smt2`` is missing. The work folder and log of
 each proof are ``build/formal/NAME`` and ``build/formal/NAME.log``.
 
@@ -234,7 +237,8 @@ Proof                  Module, size           Property and assumptions
                                               next read. Assumes each port steps through the addresses one
                                               by one from any start, with no relation between the ports
 ``fifo_ram_ram_1r1w``  ``pvl_ram_1r1w``,      the same read rule for free addresses, and no copy is read
-                       4 x 2 bits, two copies and written in one clock
+                       4 x 2 bits, two        and written in one clock
+                       copies
 ``apb_dco``,           ``pvl_regs``, full     a register access completes in its first access clock, a
 ``apb_aco``            size, each build       window access by its second, and a LUT read one clock later
                                               for each clock in which ``lut_rd_ready`` held it. Assumes the
@@ -1538,7 +1542,9 @@ Covergroup (unit)         Bins, and when the covergroup samples           Tests 
 Coverage
 --------
 
-``make coverage`` runs every test of ``dv/tests.list`` in Verilator, with
+``make coverage`` is not part of ``make ci`` yet, because it has not
+completed a whole pass and several tests fail only under Verilator (known
+issues). It runs every test of ``dv/tests.list`` in Verilator, with
 line, branch and covergroup coverage, and merges the results of both builds.
 It builds each testbench configuration once (the DCO and ACO builds of
 ``tb_top`` and ``tb_reset``, the builds of ``tb_top`` with the SCO and

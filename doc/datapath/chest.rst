@@ -571,16 +571,16 @@ removes this part of the channel delay.
 Latency
 ~~~~~~~
 
-==========================================  ============================
-Path                                        Clocks
-==========================================  ============================
-bin in to bin out                           3
-last pilot bin to ``pg_valid`` (measured)   60
-first pilot bin to ``pg_valid`` (predicted) 6
-last TRAIN2 bin to ``sco_init_valid``       76
-last TRAIN2 bin to channel RAM written      744 (DCO), 751 (ACO)
-``hdr_done`` to ``fine_valid``              2 (header failed)
-==========================================  ============================
+============================================  ============================
+Path                                          Clocks
+============================================  ============================
+bin in to bin out                             3
+last pilot bin to ``pg_valid`` (measured)     60
+first pilot bin to ``pg_valid`` (predicted)   6
+last TRAIN2 bin to ``sco_init_valid``         76
+last TRAIN2 bin to channel RAM written        744 (DCO), 751 (ACO)
+``hdr_done`` to ``fine_valid``                2 (header failed)
+============================================  ============================
 
 In the receiver the header's first pilot bin comes about 1450 clocks after
 the last TRAIN2 bin, so the second pass ends some 700 clocks before it. The

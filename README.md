@@ -36,7 +36,9 @@ These work today and are covered by the tests named in `doc/verification.rst`.
   training symbols, edge-aware smoothing, noise estimate, pilot common gain
   and slope, fine offset in 1/64 sample from a joint fit of delay and rate
   over the training symbols, the header and the loop's end-of-frame rate,
-  with link phase calibration.
+  with link phase calibration, and the fit's rate in the report. The
+  training drift leakage is subtracted with a kernel that takes the
+  neighbours above k = 511 from the mirror image at their signed frequency.
 - Equalizer with the effective SNR per subcarrier as a 16-bit float (-18 to
   72 dB). With `MMSE_EN` the clip unit adds the Bussgang clip ratio of each
   data symbol and its clipping noise, from the clip levels, the bias and the
@@ -46,7 +48,8 @@ These work today and are covered by the tests named in `doc/verification.rst`.
 - Max-log LLRs for 1 to 10 bits per subcarrier, modulation codes and four
   loading tables in two banks.
 - LLR stream with header beat, symbol markers, a 640-beat buffer, the last beat
-  of every symbol released at a fixed latency, and a clean drop on overflow.
+  of every symbol released at a fixed latency, and a clean drop on overflow,
+  with every owed abort beat written ahead of any later beat.
 - Header descrambling, soft combining and CRC, a header deadline at B + 9216
   that ends a frame whose header never comes, frame records for two frames in
   flight with a count of dropped candidates, back-to-back frames, report
@@ -76,21 +79,31 @@ Run the checks that continuous integration runs with:
 make ci
 ```
 
-This runs `lint` (Verilator `-Wall` and slang on both builds, and the
-add-chain audit, which fails on any carry chain or product over 24 bits in
-one stage in any RTL file, in a flat elaboration and in one that keeps the
-hierarchy), `test` (unit
-and top-level tests in the simulator), `elab` (synthesis reads each build and
-refuses latches, combinational loops, undriven and multiply driven nets) and
-`mutants` (deliberate one-line faults applied to copies of the RTL, each run
-against its unit's tests). `make coverage` builds every testbench in Verilator,
-runs every test of the list, merges both builds and fails below 90% line or
-branch coverage of `rtl/` or on any cover point that no test hits
-(verification plan, Coverage). The tool commands sit in `tools/`. `make synth`
-synthesizes both builds, `make pnr` lays out every unit and `make pnr-unit
-UNIT=name` one unit, `make equiv-pnr` proves the routed netlists and `make
-top-netlist-sim` runs a top-level test on the synthesized netlist; these run
-outside continuous integration.
+This runs `tools-check` (the lint, simulation and synthesis tools are installed; the proofs check their own), `lint`
+(Verilator `-Wall` and slang on both builds, and the add-chain audit, which
+fails on any carry chain or product over 24 bits in one stage in any RTL
+file, in a flat elaboration and in one that keeps the hierarchy), `test`
+(unit and top-level tests in the simulator, directed and random on fixed
+seeds, every LLR and report beat against the reference model), `elab`
+(synthesis reads each build and refuses latches, combinational loops,
+undriven and multiply driven nets), `formal` (SymbiYosys proofs of the
+ordering, ownership and bound properties under `formal/`) and `mutants`
+(deliberate one-line faults applied to copies of the RTL, each run against
+its unit's tests). A test or proof that fails and is named in
+`dv/known_issues.list` is reported as `KNOWN` and does not fail the run; an
+undecided proof is never counted as a pass.
+
+`make coverage` builds every testbench in Verilator, runs every test of the
+list, merges both builds and fails below 90% line or branch coverage of
+`rtl/` or on any cover point that no test hits (verification plan,
+Coverage). It is not part of `make ci` yet, because it has not completed a
+whole pass and several tests fail only under Verilator (known issues).
+
+The tool commands sit in `tools/`. `make synth` synthesizes both builds,
+`make pnr` lays out every unit and `make pnr-unit UNIT=name` one unit,
+`make equiv-pnr` proves the routed netlists and `make top-netlist-sim` runs
+a top-level test on the synthesized netlist; these run outside continuous
+integration.
 
 ## Measured results
 
