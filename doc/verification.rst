@@ -165,12 +165,12 @@ reads and the calibration commit. After the RTL had changed, 20 more rows
 from the commit of the first draw, with ``python3
 dv/mutants/draw_mutants.py --since 08993fc --count 20``. Two of them (M43,
 M52) do not build and left the table. Row M57 was written by hand for the
-forwarding of a waiting write in ``pvl_ram_banked``. The table now holds 54
-rows, 27 of them from control logic.
+forwarding of a waiting write in ``pvl_ram_banked``. Row M25 left the table
+when its line in the demapper went away. The table now holds 53 rows, 27 of
+them from control logic.
 
-``make mutants JOBS=3`` on the whole table, before row M57 was added, kills
-47 rows. Row M57, run alone with ``--table``, is killed by ``shared_ram``.
-Five (M17, M25, M41, M51, M54) are proved equivalent to the RTL by ``eqy`` in
+``make mutants`` on the whole table kills 48 rows. Four (M17, M41, M51,
+M54) are proved equivalent to the RTL by ``eqy`` in
 ``dv/mutants/prove_equivalent.py``, which runs again on every ``make
 mutants``, and one (M16) is waived with its reason in the table. The proof
 reads the modules below the changed one as black boxes on both sides and

@@ -123,9 +123,12 @@ module pvl_apb_checker #(
                    out_of_reset && $changed(cfg_epoch) |-> !draining)
   else $error("configuration epoch changed before the epoch before had drained");
 
+  // Judge only known configurations, because a netlist run from unknown flip-flops
+  // holds unknown data in the configuration until the first commit loads it
   a_epoch_config_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_of_reset && $past(rst_n) |->
+                   out_of_reset && $past(rst_n) &&
+                   !$isunknown({config_new, config_old, $past(config_new), $past(config_old)}) |->
                    ($changed(cfg_epoch) ? config_old == $past(config_new)
                                         : $stable(config_new) && $stable(config_old)))
   else $error("configuration of a live epoch changed");

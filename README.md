@@ -113,18 +113,18 @@ requirements' own figures.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | `L_FIX`, last raw sample of a data symbol to its last LLR beat | fixed, the same for every loading, build and SCO | 4096 clocks for MOD 0 to 10 in both builds and with SCO on | `make test` (`top_lfix`, `top_lfix_aco`, `top_lfix_sco`) |
-| Residual timing error at +/-100 ppm over 2,000 symbols | under 1/32 sample RMS | 0.0085 to 0.0089 sample RMS, 0.0084 to 0.0098 with flicker or an ambient step | `make test` (`top_sco_sweep_*`) |
-| Frame-start timestamp at 15 dB, 504 frames over six channels | within 1/64 sample in 99% of 500 frames | missed: 93.1% in the DCO build and 89.1% in the ACO build; 98 to 100% on the flat, LED and flicker channels, 64 to 82% at +/-100 ppm | `make test` (`top_time_target`, `top_time_target_aco`) |
-| Equalized EVM against the clipping-aware double-precision model at 30 dB | within 0.5 dB with clipping at both rails | DCO: 0.29, 0.49 and 0.38 dB at drive sigma 0.17, 0.20 and 0.25; ACO: 0.54 dB at sigma 0.40 (missed by one frame) and 0.37 dB at sigma 0.45; the reports' EVM within 0.35 dB of the measured one | `make test` (`top_eq_evm_clip_*`) |
-| LLRs against the reference model's fixed-point path | bit-exact | every LLR of the frame tests with the sampling-clock offset off, zero-forcing and MMSE, modulation codes 1 to 10 and loading tables | `make test` (`top_clean_mod2`, `top_mod_sweep`, `top_table`, `top_qam1024`, `top_eq_mmse_sweep`) |
-| Bit errors of 1024-QAM at +100 ppm and 45 dB | within the model's limit (3.1e-2, with the Farrow error) | 6.0e-3 to 6.5e-3 (9.5e-3 to 9.8e-3 before the leakage subtraction and the pilot subset) | `make test` (`top_sco_qam1024`) |
+| Residual timing error at +/-100 ppm over 2,000 symbols | under 1/32 sample RMS | 0.0087 to 0.0088 sample RMS, 0.0089 to 0.0091 with flicker or an ambient step | `make test` (`top_sco_sweep_*`) |
+| Frame-start timestamp at 15 dB, 504 frames over six channels, half of them one-symbol frames | within 1/64 sample in 99% of 500 frames | missed: 459 of 504 (91.1%) in the DCO build and 442 of 504 (87.7%) in the ACO build; 96.4 to 98.8% on the flat, LED and flicker channels, 59.5 to 79.8% at +/-100 ppm | `make test` (`top_time_target`, `top_time_target_aco`) |
+| Equalized EVM against the clipping-aware double-precision model at 30 dB | within 0.5 dB with clipping at both rails | met on every frame of the DCO runs at drive sigma 0.17, 0.20 and 0.25 (worst 0.40, 0.33 and 0.37 dB) and of the ACO run at sigma 0.40 (0.39 dB); missed on one frame of the ACO run at sigma 0.45 (0.58 dB) and of the runs whose data clip harder than the training (0.53 and 0.72 dB) | `make test` (`top_eq_evm_clip_*`, `top_eq_dr14`, `top_eq_dr14_aco`) |
+| LLRs and report beats against the reference model's fixed-point path | bit-exact | every LLR and report beat of the frame tests, with the sampling-clock offset on and off, zero-forcing and MMSE, modulation codes 1 to 10 and loading tables; in the random regression every frame but 17 of 400 with SCO on, each ended by an LLR drop that the model does not follow | `make test` (`top_clean_mod2`, `top_mod_sweep`, `top_sco_sweep_*`, `top_eq_mmse_sco`, `top_random_*`) |
+| Bit errors of 1024-QAM at +100 ppm and 45 dB | within the model's limit (3.1e-2, with the Farrow error) | 6.1e-3 | `make test` (`top_sco_qam1024`) |
 | Missed frames at 15 dB with the reset `XCORR_THRESH` | none stated; for the reset value | 0 of 200 in both builds on the flat channel and at +/-100 ppm | `make test` (`top_detect_rate_*`) |
 | Header peak-to-average ratio, median of 100 frames | close to that of data | 10.0 dB against 10.5 dB for QPSK data (DCO), 9.7 against 10.0 dB (ACO); 21.1 and 17.4 dB before scrambling | `make test` (`dv/model/check_tx.py`) |
-| Synthesis, DCO build (RTL c195164) | 533.33 MHz | 425,172 cells, 86,372 um2 with macros, +52 ps by the layout estimate at the slow corner | `make synth` |
-| Synthesis, ACO build (RTL c195164) | 533.33 MHz | 423,138 cells, 86,291 um2 with macros, +9 ps by the layout estimate | `make synth` |
-| Unit layouts, 15 units and eight ACO builds | every net routed, no router DRC violation, no negative setup or hold slack at either corner | all 23 met: no router DRC violation, no open or unrouted net, worst setup slack +108.5 ps (AFE front, slow corner), worst hold slack +11.5 ps (FFT, fast corner), with the same settings in every unit (table under Unit layouts) | `make pnr` |
-| Routed unit netlists against the RTL | proved | all 23 proved equal to the RTL with free registers and to their synthesis netlists register by register | `make equiv UNIT=name ROUTED=1` for each layout, the recipe that `make equiv-pnr` runs in turn |
-| Top-level test on the synthesized netlists, from unknown | passes with every control output known after the reset | `TEST PASSED` in both builds, but `m_llr_tlast` unknown until the first LLR beat | `make top-netlist-sim` |
+| Formal proofs | every proof decided and passing | 15 of 16 pass; `llr_order` stays undecided at 300 s (known issue) | `make formal` |
+| Mutants | every row killed or proved, at most two waived | 53 rows: 48 killed, 4 proved equivalent, 1 waived | `make mutants` |
+| Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | not complete: 97.9% of lines and 98.8% of branches over 131 of the 151 tests of an earlier list, 4 of 74 cover-point bins unhit | `make coverage` |
+| Synthesis, DCO build (current RTL) | 533.33 MHz | 421,127 cells, 82,914 um2, 74 macros, +38 ps by the layout estimate at the slow corner | `make synth` |
+| Synthesis, ACO build (current RTL) | 533.33 MHz | 417,894 cells, 82,701 um2, +34 ps by the layout estimate | `make synth` |
 
 ## Unit layouts
 
@@ -193,8 +193,18 @@ own, and no path needed a change of the RTL or of the clock.
 
 The per-unit worst slack of the whole-design synthesis (`make synth`,
 `build/synth/acoN/units.rpt`) is taken before any buffering, with ideal
-clocks and wire loads by fan-out alone. It is unchanged at the RTL of c195164
-and is listed under `weakness:unit-timing` in `dv/known_issues.list`.
+clocks and wire loads by fan-out alone. On the current RTL it is negative in
+nine units in at least one build (DCO / ACO, failing endpoints in brackets):
+channel estimation -155.5 (151) / -147.6 (212) ps, equalizer -138.8 (96) /
+-125.9 (57) ps, demapper -132.9 (31) / -90.9 (23) ps, FFT -95.7 (45) /
+-114.2 (60) ps, sequencer -78.5 (69) ps in ACO, SCO loop -46.7 (6) ps in
+ACO, AFE front -27.0 (14) / -39.6 (29) ps, detection -17.1 (3) ps in DCO
+and LED LUT -7.9 (1) ps in ACO. It is listed under `weakness:unit-timing`
+in `dv/known_issues.list`. The unit layouts in the table above were made on
+earlier RTL (commits in the table); the control-state resets, the
+effective-SNR terms, the estimator split, the banked memories, the narrow
+products and the LLR output's drop rules came after them, and those units
+have not been laid out again.
 
 The full design has not been placed and routed, and no netlist of the full
 design has been proved equal to the RTL.
