@@ -243,17 +243,29 @@ RTL, not yet laid out, the channel estimator now holds 7 x fakeram7_64x25,
 ## Known issues
 
 Every known issue stands in `dv/known_issues.list`, one line and a reason
-each. In short: the frame-start target is missed at +/-100 ppm, where a short
-frame takes its rate from its own three symbols, and the EVM target is
-missed by 0.04 dB on one ACO frame. The effective SNR misstates the error of
-single clipped frames by up to about 1 dB more than the model does, and
-nine units still show negative slack in the per-unit figures of synthesis
-before buffering, although every unit layout meets timing. Some unit tests
-cannot run on the gate netlists, or fail there, for the reasons listed.
-Coverage, formal proofs and the full layout have not been run. The
-equivalence checks cover the 15 units one by one, their synthesis and routed
-netlists. On the synthesized netlist of the whole design, a frame test passes
-in both builds, but `m_llr_tlast` stays unknown from the reset to the first
-LLR beat.
-The test runner reports the listed failing tests as `KNOWN` and does not
-fail on them.
+each. In short:
+
+- The frame-start target is missed (91.1% and 87.7% of 504 frames), mostly
+  at +/-100 ppm, where a one-symbol frame takes its rate from its own three
+  symbols. The short preamble as a fourth symbol of the fit and a training
+  sequence with more energy are not built.
+- The EVM target is missed on three frames (0.53 to 0.72 dB) whose LLRs
+  equal the bit-exact model, most likely from the specified per-symbol pilot
+  estimate. The effective SNR leaves that estimate's error out, and a few
+  subcarriers and blocks at +100 ppm and in the 30 dB header runs lie just
+  past their bounds, for causes not traced.
+- In the random regression, frames ended by an LLR drop with the
+  sampling-clock offset on differ from the model in report fields, because
+  the model does not follow such a drop. Statistical tests near their limits
+  move when the testbench's random streams move.
+- `make coverage` runs outside `make ci`: it has not completed a whole pass
+  and some tests fail only under Verilator. One proof (`llr_order`) stays
+  undecided.
+- Nine units show negative slack in the per-unit synthesis figures before
+  buffering, although the layout estimate of the whole design meets the
+  clock. The unit layouts predate the latest RTL changes, and the full
+  design has not been laid out. The RAM wrapper checkers do not bind to
+  netlists, and two unit tests cannot run on them.
+
+The test runner and the proof runner report listed failures as `KNOWN` and do
+not fail on them.
