@@ -507,9 +507,13 @@ the ports of ``pvl_top`` and of ``pvl_regs`` run there, together with
 ``pvl_top_known_checker``, which fails the run when a control output of the
 top is unknown on a clock after the first reset. The checkers of the units
 and of the RAM wrappers cannot be bound, so on the netlist the RAM wrappers
-are checked only through the frame comparison against the model. Both runs
-print the same frame results as the RTL run, but fail on ``m_llr_tlast``,
-which stays unknown from the reset to the first LLR beat. The full netlist
+are checked only through the frame comparison against the model. The
+epoch assertion of ``pvl_apb_checker`` judges only known configuration
+values, because the configuration holds unknown data until the first
+commit loads it. On the current RTL both runs pass with the same frame
+results as the RTL run and no control output unknown after the reset
+(``m_llr_tlast`` was unknown up to the first LLR beat until the LLR
+output's beat sidebands got their reset). The full netlist
 has not been proved equal to the RTL, no routed netlist has been simulated,
 and no simulation with timing has been run.
 

@@ -224,8 +224,8 @@ an LLR or a report of the test.
 
 | Test | Target | Measured | Measured by |
 |---|---|---|---|
-| `top_clean_mod2`, DCO netlist (RTL c195164) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096; failed, `m_llr_tlast` unknown for 34,485 clocks from the reset to the first LLR beat (646 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
-| `top_clean_mod2_aco`, ACO netlist (RTL c195164) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096; failed, `m_llr_tlast` unknown for 34,419 clocks (183 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
+| `top_clean_mod2`, DCO netlist (current RTL) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (93 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
+| `top_clean_mod2_aco`, ACO netlist (current RTL) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (159 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
 
 The unit tests `llr_out_directed` and `regs_directed` still cannot run on
 the unit netlists. The top-level netlist run passes LLR beats through the
