@@ -170,37 +170,19 @@ module pvl_ram_stream_formal (
   end
 
   // Watch one word at any address
-  // Keep an unset register, so its start value is any address
-  reg [2:0] watch_addr;
-
-  always @(posedge clk) begin
-    watch_addr <= watch_addr;
-  end
-  reg             watch_written_reg = 1'b0;
-  reg [WIDTH-1:0] watch_data_reg;
-  reg             expect_reg = 1'b0;
-  reg [WIDTH-1:0] expect_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      watch_written_reg <= 1'b0;
-      expect_reg        <= 1'b0;
-    end else begin
-      if (wr_en && wr_addr == watch_addr) begin
-        watch_written_reg <= 1'b1;
-        watch_data_reg    <= wr_data;
-      end
-      if (rd_en) begin
-        expect_reg      <= (rd_addr == watch_addr) && watch_written_reg;
-        expect_data_reg <= watch_data_reg;
-      end
-    end
-  end
-
-  // Read the old word on a same-clock write, and hold it until the next read
-  always @(*) begin
-    if (rst_n && expect_reg) assert (rd_data == expect_data_reg);
-  end
+  pvl_ram_watch_formal #(
+      .ADDR_W(3),
+      .WIDTH (WIDTH)
+  ) u_watch (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
 
 endmodule
 
@@ -247,12 +229,51 @@ module pvl_ram_1r1w_formal (
   end
 
   // Watch one word at any address
+  pvl_ram_watch_formal #(
+      .ADDR_W(2),
+      .WIDTH (WIDTH)
+  ) u_watch (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+  // Never read and write one copy in the same clock
+  always @(*) begin
+    assert (!(u_dut.copy_read[0] && u_dut.copy_write[0]));
+    assert (!(u_dut.copy_read[1] && u_dut.copy_write[1]));
+  end
+
+endmodule
+
+// Watched word of a RAM: a read returns the word last written at its address,
+// the old word on a write in the same clock, and holds it until the next read
+module pvl_ram_watch_formal #(
+    parameter ADDR_W = 2,
+    parameter WIDTH  = 2
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              wr_en,
+    input wire [ADDR_W-1:0] wr_addr,
+    input wire [ WIDTH-1:0] wr_data,
+    input wire              rd_en,
+    input wire [ADDR_W-1:0] rd_addr,
+    input wire [ WIDTH-1:0] rd_data
+);
+
   // Keep an unset register, so its start value is any address
-  reg [1:0] watch_addr;
+  reg [ADDR_W-1:0] watch_addr;
 
   always @(posedge clk) begin
     watch_addr <= watch_addr;
   end
+
   reg             watch_written_reg = 1'b0;
   reg [WIDTH-1:0] watch_data_reg;
   reg             expect_reg = 1'b0;
@@ -274,15 +295,8 @@ module pvl_ram_1r1w_formal (
     end
   end
 
-  // Read the old word on a same-clock write, and hold it until the next read
   always @(*) begin
     if (rst_n && expect_reg) assert (rd_data == expect_data_reg);
-  end
-
-  // Never read and write one copy in the same clock
-  always @(*) begin
-    assert (!(u_dut.copy_read[0] && u_dut.copy_write[0]));
-    assert (!(u_dut.copy_read[1] && u_dut.copy_write[1]));
   end
 
 endmodule
