@@ -444,6 +444,17 @@ module tb_llr_out;
     if (expect_abort) abort_license++;
   endtask
 
+  // Compare the abort beats and drops since a case began with their expected counts
+  task automatic check_aborts_drops(input string after, input int aborts_before,
+                                    input int drops_before, input int aborts,
+                                    input int drops);
+    if (aborts_seen != aborts_before + aborts || drops_seen != drops_before + drops) begin
+      fail($sformatf("%0d aborts and %0d drops after %s, expected %0d and %0d",
+                     aborts_seen - aborts_before, drops_seen - drops_before, after, aborts,
+                     drops));
+    end
+  endtask
+
   initial begin
     int aborts_before;
     int drops_before;
@@ -614,13 +625,7 @@ module tb_llr_out;
     @(posedge clk);
     m_llr_tready <= 1'b1;
     wait_idle(4000);
-    if (aborts_seen != aborts_before + 1 || drops_seen != drops_before + 1) begin
-      fail($sformatf(
-           "%0d aborts and %0d drops after a refused header, expected 1 and 1",
-           aborts_seen - aborts_before,
-           drops_seen - drops_before
-           ));
-    end
+    check_aborts_drops("a refused header", aborts_before, drops_before, 1, 1);
 
     // A group of a new frame waits behind the owed abort and its own header
     $display("group of a new frame while an abort is owed");
@@ -636,13 +641,7 @@ module tb_llr_out;
     @(posedge clk);
     m_llr_tready <= 1'b1;
     wait_idle(4000);
-    if (aborts_seen != aborts_before + 1 || drops_seen != drops_before) begin
-      fail($sformatf(
-           "%0d aborts and %0d drops after a new header, expected 1 and 0",
-           aborts_seen - aborts_before,
-           drops_seen - drops_before
-           ));
-    end
+    check_aborts_drops("a new header", aborts_before, drops_before, 1, 0);
 
     // Groups that find the ring full while it waits behind the owed abort
     // and header beats drop the frame instead of overrunning the ring
@@ -657,13 +656,7 @@ module tb_llr_out;
     abort_license++;
     header_with_short_symbols(3);
     wait_idle(4000);
-    if (aborts_seen != aborts_before + 2 || drops_seen != drops_before + 1) begin
-      fail($sformatf(
-           "%0d aborts and %0d drops after short symbols, expected 2 and 1",
-           aborts_seen - aborts_before,
-           drops_seen - drops_before
-           ));
-    end
+    check_aborts_drops("short symbols", aborts_before, drops_before, 2, 1);
 
     // Every frame ended during a stall with the buffer full owes its abort beat
     $display("six frames end while the buffer is full");
@@ -683,13 +676,7 @@ module tb_llr_out;
     @(posedge clk);
     m_llr_tready <= 1'b1;
     wait_idle(4000);
-    if (aborts_seen != aborts_before + 6 || drops_seen != drops_before + 2) begin
-      fail($sformatf(
-           "%0d aborts and %0d drops after a stall, expected 6 and 2",
-           aborts_seen - aborts_before,
-           drops_seen - drops_before
-           ));
-    end
+    check_aborts_drops("a stall", aborts_before, drops_before, 6, 2);
     // Past 255 owed abort beats the count saturates and never wraps
     $display("300 frames end while the buffer is full");
     aborts_before = aborts_seen;
@@ -711,13 +698,7 @@ module tb_llr_out;
     @(posedge clk);
     m_llr_tready <= 1'b1;
     wait_idle(8000);
-    if (aborts_seen != aborts_before + 256 || drops_seen != drops_before + 2) begin
-      fail($sformatf(
-           "%0d aborts and %0d drops after a long stall, expected 256 and 2",
-           aborts_seen - aborts_before,
-           drops_seen - drops_before
-           ));
-    end
+    check_aborts_drops("a long stall", aborts_before, drops_before, 256, 2);
     $display("clean frame after the stall");
     strict_release = 1'b1;
     run_frame(2, 8, 120, 60, 1'b0);
