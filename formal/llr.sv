@@ -1,6 +1,127 @@
 // LLR buffer order, hold and drop proof harness
 `include "pvl_defs.vh"
 
+`ifdef LLR_ORDER
+// Release entries cut out: the order proof lets an entry fall due, and the
+// entries run full, at any time
+module pvl_llr_release #(
+    parameter DEPTH = 16
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     clear,
+    input  wire [ `PVL_CYCLE_W-1:0] cycle_count,
+    input  wire                     push,
+    input  wire [`PVL_SYMNUM_W-1:0] push_symbol,
+    input  wire [ `PVL_CYCLE_W-1:0] push_release,
+    input  wire                     pop,
+    output wire                     head_valid,
+    output wire [`PVL_SYMNUM_W-1:0] head_symbol,
+    output wire                     head_due,
+    output wire                     full
+);
+
+  // Drive no output, so every output is a free input of the proof
+  wire                     free_valid;
+  wire [`PVL_SYMNUM_W-1:0] free_symbol;
+  wire                     free_due;
+  wire                     free_full;
+
+  assign head_valid  = free_valid;
+  assign head_symbol = free_symbol;
+  assign head_due    = free_due;
+  assign full        = free_full;
+
+endmodule
+`endif
+
+`ifdef LLR_ORDER_READ
+// Packing ring cut out: the read-side proof takes any beat sequence
+module pvl_llr_pack (
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire                                clear,
+    input  wire                                s_valid,
+    input  wire [                         3:0] s_count,
+    input  wire [`PVL_MAX_BITS*`PVL_LLR_W-1:0] s_llrs,
+    input  wire                                s_first,
+    input  wire                                s_last,
+    input  wire                                s_final,
+    input  wire [           `PVL_SYMNUM_W-1:0] s_symbol,
+    input  wire [            `PVL_CYCLE_W-1:0] s_release,
+    output wire                                m_valid,
+    input  wire                                m_take,
+    output wire [                        63:0] m_data,
+    output wire [                         7:0] m_keep,
+    output wire                                m_sos,
+    output wire                                m_eos,
+    output wire                                m_final,
+    output wire [           `PVL_SYMNUM_W-1:0] m_symbol,
+    output wire [            `PVL_CYCLE_W-1:0] m_release,
+    output wire                                m_empty,
+    output wire                                m_no_room,
+    output wire                                m_overflow
+);
+
+  // Drive no output, so every output is a free input of the proof
+  wire                       free_valid;
+  wire [               63:0] free_data;
+  wire [                7:0] free_keep;
+  wire                       free_sos;
+  wire                       free_eos;
+  wire                       free_final;
+  wire [`PVL_SYMNUM_W-1:0]   free_symbol;
+  wire [ `PVL_CYCLE_W-1:0]   free_release;
+  wire                       free_empty;
+  wire                       free_no_room;
+  wire                       free_overflow;
+
+  assign m_valid    = free_valid;
+  assign m_data     = free_data;
+  assign m_keep     = free_keep;
+  assign m_sos      = free_sos;
+  assign m_eos      = free_eos;
+  assign m_final    = free_final;
+  assign m_symbol   = free_symbol;
+  assign m_release  = free_release;
+  assign m_empty    = free_empty;
+  assign m_no_room  = free_no_room;
+  assign m_overflow = free_overflow;
+
+endmodule
+`endif
+
+`ifdef LLR_ORDER_READ
+// Stream RAM by its proved read rule (fifo_ram_stream): a read returns, one
+// clock later, the word last written at its address, the old word on a
+// write in the same clock, and holds it until the next read
+module pvl_ram_stream #(
+    parameter DEPTH = 256,
+    parameter WIDTH = 32
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     wr_en,
+    input  wire [$clog2(DEPTH)-1:0] wr_addr,
+    input  wire [        WIDTH-1:0] wr_data,
+    input  wire                     rd_en,
+    input  wire [$clog2(DEPTH)-1:0] rd_addr,
+    output wire [        WIDTH-1:0] rd_data
+);
+
+  reg [WIDTH-1:0] memory  [0:DEPTH-1];
+  reg [WIDTH-1:0] read_reg;
+
+  always @(posedge clk) begin
+    if (rd_en) read_reg <= memory[rd_addr];
+    if (wr_en) memory[wr_addr] <= wr_data;
+  end
+
+  assign rd_data = read_reg;
+
+endmodule
+`endif
+
 module pvl_llr_formal (
     input wire                                clk,
     input wire                                rst_n,
@@ -18,8 +139,12 @@ module pvl_llr_formal (
     input wire                                m_llr_tready
 );
 
-  localparam DEPTH = 6;
   localparam GROUP = `PVL_MAX_BITS;
+`ifdef LLR_ORDER
+  localparam DEPTH = 4;
+`else
+  localparam DEPTH = 6;
+`endif
   localparam [1:0] MARK_A = 2'd1;
   localparam [1:0] MARK_B = 2'd2;
 
@@ -31,6 +156,26 @@ module pvl_llr_formal (
   wire                        ev_llr_drop;
   wire                        llr_idle;
 
+  // Cut the order proof's data to the two low bits of each LLR, the only
+  // bits that carry a mark, and its symbol numbers to one bit, which still
+  // gives every final-symbol decision
+  wire [GROUP*`PVL_LLR_W-1:0] dut_llrs;
+  wire [   `PVL_HDR_BITS-1:0] dut_hdr_bits;
+  wire [     `PVL_STAG_W-1:0] dut_tag;
+  genvar narrow;
+
+`ifdef LLR_ORDER
+  for (narrow = 0; narrow < GROUP; narrow = narrow + 1) begin : g_narrow
+    assign dut_llrs[8*narrow+:8] = {6'd0, s_llrs[8*narrow+:2]};
+  end
+  assign dut_hdr_bits = {20'd0, hdr_bits[43], 43'd0};
+  assign dut_tag      = {32'd0, s_tag[6], 6'd0};
+`else
+  assign dut_llrs     = s_llrs;
+  assign dut_hdr_bits = hdr_bits;
+  assign dut_tag      = s_tag;
+`endif
+
   pvl_llr_out #(
       .DEPTH(DEPTH)
   ) u_dut (
@@ -40,13 +185,13 @@ module pvl_llr_formal (
       .cycle_count (cycle_count),
       .hdr_done    (hdr_done),
       .hdr_ok      (hdr_ok),
-      .hdr_bits    (hdr_bits),
+      .hdr_bits    (dut_hdr_bits),
       .s_valid     (s_valid),
       .s_count     (s_count),
-      .s_llrs      (s_llrs),
+      .s_llrs      (dut_llrs),
       .s_first     (s_first),
       .s_last      (s_last),
-      .s_tag       (s_tag),
+      .s_tag       (dut_tag),
       .m_llr_tdata (m_llr_tdata),
       .m_llr_tkeep (m_llr_tkeep),
       .m_llr_tuser (m_llr_tuser),
@@ -92,15 +237,17 @@ module pvl_llr_formal (
       assume (recent_reg[2] == 6'd0 && recent_reg[3] == 6'd0);
     end
     assume (s_count <= GROUP);
+`ifndef LLR_ORDER
     assume (recent_reg[0] + recent_reg[1] + recent_reg[2] + recent_reg[3] + {2'b00, count} <= 6'd40);
+`endif
     if (s_valid) assume (s_first == !symbol_open_reg);
   end
 
-`ifndef LLR_DROP
+`ifdef LLR_HOLD
   // The first data symbol of a frame follows its header symbol by a whole
-  // symbol, so no group arrives within 32 clocks of hdr_done. The drop
-  // proofs take the unit's own rule instead, which allows a group from the
-  // clock after hdr_done.
+  // symbol, so no group arrives within 32 clocks of hdr_done. The drop and
+  // order proofs take the unit's own rule instead, which allows a group from
+  // the clock after hdr_done.
   reg [5:0] since_header_reg = 6'd63;
 
   always @(posedge clk) begin
@@ -116,73 +263,288 @@ module pvl_llr_formal (
   end
 `endif
 
-  // Two marked LLRs, by their two low bits, in two different symbols
-  reg a_in_reg = 1'b0;
-  reg b_in_reg = 1'b0;
-  reg a_out_reg = 1'b0;
-  reg b_out_reg = 1'b0;
-  reg a_symbol_reg = 1'b0;
-  reg may_lose_reg = 1'b0;
+  wire take = m_llr_tvalid && m_llr_tready;
+  wire data_beat = !m_llr_tuser[`PVL_TUSER_HEADER] && !m_llr_tuser[`PVL_TUSER_ABORT];
 
-  wire       accept = u_dut.group_accept && !flush;
-  reg  [GROUP-1:0] in_a;
-  reg  [GROUP-1:0] in_b;
+`ifdef LLR_ORDER
+  // Marked LLRs in the data beats written to the buffer, and in the data
+  // beats taken from the stream
+  reg  [7:0] write_a;
+  reg  [7:0] write_b;
+  reg  [7:0] out_a;
+  reg  [7:0] out_b;
   integer lane;
 
   always @(*) begin
-    for (lane = 0; lane < GROUP; lane = lane + 1) begin
-      in_a[lane] = accept && lane < s_count && s_llrs[8*lane+:2] == MARK_A;
-      in_b[lane] = accept && lane < s_count && s_llrs[8*lane+:2] == MARK_B;
-      if (accept && lane < s_count) assume (s_llrs[8*lane+:2] != 2'd3);
-    end
-    if (in_a != 0) assume (!a_in_reg && (in_a & (in_a - 1'b1)) == 0);
-    if (in_b != 0) assume (a_in_reg && !a_symbol_reg && !b_in_reg && (in_b & (in_b - 1'b1)) == 0);
-  end
-
-  // Marked LLRs seen on taken data beats
-  wire       take = m_llr_tvalid && m_llr_tready;
-  wire       data_beat = !m_llr_tuser[`PVL_TUSER_HEADER] && !m_llr_tuser[`PVL_TUSER_ABORT];
-  reg  [7:0] out_a;
-  reg  [7:0] out_b;
-
-  always @(*) begin
     for (lane = 0; lane < 8; lane = lane + 1) begin
-      out_a[lane] = take && data_beat && m_llr_tkeep[lane] && m_llr_tdata[8*lane+:2] == MARK_A;
-      out_b[lane] = take && data_beat && m_llr_tkeep[lane] && m_llr_tdata[8*lane+:2] == MARK_B;
+      write_a[lane] = u_dut.ring_write && u_dut.write_word[64+lane] && u_dut.write_word[8*lane+:2] == MARK_A;
+      write_b[lane] = u_dut.ring_write && u_dut.write_word[64+lane] && u_dut.write_word[8*lane+:2] == MARK_B;
+      out_a[lane]   = take && data_beat && m_llr_tkeep[lane] && m_llr_tdata[8*lane+:2] == MARK_A;
+      out_b[lane]   = take && data_beat && m_llr_tkeep[lane] && m_llr_tdata[8*lane+:2] == MARK_B;
     end
   end
+
+  reg a_written_reg = 1'b0;
+  reg b_written_reg = 1'b0;
+  reg cut_reg = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      a_in_reg     <= 1'b0;
-      b_in_reg     <= 1'b0;
-      a_out_reg    <= 1'b0;
-      b_out_reg    <= 1'b0;
-      a_symbol_reg <= 1'b0;
-      may_lose_reg <= 1'b0;
+      a_written_reg <= 1'b0;
+      b_written_reg <= 1'b0;
     end else begin
-      if (in_a != 0) begin
-        a_in_reg     <= 1'b1;
-        a_symbol_reg <= !s_last;
-      end else if (accept && s_last) begin
-        a_symbol_reg <= 1'b0;
-      end
-      if (in_b != 0) b_in_reg <= 1'b1;
-      if (out_a != 0) a_out_reg <= 1'b1;
-      if (out_b != 0) b_out_reg <= 1'b1;
-      if (flush || u_dut.pack_clear) may_lose_reg <= 1'b1;
+      if (write_a != 8'd0) a_written_reg <= 1'b1;
+      if (write_b != 8'd0) b_written_reg <= 1'b1;
+    end
+  end
+`endif
+
+`ifdef LLR_ORDER_WRITE
+  // Two marked LLRs by their two low bits, A first, then B in a later lane or
+  // group of the same frame; any other LLR carries neither mark
+  reg a_in_reg = 1'b0;
+  reg b_in_reg = 1'b0;
+
+  wire       accept = u_dut.group_accept && !u_dut.pack_clear;
+  reg  [GROUP-1:0] in_a;
+  reg  [GROUP-1:0] in_b;
+  reg  [      4:0] lane_a;
+  reg  [      4:0] lane_b;
+
+  always @(*) begin
+    lane_a = 5'd0;
+    lane_b = 5'd0;
+    for (lane = 0; lane < GROUP; lane = lane + 1) begin
+      in_a[lane] = accept && lane < s_count && s_llrs[8*lane+:2] == MARK_A;
+      in_b[lane] = accept && lane < s_count && s_llrs[8*lane+:2] == MARK_B;
+      if (in_a[lane]) lane_a = lane;
+      if (in_b[lane]) lane_b = lane;
+    end
+    if (in_a != 0) assume (!a_in_reg && (in_a & (in_a - 1'b1)) == 0);
+    if (in_b != 0) begin
+      assume (!b_in_reg && !cut_reg && (in_b & (in_b - 1'b1)) == 0);
+      assume (a_in_reg || (in_a != 0 && in_b > in_a));
     end
   end
 
-  // Each marked LLR leaves once, after it came, A before B, and neither is
-  // lost unless a flush, drop or new header discarded it
-`ifdef LLR_ORDER
-  always @(*) begin
-    if (rst_n && started_reg) begin
-      if (out_a != 0) assert (a_in_reg && !a_out_reg && (out_a & (out_a - 1'b1)) == 0);
-      if (out_b != 0) assert (b_in_reg && !b_out_reg && a_out_reg && (out_b & (out_b - 1'b1)) == 0);
-      if (llr_idle && !may_lose_reg) assert (a_in_reg == a_out_reg && b_in_reg == b_out_reg);
+  // Follow each mark's byte in the packing ring, from its group until its
+  // beat is written or a clear empties the ring
+  reg       a_live_reg = 1'b0;
+  reg       b_live_reg = 1'b0;
+  reg [4:0] a_byte_reg;
+  reg [4:0] b_byte_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_in_reg   <= 1'b0;
+      b_in_reg   <= 1'b0;
+      cut_reg    <= 1'b0;
+      a_live_reg <= 1'b0;
+      b_live_reg <= 1'b0;
+    end else begin
+      if (in_a != 0) begin
+        a_in_reg   <= 1'b1;
+        a_live_reg <= 1'b1;
+        a_byte_reg <= u_dut.u_pack.write_reg[4:0] + lane_a;
+      end else if (write_a != 0 || u_dut.pack_clear) begin
+        a_live_reg <= 1'b0;
+      end
+      if (in_b != 0) begin
+        b_in_reg   <= 1'b1;
+        b_live_reg <= 1'b1;
+        b_byte_reg <= u_dut.u_pack.write_reg[4:0] + lane_b;
+      end else if (write_b != 0 || u_dut.pack_clear) begin
+        b_live_reg <= 1'b0;
+      end
+      if (a_in_reg && (flush || u_dut.pack_clear)) cut_reg <= 1'b1;
     end
+  end
+
+  // Each mark is written to the buffer once, after it came, and B never
+  // before A; once the ring is empty and the frame closed, neither is lost
+  // unless a flush, drop or new header cut the frame short
+  wire write_a_ok = write_a == 0 || (a_in_reg && !a_written_reg && (write_a & (write_a - 1'b1)) == 0);
+  wire write_b_ok = write_b == 0 || (b_in_reg && !b_written_reg && (write_b & (write_b - 1'b1)) == 0
+      && (a_written_reg || (write_a != 0 && write_b > write_a)));
+  wire write_all_ok = !(u_dut.pack_empty && u_dut.frame_reg != 2'd1 && !cut_reg)
+      || (a_in_reg == a_written_reg && b_in_reg == b_written_reg);
+
+  always @(*) begin
+    if (rst_n && started_reg) assert (write_a_ok && write_b_ok && write_all_ok);
+  end
+
+  // Ring invariants that make the order inductive: the filled bytes run from
+  // the read slot to the write pointer, end markers sit only on complete
+  // slots, a live mark's byte is filled, holds the mark and is kept, and no
+  // other kept byte holds a mark
+  wire [5:0] ring_start = {u_dut.u_pack.read_reg, 3'd0};
+  wire [5:0] ring_fill = u_dut.u_pack.write_reg - ring_start;
+  wire [2:0] ring_complete = u_dut.u_pack.complete;
+  wire [4:0] a_offset = a_byte_reg - ring_start[4:0];
+  wire [4:0] b_offset = b_byte_reg - ring_start[4:0];
+  reg  [7:0] slot_keep   [0:3];
+  reg  [1:0] slot_offset;
+  reg  [4:0] byte_offset;
+  reg        byte_filled;
+  reg        byte_kept;
+  reg        ring_ok;
+  integer    slot;
+  integer    position;
+
+  always @(*) begin
+    ring_ok = ring_fill <= 6'd32 && ring_complete <= 3'd4;
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      slot_keep[slot] = !u_dut.u_pack.eos_reg[slot] ? 8'hFF
+          : (u_dut.u_pack.keep_count_reg[slot] == 4'd8) ? 8'hFF
+          : ((8'd1 << u_dut.u_pack.keep_count_reg[slot][2:0]) - 8'd1);
+      if (u_dut.u_pack.eos_reg[slot]) begin
+        slot_offset = slot[1:0] - u_dut.u_pack.read_reg[1:0];
+        ring_ok = ring_ok && {1'b0, slot_offset} < ring_complete;
+        ring_ok = ring_ok && u_dut.u_pack.keep_count_reg[slot] <= 4'd8;
+      end
+    end
+    if (u_dut.u_pack.has_bytes_reg) ring_ok = ring_ok && u_dut.u_pack.open_reg;
+    if (u_dut.u_pack.open_reg && u_dut.u_pack.has_bytes_reg && u_dut.u_pack.write_reg[2:0] == 3'd0) begin
+      ring_ok = ring_ok && ring_complete != 3'd0 && !u_dut.u_pack.eos_reg[u_dut.u_pack.write_reg[4:3] - 2'd1];
+    end
+    for (position = 0; position < 32; position = position + 1) begin
+      byte_offset = position[4:0] - ring_start[4:0];
+      byte_filled = {1'b0, byte_offset} < ring_fill;
+      byte_kept   = byte_filled && slot_keep[position/8][position%8];
+      if (byte_kept && !(a_live_reg && a_byte_reg == position[4:0])) begin
+        ring_ok = ring_ok && u_dut.u_pack.byte_reg[position][1:0] != MARK_A;
+      end
+      if (byte_kept && !(b_live_reg && b_byte_reg == position[4:0])) begin
+        ring_ok = ring_ok && u_dut.u_pack.byte_reg[position][1:0] != MARK_B;
+      end
+    end
+    if (a_live_reg) begin
+      ring_ok = ring_ok && a_in_reg && !a_written_reg && {1'b0, a_offset} < ring_fill;
+      ring_ok = ring_ok && u_dut.u_pack.byte_reg[a_byte_reg][1:0] == MARK_A && slot_keep[a_byte_reg[4:3]][a_byte_reg[2:0]];
+    end
+    if (b_live_reg) begin
+      ring_ok = ring_ok && b_in_reg && !b_written_reg && {1'b0, b_offset} < ring_fill;
+      ring_ok = ring_ok && u_dut.u_pack.byte_reg[b_byte_reg][1:0] == MARK_B && slot_keep[b_byte_reg[4:3]][b_byte_reg[2:0]];
+    end
+    if (a_live_reg && b_live_reg) ring_ok = ring_ok && a_offset < b_offset;
+    if (a_in_reg && !a_written_reg && !cut_reg) ring_ok = ring_ok && a_live_reg;
+    if (b_in_reg && !b_written_reg && !cut_reg) ring_ok = ring_ok && b_live_reg;
+    if (b_live_reg) ring_ok = ring_ok && (a_live_reg || a_written_reg);
+    if (a_written_reg) ring_ok = ring_ok && a_in_reg;
+    if (b_written_reg) ring_ok = ring_ok && b_in_reg;
+  end
+
+  always @(*) begin
+    if (rst_n && started_reg) assert (ring_ok);
+  end
+`endif
+
+`ifdef LLR_ORDER_READ
+  // Two marked data beats by the two low bits of their first LLR, A first,
+  // B in a later beat with no flush between; no other beat carries a mark
+  always @(*) begin
+    assume (write_a[7:1] == 7'd0 && write_b[7:1] == 7'd0);
+    if (write_a[0]) assume (!a_written_reg);
+    if (write_b[0]) assume (a_written_reg && !b_written_reg && !cut_reg);
+  end
+
+  reg a_out_reg = 1'b0;
+  reg b_out_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_out_reg <= 1'b0;
+      b_out_reg <= 1'b0;
+      cut_reg   <= 1'b0;
+    end else begin
+      if (out_a[0]) a_out_reg <= 1'b1;
+      if (out_b[0]) b_out_reg <= 1'b1;
+      if (a_written_reg && flush) cut_reg <= 1'b1;
+    end
+  end
+
+  // Each marked beat leaves once, after it was written, and B after A; once
+  // the buffer is empty neither is lost unless a flush discarded it
+  wire buffer_empty = u_dut.level_reg == 0 && !u_dut.read_flight_reg && !u_dut.head_valid && !u_dut.out_valid_reg;
+
+  wire out_a_ok = !out_a[0] || (a_written_reg && !a_out_reg);
+  wire out_b_ok = !out_b[0] || (b_written_reg && !b_out_reg && a_out_reg);
+  wire out_all_ok = !(buffer_empty && !cut_reg) || (a_written_reg == a_out_reg && b_written_reg == b_out_reg);
+
+  always @(*) begin
+    if (rst_n && started_reg) assert (out_a_ok && out_b_ok && out_all_ok);
+  end
+
+  // Buffer invariants that make the order inductive: the level and the queue
+  // count against their pointers, and the marks over the beats in the
+  // buffer, oldest first (output register, read queue, RAM read in flight,
+  // RAM words from the read address), where A and B each sit at most once,
+  // exactly once while written and not yet taken, and A ahead of B
+  localparam SEATS = 10;
+  localparam W_KIND = 74;
+
+  reg     [SEATS-1:0] seat_live;
+  reg     [SEATS-1:0] seat_a;
+  reg     [SEATS-1:0] seat_b;
+  reg     [     75:0] seat_word;
+  reg     [      1:0] seat_index;
+  reg     [      3:0] count_a;
+  reg     [      3:0] count_b;
+  reg                 buffer_ok;
+  integer             seat;
+  integer             later;
+
+  always @(*) begin
+    seat_live[0] = u_dut.out_valid_reg;
+    seat_a[0] = data_beat && m_llr_tkeep[0] && m_llr_tdata[1:0] == MARK_A;
+    seat_b[0] = data_beat && m_llr_tkeep[0] && m_llr_tdata[1:0] == MARK_B;
+    for (seat = 0; seat < 4; seat = seat + 1) begin
+      seat_index = u_dut.queue_read_reg + seat[1:0];
+      seat_word = u_dut.queue_reg[seat_index];
+      seat_live[1+seat] = seat < u_dut.queue_level_reg;
+      seat_a[1+seat] = !seat_word[W_KIND] && seat_word[64] && seat_word[1:0] == MARK_A;
+      seat_b[1+seat] = !seat_word[W_KIND] && seat_word[64] && seat_word[1:0] == MARK_B;
+    end
+    seat_word = u_dut.u_ram.read_reg;
+    seat_live[5] = u_dut.read_flight_reg;
+    seat_a[5] = !seat_word[W_KIND] && seat_word[64] && seat_word[1:0] == MARK_A;
+    seat_b[5] = !seat_word[W_KIND] && seat_word[64] && seat_word[1:0] == MARK_B;
+    for (seat = 0; seat < 4; seat = seat + 1) begin
+      seat_index = u_dut.read_addr_reg + seat[1:0];
+      seat_word = u_dut.u_ram.memory[seat_index];
+      seat_live[6+seat] = seat < u_dut.level_reg;
+      seat_a[6+seat] = !seat_word[W_KIND] && seat_word[64] && seat_word[1:0] == MARK_A;
+      seat_b[6+seat] = !seat_word[W_KIND] && seat_word[64] && seat_word[1:0] == MARK_B;
+    end
+
+    count_a = 4'd0;
+    count_b = 4'd0;
+    for (seat = 0; seat < SEATS; seat = seat + 1) begin
+      count_a = count_a + {3'd0, seat_live[seat] && seat_a[seat]};
+      count_b = count_b + {3'd0, seat_live[seat] && seat_b[seat]};
+    end
+
+    buffer_ok = u_dut.level_reg <= 3'd4 && u_dut.level_reg[1:0] == u_dut.write_addr_reg - u_dut.read_addr_reg;
+    buffer_ok = buffer_ok && {1'b0, u_dut.queue_level_reg} + {3'd0, u_dut.read_flight_reg} <= 4'd3;
+    buffer_ok = buffer_ok && u_dut.queue_level_reg[1:0] == u_dut.queue_write_reg - u_dut.queue_read_reg;
+    buffer_ok = buffer_ok && count_a <= 4'd1 && count_b <= 4'd1;
+    if (!a_written_reg || a_out_reg) buffer_ok = buffer_ok && count_a == 4'd0;
+    if (!b_written_reg || b_out_reg) buffer_ok = buffer_ok && count_b == 4'd0;
+    if (a_written_reg && !a_out_reg && !cut_reg) buffer_ok = buffer_ok && count_a == 4'd1;
+    if (b_written_reg && !b_out_reg && !cut_reg) buffer_ok = buffer_ok && count_b == 4'd1;
+    if (count_b != 4'd0) buffer_ok = buffer_ok && (count_a != 4'd0 || a_out_reg);
+    if (b_written_reg) buffer_ok = buffer_ok && a_written_reg;
+    if (a_out_reg) buffer_ok = buffer_ok && a_written_reg;
+    if (b_out_reg) buffer_ok = buffer_ok && b_written_reg && a_out_reg;
+    for (seat = 0; seat < SEATS; seat = seat + 1) begin
+      for (later = seat + 1; later < SEATS; later = later + 1) begin
+        if (seat_live[seat] && seat_b[seat] && seat_live[later] && seat_a[later]) buffer_ok = 1'b0;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && started_reg) assert (buffer_ok);
   end
 `endif
 

@@ -2,22 +2,27 @@
 own
 bound
 gap
+order
 
 [options]
 mode prove
-timeout 900
+~order: timeout 900
+order: timeout 300
 bound: depth 4
 gap: depth 4
+order: depth 4
 
 [engines]
 own: abc pdr
 bound: smtbmc yices
 gap: smtbmc yices
+order: smtbmc yices
 
 [script]
 own: read_slang --top pvl_seq_formal -I . -D SEQ_OWN pvl_seq_gap.v pvl_seq.v seq.sv
 bound: read_slang --top pvl_seq_formal -I . -D SEQ_BOUND pvl_seq_gap.v pvl_seq.v seq.sv
 gap: read_slang --top pvl_seq_formal -I . -D SEQ_GAP pvl_seq_gap.v pvl_seq.v seq.sv
+order: read_slang --top pvl_seq_formal -I . -D SEQ_ORDER pvl_seq_gap.v pvl_seq.v seq.sv
 prep
 
 [files]

@@ -364,6 +364,52 @@ module pvl_seq_formal #(
   end
 `endif
 
+`ifdef SEQ_ORDER
+  // Deadline order: of two frames that wait for their headers, the younger
+  // one's deadline lies at least the header body end (4,288 samples) after the
+  // older one's, in the signed modular sense of the deadline comparison, so
+  // the oldest waiting frame reaches its deadline first
+  localparam [INDEX_W-1:0] HDR_BODY_END = 32'd4288;
+
+  wire [1:0] newer_id = u_dut.next_id_reg - 2'd1;
+  wire [1:0] older_id = u_dut.next_id_reg - 2'd2;
+  wire       newer_waits = u_dut.rec_state_reg[newer_id] == REC_ACTIVE && !u_dut.rec_hdr_known_reg[newer_id];
+  wire       older_waits = u_dut.rec_state_reg[older_id] == REC_ACTIVE && !u_dut.rec_hdr_known_reg[older_id];
+  wire [INDEX_W-1:0] deadline_step = u_dut.rec_deadline_reg[newer_id] - u_dut.rec_deadline_reg[older_id]
+      - HDR_BODY_END;
+
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      if (newer_waits && older_waits) assert (!deadline_step[INDEX_W-1]);
+    end
+  end
+
+  // Tie the waiting frames to their records and to the candidate check's
+  // span, so the order is inductive
+  integer record;
+
+  always @(*) begin
+    if (rst_n && started_reg) begin
+      assert (u_dut.in_use_count <= 3'd2);
+      if (u_dut.rec_state_reg[newer_id] == REC_FREE) assert (u_dut.rec_state_reg[older_id] == REC_FREE);
+      for (record = 0; record < 4; record = record + 1) begin
+        assert (u_dut.rec_state_reg[record] != 2'd3);
+        if (u_dut.rec_state_reg[record] != REC_FREE) assert (record[1:0] == newer_id || record[1:0] == older_id);
+        if (u_dut.rec_state_reg[record] == REC_ACTIVE && !u_dut.rec_hdr_known_reg[record]) begin
+          assert (u_dut.rec_deadline_reg[record] == u_dut.rec_boundary_reg[record] + HDR_DEADLINE);
+        end
+      end
+      assert (cand_recent_reg != 2'b11);
+      if (u_dut.c1_valid_reg) assert (cand_recent_reg[0]);
+      if (u_dut.c2_valid_reg) assert (cand_recent_reg[1]);
+      if (newer_waits) begin
+        assert (u_dut.span_set_reg && u_dut.span_id_reg == newer_id);
+        assert (u_dut.span_limit_reg == u_dut.rec_boundary_reg[newer_id] + HDR_BODY_END);
+      end
+    end
+  end
+`endif
+
 `ifdef SEQ_GAP
   // The receiver is disabled only together with a flush
   always @(*) begin

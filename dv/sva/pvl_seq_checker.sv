@@ -28,6 +28,8 @@ module pvl_seq_checker (
     input logic                   report_valid,
     input logic [            1:0] report_id,
     input logic                   deadline_hit,
+    input logic                   both_wait,
+    input logic [           31:0] deadline_step,
     input logic                   frame_last,
     input logic [            1:0] frame_last_id,
     input logic                   cand_valid,
@@ -99,6 +101,16 @@ module pvl_seq_checker (
   // within 33 clocks of its last data symbol
   a_deadline_bound :
   assert property (deadline_hit |-> ##[1:2] (timeout || hdr_done || flush));
+
+  // Of two frames that wait for their headers, the younger one's deadline
+  // lies at least the header body end after the older one's, so the oldest
+  // waiting frame reaches its deadline first
+  logic [31:0] deadline_margin;
+
+  assign deadline_margin = deadline_step - 32'd4288;
+
+  a_deadline_order :
+  assert property (both_wait |-> !deadline_margin[31]);
 
   logic [5:0] after_last[4];
 
@@ -194,6 +206,9 @@ bind pvl_seq pvl_seq_checker u_seq_checker (
     .deadline_hit(afe_valid && header_target_valid && deadline_valid_reg &&
                   deadline_id_reg == header_target && !rec_hdr_known_reg[header_target] &&
                   afe_index == rec_deadline_reg[header_target]),
+    .both_wait(rec_state_reg[next_id_reg-2'd1] == 2'd1 && !rec_hdr_known_reg[next_id_reg-2'd1] &&
+               rec_state_reg[next_id_reg-2'd2] == 2'd1 && !rec_hdr_known_reg[next_id_reg-2'd2]),
+    .deadline_step(rec_deadline_reg[next_id_reg-2'd1] - rec_deadline_reg[next_id_reg-2'd2]),
     .frame_last(dm_frame_last),
     .frame_last_id(dm_id),
     .cand_valid(cand_valid),
