@@ -192,7 +192,7 @@ harness (``formal/*.sv``) that instantiates the unit, drives its inputs
 freely within the interface rules (``assume``) and checks the property with
 immediate assertions. A proof fails the target when it ends with a
 counterexample, an error, an undecided result or its time limit (900 s, and
-300 s for ``llr_order``). A failing proof that the known-issues list names
+300 s for ``llr_order_write``, ``llr_order_read`` and ``seq_order``). A failing proof that the known-issues list names
 (``formal:NAME``) is printed as KNOWN with its reason and, as in ``make
 test``, does not fail the target; it is never counted as a pass. The target
 fails at once when ``sby``,
@@ -200,29 +200,46 @@ fails at once when ``sby``,
 each proof are ``build/formal/NAME`` and ``build/formal/NAME.log``.
 
 Every proof is unbounded. Most run ``abc pdr``; ``apb_epoch`` (depth 2),
-``seq_bound``, ``seq_gap`` and ``resampler_prove`` (depth 4) run k-induction
+``llr_order_write`` (depth 3), ``seq_bound``, ``seq_gap``, ``seq_order``,
+``llr_order_read`` and ``resampler_prove`` (depth 4) run k-induction
 with ``smtbmc yices``, with helper assertions that make the property
 inductive: for the resampler, the sample count against the body position and
 the remaining CP, and each stage of the followed symbol starts against the
 unit's own delay line; for the sequencer, the watched frame against the deadline pipeline,
-the end hold and the gap unit's record of the frame in flight. The
+the end hold and the gap unit's record of the frame in flight, and for the
+deadline order the records in use, each waiting record's deadline against its
+boundary, the newest waiting record against the candidate check's span and the
+candidates in the check against their spacing. The LLR order proofs tie the
+marks to the unit's state. On the write side, the filled bytes of the packing
+ring run from the read slot to the write pointer, end markers sit only on
+complete slots, and each mark not yet written sits in one filled, kept byte
+of the ring, A ahead of B, while no other kept byte holds a mark. On the read
+side, the buffer level and the queue count match their pointers, the stream
+RAM's waiting even word and held odd word match the word last written there,
+and over the beats held (output register, read queue, RAM read in flight, RAM
+words from the read address, oldest first) each mark sits at most once,
+exactly once while written and not yet taken, with A ahead of B. The
 harnesses use these techniques:
 
 * Small sizes where the unit has a parameter: a 4-word FIFO, an 8-word
   stream RAM, a 4-word two-copy RAM (``FLOP_LIMIT_BITS`` set to 0, so the
   two-copy form of ``pvl_ram_1r1w`` is taken without macros) and a 6-beat
   LLR buffer (``DEPTH``), which, like the 640-beat buffer, is not a power of
-  two.
+  two. The LLR order proofs take a 4-beat buffer, the smallest that the pair
+  words of the stream RAM allow (an even depth with at least two pairs).
 * Data independence: two marked values A and B enter once each, A first,
   and no other word carries either mark. The proof asserts that each mark
   leaves at most once, never before it entered, A before B, and that both
   have left when the unit is empty. For the RAMs one watched address, chosen
-  by an unset register, stands for every address.
+  by an unset register, stands for every address. The LLR order proofs feed
+  the unit LLRs of two bits (the rest tied to zero) and symbol numbers of one
+  bit, which still give every final-symbol decision.
 * Arithmetic cut out where it cannot steer the property: the header decoder
   in the sequencer proofs, the logarithm and the bank RAMs in the statistics
-  proofs and the interpolator datapath in the resampler proof are replaced in
-  the harness by modules whose outputs are free inputs (the interpolator
-  keeps its 16-clock valid pipeline). A free output covers every value the
+  proofs, the interpolator datapath in the resampler proof, the LLR release
+  entries in both LLR order proofs and the packing ring in ``llr_order_read``
+  are replaced in the harness by modules whose outputs are free inputs (the
+  interpolator keeps its 16-clock valid pipeline). A free output covers every value the
   real block can give, so the cut can hide no counterexample, but it can
   give false ones, which the harness then excludes by the rule named below.
 
@@ -268,6 +285,11 @@ Proof                  Module, size           Property and assumptions
                                               flushed, so no commit (and no epoch swap) is taken inside a
                                               frame. Assumes also that the receiver is disabled only
                                               together with a flush
+``seq_order``          as ``seq_own``         of two frames that wait for their headers, the younger
+                                              one's deadline sample lies at least 4,288 samples (the end
+                                              of the header body) after the older one's, in the signed
+                                              modular sense of the deadline comparison, so the oldest
+                                              waiting frame reaches its deadline first. Same assumptions
 ``stats_dco``,         ``pvl_stats_report``,  a bank is claimed only when no frame and no report owns it,
 ``stats_aco``          log and bank RAMs cut  scrubbed only then, and read for a report only while that
                        out, each build        report owns it; a report gives up its bank only when its last
@@ -279,9 +301,18 @@ Proof                  Module, size           Property and assumptions
                                               is owed, and every abort beat carries ``tlast``
 ``llr_abort_count``    as ``llr_hold``        a drop, or a new header while a frame is open, leaves an
                                               abort beat owed
-``llr_order``          as ``llr_hold``        LLRs leave in order, none lost or doubled (two marks in two
-                                              symbols); loss is not judged for a frame that a flush, a drop
-                                              or a new header cut short (undecided, see the known issues)
+``llr_order_write``    ``pvl_llr_out``,       two marked LLRs (A, then B in a later lane or group) reach
+                       4-beat buffer,         the buffer's data beats in order, each once and only after
+                       release entries cut    it came, B never after a flush, drop or new header that
+                       out                    came after A, and both are written once the ring is empty
+                                              and the frame closed, unless one of these cut the frame
+                                              short. Group sizes and times are free within the symbol
+                                              rule
+``llr_order_read``     ``pvl_llr_out``,       two marked LLRs in the beats written to the buffer (A, then
+                       4-beat buffer,         B in a later lane or beat, with no flush between) leave on
+                       release entries and    taken data beats in order, each once and only after it was
+                       packing ring cut out   written, and both have left once the buffer is empty,
+                                              unless a flush discarded them
 ``resampler_prove``    ``pvl_resampler``,     a body takes 1,024 input samples, the next symbol of a frame
                        interpolator cut out   starts 1,024 + 64 input samples after the one before, one
                                               more with a commanded slip and one fewer with a commanded
@@ -293,13 +324,24 @@ Proof                  Module, size           Property and assumptions
 
 The LLR proofs assume the demapper rules of the datapath specification: at
 most ten LLRs a group and 40 in any five clocks, and symbols that start with
-``s_first`` and end with ``s_last``. ``llr_hold`` and ``llr_order`` also
-assume that no group arrives within 32 clocks of ``hdr_done``, because the
+``s_first`` and end with ``s_last``. ``llr_hold`` also
+assumes that no group arrives within 32 clocks of ``hdr_done``, because the
 first data symbol of a frame follows its header symbol by a whole symbol.
-``llr_drop`` and ``llr_abort_count`` take the unit's own rule instead, which
-takes groups from the clock after ``hdr_done``. The frame-control inputs
+``llr_drop``, ``llr_abort_count`` and the two order proofs take the unit's own rule instead, which
+takes groups from the clock after ``hdr_done``. The order proofs also drop
+the rule of 40 LLRs in five clocks, so a group may come in every clock and a
+ring overrun, which drops the frame, is among the cases they cover. The frame-control inputs
 (``hdr_done``, ``hdr_ok``, ``flush``, ``cycle_count``, the stream's
 ``tready``) are otherwise free.
+
+The two LLR order proofs split the unit at the write port of its buffer.
+``llr_order_write`` runs the packing ring and the whole unit and judges the
+beats as they are written. ``llr_order_read`` takes the written beats from a
+free packing ring, so it covers every beat sequence the ring can give, and
+judges them on the stream. Together they give the order that the interface
+specification asks for: within a frame that no flush or drop cut short, LLRs
+leave in order, none lost or doubled. A mark that a flush, a drop or a new
+header discards is not followed further, as that specification allows.
 
 What the proofs do not cover: the 1,024 output samples of a symbol, which
 ``a_output_count`` checks in simulation; the sizes used on the chip (640 LLR
@@ -310,12 +352,12 @@ holds a LUT window read; and the propagation of the epoch tag from the AFE
 through every unit to the streams, which is checked only in simulation by
 the top-level tests. The epoch property is proved at its source: the
 register file swaps only at a commit taken at a gap sample, and the
-sequencer keeps the gap closed for the whole frame. Likewise the header
-deadline bound holds once the frame is the oldest one waiting for its
-header. That the oldest waiting frame reaches its deadline first follows
-from the candidate check (a frame starts only at or after the end of the
-header body of the frame before), which was not proved; the proof of that
-ordering did not finish in 300 s and was taken out.
+sequencer keeps the gap closed for the whole frame. The header deadline
+bound of ``seq_bound`` holds once a frame is the oldest one waiting for its
+header, and ``seq_order`` proves that the deadline of a younger waiting frame
+lies at least 4,288 samples after it. The AFE index advances by at most one
+sample a clock, so the oldest waiting frame times out long before the index
+reaches the next deadline, and the next frame is then the oldest.
 
 The last run of ``make formal`` (``JOBS=8``, on a machine shared with other
 work at a load average near 30) took 309 s. Thirteen of its 16 proofs
@@ -340,13 +382,17 @@ between address jumps, because units restart their pointers at a flush),
 ``a_register_no_wait``, ``a_window_one_wait``, ``a_epoch_swap_cause``,
 ``a_epoch_swap_drained`` and ``a_epoch_config_kept`` in
 ``pvl_apb_checker``, ``a_open_free``, ``a_release_once``,
-``a_deadline_bound``, ``a_last_symbol_bound`` and ``a_gap_closed`` in
-``pvl_seq_checker``, ``a_read_not_scrubbed`` and ``a_read_not_collecting``
+``a_deadline_bound``, ``a_deadline_order``, ``a_last_symbol_bound`` and
+``a_gap_closed`` in ``pvl_seq_checker``, ``a_read_not_scrubbed`` and ``a_read_not_collecting``
 in ``pvl_stats_bank_checker``, ``a_level_count``,
-``a_header_outside_frame`` and ``a_dropped_frame_aborts`` in
+``a_header_outside_frame``, ``a_dropped_frame_aborts``, ``a_ring_order``,
+``a_ring_drained``, ``a_beat_order`` and ``a_beats_drained`` in
 ``pvl_llr_out_checker`` (with ``a_abort_count``, ``a_abort_first`` and
 ``a_header_first`` for the drop rules), and ``a_span_matches_events`` in
 ``pvl_resampler_checker``.
+In simulation the LLR order is checked for every LLR and every beat, against
+a scoreboard of the LLRs in the packing ring and of the beats in the buffer,
+rather than for two marks.
 
 Gate-level simulation and equivalence
 -------------------------------------

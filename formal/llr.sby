@@ -13,7 +13,7 @@ abort_count: timeout 900
 order_write: timeout 300
 order_write: depth 3
 order_read: timeout 300
-order_read: depth 3
+order_read: depth 4
 
 [engines]
 hold: abc pdr
@@ -27,7 +27,7 @@ hold: read_slang --top pvl_llr_formal -I . -D LLR_HOLD pvl_ram_1p.v pvl_ram_stre
 drop: read_slang --top pvl_llr_formal -I . -D LLR_DROP pvl_ram_1p.v pvl_ram_stream.v pvl_llr_pack.v pvl_llr_release.v pvl_llr_out.v llr.sv
 abort_count: read_slang --top pvl_llr_formal -I . -D LLR_DROP -D LLR_ABORT_COUNT pvl_ram_1p.v pvl_ram_stream.v pvl_llr_pack.v pvl_llr_release.v pvl_llr_out.v llr.sv
 order_write: read_slang --top pvl_llr_formal -I . -D LLR_ORDER -D LLR_ORDER_WRITE pvl_ram_1p.v pvl_ram_stream.v pvl_llr_pack.v pvl_llr_out.v llr.sv
-order_read: read_slang --top pvl_llr_formal -I . -D LLR_ORDER -D LLR_ORDER_READ pvl_llr_out.v llr.sv
+order_read: read_slang --top pvl_llr_formal -I . -D LLR_ORDER -D LLR_ORDER_READ pvl_ram_1p.v pvl_ram_stream.v pvl_llr_out.v llr.sv
 prep
 memory_map
 opt_clean

@@ -91,7 +91,7 @@ module pvl_llr_pack (
 endmodule
 `endif
 
-`ifdef LLR_ORDER_READ
+`ifdef LLR_RAM_IDEAL
 // Stream RAM by its proved read rule (fifo_ram_stream): a read returns, one
 // clock later, the word last written at its address, the old word on a
 // write in the same clock, and holds it until the next read
@@ -361,10 +361,10 @@ module pvl_llr_formal (
   end
 
   // Each mark is written to the buffer once, after it came, and B never
-  // before A; once the ring is empty and the frame closed, neither is lost
-  // unless a flush, drop or new header cut the frame short
+  // before A nor after a flush, drop or new header; once the ring is empty and
+  // the frame closed, neither is lost unless one of them cut the frame short
   wire write_a_ok = write_a == 0 || (a_in_reg && !a_written_reg && (write_a & (write_a - 1'b1)) == 0);
-  wire write_b_ok = write_b == 0 || (b_in_reg && !b_written_reg && (write_b & (write_b - 1'b1)) == 0
+  wire write_b_ok = write_b == 0 || (b_in_reg && !b_written_reg && !cut_reg && (write_b & (write_b - 1'b1)) == 0
       && (a_written_reg || (write_a != 0 && write_b > write_a)));
   wire write_all_ok = !(u_dut.pack_empty && u_dut.frame_reg != 2'd1 && !cut_reg)
       || (a_in_reg == a_written_reg && b_in_reg == b_written_reg);
@@ -429,7 +429,7 @@ module pvl_llr_formal (
     if (a_live_reg && b_live_reg) ring_ok = ring_ok && a_offset < b_offset;
     if (a_in_reg && !a_written_reg && !cut_reg) ring_ok = ring_ok && a_live_reg;
     if (b_in_reg && !b_written_reg && !cut_reg) ring_ok = ring_ok && b_live_reg;
-    if (b_live_reg) ring_ok = ring_ok && (a_live_reg || a_written_reg);
+    if (b_live_reg) ring_ok = ring_ok && (a_live_reg || a_written_reg) && !cut_reg;
     if (a_written_reg) ring_ok = ring_ok && a_in_reg;
     if (b_written_reg) ring_ok = ring_ok && b_in_reg;
   end
@@ -440,12 +440,14 @@ module pvl_llr_formal (
 `endif
 
 `ifdef LLR_ORDER_READ
-  // Two marked data beats by the two low bits of their first LLR, A first,
-  // B in a later beat with no flush between; no other beat carries a mark
+  // Two marked LLRs in the beats written to the buffer, A first, then B in a
+  // later lane or beat with no flush between; no other LLR carries a mark
   always @(*) begin
-    assume (write_a[7:1] == 7'd0 && write_b[7:1] == 7'd0);
-    if (write_a[0]) assume (!a_written_reg);
-    if (write_b[0]) assume (a_written_reg && !b_written_reg && !cut_reg);
+    if (write_a != 0) assume (!a_written_reg && (write_a & (write_a - 1'b1)) == 0);
+    if (write_b != 0) begin
+      assume (!b_written_reg && !cut_reg && (write_b & (write_b - 1'b1)) == 0);
+      assume (a_written_reg || (write_a != 0 && write_b > write_a));
+    end
   end
 
   reg a_out_reg = 1'b0;
@@ -457,18 +459,19 @@ module pvl_llr_formal (
       b_out_reg <= 1'b0;
       cut_reg   <= 1'b0;
     end else begin
-      if (out_a[0]) a_out_reg <= 1'b1;
-      if (out_b[0]) b_out_reg <= 1'b1;
+      if (out_a != 0) a_out_reg <= 1'b1;
+      if (out_b != 0) b_out_reg <= 1'b1;
       if (a_written_reg && flush) cut_reg <= 1'b1;
     end
   end
 
-  // Each marked beat leaves once, after it was written, and B after A; once
+  // Each mark leaves once, after it was written, and B never before A; once
   // the buffer is empty neither is lost unless a flush discarded it
   wire buffer_empty = u_dut.level_reg == 0 && !u_dut.read_flight_reg && !u_dut.head_valid && !u_dut.out_valid_reg;
 
-  wire out_a_ok = !out_a[0] || (a_written_reg && !a_out_reg);
-  wire out_b_ok = !out_b[0] || (b_written_reg && !b_out_reg && a_out_reg);
+  wire out_a_ok = out_a == 0 || (a_written_reg && !a_out_reg && (out_a & (out_a - 1'b1)) == 0);
+  wire out_b_ok = out_b == 0 || (b_written_reg && !b_out_reg && (out_b & (out_b - 1'b1)) == 0
+      && (a_out_reg || (out_a != 0 && out_b > out_a)));
   wire out_all_ok = !(buffer_empty && !cut_reg) || (a_written_reg == a_out_reg && b_written_reg == b_out_reg);
 
   always @(*) begin
@@ -483,7 +486,78 @@ module pvl_llr_formal (
   localparam SEATS = 10;
   localparam W_KIND = 74;
 
+  // A kept LLR of the beat carries the mark
+  function word_marked;
+    input [71:0] keep_data;
+    input [1:0] mark;
+    integer byte_lane;
+    begin
+      word_marked = 1'b0;
+      for (byte_lane = 0; byte_lane < 8; byte_lane = byte_lane + 1) begin
+        if (keep_data[64+byte_lane] && keep_data[8*byte_lane+:2] == mark) word_marked = 1'b1;
+      end
+    end
+  endfunction
+
+`ifdef LLR_RAM_IDEAL
+  function [75:0] ram_word;
+    input [1:0] address;
+    ram_word = u_dut.u_ram.memory[address];
+  endfunction
+
+  wire ram_ok = 1'b1;
+`else
+  // Word last written at an address of the stream RAM: the even word that
+  // waits for its partner, then the pending pair, then the pair macro
+  function [75:0] ram_word;
+    input [1:0] address;
+    reg [151:0] pair;
+    begin
+      pair = u_dut.u_ram.u_pairs.g_flops.memory[address[1]];
+      if (u_dut.u_ram.pending_valid_reg && u_dut.u_ram.pending_pair_reg == address[1]) begin
+        pair = u_dut.u_ram.pending_data_reg;
+      end
+      ram_word = address[0] ? pair[151:76] : pair[75:0];
+      if (!address[0] && u_dut.u_ram.even_valid_reg && u_dut.u_ram.even_pair_reg == address[1]) begin
+        ram_word = u_dut.u_ram.even_data_reg;
+      end
+    end
+  endfunction
+
+  // The even word waits for the next write, the odd word of the same pair,
+  // and the held odd word is the one last written there
+  wire ram_ok = u_dut.u_ram.even_valid_reg == u_dut.write_addr_reg[0]
+      && (!u_dut.u_ram.even_valid_reg || u_dut.u_ram.even_pair_reg == u_dut.write_addr_reg[1])
+      && (!u_dut.u_ram.held_valid_reg || u_dut.u_ram.held_upper == ram_word({u_dut.u_ram.held_pair_reg, 1'b1}));
+`endif
+
+  // At most one kept LLR of the beat carries each mark, and none with mark B
+  // comes before one with mark A
+  function word_ordered;
+    input [71:0] keep_data;
+    integer first_lane;
+    integer second_lane;
+    reg [1:0] first_mark;
+    reg [1:0] second_mark;
+    begin
+      word_ordered = 1'b1;
+      for (first_lane = 0; first_lane < 8; first_lane = first_lane + 1) begin
+        for (second_lane = first_lane + 1; second_lane < 8; second_lane = second_lane + 1) begin
+          if (keep_data[64+first_lane] && keep_data[64+second_lane]) begin
+            first_mark  = keep_data[8*first_lane+:2];
+            second_mark = keep_data[8*second_lane+:2];
+            if ((first_mark == MARK_A || first_mark == MARK_B) && (second_mark == MARK_A || second_mark == MARK_B)
+                && !(first_mark == MARK_A && second_mark == MARK_B)) begin
+              word_ordered = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
   reg     [SEATS-1:0] seat_live;
+  reg     [SEATS-1:0] seat_ordered;
   reg     [SEATS-1:0] seat_a;
   reg     [SEATS-1:0] seat_b;
   reg     [     75:0] seat_word;
@@ -496,25 +570,29 @@ module pvl_llr_formal (
 
   always @(*) begin
     seat_live[0] = u_dut.out_valid_reg;
-    seat_a[0] = data_beat && m_llr_tkeep[0] && m_llr_tdata[1:0] == MARK_A;
-    seat_b[0] = data_beat && m_llr_tkeep[0] && m_llr_tdata[1:0] == MARK_B;
+    seat_a[0] = data_beat && word_marked({m_llr_tkeep, m_llr_tdata}, MARK_A);
+    seat_b[0] = data_beat && word_marked({m_llr_tkeep, m_llr_tdata}, MARK_B);
+    seat_ordered[0] = !data_beat || word_ordered({m_llr_tkeep, m_llr_tdata});
     for (seat = 0; seat < 4; seat = seat + 1) begin
       seat_index = u_dut.queue_read_reg + seat[1:0];
       seat_word = u_dut.queue_reg[seat_index];
       seat_live[1+seat] = seat < u_dut.queue_level_reg;
-      seat_a[1+seat] = !seat_word[W_KIND] && seat_word[64] && seat_word[1:0] == MARK_A;
-      seat_b[1+seat] = !seat_word[W_KIND] && seat_word[64] && seat_word[1:0] == MARK_B;
+      seat_a[1+seat] = !seat_word[W_KIND] && word_marked(seat_word[71:0], MARK_A);
+      seat_b[1+seat] = !seat_word[W_KIND] && word_marked(seat_word[71:0], MARK_B);
+      seat_ordered[1+seat] = seat_word[W_KIND] || word_ordered(seat_word[71:0]);
     end
-    seat_word = u_dut.u_ram.read_reg;
+    seat_word = u_dut.read_word;
     seat_live[5] = u_dut.read_flight_reg;
-    seat_a[5] = !seat_word[W_KIND] && seat_word[64] && seat_word[1:0] == MARK_A;
-    seat_b[5] = !seat_word[W_KIND] && seat_word[64] && seat_word[1:0] == MARK_B;
+    seat_a[5] = !seat_word[W_KIND] && word_marked(seat_word[71:0], MARK_A);
+    seat_b[5] = !seat_word[W_KIND] && word_marked(seat_word[71:0], MARK_B);
+    seat_ordered[5] = seat_word[W_KIND] || word_ordered(seat_word[71:0]);
     for (seat = 0; seat < 4; seat = seat + 1) begin
       seat_index = u_dut.read_addr_reg + seat[1:0];
-      seat_word = u_dut.u_ram.memory[seat_index];
+      seat_word = ram_word(seat_index);
       seat_live[6+seat] = seat < u_dut.level_reg;
-      seat_a[6+seat] = !seat_word[W_KIND] && seat_word[64] && seat_word[1:0] == MARK_A;
-      seat_b[6+seat] = !seat_word[W_KIND] && seat_word[64] && seat_word[1:0] == MARK_B;
+      seat_a[6+seat] = !seat_word[W_KIND] && word_marked(seat_word[71:0], MARK_A);
+      seat_b[6+seat] = !seat_word[W_KIND] && word_marked(seat_word[71:0], MARK_B);
+      seat_ordered[6+seat] = seat_word[W_KIND] || word_ordered(seat_word[71:0]);
     end
 
     count_a = 4'd0;
@@ -524,7 +602,7 @@ module pvl_llr_formal (
       count_b = count_b + {3'd0, seat_live[seat] && seat_b[seat]};
     end
 
-    buffer_ok = u_dut.level_reg <= 3'd4 && u_dut.level_reg[1:0] == u_dut.write_addr_reg - u_dut.read_addr_reg;
+    buffer_ok = ram_ok && u_dut.level_reg <= 3'd4 && u_dut.level_reg[1:0] == u_dut.write_addr_reg - u_dut.read_addr_reg;
     buffer_ok = buffer_ok && {1'b0, u_dut.queue_level_reg} + {3'd0, u_dut.read_flight_reg} <= 4'd3;
     buffer_ok = buffer_ok && u_dut.queue_level_reg[1:0] == u_dut.queue_write_reg - u_dut.queue_read_reg;
     buffer_ok = buffer_ok && count_a <= 4'd1 && count_b <= 4'd1;
@@ -537,6 +615,7 @@ module pvl_llr_formal (
     if (a_out_reg) buffer_ok = buffer_ok && a_written_reg;
     if (b_out_reg) buffer_ok = buffer_ok && b_written_reg && a_out_reg;
     for (seat = 0; seat < SEATS; seat = seat + 1) begin
+      if (seat_live[seat]) buffer_ok = buffer_ok && seat_ordered[seat];
       for (later = seat + 1; later < SEATS; later = later + 1) begin
         if (seat_live[seat] && seat_b[seat] && seat_live[later] && seat_a[later]) buffer_ok = 1'b0;
       end

@@ -9,6 +9,8 @@ module pvl_llr_out_checker #(
     input logic                                flush,
     input logic [            `PVL_CYCLE_W-1:0] cycle_count,
     input logic                                s_valid,
+    input logic [                         3:0] s_count,
+    input logic [`PVL_MAX_BITS*`PVL_LLR_W-1:0] s_llrs,
     input logic                                s_last,
     input logic [             `PVL_STAG_W-1:0] s_tag,
     input logic                                group_accept,
@@ -20,6 +22,11 @@ module pvl_llr_out_checker #(
     input logic                                m_llr_tready,
     input logic                                ev_llr_drop,
     input logic                                buffer_write,
+    input logic [                        75:0] write_word,
+    input logic                                pack_clear,
+    input logic                                pack_empty,
+    input logic                                read_flight,
+    input logic                                out_valid,
     input logic                                ring_write,
     input logic                                abort_turn,
     input logic                                header_write,
@@ -162,6 +169,82 @@ module pvl_llr_out_checker #(
   a_dropped_frame_aborts :
   assert property (m_llr_tvalid && m_llr_tlast && out_dropped |-> m_llr_tuser[`PVL_TUSER_ABORT]);
 
+  // LLRs go into the buffer's data beats in the order they came, none lost
+  // or doubled, up to a flush, drop or new header that empties the ring
+  logic [7:0] ring_expected[$];
+  logic       ring_match;
+
+  always_comb begin
+    ring_match = 1'b1;
+    for (int lane = 0; lane < 8; lane++) begin
+      if (write_word[64+lane]) begin
+        if (lane >= ring_expected.size()) ring_match = 1'b0;
+        else if (write_word[8*lane+:8] !== ring_expected[lane]) ring_match = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_expected.delete();
+    end else begin
+      if (ring_write) begin
+        for (int lane = 0; lane < 8; lane++) begin
+          if (write_word[64+lane] && ring_expected.size() != 0) void'(ring_expected.pop_front());
+        end
+      end
+      if (pack_clear) begin
+        ring_expected.delete();
+      end else if (group_accept) begin
+        for (int lane = 0; lane < int'(s_count); lane++) ring_expected.push_back(s_llrs[8*lane+:8]);
+      end
+    end
+  end
+
+  a_ring_order :
+  assert property (ring_write |-> ring_match);
+  a_ring_drained :
+  assert property (pack_empty |-> ring_expected.size() == 0);
+
+  // Beats leave the buffer in the order they were written, none lost or
+  // doubled; a flush empties the buffer but keeps the beat on the stream
+  logic [75:0] beats_expected[$];
+  logic [75:0] beat_head;
+  logic        beat_match;
+
+  assign beat_head = (beats_expected.size() != 0) ? beats_expected[0] : '0;
+
+  always_comb begin
+    beat_match = beats_expected.size() != 0 && m_llr_tdata === beat_head[63:0]
+        && m_llr_tkeep === beat_head[71:64] && m_llr_tlast === beat_head[75]
+        && m_llr_tuser[`PVL_TUSER_HEADER] == (beat_head[74:72] == 3'b100)
+        && m_llr_tuser[`PVL_TUSER_ABORT] == (beat_head[74] && beat_head[74:72] != 3'b100);
+    if (!beat_head[74]) begin
+      beat_match = beat_match && m_llr_tuser[`PVL_TUSER_SOS] == beat_head[72]
+          && m_llr_tuser[`PVL_TUSER_EOS] == beat_head[73];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats_expected.delete();
+    end else begin
+      if (take && beats_expected.size() != 0) void'(beats_expected.pop_front());
+      if (flush) begin
+        while (beats_expected.size() > ((out_valid && !m_llr_tready) ? 1 : 0)) begin
+          void'(beats_expected.pop_back());
+        end
+      end else if (buffer_write) begin
+        beats_expected.push_back(write_word);
+      end
+    end
+  end
+
+  a_beat_order :
+  assert property (take |-> beat_match);
+  a_beats_drained :
+  assert property (level == 0 && !read_flight && !head_valid && !out_valid |-> beats_expected.size() == 0);
+
   // No drop unless the stream was held back
   logic stalled_reg;
 
@@ -186,6 +269,8 @@ bind pvl_llr_out pvl_llr_out_checker #(
     .flush         (flush),
     .cycle_count   (cycle_count),
     .s_valid       (s_valid),
+    .s_count       (s_count),
+    .s_llrs        (s_llrs),
     .s_last        (s_last),
     .s_tag         (s_tag),
     .group_accept  (group_accept),
@@ -197,6 +282,11 @@ bind pvl_llr_out pvl_llr_out_checker #(
     .m_llr_tready  (m_llr_tready),
     .ev_llr_drop   (ev_llr_drop),
     .buffer_write  (buffer_write),
+    .write_word    (write_word),
+    .pack_clear    (pack_clear),
+    .pack_empty    (pack_empty),
+    .read_flight   (read_flight_reg),
+    .out_valid     (out_valid_reg),
     .ring_write    (ring_write),
     .abort_turn    (abort_turn),
     .header_write  (header_write),
