@@ -268,6 +268,12 @@ Proof                  Module, size           Property and assumptions
                                               first, the old configuration, TIA table and calibration
                                               table after a swap are the new ones before it, and none of
                                               the six changes without a swap
+``afe_epoch``          ``pvl_afe_front``,     every accepted sample leaves the AFE output five clocks
+                       DCO                    later and the detection output two clocks after that, each
+                                              tagged with the configuration epoch of its acceptance
+                                              clock, or the new epoch on the sample that takes a commit,
+                                              and a commit is taken only on an accepted sample in a gap.
+                                              All inputs are free
 ``seq_own``            ``pvl_seq``, header    a record opens only when free, is released once by the frame
                        decoder cut out        that opened it, and keeps that frame's boundary up to its
                                               report, which carries it. Assumes a decision only for the
@@ -348,11 +354,13 @@ What the proofs do not cover: the 1,024 output samples of a symbol, which
 beats, 2,048-word stream RAMs, macros behind the RAM wrappers), whose control
 logic is the same at the small size but whose address arithmetic is only
 simulated; the datapath values that were cut out; how long the datapath
-holds a LUT window read; and the propagation of the epoch tag from the AFE
-through every unit to the streams, which is checked only in simulation by
-the top-level tests. The epoch property is proved at its source: the
-register file swaps only at a commit taken at a gap sample, and the
-sequencer keeps the gap closed for the whole frame. The header deadline
+holds a LUT window read; and the propagation of the epoch tag past the AFE
+front through the later units to the streams, which is checked only in simulation by
+the top-level tests. The epoch property is proved at its source and at the
+outputs of the AFE front: the register file swaps only at a commit taken at
+a gap sample, a flush or a disabled receiver, the sequencer keeps the gap
+closed for the whole frame, and the AFE front tags each sample with the
+epoch of its acceptance clock. The header deadline
 bound of ``seq_bound`` holds once a frame is the oldest one waiting for its
 header, and ``seq_order`` proves that the deadline of a younger waiting frame
 lies at least 4,288 samples after it. The AFE index advances by at most one
@@ -388,8 +396,9 @@ in ``pvl_stats_bank_checker``, ``a_level_count``,
 ``a_header_outside_frame``, ``a_dropped_frame_aborts``, ``a_ring_order``,
 ``a_ring_drained``, ``a_beat_order`` and ``a_beats_drained`` in
 ``pvl_llr_out_checker`` (with ``a_abort_count``, ``a_abort_first`` and
-``a_header_first`` for the drop rules), and ``a_span_matches_events`` in
-``pvl_resampler_checker``.
+``a_header_first`` for the drop rules), ``a_span_matches_events`` in
+``pvl_resampler_checker``, and the epoch of the acceptance clock in
+``pvl_afe_front_checker``.
 In simulation the LLR order is checked for every LLR and every beat, against
 a scoreboard of the LLRs in the packing ring and of the beats in the buffer,
 rather than for two marks.
