@@ -367,20 +367,14 @@ lies at least 4,288 samples after it. The AFE index advances by at most one
 sample a clock, so the oldest waiting frame times out long before the index
 reaches the next deadline, and the next frame is then the oldest.
 
-The last run of ``make formal`` (``JOBS=8``, on a machine shared with other
-work at a load average near 30) took 309 s. Thirteen of its 16 proofs
-passed: the FIFO and RAM proofs, ``apb_dco``, ``apb_aco``,
-``resampler_prove``, ``seq_own`` and ``seq_gap`` in under 30 s each,
-``stats_dco``, ``stats_aco`` and ``llr_hold`` in under 60 s, and
-``seq_bound`` and ``apb_epoch`` in 212 s and 247 s. ``llr_drop`` and
-``llr_abort_count`` ended with counterexamples in ``pvl_llr_out``, and
-the unit was corrected to the drop rules of the datapath specification
-(LLR output). With the corrected unit, ``python3 formal/run_formal.py --jobs 3 --filter
-'llr_(drop|abort_count|hold)'`` (load average near 15) passes ``llr_hold``
-and ``llr_abort_count`` in 23 s and ``llr_drop`` in 126 s. The other proofs
-were not run again on that change. ``llr_order`` reaches its 300 s limit
-undecided on the corrected unit as well (``--filter llr_order``), so the
-target fails; it is listed in the known issues with the reason.
+The last run of the proofs, ``python3 formal/run_formal.py --jobs 2`` (the
+command of ``make formal`` with ``JOBS=2``, on a machine shared with other
+work at a load average near 30), passed all 19 in 378 s: ``afe_epoch``,
+``apb_dco``, ``apb_aco``, the FIFO and RAM proofs, ``resampler_prove``,
+``seq_own``, ``seq_gap`` and both statistics proofs in under 10 s each, ``llr_hold`` and
+``llr_abort_count`` in 12 s and 22 s, ``llr_order_read``,
+``llr_order_write`` and ``seq_order`` in 33 s, 47 s and 59 s, ``seq_bound``
+in 98 s, ``apb_epoch`` in 139 s and ``llr_drop`` in 289 s.
 
 Each property is also written as a concurrent assertion in the bound
 checker of its unit, so the existing tests check it in simulation:
