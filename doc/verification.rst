@@ -192,8 +192,8 @@ harness (``formal/*.sv``) that instantiates the unit, drives its inputs
 freely within the interface rules (``assume``) and checks the property with
 immediate assertions. A proof fails the target when it ends with a
 counterexample, an error, an undecided result or its time limit (900 s, and
-300 s for ``llr_order_write``, ``llr_order_read`` and ``seq_order``). A failing proof that the known-issues list names
-(``formal:NAME``) is printed as KNOWN with its reason and, as in ``make
+300 s for ``llr_order_write``, ``llr_order_read`` and ``seq_order``). A
+failing proof that the known-issues list names (``formal:NAME``) is printed as KNOWN with its reason and, as in ``make
 test``, does not fail the target; it is never counted as a pass. The target
 fails at once when ``sby``,
 ``yosys``, ``yosys-abc``, ``yosys-smtbmc`` or ``yices-smt2`` is missing. The work folder and log of
@@ -231,17 +231,21 @@ harnesses use these techniques:
   and no other word carries either mark. The proof asserts that each mark
   leaves at most once, never before it entered, A before B, and that both
   have left when the unit is empty. For the RAMs one watched address, chosen
-  by an unset register, stands for every address. The LLR order proofs feed
-  the unit LLRs of two bits (the rest tied to zero) and symbol numbers of one
-  bit, which still give every final-symbol decision.
+  by an unset register, stands for every address. The LLR order proofs judge
+  the two low bits of each LLR only. ``llr_order_write`` ties the other bits
+  to zero and gives the symbol numbers one bit, which still gives every
+  final-symbol decision.
 * Arithmetic cut out where it cannot steer the property: the header decoder
   in the sequencer proofs, the logarithm and the bank RAMs in the statistics
-  proofs, the interpolator datapath in the resampler proof, the LLR release
-  entries in both LLR order proofs and the packing ring in ``llr_order_read``
-  are replaced in the harness by modules whose outputs are free inputs (the
-  interpolator keeps its 16-clock valid pipeline). A free output covers every value the
+  proofs and the interpolator datapath in the resampler proof are replaced in
+  the harness by modules whose outputs are free inputs (the interpolator
+  keeps its 16-clock valid pipeline). A free output covers every value the
   real block can give, so the cut can hide no counterexample, but it can
   give false ones, which the harness then excludes by the rule named below.
+* Blocks cut out the same way where they only pace the property: the LLR
+  release entries in both LLR order proofs, so an entry may fall due and the
+  entries may run full at any time, and the packing ring in
+  ``llr_order_read``, which then takes any sequence of beats.
 
 =====================  =====================  ===========================================================
 Proof                  Module, size           Property and assumptions
