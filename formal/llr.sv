@@ -91,37 +91,6 @@ module pvl_llr_pack (
 endmodule
 `endif
 
-`ifdef LLR_RAM_IDEAL
-// Stream RAM by its proved read rule (fifo_ram_stream): a read returns, one
-// clock later, the word last written at its address, the old word on a
-// write in the same clock, and holds it until the next read
-module pvl_ram_stream #(
-    parameter DEPTH = 256,
-    parameter WIDTH = 32
-) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     wr_en,
-    input  wire [$clog2(DEPTH)-1:0] wr_addr,
-    input  wire [        WIDTH-1:0] wr_data,
-    input  wire                     rd_en,
-    input  wire [$clog2(DEPTH)-1:0] rd_addr,
-    output wire [        WIDTH-1:0] rd_data
-);
-
-  reg [WIDTH-1:0] memory  [0:DEPTH-1];
-  reg [WIDTH-1:0] read_reg;
-
-  always @(posedge clk) begin
-    if (rd_en) read_reg <= memory[rd_addr];
-    if (wr_en) memory[wr_addr] <= wr_data;
-  end
-
-  assign rd_data = read_reg;
-
-endmodule
-`endif
-
 module pvl_llr_formal (
     input wire                                clk,
     input wire                                rst_n,
@@ -499,14 +468,6 @@ module pvl_llr_formal (
     end
   endfunction
 
-`ifdef LLR_RAM_IDEAL
-  function [75:0] ram_word;
-    input [1:0] address;
-    ram_word = u_dut.u_ram.memory[address];
-  endfunction
-
-  wire ram_ok = 1'b1;
-`else
   // Word last written at an address of the stream RAM: the even word that
   // waits for its partner, then the pending pair, then the pair macro
   function [75:0] ram_word;
@@ -529,7 +490,6 @@ module pvl_llr_formal (
   wire ram_ok = u_dut.u_ram.even_valid_reg == u_dut.write_addr_reg[0]
       && (!u_dut.u_ram.even_valid_reg || u_dut.u_ram.even_pair_reg == u_dut.write_addr_reg[1])
       && (!u_dut.u_ram.held_valid_reg || u_dut.u_ram.held_upper == ram_word({u_dut.u_ram.held_pair_reg, 1'b1}));
-`endif
 
   // At most one kept LLR of the beat carries each mark, and none with mark B
   // comes before one with mark A
