@@ -373,12 +373,12 @@ reaches the next deadline, and the next frame is then the oldest.
 
 The last run of the proofs, ``python3 formal/run_formal.py --jobs 2`` (the
 command of ``make formal`` with ``JOBS=2``, on a machine shared with other
-work at a load average near 30), passed all 19 in 378 s: ``afe_epoch``,
+work at a load average near 27), passed all 19 in 290 s: ``afe_epoch``,
 ``apb_dco``, ``apb_aco``, the FIFO and RAM proofs, ``resampler_prove``,
-``seq_own``, ``seq_gap`` and both statistics proofs in under 10 s each, ``llr_hold`` and
-``llr_abort_count`` in 12 s and 22 s, ``llr_order_read``,
-``llr_order_write`` and ``seq_order`` in 33 s, 47 s and 59 s, ``seq_bound``
-in 98 s, ``apb_epoch`` in 139 s and ``llr_drop`` in 289 s.
+``seq_own``, ``seq_gap`` and both statistics proofs in under 10 s each,
+``llr_hold`` and ``llr_abort_count`` in 19 s and 17 s, ``llr_order_read``,
+``llr_order_write`` and ``seq_order`` in 26 s, 45 s and 59 s, ``seq_bound``
+in 78 s, ``llr_drop`` in 127 s and ``apb_epoch`` in 156 s.
 
 Each property is also written as a concurrent assertion in the bound
 checker of its unit, so the existing tests check it in simulation:
