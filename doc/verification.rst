@@ -122,13 +122,18 @@ on a read of the word written in the same clock. It drives
 ``pvl_ram_stream`` with the orders the units use: a delay line that reads
 and writes one address in the same clock (the sample buffer), delay lines
 whose writes trail their reads by one or two clocks (the FFT and detection),
-and FIFO rings with random push and pop (the LLR buffer). It drives
+and FIFO rings with random push and pop (the LLR buffer), each with a
+restart every 1,000 to 4,000 clocks that presents random accesses in its
+own clock and moves the write pointer to a random even address and the
+delay line's read pointer to any address. It drives
 ``pvl_ram_banked`` with a write stream and a read stream that each step
 through the addresses with random gaps, at a lag drawn for each block of
 600 clocks (none, one word, half the depth or any), after a fill that reads
 the word written one clock before. The checkers in
 ``dv/sva/pvl_ram_checker.sv`` assert that no one-port macro is read and
-written in the same clock, that the stream wrapper's address rules hold and
+written in the same clock, that the stream wrapper's address rules hold
+(each port steps by one address, from any address after reset or a
+restart, and no read goes unjudged between restarts) and
 that the banked wrapper never loses a waiting write. The channel
 estimator's tests bind these checkers too. ``pvl_fft_checker`` asserts that
 the reorder bank being read is never written, and the statistics bank
@@ -232,10 +237,13 @@ Proof                  Module, size           Property and assumptions
 ``fifo_ram_fifo``      ``pvl_sync_fifo``,     words leave in order, none lost or doubled (two marks), and
                        4 x 2 bits             a presented word is held unchanged until taken. Free push,
                                               pop and flush; marks that a flush discards are not followed
-``fifo_ram_stream``    ``pvl_ram_stream``,    a read returns the word last written at its address (the old
-                       8 x 2 bits             word on a write in the same clock) and holds it until the
-                                              next read. Assumes each port steps through the addresses one
-                                              by one from any start, with no relation between the ports
+``fifo_ram_stream``    ``pvl_ram_stream``,    a read returns the word last written at its address since the
+                       8 x 2 bits             last reset or restart (the old word on a write in the same
+                                              clock) and holds it until the next read, and the macro port
+                                              takes one access a clock with the pending pair free when a
+                                              pair ends. Free ``restart``; assumes each port steps through
+                                              the addresses one by one from any start after reset or a
+                                              restart, with no relation between the ports
 ``fifo_ram_ram_1r1w``  ``pvl_ram_1r1w``,      the same read rule for free addresses, and no copy is read
                        4 x 2 bits, two        and written in one clock
                        copies
@@ -335,8 +343,8 @@ target fails; it is listed in the known issues with the reason.
 Each property is also written as a concurrent assertion in the bound
 checker of its unit, so the existing tests check it in simulation:
 ``a_order`` and ``a_scoreboard_level`` in ``pvl_fifo_checker``,
-``a_read_order`` in both RAM checkers (the stream checker judges reads only
-between address jumps, because units restart their pointers at a flush),
+``a_read_order`` in both RAM checkers (the stream checker judges every read
+of a word written since the last reset or restart),
 ``a_register_no_wait``, ``a_window_one_wait``, ``a_epoch_swap_cause``,
 ``a_epoch_swap_drained`` and ``a_epoch_config_kept`` in
 ``pvl_apb_checker``, ``a_open_free``, ``a_release_once``,

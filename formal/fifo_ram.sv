@@ -105,6 +105,7 @@ endmodule
 module pvl_ram_stream_formal (
     input wire       clk,
     input wire       rst_n,
+    input wire       restart,
     input wire       wr_en,
     input wire [2:0] wr_addr,
     input wire [1:0] wr_data,
@@ -123,6 +124,7 @@ module pvl_ram_stream_formal (
   ) u_dut (
       .clk    (clk),
       .rst_n  (rst_n),
+      .restart(restart),
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_data),
@@ -142,14 +144,23 @@ module pvl_ram_stream_formal (
     assume (rst_n == started_reg);
   end
 
-  // Step each address through the words one by one from any start
+  // Keep the macro port to one access a clock and the pending pair free
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      assert (!(u_dut.fetch && u_dut.macro_write));
+      assert (!(u_dut.complete && u_dut.fetch && u_dut.pending_valid_reg));
+    end
+  end
+
+  // Step each port through the words one by one, from any start after reset
+  // or a restart
   reg             wr_seen_reg = 1'b0;
   reg             rd_seen_reg = 1'b0;
   reg [      2:0] wr_next_reg;
   reg [      2:0] rd_next_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || restart) begin
       wr_seen_reg <= 1'b0;
       rd_seen_reg <= 1'b0;
     end else begin
@@ -165,8 +176,8 @@ module pvl_ram_stream_formal (
   end
 
   always @(*) begin
-    if (rst_n && wr_en && wr_seen_reg) assume (wr_addr == wr_next_reg);
-    if (rst_n && rd_en && rd_seen_reg) assume (rd_addr == rd_next_reg);
+    if (rst_n && !restart && wr_en && wr_seen_reg) assume (wr_addr == wr_next_reg);
+    if (rst_n && !restart && rd_en && rd_seen_reg) assume (rd_addr == rd_next_reg);
   end
 
   // Watch one word at any address
@@ -176,6 +187,7 @@ module pvl_ram_stream_formal (
   ) u_watch (
       .clk    (clk),
       .rst_n  (rst_n),
+      .restart(restart),
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_data),
@@ -235,6 +247,7 @@ module pvl_ram_1r1w_formal (
   ) u_watch (
       .clk    (clk),
       .rst_n  (rst_n),
+      .restart(1'b0),
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_data),
@@ -252,13 +265,15 @@ module pvl_ram_1r1w_formal (
 endmodule
 
 // Watched word of a RAM: a read returns the word last written at its address,
-// the old word on a write in the same clock, and holds it until the next read
+// the old word on a write in the same clock, and holds it until the next read.
+// A restart ignores the accesses of its clock and forgets the word.
 module pvl_ram_watch_formal #(
     parameter ADDR_W = 2,
     parameter WIDTH  = 2
 ) (
     input wire              clk,
     input wire              rst_n,
+    input wire              restart,
     input wire              wr_en,
     input wire [ADDR_W-1:0] wr_addr,
     input wire [ WIDTH-1:0] wr_data,
@@ -280,7 +295,7 @@ module pvl_ram_watch_formal #(
   reg [WIDTH-1:0] expect_data_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || restart) begin
       watch_written_reg <= 1'b0;
       expect_reg        <= 1'b0;
     end else begin

@@ -444,6 +444,7 @@ module pvl_chest_pass #(
   ) u_delay (
       .clk    (clk),
       .rst_n  (rst_n),
+      .restart(1'b0),
       .wr_en  (1'b1),
       .wr_addr(delay_write_reg),
       .wr_data(delay_in),

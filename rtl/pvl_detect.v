@@ -123,6 +123,7 @@ module pvl_detect #(
   ) u_tb_history (
       .clk    (clk),
       .rst_n  (rst_n),
+      .restart(flush),
       .wr_en  (in_valid_reg[0]),
       .wr_addr(tb_pointer_reg),
       .wr_data(in_tb_reg),
@@ -239,6 +240,7 @@ module pvl_detect #(
   ) u_side_delay (
       .clk    (clk),
       .rst_n  (rst_n),
+      .restart(flush),
       .wr_en  (in_valid_reg[2]),
       .wr_addr(side_write_pointer_reg),
       .wr_data({in_index_reg[2], tb_start_reg}),

@@ -100,6 +100,7 @@ module pvl_detect_autocorr (
   ) u_delay (
       .clk    (clk),
       .rst_n  (rst_n),
+      .restart(flush),
       .wr_en  (valid_reg[2]),
       .wr_addr(write_pointer_reg),
       .wr_data({v_gated, y_gated, u_gated, x_reg[2]}),

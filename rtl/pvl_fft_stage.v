@@ -172,6 +172,7 @@ module pvl_fft_stage #(
       ) u_line (
           .clk    (clk),
           .rst_n  (rst_n),
+          .restart(flush),
           .wr_en  (write_reg),
           .wr_addr(write_addr_reg),
           .wr_data(write_data_reg),

@@ -266,6 +266,7 @@ module pvl_llr_out #(
   ) u_ram (
       .clk    (clk),
       .rst_n  (rst_n),
+      .restart(flush),
       .wr_en  (buffer_write),
       .wr_addr(write_addr_reg),
       .wr_data(write_word),

@@ -5,6 +5,7 @@ module pvl_ram_stream #(
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
+    input  wire                     restart,
     input  wire                     wr_en,
     input  wire [$clog2(DEPTH)-1:0] wr_addr,
     input  wire [        WIDTH-1:0] wr_data,
@@ -17,7 +18,9 @@ module pvl_ram_stream #(
   // read when a read starts a pair and written when a write ends one,
   // each at most every other clock, so both fit in one port. A write that
   // meets a read waits one clock in the pending register. Reads and writes
-  // must each step through the addresses one by one.
+  // must each step through the addresses one by one. Both ports may start
+  // anew after a restart. Its clock ignores the ports, so that the pending
+  // pair drains before the new fetches.
   localparam ADDR_W = $clog2(DEPTH);
   localparam PAIRS = DEPTH / 2;
   localparam PAIR_W = ADDR_W - 1;
@@ -26,11 +29,16 @@ module pvl_ram_stream #(
   localparam [1:0] OUT_LOWER = 2'd1;
   localparam [1:0] OUT_UPPER = 2'd2;
 
+  wire              write;
+  wire              read;
   wire [PAIR_W-1:0] wr_pair;
   wire [PAIR_W-1:0] rd_pair;
   wire              wr_odd;
   wire              rd_odd;
 
+  // Ignore the accesses of a restart clock
+  assign write   = wr_en && !restart;
+  assign read    = rd_en && !restart;
   assign wr_pair = wr_addr[ADDR_W-1:1];
   assign rd_pair = rd_addr[ADDR_W-1:1];
   assign wr_odd  = wr_addr[0];
@@ -44,13 +52,13 @@ module pvl_ram_stream #(
   always @(posedge clk) begin
     if (!rst_n) begin
       even_valid_reg <= 1'b0;
-    end else if (wr_en) begin
+    end else if (write) begin
       even_valid_reg <= !wr_odd;
     end
   end
 
   always @(posedge clk) begin
-    if (wr_en && !wr_odd) begin
+    if (write && !wr_odd) begin
       even_pair_reg <= wr_pair;
       even_data_reg <= wr_data;
     end
@@ -63,8 +71,8 @@ module pvl_ram_stream #(
   wire                   complete;
   wire [PAIR_DATA_W-1:0] complete_data;
 
-  assign fetch = rd_en && (!rd_odd || !held_valid_reg || (held_pair_reg != rd_pair));
-  assign complete = wr_en && wr_odd;
+  assign fetch = read && (!rd_odd || !held_valid_reg || (held_pair_reg != rd_pair));
+  assign complete = write && wr_odd;
   assign complete_data = {wr_data, even_data_reg};
 
   // Pending pair write
@@ -214,7 +222,7 @@ module pvl_ram_stream #(
   end
 
   always @(posedge clk) begin
-    if (rd_en && !fetch) begin
+    if (read && !fetch) begin
       out_reg <= held_upper;
     end else begin
       out_reg <= read_word;

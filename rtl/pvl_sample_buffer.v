@@ -39,6 +39,7 @@ module pvl_sample_buffer (
   ) u_ring (
       .clk    (clk),
       .rst_n  (rst_n),
+      .restart(1'b0),
       .wr_en  (s_valid),
       .wr_addr(pointer_reg),
       .wr_data({s_epoch, s_sample}),

@@ -23,12 +23,14 @@ Wrapper             Behaviour
                     reads ``rd_addr``, and ``rd_data`` shows the word in the
                     next clock and holds it until the next read. A read of the
                     address written in the same clock returns the old word.
-``pvl_ram_stream``  The ports and timing of ``pvl_ram_1r1w``, for a user
-                    whose reads step through the addresses one by one
-                    (wrapping at ``DEPTH``, which must be even), and whose
-                    writes do the same. An odd address must be written right
-                    after the even address below it. The checker
-                    ``pvl_ram_stream_checker`` asserts both rules.
+``pvl_ram_stream``  The ports and timing of ``pvl_ram_1r1w`` and a
+                    ``restart`` input, for a user whose reads step through
+                    the addresses one by one (wrapping at ``DEPTH``, which
+                    must be even), and whose writes do the same. An odd
+                    address must be written right after the even address
+                    below it. After reset or a restart each port may start
+                    at any address. The checker ``pvl_ram_stream_checker``
+                    asserts these rules.
 ``pvl_ram_banked``  The ports and timing of ``pvl_ram_1r1w``, for a user
                     whose reads and whose writes each step through the
                     addresses one by one (wrapping at ``DEPTH``, which must
@@ -68,6 +70,17 @@ spacing of fetches always allows. A fetch takes the words written earlier
 that are not yet in the macro from these registers, and a write to the odd
 word of the held pair updates it, so the read data are those of a true
 one-read one-write RAM.
+
+A unit that moves its pointers at a flush raises ``restart`` in that clock.
+Reads and writes presented while ``restart`` is high are ignored, so the
+pending pair is written in that clock and a fetch after it always finds the
+pending register free. After a restart, a word reads as unknown until it has
+been written again, and ``rd_data`` shows the last word read before the
+restart until the next read. Detection, the FFT and the LLR buffer connect
+``flush`` to ``restart``. The LLR buffer moves only its read pointer there,
+and its writes continue in order, with an even word from before the restart
+still waiting for its partner. The sample buffer and the channel
+estimator's delay line never move their pointers and tie ``restart`` low.
 
 ``pvl_ram_banked`` keeps the even words in one one-port RAM of half the
 depth and the odd words in another. A read takes the RAM of its address. A

@@ -59,6 +59,7 @@ module pvl_ram_stream_checker #(
 ) (
     input logic              clk,
     input logic              rst_n,
+    input logic              restart,
     input logic              fetch,
     input logic              macro_write,
     input logic              complete,
@@ -90,36 +91,17 @@ module pvl_ram_stream_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !(complete && fetch && pending_valid))
   else $error("stream RAM pending pair overwritten");
 
-  // A read returns the word last written there (the old one on a write in
-  // the same clock) and holds it until the next read. The wrapper's rule is
-  // that each port steps through the addresses one by one, so a port that
-  // jumps (a unit restarting its pointers at a flush) ends the record of
-  // what was written, and only words written after the jump are judged.
+  // Each port steps through the addresses one by one, from any address
+  // after reset or a restart
   localparam int LAST = DEPTH - 1;
 
-  logic [WIDTH-1:0] shadow  [DEPTH];
-  logic             written [DEPTH];
-  logic             expect_known;
-  logic [WIDTH-1:0] expect_word;
-  logic [PAIR_W:0]  expect_addr;
-  logic             wr_seen;
-  logic             rd_seen;
-  logic [PAIR_W:0]  wr_next;
-  logic [PAIR_W:0]  rd_next;
-  logic             jump;
-
-  assign jump = (wr_en && wr_seen && wr_addr != wr_next) || (rd_en && rd_seen && rd_addr != rd_next);
+  logic            wr_seen;
+  logic            rd_seen;
+  logic [PAIR_W:0] wr_next;
+  logic [PAIR_W:0] rd_next;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || jump) begin
-      expect_known <= 1'b0;
-      for (int word = 0; word < DEPTH; word++) written[word] <= 1'b0;
-    end else if (rd_en) begin
-      expect_known <= written[rd_addr];
-      expect_word  <= shadow[rd_addr];
-      expect_addr  <= rd_addr;
-    end
-    if (!rst_n) begin
+    if (!rst_n || restart) begin
       wr_seen <= 1'b0;
       rd_seen <= 1'b0;
     end else begin
@@ -132,16 +114,53 @@ module pvl_ram_stream_checker #(
         rd_next <= (int'(rd_addr) == LAST) ? '0 : rd_addr + 1'b1;
       end
     end
-    if (rst_n && wr_en) begin
-      shadow[wr_addr] <= wr_data;
-      if (!jump) written[wr_addr] <= 1'b1;
+  end
+
+  a_write_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !restart && wr_en && wr_seen |-> wr_addr == wr_next)
+  else $error("stream RAM write of word %0d, expected word %0d", $sampled(wr_addr), $sampled(wr_next));
+
+  a_read_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !restart && rd_en && rd_seen |-> rd_addr == rd_next)
+  else $error("stream RAM read of word %0d, expected word %0d", $sampled(rd_addr), $sampled(rd_next));
+
+  // A read returns the word last written there (the old one on a write in
+  // the same clock) and holds it until the next read. Words written before
+  // reset or a restart are unknown until written again.
+  logic [WIDTH-1:0] shadow  [DEPTH];
+  logic             written [DEPTH];
+  logic             expect_known;
+  logic [WIDTH-1:0] expect_word;
+  logic [PAIR_W:0]  expect_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      expect_known <= 1'b0;
+      for (int word = 0; word < DEPTH; word++) written[word] <= 1'b0;
+    end else begin
+      if (rd_en) begin
+        expect_known <= written[rd_addr];
+        expect_word  <= shadow[rd_addr];
+        expect_addr  <= rd_addr;
+      end
+      if (wr_en) begin
+        shadow[wr_addr]  <= wr_data;
+        written[wr_addr] <= 1'b1;
+      end
     end
   end
 
   a_read_order :
   assert property (@(posedge clk) disable iff (!rst_n) expect_known |-> rd_data === expect_word)
-  else $error("stream RAM read of word %0d returned %h, last written %h", expect_addr, rd_data,
-              expect_word);
+  else
+    $error(
+        "stream RAM read of word %0d returned %h, last written %h",
+        $sampled(expect_addr),
+        $sampled(rd_data),
+        $sampled(expect_word)
+    );
 
 endmodule
 
@@ -181,6 +200,7 @@ bind pvl_ram_stream pvl_ram_stream_checker #(
 ) u_ram_checker (
     .clk          (clk),
     .rst_n        (rst_n),
+    .restart      (restart),
     .fetch        (fetch),
     .macro_write  (macro_write),
     .complete     (complete),

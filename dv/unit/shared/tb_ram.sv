@@ -334,6 +334,7 @@ module ram_stream_harness #(
   localparam int ADDR_W = $clog2(DEPTH);
 
   logic rst_n = 1'b0;
+  logic restart = 1'b0;
   logic wr_en = 1'b0;
   logic [ADDR_W-1:0] wr_addr = '0;
   logic [WIDTH-1:0] wr_data = '0;
@@ -347,6 +348,7 @@ module ram_stream_harness #(
   ) dut (
       .clk    (clk),
       .rst_n  (rst_n),
+      .restart(restart),
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_data),
@@ -360,6 +362,7 @@ module ram_stream_harness #(
   logic [WIDTH-1:0] last_read;
   bit last_known = 1'b0;
   int reads = 0;
+  int restarts = 0;
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
@@ -368,27 +371,35 @@ module ram_stream_harness #(
     return word;
   endfunction
 
-  // Held read data against a model with old data on a same-word write
+  // Held read data against a model with old data on a same-word write.
+  // A restart ignores the accesses of its clock and leaves every word
+  // unknown until it is written again.
   always @(posedge clk) begin
     if (last_known && rd_data !== last_read) begin
       $error("stream %0dx%0d lag %0d: rd_data %h, expected %h", DEPTH, WIDTH, LAG, rd_data,
              last_read);
       errors++;
     end
-    if (rd_en) begin
+    if (restart) begin
+      last_known <= 1'b0;
+      for (int word = 0; word < DEPTH; word++) written[word] <= 1'b0;
+    end else if (rd_en) begin
       last_known <= written[rd_addr];
       last_read <= model[rd_addr];
       reads <= reads + 1;
     end
-    if (wr_en) begin
+    if (wr_en && !restart) begin
       model[wr_addr]   <= wr_data;
       written[wr_addr] <= 1'b1;
     end
   end
 
   // Delay line: each step reads a word and writes it LAG clocks later, or a
-  // FIFO when LAG is negative
+  // FIFO when LAG is negative. Restarts come every few thousand clocks, with
+  // random accesses in their clock. After one, the writes start at an even
+  // address and the delay line's reads at any address.
   initial begin
+    int restart_in;
     int level;
     logic [ADDR_W-1:0] write_pointer;
     logic [ADDR_W-1:0] read_pointer;
@@ -398,7 +409,8 @@ module ram_stream_harness #(
     level = 0;
     write_pointer = '0;
     read_pointer = '0;
-    $display("ram stream %0dx%0d lag %0d: random steps", DEPTH, WIDTH, LAG);
+    restart_in = $urandom_range(1000, 4000);
+    $display("ram stream %0dx%0d lag %0d: random steps and restarts", DEPTH, WIDTH, LAG);
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (CYCLES) begin
@@ -406,6 +418,23 @@ module ram_stream_harness #(
       bit push;
       bit pop;
       @(posedge clk);
+      restart_in--;
+      if (restart_in == 0) begin
+        restart_in = $urandom_range(1000, 4000);
+        restarts++;
+        restart <= 1'b1;
+        wr_en <= 1'b1;
+        wr_addr <= ADDR_W'($urandom_range(DEPTH - 1));
+        wr_data <= random_word();
+        rd_en <= 1'b1;
+        rd_addr <= ADDR_W'($urandom_range(DEPTH - 1));
+        step_queue.delete();
+        level = 0;
+        write_pointer = ADDR_W'(2 * $urandom_range(DEPTH / 2 - 1));
+        read_pointer = (LAG >= 0) ? ADDR_W'($urandom_range(DEPTH - 1)) : write_pointer;
+        continue;
+      end
+      restart <= 1'b0;
       if (LAG >= 0) begin
         step = ($urandom_range(4) != 0);
         step_queue.push_back(step);
@@ -434,7 +463,8 @@ module ram_stream_harness #(
     wr_en <= 1'b0;
     rd_en <= 1'b0;
     repeat (2) @(posedge clk);
-    $display("ram stream %0dx%0d lag %0d: %0d reads checked", DEPTH, WIDTH, LAG, reads);
+    $display("ram stream %0dx%0d lag %0d: %0d reads checked, %0d restarts", DEPTH, WIDTH, LAG, reads,
+             restarts);
     done = 1'b1;
   end
 
