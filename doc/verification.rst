@@ -1493,6 +1493,8 @@ Held frame dropped 38,000 samples after its watch sample       resampler_frames,
                                                                resampler_gaps
 False alarm just before a real preamble                        detect_frames, detect_aco,
                                                                top_false_alarm
+Flush 20 samples into the training body, so that its first     detect_frames
+peak forms before 127 samples refill the timebase history
 Gain change between back-to-back frames                        top_gain_change
 ``rst_n`` under frame traffic with random ``tready`` and an    top_random_*, top_random_aco_*
 APB access across the release

@@ -133,6 +133,17 @@ sample B. The result is exact when the timebase advances by less than 2^16
 between the two clocks, which holds for any timebase that counts at most 45
 per clock.
 
+After reset or a flush, T_B is unknown for a sample with fewer than 127
+samples accepted before it, because the history of the samples before the
+flush is gone. No candidate takes such a value. Its peak would have its best
+position among the first 127 samples, but a peak is stored only in a
+validation window, and no window opens before 256 samples have been
+accepted: until then Q is zero, so the gate G is false. A frame whose first
+training peak forms that early, because the flush came in its short
+preamble or training, therefore gives no candidate, and its second training
+peak finds no entry to pair with. The checker asserts that no window is open
+at any of the first 129 samples after reset or a flush.
+
 Latency and state
 ~~~~~~~~~~~~~~~~~
 
@@ -150,5 +161,7 @@ ahead of the limit of B + 1984 (the first training CP reaching the
 resampler), which a bound assertion checks. ``flush`` clears the sums, the
 trigger state, the window, the table and the epoch history, and samples in
 the pipeline are dropped. Counting restarts with the first sample presented
-after the flush. The delay-line RAMs keep their contents and are read as zero
-until they have been refilled.
+after the flush. The delay-line RAMs restart with the flush and keep their
+contents. The autocorrelation reads its line as zero until it has been
+refilled, and the timebase history is unknown until 127 samples have been
+accepted, as given above.

@@ -11,7 +11,9 @@ module pvl_detect_checker (
     input logic        ev_false_alarm,
     input logic        ev_reject,
     input logic [23:0] correlation_sum,
-    input logic [23:0] energy_sum
+    input logic [23:0] energy_sum,
+    input logic        sample_valid,
+    input logic        sample_open
 );
 
   logic [24:0] correlation_twice;
@@ -47,6 +49,26 @@ module pvl_detect_checker (
   a_correlation_bound :
   assert property (@(posedge clk) disable iff (!rst_n || flush) correlation_twice <= {1'b0, energy_sum});
 
+  // Open a window only at a sample whose peak takes its timebase from a
+  // history word written after reset or the flush. A best position lies at
+  // most two samples before the window's sample and needs 127 samples
+  // before it.
+  localparam logic [8:0] HISTORY_SAMPLES = 9'd129;
+
+  logic [8:0] accepted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      accepted <= '0;
+    end else if (sample_valid && accepted != HISTORY_SAMPLES) begin
+      accepted <= accepted + 1'b1;
+    end
+  end
+
+  a_window_after_history :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      sample_valid && sample_open |-> accepted == HISTORY_SAMPLES);
+
 endmodule
 
 bind pvl_detect pvl_detect_checker u_detect_checker (
@@ -61,5 +83,7 @@ bind pvl_detect pvl_detect_checker u_detect_checker (
     .ev_false_alarm (ev_false_alarm),
     .ev_reject      (ev_reject),
     .correlation_sum(u_autocorr.cross_sum_reg),
-    .energy_sum     (u_autocorr.energy_sum_reg)
+    .energy_sum     (u_autocorr.energy_sum_reg),
+    .sample_valid   (auto_valid),
+    .sample_open    (sample_open)
 );

@@ -36,6 +36,8 @@ DIP_CFG = {"thresh": 0x8000, "release": 0x1000}
 DIP_REPEAT_LEN = 2600
 DIP_START = 1100
 DIP_LEN = 330
+EARLY_FLUSH = 20
+HISTORY_LAG = 127
 
 
 def pn_bits(seed, count):
@@ -263,6 +265,21 @@ def main():
     for i in range(start, position):
         epoch[i] = 1
     print(f"ratio dip in the new epoch: samples {start} to {start + DIP_REPEAT_LEN}")
+
+    # Flush 20 samples into the first training body, so that its peak forms
+    # before the timebase history holds 127 samples from after the flush
+    start = position
+    add(frame_symbols(directed, 1, aco))
+    early_flush = start + 1152 + EARLY_FLUSH
+    controls.append((early_flush, "flush"))
+    truth.append(("flushed early in the training", start + 1152, False))
+    print(f"frame flushed early in the training: boundary {start + 1152}, flush at {early_flush}")
+    guard(4352)
+    start = position
+    add(frame_symbols(directed, 1, aco))
+    truth.append(("after the early flush", start + 1152, True))
+    print(f"frame after the early flush: boundary {start + 1152}")
+    guard(3000)
     return finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enable, controls, events, truth,
                   recross, quiet_span, aco, default_cfg)
 
@@ -292,6 +309,8 @@ def finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enab
     for at, kind, value in events:
         event_at.setdefault(at, []).append((kind, value))
     control_at = dict(controls)
+    restarted_peaks = []
+    restart_at = [0]
     for i in range(total):
         if i in event_at:
             for kind, value in event_at[i]:
@@ -306,12 +325,24 @@ def finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enab
                 elif kind == "gain":
                     gain = value
         if control_at.get(i) in ("flush", "reset"):
+            restarted_peaks.append(detector.peaks)
+            restart_at.append(i + 1)
             detector.restart()
             continue
         index = (INDEX_BASE + i) & 0xFFFFFFFF
         sample_cfg = cfg if epoch[i] == cfg_epoch else cfg_other
         for kind, _, boundary in detector.step(int(samples[i]), index, epoch[i], sample_cfg, bool(enable[i]), gain):
             expected.append((kind, i, boundary))
+
+    # Check that a peak forms before the timebase history is refilled after
+    # the early flush
+    segments = dict(zip(restart_at, restarted_peaks + [detector.peaks]))
+    for at, kind in controls:
+        if kind == "flush" and any(at == boundary + EARLY_FLUSH for _, boundary, _ in truth):
+            early = [peak for peak in segments[at + 1] if peak < HISTORY_LAG]
+            print(f"  peaks in the first {HISTORY_LAG} samples after the flush at sample {at}: {early}")
+            if not early:
+                sys.exit(f"no peak forms in the first {HISTORY_LAG} samples after the flush at sample {at}")
 
     # Check the model against the frames it was given
     for name, boundary, expect in truth:

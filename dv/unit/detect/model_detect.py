@@ -46,6 +46,7 @@ class Detector:
         self.epoch_last = None
         self.epoch_index = None
         self.count = 0
+        self.peaks = []
 
     def step(self, sample, index, epoch, cfg, rx_enable, gain_settled):
         """Process one sample and return the events decided at it."""
@@ -129,6 +130,8 @@ class Detector:
         if formed and n > self.kill_until:
             best = max(range(5), key=lambda i: (self.recent[i][1], -i))
             best_index = self.recent[best][2]
+            # Note each peak's best position, counted from the restart
+            self.peaks.append(n - 4 + best)
             for entry in self.table:
                 distance = (best_index - entry) & 0xFFFF
                 if PAIR_LOW <= distance <= PAIR_HIGH:
