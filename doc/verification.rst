@@ -1338,6 +1338,12 @@ random initial state. The scenarios run in this order:
    meets the first reset clock. A write held through reset must land.
    Registers must read their reset values, no beat may follow, and a clean
    frame after the last reset must be received whole.
+#. A soft reset written when the frame's first training body is 24 samples
+   into the ADC, so that detection forms that body's peak (111 samples after
+   the flush in both builds, seen once with a probe of the peak strobe)
+   before its timebase history is refilled. As the detection specification
+   requires, the frame gives no LLR beat, no report and no count in
+   ``CNT_FRAMES``, and a clean frame after it is received whole.
 
 Random top-level regression
 ---------------------------
@@ -1493,8 +1499,8 @@ Held frame dropped 38,000 samples after its watch sample       resampler_frames,
                                                                resampler_gaps
 False alarm just before a real preamble                        detect_frames, detect_aco,
                                                                top_false_alarm
-Flush 20 samples into the training body, so that its first     detect_frames
-peak forms before 127 samples refill the timebase history
+Flush early in the training body, so that its first peak       detect_frames, top_reset,
+forms before 127 samples refill the timebase history           top_reset_aco
 Gain change between back-to-back frames                        top_gain_change
 ``rst_n`` under frame traffic with random ``tready`` and an    top_random_*, top_random_aco_*
 APB access across the release

@@ -19,6 +19,7 @@ module tb_reset;
   localparam int FrameSymbols = 2;
   localparam int GuardSamples = 5000;
   localparam int StreamWait = 30000;
+  localparam int EarlyFlushSamples = 24;
 
   // Clock, reset and timebase
   logic clk = 1'b0;
@@ -1345,6 +1346,32 @@ module tb_reset;
     end
   endtask
 
+  // Soft reset shortly after the frame's first training body reaches the
+  // ADC, so that detection forms that body's peak before its timebase history
+  // is refilled. The frame must give no candidate, LLR beat or report.
+  task automatic test_flush_early_training();
+    string label = "soft reset early in the training";
+    step(label);
+    clear_sinks();
+    llr_ready_mode = 2;
+    rpt_ready_mode = 2;
+    start_frame();
+    while (play_position < frame_b_offset + EarlyFlushSamples) @(posedge clk);
+    apb_write(`PVL_REG_CTRL, 32'h0000_0003);
+    $display("[%0d] %s: CTRL written at ADC sample B + %0d", cycle, label,
+             play_position - frame_b_offset);
+    wait_frame_played();
+    clocks(LFix);
+    if (llr_data.size() != 0)
+      fail($sformatf("%s: %0d LLR beats for a frame flushed in its training", label, llr_data.size()
+           ));
+    if (rpt_length.size() != 0)
+      fail($sformatf("%s: %0d reports for a frame flushed in its training", label, rpt_length.size()
+           ));
+    expect_reg(`PVL_REG_CNT_FRAMES, 32'(frames_decoded), 32'hFFFF_FFFF, {label, ": "});
+    expect_reg(`PVL_REG_STATUS, 32'h0, 32'h5, {label, ": idle after the frame, "});
+  endtask
+
   // Wait for the report of the frame that is playing to present its first beat
   task automatic wait_report_presented(input string label, output bit seen);
     longint start = cycle;
@@ -1510,6 +1537,10 @@ module tb_reset;
     frames_decoded   = 0;
     enable_receiver("after rst_n");
     test_clean_frame("clean frame after rst_n");
+
+    // Soft reset before detection's timebase history is refilled
+    test_flush_early_training();
+    test_clean_frame("clean frame after the early soft reset");
 
     if (errors == 0) $display("TEST PASSED: top_reset (%s build)", AcoBuild ? "ACO" : "DCO");
     else $error("TEST FAILED: top_reset with %0d errors", errors);
