@@ -128,13 +128,14 @@ own clock and moves the write pointer to a random even address and the
 delay line's read pointer to any address. It drives
 ``pvl_ram_banked`` with a write stream and a read stream that each step
 through the addresses with random gaps, at a lag drawn for each block of
-600 clocks (none, one word, half the depth or any), after a fill that reads
-the word written one clock before. The checkers in
+600 clocks (none, one word, half the depth or any, with a read gap where it
+changes), after a fill that reads the word written one clock before. The checkers in
 ``dv/sva/pvl_ram_checker.sv`` assert that no one-port macro is read and
 written in the same clock, that the stream wrapper's address rules hold
 (each port steps by one address, from any address after reset or a
 restart, and no read goes unjudged between restarts) and
-that the banked wrapper never loses a waiting write. The channel
+that no port of the banked wrapper takes one bank in two clocks in a row and
+no waiting write is lost. The channel
 estimator's tests bind these checkers too. ``pvl_fft_checker`` asserts that
 the reorder bank being read is never written, and the statistics bank
 checker that no SNR memory is read and written in the same clock.
@@ -247,6 +248,12 @@ Proof                  Module, size           Property and assumptions
 ``fifo_ram_ram_1r1w``  ``pvl_ram_1r1w``,      the same read rule for free addresses, and no copy is read
                        4 x 2 bits, two        and written in one clock
                        copies
+``fifo_ram_banked``    ``pvl_ram_banked``,    no waiting write is lost, and the read rule of
+                       8 x 2 bits             ``fifo_ram_stream``. Assumes that neither port takes one bank
+                                              in two clocks in a row, the rule that the checker asserts at
+                                              the channel estimator's two instances; free addresses
+                                              otherwise. Without either half of that assumption the
+                                              proof fails at step 3
 ``apb_dco``,           ``pvl_regs``, full     a register access completes in its first access clock, a
 ``apb_aco``            size, each build       window access by its second, and a LUT read one clock later
                                               for each clock in which ``lut_rd_ready`` held it. Assumes the
@@ -340,11 +347,22 @@ were not run again on that change. ``llr_order`` reaches its 300 s limit
 undecided on the corrected unit as well (``--filter llr_order``), so the
 target fails; it is listed in the known issues with the reason.
 
+``python3 formal/run_formal.py --filter fifo_ram --jobs 2`` was run after the
+stream wrapper gained its restart and ``fifo_ram_banked`` was added. All
+four FIFO and RAM proofs passed, in 6 s together. With the stream wrapper's
+ports no longer ignored in a restart clock, ``fifo_ram_stream`` fails at
+step 2. The LLR proofs, whose unit now connects ``flush`` to the restart of
+its buffer, were run again with ``--filter 'llr_(hold|drop|abort_count)'``
+and passed, ``llr_drop`` in 130 s. The other proofs were not run on these
+changes.
+
 Each property is also written as a concurrent assertion in the bound
 checker of its unit, so the existing tests check it in simulation:
 ``a_order`` and ``a_scoreboard_level`` in ``pvl_fifo_checker``,
 ``a_read_order`` in both RAM checkers (the stream checker judges every read
-of a word written since the last reset or restart),
+of a word written since the last reset or restart), ``a_no_write_lost``,
+``a_write_banks_alternate`` and ``a_read_banks_alternate`` in
+``pvl_ram_banked_checker``,
 ``a_register_no_wait``, ``a_window_one_wait``, ``a_epoch_swap_cause``,
 ``a_epoch_swap_drained`` and ``a_epoch_config_kept`` in
 ``pvl_apb_checker``, ``a_open_free``, ``a_release_once``,

@@ -198,6 +198,88 @@ module pvl_ram_stream_formal (
 
 endmodule
 
+// Banked RAM order proof harness
+module pvl_ram_banked_formal (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       wr_en,
+    input wire [2:0] wr_addr,
+    input wire [1:0] wr_data,
+    input wire       rd_en,
+    input wire [2:0] rd_addr
+);
+
+  localparam DEPTH = 8;
+  localparam WIDTH = 2;
+
+  wire [WIDTH-1:0] rd_data;
+
+  pvl_ram_banked #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+  // Start in reset, then run
+  reg started_reg = 1'b0;
+
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  always @(*) begin
+    assume (rst_n == started_reg);
+  end
+
+  // Keep each port off the bank it took in the clock before
+  reg wr_last_reg = 1'b0;
+  reg rd_last_reg = 1'b0;
+  reg wr_last_bank_reg;
+  reg rd_last_bank_reg;
+
+  always @(posedge clk) begin
+    wr_last_reg      <= rst_n && wr_en;
+    rd_last_reg      <= rst_n && rd_en;
+    wr_last_bank_reg <= wr_addr[0];
+    rd_last_bank_reg <= rd_addr[0];
+  end
+
+  always @(*) begin
+    if (rst_n && wr_en && wr_last_reg) assume (wr_addr[0] != wr_last_bank_reg);
+    if (rst_n && rd_en && rd_last_reg) assume (rd_addr[0] != rd_last_bank_reg);
+  end
+
+  // Never lose a waiting write
+  always @(*) begin
+    if (started_reg && rst_n) assert (!u_dut.write_lost);
+  end
+
+  // Watch one word at any address
+  pvl_ram_watch_formal #(
+      .ADDR_W(3),
+      .WIDTH (WIDTH)
+  ) u_watch (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .restart(1'b0),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+endmodule
+
 // One-read one-write RAM order proof harness, two-copy form
 module pvl_ram_1r1w_formal (
     input wire       clk,

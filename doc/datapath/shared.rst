@@ -32,11 +32,13 @@ Wrapper             Behaviour
                     at any address. The checker ``pvl_ram_stream_checker``
                     asserts these rules.
 ``pvl_ram_banked``  The ports and timing of ``pvl_ram_1r1w``, for a user
-                    whose reads and whose writes each step through the
-                    addresses one by one (wrapping at ``DEPTH``, which must
-                    be even). Other orders can lose a write, which the
-                    checker ``pvl_ram_banked_checker`` asserts never
-                    happens.
+                    whose reads never take one bank (the parity of the
+                    address) in two clocks in a row, and whose writes do the
+                    same. ``DEPTH`` must be even. Reads and writes that each
+                    step through the addresses one by one, with any gaps,
+                    keep to this rule. Other orders can lose a write. The
+                    checker ``pvl_ram_banked_checker`` asserts the rule and
+                    that no write is lost.
 ==================  =====================================================
 
 Contents are not reset, and a word that was never written reads as
@@ -87,10 +89,10 @@ depth and the odd words in another. A read takes the RAM of its address. A
 write that meets a read of its own RAM waits in a pending register and is
 written in the next clock in which that RAM is not read.
 A read of the waiting word takes it from the register. A write is lost only
-when it must wait while an older one still waits, which needs two reads or
-two writes in a row on one RAM, so reads and writes that each step by one
-address never lose one. The pending register is reset, and
-the contents are not.
+when it must wait while an older one still waits. That needs one RAM to be
+read in two clocks in a row, or written in two clocks in a row while it is
+read, so a user that keeps to the bank rule above never loses one. The
+pending register is reset, and the contents are not.
 
 FIFO
 ~~~~

@@ -119,12 +119,14 @@ module pvl_ram_stream_checker #(
   a_write_step :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !restart && wr_en && wr_seen |-> wr_addr == wr_next)
-  else $error("stream RAM write of word %0d, expected word %0d", $sampled(wr_addr), $sampled(wr_next));
+  else
+    $error("stream RAM write of word %0d, expected word %0d", $sampled(wr_addr), $sampled(wr_next));
 
   a_read_step :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !restart && rd_en && rd_seen |-> rd_addr == rd_next)
-  else $error("stream RAM read of word %0d, expected word %0d", $sampled(rd_addr), $sampled(rd_next));
+  else
+    $error("stream RAM read of word %0d, expected word %0d", $sampled(rd_addr), $sampled(rd_next));
 
   // A read returns the word last written there (the old one on a write in
   // the same clock) and holds it until the next read. Words written before
@@ -167,8 +169,24 @@ endmodule
 module pvl_ram_banked_checker (
     input logic clk,
     input logic rst_n,
+    input logic wr_en,
+    input logic wr_bank,
+    input logic rd_en,
+    input logic rd_bank,
     input logic write_lost
 );
+
+  // No port takes one bank in two clocks in a row, the rule under which the
+  // wrapper is proved never to lose a write
+  a_write_banks_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wr_en ##1 wr_en |-> wr_bank != $past(wr_bank))
+  else $error("banked RAM bank %0d written in two clocks in a row", $sampled(wr_bank));
+
+  a_read_banks_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_en ##1 rd_en |-> rd_bank != $past(rd_bank))
+  else $error("banked RAM bank %0d read in two clocks in a row", $sampled(rd_bank));
 
   // A deferred write always finds the pending register free
   a_no_write_lost :
@@ -219,5 +237,9 @@ bind pvl_ram_stream pvl_ram_stream_checker #(
 bind pvl_ram_banked pvl_ram_banked_checker u_ram_checker (
     .clk       (clk),
     .rst_n     (rst_n),
+    .wr_en     (wr_en),
+    .wr_bank   (wr_bank),
+    .rd_en     (rd_en),
+    .rd_bank   (rd_bank),
     .write_lost(write_lost)
 );

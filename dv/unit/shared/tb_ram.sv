@@ -299,8 +299,10 @@ module ram_banked_harness #(
           default: read_pointer = $urandom_range(DEPTH - 1);
         endcase
       end
+      // Leave a read gap where the lag changes, so that the read port
+      // never takes one bank in two clocks in a row
       write_now = ($urandom_range(3) != 0);
-      read_now  = ($urandom_range(3) != 0);
+      read_now  = ($urandom_range(3) != 0) && (cycle % BLOCK != 0);
       wr_en <= write_now;
       wr_addr <= ADDR_W'(write_pointer);
       wr_data <= random_word();
@@ -463,8 +465,8 @@ module ram_stream_harness #(
     wr_en <= 1'b0;
     rd_en <= 1'b0;
     repeat (2) @(posedge clk);
-    $display("ram stream %0dx%0d lag %0d: %0d reads checked, %0d restarts", DEPTH, WIDTH, LAG, reads,
-             restarts);
+    $display("ram stream %0dx%0d lag %0d: %0d reads checked, %0d restarts", DEPTH, WIDTH, LAG,
+             reads, restarts);
     done = 1'b1;
   end
 
