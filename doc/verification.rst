@@ -172,10 +172,12 @@ from the commit of the first draw, with ``python3
 dv/mutants/draw_mutants.py --since 08993fc --count 20``. Two of them (M43,
 M52) do not build and left the table. Row M57 was written by hand for the
 forwarding of a waiting write in ``pvl_ram_banked``. Row M25 left the table
-when its line in the demapper went away. The table now holds 53 rows, 27 of
-them from control logic.
+when its line in the demapper went away, and M57 when that forwarding was
+removed, because ``fifo_ram_banked`` proves it unreachable under the
+wrapper's bank rule. The table now holds 52 rows, 26 of them from control
+logic.
 
-``make mutants`` on the whole table kills 48 rows. Four (M17, M41, M51,
+``make mutants`` on the whole table, before M57 left it, killed 48 rows. Four (M17, M41, M51,
 M54) are proved equivalent to the RTL by ``eqy`` in
 ``dv/mutants/prove_equivalent.py``, which runs again on every ``make
 mutants``, and one (M16) is waived with its reason in the table. The proof

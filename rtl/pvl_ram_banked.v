@@ -15,11 +15,11 @@ module pvl_ram_banked #(
 
   // Even words sit in one one-port bank and odd words in the other. A read
   // takes its bank for the clock, and a write that meets a read of its own
-  // bank waits in the pending register until that bank is free. A read of
-  // the waiting word returns it, so the wrapper reads like pvl_ram_1r1w. A
-  // write is lost only after two reads or two writes in a row on one bank,
-  // so reads and writes that each step by one address never lose one. The
-  // checker watches for a lost write.
+  // bank waits in the pending register until that bank is free. Neither
+  // port may take one bank in two clocks in a row. The waiting write then
+  // reaches its bank in the next clock, in which no read can ask for it, so
+  // the wrapper reads like pvl_ram_1r1w without forwarding and never loses
+  // a write. The checker watches for a lost write.
   localparam ADDR_W = $clog2(DEPTH);
   localparam ROW_W = ADDR_W - 1;
   localparam BANK_DEPTH = DEPTH / 2;
@@ -106,27 +106,17 @@ module pvl_ram_banked #(
     end
   endgenerate
 
-  // Read data, with the waiting word forwarded
-  reg             read_bank_reg;
-  reg             forward_reg;
-  reg [WIDTH-1:0] forward_data_reg;
+  // Read data
+  reg read_bank_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       read_bank_reg <= 1'b0;
-      forward_reg   <= 1'b0;
     end else if (rd_en) begin
       read_bank_reg <= rd_bank;
-      forward_reg   <= pending_valid_reg && (pending_addr_reg == rd_addr);
     end
   end
 
-  always @(posedge clk) begin
-    if (rd_en) begin
-      forward_data_reg <= pending_data_reg;
-    end
-  end
-
-  assign rd_data = forward_reg ? forward_data_reg : bank_rdata[read_bank_reg];
+  assign rd_data = bank_rdata[read_bank_reg];
 
 endmodule

@@ -88,11 +88,13 @@ estimator's delay line never move their pointers and tie ``restart`` low.
 depth and the odd words in another. A read takes the RAM of its address. A
 write that meets a read of its own RAM waits in a pending register and is
 written in the next clock in which that RAM is not read.
-A read of the waiting word takes it from the register. A write is lost only
-when it must wait while an older one still waits. That needs one RAM to be
-read in two clocks in a row, or written in two clocks in a row while it is
-read, so a user that keeps to the bank rule above never loses one. The
-pending register is reset, and the contents are not.
+A write is lost only when it must wait while an older one still waits.
+That needs one RAM to be read in two clocks in a row, or written in two
+clocks in a row while it is read, so a user that keeps to the bank rule
+above never loses one. Under that rule the waiting write is written in the
+next clock, in which its RAM cannot be read, so no read ever asks for a
+waiting word and the wrapper has no forwarding path. The pending register
+is reset, and the contents are not.
 
 FIFO
 ~~~~
