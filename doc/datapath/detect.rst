@@ -139,9 +139,9 @@ flush is gone. No candidate takes such a value. Its peak would have its best
 position among the first 127 samples, but a peak is stored only in a
 validation window, and no window opens before 256 samples have been
 accepted: until then Q is zero, so the gate G is false. A frame whose first
-training peak forms that early, because the flush came in its short
-preamble or training, therefore gives no candidate, and its second training
-peak finds no entry to pair with. The checker asserts that no window is open
+training peak forms that early, because the flush came in the first 127
+samples of its first training body, therefore gives no candidate, and its
+second training peak finds no entry to pair with. The checker asserts that no window is open
 at any of the first 129 samples after reset or a flush.
 
 Latency and state

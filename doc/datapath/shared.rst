@@ -76,9 +76,9 @@ one-read one-write RAM.
 A unit that moves its pointers at a flush raises ``restart`` in that clock.
 Reads and writes presented while ``restart`` is high are ignored, so the
 pending pair is written in that clock and a fetch after it always finds the
-pending register free. After a restart, a word reads as unknown until it has
-been written again, and ``rd_data`` shows the last word read before the
-restart until the next read. Detection, the FFT and the LLR buffer connect
+pending register free. A read in the clock before a restart still returns
+its word in the restart clock. After a restart, a word reads as unknown
+until it has been written again. Detection, the FFT and the LLR buffer connect
 ``flush`` to ``restart``. The LLR buffer moves only its read pointer there,
 and its writes continue in order, with an even word from before the restart
 still waiting for its partner. The sample buffer and the channel
