@@ -122,14 +122,20 @@ on a read of the word written in the same clock. It drives
 ``pvl_ram_stream`` with the orders the units use: a delay line that reads
 and writes one address in the same clock (the sample buffer), delay lines
 whose writes trail their reads by one or two clocks (the FFT and detection),
-and FIFO rings with random push and pop (the LLR buffer). It drives
+and FIFO rings with random push and pop (the LLR buffer), each with a
+restart every 1,000 to 4,000 clocks that presents random accesses in its
+own clock and moves the write pointer to a random even address and the
+delay line's read pointer to any address. It drives
 ``pvl_ram_banked`` with a write stream and a read stream that each step
 through the addresses with random gaps, at a lag drawn for each block of
-600 clocks (none, one word, half the depth or any), after a fill that reads
-the word written one clock before. The checkers in
+600 clocks (none, one word, half the depth or any, with a read gap where it
+changes), after a fill that reads the word written one clock before. The checkers in
 ``dv/sva/pvl_ram_checker.sv`` assert that no one-port macro is read and
-written in the same clock, that the stream wrapper's address rules hold and
-that the banked wrapper never loses a waiting write. The channel
+written in the same clock, that the stream wrapper's address rules hold
+(each port steps by one address, from any address after reset or a
+restart, and no read goes unjudged between restarts) and
+that no port of the banked wrapper takes one bank in two clocks in a row and
+no waiting write is lost. The channel
 estimator's tests bind these checkers too. ``pvl_fft_checker`` asserts that
 the reorder bank being read is never written, and the statistics bank
 checker that no SNR memory is read and written in the same clock.
@@ -166,10 +172,12 @@ from the commit of the first draw, with ``python3
 dv/mutants/draw_mutants.py --since 08993fc --count 20``. Two of them (M43,
 M52) do not build and left the table. Row M57 was written by hand for the
 forwarding of a waiting write in ``pvl_ram_banked``. Row M25 left the table
-when its line in the demapper went away. The table now holds 53 rows, 27 of
-them from control logic.
+when its line in the demapper went away, and M57 when that forwarding was
+removed, because ``fifo_ram_banked`` proves it unreachable under the
+wrapper's bank rule. The table now holds 52 rows, 26 of them from control
+logic.
 
-``make mutants`` on the whole table kills 48 rows. Four (M17, M41, M51,
+``make mutants`` on the whole table, before M57 left it, killed 48 rows. Four (M17, M41, M51,
 M54) are proved equivalent to the RTL by ``eqy`` in
 ``dv/mutants/prove_equivalent.py``, which runs again on every ``make
 mutants``, and one (M16) is waived with its reason in the table. The proof
@@ -253,13 +261,22 @@ Proof                  Module, size           Property and assumptions
 ``fifo_ram_fifo``      ``pvl_sync_fifo``,     words leave in order, none lost or doubled (two marks), and
                        4 x 2 bits             a presented word is held unchanged until taken. Free push,
                                               pop and flush; marks that a flush discards are not followed
-``fifo_ram_stream``    ``pvl_ram_stream``,    a read returns the word last written at its address (the old
-                       8 x 2 bits             word on a write in the same clock) and holds it until the
-                                              next read. Assumes each port steps through the addresses one
-                                              by one from any start, with no relation between the ports
+``fifo_ram_stream``    ``pvl_ram_stream``,    a read returns the word last written at its address since the
+                       8 x 2 bits             last reset or restart (the old word on a write in the same
+                                              clock) and holds it until the next read, and the macro port
+                                              takes one access a clock with the pending pair free when a
+                                              pair ends. Free ``restart``; assumes each port steps through
+                                              the addresses one by one from any start after reset or a
+                                              restart, with no relation between the ports
 ``fifo_ram_ram_1r1w``  ``pvl_ram_1r1w``,      the same read rule for free addresses, and no copy is read
                        4 x 2 bits, two        and written in one clock
                        copies
+``fifo_ram_banked``    ``pvl_ram_banked``,    no waiting write is lost, and the read rule of
+                       8 x 2 bits             ``fifo_ram_stream``. Assumes that neither port takes one bank
+                                              in two clocks in a row, the rule that the checker asserts at
+                                              the channel estimator's two instances; free addresses
+                                              otherwise. Without either half of that assumption the
+                                              proof fails at step 3
 ``apb_dco``,           ``pvl_regs``, full     a register access completes in its first access clock, a
 ``apb_aco``            size, each build       window access by its second, and a LUT read one clock later
                                               for each clock in which ``lut_rd_ready`` held it. Assumes the
@@ -380,11 +397,22 @@ work at a load average near 27), passed all 19 in 290 s: ``afe_epoch``,
 ``llr_order_write`` and ``seq_order`` in 26 s, 45 s and 59 s, ``seq_bound``
 in 78 s, ``llr_drop`` in 127 s and ``apb_epoch`` in 156 s.
 
+``python3 formal/run_formal.py --filter fifo_ram --jobs 2`` was run after the
+stream wrapper gained its restart and ``fifo_ram_banked`` was added. All
+four FIFO and RAM proofs passed, in 6 s together. With the stream wrapper's
+ports no longer ignored in a restart clock, ``fifo_ram_stream`` fails at
+step 2. The LLR proofs, whose unit now connects ``flush`` to the restart of
+its buffer, were run again with ``--filter 'llr_(hold|drop|abort_count)'``
+and passed, ``llr_drop`` in 130 s. The other proofs were not run on these
+changes.
+
 Each property is also written as a concurrent assertion in the bound
 checker of its unit, so the existing tests check it in simulation:
 ``a_order`` and ``a_scoreboard_level`` in ``pvl_fifo_checker``,
-``a_read_order`` in both RAM checkers (the stream checker judges reads only
-between address jumps, because units restart their pointers at a flush),
+``a_read_order`` in both RAM checkers (the stream checker judges every read
+of a word written since the last reset or restart), ``a_no_write_lost``,
+``a_write_banks_alternate`` and ``a_read_banks_alternate`` in
+``pvl_ram_banked_checker``,
 ``a_register_no_wait``, ``a_window_one_wait``, ``a_epoch_swap_cause``,
 ``a_epoch_swap_drained`` and ``a_epoch_config_kept`` in
 ``pvl_apb_checker``, ``a_open_free``, ``a_release_once``,
@@ -1383,6 +1411,12 @@ random initial state. The scenarios run in this order:
    meets the first reset clock. A write held through reset must land.
    Registers must read their reset values, no beat may follow, and a clean
    frame after the last reset must be received whole.
+#. A soft reset written when the frame's first training body is 24 samples
+   into the ADC, so that detection forms that body's peak (111 samples after
+   the flush in both builds, seen once with a probe of the peak strobe)
+   before its timebase history is refilled. As the detection specification
+   requires, the frame gives no LLR beat, no report and no count in
+   ``CNT_FRAMES``, and a clean frame after it is received whole.
 
 Random top-level regression
 ---------------------------
@@ -1538,6 +1572,8 @@ Held frame dropped 38,000 samples after its watch sample       resampler_frames,
                                                                resampler_gaps
 False alarm just before a real preamble                        detect_frames, detect_aco,
                                                                top_false_alarm
+Flush early in the training body, so that its first peak       detect_frames, top_reset,
+forms before 127 samples refill the timebase history           top_reset_aco
 Gain change between back-to-back frames                        top_gain_change
 ``rst_n`` under frame traffic with random ``tready`` and an    top_random_*, top_random_aco_*
 APB access across the release
