@@ -82,7 +82,8 @@ static const struct {
     {"Datapath: detection and timing", 2, "trigger, marks, peaks, pairs, span limit, "
                                           "candidate checks"},
     {"Datapath: resampler", 1, "schedule, slips and inserts, bulk fraction and Farrow, with "
-                               "samples in every clock; no rs_stop or held frame_start"},
+                               "samples in every clock; rs_stop of an LLR drop at the drop clock "
+                               "that the testbench gives; no held frame_start"},
     {"Datapath: SCO loop", 1, "late initial rate during the HEADER (m = 0), the error of DATA n "
                               "applied at DATA n + 3 as the stated latencies give"},
     {"Datapath: DC-bias removal", 2, "centering and mean"},
@@ -93,9 +94,11 @@ static const struct {
     {"Datapath: equalizer", 2, "clip unit, MMSE SNR with the rate term of DATA and HEADER "
                                 "bins, and SNR float"},
     {"Datapath: soft demapper", 2, "LLRs, header LLRs, error energy"},
-    {"Datapath: frame sequencer", 1, "header descrambling, decision and checks only"},
+    {"Datapath: frame sequencer", 1, "header descrambling, decision and checks, and the fit "
+                                       "that the record keeps at an LLR drop"},
     {"Datapath: statistics and report", 1, "report fields, per-subcarrier SNR and EVM, means; "
-                                           "no bank or drop handling"},
+                                           "loop rate and slip counts at an LLR drop; no bank "
+                                           "handling and no statistics of a dropped frame"},
 };
 
 typedef double complex cplx;
@@ -185,6 +188,14 @@ typedef struct {
     int64_t chain_fine_rate;
     int chain_slips;
     int chain_inserts;
+    /* LLR drop, from the ADC sample accepted in the drop clock */
+    int drop_set;
+    int64_t drop_index;
+    int chain_drop_slot;
+    int chain_drop_fine_known;
+    int chain_carry_slips;
+    int chain_carry_inserts;
+    int64_t chain_drop_rate;
 } frame_t;
 
 typedef struct {
@@ -804,6 +815,16 @@ void pvl_model_set_frame_cut(int frame, int on)
     ensure_init();
     if (frame >= 0 && frame < MAX_FRAMES)
         model.frames[frame].cut = on ? 1 : 0;
+}
+
+void pvl_model_set_frame_drop(int frame, int64_t sample)
+{
+    ensure_init();
+    if (frame >= 0 && frame < MAX_FRAMES) {
+        model.frames[frame].drop_set = 1;
+        model.frames[frame].drop_index = sample;
+        model.frames[frame].chain_done = 0;
+    }
 }
 
 void pvl_model_set_frame_fraction(int frame, double fraction)
@@ -3577,6 +3598,8 @@ static int chain_run(frame_t *f)
     int background, fine_gain, ambient;
     f->chain_done = 1;
     f->chain_ok = 0;
+    f->chain_drop_slot = -1;
+    f->chain_drop_fine_known = 1;
     f->lut_on = -1;
     f->lut_clamped = -1;
     if (f->hdr_error == PVL_HDR_TIMEOUT || (model.sco_en && sco_load_tables()))
@@ -3736,6 +3759,21 @@ static int chain_run(frame_t *f)
         timing_loop(sat(f->chain_rate, 22), sco_rate_weight(nsym, hdr_ok));
         f->chain_fine = timing_fine(y1, y2, yh, known, header, hdr_ok);
         f->chain_fit = timing_last_fit(&f->chain_fine_rate);
+
+        /*
+         * A dropped frame reports the loop's rate at the drop. Its record keeps
+         * the first fit (W = 0, loop rate 0) when DATA N - 1 was flushed, and
+         * the model does not follow a drop after DATA N - 1 began.
+         */
+        if (f->drop_set) {
+            f->chain_rate = f->chain_drop_rate;
+            f->chain_drop_fine_known = f->chain_drop_slot >= 0 && f->chain_drop_slot < nsym;
+            if (f->chain_drop_fine_known) {
+                timing_loop(0, 0);
+                f->chain_fine = timing_fine(y1, y2, yh, known, header, hdr_ok);
+                f->chain_fit = timing_last_fit(&f->chain_fine_rate);
+            }
+        }
     }
 
     /* Demap the data symbols */
@@ -3813,7 +3851,7 @@ static int chain_ready_index(int frame)
 int pvl_model_fixed_fine(int frame, int *fine)
 {
     frame_t *f = frame_of(frame);
-    if (!f || !chain_ready(f))
+    if (!f || !chain_ready(f) || !f->chain_drop_fine_known)
         return -1;
     *fine = f->chain_fine;
     return 0;
@@ -5349,6 +5387,50 @@ static void sco_symbol(int64_t start, int64_t rate, int64_t bias, int64_t *mean,
     }
 }
 
+/*
+ * Slot timing of an LLR drop, in clocks after the ADC takes raw sample p_0 + 4
+ * of a body: the body begins at the resampler after RS_INPUT_CLOCKS, its
+ * m_first, slip pulse and loop update follow RS_FIRST_CLOCKS later, and the
+ * updated rate is out SCO_UPDATE_CLOCKS after that. rs_stop comes one clock
+ * and the report two clocks after the drop.
+ */
+#define RS_INPUT_CLOCKS 2064
+#define RS_FIRST_CLOCKS 19
+#define SCO_UPDATE_CLOCKS 11
+
+static int drop_slips;
+static int drop_inserts;
+
+/* Follow an LLR drop at one slot; the first slot begun after rs_stop is the FLUSH */
+static void sco_drop_slot(frame_t *f, int n, int64_t start, int step, int update, int64_t rate)
+{
+    if (!f->drop_set || f->chain_drop_slot >= 0)
+        return;
+    int64_t begin = start + LOOKAHEAD + RS_INPUT_CLOCKS;
+    int64_t report = f->drop_index + 2;
+    int flushed = begin > f->drop_index + 1;
+    int counted = !flushed && begin + RS_FIRST_CLOCKS <= report;
+
+    /* Count the slot's slip in this report or carry it to the next */
+    if (step > 0) {
+        if (counted)
+            drop_slips++;
+        else
+            f->chain_carry_slips++;
+    } else if (step < 0) {
+        if (counted)
+            drop_inserts++;
+        else
+            f->chain_carry_inserts++;
+    }
+    if (flushed) {
+        f->chain_drop_slot = n;
+        return;
+    }
+    if (update && begin + RS_FIRST_CLOCKS + SCO_UPDATE_CLOCKS <= report)
+        f->chain_drop_rate = rate;
+}
+
 /* Place, transform and measure the DATA bodies with the loop running */
 static void sco_frame(frame_t *f, int64_t boundary, int nsym, int64_t init_rate, int64_t *bias,
                       int64_t *window_var, ival_t *bins, const ival_t *h, int sp,
@@ -5368,17 +5450,25 @@ static void sco_frame(frame_t *f, int64_t boundary, int nsym, int64_t init_rate,
     int64_t *error = calloc((size_t)nsym + 1, sizeof(int64_t));
     f->chain_slips = 0;
     f->chain_inserts = 0;
+    drop_slips = 0;
+    drop_inserts = 0;
+    f->chain_drop_rate = r0;
+    f->chain_carry_slips = 0;
+    f->chain_carry_inserts = 0;
     for (int n = 0; n < nsym; n++) {
         /* Decide the CP before the body from the latched phase */
         int64_t b = out_phase - net * 16384;
+        int step = 0;
         if (b > 8192) {
             net++;
             b -= 16384;
             f->chain_slips++;
+            step = 1;
         } else if (b < -8192) {
             net--;
             b += 16384;
             f->chain_inserts++;
+            step = -1;
         }
         int64_t bulk = sat(b, 16);
         int64_t start = boundary + OFS_DATA0 + (int64_t)SYM_LEN * n - model.backoff + net;
@@ -5398,6 +5488,7 @@ static void sco_frame(frame_t *f, int64_t boundary, int nsym, int64_t init_rate,
         out_phase = sat(rnd_shift(phi, 16), 24);
         out_rate = r;
         symbol_rate[n] = r;
+        sco_drop_slot(f, n, start, step, 1, r);
 
         /* Transform the body and measure its pilots */
         int64_t mean, rho, kq;
@@ -5421,13 +5512,18 @@ static void sco_frame(frame_t *f, int64_t boundary, int nsym, int64_t init_rate,
     int flush_slot = nsym > SCO_SLOTS_BEFORE_HEADER ? nsym : SCO_SLOTS_BEFORE_HEADER;
     for (int n = nsym; n <= flush_slot; n++) {
         int64_t b = out_phase - net * 16384;
+        int step = 0;
         if (b > 8192) {
             net++;
             f->chain_slips++;
+            step = 1;
         } else if (b < -8192) {
             net--;
             f->chain_inserts++;
+            step = -1;
         }
+        sco_drop_slot(f, n, boundary + OFS_DATA0 + (int64_t)SYM_LEN * n - model.backoff + net, step,
+                      n < flush_slot, r);
         if (n == flush_slot)
             break;
         phi += r * SYM_LEN;
@@ -5435,6 +5531,12 @@ static void sco_frame(frame_t *f, int64_t boundary, int nsym, int64_t init_rate,
         out_phase = sat(rnd_shift(phi, 16), 24);
     }
     free(error);
+
+    /* A dropped frame counts the slips and inserts pulsed up to its report */
+    if (f->drop_set) {
+        f->chain_slips = drop_slips;
+        f->chain_inserts = drop_inserts;
+    }
 }
 
 /*
@@ -5467,12 +5569,37 @@ static int64_t sco_rate_weight(int nsym, int hdr_ok)
 int pvl_model_fixed_sco(int frame, int *rate, int *slips, int *inserts)
 {
     frame_t *f = frame_of(frame);
-    if (!f || !chain_ready(f))
+    int carried_slips, carried_inserts;
+    if (!f || !chain_ready(f) || pvl_model_fixed_carried(frame, &carried_slips, &carried_inserts))
         return -1;
     *rate = (int)f->chain_rate;
-    *slips = f->chain_slips;
-    *inserts = f->chain_inserts;
+    *slips = f->chain_slips + carried_slips;
+    *inserts = f->chain_inserts + carried_inserts;
     return 0;
+}
+
+/* Slips and inserts that the frame's report counts from a drop of the frame before */
+int pvl_model_fixed_carried(int frame, int *slips, int *inserts)
+{
+    frame_t *before = frame_of(frame - 1);
+    *slips = 0;
+    *inserts = 0;
+    if (!before || !before->drop_set || !model.sco_en)
+        return 0;
+    if (!chain_ready(before))
+        return -1;
+    *slips = before->chain_carry_slips;
+    *inserts = before->chain_carry_inserts;
+    return 0;
+}
+
+/* First DATA slot that an LLR drop turned into a FLUSH, or -1 */
+int pvl_model_fixed_drop_slot(int frame)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !f->drop_set || !chain_ready(f))
+        return -1;
+    return f->chain_drop_slot;
 }
 
 /*
@@ -5616,7 +5743,7 @@ double pvl_model_fine_rms(int frame, double *train_rms)
 int pvl_model_fixed_fine_fit(int frame, double *fit)
 {
     frame_t *f = frame_of(frame);
-    if (!f || !chain_ready(f))
+    if (!f || !chain_ready(f) || !f->chain_drop_fine_known)
         return -1;
     *fit = (double)f->chain_fit / 8192.0;
     return 0;
@@ -5626,7 +5753,7 @@ int pvl_model_fixed_fine_fit(int frame, double *fit)
 int pvl_model_fixed_fine_rate(int frame, int *rate)
 {
     frame_t *f = frame_of(frame);
-    if (!f || !chain_ready(f))
+    if (!f || !chain_ready(f) || !f->chain_drop_fine_known)
         return -1;
     *rate = (int)f->chain_fine_rate;
     return 0;

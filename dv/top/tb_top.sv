@@ -82,6 +82,8 @@ module tb_top;
   import "DPI-C" function int pvl_model_fixed_sco(input int frame, output int rate, output int slips,
                                                  output int inserts);
   import "DPI-C" function int pvl_model_fixed_fine_rate(input int frame, output int rate);
+  import "DPI-C" function int pvl_model_fixed_carried(input int frame, output int slips,
+                                                      output int inserts);
   import "DPI-C" function real pvl_model_sco_ppm();
   import "DPI-C" function int pvl_model_lut_word(input int index);
   import "DPI-C" function void pvl_model_set_lut_curve(input int inverse);
@@ -465,6 +467,7 @@ module tb_top;
         fail_frame = -1;
       end
       llr_waiting <= m_llr_tvalid && !m_llr_tready;
+      watch_drop_irq();
 
       // Stall the LLR stream from the first beat of the chosen symbol
       if (m_llr_tvalid && !llr_stall_done && llr_frame == llr_stall_frame &&
@@ -646,6 +649,9 @@ module tb_top;
 
   int deferred_fine_frame[$];
   int deferred_fine[$];
+  logic [15:0] deferred_fit_rate[$];
+  logic [31:0] deferred_loop_rate[$];
+  logic [31:0] deferred_counts[$];
 
   task automatic defer_llr_values();
     deferred_frame.push_back(llr_frame);
@@ -685,9 +691,14 @@ module tb_top;
       else if (deferred_fine[0] != expected)
         fail($sformatf("report %0d: fine offset %0d/64, bit-exact chain gives %0d/64",
                        deferred_fine_frame[0], deferred_fine[0], expected));
+      check_fit_and_loop(deferred_fine_frame[0], deferred_fit_rate[0], deferred_loop_rate[0],
+                         deferred_counts[0]);
       fail_frame = -1;
       void'(deferred_fine_frame.pop_front());
       void'(deferred_fine.pop_front());
+      void'(deferred_fit_rate.pop_front());
+      void'(deferred_loop_rate.pop_front());
+      void'(deferred_counts.pop_front());
     end
   end
 
@@ -858,6 +869,33 @@ module tb_top;
     end
   endtask
 
+  // Fit rate, loop rate and slip counts of a report against the bit-exact path
+  task automatic check_fit_and_loop(input int frame, input logic [15:0] fit_rate,
+                                    input logic [31:0] loop_rate, input logic [31:0] counts);
+    int fit_expected;
+    int rate_expected;
+    int slips_expected;
+    int inserts_expected;
+    if (pvl_model_fixed_fine_rate(frame, fit_expected) == 0) begin
+      if (fit_rate !== 16'(fit_expected))
+        fail($sformatf("report %0d: fit rate %0d, bit-exact fit gives %0d (2^-27 samples per sample)",
+                       frame, $signed(fit_rate), fit_expected));
+    end else if (require_exact) begin
+      fail_unmodelled($sformatf("report %0d: the model's bit-exact path gives no fit rate", frame));
+    end
+    if (!sco_enabled) return;
+    if (pvl_model_fixed_sco(frame, rate_expected, slips_expected, inserts_expected) == 0) begin
+      if (loop_rate !== 32'(rate_expected))
+        fail($sformatf("report %0d: SCO rate %0d, bit-exact loop gives %0d", frame,
+                       $signed(loop_rate), rate_expected));
+      if (counts[15:0] !== 16'(slips_expected) || counts[31:16] !== 16'(inserts_expected))
+        fail($sformatf("report %0d: %0d slips and %0d inserts, bit-exact resampler gives %0d and %0d",
+                       frame, counts[15:0], counts[31:16], slips_expected, inserts_expected));
+    end else if (require_exact) begin
+      fail_unmodelled($sformatf("report %0d: the model's bit-exact path gives no loop rate", frame));
+    end
+  endtask
+
   task automatic check_report();
     int status;
     longint boundary;
@@ -873,8 +911,6 @@ module tb_top;
     int fine_gain;
     int ambient;
     int fine_expected;
-    int sco_rate_expected;
-    int fine_rate_expected;
     int slips_expected;
     int inserts_expected;
     longint expected_beat;
@@ -924,27 +960,23 @@ module tb_top;
       if ($signed(rpt_beats[2][15:0]) != fine_expected)
         fail($sformatf("report %0d: fine offset %0d/64, bit-exact chain gives %0d/64", rpt_frame,
                        $signed(rpt_beats[2][15:0]), fine_expected));
+      check_fit_and_loop(rpt_frame, rpt_beats[0][31:16], rpt_beats[5][31:0], rpt_beats[4][63:32]);
     end else if (require_exact && adc_driven <= pvl_model_frame_end(rpt_frame) + 16) begin
       // A dropped frame reports before its last sample reaches the model
       deferred_fine_frame.push_back(rpt_frame);
       deferred_fine.push_back(int'($signed(rpt_beats[2][15:0])));
-    end else if (require_exact) begin
-      fail_unmodelled($sformatf("report %0d: the model's bit-exact path gives no fine offset (SCO_EN %0d)",
-                                rpt_frame, sco_enabled));
+      deferred_fit_rate.push_back(rpt_beats[0][31:16]);
+      deferred_loop_rate.push_back(rpt_beats[5][31:0]);
+      deferred_counts.push_back(rpt_beats[4][63:32]);
+    end else begin
+      if (require_exact)
+        fail_unmodelled($sformatf("report %0d: the model's bit-exact path gives no fine offset (SCO_EN %0d)",
+                                  rpt_frame, sco_enabled));
+      check_fit_and_loop(rpt_frame, rpt_beats[0][31:16], rpt_beats[5][31:0], rpt_beats[4][63:32]);
     end
     if (!sco_enabled && rpt_beats[5][31:0] !== 32'h0)
       fail($sformatf("report %0d: SCO rate %0d with the loop off", rpt_frame,
                      $signed(rpt_beats[5][31:0])));
-    if (sco_enabled && pvl_model_fixed_sco(rpt_frame, sco_rate_expected, slips_expected,
-                                           inserts_expected) == 0) begin
-      if (rpt_beats[5][31:0] !== 32'(sco_rate_expected))
-        fail($sformatf("report %0d: SCO rate %0d, bit-exact loop gives %0d", rpt_frame,
-                       $signed(rpt_beats[5][31:0]), sco_rate_expected));
-      if (rpt_beats[4][47:32] !== 16'(slips_expected) || rpt_beats[4][63:48] !== 16'(inserts_expected))
-        fail($sformatf("report %0d: %0d slips and %0d inserts, bit-exact resampler gives %0d and %0d",
-                       rpt_frame, rpt_beats[4][47:32], rpt_beats[4][63:48], slips_expected,
-                       inserts_expected));
-    end
     last_fine = rpt_beats[2][15:0];
     last_stamp = rpt_beats[1];
     count = int'(rpt_beats[0][63:32]);
@@ -960,10 +992,6 @@ module tb_top;
     if (rpt_beats[0][15:0] !== 16'(status))
       fail($sformatf("report %0d: status 0x%04h, expected 0x%04h", rpt_frame, rpt_beats[0][15:0],
                      status));
-    if (pvl_model_fixed_fine_rate(rpt_frame, fine_rate_expected) == 0 &&
-        rpt_beats[0][31:16] !== 16'(fine_rate_expected))
-      fail($sformatf("report %0d: fit rate %0d, bit-exact fit gives %0d (2^-27 samples per sample)",
-                     rpt_frame, $signed(rpt_beats[0][31:16]), fine_rate_expected));
     if (count != validated_before(rpt_frame) + 1)
       fail($sformatf("report %0d: frame count %0d, expected %0d", rpt_frame, count,
                      validated_before(rpt_frame) + 1));
@@ -991,9 +1019,15 @@ module tb_top;
                      rpt_beats[4][47:32], rpt_beats[4][63:48]));
     // The CP before the FLUSH that ends a frame can still take one slip or insert in the
     // direction of the drift (datapath specification, Resampler), after the last EOS beat
+    // and counts those that the resampler made after the report of a dropped frame before it
+    if (pvl_model_fixed_carried(rpt_frame, slips_expected, inserts_expected) != 0) begin
+      slips_expected = 0;
+      inserts_expected = 0;
+    end
     if (slip_tracked[rpt_frame] && frame_llr_mode[rpt_frame] == LlrFull &&
-        int'(rpt_beats[4][47:32]) - int'(rpt_beats[4][63:48]) != slip_track[rpt_frame] &&
-        int'(rpt_beats[4][47:32]) - int'(rpt_beats[4][63:48]) !=
+        int'(rpt_beats[4][47:32]) - int'(rpt_beats[4][63:48]) - slips_expected + inserts_expected !=
+        slip_track[rpt_frame] &&
+        int'(rpt_beats[4][47:32]) - int'(rpt_beats[4][63:48]) - slips_expected + inserts_expected !=
         slip_track[rpt_frame] + (pvl_model_sco_ppm() > 0.0 ? 1 : -1))
       fail($sformatf("report %0d: %0d slips and %0d inserts, but the last EOS beat shows %0d net",
                      rpt_frame, rpt_beats[4][47:32], rpt_beats[4][63:48], slip_track[rpt_frame]));

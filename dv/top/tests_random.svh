@@ -2,6 +2,8 @@
 
   import "DPI-C" function void pvl_model_set_table_entry(input int table_index, input int k,
                                                          input int bits);
+  import "DPI-C" function void pvl_model_set_frame_drop(input int frame, input longint sample);
+  import "DPI-C" function int pvl_model_fixed_drop_slot(input int frame);
 
   localparam int RandomChannels = 5;
   localparam int RandomMaxFrames = 7;
@@ -10,6 +12,7 @@
   localparam int LlrBufferBeats = 640;
   localparam int DataCarriers = AcoBuild ? 240 : 495;
   localparam int RandomMaxRecords = 1024;
+  localparam int IrqLlrDrop = 2;
 
   // Channel set of the regression; SCO comes from the segment's own offset
   string random_channels[RandomChannels] = '{
@@ -52,6 +55,26 @@
   int reset_held_reads = 0;
   int reset_with_beat = 0;
   bit seg_beat_at_reset = 1'b0;
+
+  // The drop clock, dated by irq while LLR_DROP is the only enabled interrupt
+  bit drop_watch = 1'b0;
+  bit drop_irq_before = 1'b0;
+  longint drop_sample = -1;
+
+  // irq rises two clocks after the drop clock (interface specification, LLR stream)
+  task automatic watch_drop_irq();
+    if (drop_watch && irq && !drop_irq_before) begin
+      drop_sample = accepted_now() - 2;
+      if (llr_stall_frame < 0) begin
+        fail($sformatf("irq for an LLR drop at sample %0d with no stall", drop_sample));
+      end else begin
+        pvl_model_set_frame_drop(llr_stall_frame, drop_sample);
+        $display("[%0d] LLR drop in the clock of sample %0d, frame %0d", cycle, drop_sample,
+                 llr_stall_frame);
+      end
+    end
+    drop_irq_before = drop_watch && irq;
+  endtask
 
   // One record a checked frame of the run
   typedef struct {
@@ -493,6 +516,10 @@
                llr_ready_pct, rpt_ready_pct, llr_stall_frame, llr_scale, uses_lut, eq_mmse);
       adc_running <= 1'b1;
       program_receiver();
+      apb_write(`PVL_REG_IRQ_ENABLE, 32'(1 << IrqLlrDrop));
+      drop_sample = -1;
+      repeat (2) @(posedge clk);
+      drop_watch = 1'b1;
       if ($value$plusargs("random_rails=%h", rails)) begin
         // Move the clip rails in the lead-in, ahead of the first preamble
         write_config(`PVL_REG_CLIP_LEVELS, rails);
@@ -506,6 +533,13 @@
         wait_outputs();
         random_traffic();
       join
+      drop_watch = 1'b0;
+      if (llr_stall_frame >= 0 && drop_sample < 0)
+        fail($sformatf("no irq for the LLR drop of frame %0d", llr_stall_frame));
+      else if (llr_stall_frame >= 0)
+        $display("[%0d] frame %0d: the drop turned DATA %0d into the FLUSH", cycle, llr_stall_frame,
+                 pvl_model_fixed_drop_slot(llr_stall_frame));
+      apb_write(`PVL_REG_IRQ_ENABLE, 32'h0000_00FF);
       check_counters();
       if (deferred_frame.size() > 0 || deferred_fine_frame.size() > 0)
         fail("an aborted frame's LLRs or fine offset were never compared with the model");
