@@ -196,6 +196,8 @@ typedef struct {
     int chain_carry_slips;
     int chain_carry_inserts;
     int64_t chain_drop_rate;
+    int64_t chain_drop_after;
+    int64_t chain_drop_before;
 } frame_t;
 
 typedef struct {
@@ -5425,8 +5427,10 @@ static void sco_drop_slot(frame_t *f, int n, int64_t start, int step, int update
     }
     if (flushed) {
         f->chain_drop_slot = n;
+        f->chain_drop_before = begin - (f->drop_index + 1);
         return;
     }
+    f->chain_drop_after = f->drop_index + 1 - begin;
     if (update && begin + RS_FIRST_CLOCKS + SCO_UPDATE_CLOCKS <= report)
         f->chain_drop_rate = rate;
 }
@@ -5590,6 +5594,17 @@ int pvl_model_fixed_carried(int frame, int *slips, int *inserts)
         return -1;
     *slips = before->chain_carry_slips;
     *inserts = before->chain_carry_inserts;
+    return 0;
+}
+
+/* Clocks from the last body begun to rs_stop, and from rs_stop to the FLUSH */
+int pvl_model_fixed_drop_margin(int frame, int *after, int *before)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !f->drop_set || !chain_ready(f) || f->chain_drop_slot < 0)
+        return -1;
+    *after = (int)f->chain_drop_after;
+    *before = (int)f->chain_drop_before;
     return 0;
 }
 

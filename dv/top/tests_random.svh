@@ -4,6 +4,8 @@
                                                          input int bits);
   import "DPI-C" function void pvl_model_set_frame_drop(input int frame, input longint sample);
   import "DPI-C" function int pvl_model_fixed_drop_slot(input int frame);
+  import "DPI-C" function int pvl_model_fixed_drop_margin(input int frame, output int since_begun,
+                                                          output int to_flush);
 
   localparam int RandomChannels = 5;
   localparam int RandomMaxFrames = 7;
@@ -494,6 +496,8 @@
   // Run every segment: program, traffic, outputs, counters, then a reset in the tail
   task automatic run_random();
     logic [31:0] rails;
+    int drop_after;
+    int drop_before;
     for (int s = random_first; s <= random_last; s++) begin
       if (s > random_first) begin
         random_segment = s;
@@ -536,9 +540,14 @@
       drop_watch = 1'b0;
       if (llr_stall_frame >= 0 && drop_sample < 0)
         fail($sformatf("no irq for the LLR drop of frame %0d", llr_stall_frame));
+      else if (llr_stall_frame >= 0 &&
+               pvl_model_fixed_drop_margin(llr_stall_frame, drop_after, drop_before) == 0)
+        $display("[%0d] frame %0d: the drop turned DATA %0d into the FLUSH, rs_stop %0d clocks after the body before began and %0d before the FLUSH",
+                 cycle, llr_stall_frame, pvl_model_fixed_drop_slot(llr_stall_frame), drop_after,
+                 drop_before);
       else if (llr_stall_frame >= 0)
-        $display("[%0d] frame %0d: the drop turned DATA %0d into the FLUSH", cycle, llr_stall_frame,
-                 pvl_model_fixed_drop_slot(llr_stall_frame));
+        $display("[%0d] frame %0d: dropped with SCO_EN clear, where the loop stays at rate zero",
+                 cycle, llr_stall_frame);
       apb_write(`PVL_REG_IRQ_ENABLE, 32'h0000_00FF);
       check_counters();
       if (deferred_frame.size() > 0 || deferred_fine_frame.size() > 0)
