@@ -293,6 +293,65 @@ frame has sent no header beat, because a header beat waits for every
 earlier abort beat, so every header beat is still followed by its frame's
 ``tlast`` beat. Dropped frames are also counted in ``CNT_LLR_DROP``.
 
+Dropped frames
+~~~~~~~~~~~~~~
+
+The drop clock t is the clock in which the beat that found the buffer full
+would have been written. ``IRQ_STATUS.LLR_DROP`` is set in clock t + 1, so
+``irq`` rises in clock t + 2 when no other enabled bit is set. The frame is
+stopped at the resampler in clock t + 1, and its report is captured in clock
+t + 2 unless the report of an earlier frame is still to be captured.
+
+With a sample accepted in every clock, let a_n be the clock in which the ADC
+port accepted raw sample B + 4352 + 1088n - BACKOFF + D_n + 4 of data symbol
+n, with D_n as for the EOS timing above. The body of symbol n begins at the
+resampler 2064 clocks after a_n. The slip or insert before it is counted, and
+the loop's update for it starts, 19 clocks after that, and the updated rate
+is out 11 clocks later. The rules below follow from these latencies:
+
+==========================  ==================================================
+Item                        Rule
+==========================  ==================================================
+Processed data symbols      every symbol n with a_n <= t - 2063. The SCO loop
+                            and the channel estimator take them, and their
+                            LLRs that were not written before the drop are
+                            discarded.
+Flushed data symbols        the first symbol with a_n > t - 2063 is replaced
+                            by a FLUSH symbol, which ends the frame at the
+                            resampler. No later symbol of the frame is
+                            processed, and the loop makes no further update.
+Loop rate (beat 5)          the loop's rate after its update for the last
+                            processed symbol m when a_m <= t - 2092, otherwise
+                            the rate before that update
+Slips and inserts (beat 4)  those made before symbols with a_n <= t - 2081.
+                            The slip or insert before the FLUSH, and one
+                            before symbol m when a_m > t - 2081, are counted in
+                            the next report.
+Fine offset and fit rate    the first fit of the frame (below)
+SNR and EVM fields          gathered until the report is captured, not
+                            specified to the bit
+==========================  ==================================================
+
+The channel estimator gives a frame's fine offset twice. The first fit uses
+the training symbols and the header only. Its weight W is 0, so its rate is
+the fit's own rate (datapath specification, Joint fit). The final fit adds
+the loop's rate and needs data symbol N - 1. A dropped frame whose symbol
+N - 1 was flushed keeps the first fit. With ``SCO_EN`` clear both fits are the
+same. When the drop comes after the body of symbol N - 1 began, the report can
+carry either fit, and which one is not specified.
+
+The SNR and EVM fields of a dropped frame count the processed symbols that
+reached the demapper before the report was captured, the last of them in
+part, so they serve as an indication only.
+
+The next frame starts as after any other frame. Its SCO loop starts from its
+own training rate, the dropped frame stops counting as in flight once its
+report is captured, and the dropped frame's report holds its statistics bank
+until its last beat is taken, like every report with ``HDR_OK`` and without
+``ABORTED``. No slip or insert is lost: those left out of the dropped
+frame's report are in the next one, and ``SLIPS`` and ``INSERTS`` count them
+all.
+
 Report stream
 -------------
 

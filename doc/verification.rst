@@ -1385,12 +1385,19 @@ shows that the sample presented in the first clock was not accepted.
 
 Every LLR beat is compared with the model's bit-exact path, and so are the
 boundary, fine offset and statistics beats of every report with ``HDR_OK``
-alone, the fit rate of every report, and the loop rate and the slip and
-insert counts of every report with ``SCO_EN`` set. A beat or field for which the bit-exact path has
-no value fails the test. The model follows the resampler, the Farrow
-interpolator and the loop bit for bit, but not ``rs_stop``, so a frame with
-``SCO_EN`` set that an LLR drop ends before the loop's last update fails on
-its report fields (see below). The log prints
+alone, the fine offset and fit rate of every report, and the loop rate and
+the slip and insert counts of every report with ``SCO_EN`` set. A beat or
+field for which the bit-exact path has no value fails the test, also when
+the report of a dropped frame leaves before the model has the frame's last
+sample, in which case its fine offset, fit rate, loop rate and counts are
+compared once it has. While the frames run, ``IRQ_ENABLE`` holds
+``LLR_DROP`` alone, and the clock in which ``irq`` rises, less two, is
+given to the model as the drop clock of the stalled frame (interface
+specification, Dropped frames). The model then follows the rules of that
+section: it flushes the first data symbol whose body begins after the stop,
+reports the loop's rate at the capture clock and the first fit, and counts
+a slip or insert made after the capture in the next frame's report. A run
+without the expected ``irq`` fails. The log prints
 every segment's settings, each commit, each reset and, for every frame, its
 index, length, ``MOD``, table, clock offset, channel and result. The summary
 counts the frames with ``SCO_EN`` clear that match, the frames with
@@ -1408,8 +1415,8 @@ are written rather than from the frame's epoch. Nor does it cover the AGC,
 gain changes between frames, the link calibration table, header errors and deadlines, the cut frames of the
 candidate-drop scenarios, report discards, soft reset and disable, ADC
 stalls, LED nonlinearity or clipping channels, or SNR below 30 dB. The
-statistics beats of a dropped frame are not compared, because the model
-does not follow the drop. In the ACO build the identity LUT runs with
+statistics beats of a dropped frame are not compared, because the interface
+specification does not fix them to the bit. In the ACO build the identity LUT runs with
 ``LUT_BIAS`` 0x4000, because with 0 it clamps the samples below the dark
 level, which the double-precision receiver behind the hard-decision limit
 does not do.
@@ -1419,21 +1426,21 @@ for the 2.2 million clocks of ``top_nsym_2000``, so the eight runs need
 about three minutes on eight cores; on the shared machine, at a load of six
 jobs a core, each took 3 to 12 minutes.
 
-In the listed runs every frame with ``SCO_EN`` clear matches the model bit
-for bit (458 of 458), also with ``MMSE_EN`` set and the clip rails moved,
-since the model truncates the clip unit's table interpolation as the
-equalizer section states. Of the 400 frames with ``SCO_EN`` set, 383 match.
-Of the other 17, sixteen are frames that an LLR drop ended before the
-loop's last update, and one follows such a frame. Every LLR before their
-abort beats equals the model, and they differ only in report fields that the model does
-not follow at a drop: the loop rate, which the report samples at the drop,
-the fit rate and fine offset, which the frame keeps from before the drop,
-and a slip that the resampler made after the dropped frame's report, which
-the next report counts. ``top_random_s2`` passes, and the other seven rows are
-listed in ``dv/known_issues.list``. No assertion fired, no abort or report
-was missed or misplaced, and every reset, commit, bank swap and refused
-access behaved as the interface specification states. The runs took 163
-to 282 seconds each, three at a time.
+In the listed runs every frame matches the model in every LLR and in every
+compared report field: 458 of 458 with ``SCO_EN`` clear, also with
+``MMSE_EN`` set and the clip rails moved, since the model truncates the clip
+unit's table interpolation as the equalizer section states, and 400 of 400
+with ``SCO_EN`` set. An LLR drop ended 89 frames, 39 of them with ``SCO_EN``
+set. The loop rate, fine offset, fit rate and slip counts of each of their
+reports, and the slip counts of the report after it, equal the model's. In
+all 39, ``rs_stop`` came 186 to 629 clocks after the last processed body
+began and 459 to 903 clocks before the FLUSH, so the drop rules are checked
+away from their clock-exact edges only (the 2063, 2081 and 2092 clocks of the
+interface specification, and ``irq`` two clocks after the drop clock), and no
+drop came after DATA N - 1 began. All eight rows pass. No assertion fired, no
+abort or report was missed or misplaced, and every reset, commit, bank swap
+and refused access behaved as the interface specification states. The runs
+took 158 to 342 seconds each, two at a time.
 
 Cover points
 ------------

@@ -141,7 +141,9 @@ statistics at the next ``fr_valid``.
 ``fine_frame`` (the frame id of the fine offset) while that record is open,
 its end hold included, and is ignored otherwise. Every pulse replaces the
 values before it, so a frame that is dropped keeps the values it had when it
-ended. ``fr_fine`` and ``fr_rate`` are zero when no fine offset came.
+ended. A frame dropped before the pilot pass of DATA N - 1 therefore keeps
+the channel estimator's first value, which has W = 0 (Channel estimation,
+Fine offset). ``fr_fine`` and ``fr_rate`` are zero when no fine offset came.
 
 =============  =========================================================
 Output         Value at ``fr_valid``

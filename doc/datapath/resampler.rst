@@ -35,9 +35,10 @@ symbol period earlier than the HEADER body would, so the initial SCO rate is
 known before DATA 0 begins. Units after the resampler treat it as any other
 FLUSH.
 
-A symbol begins with its first body sample. At that moment the resampler
-decides what the body is. It is a FLUSH instead of the scheduled symbol when
-``rs_stop`` has been seen for the frame, when ``hdr_done`` came with
+A symbol begins in the clock in which raw sample p_0 + 4 of its body is
+presented at ``s_*``, and the resampler then decides what the body is. It is
+a FLUSH instead of the scheduled symbol when ``rs_stop`` came for the frame in
+an earlier clock, when ``hdr_done`` came with
 ``hdr_ok`` low, or when the symbol is DATA n with n >= N, N being
 ``hdr_bits[53:43]`` of a ``hdr_done`` with ``hdr_ok`` high. Until
 ``hdr_done`` arrives, data symbols continue. After such a FLUSH the frame is
@@ -66,7 +67,7 @@ the previous symbol reaches the input apply. With phi = ``sco_phase``::
 The tag carries ``sat_16(b)`` as the bulk fraction in Q2.14 samples, and zero
 for the other symbol types. A CP changes by one sample at most. ``ev_slip``
 or ``ev_insert`` pulses with ``m_first`` of the body that follows the changed
-CP. D is kept in 10 bits. The latched ``sco_*`` values are cleared when a frame
+CP, and the loop's ``body_first`` comes with ``m_first`` of every body. D is kept in 10 bits. The latched ``sco_*`` values are cleared when a frame
 becomes active, so a frame without loop updates runs at rate zero.
 
 Farrow interpolator
