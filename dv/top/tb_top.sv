@@ -1018,8 +1018,8 @@ module tb_top;
       fail($sformatf("report %0d: %0d slips and %0d inserts without SCO", rpt_frame,
                      rpt_beats[4][47:32], rpt_beats[4][63:48]));
     // The CP before the FLUSH that ends a frame can still take one slip or insert in the
-    // direction of the drift (datapath specification, Resampler), after the last EOS beat
-    // and counts those that the resampler made after the report of a dropped frame before it
+    // direction of the drift (datapath specification, Resampler), after the last EOS beat.
+    // The report also counts those made after the report of a dropped frame before it.
     if (pvl_model_fixed_carried(rpt_frame, slips_expected, inserts_expected) != 0) begin
       slips_expected = 0;
       inserts_expected = 0;
