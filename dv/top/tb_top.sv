@@ -1,6 +1,7 @@
 // Pamplona-VLC top-level testbench
 `timescale 1ns / 1ps
 `include "pvl_defs.vh"
+`include "tb_stream.svh"
 
 `ifndef ACO_BUILD
 `define ACO_BUILD 0
@@ -213,6 +214,33 @@ module tb_top;
   int aco_lut_bias = 0;
   bit ignore_streams = 1'b0;
 
+  // Random streams of the test, made before the first draw
+  int unsigned stream_seed = 0;
+  tb_stream apb_stream;
+  tb_stream llr_ready_stream;
+  tb_stream rpt_ready_stream;
+  tb_stream register_stream;
+
+  // Seed every stream from the test's seed and name, and the main process too
+  function automatic void make_streams();
+    tb_stream start_stream;
+    process main_process = process::self();
+    stream_seed = int'($get_initial_random_seed());
+    void'($value$plusargs("stream_seed=%d", stream_seed));
+    start_stream = new(stream_seed, test_name, "start");
+    apb_stream = new(stream_seed, test_name, "apb");
+    llr_ready_stream = new(stream_seed, test_name, "llr_ready");
+    rpt_ready_stream = new(stream_seed, test_name, "rpt_ready");
+    register_stream = new(stream_seed, test_name, "registers");
+
+    // Draws made with $urandom in the main process and its children follow this seed
+    main_process.srandom(int'(start_stream.next()));
+    timebase = {start_stream.next(), start_stream.next()};
+    model_seed = int'(start_stream.range(1, 1 << 30));
+    $display("random streams of %s from seed %0d: model seed %0d, timebase 0x%016h", test_name,
+             stream_seed, model_seed, timebase);
+  endfunction
+
   // Results
   int errors = 0;
   int llr_beats_seen = 0;
@@ -349,7 +377,7 @@ module tb_top;
     s_apb_paddr <= addr;
     s_apb_pwdata <= wdata;
     s_apb_pstrb <= write ? strb : 4'h0;
-    s_apb_pprot <= 3'($urandom_range(0, 7));
+    s_apb_pprot <= 3'(apb_stream.range(0, 7));
     @(posedge clk);
     s_apb_penable <= 1'b1;
     waits = 0;
@@ -478,10 +506,10 @@ module tb_top;
         llr_stall_left--;
         m_llr_tready <= 1'b0;
       end else begin
-        m_llr_tready <= ($urandom_range(0, 99) < llr_ready_pct);
+        m_llr_tready <= (llr_ready_stream.range(0, 99) < llr_ready_pct);
       end
       if (adc_driven < rpt_stall_until) m_rpt_tready <= 1'b0;
-      else m_rpt_tready <= ($urandom_range(0, 99) < rpt_ready_pct);
+      else m_rpt_tready <= (rpt_ready_stream.range(0, 99) < rpt_ready_pct);
     end
   end
 
@@ -1463,7 +1491,7 @@ module tb_top;
     };
     foreach (shadow_regs[i]) begin
       apb_expect(shadow_regs[i].addr, shadow_regs[i].value, shadow_regs[i].mask);
-      pattern = $urandom();
+      pattern = register_stream.next();
       apb_write(shadow_regs[i].addr, pattern);
       apb_expect(shadow_regs[i].addr, pattern, shadow_regs[i].mask);
       apb_write(shadow_regs[i].addr, ~pattern);
@@ -1765,11 +1793,10 @@ module tb_top;
 
   // Main sequence
   initial begin
-    timebase = {$urandom(), $urandom()};
     void'($value$plusargs("test=%s", test_name));
+    make_streams();
     void'($value$plusargs("llr_ready_pct=%d", llr_ready_pct));
     void'($value$plusargs("rpt_ready_pct=%d", rpt_ready_pct));
-    model_seed = int'($urandom_range(1, 1 << 30));
     void'($value$plusargs("model_seed=%d", model_seed));
     setup_scenario();
 
