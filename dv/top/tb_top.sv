@@ -291,6 +291,12 @@ module tb_top;
     $error("[%0d] %s", cycle, message);
   endtask
 
+  // Print a value with an explicit sign
+  function automatic string signed_text(input real value, input int digits);
+    string text = digits > 2 ? $sformatf("%.3f", value) : $sformatf("%.2f", value);
+    return text[0] == "-" ? text : {"+", text};
+  endfunction
+
   // A comparison that the model's bit-exact path cannot make fails where every value is required
   task automatic fail_unmodelled(input string message);
     if (fail_frame >= 0 && fail_frame < MaxFrames) frame_unmodelled[fail_frame]++;
