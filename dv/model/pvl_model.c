@@ -4409,6 +4409,99 @@ double pvl_model_rx_header_pilot(int k)
     return mean * (1.0 / 14.0 + span * span / 6.0) + gain * gain + slope * slope;
 }
 
+/* Share of the header pilot term that the noise at the pilots leaves */
+double pvl_model_rx_header_pilot_noise(int k)
+{
+    double clip, noise, drift, estimate, mean = 0.0;
+    if (k < 1 || k >= NHALF || !is_active(k))
+        return 0.0;
+    for (int m = 0; m < 14; m++) {
+        pvl_model_rx_header_snr_db(17 + 32 * m, &clip, &noise, &drift, &estimate);
+        mean += (clip + noise + estimate) / 14.0;
+    }
+    double span = (k - 225.0) / 256.0;
+    return mean * (1.0 / 14.0 + span * span / 6.0);
+}
+
+static struct {
+    const frame_t *frame;
+    uint64_t header;
+    double ppm;
+    int aco;
+    double error[NHALF];
+} hleak;
+
+/*
+ * Drift error of one frame's own header, relative to the point, without
+ * noise: the header body's bins drift as in leak_prepare, with the frame's
+ * clipped drive as the sources instead of random ones, and the pilot gain
+ * and slope are then measured on the drifted bins and removed as
+ * rx_pilot_estimate does. The channel is taken as flat. The residual that the
+ * kernel leaves in H from the training is not included.
+ */
+static void header_leak_prepare(const frame_t *f)
+{
+    double ppm = model.built || model.sco_set ? model.sco_ppm : model.channel.sco_ppm;
+    if (hleak.frame == f && hleak.header == f->header && hleak.ppm == ppm &&
+        hleak.aco == model.aco)
+        return;
+    memset(hleak.error, 0, sizeof(hleak.error));
+    hleak.frame = f;
+    hleak.header = f->header;
+    hleak.ppm = ppm;
+    hleak.aco = model.aco;
+    if (!f->spec || !f->body || ppm == 0.0)
+        return;
+
+    /* Take the sources from the clipped drive of the header body */
+    const cplx *x = f->spec + (size_t)PVL_SYM_HEADER * NHALF;
+    const double *body = f->body + (size_t)PVL_SYM_HEADER * NFFT;
+    double scale = f->scale[PVL_SYM_HEADER];
+    double bias = model.aco ? 0.0 : 0.5;
+    cplx w[NFFT];
+    for (int t = 0; t < NFFT; t++) {
+        double drive = bias + body[t];
+        drive = drive < 0 ? 0 : drive > 1 ? 1 : drive;
+        w[t] = led_curve(drive) / (NFFT * scale);
+    }
+    fft_complex(w, NFFT, 0);
+
+    /* Drift every bin over the positive and mirrored negative frequencies */
+    double rate = ppm * 1e-6;
+    cplx y[NHALF];
+    for (int k = 1; k < NHALF; k++) {
+        cplx sum = 0;
+        for (int m = 1; m < NHALF; m++)
+            sum += w[m] * drift_kernel(m - k, m * rate) +
+                   conj(w[m]) * drift_kernel(-m - k, -m * rate);
+        y[k] = sum;
+    }
+
+    /* Measure and remove the pilot gain and slope, as for a data symbol */
+    cplx h[NHALF];
+    for (int k = 0; k < NHALF; k++)
+        h[k] = 1.0;
+    cplx gain;
+    double slope;
+    rx_pilot_estimate(h, y, x, &gain, &slope);
+    for (int k = 1; k < NHALF; k++) {
+        if (!is_active(k) || creal(x[k] * conj(x[k])) == 0.0)
+            continue;
+        cplx e = y[k] / (gain * cexp(I * slope * k)) - x[k];
+        hleak.error[k] = creal(e * conj(e)) / creal(x[k] * conj(x[k]));
+    }
+}
+
+/* Drift error of one frame's own header subcarrier in dB, relative to the point */
+double pvl_model_rx_header_leak_db(int frame, int k)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || k < 1 || k >= NHALF)
+        return -999.0;
+    header_leak_prepare(f);
+    return hleak.error[k] > 0.0 ? 10.0 * log10(hleak.error[k]) : -999.0;
+}
+
 /* Transmitted point of a header subcarrier, 0 where the header sends none */
 int pvl_model_header_point(int frame, int k, double *re, double *im)
 {

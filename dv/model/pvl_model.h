@@ -146,6 +146,8 @@ double pvl_model_rx_leak_db(int k);
 double pvl_model_rx_header_snr_db(int k, double *clip, double *noise, double *drift,
                                   double *estimate);
 double pvl_model_rx_header_pilot(int k);
+double pvl_model_rx_header_pilot_noise(int k);
+double pvl_model_rx_header_leak_db(int frame, int k);
 int pvl_model_header_point(int frame, int k, double *re, double *im);
 int pvl_model_loading_from_snr(int table, double gap_db, int max_bits);
 void pvl_model_clip_levels(int *levels, int *bias);

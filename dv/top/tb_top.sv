@@ -986,7 +986,7 @@ module tb_top;
     start = pvl_model_true_start(rpt_frame);
     $display("[%0d] report %0d: status 0x%04h count %0d B %0d fine %0d/64 gain %0d header 0x%016h",
              cycle, rpt_frame, rpt_beats[0][15:0], count, got_boundary,
-             $signed(rpt_beats[2][15:0]), rpt_beats[2][53:48], rpt_beats[3]);
+             int'($signed(rpt_beats[2][15:0])), rpt_beats[2][53:48], rpt_beats[3]);
     if (sco_enabled)
       $display("[%0d] report %0d: SCO rate %.2f ppm, %0d slips, %0d inserts", cycle, rpt_frame,
                real'($signed(rpt_beats[5][31:0])) / 1073.741824, rpt_beats[4][47:32],

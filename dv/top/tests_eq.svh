@@ -17,6 +17,8 @@
   import "DPI-C" function real pvl_model_rx_header_snr_db(input int k, output real clip, output real noise,
                                                           output real drift, output real estimate);
   import "DPI-C" function real pvl_model_rx_header_pilot(input int k);
+  import "DPI-C" function real pvl_model_rx_header_pilot_noise(input int k);
+  import "DPI-C" function real pvl_model_rx_header_leak_db(input int frame, input int k);
   import "DPI-C" function int pvl_model_header_point(input int frame, input int k, output real re,
                                                      output real im);
   import "DPI-C" function int pvl_model_loading_from_snr(input int loading, input real gap_db,
@@ -24,6 +26,8 @@
   import "DPI-C" function void pvl_model_clip_levels(output int levels, output int bias);
   import "DPI-C" function int pvl_model_tx_point(input int frame, input int symbol, input int k,
                                                  output real re, output real im);
+  import "DPI-C" function int pvl_model_fixed_eq(input int frame, input int symbol, input int k,
+                                                 output int re, output int im, output int snr);
 
   localparam int EqFrames = 16;
   localparam int EqBands = 8;
@@ -34,6 +38,11 @@
   int eq_frame = -1;
   int eq_bins = 0;
   bit eq_verbose = 1'b0;
+
+  // Data bins against the model's bit-exact path
+  int eq_exact_checked = 0;
+  int eq_exact_point_differ = 0;
+  int eq_exact_snr_differ = 0;
 
   // Error per frame, per subcarrier, per symbol and per band
   real eq_frame_err[EqFrames];
@@ -49,6 +58,7 @@
   real eq_h_pow[512];
   real eq_h_inverse_snr[512];
   int eq_h_count[512];
+  real eq_h_leak[512];
   real eq_h_block_err[EqFrames][8];
   real eq_h_frame_err[EqFrames][512];
   real eq_h_block_claim[EqFrames][8];
@@ -234,6 +244,7 @@
       eq_h_err[k] += e_re * e_re + e_im * e_im;
       eq_h_frame_err[eq_frame][k] = e_re * e_re + e_im * e_im;
       eq_h_pow[k] += x_re * x_re + x_im * x_im;
+      eq_h_leak[k] += 10.0 ** (pvl_model_rx_header_leak_db(eq_frame, k) / 10.0);
       eq_h_count[k]++;
       if (eq_snr_value(snr) > 0.0) begin
         eq_h_inverse_snr[k] += 1.0 / eq_snr_value(snr);
@@ -242,6 +253,7 @@
       end
     end
     if (kind != int'(`PVL_TYPE_DATA) || eq_frame < 0 || eq_frame >= EqFrames) return;
+    eq_compare_exact(eq_frame, symbol, k, re, im, snr);
     bits = pvl_model_tx_point(eq_frame, symbol, k, x_re, x_im);
     if (bits <= 0) return;
     e_re = real'(re) / EqUnit - x_re;
@@ -267,6 +279,29 @@
     end
     eq_band_err[eq_frame][band] += err;
     eq_band_pow[eq_frame][band] += pow;
+  endfunction
+
+  // Compare one data bin's point and eq_snr with the bit-exact path, where it has the frame
+  function automatic void eq_compare_exact(input int frame, input int symbol, input int k,
+                                           input int re, input int im, input int snr);
+    int model_re;
+    int model_im;
+    int model_snr;
+    if (pvl_model_fixed_eq(frame, symbol, k, model_re, model_im, model_snr) != 0) return;
+    eq_exact_checked++;
+    if (16'(re) != 16'(model_re) || 16'(im) != 16'(model_im)) begin
+      eq_exact_point_differ++;
+      if (eq_exact_point_differ <= 4)
+        $display("  frame %0d symbol %0d k %0d: equalized point (%0d, %0d), bit-exact path (%0d, %0d)",
+                 frame, symbol, k, $signed(16'(re)), $signed(16'(im)), $signed(16'(model_re)),
+                 $signed(16'(model_im)));
+    end
+    if (16'(snr) != 16'(model_snr)) begin
+      eq_exact_snr_differ++;
+      if (eq_exact_snr_differ <= 4)
+        $display("  frame %0d symbol %0d k %0d: eq_snr 0x%04h, bit-exact path 0x%04h", frame, symbol, k,
+                 16'(snr), 16'(model_snr));
+    end
   endfunction
 
   function automatic real eq_db(input real err, input real pow);
@@ -404,33 +439,51 @@
                      rpt_frame, reported, expected, margin));
   endtask
 
+  // Error that every symbol of a frame shares on subcarrier k, less the same in the model's receiver
+  function automatic real eq_shared_error(input int frame, input int k);
+    real model_re, model_im, common_re, common_im;
+    void'(pvl_model_rx_k_common(frame, k, model_re, model_im));
+    common_re = eq_k_common_re[frame][k] / eq_k_count[frame][k] - model_re;
+    common_im = eq_k_common_im[frame][k] / eq_k_count[frame][k] - model_im;
+    return common_re * common_re + common_im * common_im;
+  endfunction
+
   // Every subcarrier's error over a frame within the bound of its effective SNR
   task automatic eq_check_invariant(input int frame);
     int checked = 0;
     int misses = 0;
     real worst = 0.0;
-    real clip, noise, interp, estimate, bound, mean, margin;
+    int worst_k = 0;
+    real clip, noise, interp, estimate, residual, bound, mean, margin;
     for (int k = 1; k < 512; k++) begin
       int n = eq_k_count[frame][k];
       if (n == 0) continue;
       void'(pvl_model_rx_snr_db(k, clip, noise, interp, estimate));
+      residual = 10.0 ** (pvl_model_rx_leak_db(k) / 10.0);
       margin = eq_chi2_margin(2.0 * n);
-      // Pilot gain error adds 1/16 of the bin's noise; the estimate error is one draw for the frame
-      bound = (clip + noise + interp) * (1.0 + 1.0 / 16.0) * margin +
-              estimate * 13.8155 * eq_k_pow[frame][k] / n + 2.0 * (2.0 / EqUnit) ** 2;
+
+      // Pilot gain error adds 1/16 of the bin's noise. The estimate's error and the drift-leakage
+      // residual that the kernel leaves in H are each one draw for the frame (13.8 = -ln 1e-6).
+      bound = (clip + noise + interp - residual) * (1.0 + 1.0 / 16.0) * margin +
+              (estimate + residual) * 13.8155 * eq_k_pow[frame][k] / n + 2.0 * (2.0 / EqUnit) ** 2;
       mean = eq_k_err[frame][k] / n;
       checked++;
-      if (mean / bound > worst) worst = mean / bound;
+      if (mean / bound > worst) begin
+        worst = mean / bound;
+        worst_k = k;
+      end
       if (mean > bound) begin
         misses++;
         if (misses <= 5)
-          fail($sformatf("frame %0d k %0d: mean error %.2f dB over %0d symbols above the bound %.2f dB (model SNR %.2f dB)",
+          fail($sformatf("frame %0d k %0d: mean error %.2f dB over %0d symbols above the bound %.2f dB (model SNR %.2f dB, shared error %.2f dB against a residual of %.2f dB)",
                          frame, k, 10.0 * $log10(mean), n, 10.0 * $log10(bound),
-                         -10.0 * $log10(clip + noise + interp + estimate)));
+                         -10.0 * $log10(clip + noise + interp + estimate),
+                         10.0 * $log10(eq_shared_error(frame, k) + 1e-30),
+                         10.0 * $log10(residual + 1e-30)));
       end
     end
-    $display("  frame %0d: %0d subcarriers within the bound of the effective SNR, %0d above, worst %.2f dB of the bound",
-             frame, checked - misses, misses, 10.0 * $log10(worst + 1e-30));
+    $display("  frame %0d: %0d subcarriers within the bound of the effective SNR, %0d above, worst %.2f dB of the bound at k %0d",
+             frame, checked - misses, misses, 10.0 * $log10(worst + 1e-30), worst_k);
     if (checked == 0) fail($sformatf("frame %0d: no subcarrier to check against its bound", frame));
   endtask
 
@@ -514,31 +567,33 @@
       real residual = 0.0;
       real drift_free = 0.0;
       real common = 0.0;
-      real model_re, model_im, common_re, common_im;
+      real leak;
       int count = 0;
       int used = 0;
       real clip, noise, interp, estimate, bound;
       for (int k = first; k < first + 8 && k < 512; k++) begin
         if (eq_k_count[frame][k] == 0) continue;
         void'(pvl_model_rx_snr_db(k, clip, noise, interp, estimate));
+        leak = 10.0 ** (pvl_model_rx_leak_db(k) / 10.0);
         err += eq_k_err[frame][k];
         drift_free += 10.0 ** (pvl_model_rx_k_error_db(frame, k) / 10.0) * eq_k_count[frame][k];
-        residual += 10.0 ** (pvl_model_rx_leak_db(k) / 10.0) * eq_k_count[frame][k];
+        residual += leak * eq_k_count[frame][k];
 
         // Split off the error that every symbol shares, which is the channel estimate's
-        void'(pvl_model_rx_k_common(frame, k, model_re, model_im));
-        common_re = eq_k_common_re[frame][k] / eq_k_count[frame][k] - model_re;
-        common_im = eq_k_common_im[frame][k] / eq_k_count[frame][k] - model_im;
-        common += (common_re * common_re + common_im * common_im) * eq_k_count[frame][k];
+        common += eq_shared_error(frame, k) * eq_k_count[frame][k];
 
-        // The rate term holds the Farrow error and the residual that the kernel may leave
-        allowed += (10.0 ** (pvl_model_rx_k_error_db(frame, k) / 10.0) + interp) * eq_k_count[frame][k];
+        // The rate term holds the Farrow error, which each symbol draws anew
+        allowed += (10.0 ** (pvl_model_rx_k_error_db(frame, k) / 10.0) + interp - leak) *
+                   eq_k_count[frame][k];
         count += eq_k_count[frame][k];
         used++;
       end
       if (used == 0) continue;
       blocks++;
-      bound = (allowed / count) * eq_chi2_margin(2.0 * count);
+
+      // The kernel's residual sits in H, one draw for the frame that neighbouring bins share
+      // (13.8 = -ln 1e-6)
+      bound = (allowed / count) * eq_chi2_margin(2.0 * count) + (residual / count) * 13.8155;
       $display("  frame %0d k %3d to %3d: error %.2f dB, drift-free model %.2f dB, bound %.2f dB%s; shared error against the model %.2f dB, residual %.2f dB",
                frame, first, first + 7 > 511 ? 511 : first + 7, 10.0 * $log10(err / count),
                10.0 * $log10(drift_free / count), 10.0 * $log10(bound),
@@ -564,17 +619,24 @@
     real measured = 0.0;
     real claimed = 0.0;
     real model_claim = 0.0;
-    real clip, noise, drift, estimate, bound, mean, margin;
+    real clip, noise, drift, estimate, bound, mean, margin, own, random, residual, dof, shift;
     for (int k = 1; k < 512; k++) begin
       int n = eq_h_count[k];
       if (n == 0) continue;
       void'(pvl_model_rx_header_snr_db(k, clip, noise, drift, estimate));
 
-      // Each frame draws its own noise, estimate and pilot gain and slope. The header's bits hardly
-      // change between frames, so its own leakage is one draw for every frame (13.8 = -ln 1e-6).
-      margin = eq_chi2_margin(2.0 * n);
-      bound = ((clip + noise + estimate + pvl_model_rx_header_pilot(k)) * margin + drift * 13.8155) *
-              eq_h_pow[k] / n + 2.0 * (2.0 / EqUnit) ** 2;
+      // Each frame draws its own noise, estimate and pilot noise, and the model gives each frame's
+      // own header drift error with the pilot gain and slope that it causes. The sum over the frames
+      // is then noncentral chi-square, taken at the degrees of freedom of Patnaik's approximation.
+      // The kernel's residual in H is one draw for every frame (13.8 = -ln 1e-6).
+      own = eq_h_leak[k] / n;
+      random = clip + noise + estimate + pvl_model_rx_header_pilot_noise(k);
+      residual = 10.0 ** (pvl_model_rx_leak_db(k) / 10.0);
+      dof = 2.0 * n;
+      shift = dof * own / random;
+      margin = eq_chi2_margin((dof + shift) ** 2 / (dof + 2.0 * shift));
+      bound = ((random + own) * margin + residual * 13.8155) * eq_h_pow[k] / n +
+              2.0 * (2.0 / EqUnit) ** 2;
       mean = eq_h_err[k] / n;
       measured += mean;
       claimed += eq_h_inverse_snr[k] / n;
@@ -607,6 +669,7 @@
       real e = 0.0;
       real c = 0.0;
       real d = 0.0;
+      real o = 0.0;
       real num = 0.0;
       real den = 0.0;
       real ratio, expected, sum, square, spread, margin;
@@ -618,7 +681,9 @@
         e += eq_h_err[k] / eq_h_count[k];
         c += eq_h_inverse_snr[k] / eq_h_count[k];
         d += drift;
-        num += clip + noise + drift + estimate + pvl_model_rx_header_pilot(k);
+        o += eq_h_leak[k] / eq_h_count[k];
+        num += clip + noise + estimate + pvl_model_rx_header_pilot_noise(k) +
+               eq_h_leak[k] / eq_h_count[k] + 10.0 ** (pvl_model_rx_leak_db(k) / 10.0);
         den += noise * (1.0 + 1.0 / (2.0 * eq_window(k))) + drift;
         count++;
       end
@@ -643,9 +708,9 @@
       end
       spread = $sqrt((square - sum * sum / frames) / (frames - 1));
       margin = 4.75 * spread / $sqrt(real'(frames));
-      $display("    header k %3d to %3d: error %.2f dB, eq_snr claims %.2f dB (%.2f dB below the error, model %.2f dB, margin %.2f dB), drift term %.2f dB",
+      $display("    header k %3d to %3d: error %.2f dB, eq_snr claims %.2f dB (%.2f dB below the error, model %.2f dB, margin %.2f dB), drift term %.2f dB, the frames' own drift error %.2f dB",
                first, first + 63, 10.0 * $log10(e / count), 10.0 * $log10(c / count), ratio, expected,
-               margin, 10.0 * $log10(d / count + 1e-30));
+               margin, 10.0 * $log10(d / count + 1e-30), 10.0 * $log10(o / count + 1e-30));
       if (ratio - expected > margin || expected - ratio > margin)
         fail($sformatf("header k %0d to %0d: eq_snr understates the error by %.2f dB, the model by %.2f dB (margin %.2f dB)",
                        first, first + 63, ratio, expected, margin));
@@ -679,6 +744,11 @@
     end
     if ($value$plusargs("eq_dump=%s", path)) eq_dump(path);
     $display("  equalizer probe: %0d bins, %0d frames", eq_bins, eq_frame + 1);
+    $display("  data bins against the bit-exact path: %0d compared, %0d points and %0d eq_snr words differ",
+             eq_exact_checked, eq_exact_point_differ, eq_exact_snr_differ);
+    if (eq_exact_point_differ > 0 || eq_exact_snr_differ > 0)
+      fail($sformatf("%0d equalized points and %0d eq_snr words differ from the bit-exact path",
+                     eq_exact_point_differ, eq_exact_snr_differ));
     if (eq_verbose)
       for (int f = 0; f <= eq_frame && f < EqFrames && f < num_frames; f++) eq_print_frame(f);
     if (eq_checks && eq_evm_checked > 0)
