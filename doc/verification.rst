@@ -634,6 +634,37 @@ counters, the frame count of each report and the ``IRQ_STATUS`` bits from
 that. A frame that is skipped on either stream against this plan fails the
 test.
 
+Every random draw of ``tb_top`` comes from a stream of its own, seeded from
+the test's seed (the seed column of ``dv/tests.list``, which the testbench
+reads with ``$get_initial_random_seed``), the test name of ``+test=`` and
+the stream's name. The generator of ``dv/top/tb_stream.svh`` (splitmix64)
+draws the model's seed and the starting timebase, each stream's ``tready``,
+``PPROT`` and the register patterns of ``top_regs``. The testbench also
+reseeds its main process from the same seed, so that ``$urandom`` in that
+process and in the processes it forks (the segments of ``top_random``)
+follows it too. The simulator seeds the other processes of a module in their
+order, so without this a checker or an ``always`` block added to
+``tb_top`` moved the stimulus of every test. With it, two such processes
+added to a scratch copy left the logs of ``top_regs``, ``top_clean_mod2``,
+``top_llr_drop``, ``top_commit_scale``, ``top_eq_evm_clip_s25`` and two
+segments of ``top_random_s1`` unchanged apart from source line numbers,
+where before they moved the model's seed of each test. The generator is the
+testbench's own arithmetic, so Verilator, whose ``+verilator+seed`` is the
+same number, draws the same model seed and timebase: ``top_eq_evm_clip_s25``
+gives the same figures in both simulators. ``+stream_seed=N`` draws every
+stream from another seed, without changing the random start of the design,
+and ``+model_seed=N`` still sets the model's seed alone.
+
+The statistical top-level tests were run on four streams each, the listed
+seed and ``+stream_seed=1001`` to ``1003``. The invariant, leak-band and
+header runs at 15 dB, the DCO header runs at 30 dB, the fraction sweeps and
+``top_eq_dr14_aco`` pass on all four, and the ACO header runs at 30 dB and
+``top_timestamp_led_corner_fs8`` fail on all four. ``top_timestamp_flat``,
+``top_timestamp_ambient_flicker``, ``top_eq_evm_clip_*`` and ``top_eq_dr14``
+pass on some streams and fail on others. Their expected figures lie at the
+limit or spread from frame to frame, as the timestamp and equalizer results
+below explain, so more frames would not settle them.
+
 With ``SCO_EN`` set, the model places every DATA body as the resampler
 does (the slip or insert before it, the bulk fraction and the Farrow
 interpolator) and runs the SCO loop on its own pilot errors. The loop takes
@@ -936,41 +967,61 @@ The checks are:
   points, must lie within 0.5 dB of the model's, and the mean EVM of its
   report within 0.5 dB of that measured figure.
 * Error bound. For each loaded subcarrier the mean error over the N symbols
-  of a frame must stay below ``(sigma_c^2 + sigma_n^2 + sigma_i^2) (1 +
-  1/16) q + 13.8 sigma_e^2 P`` in equalized units, where q is the 1 - 1e-6
-  quantile of chi-square with 2N degrees over 2N (Wilson and Hilferty), 1/16
-  is the pilot gain's share, 13.8 = -ln(1e-6) covers the estimate's error,
-  which is one draw for the frame, and P is the mean power of the points
-  sent on the subcarrier. The same bound with its chi-square margin over a
-  block of 64 subcarriers, plus the -40 dB that the estimator may leave of
-  the drift leakage, is the limit of the leakage tests.
+  of a frame must stay below ``(sigma_c^2 + sigma_n^2 + sigma_f^2) (1 +
+  1/16) q + 13.8 (sigma_e^2 + sigma_r^2) P`` in equalized units, where q is
+  the 1 - 1e-6 quantile of chi-square with 2N degrees over 2N (Wilson and
+  Hilferty), 1/16 is the pilot gain's share, sigma_f^2 is the Farrow part
+  of sigma_i^2 and sigma_r^2 the drift-leakage residual that the kernel
+  leaves in H, P is the mean power of the points sent on the subcarrier,
+  and 13.8 = -ln(1e-6). The estimate's error and the residual sit in H, so
+  each is one draw for the frame, and a single bin's residual scatters like
+  the power of one complex Gaussian draw (equalizer section, "Drift
+  leakage"). The same bound with its chi-square margin over a block of 64
+  subcarriers, plus the -40 dB that the estimator may leave of the drift
+  leakage, is the limit of the leakage tests.
 * Leakage per block of 8. For ``top_eq_leak_band_*`` the mean error of every
   block of 8 subcarriers from k = 1 to 511 must stay below the model's
-  drift-free error on the same samples plus the rate term of the effective
-  SNR (the Farrow error and the residual that the leakage kernel leaves,
-  both as the equalizer section states them), times the chi-square margin
-  of the block's symbol count as in the error bound. Each block also prints
-  the error that every symbol of the frame shares, the mean of ``e / x``
-  over the symbols less the same mean in the model's receiver, which is the
-  channel estimate's error against the drift-free estimate, beside the
-  stated residual.
+  drift-free error on the same samples plus the Farrow error, times the
+  chi-square margin of the block's symbol count as in the error bound, plus
+  13.8 times the expected residual that the leakage kernel leaves (both
+  terms as the equalizer section states them). The residual is one draw for
+  the frame and strongly correlated across the bins of a block, so it gets
+  the quantile of one draw and not the chi-square margin. Each block also
+  prints the error that every symbol of the frame shares, the mean of ``e /
+  x`` over the symbols less the same mean in the model's receiver, which is
+  the channel estimate's error against the drift-free estimate, beside the
+  expected residual.
 * Header. For ``top_eq_header_*`` the mean error of every header subcarrier
-  over the frames must stay below ``(sigma_c^2 + sigma_n^2 + sigma_e^2 +
-  sigma_p^2) q + 13.8 sigma_d^2``, with q the chi-square margin over the
-  frames, because every frame draws its own noise, estimate and pilot
-  error, sigma_d^2 the header body's own drift leakage plus the kernel's
-  residual, which is one draw for all frames because the header's bits
-  hardly change between frames, and sigma_p^2 the error of the header's
-  pilot gain and slope. The gain
-  from pilots 0 to 13 carries 1/14 of their mean noise, and the angle of the
-  slope, from six pairs 256 subcarriers apart, 1/6 of it, which reaches
-  subcarrier k scaled by ``((k - 225) / 256)^2``. The header body's leakage
-  adds the gain and slope errors that the channel estimation section gives
-  for it, ``(126 rate)^2`` and ``(2 pi k 125 rate / 1024)^2``. Over each block of 64
-  subcarriers the measured error divided by the mean of ``1 / eq_snr`` must
-  match the model's ratio, these terms over the noise with its estimation
-  error plus the drift term, within 4.75 standard deviations of the mean
-  over the frames, taken from the spread of the frames' own ratios.
+  over the frames must stay below ``(s + d) q' + 13.8 sigma_r^2``, where
+  ``s = sigma_c^2 + sigma_n^2 + sigma_e^2 + sigma_p^2`` is what every frame
+  draws anew, d is the mean over the frames of each frame's own header drift
+  error, sigma_r^2 the kernel's residual in H, and q' the chi-square margin
+  at the degrees of freedom of Patnaik's approximation to the noncentral
+  chi-square, ``(2n + L)^2 / (2n + 2L)`` with ``L = 2n d / s`` over n
+  frames. sigma_p^2 is the noise that the header's pilot gain and slope
+  carry: the gain from pilots 0 to 13 keeps 1/14 of their mean noise, and
+  the angle of the slope, from six pairs 256 subcarriers apart, 1/6 of it,
+  which reaches subcarrier k scaled by ``((k - 225) / 256)^2``. The model
+  gives d from the frame's own header (``pvl_model_rx_header_leak_db``): it
+  drifts the bins of the header body, with the frame's clipped drive as the
+  sources, through the same kernel as the leakage tables, measures the
+  pilot gain and slope on the drifted bins as the channel estimation
+  section does and removes them, in double precision and for a flat
+  channel. The leakage therefore counts with the pilot gain and slope
+  errors that it causes, about ``(126 rate)^2`` and ``(2 pi k 125 rate /
+  1024)^2`` on average. Over each block of 64 subcarriers the measured
+  error divided by the mean of ``1 / eq_snr`` must match the model's ratio,
+  these terms over the noise with its estimation error plus the drift term
+  that the header's SNR carries, within 4.75 standard deviations of the
+  mean over the frames, taken from the spread of the frames' own ratios.
+  The expected leakage of a random header (the drift term) would not do
+  here, because the header of every frame is nearly the same and its
+  leakage one draw for the run, which the spread of the frames does not
+  show.
+* Bit-exact path. Every DATA bin is compared with the point and the
+  ``eq_snr`` word of the model's bit-exact path
+  (``pvl_model_fixed_eq``), where the model has the frame. The test prints
+  how many were compared, and any difference fails it.
 * SNR calibration. Over a frame, the mean measured error divided by the
   mean of ``1 / eq_snr`` over every symbol must lie within 0.5 dB of the
   same ratio in the model's receiver on the same frame: its own error on the
@@ -995,8 +1046,12 @@ double precision. The bit-exact path lies within 0.1 dB of that receiver
 figures is the error of the per-symbol pilot estimate, which the model's
 reference receiver (gain from all 16 pilots, no slope) does not have, and
 which ``eq_snr`` does not include. Against that receiver the calibration
-ratio of the equalizer lies within 0.05 dB in every frame of the
-``top_eq_evm_clip_*`` runs, and the EVM within 0.02 dB.
+ratio of the equalizer lies within 0.12 dB in every frame of the
+``top_eq_evm_clip_*`` and ``top_eq_dr14*`` runs, and the EVM within 0.01 dB.
+Which frames miss the 0.5 dB limits against the reference receiver
+therefore depends on the stream: each frame draws its own share of the
+estimate's error, so more frames would only make a miss more likely, and
+the misses are listed in the known issues.
 
 Header scrambling
 -----------------
@@ -1133,8 +1188,9 @@ top_time_target_aco           minimum guard and 15 dB on each of six channels (`
                               1/64 sample for each channel, for its one-symbol frames and for all
                               frames, and fails when fewer than 99% of all stamps are within
                               1/64 sample or a frame of a channel has no report
-top_timestamp_*               100 one-symbol frames on one channel each at 15 dB, with the
-                              calibration programmed, judged at 99% of their own frames.
+top_timestamp_*               100 one-symbol frames (250 on the fs/8 LED channel) on one
+                              channel each at 15 dB, with the calibration programmed, judged
+                              at 99% of their own frames.
                               ``top_timestamp_flat_loop`` runs the flat channel with
                               ``SCO_EN`` set, as software that always enables the loop would
 top_timestamp_fraction_*      the TRAIN1 body swept across one receiver sample in 32 steps
@@ -1168,27 +1224,26 @@ frames:
 =================  =====  =========  ======  =====  =====  ========  ==========
 Channel            Build  Within     Mean    RMS    Worst  Fit RMS   Predicted
 =================  =====  =========  ======  =====  =====  ========  ==========
-flat               DCO    81 of 84   -0.03   0.46   1.36   0.34      0.29
-LED corner fs/8    DCO    83 of 84   +0.01   0.41   1.11   0.36      0.35
-LED corner fs/4    DCO    82 of 84   +0.07   0.38   1.29   0.31      0.30
-flicker            DCO    83 of 84   +0.00   0.41   1.21   0.28      0.29
-+100 ppm           DCO    63 of 84   -0.04   0.88   2.22   0.82      0.75
--100 ppm           DCO    67 of 84   +0.09   0.77   2.30   0.74      0.75
-all                DCO    459/504
-flat               ACO    83 of 84   -0.02   0.41   1.01   0.30      0.34
-LED corner fs/8    ACO    83 of 84   -0.08   0.45   1.16   0.40      0.41
-LED corner fs/4    ACO    83 of 84   +0.03   0.43   1.07   0.33      0.35
-flicker            ACO    83 of 84   -0.01   0.42   1.03   0.34      0.34
-+100 ppm           ACO    60 of 84   +0.01   0.95   2.23   0.93      0.92
--100 ppm           ACO    50 of 84   -0.12   1.14   2.59   1.08      0.92
-all                ACO    442/504
+flat               DCO    84 of 84   -0.02   0.40   0.80   0.28      0.29
+LED corner fs/8    DCO    83 of 84   -0.04   0.41   1.21   0.34      0.35
+LED corner fs/4    DCO    82 of 84   +0.04   0.47   1.09   0.31      0.30
+flicker            DCO    82 of 84   -0.01   0.40   1.11   0.29      0.29
++100 ppm           DCO    60 of 84   -0.04   0.81   1.75   0.75      0.75
+-100 ppm           DCO    67 of 84   -0.06   0.80   2.01   0.72      0.74
+all                DCO    458/504
+flat               ACO    84 of 84   +0.01   0.42   0.97   0.34      0.34
+LED corner fs/8    ACO    81 of 84   -0.03   0.44   1.21   0.37      0.41
+LED corner fs/4    ACO    83 of 84   +0.03   0.44   1.09   0.35      0.35
+flicker            ACO    84 of 84   +0.02   0.43   0.98   0.34      0.34
++100 ppm           ACO    56 of 84   +0.12   1.06   2.73   1.05      0.91
+-100 ppm           ACO    56 of 84   -0.06   0.95   3.17   0.95      0.92
+all                ACO    444/504
 =================  =====  =========  ======  =====  =====  ========  ==========
 
-Both builds miss the 99% target (91.1% and 87.7%). On the channels with ``SCO_EN`` clear the
+Both builds miss the 99% target (90.9% and 88.1%). On the channels with ``SCO_EN`` clear the
 fit's own error agrees with its predicted RMS (0.44 times the variance of one
-training symbol) within 0.05/64 sample, except the DCO flat channel (0.34
-against 0.29/64), its mean is within 0.08/64 sample, and no outlier stands
-out. The rounding of the offset to 1/64 sample adds 0.29/64 sample RMS, as
+training symbol) within 0.04/64 sample, its mean is within 0.08/64 sample,
+and no outlier stands out. The rounding of the offset to 1/64 sample adds 0.29/64 sample RMS, as
 much as the fit, and with the two together about 0.9% of stamps lie outside
 1/64 sample where the fit alone would leave 0.05%. So the flat channel sits
 at the 99% limit by the resolution of the fine offset, not by an excess of
@@ -1217,22 +1272,23 @@ The design runs DATA 1 as a data body, as the resampler specification
 says, because ``hdr_done`` comes after DATA 1 has begun, and the model now
 does the same.
 
-The single-channel tests of 100 one-symbol frames gave the figures below,
-and every fine offset, loop rate and fit rate in them equals the model.
-``top_timestamp_flat`` now misses 99 of 100 (a known issue), ``top_timestamp_ambient_flicker``
-and the two fraction sweeps pass:
+The single-channel tests of one-symbol frames gave the figures below, and
+every fine offset, loop rate and fit rate in them equals the model.
+``top_timestamp_flat`` misses the 99% of its frames by one stamp (a known
+issue), and ``top_timestamp_ambient_flicker`` and the two fraction sweeps
+pass:
 
 ===================================  ==============  ======  =====  =====  ========  ==========
 Test                                 Within 1/64     Mean    RMS    Worst  Fit RMS   Predicted
 ===================================  ==============  ======  =====  =====  ========  ==========
-top_timestamp_flat                   96 of 100       -0.01   0.48   1.20   0.32      0.29
-top_timestamp_led_corner_fs8         97 of 100       -0.02   0.46   1.29   0.36      0.35
-top_timestamp_ambient_flicker        99 of 100       -0.01   0.39   1.01   0.28      0.28
-top_timestamp_sco_plus100ppm         81 of 100       -0.05   0.73   1.86   0.68      0.75
-top_timestamp_sco_minus100ppm        81 of 100       +0.05   0.80   2.74   0.75      0.75
-top_timestamp_flat_loop              76 of 100       +0.06   0.83   1.82   0.79      0.75
-top_timestamp_fraction_plus100ppm    64 of 64        -0.05   0.50   0.63   0.17      0.13
-top_timestamp_fraction_minus100ppm   64 of 64        -0.05   0.47   0.63   0.17      0.13
+top_timestamp_flat                   98 of 100       +0.02   0.42   1.20   0.29      0.29
+top_timestamp_led_corner_fs8         242 of 250      +0.05   0.46   1.29   0.35      0.35
+top_timestamp_ambient_flicker        99 of 100       -0.05   0.45   1.08   0.29      0.28
+top_timestamp_sco_plus100ppm         79 of 100       -0.00   0.85   2.19   0.82      0.75
+top_timestamp_sco_minus100ppm        77 of 100       +0.18   0.87   2.34   0.79      0.75
+top_timestamp_flat_loop              79 of 100       -0.04   0.86   2.32   0.80      0.75
+top_timestamp_fraction_plus100ppm    64 of 64        +0.01   0.48   0.63   0.16      0.13
+top_timestamp_fraction_minus100ppm   64 of 64        -0.08   0.46   0.63   0.18      0.13
 ===================================  ==============  ======  =====  =====  ========  ==========
 
 In the fraction sweeps (30 dB) every stamp lies within its limit, at every
@@ -1240,6 +1296,19 @@ position of the TRAIN1 body across the sample, with one and with eight data
 symbols, so the stamp follows the fraction through B and the fine offset as
 it should. Their stamp errors take only the values +0.63 and -0.37/64,
 because the true starts of the sweep lie on a 1/32-sample grid.
+
+How often a 99% check of its own frames fails follows from the predicted
+fit RMS and the rounding, which put 0.93% of stamps outside 1/64 sample on
+the flat channel, 0.88% on the flicker channel and 2.3% on the fs/8 LED
+channel. Over 100 frames the first two therefore fail on about one stream in
+four, and more frames do not settle them, since their expected share lies
+within 0.12 point of the 1% limit (a verdict three standard deviations
+clear of it would take some 80,000 frames). The fs/8 LED channel failed on
+two streams in three at 100 frames, so ``top_timestamp_led_corner_fs8``
+runs 250 frames, over which it fails on about 93% of streams. That run took
+228 seconds on the shared machine against 50 to 90 seconds for 100 frames,
+which is still shorter than a ``top_random_*`` row. The tests of
++/-100 ppm, whose expected share outside is some 20%, fail on every stream.
 
 Before the joint fit, with the fine offset referred to B by the training
 rate and no calibration, the DCO run gave 322 of 504 (flat 83, fs/8 76,
@@ -1258,10 +1327,36 @@ With the model's SCO path, the SCO sweeps (2,000 symbols), the slip and
 insert cases, ``top_lfix_sco``, ``top_sco_qam1024``, ``top_eq_mmse_sco``,
 ``top_eq_leak_*``, ``top_eq_sco_table_*`` and ``top_eq_invariant_sco_*``
 equal the model in every LLR, fine offset, loop rate, fit rate and slip
-count, and so do ``top_detect_rate_*``. Of these, only
+count, and so do ``top_detect_rate_*``. In every test with the equalizer
+probe each compared DATA bin equals the bit-exact path in its point and its
+``eq_snr`` word.
+
 ``top_eq_invariant_sco_plus100ppm`` and two of the eight
-``top_eq_leak_band_*`` runs fail, on their error bounds and not on a
-comparison with the model. The listed ones are in the known issues.
+``top_eq_leak_band_*`` runs used to fail on their error bounds, always where
+the error that every symbol of the frame shares stood 4 to 6 dB above the
+expected drift-leakage residual (at k = 433 to 440 of the +100 ppm frames,
+-39.3 dB against -43.8 dB). That shared error is the frame's own residual in
+H, which the equalizer section describes as one draw per frame, while the
+bounds gave it the chi-square margin of an error that each symbol draws
+anew. With the residual taken as one draw, as the estimate's error already
+was, all ten runs pass. On the streams of the listed seeds the worst bin of
+``top_eq_invariant_sco_plus100ppm`` lies 1.9 dB below its bound.
+
+The 30 dB header runs compared each block's ratio with the expected header
+leakage of a random header. The header of every frame is nearly the same,
+so its leakage is one draw for the run, and where it dominates the noise
+(from k = 257 up at 30 dB) the measured ratio lay up to 1.2 dB from the
+model's while the margin from the spread of the frames was 0.6 to 0.9 dB.
+The model now gives each frame's own header drift error, and with it the
+model's ratio at k = 385 to 448 of ``top_eq_header_s30_minus100ppm`` is
+-0.21 dB against -0.25 dB measured, where it was 0.79 dB. All four DCO header
+runs pass. The two ACO runs at 30 dB still fail on single subcarriers and
+blocks from k = 129 up, where the measured error exceeds the model's terms
+by about -30 dB: the model clips the drifting ACO waveform at the receiver's
+sample times, and the zero-clip distortion above fs/2 aliases onto the odd
+subcarriers (see the known issues), which neither the header's SNR nor the
+model's terms hold. The effective SNR of a header bin follows the
+specification there, and the stimulus is at fault.
 
 ``top_eq_sco_table_*`` first left a few LLRs per frame one step smaller than
 the model (1024-QAM at 45 dB with ``MMSE_EN`` set), also on the flat channel
@@ -1419,21 +1514,25 @@ for the 2.2 million clocks of ``top_nsym_2000``, so the eight runs need
 about three minutes on eight cores; on the shared machine, at a load of six
 jobs a core, each took 3 to 12 minutes.
 
-In the listed runs every frame with ``SCO_EN`` clear matches the model bit
-for bit (458 of 458), also with ``MMSE_EN`` set and the clip rails moved,
-since the model truncates the clip unit's table interpolation as the
-equalizer section states. Of the 400 frames with ``SCO_EN`` set, 383 match.
-Of the other 17, sixteen are frames that an LLR drop ended before the
-loop's last update, and one follows such a frame. Every LLR before their
-abort beats equals the model, and they differ only in report fields that the model does
-not follow at a drop: the loop rate, which the report samples at the drop,
-the fit rate and fine offset, which the frame keeps from before the drop,
-and a slip that the resampler made after the dropped frame's report, which
-the next report counts. ``top_random_s2`` passes, and the other seven rows are
-listed in ``dv/known_issues.list``. No assertion fired, no abort or report
-was missed or misplaced, and every reset, commit, bank swap and refused
-access behaved as the interface specification states. The runs took 163
-to 282 seconds each, three at a time.
+In the listed runs, on the streams that the seeds and the test name give,
+every frame with ``SCO_EN`` clear matches the model bit for bit (496 of
+496), also with ``MMSE_EN`` set and the clip rails moved, since the model
+truncates the clip unit's table interpolation as the equalizer section
+states. Of the 375 frames with ``SCO_EN`` set, 356 match. Of the other 19,
+seventeen are frames that an LLR drop ended before the loop's last update,
+and one follows such a frame. Every LLR before their abort beats equals the
+model, and they differ only in report fields that the model does not follow
+at a drop: the loop rate, which the report samples at the drop, the fit rate
+and fine offset, which the frame keeps from before the drop, and a slip or
+insert that the resampler made after the dropped frame's report, which the
+next report counts. The last one, frame 1 of segment 20 of
+``top_random_s1``, is a frame of 1,962 symbols during whose data a commit
+clears ``LUT_EN``; it is not dropped, and 2,068 LLRs of its last symbols and
+its statistics beats differ from the model. It was not traced. All eight
+rows are listed in ``dv/known_issues.list``. No assertion fired, no abort
+or report was missed or misplaced, and every reset, commit, bank swap and
+refused access behaved as the interface specification states. The runs took
+272 to 549 seconds each, two at a time on the shared machine.
 
 Cover points
 ------------
@@ -1555,8 +1654,11 @@ It builds each testbench configuration once (the DCO and ACO builds of
 equalizer probes, and every unit testbench with its own defines and
 parameters) and runs each test from that binary with its own seed and
 plusargs, as soon as the binary is ready. Verilator draws ``$urandom`` from
-its own generator, so a test sees other random stimulus than in the
-simulator, and every check keeps its own limit. A test that carries ``@random-init`` starts every register of the
+its own generator, so a unit test sees other random stimulus than in the
+simulator, and every check keeps its own limit. The ``tb_top`` tests draw
+their streams with the testbench's own generator and see the same stimulus
+in both (see "Model-driven top-level tests"), except the ``$urandom`` draws
+of ``top_random``. A test that carries ``@random-init`` starts every register of the
 model from a random value (``+verilator+rand+reset+2``, seeded with the
 test's init seed), which in Verilator includes the testbench's own
 variables that have no initial value. A test passes as in the simulator, on
