@@ -459,7 +459,12 @@ Offset   Register      Reset       Fields
 0x138    BIAS          0           [15:0] bias level, signed, LUT output units
 0x13C    LLR_SCALE     0x00000100  [15:0] global LLR scale, unsigned Q8.8
 0x140    TABLE_BANK    0           [0] loading-table bank
-0x144    EQ_CTRL       0x00000002  [0] MMSE_EN, [1] SCO_EN
+0x144    EQ_CTRL       0x00002002  [0] MMSE_EN, [1] SCO_EN, [13:8] TRACK_DEPTH
+                                   (unsigned), the depth of the pilot trackers,
+                                   whose weights fall to a floor of 1 / Dc with
+                                   Dc = min(max(TRACK_DEPTH, 8), 32), and 0 turns
+                                   tracking off (datapath specification, Pilot
+                                   tracking)
 =======  ============  ==========  ==========================================================
 
 Windows

@@ -77,7 +77,7 @@
 #define PVL_CHEST_CTRL_RESET        0x00000002u
 #define PVL_CLIP_LEVELS_RESET       0x7FFF8000u
 #define PVL_LLR_SCALE_RESET         0x00000100u
-#define PVL_EQ_CTRL_RESET           0x00000002u
+#define PVL_EQ_CTRL_RESET           0x00002002u
 #define PVL_TIA_GAIN_RESET          0x00004000u
 
 /* Fields as shift and mask */
@@ -186,6 +186,8 @@
 #define PVL_MMSE_EN_MASK            0x00000001u
 #define PVL_SCO_EN_SHIFT            1
 #define PVL_SCO_EN_MASK             0x00000002u
+#define PVL_TRACK_DEPTH_SHIFT       8
+#define PVL_TRACK_DEPTH_MASK        0x00003F00u
 
 #define PVL_TIA_GAIN_SHIFT          0
 #define PVL_TIA_GAIN_MASK           0x0000FFFFu

@@ -372,6 +372,11 @@ to the effective SNR of every header bin instead.
 
 ``sco_err`` equals ``pg_slope`` and is pulsed on ``sco_err_valid`` in the
 same clock as ``pg_valid``, for the header and every data symbol.
+``pg_tag`` is the tag of the symbol's first pilot bin. It is set in the
+clock after that bin and holds until the next pilot pass, so it is valid
+with ``pg_valid``. These raw values feed the SCO loop. The equalizer applies
+tracked values made from them for every DATA symbol (see Pilot tracking in
+the equalizer section).
 ``pg_valid`` comes 60 clocks after the last pilot bin of a measured
 symbol, so it is ahead of the first forwarded bin whenever the data pass
 starts at least 64 clocks after the pilots.

@@ -2,8 +2,8 @@ Equalizer
 ---------
 
 The equalizer (``pvl_equalizer``) takes each forwarded bin with its Y, H
-and noise, applies the symbol's common gain, pilot slope and bulk timing
-fraction to H, and divides Y by the result. It also gives the effective SNR
+and noise, applies the symbol's tracked common gain and pilot slope and its
+bulk timing fraction to H, and divides Y by the result. It also gives the effective SNR
 that scales the LLRs. The transmitter's scale is carried by H, because the
 training BPSK has unit energy, so the output lies on the normalized
 constellation of the interface specification.
@@ -30,16 +30,17 @@ modes. ``EQ_CTRL.MMSE_EN`` therefore changes the output point only through
 rho, and adds the clipping noise, the errors that the sampling-clock rate
 causes and the channel-estimation error to the effective SNR:
 
-``snr = 1 / (kq + ki + 16 nt / |Heff|^2)``
+``snr = 1 / (kq + ki + kt + 16 nt / |Heff|^2)``
 
 with ``kq = kc / alpha^2`` the clipping noise of the symbol relative to
-its attenuated signal, ki the rate term of the subcarrier, and nt the noise
+its attenuated signal, ki the rate term of the subcarrier, kt the error
+that the tracked gain and slope leave (see Pilot tracking), and nt the noise
 n of the bin (``s_noise``, the noise variance of Y divided by 16) with the
 estimation error added. For a DATA bin ki is the Farrow interpolation error
 at the current rate plus the drift leakage that the channel estimator's
 kernel leaves in H. For a HEADER bin, whose body is placed at rate zero, it
 is the header body's own drift leakage plus that residual. With
-``MMSE_EN`` clear, rho is 1, kq and ki are 0 and nt is n, so the SNR is
+``MMSE_EN`` clear, rho is 1, kq, ki and kt are 0 and nt is n, so the SNR is
 ``|Heff|^2 / (16 n)`` as in the zero-forcing release.
 ``MMSE_EN``, ``SCO_EN`` and the clip fields are read from the configuration
 of the tag's epoch (``cfg_new`` when the epoch equals ``cfg_epoch``, else
@@ -48,9 +49,12 @@ of the tag's epoch (``cfg_new`` when the epoch equals ``cfg_epoch``, else
 Per-symbol values
 ~~~~~~~~~~~~~~~~~
 
-``pg_gain`` (G, Q2.14) and ``pg_slope`` are captured at ``pg_valid`` and
-take effect at the next bin with ``s_first``. That bin and every later bin
-of the symbol use them.
+``pg_gain`` (G, Q2.14), ``pg_slope``, ``pg_gain_var`` (KG) and
+``pg_slope_var`` (KO) are captured at ``pg_valid`` and take effect at the
+next bin with ``s_first``. That bin and every later bin of the symbol use
+them. In the receiver they come from the pilot tracker below, which turns
+the channel estimator's raw values into tracked ones. ``pg_valid`` must
+come at least one clock before the bin with ``s_first``.
 
 The clip unit writes rho (unsigned Q2.14) and kq (unsigned, 36 bits,
 2^-30 units) of a DATA symbol into one of two slots, chosen by bit 0 of
@@ -113,7 +117,9 @@ alignment       ``v = 2q - sh + 12``; ``Ia = min(A << v, 2^36 - 1)`` when
 rate term       ``ki = (T sr) >> 16``, with ``T = TI[k] + TR[512 g + k]``
                 for a DATA bin, ``T = TH[k]`` for a HEADER bin and T = 0
                 for any other (see below)
-inverse SNR     ``J = min(Ia + kq + ki, 2^36 - 1)``
+tracking term   ``kt = KG + ((KO k^2) >> 16)`` for a DATA bin with
+                ``MMSE_EN`` set, ``kt = 0`` for any other (k^2 exact)
+inverse SNR     ``J = min(Ia + kq + ki + kt, 2^36 - 1)``
 normalization   ``t = max(0, bitlen(J) - 24)``, ``pvl_recip`` of ``J >> t``
                 gives r2 and s2
 float           see below
@@ -219,11 +225,223 @@ samples in slope, RMS, as in the channel estimation section). At 100 ppm
 the slope error adds up to about -28 dB at k = 511, against the -21 dB of
 TH there.
 
+Pilot tracking
+~~~~~~~~~~~~~~
+
+The pilot tracker (``pvl_eq_track``) sits between the channel estimator's
+pilot outputs and the equalizer. For every DATA symbol it replaces the raw
+pilot gain by a recursive average of the raw gains of the frame, and the
+raw residual slope by a running line fit of the residual timing. The HEADER
+keeps its own raw gain and slope, because it is placed at rate zero and its
+drift leakage would otherwise pass into the first data symbols. Both
+trackers start afresh at DATA 0. The raw slope still feeds the SCO loop
+(``sco_err``), whose own filter needs it unsmoothed.
+
+Within a frame the gain hardly moves, so an average whose weight falls as
+1/(n + 1) removes most of its noise. The residual slope does move: the
+training leaves the loop a rate error of a few ppm, and the residual ramps
+until the loop pulls it back. The tracker therefore fits the true delay of
+the symbols as a line, with an offset and a rate, and takes the loop's
+phase steps as known inputs. The resampler places DATA n at the loop's
+phase for it, and the tag's bulk fraction b is that phase less the whole
+samples of the body's CP changes. The residual of DATA n is the true delay
+less that phase, so from one DATA symbol to the next it moves by the
+delay's rate per symbol less the phase step, which is b - bp modulo one
+sample (bp the bulk fraction of the previous DATA symbol). The proportional
+step, the loop's rate and any change of it are all in that step, and a
+slip or insert, which moves b by one whole sample, drops out of the
+modulo. The ramp that the loop's rate error makes is then a straight line,
+which the fit follows without lag.
+
+Inputs and configuration. With ``pg_valid`` the channel estimator gives
+the raw gain zg (``pg_gain_re``, ``pg_gain_im``, Q2.14), the raw slope zs
+(``pg_slope``, 2^-14 samples) and ``pg_tag``, the tag of the symbol's
+pilot pass. For a DATA tag, n is its symbol number, b its bulk fraction
+(signed, Q2.14) and D the field ``TRACK_DEPTH`` (``EQ_CTRL`` bits 13:8) of
+the configuration of the tag's epoch. The weight index is
+
+* j = 0 when n = 0 or D = 0,
+* otherwise ``j = min(n, Dc - 1)`` with ``Dc = min(max(D, 8), 32)``,
+
+so the weights fall with n down to the floor of entry Dc - 1, and D = 0
+turns tracking off (every DATA symbol is then handled as DATA 0 and leaves
+with its raw values).
+
+State. The gain g (two components), the offset o and the rate r are signed
+24-bit registers with 8 bits below the raw values' LSB: g in Q2.22, o in
+2^-22 samples (the tracked residual of the current symbol) and r in 2^-22
+samples per symbol (the rate of the true delay). bp is a 16-bit register.
+Reset and ``flush`` set all of them to zero.
+
+Update of a DATA symbol with j = 0:
+
+``g = 256 zg`` per component, ``o = 256 zs``, ``r = 0``, ``bp = b``.
+
+Update of a DATA symbol with j > 0, in this order:
+
+================  ===========================================================
+Step              Value
+================  ===========================================================
+phase step        ``s = wrap14(b - bp)`` (2^-14 samples)
+prediction        ``p = sat24(o + r - 256 s)``
+gain innovation   ``dg = 256 zg - g`` per component (25 bits, exact)
+slope innovation  ``ds = sat24(256 zs - p)``
+gain              ``g = g + rnd(WG[j] dg, 15)`` per component
+offset            ``o = p + rnd(WO[j] ds, 15)``
+rate              ``r = sat24(r + rnd(WR[j] ds, 15))``
+last fraction     ``bp = b``
+================  ===========================================================
+
+Here ``wrap14(a)`` is a modulo 2^14, taken as a signed 14-bit value. Every
+weight is at most one, so the new g lies between the old g and
+256 zg, and the new o between p and p + ds. Neither can leave its 24 bits.
+At j = 1 both line weights are one, so DATA 1 sets ``o = 256 zs`` and
+``r = 256 zs - p``, the delay step from DATA 0 to DATA 1, and the rate
+that DATA 0 left (zero) drops out.
+
+Outputs. For a DATA symbol the tracker gives ``G = sat16(rnd(g, 8))`` per
+component and the slope ``sat16(rnd(o, 8))`` after the update. For a
+HEADER it gives the raw gain and slope unchanged and leaves its state as it
+was. The values leave on the equalizer's ``pg_*`` inputs exactly 5 clocks
+after the channel estimator's ``pg_valid``, 3 clocks ahead of the first
+bin of the symbol in the receiver.
+
+The weights are the rounded values ``floor(32768 x + 1/2)`` (unsigned
+Q1.15) of:
+
+``WG[j] = 1 / (j + 1)``, ``WO[j] = 2 (2j + 1) / ((j + 1)(j + 2))``,
+``WR[j] = 6 / ((j + 1)(j + 2))``
+
+for j = 1 to 31. They are the weights of a recursive mean and of a least
+squares line through all symbols since DATA 0, so up to the floor the
+tracked values equal that mean and that line's value at the current
+symbol. Beyond the floor the trackers keep the weights of entry Dc - 1 and
+forget old symbols geometrically, which bounds the effect of a gain or rate
+that drifts within a long frame.
+
+The step s is correct while the loop's phase step between two DATA
+symbols lies within half a sample. With the reset gains of ``SCO_GAINS`` a
+step is at most 0.13 sample of rate (at the loop's 120 ppm clamp) plus
+0.125 sample of proportional step. A late initial rate that arrives during
+DATA 0 (m = 1 in the loop section) moves DATA 1 by ``5440 r0``, which is
+more than half a sample above about 92 ppm. The fit is then one sample off
+from DATA 1 on.
+
+Tracking error in the SNR
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The tracked values keep part of the pilots' noise, which lands on every
+bin of the symbol. The tracker gives the equalizer that part as two
+per-symbol values, KG for the gain and KO for the slope, in 2^-30 units,
+and the equalizer adds ``kt = KG + ((KO k^2) >> 16)`` to the inverse SNR
+of each DATA bin.
+
+The pilots' own inverse SNR comes from the HEADER's bins, because H and the
+noise of a frame do not change after its second pass. For every HEADER bin
+at a pilot of the gain (k = 17 + 32m, m = 0 to 13):
+
+``SH = sum (Hr^2 + Hi^2)`` (exact), ``SN = sum n`` (exact)
+
+over those 14 bins, where H is ``s_h`` and n is ``s_noise``. Both sums
+restart at the HEADER bin with ``s_first``, and reset and ``flush`` clear
+them. When a DATA symbol is updated:
+
+==============  =============================================================
+Step            Value
+==============  =============================================================
+normalization   ``tP = max(0, bitlen(SH) - 24)``, ``pvl_recip`` of
+                ``SH >> tP`` gives rP and sP
+pilot term      ``P = min(rnd(SN rP, sP + tP - 19), 2^32 - 1)`` when SH is
+                not zero, else ``P = 0``; a shift below zero is a left
+                shift by its magnitude
+factors         CG and CO from the table below
+gain term       ``KG = rnd(P CG, 16)``
+slope term      ``KO = rnd(P CO, 16)``
+==============  =============================================================
+
+P is ``16 SN / SH`` in 2^-30 units, the mean inverse SNR of the 14 pilots
+taken with ``rho G`` as one. The raw gain has ``P / 14`` of relative error
+variance. The raw slope comes from the angle of six lag-256 pairs, whose
+variance is ``P / 6``, and a delay error of tau samples turns bin k by
+``2 pi k tau / 1024``, which is ``(k / 256)^2 P / 6`` of error at bin k.
+The factors CG and CO are those variances of the tracked values relative
+to the raw ones, divided by 14 and 6, in unsigned Q0.16:
+
+* ``CG = TG[j]`` and ``CO = TO[j]`` when j = 0 or ``n <= Dc - 1``,
+* ``CG = TG[Dc - 1]`` and ``CO = TO[Dc - 1]`` when ``Dc <= n < 2 Dc``,
+* ``CG = SG[Dc - 1]`` and ``CO = SO[Dc - 1]`` when ``n >= 2 Dc``.
+
+TG and TO hold the growing fit's own values (the weights WG and WO
+themselves), and SG and SO the values that a tracker settles to when it
+keeps the weights of entry j for ever. Between Dc and 2 Dc the variance
+falls from the first to the second, and the table keeps the first. The
+values are ``floor(65536 x + 1/2)``, written with the weights into
+``rtl/pvl_eq_track_table.vh`` by ``scripts/gen_eq_track.py``, which runs
+the covariance recursion of both trackers in double precision and checks it
+against the weights and the closed forms. Entries 1 to 6 of SG and SO are
+never used.
+
+====  =====  =====  =====  =====  =====  =====  =====
+j     WG     WO     WR     TG     TO     SG     SO
+====  =====  =====  =====  =====  =====  =====  =====
+0     32768  32768  0      4681   10923  4681   10923
+1     16384  32768  32768  2341   10923  1560   10923
+2     10923  27307  16384  1560   9102   936    8142
+3     8192   22938  9830   1170   7646   669    6445
+4     6554   19661  6554   936    6554   520    5321
+5     5461   17164  4681   780    5721   426    4527
+6     4681   15214  3511   669    5071   360    3938
+7     4096   13653  2731   585    4551   312    3483
+8     3641   12379  2185   520    4126   275    3123
+9     3277   11320  1787   468    3773   246    2829
+10    2979   10426  1489   426    3475   223    2586
+11    2731   9662   1260   390    3221   204    2382
+12    2521   9002   1080   360    3001   187    2207
+13    2341   8426   936    334    2809   173    2056
+14    2185   7919   819    312    2640   161    1925
+15    2048   7469   723    293    2490   151    1809
+16    1928   7068   643    275    2356   142    1706
+17    1820   6707   575    260    2236   134    1615
+18    1725   6381   517    246    2127   127    1532
+19    1638   6085   468    234    2028   120    1458
+20    1560   5816   426    223    1939   114    1390
+21    1489   5569   389    213    1856   109    1329
+22    1425   5343   356    204    1781   104    1273
+23    1365   5134   328    195    1711   100    1221
+24    1311   4940   302    187    1647   96     1173
+25    1260   4761   280    180    1587   92     1129
+26    1214   4594   260    173    1531   88     1088
+27    1170   4439   242    167    1480   85     1050
+28    1130   4294   226    161    1431   82     1015
+29    1092   4158   211    156    1386   79     982
+30    1057   4030   198    151    1343   77     951
+31    1024   3910   186    146    1303   74     921
+====  =====  =====  =====  =====  =====  =====  =====
+
+WG[0], WO[0] and WR[0] are not used. The HEADER gives ``KG = KO = 0``, so
+its SNR leaves out the error of its raw pilot values as before. With
+tracking off (D = 0) every DATA symbol takes entry 0, which is the error of
+its raw values.
+
+The term takes the pilots' noise as white and of equal power, and ``rho G``
+as one. On a channel whose pilots differ in power the slope's variance is
+higher than ``P / 6``, and a ratio rho below one raises both terms by
+``1 / rho^2``, which the term leaves out.
+
+The reset value of ``TRACK_DEPTH`` is 32, the lowest floor. Nothing in the
+modelled link moves the gain or the true rate within a frame, and the loop's
+steps are exact known inputs, so the tracking error falls with the depth
+at every SNR: at the floor the gain keeps SG[31] / TG[0] = 1/63 of the raw
+variance and the slope SO[31] / TO[0] = 0.084. A smaller depth only helps
+against drift within a frame, such as a transmitter clock that wanders.
+
 Zero-forcing case
 ~~~~~~~~~~~~~~~~~
 
 With ``MMSE_EN`` clear the point arithmetic is that of the zero-forcing
-release, bit for bit, and J is ``16 n / |Heff|^2`` in 2^-30 units, so the
+release, bit for bit, for the same G and slope. G and the slope of a DATA
+symbol are now the tracked values, and ``TRACK_DEPTH`` = 0 gives the raw
+ones back. J is ``16 n / |Heff|^2`` in 2^-30 units, so the
 SNR is the same quantity as the former Q10.6 value ``|Heff|^2 / (16 n)``,
 carried with 12 significant bits instead of a fixed point that saturated at
 1023.98 (30.1 dB). A Q10.6 value v equals the float with ``EXP = p + 2``
