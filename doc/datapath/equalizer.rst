@@ -302,8 +302,8 @@ that DATA 0 left (zero) drops out.
 Outputs. For a DATA symbol the tracker gives ``G = sat16(rnd(g, 8))`` per
 component and the slope ``sat16(rnd(o, 8))`` after the update. For a
 HEADER it gives the raw gain and slope unchanged and leaves its state as it
-was. The values leave on the equalizer's ``pg_*`` inputs exactly 5 clocks
-after the channel estimator's ``pg_valid``, 3 clocks ahead of the first
+was. The values leave on the equalizer's ``pg_*`` inputs exactly 6 clocks
+after the channel estimator's ``pg_valid``, 2 clocks ahead of the first
 bin of the symbol in the receiver.
 
 The weights are the rounded values ``floor(32768 x + 1/2)`` (unsigned
@@ -351,12 +351,12 @@ Step            Value
 ==============  =============================================================
 normalization   ``tP = max(0, bitlen(SH) - 24)``, ``pvl_recip`` of
                 ``SH >> tP`` gives rP and sP
-pilot term      ``P = min(rnd(SN rP, sP + tP - 19), 2^32 - 1)`` when SH is
-                not zero, else ``P = 0``; a shift below zero is a left
+pilot term      ``P = min((SN rP) >> (sP + tP - 19), 2^32 - 1)`` when SH
+                is not zero, else ``P = 0``; a shift below zero is a left
                 shift by its magnitude
 factors         CG and CO from the table below
-gain term       ``KG = rnd(P CG, 16)``
-slope term      ``KO = rnd(P CO, 16)``
+gain term       ``KG = (P CG) >> 16``
+slope term      ``KO = (P CO) >> 16``
 ==============  =============================================================
 
 P is ``16 SN / SH`` in 2^-30 units, the mean inverse SNR of the 14 pilots
