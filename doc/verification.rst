@@ -612,6 +612,29 @@ and ``lut_seed2`` issue a window read in every clock around twelve bank
 swaps and check ``lut_rd_ready`` in every clock against the bank that the
 testbench's own pipeline model says the datapath reads.
 
+Pilot tracking unit tests
+-------------------------
+
+``eq_track_random`` and ``eq_track_seed2`` drive the pilot tracker
+(``pvl_eq_track``) alone and compare every output, 6 clocks after its
+``pg_valid``, bit for bit with ``model_eq_track.c``, which is written from
+the section Pilot tracking of the datapath specification. The model forms
+the weights and variance factors in closed form, so the tests also check
+the tables that ``scripts/gen_eq_track.py`` wrote by recursion. Each frame
+sends a HEADER pilot estimate and the HEADER's bins with random channel and
+noise, then DATA symbols whose delay ramps while the bulk fraction follows a
+phase with random steps and wraps by whole samples (slips and inserts).
+The frames run at ``TRACK_DEPTH`` 32, 16, 8, 0 (off), 3 and 63 (clamped
+to 8 and 32) and 24, up to DATA 89, so the growing weights, the floor and
+the steady variance factors are all reached. Further frames use raw values
+with large noise and at both ends of their range, which saturate the
+prediction, the innovation and the rate, and one frame is flushed after
+DATA 12. The checker ``pvl_eq_track_checker`` holds the latency, the
+HEADER and DATA 0 pass-through and the rule that the values reach the
+equalizer before the symbol's first bin. The equalizer's own tests tie its
+tracking inputs to zero, so the tracking term kt is checked only at the top
+level against the model.
+
 Model-driven top-level tests
 ----------------------------
 

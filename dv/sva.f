@@ -6,6 +6,7 @@ sva/pvl_chest_checker.sv
 sva/pvl_dc_bias_checker.sv
 sva/pvl_demapper_checker.sv
 sva/pvl_detect_checker.sv
+sva/pvl_eq_track_checker.sv
 sva/pvl_equalizer_checker.sv
 sva/pvl_fft_checker.sv
 sva/pvl_fifo_checker.sv

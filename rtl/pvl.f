@@ -47,7 +47,9 @@ pvl_chest_forward.v
 pvl_chest.v
 pvl_eq_weight.v
 pvl_eq_inverse.v
+pvl_eq_track_term.v
 pvl_equalizer.v
+pvl_eq_track.v
 pvl_eq_clip_request.v
 pvl_eq_clip_arith.v
 pvl_eq_clip_datapath.v

@@ -44,6 +44,7 @@ module pvl_chest #(
     output wire [             15:0] pg_gain_re,
     output wire [             15:0] pg_gain_im,
     output wire [             15:0] pg_slope,
+    output reg  [  `PVL_STAG_W-1:0] pg_tag,
     output wire                     sco_err_valid,
     output wire [             15:0] sco_err,
     output wire                     sco_init_valid,
@@ -567,8 +568,10 @@ module pvl_chest #(
       next_pilot_pn_reg <= PILOT_SEED;
       pilot_bits_reg    <= 16'd0;
       pilot_bulk_reg    <= 16'd0;
+      pg_tag            <= {`PVL_STAG_W{1'b0}};
     end else if (pilot_bin && s_first) begin
       pilot_bulk_reg <= s_tag[`PVL_STAG_BULK];
+      pg_tag         <= s_tag;
       if (in_header) begin
         pilot_bits_reg    <= HEADER_PILOT_BITS;
         next_pilot_pn_reg <= pn_advance16(PILOT_SEED);

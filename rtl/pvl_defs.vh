@@ -93,7 +93,7 @@
 `define PVL_SNR_BIAS          8
 
 // Configuration bus fields (shadowed registers, committed together)
-`define PVL_CFG_W             272
+`define PVL_CFG_W             276
 `define PVL_CFG_ADC_OFFSET    11:0
 `define PVL_CFG_GAIN_DELAY    19:12
 `define PVL_CFG_SETTLE        27:20
@@ -122,7 +122,7 @@
 `define PVL_CFG_TABLE_BANK    267
 `define PVL_CFG_MMSE_EN       268
 `define PVL_CFG_SCO_EN        269
-`define PVL_CFG_SPARE         271:270
+`define PVL_CFG_TRACK_DEPTH   275:270
 
 // TIA gain table (64 entries of 16 bits, unsigned Q2.14)
 `define PVL_TIA_ENTRIES       64

@@ -18,6 +18,7 @@ module pvl_eq_inverse #(
     input  wire [         4:0] scale,
     input  wire [        35:0] clip_term,
     input  wire [        25:0] interp_term,
+    input  wire [        32:0] track_term,
     input  wire                invert_valid,
     output wire [        15:0] snr
 );
@@ -35,6 +36,7 @@ module pvl_eq_inverse #(
   localparam INVERSE_W = 36;
   localparam HALF_W = INVERSE_W / 2;
   localparam TERM_W = 26;
+  localparam TRACK_W = 33;
 
   // Estimation term
   reg        [                15:0] noise_reg;
@@ -54,6 +56,7 @@ module pvl_eq_inverse #(
   reg        [          HALF_W-1:0] sum_high_b_reg;
   reg        [          HALF_W+1:0] sum_low_reg;
   reg        [   TERM_W-HALF_W-1:0] sum_high_c_reg;
+  reg        [  TRACK_W-HALF_W-1:0] sum_high_d_reg;
   reg        [       INVERSE_W-1:0] inverse_snr_reg;
   reg        [       INVERSE_W-1:0] inverse_hold_reg;
   reg        [                 3:0] trim_reg;
@@ -194,24 +197,29 @@ module pvl_eq_inverse #(
     end
   endfunction
 
-  // Add the clip and interpolation terms in two halves, the carries one clock later
+  // Add the clip, interpolation and tracking terms in two halves, the carries one clock later
   always @(posedge clk) begin
     sum_low_reg <= {2'b00, aligned_reg[HALF_W-1:0]} + {2'b00, clip_term[HALF_W-1:0]} +
-        {2'b00, interp_term[HALF_W-1:0]};
+        {2'b00, interp_term[HALF_W-1:0]} + {2'b00, track_term[HALF_W-1:0]};
     sum_high_a_reg <= aligned_reg[INVERSE_W-1:HALF_W];
     sum_high_b_reg <= clip_term[INVERSE_W-1:HALF_W];
     sum_high_c_reg <= interp_term[TERM_W-1:HALF_W];
-    inverse_snr_reg <= add_high(sum_high_a_reg, sum_high_b_reg, sum_high_c_reg, sum_low_reg);
+    sum_high_d_reg <= track_term[TRACK_W-1:HALF_W];
+    inverse_snr_reg <= add_high(
+        sum_high_a_reg, sum_high_b_reg, sum_high_c_reg, sum_high_d_reg, sum_low_reg
+    );
   end
 
   function [INVERSE_W-1:0] add_high;
     input [HALF_W-1:0] high_a;
     input [HALF_W-1:0] high_b;
     input [TERM_W-HALF_W-1:0] high_c;
+    input [TRACK_W-HALF_W-1:0] high_d;
     input [HALF_W+1:0] low;
     reg [HALF_W+1:0] high;
     begin
       high = {2'b00, high_a} + {2'b00, high_b} + {{(HALF_W + 2 - TERM_W + HALF_W) {1'b0}}, high_c} +
+          {{(HALF_W + 2 - TRACK_W + HALF_W) {1'b0}}, high_d} +
           {{HALF_W{1'b0}}, low[HALF_W+1:HALF_W]};
       if (high[HALF_W+1:HALF_W] != 2'b00) add_high = {INVERSE_W{1'b1}};
       else add_high = {high[HALF_W-1:0], low[HALF_W-1:0]};

@@ -31,6 +31,8 @@ module pvl_equalizer #(
     input  wire [           15:0] pg_gain_re,
     input  wire [           15:0] pg_gain_im,
     input  wire [           15:0] pg_slope,
+    input  wire [           29:0] pg_gain_var,
+    input  wire [           29:0] pg_slope_var,
     input  wire [           23:0] sco_rate,
     output reg                    m_valid,
     output reg  [   `PVL_K_W-1:0] m_k,
@@ -78,6 +80,8 @@ module pvl_equalizer #(
   localparam RATE_W = 18;
   localparam SQUARE_LAT = 3;
   localparam TERM_W = 26;
+  localparam TRACK_LAT = 8;
+  localparam AT_TRACK = AT_SUM - 1 - TRACK_LAT;
 
   `include "pvl_eq_interp_table.vh"
   `include "pvl_eq_leak_table.vh"
@@ -106,6 +110,7 @@ module pvl_equalizer #(
   reg        [       LATENCY-1:0] slot_pipe_reg;
   reg        [       LATENCY-1:0] data_pipe_reg;
   reg        [       AT_TERM-1:0] header_pipe_reg;
+  reg        [        AT_TRACK:0] track_pipe_reg;
 
   // Operand copies, one per multiplier, kept apart in synthesis to cut the
   // fan-out of the registers that feed several multipliers
@@ -183,6 +188,7 @@ module pvl_equalizer #(
   wire       [   `PVL_STAG_W-1:0] eq_clip_tag;
   wire       [              15:0] snr;
   wire       [        META_W-1:0] meta_out;
+  wire       [              32:0] track_term;
   wire                            even_bin;
   integer                         stage;
 
@@ -316,7 +322,26 @@ module pvl_equalizer #(
     slot_pipe_reg   <= {slot_pipe_reg[LATENCY-2:0], bin_parity};
     data_pipe_reg   <= {data_pipe_reg[LATENCY-2:0], data_bin};
     header_pipe_reg <= {header_pipe_reg[AT_TERM-2:0], header_bin};
+    track_pipe_reg  <= {track_pipe_reg[AT_TRACK-1:0], data_bin && cfg_bin[`PVL_CFG_MMSE_EN]};
   end
+
+  // Add the error of the tracked pilot values to the SNR of a DATA bin
+  pvl_eq_track_term u_track_term (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .pg_valid    (pg_valid),
+      .pg_gain_var (pg_gain_var),
+      .pg_slope_var(pg_slope_var),
+      .s_valid     (s_valid),
+      .s_first     (s_first),
+      .s_data      (data_bin),
+      .s_parity    (bin_parity),
+      .term_k      (meta_pipe_reg[AT_TRACK][META_W-1:META_W-`PVL_K_W]),
+      .term_parity (slot_pipe_reg[AT_TRACK]),
+      .term_used   (track_pipe_reg[AT_TRACK]),
+      .m_term      (track_term)
+  );
 
   // Compute the clip terms once per symbol
   pvl_eq_clip #(
@@ -610,6 +635,7 @@ module pvl_equalizer #(
       .scale       (scale_pipe_reg[AT_OUTPUT-1]),
       .clip_term   (clip_term),
       .interp_term (interp_term),
+      .track_term  (track_term),
       .invert_valid(valid_pipe_reg[AT_INVERT-1]),
       .snr         (snr)
   );

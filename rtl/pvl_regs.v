@@ -63,7 +63,7 @@ module pvl_regs #(
 );
 
   localparam CFG_W = `PVL_CFG_W;
-  localparam USED_CFG_W = `PVL_CFG_SCO_EN + 1;
+  localparam USED_CFG_W = `PVL_CFG_W;
   localparam TIA_BUS_W = `PVL_TIA_BUS_W;
   localparam TIA_W = `PVL_TIA_W;
   localparam CAL_BUS_W = `PVL_CAL_BUS_W;
@@ -115,7 +115,7 @@ module pvl_regs #(
   localparam [31:0] RESET_BIAS = 32'h0000_0000;
   localparam [31:0] RESET_LLR_SCALE = 32'h0000_0100;
   localparam [31:0] RESET_TABLE_BANK = 32'h0000_0000;
-  localparam [31:0] RESET_EQ_CTRL = 32'h0000_0002;
+  localparam [31:0] RESET_EQ_CTRL = 32'h0000_2002;
 
   // Map a shadowed register onto the configuration bus
   function automatic [CFG_W-1:0] store_field;
@@ -169,7 +169,8 @@ module pvl_regs #(
         `PVL_REG_TABLE_BANK: store_field[`PVL_CFG_TABLE_BANK] = value[0];
         `PVL_REG_EQ_CTRL: begin
           store_field[`PVL_CFG_MMSE_EN] = value[0];
-          store_field[`PVL_CFG_SCO_EN]  = value[1];
+          store_field[`PVL_CFG_SCO_EN] = value[1];
+          store_field[`PVL_CFG_TRACK_DEPTH] = value[13:8];
         end
         default: store_field = cfg;
       endcase
@@ -228,6 +229,7 @@ module pvl_regs #(
         `PVL_REG_EQ_CTRL: begin
           load_field[0] = cfg[`PVL_CFG_MMSE_EN];
           load_field[1] = cfg[`PVL_CFG_SCO_EN];
+          load_field[13:8] = cfg[`PVL_CFG_TRACK_DEPTH];
         end
         default: load_field = 32'd0;
       endcase
@@ -542,7 +544,7 @@ module pvl_regs #(
 
   // Event counters
   wire [`PVL_COUNTERS-1:0] count_events;
-  wire [        31:0] count_view;
+  wire [             31:0] count_view;
 
   assign count_events[`PVL_COUNT_FRAMES] = ev_frame_ok;
   assign count_events[`PVL_COUNT_HDR_ERR] = ev_hdr_err;

@@ -184,6 +184,13 @@ module pvl_top #(
   wire [15:0]                    pg_gain_re;
   wire [15:0]                    pg_gain_im;
   wire [15:0]                    pg_slope;
+  wire [`PVL_STAG_W-1:0]         pg_tag;
+  wire                           track_valid;
+  wire [15:0]                    track_gain_re;
+  wire [15:0]                    track_gain_im;
+  wire [15:0]                    track_slope;
+  wire [29:0]                    track_gain_var;
+  wire [29:0]                    track_slope_var;
   wire                           sco_err_valid;
   wire [15:0]                    sco_err;
   wire                           sco_init_valid;
@@ -597,6 +604,7 @@ module pvl_top #(
       .pg_gain_re     (pg_gain_re),
       .pg_gain_im     (pg_gain_im),
       .pg_slope       (pg_slope),
+      .pg_tag         (pg_tag),
       .sco_err_valid  (sco_err_valid),
       .sco_err        (sco_err),
       .sco_init_valid (sco_init_valid),
@@ -605,6 +613,34 @@ module pvl_top #(
       .fine_offset    (fine_offset),
       .fine_rate      (fine_rate),
       .fine_frame     (fine_frame)
+  );
+
+  // Pilot tracking across symbols
+  pvl_eq_track u_track (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .cfg_new    (cfg_new),
+      .cfg_old    (cfg_old),
+      .cfg_epoch  (cfg_epoch),
+      .s_valid    (ch_valid),
+      .s_k        (ch_k),
+      .s_h_re     (ch_h_re),
+      .s_h_im     (ch_h_im),
+      .s_noise    (ch_noise),
+      .s_first    (ch_first),
+      .s_tag      (ch_tag),
+      .pg_valid   (pg_valid),
+      .pg_gain_re (pg_gain_re),
+      .pg_gain_im (pg_gain_im),
+      .pg_slope   (pg_slope),
+      .pg_tag     (pg_tag),
+      .m_valid    (track_valid),
+      .m_gain_re  (track_gain_re),
+      .m_gain_im  (track_gain_im),
+      .m_slope    (track_slope),
+      .m_gain_var (track_gain_var),
+      .m_slope_var(track_slope_var)
   );
 
   // Equalizer
@@ -627,10 +663,12 @@ module pvl_top #(
       .s_first     (ch_first),
       .s_last      (ch_last),
       .s_tag       (ch_tag),
-      .pg_valid    (pg_valid),
-      .pg_gain_re  (pg_gain_re),
-      .pg_gain_im  (pg_gain_im),
-      .pg_slope    (pg_slope),
+      .pg_valid    (track_valid),
+      .pg_gain_re  (track_gain_re),
+      .pg_gain_im  (track_gain_im),
+      .pg_slope    (track_slope),
+      .pg_gain_var (track_gain_var),
+      .pg_slope_var(track_slope_var),
       .sco_rate    (sco_rate),
       .mv_valid    (mv_valid),
       .mv_mean     (mv_mean),

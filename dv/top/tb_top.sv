@@ -1459,7 +1459,7 @@ module tb_top;
       '{`PVL_REG_BIAS, 32'h0, 32'h0000_FFFF},
       '{`PVL_REG_LLR_SCALE, 32'h0000_0100, 32'h0000_FFFF},
       '{`PVL_REG_TABLE_BANK, 32'h0, 32'h0000_0001},
-      '{`PVL_REG_EQ_CTRL, 32'h0000_0002, 32'h0000_0003}
+      '{`PVL_REG_EQ_CTRL, 32'h0000_2002, 32'h0000_3F03}
     };
     foreach (shadow_regs[i]) begin
       apb_expect(shadow_regs[i].addr, shadow_regs[i].value, shadow_regs[i].mask);

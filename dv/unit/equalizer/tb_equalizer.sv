@@ -105,6 +105,8 @@ module tb_equalizer;
       .pg_gain_re(pg_gain_re),
       .pg_gain_im(pg_gain_im),
       .pg_slope  (pg_slope),
+      .pg_gain_var (30'd0),
+      .pg_slope_var(30'd0),
       .sco_rate  (sco_rate),
       .m_valid   (m_valid),
       .m_k       (m_k),

@@ -184,7 +184,7 @@ module tb_regs #(
       32'h0,
       32'h100,
       32'h0,
-      32'h2
+      32'h2002
   };
   logic [31:0] shadow_mask[SHADOW_COUNT] = '{
       32'h00000FFF,
@@ -204,7 +204,7 @@ module tb_regs #(
       32'h0000FFFF,
       32'h0000FFFF,
       32'h00000001,
-      32'h00000003
+      32'h00003F03
   };
 
   // Reference state kept by the testbench
@@ -253,6 +253,7 @@ module tb_regs #(
     cfg[`PVL_CFG_TABLE_BANK] = values[16][0];
     cfg[`PVL_CFG_MMSE_EN] = values[17][0];
     cfg[`PVL_CFG_SCO_EN] = values[17][1];
+    cfg[`PVL_CFG_TRACK_DEPTH] = values[17][13:8];
     return cfg;
   endfunction
 
