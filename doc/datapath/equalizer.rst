@@ -428,12 +428,28 @@ as one. On a channel whose pilots differ in power the slope's variance is
 higher than ``P / 6``, and a ratio rho below one raises both terms by
 ``1 / rho^2``, which the term leaves out.
 
-The reset value of ``TRACK_DEPTH`` is 32, the lowest floor. Nothing in the
-modelled link moves the gain or the true rate within a frame, and the loop's
-steps are exact known inputs, so the tracking error falls with the depth
-at every SNR: at the floor the gain keeps SG[31] / TG[0] = 1/63 of the raw
-variance and the slope SO[31] / TO[0] = 0.084. A smaller depth only helps
-against drift within a frame, such as a transmitter clock that wanders.
+The reset value of ``TRACK_DEPTH`` is 32, the lowest floor. It was chosen
+from a probe run of the top-level testbench (not a listed test) with the
+depth at 0 (off), 8, 16 and 32, on three frames of 100 16-QAM DATA symbols
+each with ``MMSE_EN`` and ``SCO_EN`` set. The table gives the EVM at the
+equalizer output, the mean of the three frames in dB:
+
+================  ========  ========  ========  ========
+Channel, SNR      Off       8         16        32
+================  ========  ========  ========  ========
+flat, 30 dB       -29.10    -29.30    -29.35    -29.37
++100 ppm, 30 dB   -27.91    -28.10    -28.15    -28.16
+fs/8 LED, 15 dB   -12.21    -12.38    -12.44    -12.46
+================  ========  ========  ========  ========
+
+On the fs/8 LED channel the hard-decision errors fell from 17,070 of
+594,000 bits with tracking off to 15,972, 15,465 and 15,179 at depths 8, 16
+and 32. The error falls with the depth in every case, because nothing in
+the modelled link moves the gain or the true rate within a frame and the
+loop's steps are exact known inputs. At the floor of depth 32 the gain keeps
+1/63 of the raw variance (SG[31] against TG[0]) and the slope 0.084 (SO[31]
+against TO[0]). A smaller depth only helps against drift within a frame,
+such as a transmitter clock that wanders, which the model does not contain.
 
 Zero-forcing case
 ~~~~~~~~~~~~~~~~~
