@@ -46,6 +46,8 @@ Channel estimation    ``pvl_chest``            training stashes, second pass, sm
                                                offset
 Equalizer             ``pvl_equalizer``        common gain, slope and bulk fraction, clip unit with the
                                                Bussgang ratio and clipping noise, MMSE effective SNR
+Pilot tracking        ``pvl_eq_track``         recursive gain average and line fit of the residual
+                                               timing across the data symbols of a frame
 Demapper              ``pvl_demapper``         max-log LLRs for 1 to 10 bits, loading tables
 LLR output            ``pvl_llr_out``          beat packing, one-symbol buffer, fixed-latency release,
                                                drops
