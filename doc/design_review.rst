@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. A second reading of the plan added cases
 R2-1 to R2-5, and R3-1 is a fault that the top-level tests found in the
-built design. DR-19 to DR-23 come from the review of the changes for the
+built design. DR-19 to DR-26 come from the review of the changes for the
 release. Each row gives the failing case, its severity, the fix or the
 reason for none, and the test or run that covers it. A row whose test column
 says "no test yet" is not covered today.
@@ -163,3 +163,18 @@ says "no test yet" is not covered today.
      - Medium
      - The stamp is anchored to the accepted first peak B and the fit's offset, and the second peak only accepts the pair.
      - ``top_timestamp_fraction_plus100ppm``, ``top_timestamp_fraction_minus100ppm`` (the first training body's fraction swept across one sample in 32 steps, every stamp within its limit)
+   * - DR-24
+     - At 30 dB on a flat channel with ``SCO_EN`` set, at 0 ppm as at +/-100 ppm, the training leaves the loop about 2 ppm of rate error, so the raw residual slope ramps by about 0.002 sample a symbol and peaks near 0.024 sample around DATA 16. A plain average of the slope with a 1/32 floor lags that ramp and is 2.5 times worse than the raw slope at DATA 34 (-23 dB of phase error at k = 511 against -30 dB of noise), so the error bound fails in the upper band and the effective SNR overstates it.
+     - High
+     - The equalizer applies tracked values: a recursive gain average and a running line fit of the residual timing (offset and rate) with weights that fall to the floor set by ``TRACK_DEPTH``, and the loop's phase step between two DATA symbols (the change of the bulk fraction modulo one sample) enters the fit as a known input. The tracking term ``kt`` of the effective SNR comes from the trackers' variance at the weights in use and the pilots' own SNR.
+     - ``top_track_bound_flat`` (loop on at 0 ppm), ``top_track_bound_plus100ppm``, ``top_track_bound_minus100ppm`` and their ACO runs: every block of 32 subcarriers from k = 384 up, every symbol from DATA 0 to DATA 100, within the bound of the model's effective SNR with the tracked estimate's error. ``top_track_rate_flat``, ``top_track_rate_plus100ppm``, ``top_track_rate_aco_flat`` (KI = 0, so the training's rate error stays for the whole frame): the tracked slope's error, measured from the equalized points, never worse than the raw slope's beyond the model's limit.
+   * - DR-25
+     - A one-symbol 1024-QAM frame at +100 ppm and 45 dB: restarting the average at the header puts half of the header's drift-leakage gain error (0.013 RMS) into DATA 0, 3.5 dB worse than its raw gain, with ``eq_snr`` 3.6 dB overconfident, and the header's 0.0125-sample slope error would add about 6 dB at k = 511.
+     - High at +/-100 ppm and high SNR
+     - Both trackers start at DATA 0 with weight 1, and the HEADER keeps its own raw gain and slope and leaves the trackers' state alone.
+     - ``top_track_qam1024_plus100ppm``, ``top_track_qam1024_minus100ppm``: 1024-QAM frames of one to four symbols at 45 dB, every block of 32 subcarriers of DATA 0 to DATA 3 within the bound of the model's effective SNR, every LLR against the model.
+   * - DR-26
+     - Pilots 14 and 15 carry Farrow error from random data, which averaging reduces as it reduces noise, so tracking never changes whether they help: at 30 dB and 100 ppm equal weights raise the gain's error variance by 35%, at 45 dB sixteenfold.
+     - Low
+     - Pilots 14 and 15 stay out of the raw gain and slope, and the trackers average the values of pilots 0 to 13.
+     - ``top_track_gain_s15``, ``top_track_gain_s30``, ``top_track_gain_s45`` at +100 ppm: every raw pilot gain and slope equal to the model's bit-exact values, and the tracked gain's error at the pilots' centre, measured from the equalized points over 600 symbols, within the chi-square limits of the model's expected error.

@@ -1011,15 +1011,122 @@ The checks are:
   equalized point is the same in both modes.
 
 Each EVM and calibration line also prints the model's receiver with the
-pilot gain and slope that the channel estimator specifies (slope from the
-pilot pairs 256 subcarriers apart, gain from pilots 0 to 13), computed in
-double precision. The bit-exact path lies within 0.1 dB of that receiver
-(``dv/model/check_fixed.py``), so the difference between the two model
-figures is the error of the per-symbol pilot estimate, which the model's
-reference receiver (gain from all 16 pilots, no slope) does not have, and
-which ``eq_snr`` does not include. Against that receiver the calibration
-ratio of the equalizer lies within 0.05 dB in every frame of the
-``top_eq_evm_clip_*`` runs, and the EVM within 0.02 dB.
+pilot gain and slope that the specification gives the equalizer (raw values
+from the slope of the pilot pairs 256 subcarriers apart and the gain of
+pilots 0 to 13, then tracked across the frame's DATA symbols as the Pilot
+tracking section states), computed in double precision. The bit-exact path
+lies within 0.1 dB of that receiver (``dv/model/check_fixed.py``, with
+``TRACK_DEPTH`` at 0 and at 32), so the difference between the two model
+figures is the error of the pilot estimate, which the model's reference
+receiver (gain from all 16 pilots, no slope) does not have. With
+``MMSE_EN`` set, that receiver's inverse SNR carries the tracking term
+``kt`` as the equalizer forms it. Before tracking, against that receiver
+the calibration ratio of the equalizer lay within 0.05 dB in every frame of
+the ``top_eq_evm_clip_*`` runs, and the EVM within 0.02 dB.
+
+Pilot tracking tests
+--------------------
+
+The equalizer applies tracked pilot values to every DATA symbol: a
+recursive average of the raw gains and a line fit of the residual timing
+that takes the loop's phase steps as known inputs (equalizer section,
+Pilot tracking). Unless a test sets it, ``tb_top`` programs ``TRACK_DEPTH``
+at its reset value of 32 with every write of ``EQ_CTRL``, so every
+model-driven top-level test runs the trackers and compares their effect on
+every LLR with the model. ``top_random`` writes ``EQ_CTRL`` itself with
+``TRACK_DEPTH`` at 0 and runs the raw values.
+
+The model's bit-exact path follows the tracker step by step, with the
+weights and variance factors that it computes from their formulas. The
+double-precision receiver runs the same trackers on its own raw values, and
+the model gives the expected error that the tracked values leave at DATA n
+and subcarrier k, relative to the point. That term follows the covariance
+of the gain average and of the line fit at the weights in use from the
+pilots' own errors: the noise, the clipping noise and the Farrow error,
+which change with every symbol and are averaged, and the channel estimate's
+error and the leakage kernel's residual at the pilots, which are the same in
+every symbol and pass the trackers unchanged. The raw gain is referred to
+k = 0 with its own symbol's slope, so it carries that slope's error times
+the distance to the pilots' centre (k = 225), and the term keeps that
+correlation. ``dv/model/check_track.py`` checks the model's weight and
+variance tables against the table of the specification entry by entry, and
+the term against a simulation of the trackers on pilots with the model's
+per-pilot errors (20,000 frames, within 0.25 dB at k = 1, 225, 400 and 511
+from DATA 0 to DATA 95, at 30 dB on the flat channel and at 45 dB and
++100 ppm).
+
+The tests list ``dv/top/tb_eq_probe.sv`` and ``dv/top/tb_pilot_probe.sv``,
+which is bound to ``pvl_top`` and hands every raw pilot gain and slope of
+``pg_valid`` to ``tb_top``. Each DATA symbol takes the last raw values
+before its first equalized bin, and every one must equal the model's
+bit-exact raw values. For each DATA symbol the testbench fits the equalized
+errors ``u = e / x`` of its data subcarriers, weighted by the inverse of
+the model's error at each subcarrier, to a complex gain error and a phase
+slope. The slope, times ``1024 / (2 pi)``, is the applied slope less the
+true one in samples, and the fit at k = 225 is the error that the gain and
+slope leave at the pilots' centre.
+
+==============================  ===========================================================
+Test                            Scenario and check
+==============================  ===========================================================
+``top_track_bound_*``           Two frames of 104 QPSK symbols at 30 dB with ``SCO_EN`` set,
+                                on the flat channel (the loop on at 0 ppm) and at +/-100 ppm,
+                                in both builds. Every block of 32 subcarriers from k = 384
+                                up, in every symbol from DATA 0 to DATA 100, must stay below
+                                ``A q(2c) + E q(2c / 5) + 13.8 T + 2c (2 / 4096)^2``, summed
+                                over its c bins, with A the clipping noise, noise and rate
+                                term, E the channel estimate's error (one draw per window of
+                                five) and T the tracked pilot term, one draw for the whole
+                                symbol, each times the power of the point sent.
+``top_track_rate_*``            Two frames of 104 QPSK symbols at 20 dB with KI = 0, so the
+                                rate error that the training leaves stays for the whole
+                                frame and the residual follows the loop's proportional steps.
+                                The raw slope's error is the tracked one plus the raw less
+                                the tracked slope of the model's bit-exact path. No symbol's
+                                tracked error may exceed both the raw one and 4.89 times the
+                                RMS that the model gives the tracked slope plus the fit's own
+                                error, and the model's tracked RMS must never exceed its raw
+                                RMS.
+``top_track_qam1024_*``         Eight 1024-QAM frames at 45 dB and +/-100 ppm with
+                                ``MMSE_EN`` set, four of one symbol, one of two, one of three
+                                and two of four, and the bound above over the whole band of
+                                DATA 0 to DATA 3.
+``top_track_gain_s15``,         Six frames of 100 QPSK symbols at +100 ppm and 15, 30 and
+``_s30``, ``_s45``              45 dB. The mean of the fitted error power at k = 225 over the
+                                600 symbols must lie within the 1e-6 chi-square limits of the
+                                model's expected value (tracked term, channel estimate and the
+                                fit's own error), with the degrees of freedom of the sum by
+                                Satterthwaite's rule.
+==============================  ===========================================================
+
+Each test prints per frame the blocks checked and the worst against its
+bound, the slope errors of DATA 0 to 3 and of every sixteenth symbol with
+the model's RMS beside them, and the gain error with its limits.
+
+In ``make test`` on the merged RTL, every LLR and report of these tests
+equals the model's bit-exact path, and so does every raw pilot value. The
+worst block lies 2.15, 1.51 and 2.13 dB below its bound in
+``top_track_bound_flat``, ``_plus100ppm`` and ``_minus100ppm``, and 2.49
+and 2.62 dB below it in the two ``top_track_qam1024_*`` runs. The ACO runs
+of ``top_track_bound_*`` fail and are listed: at +/-100 ppm the model
+channel's aliasing of the zero clip lies outside every term of the bound,
+and at 0 ppm one symbol that clipped hard in the upper rail exceeds two
+blocks by up to 0.29 dB. With KI = 0 the training left rate errors of -8.1
+and +10.2 ppm in ``top_track_rate_flat``, and over the six frames of the
+three rate runs the tracked slope's RMS error was 0.0078 to 0.0166 sample
+against 0.0219 to 0.0287 sample for the raw slope (the model gives 0.0227
+to 0.0274), with no symbol worse than both the raw slope and its limit.
+The gain error at k = 225 measured -32.1, -45.3 and -55.9 dB at 15, 30 and
+45 dB, against the model's -30.9, -45.4 and -54.1 dB.
+
+With the trackers at their reset depth, ``top_eq_evm_clip_s20`` and
+``_s25`` miss the EVM limit against the reference receiver (0.58 and
+1.33 dB), where they passed with raw values. Their LLRs equal the model's
+bit-exact path, and in every frame of the ``top_eq_evm_clip_*`` runs the
+calibration ratio equals the model's receiver with the same trackers within
+0.05 dB, so the specified trackers, not the arithmetic, cause the miss in
+these 8-symbol frames (known issues, ``weakness:track-gain-lever``).
+
 
 Header scrambling
 -----------------

@@ -168,7 +168,7 @@ def check_chain(model, checks):
 
 def check_pilot_estimate(model, checks):
     """The bit-exact equalizer against the double-precision receiver with the same pilot estimate."""
-    for aco, sigma in ((0, 0.20), (1, 0.45)):
+    for aco, sigma, depth in ((0, 0.20, 0), (1, 0.45, 0), (0, 0.20, 32), (1, 0.45, 32)):
         model.pvl_model_reset()
         model.pvl_model_set_channel(b"flat")
         model.pvl_model_set_build(aco)
@@ -184,7 +184,7 @@ def check_pilot_estimate(model, checks):
         model.pvl_model_gain_apply(8, 0)
         model.pvl_model_set_register(0x134, levels.value)
         model.pvl_model_set_register(0x138, bias.value)
-        model.pvl_model_set_register(0x144, 1)
+        model.pvl_model_set_register(0x144, 1 | depth << 8)
         model.pvl_model_set_register(0x008, 5)
         model.pvl_model_advance(length)
         k = np.arange(512)
@@ -206,8 +206,8 @@ def check_pilot_estimate(model, checks):
             fixed = 10 * np.log10(error / energy) if energy > 0 else 0.0
             worst = max(worst, abs(fixed - model.pvl_model_rx_evm_pilot_db(frame)))
         # Rounding below -45 dB adds at most 0.1 dB to an EVM of -28 dB or above
-        checks.check(f"{'ACO' if aco else 'DCO'} sigma {sigma:.2f} 30 dB: bit-exact EVM against the "
-                     f"double-precision receiver with the specified pilot gain and slope",
+        checks.check(f"{'ACO' if aco else 'DCO'} sigma {sigma:.2f} 30 dB, TRACK_DEPTH {depth}: bit-exact EVM "
+                     f"against the double-precision receiver with the specified pilot gain and slope",
                      complete and worst <= 0.1, f"worst {worst:.3f} dB")
 
 

@@ -7,6 +7,7 @@ import check_chest
 import check_fft
 import check_fixed
 import check_leak
+import check_track
 import check_tx
 import model_lib
 
@@ -22,7 +23,8 @@ def main():
         unit += 1
 
     passed = failed = 0
-    for module in (check_fft, check_tx, check_chest, check_bussgang, check_fixed, check_leak):
+    for module in (check_fft, check_tx, check_chest, check_bussgang, check_fixed, check_leak,
+                   check_track):
         result = module.run()
         passed += result.passed
         failed += result.failed

@@ -58,6 +58,12 @@ PROTOTYPES = {
     "pvl_model_crc16": (ctypes.c_uint16, [ctypes.c_uint64]),
     "pvl_model_pn_bit": (ctypes.c_int, [ctypes.c_int, ctypes.c_int]),
     "pvl_model_bitexact_unit": (ctypes.c_int, [ctypes.c_int]),
+    "pvl_model_rx_track_term": (ctypes.c_double, [ctypes.c_int, ctypes.c_int]),
+    "pvl_model_rx_track_slope": (ctypes.c_double, [ctypes.c_int, c_double_p]),
+    "pvl_model_rx_track_inputs": (ctypes.c_int, [c_double_p, c_double_p]),
+    "pvl_model_track_table": (ctypes.c_int, [ctypes.c_int, ctypes.c_int]),
+    "pvl_model_fixed_pilots": (ctypes.c_int, [ctypes.c_int, ctypes.c_int] + [c_int_p] * 6),
+    "pvl_model_fixed_bulk": (ctypes.c_int, [ctypes.c_int, ctypes.c_int, c_int_p]),
     "pvl_model_bitexact_name": (ctypes.c_char_p, [ctypes.c_int]),
     "pvl_model_bitexact_note": (ctypes.c_char_p, [ctypes.c_int]),
 }

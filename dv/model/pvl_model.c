@@ -90,8 +90,8 @@ static const struct {
     {"Datapath: channel estimation", 1, "with the drift-leakage correction, the bulk fraction, "
                                          "measured header pilots, the clip ratio and the loop's "
                                          "rate in the fit; no predicted header pilots"},
-    {"Datapath: equalizer", 2, "clip unit, MMSE SNR with the rate term of DATA and HEADER "
-                                "bins, and SNR float"},
+    {"Datapath: equalizer", 2, "clip unit, pilot tracking, MMSE SNR with the rate and tracking "
+                                "terms of DATA and HEADER bins, and SNR float"},
     {"Datapath: soft demapper", 2, "LLRs, header LLRs, error energy"},
     {"Datapath: frame sequencer", 1, "header descrambling, decision and checks only"},
     {"Datapath: statistics and report", 1, "report fields, per-subcarrier SNR and EVM, means; "
@@ -99,6 +99,16 @@ static const struct {
 };
 
 typedef double complex cplx;
+
+/* Pilot tracker of the double-precision receiver, with the slope in radians per subcarrier */
+typedef struct {
+    cplx gain;
+    double offset;
+    double rate;
+} track_double_t;
+
+static void track_double_step(track_double_t *s, int n, cplx raw_gain, double raw_slope,
+                              cplx *gain, double *slope, double *cg, double *co);
 
 /* Optical channel settings */
 typedef struct {
@@ -179,6 +189,8 @@ typedef struct {
     int64_t lut_clamped;
     int8_t *chain_llrs;
     int32_t *chain_eq;
+    int32_t *chain_pilots;
+    int chain_pilot_count;
     uint64_t chain_report[134];
     int64_t chain_rate;
     int64_t chain_fit;
@@ -259,6 +271,8 @@ static struct {
 static int initialized;
 
 static void eq_model_reset(void);
+static int eq_mmse_on(void);
+static int eq_track_depth(void);
 static void eq_set_register(int addr, int value);
 static void eq_frame_epoch(int64_t boundary);
 static int64_t eq_snr_float(int k, int64_t noise, int64_t r, int sh, int q, int64_t kq);
@@ -639,6 +653,7 @@ static void free_frames(void)
         free(f->bins);
         free(f->chain_llrs);
         free(f->chain_eq);
+        free(f->chain_pilots);
     }
     memset(model.frames, 0, sizeof(model.frames));
 }
@@ -1080,6 +1095,9 @@ int pvl_model_build(void)
         f->chain_llrs = NULL;
         free(f->chain_eq);
         f->chain_eq = NULL;
+        free(f->chain_pilots);
+        f->chain_pilots = NULL;
+        f->chain_pilot_count = 0;
         f->chain_done = 0;
         f->chain_ok = 0;
         f->chain_header_done = 0;
@@ -2038,6 +2056,17 @@ int pvl_model_rx_frame(int frame)
     double error_pilot = 0;
     int64_t errors = 0;
     int64_t total = 0;
+
+    /* Mean inverse SNR of the gain's pilots, as the tracking term takes it */
+    double pilot_noise = 0, pilot_power = 0;
+    for (int m = 0; m < 14; m++) {
+        int k = 17 + 32 * m;
+        pilot_noise += f->noise[k];
+        pilot_power += creal(f->h[k] * conj(f->h[k]));
+    }
+    double pilot_term = pilot_power > 0 ? pilot_noise / pilot_power : 0.0;
+    track_double_t tracker;
+    memset(&tracker, 0, sizeof(tracker));
     for (int n = 0; n < f->nsym; n++) {
         const cplx *y = f->bins + (size_t)(3 + n) * NHALF;
         const cplx *x = f->spec + (size_t)(3 + n) * NHALF;
@@ -2054,6 +2083,9 @@ int pvl_model_rx_frame(int frame)
         cplx pilot_gain;
         double pilot_slope;
         rx_pilot_estimate(f->h, y, x, &pilot_gain, &pilot_slope);
+        double track_gain, track_slope;
+        track_double_step(&tracker, n, pilot_gain, pilot_slope, &pilot_gain, &pilot_slope,
+                          &track_gain, &track_slope);
         double symbol_alpha, symbol_clip;
         eq_clip_terms(rx_clip_sigma(f, window_var[3 + n]), &symbol_alpha, &symbol_clip);
         const uint8_t *bits = f->bits + f->bit_offset[n];
@@ -2086,7 +2118,8 @@ int pvl_model_rx_frame(int frame)
             f->k_error_pilot[k] += creal(ep * conj(ep));
             f->k_claim[0][k] += zf_term;
             f->k_claim[1][k] += zf_term * (1.0 + 1.0 / (2.0 * window[k])) + symbol_clip +
-                                interp_term[k];
+                                interp_term[k] +
+                                pilot_term * (track_gain + track_slope * k * k / 65536.0);
             double sigma2 = f->noise[k] / (h2 > 0 ? h2 : 1e-30);
             double norm = sqrt(qam_energy(b));
             int bi = (b + 1) / 2;
@@ -3570,6 +3603,175 @@ static int64_t sco_rate_weight(int nsym, int hdr_ok);
 static void timing_loop(int64_t rate, int64_t weight);
 static int64_t timing_last_fit(int64_t *reported_rate);
 
+/* Bit-exact pilot tracking of the equalizer */
+#define TRACK_DEPTH_RESET 32
+#define TRACK_ENTRIES 32
+#define TRACK_PILOTS 14
+
+enum { TRACK_WG, TRACK_WO, TRACK_WR, TRACK_TG, TRACK_TO, TRACK_SG, TRACK_SO, TRACK_TABLES };
+
+static int64_t track_tables[TRACK_TABLES][TRACK_ENTRIES];
+static int track_tables_ready;
+
+/*
+ * Weights of a recursive mean and of a least-squares line through every
+ * symbol since DATA 0 (unsigned Q1.15), and the variances of the tracked
+ * values relative to the raw ones, divided by 14 and 6 (unsigned Q0.16):
+ * growing (TG, TO) and settled at the weights of one entry (SG, SO).
+ */
+static void track_make_tables(void)
+{
+    if (track_tables_ready)
+        return;
+    for (int j = 0; j < TRACK_ENTRIES; j++) {
+        double wg = 1.0 / (j + 1.0);
+        double wo = 2.0 * (2.0 * j + 1.0) / ((j + 1.0) * (j + 2.0));
+        double wr = 6.0 / ((j + 1.0) * (j + 2.0));
+        double settled = wo;
+        if (j > 0)
+            settled = (2.0 * wo * wo + wr * (2.0 - 3.0 * wo)) / (wo * (4.0 - 2.0 * wo - wr));
+        track_tables[TRACK_WG][j] = (int64_t)floor(32768.0 * wg + 0.5);
+        track_tables[TRACK_WO][j] = (int64_t)floor(32768.0 * wo + 0.5);
+        track_tables[TRACK_WR][j] = j ? (int64_t)floor(32768.0 * wr + 0.5) : 0;
+        track_tables[TRACK_TG][j] = (int64_t)floor(65536.0 * wg / 14.0 + 0.5);
+        track_tables[TRACK_TO][j] = (int64_t)floor(65536.0 * wo / 6.0 + 0.5);
+        track_tables[TRACK_SG][j] = (int64_t)floor(65536.0 * wg / (2.0 - wg) / 14.0 + 0.5);
+        track_tables[TRACK_SO][j] = (int64_t)floor(65536.0 * settled / 6.0 + 0.5);
+    }
+    track_tables_ready = 1;
+}
+
+/* Clamped depth, and the weight index of DATA symbol n */
+static int track_clamped_depth(int depth)
+{
+    return depth < 8 ? 8 : depth > TRACK_ENTRIES ? TRACK_ENTRIES : depth;
+}
+
+static int track_index(int n, int depth)
+{
+    if (n == 0 || depth == 0)
+        return 0;
+    int last = track_clamped_depth(depth) - 1;
+    return n < last ? n : last;
+}
+
+typedef struct {
+    int depth;
+    int64_t g_re;
+    int64_t g_im;
+    int64_t offset;
+    int64_t rate;
+    int64_t last_bulk;
+    int64_t pilot_term;
+} track_state_t;
+
+/* Mean inverse SNR of the gain's pilots from the header's H and noise, in 2^-30 units */
+static void track_fixed_reset(track_state_t *s, const ival_t *h, const int64_t *noise, int depth)
+{
+    memset(s, 0, sizeof(*s));
+    track_make_tables();
+    s->depth = depth;
+    int64_t sum_h = 0, sum_n = 0;
+    for (int m = 0; m < TRACK_PILOTS; m++) {
+        int k = 17 + 32 * m;
+        sum_h += h[k].re * h[k].re + h[k].im * h[k].im;
+        sum_n += noise[k];
+    }
+    if (sum_h == 0)
+        return;
+    int t = bit_length((uint64_t)sum_h) - 24;
+    if (t < 0)
+        t = 0;
+    int sh;
+    int64_t r;
+    fx_recip(sum_h >> t, &sh, &r);
+    int shift = sh + t - 19;
+    int64_t p = shift >= 0 ? (sum_n * r) >> shift : (sum_n * r) << -shift;
+    s->pilot_term = p > 0xFFFFFFFFLL ? 0xFFFFFFFFLL : p;
+}
+
+/* Variance factor CG (table TRACK_TG) or CO (TRACK_TO) of DATA symbol n: growing, then settled */
+static int64_t track_factor(int table, int n, int depth)
+{
+    track_make_tables();
+    int j = track_index(n, depth);
+    int last = track_clamped_depth(depth) - 1;
+    if (j == 0 || n <= last)
+        return track_tables[table][j];
+    if (n < 2 * (last + 1))
+        return track_tables[table][last];
+    return track_tables[table == TRACK_TG ? TRACK_SG : TRACK_SO][last];
+}
+
+static int64_t wrap14(int64_t value)
+{
+    return ((value + 8192) & 16383) - 8192;
+}
+
+/* Update with DATA symbol n and give its tracked values and the KG and KO terms */
+static pilot_t track_fixed_step(track_state_t *s, int n, pilot_t raw, int64_t *kg, int64_t *ko)
+{
+    int j = track_index(n, s->depth);
+    int64_t b = raw.bulk;
+    if (j == 0) {
+        s->g_re = 256 * raw.gain.re;
+        s->g_im = 256 * raw.gain.im;
+        s->offset = 256 * raw.slope;
+        s->rate = 0;
+    } else {
+        int64_t step = wrap14(b - s->last_bulk);
+        int64_t p = sat(s->offset + s->rate - 256 * step, 24);
+        int64_t dg_re = 256 * raw.gain.re - s->g_re;
+        int64_t dg_im = 256 * raw.gain.im - s->g_im;
+        int64_t ds = sat(256 * raw.slope - p, 24);
+        s->g_re += rnd_shift(track_tables[TRACK_WG][j] * dg_re, 15);
+        s->g_im += rnd_shift(track_tables[TRACK_WG][j] * dg_im, 15);
+        s->offset = p + rnd_shift(track_tables[TRACK_WO][j] * ds, 15);
+        s->rate = sat(s->rate + rnd_shift(track_tables[TRACK_WR][j] * ds, 15), 24);
+    }
+    s->last_bulk = b;
+    pilot_t out = raw;
+    out.gain.re = sat(rnd_shift(s->g_re, 8), 16);
+    out.gain.im = sat(rnd_shift(s->g_im, 8), 16);
+    out.slope = sat(rnd_shift(s->offset, 8), 16);
+
+    *kg = (s->pilot_term * track_factor(TRACK_TG, n, s->depth)) >> 16;
+    *ko = (s->pilot_term * track_factor(TRACK_TO, n, s->depth)) >> 16;
+    return out;
+}
+
+/* The same trackers in double precision, with no loop steps between symbols */
+static void track_double_step(track_double_t *s, int n, cplx raw_gain, double raw_slope,
+                              cplx *gain, double *slope, double *cg, double *co)
+{
+    int depth = eq_track_depth();
+    int j = track_index(n, depth);
+    track_make_tables();
+    if (j == 0) {
+        s->gain = raw_gain;
+        s->offset = raw_slope;
+        s->rate = 0.0;
+    } else {
+        double p = s->offset + s->rate;
+        double ds = raw_slope - p;
+        s->gain += track_tables[TRACK_WG][j] / 32768.0 * (raw_gain - s->gain);
+        s->offset = p + track_tables[TRACK_WO][j] / 32768.0 * ds;
+        s->rate += track_tables[TRACK_WR][j] / 32768.0 * ds;
+    }
+    *gain = s->gain;
+    *slope = s->offset;
+    *cg = track_factor(TRACK_TG, n, depth) / 65536.0;
+    *co = track_factor(TRACK_TO, n, depth) / 65536.0;
+}
+
+/* Tracking term of the inverse SNR of a DATA bin */
+static int64_t track_snr_term(int k, int64_t kg, int64_t ko)
+{
+    if (!eq_mmse_on())
+        return 0;
+    return kg + ((ko * (int64_t)k * k) >> 16);
+}
+
 static int chain_run(frame_t *f)
 {
     int index = (int)(f - model.frames);
@@ -3750,6 +3952,11 @@ static int chain_run(frame_t *f)
     f->chain_llrs = calloc((size_t)nsym * per_symbol + 1, 1);
     free(f->chain_eq);
     f->chain_eq = calloc((size_t)nsym * NHALF * 3 + 1, sizeof(int32_t));
+    free(f->chain_pilots);
+    f->chain_pilots = calloc((size_t)nsym * 7 + 1, sizeof(int32_t));
+    f->chain_pilot_count = nsym;
+    track_state_t tracker;
+    track_fixed_reset(&tracker, h, noise, eq_track_depth());
     int64_t error_sum[NHALF];
     int64_t last_snr[NHALF];
     int touched[NHALF];
@@ -3760,13 +3967,24 @@ static int chain_run(frame_t *f)
         const ival_t *y = bins + (size_t)(3 + n) * NHALF;
         int64_t rho, kq;
         eq_clip_symbol(window_var[3 + n], &rho, &kq);
-        pilot_t pgd = model.sco_en ? sco_pilots[n] : chain_pilots(y, h, sp, n + 1, pilot_bits, rho);
+        pilot_t raw = model.sco_en ? sco_pilots[n] : chain_pilots(y, h, sp, n + 1, pilot_bits, rho);
+        int64_t kg, ko;
+        pilot_t pgd = track_fixed_step(&tracker, n, raw, &kg, &ko);
+        int32_t *kept_pilots = f->chain_pilots + (size_t)n * 7;
+        kept_pilots[0] = (int32_t)raw.gain.re;
+        kept_pilots[1] = (int32_t)raw.gain.im;
+        kept_pilots[2] = (int32_t)raw.slope;
+        kept_pilots[3] = (int32_t)pgd.gain.re;
+        kept_pilots[4] = (int32_t)pgd.gain.im;
+        kept_pilots[5] = (int32_t)pgd.slope;
+        kept_pilots[6] = (int32_t)raw.bulk;
         int8_t *out = f->chain_llrs + (size_t)n * per_symbol;
         for (int k = 1; k < NHALF; k++) {
             ival_t eq;
             int64_t snr, energy;
             int64_t ki = model.sco_en ? sco_interp_term(k, symbol_rate[n + 2 < nsym ? n + 2 : nsym - 1], 0) : 0;
-            chain_equalize(k, y[k], h[k], noise[k], pgd, rho, kq + ki, &eq, &snr);
+            int64_t kt = track_snr_term(k, kg, ko);
+            chain_equalize(k, y[k], h[k], noise[k], pgd, rho, kq + ki + kt, &eq, &snr);
             if (model.aco && !(k & 1))
                 snr = 0;
             last_snr[k] = snr;
@@ -3901,6 +4119,33 @@ int pvl_model_fixed_eq(int frame, int symbol, int k, int *re, int *im, int *snr)
 }
 
 /* Unit-level access to the shared pieces */
+/* Raw and tracked pilot values of DATA symbol n, as the equalizer applies them */
+int pvl_model_fixed_pilots(int frame, int symbol, int *raw_re, int *raw_im, int *raw_slope,
+                           int *track_re, int *track_im, int *track_slope)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !chain_ready(f) || !f->chain_pilots || symbol < 0 || symbol >= f->chain_pilot_count)
+        return -1;
+    const int32_t *p = f->chain_pilots + (size_t)symbol * 7;
+    *raw_re = p[0];
+    *raw_im = p[1];
+    *raw_slope = p[2];
+    *track_re = p[3];
+    *track_im = p[4];
+    *track_slope = p[5];
+    return 0;
+}
+
+/* Bulk fraction of DATA symbol n as its tag carries it, Q2.14 */
+int pvl_model_fixed_bulk(int frame, int symbol, int *bulk)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !chain_ready(f) || !f->chain_pilots || symbol < 0 || symbol >= f->chain_pilot_count)
+        return -1;
+    *bulk = f->chain_pilots[(size_t)symbol * 7 + 6];
+    return 0;
+}
+
 int pvl_model_fixed_recip(int value, int *shift)
 {
     int64_t recip;
@@ -3981,9 +4226,12 @@ static struct {
     int shadow_mmse;
     int64_t shadow_low;
     int64_t shadow_high;
+    int depth;
+    int shadow_depth;
     int commits;
     int64_t commit_index[MAX_COMMITS];
     int commit_mmse[MAX_COMMITS];
+    int commit_depth[MAX_COMMITS];
     int64_t commit_low[MAX_COMMITS];
     int64_t commit_high[MAX_COMMITS];
 } eqf;
@@ -3994,11 +4242,22 @@ static struct {
     double data_gain;
 } eqm;
 
+static int eq_mmse_on(void)
+{
+    return eqf.mmse;
+}
+
+static int eq_track_depth(void)
+{
+    return eqf.depth;
+}
+
 static void eq_model_reset(void)
 {
     memset(&eqf, 0, sizeof(eqf));
     eqf.clip_low = eqf.shadow_low = -32768;
     eqf.clip_high = eqf.shadow_high = 32767;
+    eqf.depth = eqf.shadow_depth = TRACK_DEPTH_RESET;
     eqm.dco_sigma = 0.0;
     eqm.aco_sigma = 0.0;
     eqm.data_gain = 1.0;
@@ -4456,6 +4715,332 @@ double pvl_model_rx_k_claim_db(int frame, int k, int mmse)
     return 10.0 * log10(f->k_claim[mmse ? 1 : 0][k] / f->k_count[k] + 1e-30);
 }
 
+/* Weights of the trackers at DATA symbol n, for the depth in use */
+static double track_weight(int table, int n)
+{
+    track_make_tables();
+    int j = track_index(n, eqf.depth);
+    if (j == 0)
+        return table == TRACK_WR ? 0.0 : 1.0;
+    return track_tables[table][j] / 32768.0;
+}
+
+static double track_gain_weight(int n)
+{
+    return track_weight(TRACK_WG, n);
+}
+
+static double track_offset_weight(int n)
+{
+    return track_weight(TRACK_WO, n);
+}
+
+static double track_rate_weight(int n)
+{
+    return track_weight(TRACK_WR, n);
+}
+
+/*
+ * Expected error of the tracked pilot gain and slope. Each DATA symbol's raw
+ * gain (at k = 0, derotated by its own slope) and raw slope are linear in its
+ * pilots' errors, so the covariance of the trackers follows from the weights
+ * alone. The errors that change from symbol to symbol (noise, clipping noise
+ * and the Farrow error) are averaged, while the channel estimate's error at
+ * the pilots and the kernel's residual are the same in every symbol of a
+ * frame and pass the trackers unchanged.
+ */
+typedef struct {
+    double gain[2][2];
+    double slope;
+    double cross;
+    double center;
+} pilot_cov_t;
+
+static void track_pilot_cov(int fixed, pilot_cov_t *c)
+{
+    double alpha[NUM_PILOTS], beta[NUM_PILOTS], s[NUM_PILOTS], power[NUM_PILOTS];
+    double energy = 0.0, pairs = 0.0, center = 0.0;
+    memset(c, 0, sizeof(*c));
+    memset(beta, 0, sizeof(beta));
+    double ppm = model.built || model.sco_set ? model.sco_ppm : model.channel.sco_ppm;
+    for (int m = 0; m < NUM_PILOTS; m++) {
+        int k = 17 + 32 * m;
+        double clip, noise, interp, estimate;
+        eq_snr_terms(k, &clip, &noise, &interp, &estimate);
+        double residual = leak_residual(k, ppm);
+        s[m] = fixed ? estimate + residual : clip + noise + interp - residual;
+        power[m] = eq_channel_power(k);
+    }
+    for (int m = 0; m < TRACK_PILOTS; m++) {
+        energy += power[m];
+        center += power[m] * (17 + 32 * m);
+    }
+    for (int m = 8; m < TRACK_PILOTS; m++)
+        pairs += power[m] * power[m - 8];
+    for (int m = 0; m < TRACK_PILOTS; m++)
+        alpha[m] = power[m] / energy;
+    for (int m = 8; m < TRACK_PILOTS; m++) {
+        beta[m] += power[m] * power[m - 8] / pairs;
+        beta[m - 8] -= power[m] * power[m - 8] / pairs;
+    }
+    c->center = center / energy;
+
+    /* Each pilot's relative error has s / 2 in each component */
+    double re = 0.0, im = 0.0, angle = 0.0, cross = 0.0;
+    for (int m = 0; m < TRACK_PILOTS; m++) {
+        re += alpha[m] * alpha[m] * s[m] / 2.0;
+        im += alpha[m] * alpha[m] * s[m] / 2.0;
+        angle += beta[m] * beta[m] * s[m] / 2.0;
+        cross += alpha[m] * beta[m] * s[m] / 2.0;
+    }
+
+    /* The gain at k = 0 takes -center / 256 of the slope's angle error */
+    double lever = c->center / 256.0;
+    c->gain[0][0] = re;
+    c->gain[1][1] = im - 2.0 * lever * cross + lever * lever * angle;
+    c->slope = angle;
+    c->cross = cross - lever * angle;
+}
+
+/*
+ * Covariance of the tracked values at DATA symbol n: state (gain re, gain im,
+ * slope offset, slope rate) with the slope in radians of the lag-256 angle.
+ */
+static struct {
+    int ready;
+    int count;
+    double key[4];
+    double *state;
+    double fixed[4];
+} trkc;
+
+/* Settings that the cached covariances depend on */
+static double track_key_value(int i)
+{
+    double ppm = model.built || model.sco_set ? model.sco_ppm : model.channel.sco_ppm;
+    switch (i) {
+    case 0:
+        return ppm + 1000.0 * model.aco + 1e4 * model.channel.led_corner;
+    case 1:
+        return eq_noise_var();
+    case 2:
+        return eqf.depth;
+    default:
+        return drive_sigma() * eq_data_gain() + 10.0 * model.smooth;
+    }
+}
+
+static int track_prepare(int count)
+{
+    double key[4];
+    for (int i = 0; i < 4; i++)
+        key[i] = track_key_value(i);
+    if (trkc.ready && trkc.count >= count && !memcmp(key, trkc.key, sizeof(key)))
+        return 0;
+    if (count < 256)
+        count = 256;
+    free(trkc.state);
+    trkc.state = calloc((size_t)count * 16, sizeof(double));
+    if (!trkc.state)
+        return -1;
+    pilot_cov_t v, f;
+    track_pilot_cov(0, &v);
+    track_pilot_cov(1, &f);
+
+    /* Input covariance of (raw gain re, raw gain im, raw slope) */
+    double q[3][3] = {{v.gain[0][0], 0.0, 0.0},
+                      {0.0, v.gain[1][1], v.cross},
+                      {0.0, v.cross, v.slope}};
+    double p[4][4];
+    memset(p, 0, sizeof(p));
+    for (int n = 0; n < count; n++) {
+        double wg = track_gain_weight(n);
+        double wo = track_offset_weight(n);
+        double wr = track_rate_weight(n);
+
+        /* x' = A x + B u: the gain average and the line fit with its prediction */
+        double a[4][4] = {{1.0 - wg, 0, 0, 0},
+                          {0, 1.0 - wg, 0, 0},
+                          {0, 0, 1.0 - wo, 1.0 - wo},
+                          {0, 0, -wr, 1.0 - wr}};
+        double b[4][3] = {{wg, 0, 0}, {0, wg, 0}, {0, 0, wo}, {0, 0, wr}};
+        double ap[4][4], next[4][4];
+        memset(ap, 0, sizeof(ap));
+        for (int i = 0; i < 4; i++)
+            for (int j = 0; j < 4; j++)
+                for (int l = 0; l < 4; l++)
+                    ap[i][j] += a[i][l] * p[l][j];
+        for (int i = 0; i < 4; i++)
+            for (int j = 0; j < 4; j++) {
+                double sum = 0.0;
+                for (int l = 0; l < 4; l++)
+                    sum += ap[i][l] * a[j][l];
+                for (int l = 0; l < 3; l++)
+                    for (int m = 0; m < 3; m++)
+                        sum += b[i][l] * q[l][m] * b[j][m];
+                next[i][j] = sum;
+            }
+        memcpy(p, next, sizeof(p));
+        memcpy(trkc.state + (size_t)n * 16, p, sizeof(p));
+    }
+    trkc.fixed[0] = f.gain[0][0];
+    trkc.fixed[1] = f.gain[1][1];
+    trkc.fixed[2] = f.slope;
+    trkc.fixed[3] = f.cross;
+    trkc.count = count;
+    memcpy(trkc.key, key, sizeof(key));
+    trkc.ready = 1;
+    return 0;
+}
+
+/* Averaged part of the error at subcarrier k of DATA symbol n, relative to the point */
+static double track_random_term(int n, int k)
+{
+    const double *p = trkc.state + (size_t)n * 16;
+    double lever = k / 256.0;
+    return p[0] + p[5] + 2.0 * lever * p[6] + lever * lever * p[10];
+}
+
+/* Fixed part, the same in every symbol of the frame */
+static double track_fixed_term(int k)
+{
+    double lever = k / 256.0;
+    return trkc.fixed[0] + trkc.fixed[1] + 2.0 * lever * trkc.fixed[3] + lever * lever * trkc.fixed[2];
+}
+
+/* Per-pilot error variances that the terms take: those that change with each symbol, and the fixed ones */
+int pvl_model_rx_track_inputs(double *random, double *fixed)
+{
+    ensure_init();
+    double ppm = model.built || model.sco_set ? model.sco_ppm : model.channel.sco_ppm;
+    for (int m = 0; m < NUM_PILOTS; m++) {
+        int k = 17 + 32 * m;
+        double clip, noise, interp, estimate;
+        eq_snr_terms(k, &clip, &noise, &interp, &estimate);
+        double residual = leak_residual(k, ppm);
+        random[m] = clip + noise + interp - residual;
+        fixed[m] = estimate + residual;
+    }
+    return TRACK_PILOTS;
+}
+
+/* Entry j of a tracker table: 0 to 6 for WG, WO, WR, TG, TO, SG and SO */
+int pvl_model_track_table(int table, int j)
+{
+    if (table < 0 || table >= TRACK_TABLES || j < 0 || j >= TRACK_ENTRIES)
+        return -1;
+    track_make_tables();
+    return (int)track_tables[table][j];
+}
+
+double pvl_model_rx_track_term(int symbol, int k)
+{
+    ensure_init();
+    if (symbol < 0 || k < 1 || k >= NHALF || !is_active(k) || track_prepare(symbol + 1))
+        return 0.0;
+    return track_random_term(symbol, k) + track_fixed_term(k);
+}
+
+/*
+ * Mean error power over DATA 0 to count - 1 at subcarrier k, averaged and
+ * fixed parts together, with the effective degrees of freedom of that mean
+ * (Satterthwaite, from the covariance over the symbols), and the fixed part
+ * alone. The real part of the error is driven by the raw gains' real parts,
+ * the imaginary part by their imaginary parts and the slopes.
+ */
+#define TRACK_DOF_SYMBOLS 512
+
+double pvl_model_rx_track_mean(int count, int k, double *dof, double *fixed)
+{
+    ensure_init();
+    *dof = 2.0;
+    *fixed = 0.0;
+    if (count > TRACK_DOF_SYMBOLS)
+        count = TRACK_DOF_SYMBOLS;
+    if (count < 1 || k < 1 || k >= NHALF || track_prepare(count))
+        return 0.0;
+    *fixed = track_fixed_term(k);
+    size_t size = (size_t)count * count;
+    double *cg = calloc(size, sizeof(double));
+    double *cs = calloc(size, sizeof(double));
+    double *cr = calloc(size, sizeof(double));
+    double *ci = calloc(size, sizeof(double));
+    if (!cg || !cs || !cr || !ci) {
+        free(cg);
+        free(cs);
+        free(cr);
+        free(ci);
+        return 0.0;
+    }
+
+    /* Impulse responses of the tracked gain and slope offset to a raw error at symbol m */
+    for (int m = 0; m < count; m++) {
+        double g = 0.0, offset = 0.0, rate = 0.0;
+        for (int n = m; n < count; n++) {
+            double wg = track_gain_weight(n);
+            double wo = track_offset_weight(n);
+            double wr = track_rate_weight(n);
+            double input = n == m ? 1.0 : 0.0;
+            g = (1.0 - wg) * g + wg * input;
+            double innovation = input - (offset + rate);
+            offset = offset + rate + wo * innovation;
+            rate = rate + wr * innovation;
+            cg[(size_t)n * count + m] = g;
+            cs[(size_t)n * count + m] = offset;
+        }
+    }
+
+    /* Covariances of the real and imaginary parts over the symbols, the fixed part in every entry */
+    pilot_cov_t v;
+    track_pilot_cov(0, &v);
+    double lever = k / 256.0;
+    double fixed_re = trkc.fixed[0];
+    double fixed_im = trkc.fixed[1] + 2.0 * lever * trkc.fixed[3] + lever * lever * trkc.fixed[2];
+    for (int n = 0; n < count; n++)
+        for (int j = 0; j <= n; j++) {
+            double gg = 0.0, gs = 0.0, sg = 0.0, ss = 0.0;
+            for (int m = 0; m <= j; m++) {
+                double gn = cg[(size_t)n * count + m], gj = cg[(size_t)j * count + m];
+                double sn = cs[(size_t)n * count + m], sj = cs[(size_t)j * count + m];
+                gg += gn * gj;
+                gs += gn * sj;
+                sg += sn * gj;
+                ss += sn * sj;
+            }
+            double r = v.gain[0][0] * gg + fixed_re;
+            double i = v.gain[1][1] * gg + lever * v.cross * (gs + sg) + lever * lever * v.slope * ss +
+                       fixed_im;
+            cr[(size_t)n * count + j] = cr[(size_t)j * count + n] = r;
+            ci[(size_t)n * count + j] = ci[(size_t)j * count + n] = i;
+        }
+    double trace = 0.0, square = 0.0;
+    for (int n = 0; n < count; n++)
+        trace += cr[(size_t)n * count + n] + ci[(size_t)n * count + n];
+    for (size_t i = 0; i < size; i++)
+        square += cr[i] * cr[i] + ci[i] * ci[i];
+    free(cg);
+    free(cs);
+    free(cr);
+    free(ci);
+    *dof = square > 0.0 ? trace * trace / square : 2.0;
+    return trace / count;
+}
+
+/* RMS error of the tracked slope at DATA symbol n in samples, and of the raw slope */
+double pvl_model_rx_track_slope(int symbol, double *raw)
+{
+    ensure_init();
+    *raw = 0.0;
+    if (symbol < 0 || track_prepare(symbol + 1))
+        return 0.0;
+    const double *p = trkc.state + (size_t)symbol * 16;
+    double scale = NFFT / (2.0 * M_PI * 256.0);
+    pilot_cov_t v;
+    track_pilot_cov(0, &v);
+    *raw = scale * sqrt(v.slope + trkc.fixed[2]);
+    return scale * sqrt(p[10] + trkc.fixed[2]);
+}
+
 /*
  * Fill a loading table from the effective SNR: the most bits, up to
  * max_bits, whose square QAM needs no more than the SNR less the gap.
@@ -4495,11 +5080,13 @@ static void eq_set_register(int addr, int value)
         break;
     case 0x144:
         eqf.mmse = eqf.shadow_mmse = value & 1;
+        eqf.depth = eqf.shadow_depth = (value >> 8) & 63;
         break;
     case 0x008:
         if ((value & 4) && eqf.commits < MAX_COMMITS) {
             eqf.commit_index[eqf.commits] = model.next;
             eqf.commit_mmse[eqf.commits] = eqf.shadow_mmse;
+            eqf.commit_depth[eqf.commits] = eqf.shadow_depth;
             eqf.commit_low[eqf.commits] = eqf.shadow_low;
             eqf.commit_high[eqf.commits] = eqf.shadow_high;
             eqf.commits++;
@@ -4516,6 +5103,7 @@ static void eq_frame_epoch(int64_t boundary)
     for (int i = eqf.commits - 1; i >= 0; i--) {
         if (eqf.commit_index[i] <= boundary - OFS_PREAMBLE) {
             eqf.mmse = eqf.commit_mmse[i];
+            eqf.depth = eqf.commit_depth[i];
             eqf.clip_low = eqf.commit_low[i];
             eqf.clip_high = eqf.commit_high[i];
             return;

@@ -141,6 +141,14 @@ double pvl_model_rx_k_error_db(int frame, int k);
 double pvl_model_rx_k_error_pilot_db(int frame, int k);
 double pvl_model_rx_evm_pilot_db(int frame);
 double pvl_model_rx_k_claim_db(int frame, int k, int mmse);
+double pvl_model_rx_track_term(int symbol, int k);
+double pvl_model_rx_track_mean(int count, int k, double *dof, double *fixed);
+double pvl_model_rx_track_slope(int symbol, double *raw);
+int pvl_model_fixed_bulk(int frame, int symbol, int *bulk);
+int pvl_model_rx_track_inputs(double *random, double *fixed);
+int pvl_model_track_table(int table, int j);
+int pvl_model_fixed_pilots(int frame, int symbol, int *raw_re, int *raw_im, int *raw_slope,
+                           int *track_re, int *track_im, int *track_slope);
 int pvl_model_rx_k_common(int frame, int k, double *re, double *im);
 double pvl_model_rx_leak_db(int k);
 double pvl_model_rx_header_snr_db(int k, double *clip, double *noise, double *drift,

@@ -1159,6 +1159,7 @@ module tb_top;
 
   `include "tests_frame.svh"
   `include "tests_eq.svh"
+  `include "tests_track.svh"
   `include "tests_records.svh"
   `include "tests_calibration.svh"
   `include "tests_random.svh"

@@ -168,7 +168,7 @@
         eq_gap_db = 9.8;
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 0, 0, f ? 30 : 1, 8704);
       end
-      default: return 1'b0;
+      default: return track_setup();
     endcase
     return 1'b1;
   endfunction
@@ -199,16 +199,17 @@
   task automatic eq_program();
     int levels;
     int bias;
+    track_program();
     if (!eq_mmse) return;
     pvl_model_clip_levels(levels, bias);
     $display("[%0d] MMSE on: CLIP_LEVELS 0x%08h, BIAS 0x%04h", cycle, levels, bias);
     write_config(`PVL_REG_CLIP_LEVELS, 32'(levels));
     write_config(`PVL_REG_BIAS, 32'(bias));
-    write_config(`PVL_REG_EQ_CTRL, (sco_enabled ? 32'h0000_0002 : 32'h0) | 32'h1);
+    write_config(`PVL_REG_EQ_CTRL, (sco_enabled ? 32'h0000_0002 : 32'h0) | 32'h1 | track_ctrl_bits());
     if (eq_zf_from > 0) begin
       commit_at.push_back(pvl_model_frame_end(eq_zf_from - 1) + 500);
       commit_reg.push_back(`PVL_REG_EQ_CTRL);
-      commit_value.push_back(sco_enabled ? 32'h0000_0002 : 32'h0);
+      commit_value.push_back((sco_enabled ? 32'h0000_0002 : 32'h0) | track_ctrl_bits());
     end
   endtask
 
@@ -246,6 +247,7 @@
     if (bits <= 0) return;
     e_re = real'(re) / EqUnit - x_re;
     e_im = real'(im) / EqUnit - x_im;
+    track_note_bin(eq_frame, symbol, k, e_re, e_im, x_re, x_im, first);
     err = e_re * e_re + e_im * e_im;
     pow = x_re * x_re + x_im * x_im;
     band = k * EqBands / 512;
@@ -672,6 +674,7 @@
   // Report what the probe saw
   task automatic eq_summary();
     string path;
+    track_summary();
     if (!eq_probe_seen) begin
       if (eq_checks || eq_invariant || eq_leak || eq_leak_band || eq_header || eq_snr_range)
         fail("the equalizer probe saw no bin, so its checks did not run");
