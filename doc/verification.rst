@@ -1928,4 +1928,24 @@ DR-16                                   chest_dco, chest_aco, chest_fine_random,
                                         top_time_target_aco                           one-symbol frames on the fs/8 LED channel
                                                                                       and at +/-100 ppm, with their share
                                                                                       printed apart (known issues)
+DR-24                                   top_track_bound_flat,                         every block of 32 subcarriers from k = 384
+                                        top_track_bound_plus100ppm,                   up in every symbol from DATA 0 to DATA 100
+                                        top_track_bound_minus100ppm,                  within the bound of the model's effective
+                                        top_track_bound_aco_*, top_track_rate_flat,   SNR with the tracked pilot term, at 30 dB
+                                        top_track_rate_plus100ppm,                    with SCO_EN set at 0 and +/-100 ppm, and
+                                        top_track_rate_aco_flat                       with KI = 0 the tracked slope's error never
+                                                                                      worse than the raw one beyond the model's
+                                                                                      limit. Partly: the ACO bound runs are
+                                                                                      listed (aliasing at +/-100 ppm, one
+                                                                                      symbol clipped hard at 0 ppm)
+DR-25                                   top_track_qam1024_plus100ppm,                 1024-QAM frames of one to four symbols at
+                                        top_track_qam1024_minus100ppm                 45 dB and +/-100 ppm with MMSE_EN set,
+                                                                                      every block of DATA 0 to DATA 3 within its
+                                                                                      bound, every LLR against the model
+DR-26                                   top_track_gain_s15, top_track_gain_s30,       every raw pilot gain and slope equal to the
+                                        top_track_gain_s45                            model's bit-exact values (pilots 0 to 13),
+                                                                                      and the tracked gain's error at k = 225
+                                                                                      within the chi-square limits of the model's
+                                                                                      expected error at 15, 30 and 45 dB and
+                                                                                      +100 ppm
 ======================================  ============================================  ===========================================
