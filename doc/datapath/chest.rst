@@ -374,7 +374,10 @@ to the effective SNR of every header bin instead.
 same clock as ``pg_valid``, for the header and every data symbol.
 ``pg_tag`` is the tag of the symbol's first pilot bin. It is set in the
 clock after that bin and holds until the next pilot pass, so it is valid
-with ``pg_valid``. These raw values feed the SCO loop. The equalizer applies
+with ``pg_valid``. For every measured HEADER and DATA symbol, ``ps_valid``
+pulses with ``ps_slope``, equal to the ``pg_slope`` that follows, at least
+16 clocks before ``pg_valid``. A predicted header gives no ``ps_valid``.
+These raw values feed the SCO loop. The equalizer applies
 tracked values made from them for every DATA symbol (see Pilot tracking in
 the equalizer section).
 ``pg_valid`` comes 60 clocks after the last pilot bin of a measured

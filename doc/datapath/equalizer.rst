@@ -117,8 +117,9 @@ alignment       ``v = 2q - sh + 12``; ``Ia = min(A << v, 2^36 - 1)`` when
 rate term       ``ki = (T sr) >> 16``, with ``T = TI[k] + TR[512 g + k]``
                 for a DATA bin, ``T = TH[k]`` for a HEADER bin and T = 0
                 for any other (see below)
-tracking term   ``kt = KG + ((KO k^2) >> 16)`` for a DATA bin with
-                ``MMSE_EN`` set, ``kt = 0`` for any other (k^2 exact)
+tracking term   ``kt = KG + ((KO (k - 225)^2) >> 16)`` for a DATA bin
+                with ``MMSE_EN`` set, ``kt = 0`` for any other (the
+                square exact)
 inverse SNR     ``J = min(Ia + kq + ki + kt, 2^36 - 1)``
 normalization   ``t = max(0, bitlen(J) - 24)``, ``pvl_recip`` of ``J >> t``
                 gives r2 and s2
@@ -253,10 +254,20 @@ slip or insert, which moves b by one whole sample, drops out of the
 modulo. The ramp that the loop's rate error makes is then a straight line,
 which the fit follows without lag.
 
+The raw gain is referred to k = 0 with its own symbol's raw slope, so its
+error holds that slope's error times the pilots' centre, k = 225. With raw
+values the two errors cancel at k = 225, and the error of a bin grows with
+``|k - 225|``. The tracker keeps that pivot: before the average it turns
+each raw gain by 225 times the difference between the raw slope and the
+new tracked offset, which moves the gain's reference from the raw slope to
+the tracked one.
+
 Inputs and configuration. With ``pg_valid`` the channel estimator gives
 the raw gain zg (``pg_gain_re``, ``pg_gain_im``, Q2.14), the raw slope zs
 (``pg_slope``, 2^-14 samples) and ``pg_tag``, the tag of the symbol's
-pilot pass. For a DATA tag, n is its symbol number, b its bulk fraction
+pilot pass. For a measured symbol it also gives the raw slope earlier, on
+``ps_valid`` with ``ps_slope`` (equal to ``pg_slope``), at least 16 clocks
+before ``pg_valid``, and the tracker updates its line fit there. For a DATA tag, n is its symbol number, b its bulk fraction
 (signed, Q2.14) and D the field ``TRACK_DEPTH`` (``EQ_CTRL`` bits 13:8) of
 the configuration of the tag's epoch. The weight index is
 
@@ -273,34 +284,49 @@ State. The gain g (two components), the offset o and the rate r are signed
 samples per symbol (the rate of the true delay). bp is a 16-bit register.
 Reset and ``flush`` set all of them to zero.
 
-Update of a DATA symbol with j = 0:
-
-``g = 256 zg`` per component, ``o = 256 zs``, ``r = 0``, ``bp = b``.
-
-Update of a DATA symbol with j > 0, in this order:
+Update of a DATA symbol, the line fit first:
 
 ================  ===========================================================
 Step              Value
 ================  ===========================================================
-phase step        ``s = wrap14(b - bp)`` (2^-14 samples)
-prediction        ``p = sat24(o + r - 256 s)``
-gain innovation   ``dg = 256 zg - g`` per component (25 bits, exact)
-slope innovation  ``ds = sat24(256 zs - p)``
-gain              ``g = g + rnd(WG[j] dg, 15)`` per component
-offset            ``o = p + rnd(WO[j] ds, 15)``
-rate              ``r = sat24(r + rnd(WR[j] ds, 15))``
+start (j = 0)     ``o = 256 zs``, ``r = 0``
+phase step        ``s = wrap14(b - bp)`` (2^-14 samples), j > 0
+prediction        ``p = sat24(o + r - 256 s)``, j > 0
+slope innovation  ``ds = sat24(256 zs - p)``, j > 0
+offset            ``o = p + rnd(WO[j] ds, 15)``, j > 0
+rate              ``r = sat24(r + rnd(WR[j] ds, 15))``, j > 0
 last fraction     ``bp = b``
 ================  ===========================================================
 
-Here ``wrap14(a)`` is a modulo 2^14, taken as a signed 14-bit value. Every
-weight is at most one, so the new g lies between the old g and
-256 zg, and the new o between p and p + ds. Neither can leave its 24 bits.
-At j = 1 both line weights are one, so DATA 1 sets ``o = 256 zs`` and
-``r = 256 zs - p``, the delay step from DATA 0 to DATA 1, and the rate
-that DATA 0 left (zero) drops out.
+Then the gain, for every j, with o the new offset and ``WG[0]`` = 32768:
 
-Outputs. For a DATA symbol the tracker gives ``G = sat16(rnd(g, 8))`` per
-component and the slope ``sat16(rnd(o, 8))`` after the update. For a
+================  ===========================================================
+Step              Value
+================  ===========================================================
+lever             ``e = 256 zs - o`` (25 bits, exact)
+turn              ``d = rnd(-225 e, 16)`` modulo 2^16, and ``pvl_sincos`` of
+                  d gives (sn, cs)
+weighted turn     ``Cr = rnd(WG[j] cs, 15)``, ``Ci = rnd(WG[j] sn, 15)``
+kept part         ``A = rnd((32768 - WG[j]) g, 15)`` per component
+sum               ``Fr = 64 Ar + zgr Cr - zgi Ci``,
+                  ``Fi = 64 Ai + zgr Ci + zgi Cr`` (exact)
+gain              ``g = sat24(rnd(F, 6))`` per component
+================  ===========================================================
+
+Here ``wrap14(a)`` is a modulo 2^14, taken as a signed 14-bit value. Every
+line weight is at most one, so the new o lies between p and p + ds and
+cannot leave its 24 bits. At j = 1 both line weights are one, so DATA 1
+sets ``o = 256 zs`` and ``r = 256 zs - p``, the delay step from DATA 0 to
+DATA 1, and the rate that DATA 0 left (zero) drops out. F is
+``64 ((1 - w) g + w 256 zg e^(j d))`` with w the gain weight, so the gain
+is the recursive average of the raw gains, each turned by the angle d,
+which is ``-2 pi 225 e / 1024`` in the equalizer's convention. At j = 0
+the lever e is zero, d is zero, ``(sn, cs) = (0, 16384)`` and A is zero,
+so ``g = 256 zg`` exactly.
+
+Outputs. For a DATA symbol the tracker gives ``G = sat16(rnd(F, 14))`` per
+component, from the same sum F, and the slope ``sat16(rnd(o, 8))``. At
+j = 0 these are the raw values. For a
 HEADER it gives the raw gain and slope unchanged and leaves its state as it
 was. The values leave on the equalizer's ``pg_*`` inputs exactly 6 clocks
 after the channel estimator's ``pg_valid``, 2 clocks ahead of the first
@@ -333,8 +359,8 @@ Tracking error in the SNR
 The tracked values keep part of the pilots' noise, which lands on every
 bin of the symbol. The tracker gives the equalizer that part as two
 per-symbol values, KG for the gain and KO for the slope, in 2^-30 units,
-and the equalizer adds ``kt = KG + ((KO k^2) >> 16)`` to the inverse SNR
-of each DATA bin.
+and the equalizer adds ``kt = KG + ((KO (k - 225)^2) >> 16)`` to the
+inverse SNR of each DATA bin.
 
 The pilots' own inverse SNR comes from the HEADER's bins, because H and the
 noise of a frame do not change after its second pass. For every HEADER bin
@@ -362,8 +388,10 @@ slope term      ``KO = (P CO) >> 16``
 P is ``16 SN / SH`` in 2^-30 units, the mean inverse SNR of the 14 pilots
 taken with ``rho G`` as one. The raw gain has ``P / 14`` of relative error
 variance. The raw slope comes from the angle of six lag-256 pairs, whose
-variance is ``P / 6``, and a delay error of tau samples turns bin k by
-``2 pi k tau / 1024``, which is ``(k / 256)^2 P / 6`` of error at bin k.
+variance is ``P / 6``. A delay error of tau samples turns bin k by
+``2 pi (k - 225) tau / 1024`` against the gain, whose own error holds the
+same tau at the pilots' centre, which is ``((k - 225) / 256)^2 P / 6`` of
+error at bin k.
 The factors CG and CO are those variances of the tracked values relative
 to the raw ones, divided by 14 and 6, in unsigned Q0.16:
 
