@@ -618,7 +618,10 @@ Pilot tracking unit tests
 ``eq_track_random`` and ``eq_track_seed2`` drive the pilot tracker
 (``pvl_eq_track``) alone and compare every output, 6 clocks after its
 ``pg_valid``, bit for bit with ``model_eq_track.c``, which is written from
-the section Pilot tracking of the datapath specification. The model forms
+the section Pilot tracking of the datapath specification. Each symbol's
+early slope (``ps_valid``) comes 16 clocks before its ``pg_valid``, the
+shortest lead that the specification allows, so the line fit and the turn
+of the raw gain must finish within it. The model forms
 the weights and variance factors in closed form, so the tests also check
 the tables that ``scripts/gen_eq_track.py`` wrote by recursion. Each frame
 sends a HEADER pilot estimate and the HEADER's bins with random channel and
@@ -630,8 +633,8 @@ the steady variance factors are all reached. Further frames use raw values
 with large noise and at both ends of their range, which saturate the
 prediction, the innovation and the rate, and one frame is flushed after
 DATA 12. The checker ``pvl_eq_track_checker`` holds the latency, the
-HEADER and DATA 0 pass-through and the rule that the values reach the
-equalizer before the symbol's first bin. The equalizer's own tests tie its
+HEADER and DATA 0 pass-through, the lead of the early slope and the rule
+that the values reach the equalizer before the symbol's first bin. The equalizer's own tests tie its
 tracking inputs to zero, so the tracking term kt is checked only at the top
 level against the model.
 

@@ -45,6 +45,8 @@ module pvl_chest #(
     output wire [             15:0] pg_gain_im,
     output wire [             15:0] pg_slope,
     output reg  [  `PVL_STAG_W-1:0] pg_tag,
+    output wire                     ps_valid,
+    output wire [             15:0] ps_slope,
     output wire                     sco_err_valid,
     output wire [             15:0] sco_err,
     output wire                     sco_init_valid,
@@ -626,7 +628,9 @@ module pvl_chest #(
       .pg_valid     (pg_valid),
       .pg_gain_re   (pg_gain_re),
       .pg_gain_im   (pg_gain_im),
-      .pg_slope     (pg_slope)
+      .pg_slope     (pg_slope),
+      .ps_valid     (ps_valid),
+      .ps_slope     (ps_slope)
   );
 
   assign sco_err_valid = pg_valid;

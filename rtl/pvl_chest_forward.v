@@ -44,7 +44,9 @@ module pvl_chest_forward #(
     output wire                    pg_valid,
     output wire [            15:0] pg_gain_re,
     output wire [            15:0] pg_gain_im,
-    output wire [            15:0] pg_slope
+    output wire [            15:0] pg_slope,
+    output wire                    ps_valid,
+    output wire [            15:0] ps_slope
 );
 
   localparam DEPTH = `PVL_NHALF;
@@ -236,23 +238,25 @@ module pvl_chest_forward #(
       && (!pilot_header_reg[READ_LAT-1] || measure_header_reg);
 
   pvl_chest_pilot u_pilot (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (flush),
-      .s_valid   (pilot_measure),
-      .s_index   (k_pipe_reg[READ_LAT-1][8:5]),
-      .s_negative(pilot_bits[k_pipe_reg[READ_LAT-1][8:5]]),
-      .s_y_re    (y_pipe_reg[READ_LAT-1][31:16]),
-      .s_y_im    (y_pipe_reg[READ_LAT-1][15:0]),
-      .s_h_re    (h_reg[31:16]),
-      .s_h_im    (h_reg[15:0]),
-      .s_scale   (pilot_scale),
-      .s_bulk    (pilot_bulk),
-      .s_ratio   (symbol_ratio_reg),
-      .m_valid   (measured_valid),
-      .m_gain_re (measured_gain_re),
-      .m_gain_im (measured_gain_im),
-      .m_slope   (measured_slope)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .s_valid      (pilot_measure),
+      .s_index      (k_pipe_reg[READ_LAT-1][8:5]),
+      .s_negative   (pilot_bits[k_pipe_reg[READ_LAT-1][8:5]]),
+      .s_y_re       (y_pipe_reg[READ_LAT-1][31:16]),
+      .s_y_im       (y_pipe_reg[READ_LAT-1][15:0]),
+      .s_h_re       (h_reg[31:16]),
+      .s_h_im       (h_reg[15:0]),
+      .s_scale      (pilot_scale),
+      .s_bulk       (pilot_bulk),
+      .s_ratio      (symbol_ratio_reg),
+      .m_valid      (measured_valid),
+      .m_gain_re    (measured_gain_re),
+      .m_gain_im    (measured_gain_im),
+      .m_slope      (measured_slope),
+      .m_early_valid(ps_valid),
+      .m_early_slope(ps_slope)
   );
 
   // Predict the header pilot values from the training

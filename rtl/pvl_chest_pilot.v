@@ -18,7 +18,9 @@ module pvl_chest_pilot (
     output reg         m_valid,
     output reg  [15:0] m_gain_re,
     output reg  [15:0] m_gain_im,
-    output reg  [15:0] m_slope
+    output reg  [15:0] m_slope,
+    output reg         m_early_valid,
+    output reg  [15:0] m_early_slope
 );
 
   localparam PILOTS = `PVL_NUM_PILOTS;
@@ -57,6 +59,7 @@ module pvl_chest_pilot (
   reg         [                     3:0] index_pipe_reg      [0:MAC_LAT+1];
   reg         [ISSUE_LAT+ROTATE_LAT-1:0] rotate_pipe_reg;
   reg                                    clear_reg;
+  reg                                    early_pending_reg;
   reg                                    angle_start_reg;
   reg                                    recip_start_reg;
   reg         [                     3:0] gain_pipe_reg;
@@ -652,6 +655,22 @@ module pvl_chest_pilot (
   ) - $signed(
       {{4{bulk_reg[15]}}, bulk_reg}
   );
+
+  // Give the slope early, as soon as its angle is known
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      early_pending_reg <= 1'b0;
+      m_early_valid     <= 1'b0;
+    end else begin
+      early_pending_reg <= state_reg == STATE_ANGLE && angle_valid;
+      m_early_valid     <= early_pending_reg;
+    end
+    if (early_pending_reg) begin
+      if (slope_wide > 32767) m_early_slope <= 16'h7FFF;
+      else if (slope_wide < -32768) m_early_slope <= 16'h8000;
+      else m_early_slope <= slope_wide[15:0];
+    end
+  end
 
   always @(posedge clk) begin
     if (gain_pipe_reg[3]) begin

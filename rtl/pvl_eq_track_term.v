@@ -22,6 +22,7 @@ module pvl_eq_track_term (
 
   localparam VAR_W = 30;
   localparam SQUARE_W = 2 * `PVL_K_W;
+  localparam [`PVL_K_W:0] CENTRE = 10'd225;
   localparam SQUARE_LAT = 2;
   localparam PRODUCT_LAT = 3;
   localparam HALF_W = 16;
@@ -33,7 +34,7 @@ module pvl_eq_track_term (
   reg     [                 VAR_W-1:0] slot_slope_reg     [                       0:1];
 
   // Term pipeline
-  reg     [              `PVL_K_W-1:0] k_reg;
+  reg     [                `PVL_K_W:0] offset_k_reg;
   reg     [                 VAR_W-1:0] slope_var_pipe_reg [            1:SQUARE_LAT+1];
   reg     [                 VAR_W-1:0] gain_var_pipe_reg  [1:SQUARE_LAT+PRODUCT_LAT+1];
   reg     [SQUARE_LAT+PRODUCT_LAT+1:1] used_pipe_reg;
@@ -43,6 +44,10 @@ module pvl_eq_track_term (
   reg     [                HALF_W-1:0] high_slope_reg;
   reg                                  used_reg;
 
+  // The square of k - 225 stays below 2^17.
+  // verilator lint_off UNUSEDSIGNAL
+  wire    [              SQUARE_W+1:0] offset_square;
+  // verilator lint_on UNUSEDSIGNAL
   wire    [              SQUARE_W-1:0] k_square;
   // The low product keeps its bits from 16 up only.
   // verilator lint_off UNUSEDSIGNAL
@@ -72,9 +77,9 @@ module pvl_eq_track_term (
     end
   end
 
-  // Read the slot and square the subcarrier index
+  // Read the slot and take the subcarrier index from the pilots' centre
   always @(posedge clk) begin
-    k_reg <= term_k;
+    offset_k_reg <= {1'b0, term_k} - CENTRE;
     slope_var_pipe_reg[1] <= slot_slope_reg[term_parity];
     gain_var_pipe_reg[1] <= slot_gain_reg[term_parity];
     for (stage = 2; stage <= SQUARE_LAT + 1; stage = stage + 1) begin
@@ -93,17 +98,20 @@ module pvl_eq_track_term (
     end
   end
 
+  // Square the distance of k from the pilots' centre
   pvl_mult #(
-      .A_W   (`PVL_K_W),
-      .B_W   (`PVL_K_W),
-      .SIGNED(0),
+      .A_W   (`PVL_K_W + 1),
+      .B_W   (`PVL_K_W + 1),
+      .SIGNED(1),
       .STAGES(SQUARE_LAT)
   ) u_square (
       .clk    (clk),
-      .a      (k_reg),
-      .b      (k_reg),
-      .product(k_square)
+      .a      (offset_k_reg),
+      .b      (offset_k_reg),
+      .product(offset_square)
   );
+
+  assign k_square = offset_square[SQUARE_W-1:0];
 
   // Scale the slope term by the squared index, in two halves of KO
   pvl_mult #(

@@ -185,6 +185,8 @@ module pvl_top #(
   wire [15:0]                    pg_gain_im;
   wire [15:0]                    pg_slope;
   wire [`PVL_STAG_W-1:0]         pg_tag;
+  wire                           ps_valid;
+  wire [15:0]                    ps_slope;
   wire                           track_valid;
   wire [15:0]                    track_gain_re;
   wire [15:0]                    track_gain_im;
@@ -605,6 +607,8 @@ module pvl_top #(
       .pg_gain_im     (pg_gain_im),
       .pg_slope       (pg_slope),
       .pg_tag         (pg_tag),
+      .ps_valid       (ps_valid),
+      .ps_slope       (ps_slope),
       .sco_err_valid  (sco_err_valid),
       .sco_err        (sco_err),
       .sco_init_valid (sco_init_valid),
@@ -635,6 +639,8 @@ module pvl_top #(
       .pg_gain_im (pg_gain_im),
       .pg_slope   (pg_slope),
       .pg_tag     (pg_tag),
+      .ps_valid   (ps_valid),
+      .ps_slope   (ps_slope),
       .m_valid    (track_valid),
       .m_gain_re  (track_gain_re),
       .m_gain_im  (track_gain_im),

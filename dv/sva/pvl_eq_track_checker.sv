@@ -8,6 +8,7 @@ module pvl_eq_track_checker (
     input wire                   s_valid,
     input wire                   s_first,
     input wire                   pg_valid,
+    input wire                   ps_valid,
     input wire [           15:0] pg_gain_re,
     input wire [           15:0] pg_gain_im,
     input wire [           15:0] pg_slope,
@@ -22,6 +23,7 @@ module pvl_eq_track_checker (
 );
 
   localparam LATENCY = 6;
+  localparam SLOPE_LEAD = 16;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -49,6 +51,11 @@ module pvl_eq_track_checker (
   a_ahead_of_bins :
   assert property (pg_valid && !flush |-> !(s_valid && s_first) [* LATENCY + 1])
   else $error("pvl_eq_track: first bin of a symbol within %0d clocks of pg_valid", LATENCY);
+
+  // The early slope leaves the line fit and the turn time to finish
+  a_slope_lead :
+  assert property (ps_valid |-> !pg_valid [* SLOPE_LEAD])
+  else $error("pvl_eq_track: pg_valid within %0d clocks of ps_valid", SLOPE_LEAD);
 
   // Only HEADER and DATA symbols carry pilot values
   a_type :
@@ -78,6 +85,7 @@ bind pvl_eq_track pvl_eq_track_checker u_pvl_eq_track_checker (
     .s_valid    (s_valid),
     .s_first    (s_first),
     .pg_valid   (pg_valid),
+    .ps_valid   (ps_valid),
     .pg_gain_re (pg_gain_re),
     .pg_gain_im (pg_gain_im),
     .pg_slope   (pg_slope),

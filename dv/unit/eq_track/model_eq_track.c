@@ -3,6 +3,7 @@
 #include <stdint.h>
 
 int model_recip(int value);
+int model_sincos(int angle);
 
 enum { TYPE_HEADER = 2, TYPE_DATA = 3 };
 
@@ -125,27 +126,38 @@ void track_update(int type, int symbol, int bulk, int depth, int gain_re, int ga
         factor_gain = steady_gain(limited - 1);
         factor_offset = steady_offset(limited - 1);
     }
-    int raw_gain[2] = {gain_re, gain_im};
+    /* Line fit first */
     if (j == 0) {
-        gain_state[0] = 256 * (int64_t)gain_re;
-        gain_state[1] = 256 * (int64_t)gain_im;
         offset_state = 256 * (int64_t)slope;
         rate_state = 0;
     } else {
         int64_t step = wrap14((int64_t)bulk - bulk_last);
         int64_t predict = sat(offset_state + rate_state - 256 * step, 24);
         int64_t diff_slope = sat(256 * (int64_t)slope - predict, 24);
-        for (int c = 0; c < 2; c++) {
-            int64_t diff_gain = 256 * (int64_t)raw_gain[c] - gain_state[c];
-            gain_state[c] += rnd(weight_gain(j) * diff_gain, 15);
-        }
         offset_state = predict + rnd(weight_offset(j) * diff_slope, 15);
         rate_state = sat(rate_state + rnd(weight_rate(j) * diff_slope, 15), 24);
     }
     bulk_last = bulk;
+
+    /* Gain turned by 225 times the raw slope less the new offset */
+    int64_t weight = weight_gain(j);
+    int64_t lever = 256 * (int64_t)slope - offset_state;
+    int turn = (int)(rnd(-225 * lever, 16) & 0xFFFF);
+    int sincos = model_sincos(turn);
+    int64_t sine = (int16_t)(sincos & 0xFFFF);
+    int64_t cosine = (int16_t)((sincos >> 16) & 0xFFFF);
+    int64_t turn_re = rnd(weight * cosine, 15);
+    int64_t turn_im = rnd(weight * sine, 15);
+    int64_t kept_re = rnd((32768 - weight) * gain_state[0], 15);
+    int64_t kept_im = rnd((32768 - weight) * gain_state[1], 15);
+    int64_t sum_re = 64 * kept_re + (int64_t)gain_re * turn_re - (int64_t)gain_im * turn_im;
+    int64_t sum_im = 64 * kept_im + (int64_t)gain_re * turn_im + (int64_t)gain_im * turn_re;
+    gain_state[0] = sat(rnd(sum_re, 6), 24);
+    gain_state[1] = sat(rnd(sum_im, 6), 24);
+
     uint64_t term = pilot_term();
-    out[0] = sat(rnd(gain_state[0], 8), 16);
-    out[1] = sat(rnd(gain_state[1], 8), 16);
+    out[0] = sat(rnd(sum_re, 14), 16);
+    out[1] = sat(rnd(sum_im, 14), 16);
     out[2] = sat(rnd(offset_state, 8), 16);
     out[3] = (long long)((term * (uint64_t)factor_gain) >> 16);
     out[4] = (long long)((term * (uint64_t)factor_offset) >> 16);

@@ -26,6 +26,7 @@ module tb_eq_track;
 
   localparam LATENCY = 6;
   localparam TAG_LEAD = 80;
+  localparam SLOPE_LEAD = 16;
   localparam WATCHDOG_CYCLES = 2000000;
 
   logic                   clk = 1'b0;
@@ -44,6 +45,8 @@ module tb_eq_track;
   logic [           15:0] pg_gain_im = '0;
   logic [           15:0] pg_slope = '0;
   logic [`PVL_STAG_W-1:0] pg_tag = '0;
+  logic                   ps_valid = 1'b0;
+  logic [           15:0] ps_slope = '0;
   wire                    m_valid;
   wire  [           15:0] m_gain_re;
   wire  [           15:0] m_gain_im;
@@ -79,6 +82,8 @@ module tb_eq_track;
       .pg_gain_im (pg_gain_im),
       .pg_slope   (pg_slope),
       .pg_tag     (pg_tag),
+      .ps_valid   (ps_valid),
+      .ps_slope   (ps_slope),
       .m_valid    (m_valid),
       .m_gain_re  (m_gain_re),
       .m_gain_im  (m_gain_im),
@@ -153,7 +158,12 @@ module tb_eq_track;
     longint want[5];
     @(negedge clk);
     pg_tag = make_tag(kind, symbol, bulk);
-    repeat (TAG_LEAD) @(negedge clk);
+    repeat (TAG_LEAD - SLOPE_LEAD) @(negedge clk);
+    ps_valid = 1'b1;
+    ps_slope = 16'(slope);
+    @(negedge clk);
+    ps_valid = 1'b0;
+    repeat (SLOPE_LEAD - 1) @(negedge clk);
     pg_valid   = 1'b1;
     pg_gain_re = 16'(gain_re);
     pg_gain_im = 16'(gain_im);
