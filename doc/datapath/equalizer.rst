@@ -267,8 +267,9 @@ the raw gain zg (``pg_gain_re``, ``pg_gain_im``, Q2.14), the raw slope zs
 (``pg_slope``, 2^-14 samples) and ``pg_tag``, the tag of the symbol's
 pilot pass. For a measured symbol it also gives the raw slope earlier, on
 ``ps_valid`` with ``ps_slope`` (equal to ``pg_slope``), at least 16 clocks
-before ``pg_valid``, and the tracker updates its line fit there. For a DATA tag, n is its symbol number, b its bulk fraction
-(signed, Q2.14) and D the field ``TRACK_DEPTH`` (``EQ_CTRL`` bits 13:8) of
+before ``pg_valid``, and the tracker updates its line fit there. For a
+DATA tag, n is its symbol number, b its bulk fraction (signed, Q2.14) and D
+the field ``TRACK_DEPTH`` (``EQ_CTRL`` bits 13:8) of
 the configuration of the tag's epoch. The weight index is
 
 * j = 0 when n = 0 or D = 0,
@@ -320,15 +321,15 @@ sets ``o = 256 zs`` and ``r = 256 zs - p``, the delay step from DATA 0 to
 DATA 1, and the rate that DATA 0 left (zero) drops out. F is
 ``64 ((1 - w) g + w 256 zg e^(j d))`` with w the gain weight, so the gain
 is the recursive average of the raw gains, each turned by the angle d,
-which is ``-2 pi 225 e / 1024`` in the equalizer's convention. At j = 0
+which is ``-2 pi 225 (e / 2^22) / 1024`` radians with the sign of the
+equalizer's rotation. At j = 0
 the lever e is zero, d is zero, ``(sn, cs) = (0, 16384)`` and A is zero,
 so ``g = 256 zg`` exactly.
 
 Outputs. For a DATA symbol the tracker gives ``G = sat16(rnd(F, 14))`` per
 component, from the same sum F, and the slope ``sat16(rnd(o, 8))``. At
-j = 0 these are the raw values. For a
-HEADER it gives the raw gain and slope unchanged and leaves its state as it
-was. The values leave on the equalizer's ``pg_*`` inputs exactly 6 clocks
+j = 0 these are the raw values. For a HEADER it gives the raw gain and
+slope unchanged and leaves its state as it was. The values leave on the equalizer's ``pg_*`` inputs exactly 6 clocks
 after the channel estimator's ``pg_valid``, 2 clocks ahead of the first
 bin of the symbol in the receiver.
 
@@ -446,7 +447,7 @@ j     WG     WO     WR     TG     TO     SG     SO
 31    1024   3910   186    146    1303   74     921
 ====  =====  =====  =====  =====  =====  =====  =====
 
-WG[0], WO[0] and WR[0] are not used. The HEADER gives ``KG = KO = 0``, so
+WO[0] and WR[0] are not used, and WG[0] enters only the gain steps at j = 0. The HEADER gives ``KG = KO = 0``, so
 its SNR leaves out the error of its raw pilot values as before. With
 tracking off (D = 0) every DATA symbol takes entry 0, which is the error of
 its raw values.
