@@ -1126,6 +1126,11 @@ bit-exact path, and in every frame of the ``top_eq_evm_clip_*`` runs the
 calibration ratio equals the model's receiver with the same trackers within
 0.05 dB, so the specified trackers, not the arithmetic, cause the miss in
 these 8-symbol frames (known issues, ``weakness:track-gain-lever``).
+``top_evm_clip`` misses its report EVM limit in one frame for the same
+reason (0.62 dB, and 0.37 dB at worst with ``TRACK_DEPTH`` 0). Every other
+``tb_top`` row of ``dv/tests.list`` was run on the merged RTL with the
+trackers at their reset depth and passes or fails as listed, with no LLR
+different from the model's bit-exact path.
 
 
 Header scrambling
