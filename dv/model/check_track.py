@@ -52,13 +52,14 @@ def simulate(weights, depth, random, fixed, symbols, draws, ks, rng):
         raw_gain = np.sum(z * np.exp(-1j * np.outer(slope, pilot_k)), axis=1) / PILOTS
         j = 0 if n == 0 or depth == 0 else min(n, last)
         if j == 0:
-            gain, offset, rate = raw_gain, slope, np.zeros(draws)
+            offset, rate = slope, np.zeros(draws)
         else:
             predicted = offset + rate
             innovation = slope - predicted
-            gain = gain + wg[j] / 32768 * (raw_gain - gain)
             offset = predicted + wo[j] / 32768 * innovation
             rate = rate + wr[j] / 32768 * innovation
+        turned = raw_gain * np.exp(1j * 225 * (slope - offset))
+        gain = gain + wg[j] / 32768 * (turned - gain)
         applied = gain[:, None] * np.exp(1j * np.outer(offset, ks))
         power[n] = np.mean(np.abs(applied - 1) ** 2, axis=0)
     return power
@@ -73,7 +74,7 @@ def rnd(value, shift):
     return (value + (1 << (shift - 1))) >> shift
 
 
-def track_frame(weights, depth, raw):
+def track_frame(model, weights, depth, raw):
     """The tracker's integer steps of the specification on (gain re, gain im, slope, bulk) per symbol."""
     wg, wo, wr = weights
     last = min(max(depth, 8), 32) - 1
@@ -82,17 +83,23 @@ def track_frame(weights, depth, raw):
     for n, (z_re, z_im, z_s, bulk) in enumerate(raw):
         j = 0 if n == 0 or depth == 0 else min(n, last)
         if j == 0:
-            g_re, g_im, offset, rate = 256 * z_re, 256 * z_im, 256 * z_s, 0
+            offset, rate = 256 * z_s, 0
         else:
             step = ((bulk - last_bulk + 8192) & 16383) - 8192
             p = sat(offset + rate - 256 * step, 24)
             ds = sat(256 * z_s - p, 24)
-            g_re += rnd(wg[j] * (256 * z_re - g_re), 15)
-            g_im += rnd(wg[j] * (256 * z_im - g_im), 15)
             offset = p + rnd(wo[j] * ds, 15)
             rate = sat(rate + rnd(wr[j] * ds, 15), 24)
         last_bulk = bulk
-        out.append((sat(rnd(g_re, 8), 16), sat(rnd(g_im, 8), 16), sat(rnd(offset, 8), 16)))
+        lever = 256 * z_s - offset
+        sine, cosine = ctypes.c_int(), ctypes.c_int()
+        model.pvl_model_fixed_sincos(rnd(-225 * lever, 16) & 0xFFFF, ctypes.byref(sine), ctypes.byref(cosine))
+        c_re, c_im = rnd(wg[j] * cosine.value, 15), rnd(wg[j] * sine.value, 15)
+        a_re, a_im = rnd((32768 - wg[j]) * g_re, 15), rnd((32768 - wg[j]) * g_im, 15)
+        f_re = 64 * a_re + z_re * c_re - z_im * c_im
+        f_im = 64 * a_im + z_re * c_im + z_im * c_re
+        g_re, g_im = sat(rnd(f_re, 6), 24), sat(rnd(f_im, 6), 24)
+        out.append((sat(rnd(f_re, 14), 16), sat(rnd(f_im, 14), 16), sat(rnd(offset, 8), 16)))
     return out
 
 
@@ -122,7 +129,7 @@ def check_fixed_frames(model, checks, weights):
             v = [x.value for x in values]
             raw.append((v[0], v[1], v[2], v[6]))
             tracked.append((v[3], v[4], v[5]))
-        expected = track_frame(weights, depth, raw)
+        expected = track_frame(model, weights, depth, raw)
         moved = sum(1 for n in range(1, len(raw)) if raw[n][3] != raw[n - 1][3])
         differ = sum(1 for a, b in zip(expected, tracked) if a != b)
         checks.check(f"{channel.decode()} {snr:.0f} dB, TRACK_DEPTH {depth}"

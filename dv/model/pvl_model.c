@@ -2119,7 +2119,7 @@ int pvl_model_rx_frame(int frame)
             f->k_claim[0][k] += zf_term;
             f->k_claim[1][k] += zf_term * (1.0 + 1.0 / (2.0 * window[k])) + symbol_clip +
                                 interp_term[k] +
-                                pilot_term * (track_gain + track_slope * k * k / 65536.0);
+                                pilot_term * (track_gain + track_slope * (k - 225.0) * (k - 225.0) / 65536.0);
             double sigma2 = f->noise[k] / (h2 > 0 ? h2 : 1e-30);
             double norm = sqrt(qam_energy(b));
             int bi = (b + 1) / 2;
@@ -3713,28 +3713,37 @@ static pilot_t track_fixed_step(track_state_t *s, int n, pilot_t raw, int64_t *k
 {
     int j = track_index(n, s->depth);
     int64_t b = raw.bulk;
+
+    /* Update the line fit first */
     if (j == 0) {
-        s->g_re = 256 * raw.gain.re;
-        s->g_im = 256 * raw.gain.im;
         s->offset = 256 * raw.slope;
         s->rate = 0;
     } else {
         int64_t step = wrap14(b - s->last_bulk);
         int64_t p = sat(s->offset + s->rate - 256 * step, 24);
-        int64_t dg_re = 256 * raw.gain.re - s->g_re;
-        int64_t dg_im = 256 * raw.gain.im - s->g_im;
         int64_t ds = sat(256 * raw.slope - p, 24);
-        s->g_re += rnd_shift(track_tables[TRACK_WG][j] * dg_re, 15);
-        s->g_im += rnd_shift(track_tables[TRACK_WG][j] * dg_im, 15);
         s->offset = p + rnd_shift(track_tables[TRACK_WO][j] * ds, 15);
         s->rate = sat(s->rate + rnd_shift(track_tables[TRACK_WR][j] * ds, 15), 24);
     }
     s->last_bulk = b;
-    pilot_t out = raw;
-    out.gain.re = sat(rnd_shift(s->g_re, 8), 16);
-    out.gain.im = sat(rnd_shift(s->g_im, 8), 16);
-    out.slope = sat(rnd_shift(s->offset, 8), 16);
 
+    /* Turn the raw gain from its own slope to the new offset, then average it */
+    int64_t lever = 256 * raw.slope - s->offset;
+    int64_t sn, cs;
+    fx_sincos(rnd_shift(-225 * lever, 16) & 0xFFFF, &sn, &cs);
+    int64_t weight = track_tables[TRACK_WG][j];
+    int64_t c_re = rnd_shift(weight * cs, 15);
+    int64_t c_im = rnd_shift(weight * sn, 15);
+    int64_t a_re = rnd_shift((32768 - weight) * s->g_re, 15);
+    int64_t a_im = rnd_shift((32768 - weight) * s->g_im, 15);
+    int64_t f_re = 64 * a_re + raw.gain.re * c_re - raw.gain.im * c_im;
+    int64_t f_im = 64 * a_im + raw.gain.re * c_im + raw.gain.im * c_re;
+    s->g_re = sat(rnd_shift(f_re, 6), 24);
+    s->g_im = sat(rnd_shift(f_im, 6), 24);
+    pilot_t out = raw;
+    out.gain.re = sat(rnd_shift(f_re, 14), 16);
+    out.gain.im = sat(rnd_shift(f_im, 14), 16);
+    out.slope = sat(rnd_shift(s->offset, 8), 16);
     *kg = (s->pilot_term * track_factor(TRACK_TG, n, s->depth)) >> 16;
     *ko = (s->pilot_term * track_factor(TRACK_TO, n, s->depth)) >> 16;
     return out;
@@ -3748,16 +3757,19 @@ static void track_double_step(track_double_t *s, int n, cplx raw_gain, double ra
     int j = track_index(n, depth);
     track_make_tables();
     if (j == 0) {
-        s->gain = raw_gain;
         s->offset = raw_slope;
         s->rate = 0.0;
     } else {
         double p = s->offset + s->rate;
         double ds = raw_slope - p;
-        s->gain += track_tables[TRACK_WG][j] / 32768.0 * (raw_gain - s->gain);
         s->offset = p + track_tables[TRACK_WO][j] / 32768.0 * ds;
         s->rate += track_tables[TRACK_WR][j] / 32768.0 * ds;
     }
+
+    /* Refer the raw gain to the new offset at the pilots' centre before the average */
+    cplx turned = raw_gain * cexp(I * 225.0 * (raw_slope - s->offset));
+    double weight = track_tables[TRACK_WG][j] / 32768.0;
+    s->gain = (1.0 - weight) * s->gain + weight * turned;
     *gain = s->gain;
     *slope = s->offset;
     *cg = track_factor(TRACK_TG, n, depth) / 65536.0;
@@ -3769,7 +3781,7 @@ static int64_t track_snr_term(int k, int64_t kg, int64_t ko)
 {
     if (!eq_mmse_on())
         return 0;
-    return kg + ((ko * (int64_t)k * k) >> 16);
+    return kg + ((ko * (int64_t)(k - 225) * (k - 225)) >> 16);
 }
 
 static int chain_run(frame_t *f)
@@ -4754,6 +4766,8 @@ typedef struct {
     double slope;
     double cross;
     double center;
+    double own_im;
+    double own_cross;
 } pilot_cov_t;
 
 static void track_pilot_cov(int fixed, pilot_cov_t *c)
@@ -4796,10 +4810,44 @@ static void track_pilot_cov(int fixed, pilot_cov_t *c)
 
     /* The gain at k = 0 takes -center / 256 of the slope's angle error */
     double lever = c->center / 256.0;
+    c->own_im = im;
+    c->own_cross = cross;
     c->gain[0][0] = re;
     c->gain[1][1] = im - 2.0 * lever * cross + lever * lever * angle;
     c->slope = angle;
     c->cross = cross - lever * angle;
+}
+
+/*
+ * One tracker step as x' = A x + B u, with the state (gain re, gain im, slope
+ * offset, slope rate) and the inputs (the raw gain's own error, re and im,
+ * and the slope's angle error), the slope in radians of the lag-256 angle.
+ * The line fit is updated first. The raw gain's error holds -centre / 256
+ * of its slope's angle error, and the turn to the new offset adds 225 / 256
+ * of the raw slope less the offset.
+ */
+static void track_matrices(int n, double centre, double a[4][4], double b[4][3])
+{
+    double wg = track_gain_weight(n);
+    double wo = track_offset_weight(n);
+    double wr = track_rate_weight(n);
+    double turn = 225.0 / 256.0;
+    double own = centre / 256.0;
+    memset(a, 0, sizeof(double) * 16);
+    memset(b, 0, sizeof(double) * 12);
+    a[0][0] = 1.0 - wg;
+    a[1][1] = 1.0 - wg;
+    a[1][2] = -wg * turn * (1.0 - wo);
+    a[1][3] = -wg * turn * (1.0 - wo);
+    a[2][2] = 1.0 - wo;
+    a[2][3] = 1.0 - wo;
+    a[3][2] = -wr;
+    a[3][3] = 1.0 - wr;
+    b[0][0] = wg;
+    b[1][1] = wg;
+    b[1][2] = wg * (turn - own - turn * wo);
+    b[2][2] = wo;
+    b[3][2] = wr;
 }
 
 /*
@@ -4847,23 +4895,15 @@ static int track_prepare(int count)
     track_pilot_cov(0, &v);
     track_pilot_cov(1, &f);
 
-    /* Input covariance of (raw gain re, raw gain im, raw slope) */
+    /* Input covariance of the raw gain's own error (re, im) and the slope's angle error */
     double q[3][3] = {{v.gain[0][0], 0.0, 0.0},
-                      {0.0, v.gain[1][1], v.cross},
-                      {0.0, v.cross, v.slope}};
+                      {0.0, v.own_im, v.own_cross},
+                      {0.0, v.own_cross, v.slope}};
     double p[4][4];
     memset(p, 0, sizeof(p));
     for (int n = 0; n < count; n++) {
-        double wg = track_gain_weight(n);
-        double wo = track_offset_weight(n);
-        double wr = track_rate_weight(n);
-
-        /* x' = A x + B u: the gain average and the line fit with its prediction */
-        double a[4][4] = {{1.0 - wg, 0, 0, 0},
-                          {0, 1.0 - wg, 0, 0},
-                          {0, 0, 1.0 - wo, 1.0 - wo},
-                          {0, 0, -wr, 1.0 - wr}};
-        double b[4][3] = {{wg, 0, 0}, {0, wg, 0}, {0, 0, wo}, {0, 0, wr}};
+        double a[4][4], b[4][3];
+        track_matrices(n, v.center, a, b);
         double ap[4][4], next[4][4];
         memset(ap, 0, sizeof(ap));
         for (int i = 0; i < 4; i++)
@@ -4961,55 +5001,59 @@ double pvl_model_rx_track_mean(int count, int k, double *dof, double *fixed)
         return 0.0;
     *fixed = track_fixed_term(k);
     size_t size = (size_t)count * count;
-    double *cg = calloc(size, sizeof(double));
-    double *cs = calloc(size, sizeof(double));
+    double *hr = calloc(size * 3, sizeof(double));
+    double *hi = calloc(size * 3, sizeof(double));
     double *cr = calloc(size, sizeof(double));
     double *ci = calloc(size, sizeof(double));
-    if (!cg || !cs || !cr || !ci) {
-        free(cg);
-        free(cs);
+    if (!hr || !hi || !cr || !ci) {
+        free(hr);
+        free(hi);
         free(cr);
         free(ci);
         return 0.0;
     }
-
-    /* Impulse responses of the tracked gain and slope offset to a raw error at symbol m */
-    for (int m = 0; m < count; m++) {
-        double g = 0.0, offset = 0.0, rate = 0.0;
-        for (int n = m; n < count; n++) {
-            double wg = track_gain_weight(n);
-            double wo = track_offset_weight(n);
-            double wr = track_rate_weight(n);
-            double input = n == m ? 1.0 : 0.0;
-            g = (1.0 - wg) * g + wg * input;
-            double innovation = input - (offset + rate);
-            offset = offset + rate + wo * innovation;
-            rate = rate + wr * innovation;
-            cg[(size_t)n * count + m] = g;
-            cs[(size_t)n * count + m] = offset;
-        }
-    }
-
-    /* Covariances of the real and imaginary parts over the symbols, the fixed part in every entry */
     pilot_cov_t v;
     track_pilot_cov(0, &v);
+    double q[3][3] = {{v.gain[0][0], 0.0, 0.0},
+                      {0.0, v.own_im, v.own_cross},
+                      {0.0, v.own_cross, v.slope}};
     double lever = k / 256.0;
+
+    /* Responses of the error at k, real and imaginary, to each input of symbol m */
+    for (int m = 0; m < count; m++)
+        for (int in = 0; in < 3; in++) {
+            double x[4] = {0.0, 0.0, 0.0, 0.0};
+            for (int n = m; n < count; n++) {
+                double a[4][4], b[4][3], next[4];
+                track_matrices(n, v.center, a, b);
+                for (int i = 0; i < 4; i++) {
+                    next[i] = n == m ? b[i][in] : 0.0;
+                    for (int l = 0; l < 4; l++)
+                        next[i] += a[i][l] * x[l];
+                }
+                memcpy(x, next, sizeof(x));
+                hr[((size_t)n * count + m) * 3 + in] = x[0];
+                hi[((size_t)n * count + m) * 3 + in] = x[1] + lever * x[2];
+            }
+        }
+
+    /* Covariances of the real and imaginary parts over the symbols, the fixed part in every entry */
     double fixed_re = trkc.fixed[0];
     double fixed_im = trkc.fixed[1] + 2.0 * lever * trkc.fixed[3] + lever * lever * trkc.fixed[2];
     for (int n = 0; n < count; n++)
         for (int j = 0; j <= n; j++) {
-            double gg = 0.0, gs = 0.0, sg = 0.0, ss = 0.0;
+            double r = fixed_re, i = fixed_im;
             for (int m = 0; m <= j; m++) {
-                double gn = cg[(size_t)n * count + m], gj = cg[(size_t)j * count + m];
-                double sn = cs[(size_t)n * count + m], sj = cs[(size_t)j * count + m];
-                gg += gn * gj;
-                gs += gn * sj;
-                sg += sn * gj;
-                ss += sn * sj;
+                const double *rn = hr + ((size_t)n * count + m) * 3;
+                const double *rj = hr + ((size_t)j * count + m) * 3;
+                const double *in_ = hi + ((size_t)n * count + m) * 3;
+                const double *ij = hi + ((size_t)j * count + m) * 3;
+                for (int a = 0; a < 3; a++)
+                    for (int b = 0; b < 3; b++) {
+                        r += rn[a] * q[a][b] * rj[b];
+                        i += in_[a] * q[a][b] * ij[b];
+                    }
             }
-            double r = v.gain[0][0] * gg + fixed_re;
-            double i = v.gain[1][1] * gg + lever * v.cross * (gs + sg) + lever * lever * v.slope * ss +
-                       fixed_im;
             cr[(size_t)n * count + j] = cr[(size_t)j * count + n] = r;
             ci[(size_t)n * count + j] = ci[(size_t)j * count + n] = i;
         }
@@ -5018,8 +5062,8 @@ double pvl_model_rx_track_mean(int count, int k, double *dof, double *fixed)
         trace += cr[(size_t)n * count + n] + ci[(size_t)n * count + n];
     for (size_t i = 0; i < size; i++)
         square += cr[i] * cr[i] + ci[i] * ci[i];
-    free(cg);
-    free(cs);
+    free(hr);
+    free(hi);
     free(cr);
     free(ci);
     *dof = square > 0.0 ? trace * trace / square : 2.0;
