@@ -471,6 +471,10 @@ flat, 30 dB       -29.10    -29.30    -29.35    -29.37
 fs/8 LED, 15 dB   -12.21    -12.38    -12.44    -12.46
 ================  ========  ========  ========  ========
 
+The probe ran before the turn of the raw gain was added. A rerun at depth
+32 with the turn, on the flat and the +100 ppm channel, moved each frame's
+EVM by at most 0.04 dB.
+
 On the fs/8 LED channel the hard-decision errors fell from 17,070 of
 594,000 bits with tracking off to 15,972, 15,465 and 15,179 at depths 8, 16
 and 32. The error falls with the depth in every case, because nothing in
