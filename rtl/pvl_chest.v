@@ -44,6 +44,9 @@ module pvl_chest #(
     output wire [             15:0] pg_gain_re,
     output wire [             15:0] pg_gain_im,
     output wire [             15:0] pg_slope,
+    output reg  [  `PVL_STAG_W-1:0] pg_tag,
+    output wire                     ps_valid,
+    output wire [             15:0] ps_slope,
     output wire                     sco_err_valid,
     output wire [             15:0] sco_err,
     output wire                     sco_init_valid,
@@ -567,8 +570,10 @@ module pvl_chest #(
       next_pilot_pn_reg <= PILOT_SEED;
       pilot_bits_reg    <= 16'd0;
       pilot_bulk_reg    <= 16'd0;
+      pg_tag            <= {`PVL_STAG_W{1'b0}};
     end else if (pilot_bin && s_first) begin
       pilot_bulk_reg <= s_tag[`PVL_STAG_BULK];
+      pg_tag         <= s_tag;
       if (in_header) begin
         pilot_bits_reg    <= HEADER_PILOT_BITS;
         next_pilot_pn_reg <= pn_advance16(PILOT_SEED);
@@ -623,7 +628,9 @@ module pvl_chest #(
       .pg_valid     (pg_valid),
       .pg_gain_re   (pg_gain_re),
       .pg_gain_im   (pg_gain_im),
-      .pg_slope     (pg_slope)
+      .pg_slope     (pg_slope),
+      .ps_valid     (ps_valid),
+      .ps_slope     (ps_slope)
   );
 
   assign sco_err_valid = pg_valid;
