@@ -105,6 +105,7 @@ def main():
     parser.add_argument("--seed", default="pamplona")
     parser.add_argument("--tests", default=os.path.join(HERE, "unit_tests.tsv"))
     parser.add_argument("--since", help="draw only from RTL lines changed since this revision")
+    parser.add_argument("--first", type=int, help="number of the first new row, past any row that left the table")
     options = parser.parse_args()
 
     unit_tests = {}
@@ -128,6 +129,10 @@ def main():
     drawn += [(e, "data") for e in shuf(data, options.count - options.count // 2, options.seed)]
 
     next_id = max([int(row.split("\t")[0][1:]) for row in rows], default=0) + 1
+    if options.first is not None:
+        if options.first < next_id:
+            sys.exit(f"--first {options.first} is below the next free row M{next_id:02d}")
+        next_id = options.first
     with open(TABLE, "a" if rows else "w") as handle:
         if not rows:
             handle.write(HEADER)
