@@ -124,6 +124,37 @@ module tb_chest;
     $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
   end
 
+  // Check the forward path's control state after a reset clock edge
+  // The house rule resets control state to zero, so the bin flags, tags and
+  // predict pipeline of the forward path and the leak correction's mirror
+  // count hold zero from the first reset edge on.
+  bit forward_reset_edge = 1'b0;
+
+  always @(posedge clk) forward_reset_edge <= !rst_n;
+
+  always @(negedge clk) begin
+    if (forward_reset_edge) begin
+      if ({dut.u_forward.first_pipe_reg[0], dut.u_forward.first_pipe_reg[1], dut.u_forward.last_pipe_reg[0],
+           dut.u_forward.last_pipe_reg[1], m_first, m_last} !== 6'b000000 ||
+          dut.u_forward.tag_pipe_reg[0] !== '0 || dut.u_forward.tag_pipe_reg[1] !== '0 || m_tag !== '0 ||
+          dut.u_forward.clip_tag_reg !== '0 || dut.u_forward.predict_pipe_reg !== '0 ||
+          dut.u_forward.predict_valid_reg !== 1'b0) begin
+        $error("forward path control state not zero after a reset edge: first %b%b%b, last %b%b%b, predict %b",
+               dut.u_forward.first_pipe_reg[0], dut.u_forward.first_pipe_reg[1], m_first,
+               dut.u_forward.last_pipe_reg[0], dut.u_forward.last_pipe_reg[1], m_last,
+               dut.u_forward.predict_pipe_reg);
+        errors++;
+      end
+      if ({dut.u_pass.u_leak.mirror_take_reg, dut.u_pass.u_leak.mirror_use_reg} !== 2'b00 ||
+          dut.u_pass.u_leak.mirror_count_reg !== '0) begin
+        $error("leak correction mirror count not zero after a reset edge: take %b, use %b, count %0d",
+               dut.u_pass.u_leak.mirror_take_reg, dut.u_pass.u_leak.mirror_use_reg,
+               dut.u_pass.u_leak.mirror_count_reg);
+        errors++;
+      end
+    end
+  end
+
   // Reference sequences from the interface specification
   function automatic logic [8:0] lfsr_step(input logic [8:0] state);
     return {state[7:0], state[8] ^ state[4]};

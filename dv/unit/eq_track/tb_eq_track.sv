@@ -232,6 +232,25 @@ module tb_eq_track;
     end
   endtask
 
+  // DATA updates that each start from the state a flush clears
+  // Reset and flush set the gain, offset and rate to zero, and an update past
+  // DATA 0 keeps part of that state, so every output here depends on it.
+  // The state has 8 bits below the output's LSB, so many updates are needed
+  // before one lands where a wrong cleared value changes the rounding.
+  task automatic run_cleared(input int count, input int depth);
+    cfg[`PVL_CFG_TRACK_DEPTH] = 6'(depth);
+    $display("[%0d] cleared state: %0d DATA updates after a flush each, depth %0d", cycle, count, depth);
+    for (int i = 0; i < count; i++) begin
+      repeat (LATENCY + 2) @(negedge clk);
+      flush = 1'b1;
+      track_reset();
+      @(negedge clk);
+      flush = 1'b0;
+      send_pilots(`PVL_TYPE_DATA, 1 + $urandom_range(2 * depth), $urandom_range(16384) - 8192, depth,
+                  $urandom_range(65535) - 32768, $urandom_range(65535) - 32768, $urandom_range(8000) - 4000);
+    end
+  endtask
+
   initial begin
     static int depths[8] = '{32, 16, 8, 0, 3, 63, 24, 32};
     track_reset();
@@ -250,6 +269,9 @@ module tb_eq_track;
     $display("tb_eq_track: flush in the middle of a frame");
     run_frame(30, 16, 500, 1'b0, 12);
     run_frame(50, 32, 300, 1'b0);
+
+    $display("tb_eq_track: updates from the cleared state");
+    run_cleared(1500, 32);
 
     repeat (LATENCY + 5) @(negedge clk);
     $display("tb_eq_track: %0d updates, %0d checked, %0d tracked, %0d past the floor, %0d saturating",

@@ -164,6 +164,24 @@ module tb_equalizer;
     $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
   end
 
+  // Check the rate slots after a reset or flush clock edge
+  // Every header bin reads the header's squared rate after its first bin has
+  // written it, so its cleared value is checked here and not at the output.
+  bit rate_clear_edge = 1'b0;
+
+  always @(posedge clk) rate_clear_edge <= !rst_n || flush;
+
+  always @(negedge clk) begin
+    if (rate_clear_edge) begin
+      if (dut.rate_header_reg !== '0 || dut.rate_slot_reg[0] !== '0 || dut.rate_slot_reg[1] !== '0 ||
+          dut.rate_negative_slot_reg !== 2'b00) begin
+        $error("rate slots not cleared by reset or flush: header sr %0d, slot sr %0d %0d, sign %b",
+               dut.rate_header_reg, dut.rate_slot_reg[0], dut.rate_slot_reg[1], dut.rate_negative_slot_reg);
+        errors++;
+      end
+    end
+  end
+
   function automatic real magnitude(input real value);
     return (value < 0.0) ? -value : value;
   endfunction
