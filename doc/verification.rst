@@ -174,8 +174,11 @@ M52) do not build and left the table. Row M57 was written by hand for the
 forwarding of a waiting write in ``pvl_ram_banked``. Row M25 left the table
 when its line in the demapper went away, and M57 when that forwarding was
 removed, because ``fifo_ram_banked`` proves it unreachable under the
-wrapper's bank rule. The table now holds 52 rows, 26 of them from control
-logic.
+wrapper's bank rule. A third draw took 20 rows (M58 to M77, 10 from control
+logic) from the lines changed since the second, with ``python3
+dv/mutants/draw_mutants.py --since 9fa9f89 --count 20 --first 58``, and one of
+them (M58) does not build and left the table. The table now holds 71 rows,
+35 of them from control logic.
 
 ``make mutants`` on the whole table, before M57 left it, killed 48 rows. Four (M17, M41, M51,
 M54) are proved equivalent to the RTL by ``eqy`` in
@@ -188,6 +191,15 @@ proved equivalent, and new checks kill the other four: the LS estimate of
 the channel estimator's second pass against its rounding rule (M55), a dark
 preamble whose fine sum is zero in the AFE front test (M45), and the reset
 value of the FFT and resampler sidebands (M50, M38).
+
+The 19 rows of the third draw were run on their own. Twelve were killed at
+once, and the seven that survived, all faults in a reset value, are killed
+by new checks: the channel estimator's forward path and leak correction
+hold zero control state after a reset edge (M63, M64, M66, M68, M69), reset
+and ``flush`` clear the equalizer's squared rate slots (M75), and DATA
+updates of the pilot tracker that each follow a ``flush`` match the model
+started from the cleared state (M74). With the earlier run this gives 71
+rows: 66 killed, 4 proved equivalent and 1 waived.
 
 Formal proofs
 -------------
