@@ -49,6 +49,8 @@ pvl_eq_weight.v
 pvl_eq_inverse.v
 pvl_eq_track_term.v
 pvl_equalizer.v
+pvl_eq_track_line.v
+pvl_eq_track_gain.v
 pvl_eq_track.v
 pvl_eq_clip_request.v
 pvl_eq_clip_arith.v

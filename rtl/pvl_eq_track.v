@@ -35,13 +35,9 @@ module pvl_eq_track (
 
   localparam STATE_W = 24;
   localparam WEIGHT_W = 16;
-  localparam PRODUCT_W = STATE_W + WEIGHT_W;
   localparam MULT_LAT = 3;
   localparam LATENCY = 6;
-  localparam AT_PRODUCT = 1 + MULT_LAT;
-  localparam SLOPE_LAT = AT_PRODUCT + 1;
   localparam AT_SUM = 4;
-  localparam [8:0] CENTRE_NEGATIVE = 9'h11F;
   localparam SUM_LOW_W = 18;
   localparam SUM_HIGH_W = 18;
   localparam POWER_W = SUM_LOW_W + SUM_HIGH_W;
@@ -55,13 +51,6 @@ module pvl_eq_track (
   localparam [5:0] DEPTH_MAX = 6'd32;
 
   `include "pvl_eq_track_table.vh"
-
-  // Tracker state
-  reg signed [      STATE_W-1:0] gain_re_reg;
-  reg signed [      STATE_W-1:0] gain_im_reg;
-  reg signed [      STATE_W-1:0] offset_reg;
-  reg signed [      STATE_W-1:0] rate_reg;
-  reg        [             13:0] bulk_last_reg;
 
   // Symbol decode, formed ahead of pg_valid from the pilot pass tag
   reg                            tag_data_reg;
@@ -77,65 +66,13 @@ module pvl_eq_track (
   reg        [     WEIGHT_W-1:0] weight_rate_reg;
   reg        [     FACTOR_W-1:0] factor_gain_reg;
   reg        [     FACTOR_W-1:0] factor_slope_reg;
-  reg signed [             13:0] step_reg;
-  reg signed [        STATE_W:0] sum_reg;
-  reg signed [      STATE_W-1:0] predict_reg;
 
-  // Line fit pipeline
-  reg        [      SLOPE_LAT:1] slope_pipe_reg;
-  reg                            slope_data_reg;
-  reg                            slope_first_reg;
-  reg        [             13:0] slope_bulk_reg;
-  reg        [             15:0] early_slope_reg;
-  reg signed [      STATE_W-1:0] diff_slope_reg;
-  reg        [     WEIGHT_W-1:0] mult_offset_weight_reg;
-  reg        [     WEIGHT_W-1:0] mult_rate_weight_reg;
-  reg signed [      STATE_W-1:0] predict_hold_reg;
-  reg signed [      STATE_W-1:0] rate_step_reg;
-
-  // Turn of the raw gain
-  reg        [        STATE_W:0] lever_reg;
-  reg        [             15:0] turn_reg;
-  reg        [     WEIGHT_W-1:0] turn_weight_re_reg;
-  reg        [     WEIGHT_W-1:0] turn_weight_im_reg;
-  reg        [             15:0] turn_re_reg;
-  reg        [             15:0] turn_im_reg;
-  reg        [     WEIGHT_W-1:0] keep_weight_re_reg;
-  reg        [     WEIGHT_W-1:0] keep_weight_im_reg;
-  reg        [      STATE_W-1:0] kept_re_reg;
-  reg        [      STATE_W-1:0] kept_im_reg;
-
-  // Gain pipeline
+  // Output stage
   reg        [        LATENCY:1] update_pipe_reg;
   reg                            update_data_reg;
   reg        [             15:0] raw_gain_re_reg;
   reg        [             15:0] raw_gain_im_reg;
   reg        [             15:0] raw_slope_reg;
-  reg        [             15:0] gain_re_a_reg;
-  reg        [             15:0] gain_re_b_reg;
-  reg        [             15:0] gain_im_a_reg;
-  reg        [             15:0] gain_im_b_reg;
-  reg        [             15:0] weighted_re_a_reg;
-  reg        [             15:0] weighted_re_b_reg;
-  reg        [             15:0] weighted_im_a_reg;
-  reg        [             15:0] weighted_im_b_reg;
-  reg        [      STATE_W-1:0] kept_re_hold_reg;
-  reg        [      STATE_W-1:0] kept_im_hold_reg;
-  // The bits below the rounding point only carry into the kept bits.
-  // verilator lint_off UNUSEDSIGNAL
-  reg        [             17:0] state_low_re_reg;
-  reg        [             17:0] state_low_im_reg;
-  reg        [             17:0] out_low_re_reg;
-  reg        [             17:0] out_low_im_reg;
-  // verilator lint_on UNUSEDSIGNAL
-  reg        [             15:0] high_kept_re_reg;
-  reg        [             15:0] high_kept_im_reg;
-  reg        [             15:0] high_rr_reg;
-  reg        [             15:0] high_ii_reg;
-  reg        [             15:0] high_ri_reg;
-  reg        [             15:0] high_ir_reg;
-  reg        [             17:0] out_re_reg;
-  reg        [             17:0] out_im_reg;
   reg        [        VAR_W-1:0] gain_var_hold_reg;
   reg        [        VAR_W-1:0] slope_var_hold_reg;
 
@@ -146,7 +83,7 @@ module pvl_eq_track (
   reg        [  NOISE_SUM_W-1:0] noise_sum_reg;
   reg        [              1:0] pilot_pipe_reg;
   reg        [              1:0] clear_pipe_reg;
-  reg        [             15:0] noise_pipe_reg         [        0:1];
+  reg        [             15:0] noise_pipe_reg      [        0:1];
 
   // Pilot term
   reg        [      POWER_W-1:0] power_hold_reg;
@@ -154,13 +91,13 @@ module pvl_eq_track (
   reg        [              3:0] power_trim_reg;
   reg        [             23:0] power_norm_reg;
   reg                            power_zero_reg;
-  reg        [              3:0] trim_pipe_reg          [0:RECIP_LAT];
-  reg        [  NOISE_SUM_W-1:0] noise_norm_pipe_reg    [0:RECIP_LAT];
+  reg        [              3:0] trim_pipe_reg       [0:RECIP_LAT];
+  reg        [  NOISE_SUM_W-1:0] noise_norm_pipe_reg [0:RECIP_LAT];
   reg        [    RECIP_LAT+3:0] zero_pipe_reg;
   reg        [  NOISE_SUM_W-1:0] pilot_noise_reg;
   reg        [             15:0] pilot_recip_reg;
   reg signed [              6:0] pilot_shift_reg;
-  reg signed [              6:0] pilot_shift_pipe_reg   [ 1:MULT_LAT];
+  reg signed [              6:0] pilot_shift_pipe_reg[ 1:MULT_LAT];
   reg        [      PILOT_W-1:0] pilot_term_reg;
   reg        [             16:0] gain_var_low_reg;
   reg        [             13:0] gain_var_high_reg;
@@ -194,30 +131,15 @@ module pvl_eq_track (
   wire       [             31:0] gain_low_product;
   wire       [             31:0] slope_high_product;
   wire       [             31:0] slope_low_product;
-  // The sums below take the products modulo their width, which holds every result.
-  wire       [    PRODUCT_W-1:0] offset_product;
-  wire       [    PRODUCT_W-1:0] rate_product;
-  wire       [    PRODUCT_W-1:0] kept_re_product;
-  wire       [    PRODUCT_W-1:0] kept_im_product;
-  wire       [      STATE_W+9:0] turn_product;
-  wire       [             31:0] turn_re_product;
-  wire       [             31:0] turn_im_product;
-  wire       [             31:0] gain_rr_product;
-  wire       [             31:0] gain_ii_product;
-  wire       [             31:0] gain_ri_product;
-  wire       [             31:0] gain_ir_product;
   // verilator lint_on UNUSEDSIGNAL
-  wire       [             15:0] turn_sin;
-  wire       [             15:0] turn_cos;
-  wire       [             15:0] state_high_re;
-  wire       [             15:0] state_high_im;
-  wire       [             15:0] out_high_re;
-  wire       [             15:0] out_high_im;
+  wire       [             15:0] early_slope;
+  wire       [      STATE_W-1:0] offset;
+  wire                           gain_update;
+  wire       [             15:0] tracked_gain_re;
+  wire       [             15:0] tracked_gain_im;
   wire       [              5:0] depth_field;
   wire       [              5:0] depth_clamped;
   wire       [              4:0] depth_last;
-  wire                           at_product;
-  wire                           at_state;
 
   // The phase step needs the low 14 bits of the bulk fraction only.
   // verilator lint_off UNUSEDSIGNAL
@@ -275,279 +197,50 @@ module pvl_eq_track (
     );
   end
 
-  // Predict the residual from the loop's phase step
-  // The step is the bulk fraction's change modulo one sample, so a slip or an
-  // insert between the two symbols drops out.
-  wire [13:0] bulk_step;
-  wire [STATE_W+1:0] predict_sum;
-
-  assign bulk_step   = bulk[13:0] - bulk_last_reg;
-  assign predict_sum = {sum_reg[STATE_W], sum_reg} - {{4{step_reg[13]}}, step_reg, 8'd0};
-
-  always @(posedge clk) begin
-    step_reg    <= bulk_step;
-    sum_reg     <= offset_reg + rate_reg;
-    predict_reg <= sat24(predict_sum);
-  end
-
-  // Saturate to 24 bits by the bits above the sign, without a comparator
-  function [STATE_W-1:0] sat24;
-    input [STATE_W+1:0] value;
-    begin
-      if (value[STATE_W+1:STATE_W-1] == 3'b000 || value[STATE_W+1:STATE_W-1] == 3'b111)
-        sat24 = value[STATE_W-1:0];
-      else if (value[STATE_W+1]) sat24 = {1'b1, {(STATE_W - 1) {1'b0}}};
-      else sat24 = {1'b0, {(STATE_W - 1) {1'b1}}};
-    end
-  endfunction
-
-  wire [STATE_W+1:0] slope_diff;
-  wire [  STATE_W:0] rate_sum;
-
-  assign slope_diff = {{2{ps_slope[15]}}, ps_slope, 8'd0} - {{2{predict_reg[STATE_W-1]}}, predict_reg};
-  assign rate_sum = rate_reg + rate_step_reg;
-
-  // Form the slope innovation at the early slope
-  always @(posedge clk) begin
-    if (ps_valid) begin
-      slope_data_reg         <= tag_data_reg;
-      slope_first_reg        <= first_reg;
-      slope_bulk_reg         <= bulk[13:0];
-      early_slope_reg        <= ps_slope;
-      diff_slope_reg         <= sat24(slope_diff);
-      predict_hold_reg       <= predict_reg;
-      mult_offset_weight_reg <= weight_offset_reg;
-      mult_rate_weight_reg   <= weight_rate_reg;
-      turn_weight_re_reg     <= weight_gain_reg;
-      turn_weight_im_reg     <= weight_gain_reg;
-    end
-  end
-
-  pvl_mult #(
-      .A_W     (STATE_W),
-      .B_W     (WEIGHT_W),
-      .A_SIGNED(1),
-      .B_SIGNED(0),
-      .STAGES  (MULT_LAT)
-  ) u_offset (
-      .clk    (clk),
-      .a      (diff_slope_reg),
-      .b      (mult_offset_weight_reg),
-      .product(offset_product)
+  // Fit the residual timing as a line
+  pvl_eq_track_line u_line (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .ps_valid     (ps_valid),
+      .ps_slope     (ps_slope),
+      .bulk         (bulk[13:0]),
+      .data         (tag_data_reg),
+      .first        (first_reg),
+      .weight_offset(weight_offset_reg),
+      .weight_rate  (weight_rate_reg),
+      .early_slope  (early_slope),
+      .offset       (offset)
   );
 
-  pvl_mult #(
-      .A_W     (STATE_W),
-      .B_W     (WEIGHT_W),
-      .A_SIGNED(1),
-      .B_SIGNED(0),
-      .STAGES  (MULT_LAT)
-  ) u_rate (
-      .clk    (clk),
-      .a      (diff_slope_reg),
-      .b      (mult_rate_weight_reg),
-      .product(rate_product)
+  // Average the turned raw gains
+  pvl_eq_track_gain u_gain (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .ps_valid   (ps_valid),
+      .pg_valid   (pg_valid),
+      .pg_gain_re (pg_gain_re),
+      .pg_gain_im (pg_gain_im),
+      .weight_gain(weight_gain_reg),
+      .early_slope(early_slope),
+      .offset     (offset),
+      .update     (gain_update),
+      .gain_re    (tracked_gain_re),
+      .gain_im    (tracked_gain_im)
   );
 
-  // Step the slope pipeline
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      slope_pipe_reg <= {SLOPE_LAT{1'b0}};
-    end else begin
-      slope_pipe_reg <= {slope_pipe_reg[SLOPE_LAT-1:1], ps_valid};
-    end
-  end
-
-  assign at_product = slope_pipe_reg[AT_PRODUCT] && slope_data_reg;
-  assign at_state   = slope_pipe_reg[AT_PRODUCT+1] && slope_data_reg;
-
-  // Update the line fit, the rate one clock after the offset
-  // A weight of at most one keeps the new offset within 24 bits, so that sum
-  // is taken modulo 2^24 with the rounding bit as carry-in.
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      offset_reg    <= {STATE_W{1'b0}};
-      rate_reg      <= {STATE_W{1'b0}};
-      bulk_last_reg <= 14'd0;
-      rate_step_reg <= {STATE_W{1'b0}};
-    end else begin
-      if (at_product) begin
-        bulk_last_reg <= slope_bulk_reg;
-        if (slope_first_reg) begin
-          offset_reg    <= {early_slope_reg, 8'd0};
-          rate_step_reg <= {STATE_W{1'b0}};
-        end else begin
-          offset_reg <= predict_hold_reg + offset_product[STATE_W+14:15] +
-              {{(STATE_W - 1) {1'b0}}, offset_product[14]};
-          rate_step_reg <= rate_product[STATE_W+14:15] + {{(STATE_W - 1) {1'b0}}, rate_product[14]};
-        end
-      end
-      if (at_state) begin
-        if (slope_first_reg) rate_reg <= {STATE_W{1'b0}};
-        else rate_reg <= sat24({rate_sum[STATE_W], rate_sum});
-      end
-    end
-  end
-
-  // Turn the gain by the raw slope less the new offset at the pilots' centre
-  always @(posedge clk) begin
-    lever_reg <= {early_slope_reg[15], early_slope_reg, 8'd0} - {offset_reg[STATE_W-1], offset_reg};
-    turn_reg <= turn_product[31:16] + {15'd0, turn_product[15]};
-  end
-
-  pvl_mult #(
-      .A_W   (STATE_W + 1),
-      .B_W   (9),
-      .SIGNED(1),
-      .STAGES(2)
-  ) u_lever (
-      .clk    (clk),
-      .a      (lever_reg),
-      .b      (CENTRE_NEGATIVE),
-      .product(turn_product)
-  );
-
-  pvl_sincos u_turn (
-      .clk  (clk),
-      .angle(turn_reg),
-      .sin  (turn_sin),
-      .cos  (turn_cos)
-  );
-
-  pvl_mult #(
-      .A_W     (WEIGHT_W),
-      .B_W     (16),
-      .A_SIGNED(0),
-      .B_SIGNED(1),
-      .STAGES  (2)
-  ) u_turn_re (
-      .clk    (clk),
-      .a      (turn_weight_re_reg),
-      .b      (turn_cos),
-      .product(turn_re_product)
-  );
-
-  pvl_mult #(
-      .A_W     (WEIGHT_W),
-      .B_W     (16),
-      .A_SIGNED(0),
-      .B_SIGNED(1),
-      .STAGES  (2)
-  ) u_turn_im (
-      .clk    (clk),
-      .a      (turn_weight_im_reg),
-      .b      (turn_sin),
-      .product(turn_im_product)
-  );
-
-  always @(posedge clk) begin
-    turn_re_reg <= turn_re_product[30:15] + {15'd0, turn_re_product[14]};
-    turn_im_reg <= turn_im_product[30:15] + {15'd0, turn_im_product[14]};
-  end
-
-  // Keep the part of the average that the gain weight leaves
-  always @(posedge clk) begin
-    keep_weight_re_reg <= 16'd32768 - weight_gain_reg;
-    keep_weight_im_reg <= 16'd32768 - weight_gain_reg;
-    kept_re_reg <= kept_re_product[STATE_W+14:15] + {{(STATE_W - 1) {1'b0}}, kept_re_product[14]};
-    kept_im_reg <= kept_im_product[STATE_W+14:15] + {{(STATE_W - 1) {1'b0}}, kept_im_product[14]};
-  end
-
-  pvl_mult #(
-      .A_W     (STATE_W),
-      .B_W     (WEIGHT_W),
-      .A_SIGNED(1),
-      .B_SIGNED(0),
-      .STAGES  (MULT_LAT)
-  ) u_kept_re (
-      .clk    (clk),
-      .a      (gain_re_reg),
-      .b      (keep_weight_re_reg),
-      .product(kept_re_product)
-  );
-
-  pvl_mult #(
-      .A_W     (STATE_W),
-      .B_W     (WEIGHT_W),
-      .A_SIGNED(1),
-      .B_SIGNED(0),
-      .STAGES  (MULT_LAT)
-  ) u_kept_im (
-      .clk    (clk),
-      .a      (gain_im_reg),
-      .b      (keep_weight_im_reg),
-      .product(kept_im_product)
-  );
-
-  // Take the raw gain at pg_valid
+  // Take the raw values at pg_valid
   always @(posedge clk) begin
     if (pg_valid) begin
       update_data_reg    <= tag_data_reg;
       raw_gain_re_reg    <= pg_gain_re;
       raw_gain_im_reg    <= pg_gain_im;
       raw_slope_reg      <= pg_slope;
-      gain_re_a_reg      <= pg_gain_re;
-      gain_re_b_reg      <= pg_gain_re;
-      gain_im_a_reg      <= pg_gain_im;
-      gain_im_b_reg      <= pg_gain_im;
-      weighted_re_a_reg  <= turn_re_reg;
-      weighted_re_b_reg  <= turn_re_reg;
-      weighted_im_a_reg  <= turn_im_reg;
-      weighted_im_b_reg  <= turn_im_reg;
-      kept_re_hold_reg   <= kept_re_reg;
-      kept_im_hold_reg   <= kept_im_reg;
       gain_var_hold_reg  <= tag_data_reg ? gain_var_reg : {VAR_W{1'b0}};
       slope_var_hold_reg <= tag_data_reg ? slope_var_reg : {VAR_W{1'b0}};
     end
   end
-
-  pvl_mult #(
-      .A_W   (16),
-      .B_W   (16),
-      .SIGNED(1),
-      .STAGES(2)
-  ) u_gain_rr (
-      .clk    (clk),
-      .a      (gain_re_a_reg),
-      .b      (weighted_re_a_reg),
-      .product(gain_rr_product)
-  );
-
-  pvl_mult #(
-      .A_W   (16),
-      .B_W   (16),
-      .SIGNED(1),
-      .STAGES(2)
-  ) u_gain_ii (
-      .clk    (clk),
-      .a      (gain_im_a_reg),
-      .b      (weighted_im_a_reg),
-      .product(gain_ii_product)
-  );
-
-  pvl_mult #(
-      .A_W   (16),
-      .B_W   (16),
-      .SIGNED(1),
-      .STAGES(2)
-  ) u_gain_ri (
-      .clk    (clk),
-      .a      (gain_re_b_reg),
-      .b      (weighted_im_b_reg),
-      .product(gain_ri_product)
-  );
-
-  pvl_mult #(
-      .A_W   (16),
-      .B_W   (16),
-      .SIGNED(1),
-      .STAGES(2)
-  ) u_gain_ir (
-      .clk    (clk),
-      .a      (gain_im_b_reg),
-      .b      (weighted_re_b_reg),
-      .product(gain_ir_product)
-  );
 
   // Step the gain pipeline
   always @(posedge clk) begin
@@ -558,54 +251,7 @@ module pvl_eq_track (
     end
   end
 
-  // Add the kept part and the turned raw gain in two halves, the carries one clock later
-  // The sums are exact in 32 bits. The state takes the sum rounded by 6 bits,
-  // whose rounding bit is the free bit 5 of 64 A, and the output takes it
-  // rounded by 14 bits.
-  always @(posedge clk) begin
-    state_low_re_reg <= {2'b00, kept_re_hold_reg[9:0], 6'b100000} + {2'b00, gain_rr_product[15:0]} +
-        {2'b00, ~gain_ii_product[15:0]} + 18'd1;
-    state_low_im_reg <= {2'b00, kept_im_hold_reg[9:0], 6'b100000} + {2'b00, gain_ri_product[15:0]} +
-        {2'b00, gain_ir_product[15:0]};
-    out_low_re_reg <= {2'b00, kept_re_hold_reg[9:0], 6'b000000} + {2'b00, gain_rr_product[15:0]} +
-        {2'b00, ~gain_ii_product[15:0]} + 18'd8193;
-    out_low_im_reg <= {2'b00, kept_im_hold_reg[9:0], 6'b000000} + {2'b00, gain_ri_product[15:0]} +
-        {2'b00, gain_ir_product[15:0]} + 18'd8192;
-    high_kept_re_reg <= {{2{kept_re_hold_reg[STATE_W-1]}}, kept_re_hold_reg[STATE_W-1:10]};
-    high_kept_im_reg <= {{2{kept_im_hold_reg[STATE_W-1]}}, kept_im_hold_reg[STATE_W-1:10]};
-    high_rr_reg <= gain_rr_product[31:16];
-    high_ii_reg <= ~gain_ii_product[31:16];
-    high_ri_reg <= gain_ri_product[31:16];
-    high_ir_reg <= gain_ir_product[31:16];
-  end
-
-  assign state_high_re = high_kept_re_reg + high_rr_reg + high_ii_reg + {14'd0, state_low_re_reg[17:16]};
-  assign state_high_im = high_kept_im_reg + high_ri_reg + high_ir_reg + {14'd0, state_low_im_reg[17:16]};
-  assign out_high_re = high_kept_re_reg + high_rr_reg + high_ii_reg + {14'd0, out_low_re_reg[17:16]};
-  assign out_high_im = high_kept_im_reg + high_ri_reg + high_ir_reg + {14'd0, out_low_im_reg[17:16]};
-
-  // Update the gain and round the output
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      gain_re_reg <= {STATE_W{1'b0}};
-      gain_im_reg <= {STATE_W{1'b0}};
-    end else if (update_pipe_reg[AT_SUM] && update_data_reg) begin
-      gain_re_reg <= sat24({state_high_re, state_low_re_reg[15:6]});
-      gain_im_reg <= sat24({state_high_im, state_low_im_reg[15:6]});
-    end
-    out_re_reg <= {out_high_re, out_low_re_reg[15:14]};
-    out_im_reg <= {out_high_im, out_low_im_reg[15:14]};
-  end
-
-  // Saturate the output to 16 bits
-  function [15:0] sat16;
-    input [17:0] value;
-    begin
-      if (value[17:15] == 3'b000 || value[17:15] == 3'b111) sat16 = value[15:0];
-      else if (value[17]) sat16 = 16'h8000;
-      else sat16 = 16'h7FFF;
-    end
-  endfunction
+  assign gain_update = update_pipe_reg[AT_SUM] && update_data_reg;
 
   // Round the tracked offset for the equalizer
   // The low bits below the rounding bit do not change the result.
@@ -628,9 +274,9 @@ module pvl_eq_track (
       m_valid <= update_pipe_reg[LATENCY-1];
     end
     if (update_data_reg) begin
-      m_gain_re <= sat16(out_re_reg);
-      m_gain_im <= sat16(out_im_reg);
-      m_slope   <= round_state(offset_reg);
+      m_gain_re <= tracked_gain_re;
+      m_gain_im <= tracked_gain_im;
+      m_slope   <= round_state(offset);
     end else begin
       m_gain_re <= raw_gain_re_reg;
       m_gain_im <= raw_gain_im_reg;
