@@ -1108,33 +1108,36 @@ the model's RMS beside them, and the gain error with its limits.
 
 In ``make test`` on the merged RTL, every LLR and report of these tests
 equals the model's bit-exact path, and so does every raw pilot value. The
-worst block lies 2.15, 1.51 and 2.13 dB below its bound in
-``top_track_bound_flat``, ``_plus100ppm`` and ``_minus100ppm``, and 2.49
+worst block lies 2.20, 1.54 and 2.08 dB below its bound in
+``top_track_bound_flat``, ``_plus100ppm`` and ``_minus100ppm``, and 2.21
 and 2.62 dB below it in the two ``top_track_qam1024_*`` runs. The ACO runs
 of ``top_track_bound_*`` fail and are listed: at +/-100 ppm the model
 channel's aliasing of the zero clip lies outside every term of the bound,
-and at 0 ppm one symbol that clipped hard in the upper rail exceeds two
+and at 0 ppm one symbol that clipped hard in the upper rail exceeds three
 blocks by up to 0.29 dB. With KI = 0 the training left rate errors of -8.1
 and +10.2 ppm in ``top_track_rate_flat``, and over the six frames of the
 three rate runs the tracked slope's RMS error was 0.0078 to 0.0166 sample
 against 0.0219 to 0.0287 sample for the raw slope (the model gives 0.0227
 to 0.0274), with no symbol worse than both the raw slope and its limit.
-The gain error at k = 225 measured -32.1, -45.3 and -55.9 dB at 15, 30 and
-45 dB, against the model's -30.9, -45.4 and -54.1 dB.
+The gain error at k = 225 measured -31.4, -44.9 and -55.3 dB at 15, 30 and
+45 dB, against the model's -30.3, -44.9 and -53.7 dB.
 
 With the trackers at their reset depth, ``top_eq_evm_clip_s20`` and
-``_s25`` miss the EVM limit against the reference receiver (0.58 and
-1.33 dB), where they passed with raw values. Their LLRs equal the model's
-bit-exact path, and in every frame of the ``top_eq_evm_clip_*`` runs the
-calibration ratio equals the model's receiver with the same trackers within
-0.05 dB, so the specified trackers, not the arithmetic, cause the miss in
-these 8-symbol frames (known issues, ``weakness:track-gain-lever``).
-``top_evm_clip`` misses its report EVM limit in one frame for the same
-reason (0.62 dB, and 0.37 dB at worst with ``TRACK_DEPTH`` 0). Every other
-``tb_top`` row of ``dv/tests.list`` was run on the merged RTL with the
-trackers at their reset depth and passes or fails as listed, with no LLR
-different from the model's bit-exact path.
-
+``_s25`` miss the EVM limit against the reference receiver (0.67 and
+1.10 dB), where they passed with raw values, and ``top_evm_clip`` misses
+its report EVM limit in one frame (0.62 dB, and 0.37 dB at worst with
+``TRACK_DEPTH`` 0). Their LLRs equal the model's bit-exact path, and in
+every frame of the ``top_eq_evm_clip_*`` runs the calibration ratio equals
+the model's receiver with the same trackers within 0.05 dB, so the
+specified trackers, not the arithmetic, cause the miss in these 8-symbol
+frames (known issues, ``weakness:track-gain-lever``). Every other
+``tb_top`` row of ``dv/tests.list`` was run on the RTL before the revision
+of the gain turn with the trackers at their reset depth, and passes or
+fails as listed with no LLR different from the model's bit-exact path. The
+rows named in this section, ``top_clean_mod2``, ``top_mod_sweep``,
+``top_nsym_1``, ``top_lfix_sco``, ``top_sco_qam1024``,
+``top_sco_sweep_plus100ppm`` and every ``top_eq_*`` row were run again on
+the revised RTL.
 
 Header scrambling
 -----------------
