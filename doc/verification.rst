@@ -1130,14 +1130,10 @@ its report EVM limit in one frame (0.62 dB, and 0.37 dB at worst with
 every frame of the ``top_eq_evm_clip_*`` runs the calibration ratio equals
 the model's receiver with the same trackers within 0.05 dB, so the
 specified trackers, not the arithmetic, cause the miss in these 8-symbol
-frames (known issues, ``weakness:track-gain-lever``). Every other
-``tb_top`` row of ``dv/tests.list`` was run on the RTL before the revision
-of the gain turn with the trackers at their reset depth, and passes or
-fails as listed with no LLR different from the model's bit-exact path. The
-rows named in this section, ``top_clean_mod2``, ``top_mod_sweep``,
-``top_nsym_1``, ``top_lfix_sco``, ``top_sco_qam1024``,
-``top_sco_sweep_plus100ppm`` and every ``top_eq_*`` row were run again on
-the revised RTL.
+frames (known issues, ``weakness:track-gain-lever``). Every ``tb_top``
+row of ``dv/tests.list`` was run on the merged RTL with the trackers at
+their reset depth, and passes or fails as listed with no LLR different from
+the model's bit-exact path.
 
 Header scrambling
 -----------------
