@@ -65,6 +65,7 @@ pvl_llr_release.v
 pvl_llr_out.v
 pvl_hdr_decode.v
 pvl_seq_gap.v
+pvl_gap_hold.v
 pvl_seq.v
 pvl_stats_log.v
 pvl_stats_qdb.v

@@ -61,6 +61,7 @@ module pvl_top #(
   wire                           commit_req;
   wire                           commit_take;
   wire                           commit_drained;
+  wire                           seq_gap_open;
   wire                           gap_open;
 
   // RAM windows
@@ -435,7 +436,7 @@ module pvl_top #(
       .ev_llr_drop     (ev_llr_drop),
       .llr_idle        (llr_idle),
       .rpt_idle        (rpt_idle),
-      .gap_open        (gap_open),
+      .gap_open        (seq_gap_open),
       .commit_drained  (commit_drained),
       .frame_start     (frame_start),
       .frame_boundary  (frame_boundary),
@@ -457,6 +458,22 @@ module pvl_top #(
       .ev_frame_ok     (ev_frame_ok),
       .ev_hdr_err      (ev_hdr_err),
       .ev_cand_drop    (ev_cand_drop)
+  );
+
+  // Gap held over the drift of the last body
+  pvl_gap_hold u_gap_hold (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .rx_enable       (rx_enable),
+      .sco_enable      (cfg_new[`PVL_CFG_SCO_EN]),
+      .frame_end       (frame_end),
+      .frame_end_index (frame_end_index),
+      .frame_boundary  (frame_boundary),
+      .afe_valid       (afe_valid),
+      .afe_index       (afe_index),
+      .s_gap_open      (seq_gap_open),
+      .gap_open        (gap_open)
   );
 
   // Resampler
