@@ -820,6 +820,12 @@ top_commit_scale           tables and an identity LUT in bank 1, then two commit
                            the gaps that change only ``LLR_SCALE``. Every frame keeps
                            the bank-1 loading and LUT and uses the scale of its own
                            epoch, bit for bit
+top_commit_lut_sco,        a frame of 800 64-QAM symbols at +100 ppm through the
+top_commit_lut_sco_aco     identity LUT, with a commit that clears ``LUT_EN`` 10,000
+                           samples before its end, then a frame without the LUT. The
+                           loop moves the last body about 87 samples past the frame's
+                           nominal end, and every LLR of both frames must equal the
+                           model, which gives the whole first frame the LUT
 top_false_alarm            a noise burst that repeats at lag 512 ends 300 samples
                            before the preamble of frame 0 and 3000 samples before
                            that of frame 1. Both frames are received and
@@ -1669,6 +1675,8 @@ LUT window read in every clock around a bank swap              lut_random, lut_s
 Header clipped at both rails                                   top_hdr_clip, top_hdr_clip_aco
 Commit inside a short preamble and between frames              top_commit_preamble,
                                                                top_commit_scale
+Commit during a long frame whose last body drifts past its     top_commit_lut_sco,
+nominal end (+100 ppm)                                         top_commit_lut_sco_aco
 Slips and inserts around the half-sample boundary              resampler_frames
 Held frame dropped 38,000 samples after its watch sample       resampler_frames,
                                                                resampler_gaps

@@ -1345,6 +1345,15 @@ module tb_top;
         uses_lut = 1;
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 0, 2, 2, 8704);
       end
+      "top_commit_lut_sco": begin
+        // A long frame at +100 ppm through the identity LUT, and LUT_EN cleared during its data
+        num_frames = 2;
+        uses_lut = 1;
+        snr_db = 35.0;
+        channel_name = "sco_plus100ppm";
+        pvl_model_set_frame(0, 6, 0, 800, 8704);
+        pvl_model_set_frame(1, 4, 0, 3, 8704);
+      end
       "top_false_alarm": begin
         // A noise burst that repeats at lag 512 ends 300 and 3000 samples before a preamble
         num_frames = 2;
@@ -1444,6 +1453,11 @@ module tb_top;
         commit_reg.push_back(`PVL_REG_LLR_SCALE);
         commit_value.push_back(f == 1 ? 32'h0180 : 32'h0090);
       end
+    end
+    if (test_name == "top_commit_lut_sco") begin
+      commit_at.push_back(pvl_model_frame_end(0) - 10000);
+      commit_reg.push_back(`PVL_REG_LUT_CTRL);
+      commit_value.push_back(32'h0000_0002);
     end
     if (lut_curve) begin
       commit_at.push_back(pvl_model_frame_end(lut_pass_frames - 1) + 500);
