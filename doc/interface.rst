@@ -563,7 +563,10 @@ Commit
 ``CTRL.COMMIT`` sets ``COMMIT_PENDING``. The commit is taken at the first ADC
 sample accepted while the receiver is in a gap: no frame or candidate is in
 flight at the AFE input, or the frame in flight has a decoded header and its
-last sample has passed the AFE input. While the receiver is disabled the
+last sample has passed the AFE input. With ``SCO_EN`` set, that last sample
+lies beyond the nominal end of the frame by the largest drift that the
+clock offset can give it (datapath specification, Gap and commit drain), so
+no commit reaches a frame's last data symbol. While the receiver is disabled the
 commit is taken at once and ``COMMIT_PENDING`` clears in the same clock,
 because the datapath is empty. The taken sample and every later sample carry the
 new epoch (``STATUS.EPOCH`` toggles). ``COMMIT_PENDING`` clears when the

@@ -184,6 +184,22 @@ and no frame is in flight at the ADC input. The index comparison is
 pipelined, so the sample with ``afe_index`` equal to ``frame_end_index`` in
 clock t opens the gap in clock t + 3.
 
+With ``SCO_EN`` set in the committed configuration, the SCO loop can move the
+last data body past E by up to the drift of the whole frame, and the
+resampler then reads raw samples at and beyond E. A commit or gain change
+taken there would reach the end of that body with the new epoch's LUT or
+gain. The gap is therefore held shut after ``frame_end`` in clock c until an
+``afe_valid`` sample carries an ``afe_index`` at or beyond the widened end::
+
+    E_hold = E + ((E - B) >> 13) + 16    (signed 32-bit difference)
+
+The shift bounds the drift at 122 ppm of the frame's span, above the
+120 ppm clamp of the loop's rate, and the 16 samples cover the four Farrow
+taps after the body and the rounding of the slip decision. Samples from
+clock c + 3 on are compared, and the sample at or beyond E_hold in clock t
+releases the hold in clock t + 2. ``flush`` and a low ``rx_enable`` release
+it at once. With ``SCO_EN`` clear no body moves and nothing is held.
+
 A change of ``cfg_epoch`` starts a drain. The drain completes when, in one
 clock, all of these hold:
 
