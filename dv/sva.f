@@ -9,6 +9,7 @@ sva/pvl_detect_checker.sv
 sva/pvl_equalizer_checker.sv
 sva/pvl_fft_checker.sv
 sva/pvl_fifo_checker.sv
+sva/pvl_gap_hold_checker.sv
 sva/pvl_led_lut_checker.sv
 sva/pvl_llr_out_checker.sv
 sva/pvl_ram_checker.sv
