@@ -1615,20 +1615,33 @@ about three minutes on eight cores; on the shared machine, at a load of six
 jobs a core, each took 3 to 12 minutes.
 
 In the listed runs every frame matches the model in every LLR and in every
-compared report field: 458 of 458 with ``SCO_EN`` clear, also with
+compared report field: 496 of 496 with ``SCO_EN`` clear, also with
 ``MMSE_EN`` set and the clip rails moved, since the model truncates the clip
-unit's table interpolation as the equalizer section states, and 400 of 400
-with ``SCO_EN`` set. An LLR drop ended 89 frames, 39 of them with ``SCO_EN``
+unit's table interpolation as the equalizer section states, and 375 of 375
+with ``SCO_EN`` set. An LLR drop ended 109 frames, 47 of them with ``SCO_EN``
 set. The loop rate, fine offset, fit rate and slip counts of each of their
 reports, and the slip counts of the report after it, equal the model's. In
-all 39, ``rs_stop`` came 186 to 629 clocks after the last processed body
+all 47, ``rs_stop`` came 185 to 629 clocks after the last processed body
 began and 459 to 903 clocks before the FLUSH, so the drop rules are checked
 away from their clock-exact edges only (the 2063, 2081 and 2092 clocks of the
 interface specification, and ``irq`` two clocks after the drop clock), and no
 drop came after DATA N - 1 began. All eight rows pass. No assertion fired, no
-abort or report was missed or misplaced, and every reset, commit, bank swap
-and refused access behaved as the interface specification states. The runs
-took 158 to 342 seconds each, two at a time.
+abort or report was missed or misplaced, and every reset, every one of the
+226 commits, every bank swap and every refused access behaved as the
+interface specification states. One of those commits clears ``LUT_EN``
+during the data of a frame of 1,962 symbols at +36.6 ppm
+(``top_random_s1``, segment 20), whose last body the loop moves 78 samples
+past the frame's nominal end. The gap hold of the datapath specification
+(Gap and commit drain) keeps that commit until the body has passed. In a run
+of the RTL without the hold, the commit was taken 8 samples after the
+nominal end, the raw samples of the last body from there on passed the LUT
+with ``LUT_EN`` clear, and 2,068 LLRs in the 495 beats of the last symbol
+differed from the model. The
+checker of the hold was bound in ``top_random_aco_s3``,
+``top_random_aco_s4`` and a second run of ``top_random_s1``, and not in the
+other five runs. The runs took 288 to 841 seconds each, four at a time on
+the shared machine (``python3 dv/run_tests.py
+--filter '^top_random' --jobs 4``).
 
 Cover points
 ------------
