@@ -38,6 +38,8 @@ Detection             ``pvl_detect``           delayed autocorrelation, training
                                                acceptance, timebase capture
 Sequencer             ``pvl_seq``              frame state and schedule, header decode, frame records, gap
                                                and commit-drain rules
+Gap hold              ``pvl_gap_hold``         keeps the gap shut over the drift of a frame's last body
+                                               while ``SCO_EN`` is set
 Resampler             ``pvl_resampler``        CP removal, slips and inserts, Farrow drift interpolator
 SCO loop              ``pvl_sco``              proportional-integral loop on the pilot timing error
 DC-bias removal       ``pvl_dc_bias``          exact per-body mean and variance, mean subtraction
@@ -91,7 +93,9 @@ loading tables, and then requests a commit. The commit is taken at an ADC
 sample in a gap between frames. The register file then holds two complete
 configurations, the new one and the one before it, and toggles a one-bit
 epoch. Every sample from the taken one on carries the new epoch, and every
-unit uses the configuration of the epoch that its data carry. A swap can
+unit uses the configuration of the epoch that its data carry. While the SCO
+loop runs, the gap also waits for the drift that can move a frame's last
+body past its nominal end. A swap can
 therefore never land inside a frame at any unit, and no unit holds a copy of
 its own. ``COMMIT_PENDING`` stays set until the tagged sample has left the
 sample buffer and every frame that began before it has left both output
