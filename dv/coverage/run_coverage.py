@@ -98,13 +98,15 @@ def run(config, test):
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     binary = os.path.join(OUT, "build", config["label"], "obj", config["top"])
-    # Random start of every register, as the simulator's random-init does for one module
+    # Random start of every register, as the simulator's random-init does for one module.
+    # The testbenches draw their stimulus from +seed, the test's own seed, so it
+    # matches the simulator's run.
     seed = test["seed"]
     reset = ["+verilator+rand+reset+0"]
     if test["random_init"]:
         seed = test["random_init"].split(":")[-1]
         reset = ["+verilator+rand+reset+2"]
-    command = ([binary, "+verilator+seed+" + seed, "+verilator+error+limit+100000",
+    command = ([binary, "+verilator+seed+" + seed, "+seed=" + test["seed"], "+verilator+error+limit+100000",
                 "+verilator+coverage+file+" + os.path.join(folder, "coverage.dat")] + reset + test["plusargs"])
     start = time.time()
     try:

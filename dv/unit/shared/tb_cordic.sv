@@ -16,6 +16,8 @@ module tb_cordic;
   localparam int SWEEP = 300;
   localparam int WATCHDOG_CYCLES = 4_000_000;
 
+`include "tb_random.svh"
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic s_valid = 1'b0;
@@ -102,6 +104,9 @@ module tb_cordic;
     end
   end
 
+  // Present one vector for a clock
+  // Every input is assigned once a clock: a second nonblocking assignment in the
+  // same time step is lost in Verilator's suspended processes.
   task automatic send(input int x, input int y);
     s_valid <= 1'b1;
     s_x <= x[15:0];
@@ -110,12 +115,20 @@ module tb_cordic;
     sent_vector.push_back({y[15:0], x[15:0]});
     sent_cycle.push_back(cycle + 1);
     @(posedge clk);
+  endtask
+
+  // Hold the input idle
+  task automatic idle(input int clocks);
     s_valid <= 1'b0;
+    repeat (clocks) @(posedge clk);
   endtask
 
   initial begin
     int x;
     int y;
+    tb_random random;
+    random = new(tb_seed());
+    $display("cordic: seed %0d", tb_seed());
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -137,12 +150,12 @@ module tb_cordic;
 
     $display("cordic: random full-scale vectors with idle clocks");
     repeat (1000000) begin
-      if ($urandom_range(7) == 0) @(posedge clk);
-      x = int'($signed(16'($urandom())));
-      y = int'($signed(16'($urandom())));
-      if ($urandom_range(3) == 0) begin
-        x = x >>> $urandom_range(15);
-        y = y >>> $urandom_range(15);
+      if (random.range(7) == 0) idle(1);
+      x = int'($signed(16'(random.next())));
+      y = int'($signed(16'(random.next())));
+      if (random.range(3) == 0) begin
+        x = x >>> random.range(15);
+        y = y >>> random.range(15);
       end
       send(x, y);
     end
@@ -151,12 +164,12 @@ module tb_cordic;
     send(100, 200);
     send(-5, 7);
     rst_n <= 1'b0;
-    @(posedge clk);
+    idle(1);
     sent_vector.delete();
     sent_cycle.delete();
     rst_n <= 1'b1;
     send(3, -4);
-    repeat (LATENCY + 4) @(posedge clk);
+    idle(LATENCY + 4);
 
     if (sent_vector.size() != 0) begin
       $error("%0d results missing", sent_vector.size());

@@ -10,6 +10,8 @@ module tb_recip;
   localparam real ERROR_BOUND = 0.75;
   localparam int WATCHDOG_CYCLES = 4_000_000;
 
+`include "tb_random.svh"
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic s_valid = 1'b0;
@@ -79,6 +81,9 @@ module tb_recip;
     end
   end
 
+  // Present one value for a clock
+  // Every input is assigned once a clock: a second nonblocking assignment in the
+  // same time step is lost in Verilator's suspended processes.
   task automatic send(input int value);
     s_valid <= 1'b1;
     s_value <= value[23:0];
@@ -86,11 +91,19 @@ module tb_recip;
     sent_value.push_back(value);
     sent_cycle.push_back(cycle + 1);
     @(posedge clk);
+  endtask
+
+  // Hold the input idle
+  task automatic idle(input int clocks);
     s_valid <= 1'b0;
+    repeat (clocks) @(posedge clk);
   endtask
 
   initial begin
     int value;
+    tb_random random;
+    random = new(tb_seed());
+    $display("recip: seed %0d", tb_seed());
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -103,9 +116,9 @@ module tb_recip;
 
     $display("recip: random values with idle clocks");
     repeat (200000) begin
-      if ($urandom_range(3) == 0) @(posedge clk);
-      value = $urandom_range('hFFFFFF, 1);
-      value = value >> $urandom_range(23);
+      if (random.range(3) == 0) idle(1);
+      value = random.range('hFFFFFF, 1);
+      value = value >> random.range(23);
       if (value == 0) value = 1;
       send(value);
     end
@@ -123,14 +136,14 @@ module tb_recip;
     send(3);
     send(5);
     rst_n <= 1'b0;
-    @(posedge clk);
+    idle(1);
     sent_value.delete();
     sent_cycle.delete();
     rst_n <= 1'b1;
-    repeat (LATENCY + 2) @(posedge clk);
+    idle(LATENCY + 2);
     send(7);
     send('h123456);
-    repeat (LATENCY + 4) @(posedge clk);
+    idle(LATENCY + 4);
 
     if (sent_value.size() != 0) begin
       $error("%0d results missing", sent_value.size());

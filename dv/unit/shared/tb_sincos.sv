@@ -7,6 +7,8 @@ module tb_sincos;
   localparam real PI = 3.14159265358979323846;
   localparam int WATCHDOG_CYCLES = 1_000_000;
 
+`include "tb_random.svh"
+
   logic clk = 1'b0;
   logic [15:0] angle = '0;
   logic [15:0] sin;
@@ -60,23 +62,29 @@ module tb_sincos;
     end
   end
 
+  // Present one angle for a clock
+  // Every input is assigned once a clock: a second nonblocking assignment in the
+  // same time step is lost in Verilator's suspended processes.
   task automatic send(input int value);
     angle <= value[15:0];
     sent_angle <= value;
     sent_valid <= 1'b1;
     @(posedge clk);
-    sent_valid <= 1'b0;
   endtask
 
   initial begin
+    tb_random random;
+    random = new(tb_seed());
+    $display("sincos: seed %0d", tb_seed());
     @(posedge clk);
 
     $display("sincos: every angle in order");
     for (int value = 0; value < 65536; value++) send(value);
 
     $display("sincos: random angles");
-    repeat (65536) send($urandom_range(65535));
+    repeat (65536) send(random.range(65535));
 
+    sent_valid <= 1'b0;
     repeat (4) @(posedge clk);
     $display("sincos: %0d angles checked, worst error %f LSB", checked, worst_error);
     if (checked != 2 * 65536) begin
