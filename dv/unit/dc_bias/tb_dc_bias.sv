@@ -9,6 +9,8 @@ module tb_dc_bias;
   localparam STATS_LATENCY = 9;
   localparam WATCHDOG_CLOCKS = 1000000;
 
+`include "../shared/tb_random.svh"
+
   reg                      clk = 1'b0;
   reg                      rst_n = 1'b0;
   reg                      flush = 1'b0;
@@ -84,6 +86,7 @@ module tb_dc_bias;
   int            body                [1024];
   int            gap_percent = 0;
   string         mode;
+  tb_random      random;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -104,8 +107,21 @@ module tb_dc_bias;
     return (value + (longint'(1) << (shift - 1))) >>> shift;
   endfunction
 
-  // Drive one body and queue what must come out
-  task automatic send_body(input int symbol_type, input bit epoch, input int gap_after);
+  // Hold the input idle
+  task automatic idle(input int clocks);
+    s_valid <= 1'b0;
+    s_first <= 1'b0;
+    s_last  <= 1'b0;
+    repeat (clocks) @(posedge clk);
+  endtask
+
+  // Drive one body and queue what must come out. Every input is assigned once
+  // a clock, because a second nonblocking assignment in the same time step is
+  // lost in a suspended process of the Verilator build. The body leaves
+  // s_valid high and the next body or idle() sets it. With flush_clock at
+  // zero or above, flush is pulsed in that clock of the body, which then ends.
+  task automatic send_body(input int symbol_type, input bit epoch, input int gap_after,
+                           input int flush_clock = -1);
     bit [TAG_W-1:0] tag;
     longint sum;
     longint square_sum;
@@ -113,7 +129,8 @@ module tb_dc_bias;
     sample_entry_t sample_entry;
     stats_entry_t stats_entry;
 
-    tag = {$urandom, $urandom};
+    int clocks;
+    tag = {random.next(), random.next()};
     tag[`PVL_STAG_TYPE] = symbol_type[2:0];
     tag[`PVL_STAG_EPOCH] = epoch;
     if (symbol_type == `PVL_TYPE_FLUSH) subtrahend = 0;
@@ -123,12 +140,26 @@ module tb_dc_bias;
 
     sum = 0;
     square_sum = 0;
+    clocks = 0;
     for (int n = 0; n < 1024; n++) begin
-      while (gap_percent != 0 && $urandom_range(
-          99
-      ) < gap_percent) begin
+      while (gap_percent != 0 && random.range(99) < gap_percent) begin
+        if (clocks == flush_clock) break;
         s_valid <= 1'b0;
         @(posedge clk);
+        clocks++;
+      end
+      if (clocks == flush_clock) begin
+        // Present the sample with the flush, then drop both
+        flush   <= 1'b1;
+        s_valid <= 1'b1;
+        s_sample <= body[n][15:0];
+        s_first <= (n == 0);
+        s_last  <= (n == 1023);
+        s_tag   <= tag;
+        @(posedge clk);
+        flush <= 1'b0;
+        idle(0);
+        return;
       end
       s_valid  <= 1'b1;
       s_sample <= body[n][15:0];
@@ -145,10 +176,8 @@ module tb_dc_bias;
       sum += body[n];
       square_sum += longint'(body[n]) * body[n];
       @(posedge clk);
+      clocks++;
     end
-    s_valid <= 1'b0;
-    s_first <= 1'b0;
-    s_last  <= 1'b0;
 
     if (symbol_type != `PVL_TYPE_FLUSH) begin
       stats_entry.cycle = sample_entry.cycle - SAMPLE_LATENCY + STATS_LATENCY;
@@ -160,12 +189,12 @@ module tb_dc_bias;
       stats_expected.push_back(stats_entry);
       previous_mean = stats_entry.mean;
     end
-    repeat (gap_after) @(posedge clk);
+    if (gap_after > 0) idle(gap_after);
   endtask
 
   task automatic fill(input int center, input int spread);
     for (int n = 0; n < 1024; n++) begin
-      body[n] = saturate16(center + $signed($urandom_range(2 * spread, 0)) - spread);
+      body[n] = saturate16(center + $signed(random.range(2 * spread, 0)) - spread);
     end
   endtask
 
@@ -224,7 +253,7 @@ module tb_dc_bias;
     int types [$];
     bit epoch;
     for (int f = 0; f < frames; f++) begin
-      epoch = $urandom_range(1);
+      epoch = random.range(1);
       types.delete();
       types.push_back(`PVL_TYPE_TRAIN1);
       types.push_back(`PVL_TYPE_TRAIN2);
@@ -235,8 +264,8 @@ module tb_dc_bias;
       types.push_back(`PVL_TYPE_FLUSH);
       foreach (types[i]) begin
         if (types[i] == `PVL_TYPE_FLUSH) fill(0, 0);
-        else fill($signed($urandom_range(20000)) - 10000, 1 << $urandom_range(14, 2));
-        send_body(types[i], epoch, (gap_percent == 0) ? 0 : $urandom_range(80));
+        else fill($signed(random.range(20000)) - 10000, 1 << random.range(14, 2));
+        send_body(types[i], epoch, (gap_percent == 0) ? 0 : random.range(80));
       end
       $display("[%0d] frame %0d sent, %0d samples and %0d statistics checked", cycle, f,
                samples_checked, stats_checked);
@@ -244,7 +273,7 @@ module tb_dc_bias;
   endtask
 
   task automatic drain();
-    repeat (20) @(posedge clk);
+    idle(20);
     if (samples_expected.size() != 0 || stats_expected.size() != 0) begin
       $error("%0d samples and %0d statistics never came out", samples_expected.size(),
              stats_expected.size());
@@ -254,10 +283,11 @@ module tb_dc_bias;
 
   initial begin
     if (!$value$plusargs("MODE=%s", mode)) mode = "random";
-    $display("tb_dc_bias: mode %s", mode);
-    bias_new = $signed($urandom_range(65535)) - 32768;
-    bias_old = $signed($urandom_range(65535)) - 32768;
-    cfg_epoch = $urandom_range(1);
+    random = new(tb_seed());
+    $display("tb_dc_bias: mode %s, seed %0d", mode, tb_seed());
+    bias_new = $signed(random.range(65535)) - 32768;
+    bias_old = $signed(random.range(65535)) - 32768;
+    cfg_epoch = random.range(1);
     cfg_new[`PVL_CFG_BIAS] = bias_new[15:0];
     cfg_old[`PVL_CFG_BIAS] = bias_old[15:0];
     repeat (4) @(posedge clk);
@@ -283,30 +313,18 @@ module tb_dc_bias;
       // Flush in the middle of a body
       $display("random: flush in the middle of a body");
       fill(3000, 500);
-      fork
-        send_body(`PVL_TYPE_DATA, 1'b0, 0);
-        begin
-          repeat (300) @(posedge clk);
-          flush <= 1'b1;
-          @(posedge clk);
-          flush <= 1'b0;
-        end
-      join_any
-      disable fork;
-      s_valid <= 1'b0;
-      s_first <= 1'b0;
-      s_last  <= 1'b0;
+      send_body(`PVL_TYPE_DATA, 1'b0, 0, 300);
       forget();
-      repeat (10) @(posedge clk);
+      idle(10);
       run_frames(2);
 
       // Reset right after a body ends, with its statistics in flight
       $display("random: reset with statistics in flight");
       fill(-2000, 4000);
       send_body(`PVL_TYPE_DATA, 1'b1, 0);
-      repeat (3) @(posedge clk);
+      idle(3);
       rst_n <= 1'b0;
-      repeat (2) @(posedge clk);
+      idle(2);
       rst_n <= 1'b1;
       forget();
       fill(1000, 100);
