@@ -39,6 +39,9 @@ module tb_equalizer;
   localparam WATCHDOG_CYCLES = 400000;
   localparam real PI = 3.14159265358979323846;
 
+`include "../shared/tb_random.svh"
+  tb_random random;
+
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;
   logic                   flush = 1'b0;
@@ -348,7 +351,7 @@ module tb_equalizer;
 
   // Collect the clip unit's pulses
   always @(posedge clk) begin
-    if (clip_valid) begin
+    if (reset_seen && clip_valid) begin
       clip_ratios.push_back(int'(clip_ratio));
       clip_terms.push_back(longint'(dut.eq_clip_kq));
       clip_cycles.push_back(cycle);
@@ -468,7 +471,7 @@ module tb_equalizer;
   // Random complex value of a given magnitude range
   function automatic logic [15:0] random16(input int limit);
     int value;
-    value = $urandom_range(2 * limit) - limit;
+    value = random.range(2 * limit) - limit;
     return value[15:0];
   endfunction
 
@@ -497,15 +500,15 @@ module tb_equalizer;
           hi    = random16(40);
           yr    = random16(60);
           yi    = random16(60);
-          noise = $urandom_range(5);
+          noise = random.range(5);
         end
         MODE_CONSTELLATION: begin
           // Y is a 16-QAM point through the effective channel, so the output
           // must land on the point.
           hr = random16(6000);
           hi = random16(6000);
-          x_re = (2.0 * $urandom_range(3) - 3.0) / $sqrt(10.0);
-          x_im = (2.0 * $urandom_range(3) - 3.0) / $sqrt(10.0);
+          x_re = (2.0 * random.range(3) - 3.0) / $sqrt(10.0);
+          x_im = (2.0 * random.range(3) - 3.0) / $sqrt(10.0);
           g_re = to_signed16(gr) / 16384.0;
           g_im = to_signed16(gi) / 16384.0;
           phi = -2.0 * PI * k * (to_signed16(slope) + to_signed16(bulk)) / 16384.0 / 1024.0;
@@ -517,7 +520,7 @@ module tb_equalizer;
           c_im = to_signed16(hr) * w_im + to_signed16(hi) * w_re;
           yr = 16'($rtoi(c_re * x_re - c_im * x_im));
           yi = 16'($rtoi(c_re * x_im + c_im * x_re));
-          noise = $urandom_range(200) + 1;
+          noise = random.range(200) + 1;
         end
         MODE_SPECIAL: begin
           hr    = (k % 3 == 0) ? 16'd0 : random16(3000);
@@ -555,7 +558,7 @@ module tb_equalizer;
           hi    = random16(32767);
           yr    = random16(32767);
           yi    = random16(32767);
-          noise = $urandom_range(65535);
+          noise = random.range(65535);
         end
       endcase
       s_valid                 = 1'b1;
@@ -610,7 +613,8 @@ module tb_equalizer;
 
   initial begin
     logic [15:0] gr, gi, slope, bulk;
-    $display("tb_equalizer: ACO_BUILD=%0d", ACO_BUILD);
+    random = new(tb_seed());
+    $display("tb_equalizer: ACO_BUILD=%0d, seed %0d", ACO_BUILD, tb_seed());
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
@@ -771,13 +775,21 @@ module tb_equalizer;
     clip_frame(3000, 8192, -8192, 0, 1'b0, 2400000, '{4000000, 9000000}, 1'b1);
     $display("clip unit: rail on the wrong side and a weak channel");
     clip_frame(400, -100, -8192, 0, 1'b1, 50000, '{80000, 10}, 1'b0);
+    // Draw each value in its own statement, so the order of the draws does not
+    // depend on how a simulator evaluates arguments
     for (int trial = 0; trial < 6; trial++) begin
-      longint variances[] = new[3];
-      int rail = $urandom_range(2000, 30000);
-      for (int n = 0; n < 3; n++) variances[n] = $urandom_range(1000, 2000000000);
+      longint variances[];
+      int rail, scale, lower, bias;
+      longint train_var;
+      variances = new[3];
+      rail = random.range(2000, 30000);
+      for (int n = 0; n < 3; n++) variances[n] = random.range(1000, 2000000000);
+      scale = random.range(200, 20000);
+      lower = -int'(random.range(2000, 30000));
+      bias = int'(random.range(0, 600)) - 300;
+      train_var = random.range(1000, 200000000);
       $display("clip unit: random frame %0d", trial);
-      clip_frame($urandom_range(200, 20000), rail, -$urandom_range(2000, 30000), $urandom_range(0, 600) - 300,
-                 1'b1, $urandom_range(1000, 200000000), variances, trial % 2);
+      clip_frame(scale, rail, lower, bias, 1'b1, train_var, variances, trial % 2);
     end
     if (eq_clip_bound_misses() != 0) begin
       $error("%0d clip terms outside the specified bounds against double precision", eq_clip_bound_misses());
