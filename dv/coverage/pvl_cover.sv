@@ -1,4 +1,9 @@
 // Functional cover points of the test plan
+// Every covergroup is sampled by an explicit sample() call with its values as
+// arguments, from a block clocked like the design. The Verilator build
+// evaluates a covergroup's own clocking event after the design's nonblocking
+// updates of that edge, so a one-clock pulse or a register cleared in the
+// sampled clock was seen with its new value there.
 `include "pvl_defs.vh"
 
 // Modulation codes and loading tables of decoded headers
@@ -21,20 +26,27 @@ module pvl_demapper_cover #(
   assign modulation  = hdr_bits[59:56];
   assign table_index = hdr_bits[55:54];
 
-  covergroup cg_modulation @(posedge clk iff (rst_n && hdr_done && hdr_ok));
-    cp_modulation: coverpoint modulation {bins code[] = {[0:10]};}
-    cp_build: coverpoint build {bins dco = {0}; bins aco = {1};}
+  covergroup cg_modulation with function sample (logic [3:0] code, int kind);
+    cp_modulation: coverpoint code {bins code[] = {[0:10]};}
+    cp_build: coverpoint kind {bins dco = {0}; bins aco = {1};}
     modulation_build: cross cp_modulation, cp_build;
   endgroup
 
-  covergroup cg_table @(posedge clk iff (rst_n && hdr_done && hdr_ok && modulation == 4'd0));
-    cp_table: coverpoint table_index {bins index[] = {[0:3]};}
-    cp_build: coverpoint build {bins dco = {0}; bins aco = {1};}
+  covergroup cg_table with function sample (logic [1:0] table_number, int kind);
+    cp_table: coverpoint table_number {bins index[] = {[0:3]};}
+    cp_build: coverpoint kind {bins dco = {0}; bins aco = {1};}
     table_build: cross cp_table, cp_build;
   endgroup
 
   cg_modulation modulation_cover = new;
   cg_table table_cover = new;
+
+  always @(posedge clk) begin
+    if (rst_n && hdr_done && hdr_ok) begin
+      modulation_cover.sample(modulation, build);
+      if (modulation == 4'd0) table_cover.sample(table_index, build);
+    end
+  end
 
 endmodule
 
@@ -77,15 +89,16 @@ module pvl_resampler_cover (
     else place = 2;
   end
 
-  covergroup cg_slip @(posedge clk iff decide);
-    cp_kind: coverpoint next_slip {bins insert = {0}; bins slip = {1};}
-    cp_place: coverpoint place {bins cp_first = {0}; bins cp_last = {1};}
+  covergroup cg_slip with function sample (logic is_slip, int where);
+    cp_kind: coverpoint is_slip {bins insert = {0}; bins slip = {1};}
+    cp_place: coverpoint where {bins cp_first = {0}; bins cp_last = {1};}
     kind_place: cross cp_kind, cp_place;
   endgroup
 
   cg_slip slip_cover = new;
 
   always @(posedge clk) begin
+    if (decide) slip_cover.sample(next_slip, place);
     if (decide && $test$plusargs("cover_debug")) begin
       $display("cover: %s excess %0d, %0d samples of drift, place %0d", next_slip ? "slip" : "insert", excess,
                samples, place);
@@ -119,12 +132,16 @@ module pvl_llr_out_cover (
     else if (s_valid && s_count == 4'd10) qam1024_reg <= 1'b1;
   end
 
-  covergroup cg_llr_stall @(posedge clk iff (rst_n && qam1024_reg));
-    cp_stall: coverpoint (m_llr_tvalid && !m_llr_tready) {bins stalled = {1};}
-    cp_drop: coverpoint ev_llr_drop {bins dropped = {1};}
+  covergroup cg_llr_stall with function sample (logic is_stalled, logic is_dropped);
+    cp_stall: coverpoint is_stalled {bins stalled = {1};}
+    cp_drop: coverpoint is_dropped {bins dropped = {1};}
   endgroup
 
   cg_llr_stall llr_stall_cover = new;
+
+  always @(posedge clk) begin
+    if (rst_n && qam1024_reg) llr_stall_cover.sample(m_llr_tvalid && !m_llr_tready, ev_llr_drop);
+  end
 
 endmodule
 
@@ -147,13 +164,14 @@ module pvl_detect_cover (
     else if (s_valid && since_alarm < Window) since_alarm <= since_alarm + 1;
   end
 
-  covergroup cg_false_alarm @(posedge clk iff (rst_n && cand_valid));
-    cp_before: coverpoint since_alarm {bins alarm_before_preamble = {[0:Window-1]};}
+  covergroup cg_false_alarm with function sample (int samples);
+    cp_before: coverpoint samples {bins alarm_before_preamble = {[0:Window-1]};}
   endgroup
 
   cg_false_alarm false_alarm_cover = new;
 
   always @(posedge clk) begin
+    if (rst_n && cand_valid) false_alarm_cover.sample(since_alarm);
     if (rst_n && cand_valid && $test$plusargs("cover_debug")) $display("cover: candidate %0d samples after a false alarm", since_alarm);
   end
 
@@ -175,7 +193,9 @@ module pvl_afe_front_cover (
 );
 
   localparam int BackToBack = 16384;
-  localparam int StepLimit = 1024;
+  // A change of 1/128 of full scale from the frame's first background, far
+  // above the few LSBs by which the symbol means of a steady background differ
+  localparam int StepLimit = 256;
 
   logic in_frame_reg;
   logic gain_between_reg;
@@ -207,11 +227,13 @@ module pvl_afe_front_cover (
     end
   end
 
-  // Keep the last background of the frame
+  // Keep the frame's first background, the training and header entry. Every
+  // later entry until the next frame_start belongs to a data symbol of the
+  // frame, even after frame_end, which comes with the header decision.
   always_ff @(posedge clk) begin
     if (!rst_n || frame_start) background_seen_reg <= 1'b0;
     else if (lutp_valid) background_seen_reg <= 1'b1;
-    if (lutp_valid) background_reg <= lutp_background;
+    if (lutp_valid && !background_seen_reg) background_reg <= lutp_background;
   end
 
   // Classify the link when a commit is requested
@@ -225,16 +247,16 @@ module pvl_afe_front_cover (
     if (step < 0) step = -step;
   end
 
-  covergroup cg_gain @(posedge clk iff (rst_n && frame_start));
-    cp_between: coverpoint (gain_between_reg && since_end < BackToBack) {bins back_to_back_gain = {1};}
+  covergroup cg_gain with function sample (logic between);
+    cp_between: coverpoint between {bins back_to_back_gain = {1};}
   endgroup
 
-  covergroup cg_ambient @(posedge clk iff (rst_n && in_frame_reg && lutp_valid && background_seen_reg));
-    cp_step: coverpoint (step >= StepLimit) {bins step_in_frame = {1};}
+  covergroup cg_ambient with function sample (logic stepped);
+    cp_step: coverpoint stepped {bins step_in_frame = {1};}
   endgroup
 
-  covergroup cg_commit @(posedge clk iff (rst_n && commit_req && !commit_req_reg));
-    cp_phase: coverpoint phase {
+  covergroup cg_commit with function sample (int where);
+    cp_phase: coverpoint where {
       bins disabled = {0};
       bins idle = {1};
       bins preamble = {2};
@@ -248,9 +270,15 @@ module pvl_afe_front_cover (
   cg_commit commit_cover = new;
 
   always @(posedge clk) begin
+    if (rst_n && frame_start) gain_cover.sample(gain_between_reg && since_end < BackToBack);
+    if (rst_n && lutp_valid && background_seen_reg) ambient_cover.sample(step >= StepLimit);
+    if (rst_n && commit_req && !commit_req_reg) commit_cover.sample(phase);
+  end
+
+  always @(posedge clk) begin
     if (rst_n && $test$plusargs("cover_debug")) begin
       if (frame_start) $display("cover: frame start, gain between %0d, %0d samples after the last end", gain_between_reg, since_end);
-      if (in_frame_reg && lutp_valid && background_seen_reg) $display("cover: background step %0d in frame", step);
+      if (lutp_valid && background_seen_reg) $display("cover: background step %0d in frame", step);
       if (commit_req && !commit_req_reg) $display("cover: commit in phase %0d", phase);
     end
   end
@@ -266,18 +294,28 @@ module pvl_seq_cover (
     input logic        ev_cand_drop
 );
 
-  covergroup cg_header @(posedge clk iff (rst_n && fr_valid));
-    cp_crc: coverpoint fr_status[`PVL_ST_CRC_ERR] {bins crc_error = {1};}
-    cp_field: coverpoint fr_status[`PVL_ST_FIELD_ERR] {bins field_error = {1};}
-    cp_timeout: coverpoint fr_status[`PVL_ST_HDR_TIMEOUT] {bins timeout = {1};}
+  covergroup cg_header with function sample (logic [15:0] status);
+    cp_crc: coverpoint status[`PVL_ST_CRC_ERR] {bins crc_error = {1};}
+    cp_field: coverpoint status[`PVL_ST_FIELD_ERR] {bins field_error = {1};}
+    cp_timeout: coverpoint status[`PVL_ST_HDR_TIMEOUT] {bins timeout = {1};}
   endgroup
 
-  covergroup cg_drop @(posedge clk iff (rst_n && ev_cand_drop));
-    cp_drop: coverpoint ev_cand_drop {bins candidate_drop = {1};}
+  covergroup cg_drop with function sample (logic is_dropped);
+    cp_drop: coverpoint is_dropped {bins candidate_drop = {1};}
   endgroup
 
   cg_header header_cover = new;
   cg_drop drop_cover = new;
+
+  always @(posedge clk) begin
+    if (rst_n && fr_valid) header_cover.sample(fr_status);
+    if (rst_n && ev_cand_drop) drop_cover.sample(ev_cand_drop);
+    if (rst_n && ev_cand_drop && $test$plusargs("cover_debug")) $display("cover: candidate dropped");
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ev_cand_drop && $test$plusargs("cover_debug")) $display("cover: candidate dropped");
+  end
 
 endmodule
 
@@ -292,11 +330,15 @@ module pvl_led_lut_cover (
 
   always_ff @(posedge clk) bank_reg <= bank;
 
-  covergroup cg_swap @(posedge clk iff (rst_n && bank != bank_reg));
-    cp_bank: coverpoint bank {bins to_bank0 = {0}; bins to_bank1 = {1};}
+  covergroup cg_swap with function sample (logic to_bank);
+    cp_bank: coverpoint to_bank {bins to_bank0 = {0}; bins to_bank1 = {1};}
   endgroup
 
   cg_swap swap_cover = new;
+
+  always @(posedge clk) begin
+    if (rst_n && bank != bank_reg) swap_cover.sample(bank);
+  end
 
 endmodule
 
@@ -309,11 +351,15 @@ module pvl_stats_report_cover (
     input logic m_rpt_tready
 );
 
-  covergroup cg_report_stall @(posedge clk iff (rst_n && fr_valid));
-    cp_stall: coverpoint (m_rpt_tvalid && !m_rpt_tready) {bins stalled_across_frames = {1};}
+  covergroup cg_report_stall with function sample (logic is_stalled);
+    cp_stall: coverpoint is_stalled {bins stalled_across_frames = {1};}
   endgroup
 
   cg_report_stall report_stall_cover = new;
+
+  always @(posedge clk) begin
+    if (rst_n && fr_valid) report_stall_cover.sample(m_rpt_tvalid && !m_rpt_tready);
+  end
 
 endmodule
 
