@@ -346,7 +346,7 @@
     reported = real'($signed(rpt_beats[5][47:32])) / 4.0;
     if (eq_checks) begin
       expected = pvl_model_rx_evm_db(rpt_frame);
-      $display("[%0d] report %0d: EVM at the equalizer output %.2f dB, double-precision model %.2f dB (%+.2f dB), report %.2f dB",
+      $display("[%0d] report %0d: EVM at the equalizer output %.2f dB, double-precision model %.2f dB (%.2f dB), report %.2f dB",
                cycle, rpt_frame, measured, expected, measured - expected, reported);
       $display("[%0d] report %0d: double-precision model with the specified pilot gain and slope %.2f dB",
                cycle, rpt_frame, pvl_model_rx_evm_pilot_db(rpt_frame));

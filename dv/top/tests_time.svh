@@ -186,7 +186,7 @@
     real limit = 0.5 / 64.0 + 4.0 * predicted;
     real size = miss < 0 ? -miss : miss;
     real train1 = pvl_model_true_start(rpt_frame);
-    $display("[%0d] report %0d: TRAIN1 at %.4f (fraction %.4f), B %0d, fine %0d/64, stamp error %+.3f/64, limit %.3f/64",
+    $display("[%0d] report %0d: TRAIN1 at %.4f (fraction %.4f), B %0d, fine %0d/64, stamp error %.3f/64, limit %.3f/64",
              cycle, rpt_frame, train1, train1 - $floor(train1), boundary, fine, 64.0 * miss,
              64.0 * limit);
     if (size > fraction_worst) fraction_worst = size;
@@ -305,7 +305,7 @@
     real fits = real'(segment_fit_count[s]);
     real predictions = real'(segment_predicted_count[s]);
     if (segment_checked[s] == 0) return;
-    $display("    %s stamp error in 1/64 sample: mean %+.3f, RMS %.3f, worst %.3f; fit before rounding mean %+.3f, RMS %.3f; predicted RMS %.3f (one training symbol %.3f)",
+    $display("    %s stamp error in 1/64 sample: mean %.3f, RMS %.3f, worst %.3f; fit before rounding mean %.3f, RMS %.3f; predicted RMS %.3f (one training symbol %.3f)",
              name, 64.0 * segment_sum[s] / count,
              64.0 * $sqrt(segment_square[s] / count), 64.0 * segment_worst[s],
              fits > 0 ? 64.0 * segment_fit_sum[s] / fits : 0.0,
