@@ -10,6 +10,7 @@ import resource
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -25,13 +26,41 @@ EXCLUDE_FILE = os.path.join(ROOT, "dv", "coverage", "exclusions.list")
 TARGET_PCT = 90.0
 TIMEOUT_S = 1500
 TOOLS = ["verilator", "verilator_coverage", "gcc"]
+# Verilate without building, so the C++ compile runs as its own step with its own jobs
 BUILD_FLAGS = [
-    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-initial", "unique", "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-Wno-MULTIDRIVEN", "-Wno-TIMESCALEMOD", "-Wno-TICKCOUNT",
-    # Split the large clock functions and keep gcc at -O1, which builds the top in minutes
-    "--output-split", "20000", "--output-split-cfuncs", "2000", "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
+    # Split the large clock functions so the compile spreads over several jobs
+    "--output-split", "20000", "--output-split-cfuncs", "2000",
 ]
+# Keep gcc at -O1 for the clocked code and -O0 for the code run once, which
+# builds the top level in minutes
+MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
+# Compiler jobs of one testbench's C++ compile
+COMPILE_JOBS = 4
+
+
+class Tokens:
+    """Shares the allowed number of concurrent jobs between builds and test runs."""
+
+    def __init__(self, count):
+        self.count = count
+        self.free = count
+        self.condition = threading.Condition()
+
+    def take(self, wanted):
+        wanted = min(wanted, self.count)
+        with self.condition:
+            while self.free < wanted:
+                self.condition.wait()
+            self.free -= wanted
+        return wanted
+
+    def give(self, count):
+        with self.condition:
+            self.free += count
+            self.condition.notify_all()
 
 
 def split_sources(sources):
@@ -67,32 +96,64 @@ def configurations(tests):
     return list(configs.values())
 
 
-def build(config, jobs):
-    """Compile the C models with gcc and the testbench with Verilator."""
+def newest_source():
+    """Time of the newest file that any build reads: the RTL, the testbenches, models and this script."""
+    newest = os.path.getmtime(os.path.abspath(__file__))
+    for top in ("rtl", "dv"):
+        for folder, _, files in os.walk(os.path.join(ROOT, top)):
+            for name in files:
+                newest = max(newest, os.path.getmtime(os.path.join(folder, name)))
+    return newest
+
+
+def build(config, tokens, reuse_after=None):
+    """Compile the C models with gcc, verilate the testbench and compile it."""
     folder = os.path.join(OUT, "build", config["label"])
     os.makedirs(folder, exist_ok=True)
     log_path = os.path.join(folder, "build.log")
+    binary = os.path.join(folder, "obj", config["top"])
     start = time.time()
+    # Keep a binary that is newer than every source, unless told to rebuild
+    if reuse_after is not None and os.path.exists(binary) and os.path.getmtime(binary) > reuse_after:
+        return config, True, 0.0
+    if os.path.exists(binary):
+        os.remove(binary)
     with open(log_path, "w") as log:
         objects = []
-        for source in config["c_files"]:
-            obj = os.path.join(folder, os.path.basename(source)[:-2] + ".o")
-            command = ["gcc", "-O2", "-fPIC", "-c", source, "-o", obj, "-I" + os.path.dirname(source)]
+        held = tokens.take(1)
+        try:
+            for source in config["c_files"]:
+                obj = os.path.join(folder, os.path.basename(source)[:-2] + ".o")
+                command = ["gcc", "-O2", "-fPIC", "-c", source, "-o", obj, "-I" + os.path.dirname(source)]
+                if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
+                    return config, False, time.time() - start
+                objects.append(obj)
+            include_dirs = sorted({os.path.dirname(w) for w in config["build"] if w.endswith((".sv", ".v"))})
+            command = (["verilator"] + BUILD_FLAGS + ["--top-module", config["top"],
+                       "-Mdir", os.path.join(folder, "obj"), "-o", config["top"], "-I" + os.path.join(ROOT, "rtl")]
+                       + ["-I" + d for d in include_dirs] + config["build"] + [COVER_FILE] + objects
+                       + ["-LDFLAGS", "-lm"])
+            log.write(" ".join(command) + "\n")
+            log.flush()
             if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
                 return config, False, time.time() - start
-            objects.append(obj)
-        include_dirs = sorted({os.path.dirname(w) for w in config["build"] if w.endswith((".sv", ".v"))})
-        command = (["verilator"] + BUILD_FLAGS + ["--build-jobs", str(jobs), "--top-module", config["top"],
-                   "-Mdir", os.path.join(folder, "obj"), "-o", config["top"], "-I" + os.path.join(ROOT, "rtl")]
-                   + ["-I" + d for d in include_dirs] + config["build"] + [COVER_FILE] + objects
-                   + ["-LDFLAGS", "-lm"])
-        log.write(" ".join(command) + "\n")
-        log.flush()
-        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
-    return config, result.returncode == 0, time.time() - start
+        finally:
+            tokens.give(held)
+        verilated = time.time() - start
+        held = tokens.take(COMPILE_JOBS)
+        try:
+            command = (["make", "-C", os.path.join(folder, "obj"), "-f", "V" + config["top"] + ".mk",
+                        "-j", str(held)] + MAKE_FLAGS)
+            log.write(" ".join(command) + "\n")
+            log.flush()
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+        finally:
+            tokens.give(held)
+        log.write(f"verilated in {verilated:.0f}s, compiled in {time.time() - start - verilated:.0f}s\n")
+    return config, result.returncode == 0 and os.path.exists(binary), time.time() - start
 
 
-def run(config, test):
+def run(config, test, tokens):
     """Run one test from its configuration's binary with its own seed and plusargs."""
     folder = os.path.join(RUNS, test["name"])
     shutil.rmtree(folder, ignore_errors=True)
@@ -108,6 +169,7 @@ def run(config, test):
         reset = ["+verilator+rand+reset+2"]
     command = ([binary, "+verilator+seed+" + seed, "+seed=" + test["seed"], "+verilator+error+limit+100000",
                 "+verilator+coverage+file+" + os.path.join(folder, "coverage.dat")] + reset + test["plusargs"])
+    held = tokens.take(1)
     start = time.time()
     try:
         result = subprocess.run(command, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -116,6 +178,8 @@ def run(config, test):
     except subprocess.TimeoutExpired as error:
         output = (error.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
         code = 124
+    finally:
+        tokens.give(held)
     with open(os.path.join(folder, "log"), "w") as handle:
         handle.write(output)
     # The error limit keeps a failing test running to its end, so errors are read from the log.
@@ -203,6 +267,8 @@ def main():
     parser.add_argument("--filter", default="", help="run only the tests whose name matches")
     parser.add_argument("--plusargs", default="", help="plusargs added to every test, such as +cover_debug")
     parser.add_argument("--report-only", action="store_true", help="merge and report the databases of the last run")
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep a testbench binary that is newer than every file under rtl/ and dv/")
     options = parser.parse_args()
     wall = time.time()
 
@@ -219,6 +285,7 @@ def main():
     print(f"coverage: {len(tests)} tests in {len(configs)} testbench configurations", flush=True)
 
     failures = 0
+    passed_count = known_count = failed_count = 0
     databases = []
     if options.report_only:
         for test in tests:
@@ -229,13 +296,16 @@ def main():
                 failures += 1
                 print(f"NOT RUN {test['name']}: no database in build/coverage-runs")
     else:
-        # Build the large configurations first, two compiler jobs each, and run each
-        # configuration's tests as soon as its binary is ready
+        # Build the large configurations first and run each configuration's tests as
+        # soon as its binary is ready. Builds and runs share --jobs: verilating takes
+        # one job, the C++ compile up to COMPILE_JOBS and each test one.
         configs.sort(key=lambda c: (c["top"] not in ("tb_top", "tb_reset", "tb_chest"), -len(c["tests"])))
         extra = options.plusargs.split()
-        builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs // 2))
+        tokens = Tokens(options.jobs)
+        builders = concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs)
         runners = concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs)
-        pending = {builders.submit(build, c, 2) for c in configs}
+        reuse_after = newest_source() if options.reuse else None
+        pending = {builders.submit(build, c, tokens, reuse_after) for c in configs}
         while pending:
             finished, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in finished:
@@ -249,17 +319,20 @@ def main():
                         print(f"    log in build/coverage/build/{config['label']}/build.log")
                         continue
                     for test in config["tests"]:
-                        pending.add(runners.submit(run, config, dict(test, plusargs=test["plusargs"] + extra)))
+                        pending.add(runners.submit(run, config, dict(test, plusargs=test["plusargs"] + extra), tokens))
                     continue
                 name, passed, has_data, seconds, output = result
                 if has_data:
                     databases.append(os.path.join(RUNS, name, "coverage.dat"))
                 if passed and has_data:
+                    passed_count += 1
                     print(f"PASS {name} {seconds:.0f}s", flush=True)
                 elif name in known and has_data:
+                    known_count += 1
                     print(f"KNOWN {name} {seconds:.0f}s: {known[name]}", flush=True)
                 else:
                     failures += 1
+                    failed_count += 1
                     reason = "" if has_data else ", no coverage written"
                     print(f"FAIL {name} {seconds:.0f}s{reason}, log in build/coverage-runs/{name}/log", flush=True)
                     for line in output.splitlines()[-10:]:
@@ -280,7 +353,9 @@ def main():
     points = read_points(merged)
     figures, missed = code_figures(points, exclusions)
     bins = cover_figures(points)
-    if figures["line"][1] == 0 or figures["branch"][1] == 0 or not bins:
+    # A run of some tests only reports its figures; only the whole list is held to the targets
+    partial = bool(options.filter)
+    if figures["line"][1] == 0 or figures["branch"][1] == 0 or (not bins and not partial):
         print("coverage: the merged database holds no RTL line, branch or cover-point data")
         return 1
 
@@ -297,7 +372,7 @@ def main():
     for (name, kind), count in sorted(per_file.items(), key=lambda item: -item[1])[:15]:
         print(f"    rtl/{name}: {count} {kind} points")
     for rule in exclusions:
-        if not rule["used"]:
+        if not rule["used"] and not partial:
             failures += 1
             print(f"coverage: exclusion {rule['where']} matches no point, so it is stale")
     print("Cover points:")
@@ -315,9 +390,19 @@ def main():
           f"target {TARGET_PCT:.0f}%")
     print(f"Excluded points: {excluded} ({len(exclusions)} rules in dv/coverage/exclusions.list)")
     print(f"Cover-point bins hit: {len(bins) - unhit} of {len(bins)}")
+    print(f"Tests: {passed_count + known_count + failed_count} run of {len(tests)}, {known_count} failed as "
+          f"listed known issues, both builds merged from {len(databases)} databases")
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
-    print(f"coverage: {time.time() - wall:.0f}s wall, {(usage.ru_utime + usage.ru_stime) / 60:.0f} CPU minutes")
-    ok = failures == 0 and unhit == 0 and line_pct >= TARGET_PCT and branch_pct >= TARGET_PCT
+    load = os.getloadavg()
+    print(f"coverage: {time.time() - wall:.0f}s wall, {(usage.ru_utime + usage.ru_stime) / 60:.0f} CPU minutes, "
+          f"{options.jobs} jobs, load average {load[0]:.1f} {load[1]:.1f} {load[2]:.1f} at the end")
+    print(f"{known_count} known-issue tests failed as listed")
+    print(f"{passed_count} passed, {failed_count} failed")
+    if partial:
+        ok = failures == 0
+        print(f"coverage: partial run of the tests matching {options.filter!r}, figures not judged")
+    else:
+        ok = failures == 0 and unhit == 0 and line_pct >= TARGET_PCT and branch_pct >= TARGET_PCT
     if not ok:
         print(f"coverage: FAILED ({failures} build, test or exclusion failures, {unhit} bins unhit, "
               f"line {line_pct:.1f}%, branch {branch_pct:.1f}%)")
