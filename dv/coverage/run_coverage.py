@@ -50,12 +50,13 @@ class Tokens:
         self.condition = threading.Condition()
 
     def take(self, wanted):
-        wanted = min(wanted, self.count)
+        """Take up to the wanted number of jobs, at least one, without waiting for more than one."""
         with self.condition:
-            while self.free < wanted:
+            while self.free < 1:
                 self.condition.wait()
-            self.free -= wanted
-        return wanted
+            taken = min(wanted, self.free)
+            self.free -= taken
+        return taken
 
     def give(self, count):
         with self.condition:
