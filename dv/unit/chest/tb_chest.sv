@@ -714,6 +714,13 @@ module tb_chest;
   real fine_square = 0.0;
   real fine_worst = 0.0;
   int fine_frames = 0;
+
+  // Mean noise of k = 256 to 511 against the true noise, over the bins of
+  // every checked frame. One ACO frame has 128 such bins, whose mean varies by
+  // about 9% RMS, so a single frame can pass 1 dB by chance.
+  real noise_ratio_sum = 0.0;
+  real noise_worst_db = 0.0;
+  int noise_bins = 0;
   real gains_re[3] = '{1.0, 0.72, 1.15};
   real gains_im[3] = '{0.0, 0.31, -0.25};
   real residual[3] = '{0.0, 0.05, -0.03};
@@ -963,10 +970,10 @@ module tb_chest;
       truth = sigma2 / 16.0;
       $display("  noise in k=256..511: %0.1f, true %0.1f (%0.2f dB)", mean, truth, 10.0 * $log10
                (mean / truth));
-      if (mean > truth * 1.26 || mean < truth / 1.26) begin
-        $error("noise estimate %0.2f dB from the true noise", 10.0 * $log10(mean / truth));
-        errors++;
-      end
+      noise_bins += count;
+      noise_ratio_sum += count * mean / truth;
+      if (10.0 * $log10(mean / truth) > noise_worst_db || -10.0 * $log10(mean / truth) > noise_worst_db)
+        noise_worst_db = (mean > truth) ? 10.0 * $log10(mean / truth) : -10.0 * $log10(mean / truth);
     end
 
     // Pilot gain and slope of the header and data symbols
@@ -1576,6 +1583,13 @@ module tb_chest;
     $display("latency: channel RAM written %0d, fine offset %0d clocks", latency_pass,
              latency_fine);
     $display("pilot gain of the other frames: smallest margin %0.2f (limit over error)", pilot_margin);
+    if (noise_bins > 0)
+      $display("noise in k=256..511 over %0d bins: %0.2f dB from the true noise, worst frame %0.2f dB, limit 1 dB",
+               noise_bins, 10.0 * $log10(noise_ratio_sum / noise_bins), noise_worst_db);
+    if (noise_bins == 0 || noise_ratio_sum / noise_bins > 1.26 || noise_ratio_sum / noise_bins < 1.0 / 1.26) begin
+      $error("mean noise estimate beyond 1 dB from the true noise");
+      errors++;
+    end
     $display("fine offset of %0d directed frames: %0.3f/64 RMS, worst %0.3f/64, limit 1/64", fine_frames,
              $sqrt(fine_square / fine_frames), fine_worst);
     if (fine_frames == 0 || fine_square / fine_frames > 1.0) begin
