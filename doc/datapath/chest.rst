@@ -607,6 +607,17 @@ frames at 15 dB, a third each at 0, +100 and -100 ppm, each of 63 DATA
 symbols with ``SCO_EN`` set and the rate known, the RMS error of the fine
 offset must stay under 0.5/64 sample (0.65/64 in the ACO build).
 
+The noise, the pilot gain and slope and the fine offset are estimates from
+noisy bins, so a single frame or symbol can pass its limit by chance, and
+which one does depends on the random stream. The unit testbench therefore
+judges them over many. The mean noise is taken over the k = 256 to 511 bins
+of every frame that checks it, and must lie within 1 dB of the true noise.
+On the 15 dB frames (about 1,500 symbols) the RMS of each symbol's gain and
+slope error, divided by its own limit, must stay under 1, and the fine
+offsets of the directed flat-channel frames must lie within 1/64 sample in
+RMS. The testbench prints each figure with its limit and the worst single
+frame or symbol.
+
 The training symbols of the testbench drift inside their bodies at the
 frame's rate, with the mirrored frequencies included. At plus or minus
 100 ppm and 35 dB SNR with ``SMOOTH`` = 0, H is also compared with a
