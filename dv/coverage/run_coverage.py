@@ -64,6 +64,14 @@ class Tokens:
             self.condition.notify_all()
 
 
+def take_build_jobs(tokens, build_tokens, wanted):
+    """Take up to the wanted jobs from the build share and from all jobs."""
+    held = build_tokens.take(wanted)
+    taken = tokens.take(held)
+    build_tokens.give(held - taken)
+    return taken
+
+
 def split_sources(sources):
     """Split a test's sources into the build (files, lists, defines) and the run (plusargs)."""
     build, run, c_files, random_init = [], [], [], None
@@ -107,7 +115,7 @@ def newest_source():
     return newest
 
 
-def build(config, tokens, reuse_after=None):
+def build(config, tokens, build_tokens, reuse_after=None):
     """Compile the C models with gcc, verilate the testbench and compile it."""
     folder = os.path.join(OUT, "build", config["label"])
     os.makedirs(folder, exist_ok=True)
@@ -121,7 +129,7 @@ def build(config, tokens, reuse_after=None):
         os.remove(binary)
     with open(log_path, "w") as log:
         objects = []
-        held = tokens.take(1)
+        held = take_build_jobs(tokens, build_tokens, 1)
         try:
             for source in config["c_files"]:
                 obj = os.path.join(folder, os.path.basename(source)[:-2] + ".o")
@@ -140,8 +148,9 @@ def build(config, tokens, reuse_after=None):
                 return config, False, time.time() - start
         finally:
             tokens.give(held)
+            build_tokens.give(held)
         verilated = time.time() - start
-        held = tokens.take(COMPILE_JOBS)
+        held = take_build_jobs(tokens, build_tokens, COMPILE_JOBS)
         try:
             command = (["make", "-C", os.path.join(folder, "obj"), "-f", "V" + config["top"] + ".mk",
                         "-j", str(held)] + MAKE_FLAGS)
@@ -150,6 +159,7 @@ def build(config, tokens, reuse_after=None):
             result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
         finally:
             tokens.give(held)
+            build_tokens.give(held)
         log.write(f"verilated in {verilated:.0f}s, compiled in {time.time() - start - verilated:.0f}s\n")
     return config, result.returncode == 0 and os.path.exists(binary), time.time() - start
 
@@ -264,7 +274,9 @@ def cover_figures(points):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="processes at once, builds and tests")
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="of those, processes at once for verilating and compiling (default: all)")
     parser.add_argument("--filter", default="", help="run only the tests whose name matches")
     parser.add_argument("--plusargs", default="", help="plusargs added to every test, such as +cover_debug")
     parser.add_argument("--report-only", action="store_true", help="merge and report the databases of the last run")
@@ -303,10 +315,11 @@ def main():
         configs.sort(key=lambda c: (c["top"] not in ("tb_top", "tb_reset", "tb_chest"), -len(c["tests"])))
         extra = options.plusargs.split()
         tokens = Tokens(options.jobs)
+        build_tokens = Tokens(min(options.build_jobs or options.jobs, options.jobs))
         builders = concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs)
         runners = concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs)
         reuse_after = newest_source() if options.reuse else None
-        pending = {builders.submit(build, c, tokens, reuse_after) for c in configs}
+        pending = {builders.submit(build, c, tokens, build_tokens, reuse_after) for c in configs}
         while pending:
             finished, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in finished:
