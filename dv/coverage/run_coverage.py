@@ -105,14 +105,41 @@ def configurations(tests):
     return list(configs.values())
 
 
+SOURCE_ENDINGS = (".v", ".sv", ".vh", ".svh", ".c", ".h", ".f")
+
+
 def newest_source():
-    """Time of the newest file that any build reads: the RTL, the testbenches, models and this script."""
-    newest = os.path.getmtime(os.path.abspath(__file__))
+    """Time of the newest source file that a build can read: RTL, testbenches, file lists and models."""
+    newest = 0.0
     for top in ("rtl", "dv"):
         for folder, _, files in os.walk(os.path.join(ROOT, top)):
             for name in files:
-                newest = max(newest, os.path.getmtime(os.path.join(folder, name)))
+                if name.endswith(SOURCE_ENDINGS):
+                    newest = max(newest, os.path.getmtime(os.path.join(folder, name)))
     return newest
+
+
+def verilate_command(config, folder, objects):
+    include_dirs = sorted({os.path.dirname(w) for w in config["build"] if w.endswith((".sv", ".v"))})
+    return (["verilator"] + BUILD_FLAGS + ["--top-module", config["top"],
+            "-Mdir", os.path.join(folder, "obj"), "-o", config["top"], "-I" + os.path.join(ROOT, "rtl")]
+            + ["-I" + d for d in include_dirs] + config["build"] + [COVER_FILE] + objects
+            + ["-LDFLAGS", "-lm"])
+
+
+def up_to_date(config, folder, binary, reuse_after):
+    """Tell whether the binary is newer than every source and was built with today's commands."""
+    if reuse_after is None or not os.path.exists(binary) or os.path.getmtime(binary) <= reuse_after:
+        return False
+    objects = [os.path.join(folder, os.path.basename(c)[:-2] + ".o") for c in config["c_files"]]
+    try:
+        with open(os.path.join(folder, "build.log")) as handle:
+            log = handle.read()
+    except OSError:
+        return False
+    make_flags = " ".join(MAKE_FLAGS)
+    return (log.startswith(" ".join(verilate_command(config, folder, objects)) + "\n")
+            and re.search(r"^make .* " + re.escape(make_flags) + "$", log, re.M) is not None)
 
 
 def build(config, tokens, build_tokens, reuse_after=None):
@@ -122,8 +149,8 @@ def build(config, tokens, build_tokens, reuse_after=None):
     log_path = os.path.join(folder, "build.log")
     binary = os.path.join(folder, "obj", config["top"])
     start = time.time()
-    # Keep a binary that is newer than every source, unless told to rebuild
-    if reuse_after is not None and os.path.exists(binary) and os.path.getmtime(binary) > reuse_after:
+    # Keep a binary that is newer than every source, when asked to
+    if up_to_date(config, folder, binary, reuse_after):
         return config, True, 0.0
     if os.path.exists(binary):
         os.remove(binary)
@@ -137,11 +164,7 @@ def build(config, tokens, build_tokens, reuse_after=None):
                 if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
                     return config, False, time.time() - start
                 objects.append(obj)
-            include_dirs = sorted({os.path.dirname(w) for w in config["build"] if w.endswith((".sv", ".v"))})
-            command = (["verilator"] + BUILD_FLAGS + ["--top-module", config["top"],
-                       "-Mdir", os.path.join(folder, "obj"), "-o", config["top"], "-I" + os.path.join(ROOT, "rtl")]
-                       + ["-I" + d for d in include_dirs] + config["build"] + [COVER_FILE] + objects
-                       + ["-LDFLAGS", "-lm"])
+            command = verilate_command(config, folder, objects)
             log.write(" ".join(command) + "\n")
             log.flush()
             if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
@@ -281,7 +304,7 @@ def main():
     parser.add_argument("--plusargs", default="", help="plusargs added to every test, such as +cover_debug")
     parser.add_argument("--report-only", action="store_true", help="merge and report the databases of the last run")
     parser.add_argument("--reuse", action="store_true",
-                        help="keep a testbench binary that is newer than every file under rtl/ and dv/")
+                        help="keep a testbench binary newer than every source under rtl/ and dv/ built the same way")
     options = parser.parse_args()
     wall = time.time()
 
