@@ -1501,7 +1501,13 @@ The covergroups of ``dv/coverage/pvl_cover.sv`` count the cover points of
 the plan in ``make coverage``. Each is bound to the unit that owns its
 signals, so a unit test and a top-level test of either build both count, and
 a new test counts without any change to the covergroups. Every bin must be
-hit by at least one test of the list. The loop's phase noise at 30 dB is about
+hit by at least one test of the list. Each covergroup is sampled by a call
+of its ``sample()`` with the values as arguments, from a block clocked on
+the rising edge like the design. Verilator evaluates a covergroup's own
+clocking event after the nonblocking updates of that edge, so a covergroup
+sampled there saw a one-clock pulse or a register cleared in that clock
+with its new value, and missed the dropped candidate and the gain change
+between back-to-back frames although their tests reached them. The loop's phase noise at 30 dB is about
 0.01 sample, or about 100 samples of drift at 93 ppm, so ``cg_slip`` places
 the crossing only to within tens of samples; ``top_slip_cp_first`` and
 ``top_slip_cp_last`` land at 85 to 120 and 23 to 39 samples.
@@ -1527,9 +1533,10 @@ Covergroup (unit)         Bins, and when the covergroup samples           Tests 
 ``cg_gain``               a gain change between two frames less than      top_gain_change
 (AFE front)               16,384 samples apart, at the second frame's
                           start
-``cg_ambient``            a per-symbol background that moves by 1,024     top_ambient_step,
-(AFE front)               or more inside a frame                          top_lut_ambient_step_*,
-                                                                          afe_front_random
+``cg_ambient``            a data symbol's background (``lutp``) that      top_ambient_step,
+(AFE front)               differs by 256 or more from the frame's first   top_lut_ambient_step_*,
+                          (training and header) background, at every      afe_front_random
+                          entry until the next ``frame_start``
 ``cg_header``             CRC error, field error and header timeout, at   top_hdr_crc, top_hdr_field,
 (sequencer)               every frame record                              top_hdr_timeout, seq_directed
 ``cg_drop``               a dropped candidate                             top_cand_drop, seq_directed
@@ -1546,26 +1553,43 @@ Covergroup (unit)         Bins, and when the covergroup samples           Tests 
 Coverage
 --------
 
-``make coverage`` is not part of ``make ci`` yet, because it has not
-completed a whole pass and several tests fail only under Verilator (known
-issues). It runs every test of ``dv/tests.list`` in Verilator, with
-line, branch and covergroup coverage, and merges the results of both builds.
-It builds each testbench configuration once (the DCO and ACO builds of
-``tb_top`` and ``tb_reset``, the builds of ``tb_top`` with the SCO and
-equalizer probes, and every unit testbench with its own defines and
-parameters) and runs each test from that binary with its own seed and
-plusargs, as soon as the binary is ready. Verilator draws ``$urandom`` from
-its own generator, so a test sees other random stimulus than in the
-simulator, and every check keeps its own limit. A test that carries ``@random-init`` starts every register of the
-model from a random value (``+verilator+rand+reset+2``, seeded with the
-test's init seed), which in Verilator includes the testbench's own
-variables that have no initial value. A test passes as in the simulator, on
-exit 0 and ``TEST PASSED``, and also needs no ``%Error`` line, because
-Verilator keeps running after an ``$error`` and still exits with 0. Tests of
-the known-issues list count as in ``make test``. Each test leaves its log and
-coverage database in ``build/coverage-runs/NAME``, and the merged database is
+``make coverage`` runs in ``make ci``, after ``make elab``. It runs every
+test of ``dv/tests.list`` in Verilator, with line, branch and covergroup
+coverage, and merges the results of both builds. It builds each testbench
+configuration once (the DCO and ACO builds of ``tb_top`` and ``tb_reset``,
+the builds of ``tb_top`` with the SCO and equalizer probes, and every unit
+testbench with its own defines and parameters) and runs each test from that
+binary with its own seed and plusargs, as soon as the binary is ready. The
+run never has more than ``--jobs`` processes at once (``make coverage``
+gives it ``JOBS``, the number of cores): verilating a testbench takes one,
+its C++ compile up to four of those that are free, and each test one.
+``--build-jobs`` caps the share of builds, and ``--reuse`` keeps a binary
+that was built with the same commands and is newer than every source under
+``rtl/`` and ``dv/``.
+
+The unit testbenches draw their stimulus from a generator of their own
+(``dv/unit/shared/tb_random.svh``), seeded with the test's seed, and assign
+each input at most once a clock. A unit test therefore sees the same
+stimulus in Verilator as in the simulator. Verilator loses the second of two
+nonblocking assignments to one variable in the same time step when they come
+from a process that was suspended, so a driver that clears ``valid`` after
+its clock and sets it again for the next word stalled every other word
+there. ``tb_top`` still draws from ``$urandom``, which Verilator draws from
+its own generator, so a top-level test sees other random stimulus than in
+the simulator, and every check keeps its own limit. A test that carries
+``@random-init`` starts every register of the model from a random value
+(``+verilator+rand+reset+2``, seeded with the test's init seed), which in
+Verilator includes the testbench's own variables that have no initial value.
+The outputs then hold random values until the first clock edge in reset, so
+the testbenches check nothing before that edge. A
+test passes as in the simulator, on exit 0 and ``TEST PASSED``, and also
+needs no ``%Error`` line, because Verilator keeps running after an
+``$error`` and still exits with 0. Tests of the known-issues list count as in
+``make test``. Each test leaves its log and coverage database in
+``build/coverage-runs/NAME``, and the merged database is
 ``build/coverage/merged.dat``. A test that runs longer than 1,500 s of wall
-clock fails. You can run a subset and report again without running::
+clock fails. You can run a subset, which reports its figures without
+judging them, and report again without running::
 
     python3 dv/coverage/run_coverage.py --jobs 4 --filter '^top_slip'
     python3 dv/coverage/run_coverage.py --report-only
@@ -1581,29 +1605,31 @@ a missing tool, a failed build or test, a figure below 90%, a bin that no
 test hits, an exclusion that matches no point, or a database that holds no
 RTL or covergroup data.
 
-The last measurement ran on a shared machine in parts, and was merged with
-``--report-only``: 131 of the 151 tests wrote a database. It gave 97.9% of
-line points (1,325 of 1,354) and 98.8% of branch points (1,714 of 1,734) of
-``rtl/``, with 2,991 points excluded, and 70 of the 74 covergroup bins hit
-(``make coverage``). The bins left were the ambient step inside a frame, a
-commit while disabled, a dropped candidate and a gain change between
-back-to-back frames. The 20 tests without a database were the tests that had
-not finished (``top_reset``, ``top_reset_aco``, ``top_time_target``, the
-``top_sco_sweep_*`` runs and six ACO equalizer tests), ``top_time_target_aco``,
-which reached the wall-clock limit, and ``shared_recip``, ``shared_cordic``,
-``regs_directed`` and ``regs_dco_seed2``, which stop before they write one in
-Verilator. Nine more tests fail in Verilator although they pass in the
-simulator. The known-issues list names them all, so the target fails today.
-The guard engine's branch for a fine sum of 0 is reached by
-the dark preamble of ``afe_front_random``.
+No whole pass of ``make coverage`` has completed yet. The last runs were
+made on a shared 8-core machine with a load average of 24 to 44, where each
+process had about a quarter of a core. The first, with ``--jobs 3``, built
+the five ``tb_top`` configurations in 12 to 15 minutes each, three at a
+time, and was stopped. The second, with ``--jobs 6 --build-jobs 3
+--reuse``, ran 48 minutes and was stopped with 37 of the 177 tests done (34
+passed, 3 failed as listed known issues, none failed), while it built 12
+more configurations (``tb_reset`` took 11 and 15 minutes). The
+``top_sco_sweep_*`` runs took 17 to 21 minutes each there and the
+``top_timestamp_*`` runs 10 to 12. Merged with ``--report-only``, the 37
+tests gave 96.7% of the line points (1,390 of 1,437) and 97.1% of the
+branch points (1,785 of 1,838) of ``rtl/``, with 5,292 points excluded, and
+64 of the 74 covergroup bins hit (``make coverage``). The ten bins left
+belong to tests that had not run: a commit while disabled, in a preamble and
+in a frame's tail gap, a dropped candidate, a false alarm before a preamble,
+a header timeout, a swap to LUT bank 0 and three ACO ``TABLE`` values. The
+time of a whole pass on an idle 8-core machine is not measured.
 
 Every exclusion sits in ``dv/coverage/exclusions.list`` with its reason on
 its line. The classes are:
 
 - ROM words of constant tables. A table is written as one case item a word,
   either by its generator (the sine and slope tables, the reciprocal seed,
-  the clip tail and moment tables, the interpolation error and the FFT
-  cosine) or by hand (the leakage kernel and the inverse square root seed of
+  the clip tail and moment tables, the interpolation error, the equalizer's
+  drift leakage tables and the FFT cosine) or by hand (the leakage kernel and the inverse square root seed of
   the guard engine). Which words a run reads depends only on the data it
   carries. The address logic, the table's default and every use of the word
   are still counted.
