@@ -1610,18 +1610,20 @@ made on a shared 8-core machine with a load average of 24 to 44, where each
 process had about a quarter of a core. The first, with ``--jobs 3``, built
 the five ``tb_top`` configurations in 12 to 15 minutes each, three at a
 time, and was stopped. The second, with ``--jobs 6 --build-jobs 3
---reuse``, ran 48 minutes and was stopped with 37 of the 177 tests done (34
-passed, 3 failed as listed known issues, none failed), while it built 12
-more configurations (``tb_reset`` took 11 and 15 minutes). The
-``top_sco_sweep_*`` runs took 17 to 21 minutes each there and the
-``top_timestamp_*`` runs 10 to 12. Merged with ``--report-only``, the 37
-tests gave 96.7% of the line points (1,390 of 1,437) and 97.1% of the
-branch points (1,785 of 1,838) of ``rtl/``, with 5,292 points excluded, and
-64 of the 74 covergroup bins hit (``make coverage``). The ten bins left
-belong to tests that had not run: a commit while disabled, in a preamble and
-in a frame's tail gap, a dropped candidate, a false alarm before a preamble,
-a header timeout, a swap to LUT bank 0 and three ACO ``TABLE`` values. The
-time of a whole pass on an idle 8-core machine is not measured.
+--reuse``, ran 48 minutes and was stopped with 37 of the 177 tests done,
+while it built 12 more configurations (``tb_reset`` took 11 and 15
+minutes). The ``top_sco_sweep_*`` runs took 17 to 21 minutes each there and
+the ``top_timestamp_*`` runs 10 to 12. Two more runs with ``--reuse`` then
+ran the channel estimator and equalizer tests and every other unit test and
+``top_reset*``. Merged with ``--report-only``, the 85 tests that wrote a
+database gave 98.1% of the line points (1,414 of 1,442) and 98.5% of the
+branch points (1,831 of 1,858) of ``rtl/``, with 5,292 points excluded, and
+73 of the 74 covergroup bins hit (``make coverage``). Of those tests, 80
+passed, 3 failed as listed known issues, and ``top_reset``,
+``top_reset_aco`` and ``regs_directed`` failed in Verilator although they
+pass in the simulator (known issues). The bin left, a commit while disabled,
+belongs to ``top_reset``. The time of a whole pass on an idle 8-core machine
+is not measured.
 
 Every exclusion sits in ``dv/coverage/exclusions.list`` with its reason on
 its line. The classes are:
