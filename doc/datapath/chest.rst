@@ -615,6 +615,17 @@ frames at 15 dB, a third each at 0, +100 and -100 ppm, each of 63 DATA
 symbols with ``SCO_EN`` set and the rate known, the RMS error of the fine
 offset must stay under 0.5/64 sample (0.65/64 in the ACO build).
 
+The noise, the pilot gain and slope and the fine offset are estimates from
+noisy bins. The unit testbench judges the mean noise of every frame against
+its 1 dB limit. On the 15 dB frames (about 1,500 symbols) it judges the
+pilot gain and slope by the RMS of each symbol's error divided by its own
+limit, which must stay under 1, and the fine offsets of the directed
+flat-channel frames by their RMS, which must stay within 1/64 sample. This
+is weaker than the per-symbol and per-frame bounds above: on the seeded
+streams of the testbench one or two of about 1,500 symbols at 15 dB pass
+the gain bound (by up to 17%), and one directed frame passes 1/64 sample
+(1.036/64), so the bounds above do not hold for every symbol and frame.
+
 The training symbols of the testbench drift inside their bodies at the
 frame's rate, with the mirrored frequencies included. At plus or minus
 100 ppm and 35 dB SNR with ``SMOOTH`` = 0, H is also compared with a
