@@ -1,8 +1,8 @@
 # Synthesis with per-unit timing and area
 
 # Read the key=value words
-set usage {top=T files=LIST.f sdc=FILE out=DIR libs="A.lib .." [param=NAME=VALUE] [threads=N] [units=0|1] [keep="NET .."] [stages=DIR]}
-array set opt {param "" threads 1 units 1 keep "" stages ""}
+set usage {top=T files=LIST.f sdc=FILE out=DIR libs="A.lib .." [param=NAME=VALUE] [threads=N] [units=0|1] [keep="NET|ALIAS .."] [hier="MODULE .."] [stages=DIR]}
+array set opt {param "" threads 1 units 1 keep "" hier "" stages ""}
 foreach word $argv {
   set split_at [string first = $word]
   if {$split_at < 1} {
@@ -77,6 +77,12 @@ set_reset_inputs rst_n
 if {[llength $units] > 0} {
   set_keep_hierarchy {*}[lsort -unique [dict values $units]]
 }
+
+# Keep the modules that a bound checker needs, with the ports of the text
+if {$opt(hier) ne ""} {
+  puts "synth: keeping modules $opt(hier)"
+  set_keep_hierarchy -ports {*}$opt(hier)
+}
 set read_options [list -top $top]
 foreach dir $includes {
   lappend read_options -include $dir
@@ -87,17 +93,26 @@ if {$opt(param) ne ""} {
 read_rtl {*}$read_options {*}$sources
 read_sdc $opt(sdc)
 
-# Keep the nets that a bound checker reads
+# Keep the nets that a bound checker reads, each by the first of its names
+# that elaboration left. A net inside a kept module is named INSTANCE/NET.
 if {$opt(keep) ne ""} {
   puts "synth: keeping nets $opt(keep)"
   set kept {}
-  foreach name $opt(keep) {
-    set nets [get_nets $name]
-    if {[llength $nets] == 0} {
-      set nets [get_nets "$name\\\[*\\\]"]
+  foreach names $opt(keep) {
+    set nets {}
+    foreach name [split $names |] {
+      set pattern [string map {[ \\[ ] \\]} $name]
+      set nets [get_nets -quiet $pattern]
+      if {[llength $nets] == 0} {
+        set nets [get_nets -quiet "$pattern\\\[*\\\]"]
+      }
+      if {[llength $nets] > 0} {
+        puts "synth: keeping $name"
+        break
+      }
     }
     if {[llength $nets] == 0} {
-      error "synth.tcl: no net $name to keep"
+      error "synth.tcl: no net $names to keep"
     }
     lappend kept {*}$nets
   }

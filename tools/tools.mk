@@ -137,7 +137,7 @@ ROUTED_NETLIST = $(PNR_DIR)/$(UNIT_NAME)/results/asap7/$(UNIT)/base/6_final.v
 .PHONY: equiv-pnr
 
 equiv:
-	@python3 tools/equiv.py --unit $(UNIT) $(NETLIST_PARAMS) $(if $(KEEP),--keep "$(KEEP)") --libs "$(SYNTH_LIBS)" --jobs $(JOBS) \
+	@python3 tools/equiv.py --unit $(UNIT) $(NETLIST_PARAMS) $(if $(KEEP),--keep "$(KEEP)") $(if $(HIER),--hier "$(HIER)") --libs "$(SYNTH_LIBS)" --jobs $(JOBS) \
 	  $(if $(ROUTED),--netlist $(ROUTED_NETLIST))
 
 # Prove the routed netlist of every layout of make pnr, one after another
