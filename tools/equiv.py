@@ -88,6 +88,7 @@ def main():
     parser.add_argument("--libs", required=True, help="Liberty files of synthesis, cells first and macros last")
     parser.add_argument("--keep", default="", help="nets kept as in the netlist simulation")
     parser.add_argument("--hier", default="", help="modules kept as in the netlist simulation")
+    parser.add_argument("--keep-registers", action="store_true", help="constant and equal registers kept as there")
     parser.add_argument("--jobs", default="3")
     parser.add_argument("--budget", type=int, default=1800, help="wall-clock budget of the proof in seconds")
     parser.add_argument("--netlist", help="prove this netlist (the routed one of the layout) instead of synthesis's")
@@ -98,7 +99,7 @@ def main():
     macro_libs = [lib for lib in libs if "fakeram" in os.path.basename(lib)]
 
     # Work in a real folder, with the inputs one folder below it
-    name = "_".join([unit] + [param.replace("=", "") for param in args.param] + (["kept"] if args.keep or args.hier else [])
+    name = "_".join([unit] + [param.replace("=", "") for param in args.param] + (["kept"] if args.keep or args.hier or args.keep_registers else [])
                     + (["routed"] if args.netlist else []))
     work = os.path.realpath(os.path.join(ROOT, "build", "equiv", name))
     shutil.rmtree(work, ignore_errors=True)
@@ -111,12 +112,13 @@ def main():
     print("equiv: synthesizing the unit", flush=True)
     command = ["gatesyn", os.path.join(ROOT, "tools", "synth.tcl"), f"top={unit}", "files=rtl/pvl.f",
                "sdc=syn/pvl_top.sdc", "units=0", f"out={out}", f"stages={out}/stages",
-               f"threads={args.jobs}", f"libs={args.libs}", f"keep={args.keep}", f"hier={args.hier}"]
+               f"threads={args.jobs}", f"libs={args.libs}", f"keep={args.keep}", f"hier={args.hier}",
+               f"keep_registers={int(args.keep_registers)}"]
     command += [f"param={param}" for param in args.param]
     if run(command, os.path.join(work, "synth.log")) != 0:
         fail(f"synthesis failed, see {work}/synth.log")
     production = os.path.join(ROOT, "build", "synth", "_".join([unit] + [param.replace("=", "") for param in args.param]), f"{unit}.v")
-    if not args.keep and not args.hier and not args.netlist and os.path.exists(production):
+    if not args.keep and not args.hier and not args.keep_registers and not args.netlist and os.path.exists(production):
         with open(production, "rb") as first, open(os.path.join(out, f"{unit}.v"), "rb") as second:
             same = first.read() == second.read()
         note = "equals" if same else "differs from (another UNIT_PARAM or older RTL?)"

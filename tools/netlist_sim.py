@@ -319,13 +319,23 @@ def localparam_value(name, rtl_files):
     for path in rtl_files:
         with open(path) as handle:
             text = handle.read()
-        match = re.search(r"\blocalparam\b[^;]*?\b" + name + r"\s*=\s*([^,;]+)", text)
+        match = re.search(r"\b(?:localparam|parameter)\b[^;]*?\b" + name + r"\s*=\s*([^,;)]+)", text)
         if match:
             value = match.group(1).strip()
             if not re.fullmatch(r"\d*'?[sbdhoBDHO]?[0-9a-fA-F_]+", value):
                 fail(f"the value of {name} ({value}) is not a plain number")
             return value
     fail(f"{name} is read by a checker, but the unit defines no such localparam")
+
+
+def missing_bits(bits):
+    """Indices of the bits of a vector or array that synthesis left out, below its highest index."""
+    ranks = {len(indices) for indices in bits}
+    if len(ranks) != 1:
+        return []
+    rank = ranks.pop()
+    shape = [max(indices[position] for indices in bits) + 1 for position in range(rank)]
+    return [indices for indices in itertools.product(*[range(size) for size in shape]) if indices not in bits]
 
 
 def tap_lines(name, bits, selects):
@@ -372,10 +382,10 @@ def add_tap(tree, name, lines):
     tree["lines"] += lines
 
 
-def run_synthesis(unit, out, params, libs, jobs, keep, hier):
+def run_synthesis(unit, out, params, libs, jobs, keep, hier, keep_registers=False):
     command = ["gatesyn", os.path.join(ROOT, "tools", "synth.tcl"), f"top={unit}", "files=rtl/pvl.f",
                "sdc=syn/pvl_top.sdc", "units=0", f"out={out}", f"threads={jobs}", f"libs={libs}",
-               f"keep={' '.join(sorted(keep))}", f"hier={' '.join(hier)}"]
+               f"keep={' '.join(sorted(keep))}", f"hier={' '.join(hier)}", f"keep_registers={int(keep_registers)}"]
     command += [f"param={param}" for param in params]
     with open(os.path.join(out, "synth.log"), "w") as log:
         result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
@@ -427,11 +437,12 @@ def port_wiring(module, name, rtl_files, ports):
         body = re.search(r"^\s*module\s+" + re.escape(module) + r"\b.*?^\s*endmodule", text, re.M | re.S)
         if not body:
             continue
-        declared = re.search(r"\bwire\s*(\[[^\]]*\])?\s*" + re.escape(name) + r"\s*;", body.group(0))
-        assigned = re.search(r"\bassign\s+" + re.escape(name) + r"\s*=\s*(\w+)\s*(\[[^\]]*\])?\s*;", body.group(0))
+        declared = re.search(r"\bwire\s*(\[[^\]]*\])?\s*" + re.escape(name) + r"\s*[;=]", body.group(0))
+        assigned = re.search(r"(?:\bassign\s+|\bwire\s*(?:\[[^\]]*\])?\s*)" + re.escape(name)
+                             + r"\s*=\s*(\w+)\s*(\[[^\]]*\])?\s*;", body.group(0))
         if declared and assigned and assigned.group(1) in ports:
             expression = assigned.group(1) + (assigned.group(2) or "")
-            words = re.findall(r"[A-Za-z_]\w*", (declared.group(1) or "") + expression)
+            words = re.findall(r"(?<!`)\b[A-Za-z_]\w*", (declared.group(1) or "") + expression)
             return declared.group(1) or "", expression, sorted({word for word in words if word.isupper()})
     return None
 
@@ -596,12 +607,14 @@ def main():
     # Sort the checker taps of the unit into ports, registers, localparams and nets
     selects = checker_taps(unit, kept)
     taps = set(selects) - ports
-    constants = sorted(name for name in taps if name.isupper())
+    given = {param.split("=", 1)[0] for param in args.param}
+    constants = sorted(name for name in taps if name.isupper() and name not in given)
     register_taps = sorted(name for name in taps if name in registers)
-    net_taps = sorted(taps - set(constants) - set(register_taps))
+    net_taps = sorted(taps - set(constants) - set(register_taps) - given)
     aliases = {name: port_aliases(name, rtl_files, unit) for name in net_taps}
     keep = ["|".join([name] + aliases[name]) for name in net_taps]
     rebuilt = {}
+    merged = []
     print(f"netlist-sim: checker taps: registers {register_taps or '-'}, nets {net_taps or '-'}, "
           f"constants {constants or '-'}", flush=True)
 
@@ -644,10 +657,18 @@ def main():
         if rebuilt:
             print(f"netlist-sim: synthesizing again to rebuild {', '.join(sorted(rebuilt))} from "
                   f"{', '.join(f'{alias}: {terms[0]}' for alias, terms in sorted(rebuilt.items()))}", flush=True)
-            run_synthesis(unit, out, args.param, args.libs, args.jobs, keep, hier)
+
+        # Keep a register whose bits synthesis merged into others, where the checker reads it whole
+        merged = [name for name in register_taps if missing_bits(register_bits(text).get(name, {}))]
+        if merged:
+            print(f"netlist-sim: synthesizing again with constant and equal registers kept, for "
+                  f"{' '.join(merged)}", flush=True)
+        if rebuilt or merged:
+            run_synthesis(unit, out, args.param, args.libs, args.jobs, keep, hier, bool(merged))
         line = f"make equiv UNIT={unit}"
         line += f" KEEP=\"{' '.join(keep)}\"" if keep else ""
         line += f" HIER=\"{' '.join(hier)}\"" if hier else ""
+        line += " KEEP_REGISTERS=1" if merged else ""
         line += f" UNIT_PARAM={args.param[0]}" if args.param else ""
         print(f"netlist-sim: prove this netlist with {line}", flush=True)
         text = read_netlist(os.path.join(out, f"{unit}.v"))
@@ -703,7 +724,9 @@ def main():
 
     # Add the taps that the checkers of the unit read
     tree = tap_tree(unit_text, registers, selects, register_taps + net_taps, constants, rtl_files, None, aliases,
-                    rebuilt=rebuilt)
+                    module=unit, rebuilt=rebuilt)
+    if any("`" in line for line in tree["lines"]):
+        preamble += '`include "pvl_defs.vh"\n'
     for param in args.param:
         name, value = param.split("=", 1)
         tree["lines"].insert(0, f"parameter {name} = {value};")

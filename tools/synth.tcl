@@ -1,8 +1,8 @@
 # Synthesis with per-unit timing and area
 
 # Read the key=value words
-set usage {top=T files=LIST.f sdc=FILE out=DIR libs="A.lib .." [param=NAME=VALUE] [threads=N] [units=0|1] [keep="NET|ALIAS .."] [hier="MODULE .."] [stages=DIR]}
-array set opt {param "" threads 1 units 1 keep "" hier "" stages ""}
+set usage {top=T files=LIST.f sdc=FILE out=DIR libs="A.lib .." [param=NAME=VALUE] [threads=N] [units=0|1] [keep="NET|ALIAS .."] [hier="MODULE .."] [keep_registers=0|1] [stages=DIR]}
+array set opt {param "" threads 1 units 1 keep "" hier "" keep_registers 0 stages ""}
 foreach word $argv {
   set split_at [string first = $word]
   if {$split_at < 1} {
@@ -76,6 +76,12 @@ set_design_rules -same_polarity
 set_reset_inputs rst_n
 if {[llength $units] > 0} {
   set_keep_hierarchy {*}[lsort -unique [dict values $units]]
+}
+
+# Keep constant registers and registers equal to others, for a checker that reads them whole
+if {$opt(keep_registers)} {
+  puts "synth: keeping constant and equal registers"
+  set_keep_registers
 }
 
 # Keep the modules that a bound checker needs, with the ports of the text

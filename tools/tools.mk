@@ -128,7 +128,8 @@ BUILD ?= 0
 .PHONY: top-netlist-sim
 
 top-netlist-sim:
-	@python3 tools/top_netlist_sim.py --test $(if $(TEST),$(TEST),top_clean_mod2) --build $(BUILD)
+	@python3 tools/top_netlist_sim.py --test $(if $(TEST),$(TEST),top_clean_mod2) --build $(BUILD) \
+	  $(if $(WRAPPERS),--wrappers --libs "$(SYNTH_LIBS)" --jobs $(JOBS))
 
 # ROUTED=1 proves the routed netlist of make pnr-unit instead of synthesis's
 ROUTED ?=
@@ -137,7 +138,7 @@ ROUTED_NETLIST = $(PNR_DIR)/$(UNIT_NAME)/results/asap7/$(UNIT)/base/6_final.v
 .PHONY: equiv-pnr
 
 equiv:
-	@python3 tools/equiv.py --unit $(UNIT) $(NETLIST_PARAMS) $(if $(KEEP),--keep "$(KEEP)") $(if $(HIER),--hier "$(HIER)") --libs "$(SYNTH_LIBS)" --jobs $(JOBS) \
+	@python3 tools/equiv.py --unit $(UNIT) $(NETLIST_PARAMS) $(if $(KEEP),--keep "$(KEEP)") $(if $(HIER),--hier "$(HIER)") $(if $(KEEP_REGISTERS),--keep-registers) --libs "$(SYNTH_LIBS)" --jobs $(JOBS) \
 	  $(if $(ROUTED),--netlist $(ROUTED_NETLIST))
 
 # Prove the routed netlist of every layout of make pnr, one after another
