@@ -122,14 +122,20 @@ on a read of the word written in the same clock. It drives
 ``pvl_ram_stream`` with the orders the units use: a delay line that reads
 and writes one address in the same clock (the sample buffer), delay lines
 whose writes trail their reads by one or two clocks (the FFT and detection),
-and FIFO rings with random push and pop (the LLR buffer). It drives
+and FIFO rings with random push and pop (the LLR buffer), each with a
+restart every 1,000 to 4,000 clocks that presents random accesses in its
+own clock and moves the write pointer to a random even address and the
+delay line's read pointer to any address. It drives
 ``pvl_ram_banked`` with a write stream and a read stream that each step
 through the addresses with random gaps, at a lag drawn for each block of
-600 clocks (none, one word, half the depth or any), after a fill that reads
-the word written one clock before. The checkers in
+600 clocks (none, one word, half the depth or any, with a read gap where it
+changes), after a fill that reads the word written one clock before. The checkers in
 ``dv/sva/pvl_ram_checker.sv`` assert that no one-port macro is read and
-written in the same clock, that the stream wrapper's address rules hold and
-that the banked wrapper never loses a waiting write. The channel
+written in the same clock, that the stream wrapper's address rules hold
+(each port steps by one address, from any address after reset or a
+restart, and no read goes unjudged between restarts) and
+that no port of the banked wrapper takes one bank in two clocks in a row and
+no waiting write is lost. The channel
 estimator's tests bind these checkers too. ``pvl_fft_checker`` asserts that
 the reorder bank being read is never written, and the statistics bank
 checker that no SNR memory is read and written in the same clock.
@@ -166,10 +172,12 @@ from the commit of the first draw, with ``python3
 dv/mutants/draw_mutants.py --since 08993fc --count 20``. Two of them (M43,
 M52) do not build and left the table. Row M57 was written by hand for the
 forwarding of a waiting write in ``pvl_ram_banked``. Row M25 left the table
-when its line in the demapper went away. The table now holds 53 rows, 27 of
-them from control logic.
+when its line in the demapper went away, and M57 when that forwarding was
+removed, because ``fifo_ram_banked`` proves it unreachable under the
+wrapper's bank rule. The table now holds 52 rows, 26 of them from control
+logic.
 
-``make mutants`` on the whole table kills 48 rows. Four (M17, M41, M51,
+``make mutants`` on the whole table, before M57 left it, killed 48 rows. Four (M17, M41, M51,
 M54) are proved equivalent to the RTL by ``eqy`` in
 ``dv/mutants/prove_equivalent.py``, which runs again on every ``make
 mutants``, and one (M16) is waived with its reason in the table. The proof
@@ -192,32 +200,49 @@ harness (``formal/*.sv``) that instantiates the unit, drives its inputs
 freely within the interface rules (``assume``) and checks the property with
 immediate assertions. A proof fails the target when it ends with a
 counterexample, an error, an undecided result or its time limit (900 s, and
-300 s for ``llr_order``). A failing proof that the known-issues list names
-(``formal:NAME``) is printed as KNOWN with its reason and, as in ``make
+300 s for ``llr_order_write``, ``llr_order_read`` and ``seq_order``). A
+failing proof that the known-issues list names (``formal:NAME``) is printed as KNOWN with its reason and, as in ``make
 test``, does not fail the target; it is never counted as a pass. The target
 fails at once when ``sby``,
 ``yosys``, ``yosys-abc``, ``yosys-smtbmc`` or ``yices-smt2`` is missing. The work folder and log of
 each proof are ``build/formal/NAME`` and ``build/formal/NAME.log``.
 
 Every proof is unbounded. Most run ``abc pdr``; ``apb_epoch`` (depth 2),
-``seq_bound``, ``seq_gap`` and ``resampler_prove`` (depth 4) run k-induction
+``llr_order_write`` (depth 3), ``seq_bound``, ``seq_gap``, ``seq_order``,
+``llr_order_read`` and ``resampler_prove`` (depth 4) run k-induction
 with ``smtbmc yices``, with helper assertions that make the property
 inductive: for the resampler, the sample count against the body position and
 the remaining CP, and each stage of the followed symbol starts against the
 unit's own delay line; for the sequencer, the watched frame against the deadline pipeline,
-the end hold and the gap unit's record of the frame in flight. The
+the end hold and the gap unit's record of the frame in flight, and for the
+deadline order the records in use, each waiting record's deadline against its
+boundary, the newest waiting record against the candidate check's span and the
+candidates in the check against their spacing. The LLR order proofs tie the
+marks to the unit's state. On the write side, the filled bytes of the packing
+ring run from the read slot to the write pointer, end markers sit only on
+complete slots, and each mark not yet written sits in one filled, kept byte
+of the ring, A ahead of B, while no other kept byte holds a mark. On the read
+side, the buffer level and the queue count match their pointers, the stream
+RAM's waiting even word and held odd word match the word last written there,
+and over the beats held (output register, read queue, RAM read in flight, RAM
+words from the read address, oldest first) each mark sits at most once,
+exactly once while written and not yet taken, with A ahead of B. The
 harnesses use these techniques:
 
 * Small sizes where the unit has a parameter: a 4-word FIFO, an 8-word
   stream RAM, a 4-word two-copy RAM (``FLOP_LIMIT_BITS`` set to 0, so the
   two-copy form of ``pvl_ram_1r1w`` is taken without macros) and a 6-beat
   LLR buffer (``DEPTH``), which, like the 640-beat buffer, is not a power of
-  two.
+  two. The LLR order proofs take a 4-beat buffer, the smallest that the pair
+  words of the stream RAM allow (an even depth with at least two pairs).
 * Data independence: two marked values A and B enter once each, A first,
   and no other word carries either mark. The proof asserts that each mark
   leaves at most once, never before it entered, A before B, and that both
   have left when the unit is empty. For the RAMs one watched address, chosen
-  by an unset register, stands for every address.
+  by an unset register, stands for every address. The LLR order proofs judge
+  the two low bits of each LLR only. ``llr_order_write`` ties the other bits
+  to zero and gives the symbol numbers one bit, which still gives every
+  final-symbol decision.
 * Arithmetic cut out where it cannot steer the property: the header decoder
   in the sequencer proofs, the logarithm and the bank RAMs in the statistics
   proofs and the interpolator datapath in the resampler proof are replaced in
@@ -225,6 +250,10 @@ harnesses use these techniques:
   keeps its 16-clock valid pipeline). A free output covers every value the
   real block can give, so the cut can hide no counterexample, but it can
   give false ones, which the harness then excludes by the rule named below.
+* Blocks cut out the same way where they only pace the property: the LLR
+  release entries in both LLR order proofs, so an entry may fall due and the
+  entries may run full at any time, and the packing ring in
+  ``llr_order_read``, which then takes any sequence of beats.
 
 =====================  =====================  ===========================================================
 Proof                  Module, size           Property and assumptions
@@ -232,13 +261,22 @@ Proof                  Module, size           Property and assumptions
 ``fifo_ram_fifo``      ``pvl_sync_fifo``,     words leave in order, none lost or doubled (two marks), and
                        4 x 2 bits             a presented word is held unchanged until taken. Free push,
                                               pop and flush; marks that a flush discards are not followed
-``fifo_ram_stream``    ``pvl_ram_stream``,    a read returns the word last written at its address (the old
-                       8 x 2 bits             word on a write in the same clock) and holds it until the
-                                              next read. Assumes each port steps through the addresses one
-                                              by one from any start, with no relation between the ports
+``fifo_ram_stream``    ``pvl_ram_stream``,    a read returns the word last written at its address since the
+                       8 x 2 bits             last reset or restart (the old word on a write in the same
+                                              clock) and holds it until the next read, and the macro port
+                                              takes one access a clock with the pending pair free when a
+                                              pair ends. Free ``restart``; assumes each port steps through
+                                              the addresses one by one from any start after reset or a
+                                              restart, with no relation between the ports
 ``fifo_ram_ram_1r1w``  ``pvl_ram_1r1w``,      the same read rule for free addresses, and no copy is read
                        4 x 2 bits, two        and written in one clock
                        copies
+``fifo_ram_banked``    ``pvl_ram_banked``,    no waiting write is lost, and the read rule of
+                       8 x 2 bits             ``fifo_ram_stream``. Assumes that neither port takes one bank
+                                              in two clocks in a row, the rule that the checker asserts at
+                                              the channel estimator's two instances; free addresses
+                                              otherwise. Without either half of that assumption the
+                                              proof fails at step 3
 ``apb_dco``,           ``pvl_regs``, full     a register access completes in its first access clock, a
 ``apb_aco``            size, each build       window access by its second, and a LUT read one clock later
                                               for each clock in which ``lut_rd_ready`` held it. Assumes the
@@ -251,6 +289,12 @@ Proof                  Module, size           Property and assumptions
                                               first, the old configuration, TIA table and calibration
                                               table after a swap are the new ones before it, and none of
                                               the six changes without a swap
+``afe_epoch``          ``pvl_afe_front``,     every accepted sample leaves the AFE output five clocks
+                       DCO                    later and the detection output two clocks after that, each
+                                              tagged with the configuration epoch of its acceptance
+                                              clock, or the new epoch on the sample that takes a commit,
+                                              and a commit is taken only on an accepted sample in a gap.
+                                              All inputs are free
 ``seq_own``            ``pvl_seq``, header    a record opens only when free, is released once by the frame
                        decoder cut out        that opened it, and keeps that frame's boundary up to its
                                               report, which carries it. Assumes a decision only for the
@@ -268,6 +312,11 @@ Proof                  Module, size           Property and assumptions
                                               flushed, so no commit (and no epoch swap) is taken inside a
                                               frame. Assumes also that the receiver is disabled only
                                               together with a flush
+``seq_order``          as ``seq_own``         of two frames that wait for their headers, the younger
+                                              one's deadline sample lies at least 4,288 samples (the end
+                                              of the header body) after the older one's, in the signed
+                                              modular sense of the deadline comparison, so the oldest
+                                              waiting frame reaches its deadline first. Same assumptions
 ``stats_dco``,         ``pvl_stats_report``,  a bank is claimed only when no frame and no report owns it,
 ``stats_aco``          log and bank RAMs cut  scrubbed only then, and read for a report only while that
                        out, each build        report owns it; a report gives up its bank only when its last
@@ -279,9 +328,18 @@ Proof                  Module, size           Property and assumptions
                                               is owed, and every abort beat carries ``tlast``
 ``llr_abort_count``    as ``llr_hold``        a drop, or a new header while a frame is open, leaves an
                                               abort beat owed
-``llr_order``          as ``llr_hold``        LLRs leave in order, none lost or doubled (two marks in two
-                                              symbols); loss is not judged for a frame that a flush, a drop
-                                              or a new header cut short (undecided, see the known issues)
+``llr_order_write``    ``pvl_llr_out``,       two marked LLRs (A, then B in a later lane or group) reach
+                       4-beat buffer,         the buffer's data beats in order, each once and only after
+                       release entries cut    it came, B never after a flush, drop or new header that
+                       out                    came after A, and both are written once the ring is empty
+                                              and the frame closed, unless one of these cut the frame
+                                              short. Group sizes and times are free within the symbol
+                                              rule
+``llr_order_read``     ``pvl_llr_out``,       two marked LLRs in the beats written to the buffer (A, then
+                       4-beat buffer,         B in a later lane or beat, with no flush between) leave on
+                       release entries and    taken data beats in order, each once and only after it was
+                       packing ring cut out   written, and both have left once the buffer is empty,
+                                              unless a flush discarded them
 ``resampler_prove``    ``pvl_resampler``,     a body takes 1,024 input samples, the next symbol of a frame
                        interpolator cut out   starts 1,024 + 64 input samples after the one before, one
                                               more with a commanded slip and one fewer with a commanded
@@ -293,60 +351,83 @@ Proof                  Module, size           Property and assumptions
 
 The LLR proofs assume the demapper rules of the datapath specification: at
 most ten LLRs a group and 40 in any five clocks, and symbols that start with
-``s_first`` and end with ``s_last``. ``llr_hold`` and ``llr_order`` also
-assume that no group arrives within 32 clocks of ``hdr_done``, because the
+``s_first`` and end with ``s_last``. ``llr_hold`` also
+assumes that no group arrives within 32 clocks of ``hdr_done``, because the
 first data symbol of a frame follows its header symbol by a whole symbol.
-``llr_drop`` and ``llr_abort_count`` take the unit's own rule instead, which
-takes groups from the clock after ``hdr_done``. The frame-control inputs
+``llr_drop``, ``llr_abort_count`` and the two order proofs take the unit's own rule instead, which
+takes groups from the clock after ``hdr_done``. The order proofs also drop
+the rule of 40 LLRs in five clocks, so a group may come in every clock and a
+ring overrun, which drops the frame, is among the cases they cover. The frame-control inputs
 (``hdr_done``, ``hdr_ok``, ``flush``, ``cycle_count``, the stream's
 ``tready``) are otherwise free.
+
+The two LLR order proofs split the unit at the write port of its buffer.
+``llr_order_write`` runs the packing ring and the whole unit and judges the
+beats as they are written. ``llr_order_read`` takes the written beats from a
+free packing ring, so it covers every beat sequence the ring can give, and
+judges them on the stream. Together they give the order that the interface
+specification asks for: within a frame that no flush or drop cut short, LLRs
+leave in order, none lost or doubled. A mark that a flush, a drop or a new
+header discards is not followed further, as that specification allows.
 
 What the proofs do not cover: the 1,024 output samples of a symbol, which
 ``a_output_count`` checks in simulation; the sizes used on the chip (640 LLR
 beats, 2,048-word stream RAMs, macros behind the RAM wrappers), whose control
 logic is the same at the small size but whose address arithmetic is only
 simulated; the datapath values that were cut out; how long the datapath
-holds a LUT window read; and the propagation of the epoch tag from the AFE
-through every unit to the streams, which is checked only in simulation by
-the top-level tests. The epoch property is proved at its source: the
-register file swaps only at a commit taken at a gap sample, and the
-sequencer keeps the gap closed for the whole frame. Likewise the header
-deadline bound holds once the frame is the oldest one waiting for its
-header. That the oldest waiting frame reaches its deadline first follows
-from the candidate check (a frame starts only at or after the end of the
-header body of the frame before), which was not proved; the proof of that
-ordering did not finish in 300 s and was taken out.
+holds a LUT window read; and the propagation of the epoch tag past the AFE
+front through the later units to the streams, which is checked only in simulation by
+the top-level tests. The epoch property is proved at its source and at the
+outputs of the AFE front: the register file swaps only at a commit taken at
+a gap sample, a flush or a disabled receiver, the sequencer keeps the gap
+closed for the whole frame, and the AFE front tags each sample with the
+epoch of its acceptance clock. The header deadline
+bound of ``seq_bound`` holds once a frame is the oldest one waiting for its
+header, and ``seq_order`` proves that the deadline of a younger waiting frame
+lies at least 4,288 samples after it. The AFE index advances by at most one
+sample a clock, so the oldest waiting frame times out long before the index
+reaches the next deadline, and the next frame is then the oldest.
 
-The last run of ``make formal`` (``JOBS=8``, on a machine shared with other
-work at a load average near 30) took 309 s. Thirteen of its 16 proofs
-passed: the FIFO and RAM proofs, ``apb_dco``, ``apb_aco``,
-``resampler_prove``, ``seq_own`` and ``seq_gap`` in under 30 s each,
-``stats_dco``, ``stats_aco`` and ``llr_hold`` in under 60 s, and
-``seq_bound`` and ``apb_epoch`` in 212 s and 247 s. ``llr_drop`` and
-``llr_abort_count`` ended with counterexamples in ``pvl_llr_out``, and
-the unit was corrected to the drop rules of the datapath specification
-(LLR output). With the corrected unit, ``python3 formal/run_formal.py --jobs 3 --filter
-'llr_(drop|abort_count|hold)'`` (load average near 15) passes ``llr_hold``
-and ``llr_abort_count`` in 23 s and ``llr_drop`` in 126 s. The other proofs
-were not run again on that change. ``llr_order`` reaches its 300 s limit
-undecided on the corrected unit as well (``--filter llr_order``), so the
-target fails; it is listed in the known issues with the reason.
+The last run of the proofs, ``python3 formal/run_formal.py --jobs 2`` (the
+command of ``make formal`` with ``JOBS=2``, on a machine shared with other
+work at a load average near 27), passed all 19 in 290 s: ``afe_epoch``,
+``apb_dco``, ``apb_aco``, the FIFO and RAM proofs, ``resampler_prove``,
+``seq_own``, ``seq_gap`` and both statistics proofs in under 10 s each,
+``llr_hold`` and ``llr_abort_count`` in 19 s and 17 s, ``llr_order_read``,
+``llr_order_write`` and ``seq_order`` in 26 s, 45 s and 59 s, ``seq_bound``
+in 78 s, ``llr_drop`` in 127 s and ``apb_epoch`` in 156 s.
+
+``python3 formal/run_formal.py --filter fifo_ram --jobs 2`` was run after the
+stream wrapper gained its restart and ``fifo_ram_banked`` was added. All
+four FIFO and RAM proofs passed, in 6 s together. With the stream wrapper's
+ports no longer ignored in a restart clock, ``fifo_ram_stream`` fails at
+step 2. The LLR proofs, whose unit now connects ``flush`` to the restart of
+its buffer, were run again with ``--filter 'llr_(hold|drop|abort_count)'``
+and passed, ``llr_drop`` in 130 s. The other proofs were not run on these
+changes.
 
 Each property is also written as a concurrent assertion in the bound
 checker of its unit, so the existing tests check it in simulation:
 ``a_order`` and ``a_scoreboard_level`` in ``pvl_fifo_checker``,
-``a_read_order`` in both RAM checkers (the stream checker judges reads only
-between address jumps, because units restart their pointers at a flush),
+``a_read_order`` in both RAM checkers (the stream checker judges every read
+of a word written since the last reset or restart), ``a_no_write_lost``,
+``a_write_banks_alternate`` and ``a_read_banks_alternate`` in
+``pvl_ram_banked_checker``,
 ``a_register_no_wait``, ``a_window_one_wait``, ``a_epoch_swap_cause``,
 ``a_epoch_swap_drained`` and ``a_epoch_config_kept`` in
 ``pvl_apb_checker``, ``a_open_free``, ``a_release_once``,
-``a_deadline_bound``, ``a_last_symbol_bound`` and ``a_gap_closed`` in
-``pvl_seq_checker``, ``a_read_not_scrubbed`` and ``a_read_not_collecting``
+``a_deadline_bound``, ``a_deadline_order``, ``a_last_symbol_bound`` and
+``a_gap_closed`` in ``pvl_seq_checker``, ``a_read_not_scrubbed`` and ``a_read_not_collecting``
 in ``pvl_stats_bank_checker``, ``a_level_count``,
-``a_header_outside_frame`` and ``a_dropped_frame_aborts`` in
+``a_header_outside_frame``, ``a_dropped_frame_aborts``, ``a_ring_order``,
+``a_ring_drained``, ``a_beat_order`` and ``a_beats_drained`` in
 ``pvl_llr_out_checker`` (with ``a_abort_count``, ``a_abort_first`` and
-``a_header_first`` for the drop rules), and ``a_span_matches_events`` in
-``pvl_resampler_checker``.
+``a_header_first`` for the drop rules), ``a_span_matches_events`` in
+``pvl_resampler_checker``, and the epoch of the acceptance clock in
+``pvl_afe_front_checker``.
+In simulation the LLR order is checked for every LLR and every beat, against
+a scoreboard of the LLRs in the packing ring and of the beats in the buffer,
+rather than for two marks.
 
 Gate-level simulation and equivalence
 -------------------------------------
@@ -1330,6 +1411,12 @@ random initial state. The scenarios run in this order:
    meets the first reset clock. A write held through reset must land.
    Registers must read their reset values, no beat may follow, and a clean
    frame after the last reset must be received whole.
+#. A soft reset written when the frame's first training body is 24 samples
+   into the ADC, so that detection forms that body's peak (111 samples after
+   the flush in both builds, seen once with a probe of the peak strobe)
+   before its timebase history is refilled. As the detection specification
+   requires, the frame gives no LLR beat, no report and no count in
+   ``CNT_FRAMES``, and a clean frame after it is received whole.
 
 Random top-level regression
 ---------------------------
@@ -1385,12 +1472,19 @@ shows that the sample presented in the first clock was not accepted.
 
 Every LLR beat is compared with the model's bit-exact path, and so are the
 boundary, fine offset and statistics beats of every report with ``HDR_OK``
-alone, the fit rate of every report, and the loop rate and the slip and
-insert counts of every report with ``SCO_EN`` set. A beat or field for which the bit-exact path has
-no value fails the test. The model follows the resampler, the Farrow
-interpolator and the loop bit for bit, but not ``rs_stop``, so a frame with
-``SCO_EN`` set that an LLR drop ends before the loop's last update fails on
-its report fields (see below). The log prints
+alone, the fine offset and fit rate of every report, and the loop rate and
+the slip and insert counts of every report with ``SCO_EN`` set. A beat or
+field for which the bit-exact path has no value fails the test, also when
+the report of a dropped frame leaves before the model has the frame's last
+sample, in which case its fine offset, fit rate, loop rate and counts are
+compared once it has. While the frames run, ``IRQ_ENABLE`` holds
+``LLR_DROP`` alone, and the clock in which ``irq`` rises, less two, is
+given to the model as the drop clock of the stalled frame (interface
+specification, Dropped frames). The model then follows the rules of that
+section: it flushes the first data symbol whose body begins after the stop,
+reports the loop's rate at the capture clock and the first fit, and counts
+a slip or insert made after the capture in the next frame's report. A run
+without the expected ``irq`` fails. The log prints
 every segment's settings, each commit, each reset and, for every frame, its
 index, length, ``MOD``, table, clock offset, channel and result. The summary
 counts the frames with ``SCO_EN`` clear that match, the frames with
@@ -1408,8 +1502,8 @@ are written rather than from the frame's epoch. Nor does it cover the AGC,
 gain changes between frames, the link calibration table, header errors and deadlines, the cut frames of the
 candidate-drop scenarios, report discards, soft reset and disable, ADC
 stalls, LED nonlinearity or clipping channels, or SNR below 30 dB. The
-statistics beats of a dropped frame are not compared, because the model
-does not follow the drop. In the ACO build the identity LUT runs with
+statistics beats of a dropped frame are not compared, because the interface
+specification does not fix them to the bit. In the ACO build the identity LUT runs with
 ``LUT_BIAS`` 0x4000, because with 0 it clamps the samples below the dark
 level, which the double-precision receiver behind the hard-decision limit
 does not do.
@@ -1419,21 +1513,21 @@ for the 2.2 million clocks of ``top_nsym_2000``, so the eight runs need
 about three minutes on eight cores; on the shared machine, at a load of six
 jobs a core, each took 3 to 12 minutes.
 
-In the listed runs every frame with ``SCO_EN`` clear matches the model bit
-for bit (458 of 458), also with ``MMSE_EN`` set and the clip rails moved,
-since the model truncates the clip unit's table interpolation as the
-equalizer section states. Of the 400 frames with ``SCO_EN`` set, 383 match.
-Of the other 17, sixteen are frames that an LLR drop ended before the
-loop's last update, and one follows such a frame. Every LLR before their
-abort beats equals the model, and they differ only in report fields that the model does
-not follow at a drop: the loop rate, which the report samples at the drop,
-the fit rate and fine offset, which the frame keeps from before the drop,
-and a slip that the resampler made after the dropped frame's report, which
-the next report counts. ``top_random_s2`` passes, and the other seven rows are
-listed in ``dv/known_issues.list``. No assertion fired, no abort or report
-was missed or misplaced, and every reset, commit, bank swap and refused
-access behaved as the interface specification states. The runs took 163
-to 282 seconds each, three at a time.
+In the listed runs every frame matches the model in every LLR and in every
+compared report field: 458 of 458 with ``SCO_EN`` clear, also with
+``MMSE_EN`` set and the clip rails moved, since the model truncates the clip
+unit's table interpolation as the equalizer section states, and 400 of 400
+with ``SCO_EN`` set. An LLR drop ended 89 frames, 39 of them with ``SCO_EN``
+set. The loop rate, fine offset, fit rate and slip counts of each of their
+reports, and the slip counts of the report after it, equal the model's. In
+all 39, ``rs_stop`` came 186 to 629 clocks after the last processed body
+began and 459 to 903 clocks before the FLUSH, so the drop rules are checked
+away from their clock-exact edges only (the 2063, 2081 and 2092 clocks of the
+interface specification, and ``irq`` two clocks after the drop clock), and no
+drop came after DATA N - 1 began. All eight rows pass. No assertion fired, no
+abort or report was missed or misplaced, and every reset, commit, bank swap
+and refused access behaved as the interface specification states. The runs
+took 158 to 342 seconds each, two at a time.
 
 Cover points
 ------------
@@ -1485,6 +1579,8 @@ Held frame dropped 38,000 samples after its watch sample       resampler_frames,
                                                                resampler_gaps
 False alarm just before a real preamble                        detect_frames, detect_aco,
                                                                top_false_alarm
+Flush early in the training body, so that its first peak       detect_frames, top_reset,
+forms before 127 samples refill the timebase history           top_reset_aco
 Gain change between back-to-back frames                        top_gain_change
 ``rst_n`` under frame traffic with random ``tready`` and an    top_random_*, top_random_aco_*
 APB access across the release

@@ -23,18 +23,22 @@ Wrapper             Behaviour
                     reads ``rd_addr``, and ``rd_data`` shows the word in the
                     next clock and holds it until the next read. A read of the
                     address written in the same clock returns the old word.
-``pvl_ram_stream``  The ports and timing of ``pvl_ram_1r1w``, for a user
-                    whose reads step through the addresses one by one
-                    (wrapping at ``DEPTH``, which must be even), and whose
-                    writes do the same. An odd address must be written right
-                    after the even address below it. The checker
-                    ``pvl_ram_stream_checker`` asserts both rules.
+``pvl_ram_stream``  The ports and timing of ``pvl_ram_1r1w`` and a
+                    ``restart`` input, for a user whose reads step through
+                    the addresses one by one (wrapping at ``DEPTH``, which
+                    must be even), and whose writes do the same. An odd
+                    address must be written right after the even address
+                    below it. After reset or a restart each port may start
+                    at any address. The checker ``pvl_ram_stream_checker``
+                    asserts these rules.
 ``pvl_ram_banked``  The ports and timing of ``pvl_ram_1r1w``, for a user
-                    whose reads and whose writes each step through the
-                    addresses one by one (wrapping at ``DEPTH``, which must
-                    be even). Other orders can lose a write, which the
-                    checker ``pvl_ram_banked_checker`` asserts never
-                    happens.
+                    whose reads never take one bank (the parity of the
+                    address) in two clocks in a row, and whose writes do the
+                    same. ``DEPTH`` must be even. Reads and writes that each
+                    step through the addresses one by one, with any gaps,
+                    keep to this rule. Other orders can lose a write. The
+                    checker ``pvl_ram_banked_checker`` asserts the rule and
+                    that no write is lost.
 ==================  =====================================================
 
 Contents are not reset, and a word that was never written reads as
@@ -69,15 +73,28 @@ that are not yet in the macro from these registers, and a write to the odd
 word of the held pair updates it, so the read data are those of a true
 one-read one-write RAM.
 
+A unit that moves its pointers at a flush raises ``restart`` in that clock.
+Reads and writes presented while ``restart`` is high are ignored, so the
+pending pair is written in that clock and a fetch after it always finds the
+pending register free. A read in the clock before a restart still returns
+its word in the restart clock. After a restart, a word reads as unknown
+until it has been written again. Detection, the FFT and the LLR buffer connect
+``flush`` to ``restart``. The LLR buffer moves only its read pointer there,
+and its writes continue in order, with an even word from before the restart
+still waiting for its partner. The sample buffer and the channel
+estimator's delay line never move their pointers and tie ``restart`` low.
+
 ``pvl_ram_banked`` keeps the even words in one one-port RAM of half the
 depth and the odd words in another. A read takes the RAM of its address. A
 write that meets a read of its own RAM waits in a pending register and is
 written in the next clock in which that RAM is not read.
-A read of the waiting word takes it from the register. A write is lost only
-when it must wait while an older one still waits, which needs two reads or
-two writes in a row on one RAM, so reads and writes that each step by one
-address never lose one. The pending register is reset, and
-the contents are not.
+A write is lost only when it must wait while an older one still waits.
+That needs one RAM to be read in two clocks in a row, or written in two
+clocks in a row while it is read, so a user that keeps to the bank rule
+above never loses one. Under that rule the waiting write is written in the
+next clock, in which its RAM cannot be read, so no read ever asks for a
+waiting word and the wrapper has no forwarding path. The pending register
+is reset, and the contents are not.
 
 FIFO
 ~~~~

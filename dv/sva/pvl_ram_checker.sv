@@ -59,6 +59,7 @@ module pvl_ram_stream_checker #(
 ) (
     input logic              clk,
     input logic              rst_n,
+    input logic              restart,
     input logic              fetch,
     input logic              macro_write,
     input logic              complete,
@@ -90,36 +91,17 @@ module pvl_ram_stream_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !(complete && fetch && pending_valid))
   else $error("stream RAM pending pair overwritten");
 
-  // A read returns the word last written there (the old one on a write in
-  // the same clock) and holds it until the next read. The wrapper's rule is
-  // that each port steps through the addresses one by one, so a port that
-  // jumps (a unit restarting its pointers at a flush) ends the record of
-  // what was written, and only words written after the jump are judged.
+  // Each port steps through the addresses one by one, from any address
+  // after reset or a restart
   localparam int LAST = DEPTH - 1;
 
-  logic [WIDTH-1:0] shadow  [DEPTH];
-  logic             written [DEPTH];
-  logic             expect_known;
-  logic [WIDTH-1:0] expect_word;
-  logic [PAIR_W:0]  expect_addr;
-  logic             wr_seen;
-  logic             rd_seen;
-  logic [PAIR_W:0]  wr_next;
-  logic [PAIR_W:0]  rd_next;
-  logic             jump;
-
-  assign jump = (wr_en && wr_seen && wr_addr != wr_next) || (rd_en && rd_seen && rd_addr != rd_next);
+  logic            wr_seen;
+  logic            rd_seen;
+  logic [PAIR_W:0] wr_next;
+  logic [PAIR_W:0] rd_next;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || jump) begin
-      expect_known <= 1'b0;
-      for (int word = 0; word < DEPTH; word++) written[word] <= 1'b0;
-    end else if (rd_en) begin
-      expect_known <= written[rd_addr];
-      expect_word  <= shadow[rd_addr];
-      expect_addr  <= rd_addr;
-    end
-    if (!rst_n) begin
+    if (!rst_n || restart) begin
       wr_seen <= 1'b0;
       rd_seen <= 1'b0;
     end else begin
@@ -132,24 +114,79 @@ module pvl_ram_stream_checker #(
         rd_next <= (int'(rd_addr) == LAST) ? '0 : rd_addr + 1'b1;
       end
     end
-    if (rst_n && wr_en) begin
-      shadow[wr_addr] <= wr_data;
-      if (!jump) written[wr_addr] <= 1'b1;
+  end
+
+  a_write_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !restart && wr_en && wr_seen |-> wr_addr == wr_next)
+  else
+    $error("stream RAM write of word %0d, expected word %0d", $sampled(wr_addr), $sampled(wr_next));
+
+  a_read_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !restart && rd_en && rd_seen |-> rd_addr == rd_next)
+  else
+    $error("stream RAM read of word %0d, expected word %0d", $sampled(rd_addr), $sampled(rd_next));
+
+  // A read returns the word last written there (the old one on a write in
+  // the same clock) and holds it until the next read. Words written before
+  // reset or a restart are unknown until written again.
+  logic [WIDTH-1:0] shadow  [DEPTH];
+  logic             written [DEPTH];
+  logic             expect_known;
+  logic [WIDTH-1:0] expect_word;
+  logic [PAIR_W:0]  expect_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      expect_known <= 1'b0;
+      for (int word = 0; word < DEPTH; word++) written[word] <= 1'b0;
+    end else begin
+      if (rd_en) begin
+        expect_known <= written[rd_addr];
+        expect_word  <= shadow[rd_addr];
+        expect_addr  <= rd_addr;
+      end
+      if (wr_en) begin
+        shadow[wr_addr]  <= wr_data;
+        written[wr_addr] <= 1'b1;
+      end
     end
   end
 
   a_read_order :
   assert property (@(posedge clk) disable iff (!rst_n) expect_known |-> rd_data === expect_word)
-  else $error("stream RAM read of word %0d returned %h, last written %h", expect_addr, rd_data,
-              expect_word);
+  else
+    $error(
+        "stream RAM read of word %0d returned %h, last written %h",
+        $sampled(expect_addr),
+        $sampled(rd_data),
+        $sampled(expect_word)
+    );
 
 endmodule
 
 module pvl_ram_banked_checker (
     input logic clk,
     input logic rst_n,
+    input logic wr_en,
+    input logic wr_bank,
+    input logic rd_en,
+    input logic rd_bank,
     input logic write_lost
 );
+
+  // No port takes one bank in two clocks in a row, the rule under which the
+  // wrapper is proved never to lose a write
+  a_write_banks_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wr_en ##1 wr_en |-> wr_bank != $past(wr_bank))
+  else $error("banked RAM bank %0d written in two clocks in a row", $sampled(wr_bank));
+
+  a_read_banks_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_en ##1 rd_en |-> rd_bank != $past(rd_bank))
+  else $error("banked RAM bank %0d read in two clocks in a row", $sampled(rd_bank));
 
   // A deferred write always finds the pending register free
   a_no_write_lost :
@@ -181,6 +218,7 @@ bind pvl_ram_stream pvl_ram_stream_checker #(
 ) u_ram_checker (
     .clk          (clk),
     .rst_n        (rst_n),
+    .restart      (restart),
     .fetch        (fetch),
     .macro_write  (macro_write),
     .complete     (complete),
@@ -199,5 +237,9 @@ bind pvl_ram_stream pvl_ram_stream_checker #(
 bind pvl_ram_banked pvl_ram_banked_checker u_ram_checker (
     .clk       (clk),
     .rst_n     (rst_n),
+    .wr_en     (wr_en),
+    .wr_bank   (wr_bank),
+    .rd_en     (rd_en),
+    .rd_bank   (rd_bank),
     .write_lost(write_lost)
 );
