@@ -128,8 +128,7 @@ BUILD ?= 0
 .PHONY: top-netlist-sim
 
 top-netlist-sim:
-	@python3 tools/top_netlist_sim.py --test $(if $(TEST),$(TEST),top_clean_mod2) --build $(BUILD) \
-	  $(if $(WRAPPERS),--wrappers --libs "$(SYNTH_LIBS)" --jobs $(JOBS))
+	@python3 tools/top_netlist_sim.py --test $(if $(TEST),$(TEST),top_clean_mod2) --build $(BUILD)
 
 # ROUTED=1 proves the routed netlist of make pnr-unit instead of synthesis's
 ROUTED ?=
