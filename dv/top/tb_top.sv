@@ -1,6 +1,7 @@
 // Pamplona-VLC top-level testbench
 `timescale 1ns / 1ps
 `include "pvl_defs.vh"
+`include "tb_stream.svh"
 
 `ifndef ACO_BUILD
 `define ACO_BUILD 0
@@ -215,6 +216,33 @@ module tb_top;
   int aco_lut_bias = 0;
   bit ignore_streams = 1'b0;
 
+  // Random streams of the test, made before the first draw
+  int unsigned stream_seed = 0;
+  tb_stream apb_stream;
+  tb_stream llr_ready_stream;
+  tb_stream rpt_ready_stream;
+  tb_stream register_stream;
+
+  // Seed every stream from the test's seed and name, and the main process too
+  function automatic void make_streams();
+    tb_stream start_stream;
+    process main_process = process::self();
+    stream_seed = int'($get_initial_random_seed());
+    void'($value$plusargs("stream_seed=%d", stream_seed));
+    start_stream = new(stream_seed, test_name, "start");
+    apb_stream = new(stream_seed, test_name, "apb");
+    llr_ready_stream = new(stream_seed, test_name, "llr_ready");
+    rpt_ready_stream = new(stream_seed, test_name, "rpt_ready");
+    register_stream = new(stream_seed, test_name, "registers");
+
+    // Draws made with $urandom in the main process and its children follow this seed
+    main_process.srandom(int'(start_stream.next()));
+    timebase = {start_stream.next(), start_stream.next()};
+    model_seed = int'(start_stream.range(1, 1 << 30));
+    $display("random streams of %s from seed %0d: model seed %0d, timebase 0x%016h", test_name,
+             stream_seed, model_seed, timebase);
+  endfunction
+
   // Results
   int errors = 0;
   int llr_beats_seen = 0;
@@ -264,6 +292,12 @@ module tb_top;
     if (fail_frame >= 0 && fail_frame < MaxFrames) frame_fails[fail_frame]++;
     $error("[%0d] %s", cycle, message);
   endtask
+
+  // Print a value with an explicit sign
+  function automatic string signed_text(input real value, input int digits);
+    string text = digits > 2 ? $sformatf("%.3f", value) : $sformatf("%.2f", value);
+    return text[0] == "-" ? text : {"+", text};
+  endfunction
 
   // A comparison that the model's bit-exact path cannot make fails where every value is required
   task automatic fail_unmodelled(input string message);
@@ -351,7 +385,7 @@ module tb_top;
     s_apb_paddr <= addr;
     s_apb_pwdata <= wdata;
     s_apb_pstrb <= write ? strb : 4'h0;
-    s_apb_pprot <= 3'($urandom_range(0, 7));
+    s_apb_pprot <= 3'(apb_stream.range(0, 7));
     @(posedge clk);
     s_apb_penable <= 1'b1;
     waits = 0;
@@ -481,10 +515,10 @@ module tb_top;
         llr_stall_left--;
         m_llr_tready <= 1'b0;
       end else begin
-        m_llr_tready <= ($urandom_range(0, 99) < llr_ready_pct);
+        m_llr_tready <= (llr_ready_stream.range(0, 99) < llr_ready_pct);
       end
       if (adc_driven < rpt_stall_until) m_rpt_tready <= 1'b0;
-      else m_rpt_tready <= ($urandom_range(0, 99) < rpt_ready_pct);
+      else m_rpt_tready <= (rpt_ready_stream.range(0, 99) < rpt_ready_pct);
     end
   end
 
@@ -984,7 +1018,7 @@ module tb_top;
     start = pvl_model_true_start(rpt_frame);
     $display("[%0d] report %0d: status 0x%04h count %0d B %0d fine %0d/64 gain %0d header 0x%016h",
              cycle, rpt_frame, rpt_beats[0][15:0], count, got_boundary,
-             $signed(rpt_beats[2][15:0]), rpt_beats[2][53:48], rpt_beats[3]);
+             int'($signed(rpt_beats[2][15:0])), rpt_beats[2][53:48], rpt_beats[3]);
     if (sco_enabled)
       $display("[%0d] report %0d: SCO rate %.2f ppm, %0d slips, %0d inserts", cycle, rpt_frame,
                real'($signed(rpt_beats[5][31:0])) / 1073.741824, rpt_beats[4][47:32],
@@ -1497,7 +1531,7 @@ module tb_top;
     };
     foreach (shadow_regs[i]) begin
       apb_expect(shadow_regs[i].addr, shadow_regs[i].value, shadow_regs[i].mask);
-      pattern = $urandom();
+      pattern = register_stream.next();
       apb_write(shadow_regs[i].addr, pattern);
       apb_expect(shadow_regs[i].addr, pattern, shadow_regs[i].mask);
       apb_write(shadow_regs[i].addr, ~pattern);
@@ -1799,11 +1833,10 @@ module tb_top;
 
   // Main sequence
   initial begin
-    timebase = {$urandom(), $urandom()};
     void'($value$plusargs("test=%s", test_name));
+    make_streams();
     void'($value$plusargs("llr_ready_pct=%d", llr_ready_pct));
     void'($value$plusargs("rpt_ready_pct=%d", rpt_ready_pct));
-    model_seed = int'($urandom_range(1, 1 << 30));
     void'($value$plusargs("model_seed=%d", model_seed));
     setup_scenario();
 
