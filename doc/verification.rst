@@ -456,14 +456,36 @@ sets the parameter must get the same value, or the run stops.
 
 The bound checkers read registers and nets inside the unit. A register is
 rebuilt from its flip-flops in a copy of the netlist. A net that synthesis
-would take apart is kept by a second synthesis with those nets marked, so
-the SCO loop, demapper, resampler, FFT, equalizer, sequencer, LED table, AFE
-front and channel estimator are simulated on that second netlist. It is
-proved equal to the RTL by itself, with the ``make equiv ... KEEP="..."``
-line that ``make netlist-sim`` prints. A
-checker that is bound to a module inside the unit, such as the RAM wrapper
-checkers, has no target in the flat netlist. The run then fails even when
-the test reaches ``TEST PASSED``, because those assertions did not run.
+would take apart is kept by a second synthesis with those nets marked. Where
+synthesis drops a net even so, and the instance that drives it writes it as
+plain logic of its own nets, those nets are kept and the net is rebuilt from
+them in the copy (the LLR output's ``pack_overflow``, from the two terms of
+``m_overflow`` in ``pvl_llr_pack``).
+
+A checker that is bound to a module inside the unit, such as the RAM wrapper
+checkers and the statistics bank checker, needs that module in the netlist.
+The second synthesis therefore keeps every such module as a module of its
+own, with the ports of the RTL, at every place where the unit instantiates
+it. The checker is bound to each form of the module that synthesis writes,
+with the parameters of its places, and a place that the netlist does not hold
+fails the run. The RAM wrapper checkers thus run on the unit netlists of the
+sample buffer, detection, FFT, AFE front, LLR output, statistics and channel
+estimation.
+
+Each netlist of such a second synthesis is proved equal to the RTL by itself,
+with the ``make equiv ... KEEP="..." HIER="..."`` line that ``make
+netlist-sim`` prints, and the netlist of the layout is proved equal to the
+same RTL (``make equiv ROUTED=1``). The simulation therefore runs on a
+netlist that is equal to the layout's through the RTL, not on the layout's
+netlist itself.
+
+A testbench that writes a register inside the unit (``tb_regs`` preloads
+the event counters near their carry and saturation) runs from a copy in
+which each write feeds the value to the D pins of the register's flip-flops
+until the next clock edge has taken it. The write therefore takes effect one
+edge later than in the RTL run, which gives the same result because the
+counters hold their value on that edge, and the copy fails the run if the
+flip-flops do not hold the written value afterwards.
 
 The netlist copy also counts the register bits that are still unknown when
 the first reset ends and names their registers in the log (``netlist census``
@@ -474,98 +496,80 @@ Every proof passed with registers free (synthesis removes and merges
 registers, so they are not paired one to one) and with each x of the RTL
 free, so the netlist agrees whatever value an x of the RTL would take.
 
-The table gives the results on the RTL of commit 48f588b, measured with
-``make netlist-sim UNIT=UNIT TEST=TEST JOBS=3`` and ``make equiv UNIT=UNIT
-JOBS=3``, each with ``UNIT_PARAM=ACO_BUILD=0`` or ``1`` where the build column
-names one, and the ``KEEP`` line that the simulation printed. Where two proofs
-are given, the first is of the netlist of ``make synth-unit`` and the second
-of the simulated netlist with its kept nets. Run times are wall-clock seconds
-on the shared machine, first the simulation and then each proof with its
-synthesis.
+The table gives the results on the RTL of commit 2fe60a7, measured with
+``make netlist-sim UNIT=UNIT TEST=TEST JOBS=2``, with
+``UNIT_PARAM=ACO_BUILD=0`` or ``1`` where the build column names one, and the
+``make equiv`` line that the simulation printed. The RTL of every unit but
+the sample buffer, LLR output, detection, FFT and channel estimator is the
+same at 48b0a3e, where some of these rows were measured. The proof column
+names the proof of the netlist that was simulated: the ``make equiv`` line
+for a second synthesis, or the proof of the unit layout
+(``make equiv ROUTED=1``, which also pairs the layout's registers with those
+of the synthesis netlist) where the run took the netlist of
+``make synth-unit`` itself. Run times are wall-clock seconds on the shared
+machine, first the simulation and then the proof with its synthesis.
 
-=================  =====  =====================  ==========  ===============  ============
-Unit               Build  Test                   Netlist     Equivalence      Run time (s)
+=================  =====  =====================  ==========  ===========  ============
+Unit               Build  Test                   Netlist     Proof        Run time (s)
                                                  simulation
-=================  =====  =====================  ==========  ===============  ============
-pvl_sco            \-     sco_loop               passed      proved, proved   4; 3, 4
-pvl_dc_bias        \-     dc_bias_random         passed      proved           3; 4
-pvl_dc_bias        \-     dc_bias_gapfree        passed      (as above)       1
-pvl_dc_bias        \-     dc_bias_random_init    passed      (as above)       41
-pvl_demapper       0      demapper_dco           passed      proved, proved   9; 24, 31
-pvl_demapper       1      demapper_aco           passed      proved, proved   13; 23, 20
-pvl_resampler      \-     resampler_frames       passed      proved, proved   13; 28, 30
-pvl_resampler      \-     resampler_gaps         passed      (as above)       12
-pvl_fft            \-     fft_random             failed      proved, proved   18; 42, 46
-pvl_detect         0      detect_frames          failed      proved           41; 28
-pvl_detect         1      detect_aco             failed      proved           31; 28
-pvl_equalizer      0      equalizer_dco          passed      proved, proved   36; 63, 55
-pvl_equalizer      1      equalizer_aco          passed      proved, proved   31; 56, 63
-pvl_seq            0      seq_directed           passed      proved, proved   3; 12, 8
-pvl_seq            1      seq_aco                passed      proved, proved   2; 8, 8
-pvl_led_lut        \-     lut_random             passed      proved, proved   2; 3, 4
-pvl_stats_report   0      stats_report_directed  failed      proved           15; 21
-pvl_afe_front      0      afe_front_random       failed      proved, proved   50; 12, 12
-pvl_sample_buffer  \-     sample_buffer_random   failed      proved           1; 1
-pvl_llr_out        \-     llr_out_directed       not run     proved           \-; 6
-pvl_regs           0      regs_dco_seed2         not run     proved           \-; 14
-pvl_regs           1      regs_directed          not run     proved           \-; 14
-pvl_chest          0      chest_dco              failed      proved, proved   1258; 259, 256
-pvl_chest          1      \-                     not run     proved           \-; 267
-=================  =====  =====================  ==========  ===============  ============
+=================  =====  =====================  ==========  ===========  ============
+pvl_sco            \-     sco_loop               passed      proved       4; 11
+pvl_dc_bias        \-     dc_bias_random         passed      layout       2
+pvl_dc_bias        \-     dc_bias_gapfree        passed      layout       1
+pvl_dc_bias        \-     dc_bias_random_init    passed      layout       172
+pvl_demapper       0      demapper_dco           passed      proved       81; 77
+pvl_demapper       1      demapper_aco           passed      proved       71; 128
+pvl_resampler      \-     resampler_frames       passed      proved       108; 50
+pvl_resampler      \-     resampler_gaps         passed      proved       96; 44
+pvl_fft            \-     fft_random             passed      proved       73; 141
+pvl_detect         0      detect_frames          passed      proved       230; 99
+pvl_detect         1      detect_aco             passed      proved       99; 61
+pvl_equalizer      0      equalizer_dco          passed      proved       183; 372
+pvl_equalizer      1      equalizer_aco          passed      proved       85; 408
+pvl_seq            0      seq_directed           passed      proved       14; 41
+pvl_seq            1      seq_aco                passed      proved       8; 44
+pvl_led_lut        \-     lut_random             passed      proved       6; 16
+pvl_stats_report   0      stats_report_directed  passed      proved       26; 40
+pvl_stats_report   1      stats_report_aco       passed      proved       23; 34
+pvl_afe_front      0      afe_front_random       passed      proved       88; 52
+pvl_sample_buffer  \-     sample_buffer_random   passed      proved       5; 9
+pvl_llr_out        \-     llr_out_directed       passed      proved       7; 41
+pvl_llr_out        \-     llr_out_seed2          passed      proved       5; 27
+pvl_regs           0      regs_dco_seed2         passed      layout       1
+pvl_regs           1      regs_directed          passed      layout       2
+pvl_chest          0      chest_dco              not run     \-           \-
+=================  =====  =====================  ==========  ===========  ============
 
-The proofs were run again on the RTL of the timing and start-up work that
-followed (``make equiv UNIT=UNIT JOBS=3``, with ``UNIT_PARAM=ACO_BUILD=0`` and
-``1`` for the channel estimator, equalizer, demapper, detection, statistics,
-sequencer and register file). All 22 proofs of the 15 units passed, the
-longest being the channel estimator's at 218 and 224 seconds. The netlist
-simulations of the table were not run again on that RTL.
+Every passing run ended with ``TEST PASSED`` and exit 0, with the RAM wrapper
+checkers bound at every place of a wrapper in the unit: one in the sample
+buffer, LLR output and AFE front, two in the FFT, three in detection, and
+two bank RAMs with the statistics bank checker in the statistics unit. The
+LLR output's directed test reaches its overflow drop on the netlist, and
+the register file's tests reach the counter carry and saturation through
+the preloads described above.
 
-Every netlist run of the first 13 rows printed the same log as the RTL run
-of its test. The channel estimator's simulation took 21 minutes against 5
-seconds on the RTL. The failures have these causes.
+``chest_dco`` does not run. Its second synthesis keeps the banked RAM
+wrappers for their checker, which reads ``write_lost``, a net that nothing
+else reads and that elaboration therefore removes, so synthesis stops at
+that net. The channel estimator's netlist has not been simulated on the
+current RTL.
 
-* ``fft_random``, ``detect_frames``, ``detect_aco``, ``afe_front_random`` and
-  ``sample_buffer_random`` reach ``TEST PASSED`` on the netlist, but the
-  checkers of ``pvl_ram_checker.sv`` cannot be bound there.
-* ``stats_report_directed`` reaches ``TEST PASSED``, but ``a_beat_known``
-  fires on about 2,100 report beats whose data are unknown on the netlist.
-  The same netlist passes with every register and RAM word of the unit
-  started from random values (``@random-init``), and the proof holds, so the
-  unknowns come from start-up state that the logic discards and the cell
-  models cannot resolve. The testbench now compares beats with ``!==``, so a
-  netlist run also reports the unknown beats as mismatches (26 of them).
-  The unknowns came from the copy tables (``live_reg``) of the bank RAMs in
-  ``pvl_ram_1r1w``. A netlist of the RTL just before those tables got their
-  reset still fails this way (4,238 ``a_beat_known`` failures and 26
-  mismatches), and a netlist of the RTL with that reset passes. On the
-  current RTL, ``make netlist-sim UNIT=pvl_stats_report
-  UNIT_PARAM=ACO_BUILD=0 TEST=stats_report_directed JOBS=3`` passes, and so
-  does ``stats_report_aco`` with ``UNIT_PARAM=ACO_BUILD=1``.
-* ``llr_out_directed`` cannot run, because its checker reads
-  ``pack_overflow``, a net that elaboration already removes, so it cannot be
-  kept.
-* ``regs_directed`` and ``regs_dco_seed2`` cannot run, because the testbench
-  writes registers inside ``pvl_regs``, which the netlist holds as
-  flip-flops.
-* ``chest_dco`` ends with ``TEST FAILED`` on the netlist. ``a_rate_known``
-  fires first (the initial rate is unknown), and then ``pg_valid`` and
-  ``sco_err_valid`` turn unknown while frames run. The unknowns come from the
-  copy tables of the RAM wrappers (``live_reg`` in ``pvl_ram_1r1w``), which
-  are not reset. In the RTL an unknown table bit selects copy 0, but in the
-  gates it makes the copy enables unknown, so the words that the estimator
-  writes into its channel, training and delay RAMs read back unknown. The
-  same netlist with every flip-flop started from random values
-  (``@random-init=pvl_chest:5``, and again with seed 7) printed the same
-  log as the RTL through the first three of the 47 frames, with no assertion
-  failing, where the run from unknown values had failed in the second frame.
-  Both runs were stopped there, because they run far slower than the others.
-  The checker of ``pvl_chest_pass`` cannot be bound either. Since these runs,
-  the estimator's own start-up state has been given a reset, and
-  ``chest_dco_random_init5``, ``chest_dco_random_init7``,
-  ``chest_dco_random_init8`` and ``chest_aco_random_init9`` pass on the RTL.
-  The netlist of that RTL has not been simulated. The testbench ignores the
-  outputs while reset is asserted, because they still hold their start-up
-  values then.
+An earlier run of the table, on the RTL of commit 48f588b, found the
+unknown start-up state that the resets of the next section removed. On that
+RTL ``stats_report_directed`` reported about 2,100 report beats with unknown
+data, which came from the copy tables (``live_reg``) of the bank RAMs in
+``pvl_ram_1r1w``, and ``chest_dco`` failed with ``a_rate_known`` and with
+``pg_valid`` and ``sco_err_valid`` unknown, from the copy tables of the
+estimator's RAM wrappers. In the RTL an unknown table bit selects copy 0,
+but in the gates it makes the copy enables unknown. The same channel
+estimator netlist with every flip-flop started from random values
+(``@random-init=pvl_chest:5``, and again with seed 7) printed the same log
+as the RTL through the first three of the 47 frames. Those tables and the
+estimator's own start-up state now have a reset, and
+``chest_dco_random_init5``, ``chest_dco_random_init7``,
+``chest_dco_random_init8`` and ``chest_aco_random_init9`` pass on the RTL.
+The testbench ignores the outputs while reset is asserted, because they
+still hold their start-up values then.
 
 No ``valid`` output was unknown after the reset in any run. The reset leaves
 mostly datapath registers unknown (products, sums, pipelines and data
@@ -587,8 +591,10 @@ flip-flops and without the random start of the RTL tests. The checkers on
 the ports of ``pvl_top`` and of ``pvl_regs`` run there, together with
 ``pvl_top_known_checker``, which fails the run when a control output of the
 top is unknown on a clock after the first reset. The checkers of the units
-and of the RAM wrappers cannot be bound, so on the netlist the RAM wrappers
-are checked only through the frame comparison against the model. The
+and of the RAM wrappers cannot be bound to the netlist of ``make synth``,
+which flattens each unit, so in these runs the RAM wrappers are checked only
+through the frame comparison against the model. Their checkers run on the
+unit netlists above. The
 epoch assertion of ``pvl_apb_checker`` judges only known configuration
 values, because the configuration holds unknown data until the first
 commit loads it. On the current RTL both runs pass with the same frame
