@@ -460,7 +460,11 @@ would take apart is kept by a second synthesis with those nets marked. Where
 synthesis drops a net even so, and the instance that drives it writes it as
 plain logic of its own nets, those nets are kept and the net is rebuilt from
 them in the copy (the LLR output's ``pack_overflow``, from the two terms of
-``m_overflow`` in ``pvl_llr_pack``).
+``m_overflow`` in ``pvl_llr_pack``). A net that the RTL writes as a select
+of a port is taken from that port (the sequencer's ``dm_id``). Where a
+checker reads a register whole and synthesis has merged some of its bits
+into other registers (the sequencer's ``rec_deadline_reg``), the second
+synthesis keeps every constant and equal register.
 
 A checker that is bound to a module inside the unit, such as the RAM wrapper
 checkers and the statistics bank checker, needs that module in the netlist.
@@ -469,12 +473,12 @@ own, with the ports of the RTL, at every place where the unit instantiates
 it. The checker is bound to each form of the module that synthesis writes,
 with the parameters of its places, and a place that the netlist does not hold
 fails the run. The RAM wrapper checkers thus run on the unit netlists of the
-sample buffer, detection, FFT, AFE front, LLR output, statistics and channel
-estimation.
+sample buffer, detection, FFT, AFE front, LLR output and statistics. The
+channel estimator's run stops at synthesis, as the table below shows.
 
 Each netlist of such a second synthesis is proved equal to the RTL by itself,
 with the ``make equiv ... KEEP="..." HIER="..."`` line that ``make
-netlist-sim`` prints, and the netlist of the layout is proved equal to the
+netlist-sim`` prints (with ``KEEP_REGISTERS=1`` where registers were kept), and the netlist of the layout is proved equal to the
 same RTL (``make equiv ROUTED=1``). The simulation therefore runs on a
 netlist that is equal to the layout's through the RTL, not on the layout's
 netlist itself.
