@@ -703,6 +703,32 @@ and ``lut_seed2`` issue a window read in every clock around twelve bank
 swaps and check ``lut_rd_ready`` in every clock against the bank that the
 testbench's own pipeline model says the datapath reads.
 
+Pilot tracking unit tests
+-------------------------
+
+``eq_track_random`` and ``eq_track_seed2`` drive the pilot tracker
+(``pvl_eq_track``) alone and compare every output, 6 clocks after its
+``pg_valid``, bit for bit with ``model_eq_track.c``, which is written from
+the section Pilot tracking of the datapath specification. Each symbol's
+early slope (``ps_valid``) comes 16 clocks before its ``pg_valid``, the
+shortest lead that the specification allows, so the line fit and the turn
+of the raw gain must finish within it. The model forms
+the weights and variance factors in closed form, so the tests also check
+the tables that ``scripts/gen_eq_track.py`` wrote by recursion. Each frame
+sends a HEADER pilot estimate and the HEADER's bins with random channel and
+noise, then DATA symbols whose delay ramps while the bulk fraction follows a
+phase with random steps and wraps by whole samples (slips and inserts).
+The frames run at ``TRACK_DEPTH`` 32, 16, 8, 0 (off), 3 and 63 (clamped
+to 8 and 32) and 24, up to DATA 89, so the growing weights, the floor and
+the steady variance factors are all reached. Further frames use raw values
+with large noise and at both ends of their range, which saturate the
+prediction, the innovation and the rate, and one frame is flushed after
+DATA 12. The checker ``pvl_eq_track_checker`` holds the latency, the
+HEADER and DATA 0 pass-through, the lead of the early slope and the rule
+that the values reach the equalizer before the symbol's first bin. The equalizer's own tests tie its
+tracking inputs to zero, so the tracking term kt is checked only at the top
+level against the model.
+
 Model-driven top-level tests
 ----------------------------
 
@@ -1130,19 +1156,127 @@ The checks are:
   equalized point is the same in both modes.
 
 Each EVM and calibration line also prints the model's receiver with the
-pilot gain and slope that the channel estimator specifies (slope from the
-pilot pairs 256 subcarriers apart, gain from pilots 0 to 13), computed in
-double precision. The bit-exact path lies within 0.1 dB of that receiver
-(``dv/model/check_fixed.py``), so the difference between the two model
-figures is the error of the per-symbol pilot estimate, which the model's
-reference receiver (gain from all 16 pilots, no slope) does not have, and
-which ``eq_snr`` does not include. Against that receiver the calibration
-ratio of the equalizer lies within 0.12 dB in every frame of the
-``top_eq_evm_clip_*`` and ``top_eq_dr14*`` runs, and the EVM within 0.01 dB.
-Which frames miss the 0.5 dB limits against the reference receiver
-therefore depends on the stream: each frame draws its own share of the
-estimate's error, so more frames would only make a miss more likely, and
-the misses are listed in the known issues.
+pilot gain and slope that the specification gives the equalizer (raw values
+from the slope of the pilot pairs 256 subcarriers apart and the gain of
+pilots 0 to 13, then tracked across the frame's DATA symbols as the Pilot
+tracking section states), computed in double precision. The bit-exact path
+lies within 0.1 dB of that receiver (``dv/model/check_fixed.py``, with
+``TRACK_DEPTH`` at 0 and at 32), so the difference between the two model
+figures is the error of the pilot estimate, which the model's reference
+receiver (gain from all 16 pilots, no slope) does not have. With
+``MMSE_EN`` set, that receiver's inverse SNR carries the tracking term
+``kt`` as the equalizer forms it. Before tracking, against that receiver
+the calibration ratio of the equalizer lay within 0.05 dB in every frame of
+the ``top_eq_evm_clip_*`` runs, and the EVM within 0.02 dB.
+
+Pilot tracking tests
+--------------------
+
+The equalizer applies tracked pilot values to every DATA symbol: a
+recursive average of the raw gains and a line fit of the residual timing
+that takes the loop's phase steps as known inputs (equalizer section,
+Pilot tracking). Unless a test sets it, ``tb_top`` programs ``TRACK_DEPTH``
+at its reset value of 32 with every write of ``EQ_CTRL``, so every
+model-driven top-level test runs the trackers and compares their effect on
+every LLR with the model. ``top_random`` writes ``EQ_CTRL`` itself with
+``TRACK_DEPTH`` at 0 and runs the raw values.
+
+The model's bit-exact path follows the tracker step by step, with the
+weights and variance factors that it computes from their formulas. The
+double-precision receiver runs the same trackers on its own raw values, and
+the model gives the expected error that the tracked values leave at DATA n
+and subcarrier k, relative to the point. That term follows the covariance
+of the gain average and of the line fit at the weights in use from the
+pilots' own errors: the noise, the clipping noise and the Farrow error,
+which change with every symbol and are averaged, and the channel estimate's
+error and the leakage kernel's residual at the pilots, which are the same in
+every symbol and pass the trackers unchanged. The raw gain is referred to
+k = 0 with its own symbol's slope, so it carries that slope's error times
+the distance to the pilots' centre (k = 225), and the term keeps that
+correlation. ``dv/model/check_track.py`` checks the model's weight and
+variance tables against the table of the specification entry by entry, and
+the term against a simulation of the trackers on pilots with the model's
+per-pilot errors (20,000 frames, within 0.25 dB at k = 1, 225, 400 and 511
+from DATA 0 to DATA 95, at 30 dB on the flat channel and at 45 dB and
++100 ppm).
+
+The tests list ``dv/top/tb_eq_probe.sv`` and ``dv/top/tb_pilot_probe.sv``,
+which is bound to ``pvl_top`` and hands every raw pilot gain and slope of
+``pg_valid`` to ``tb_top``. Each DATA symbol takes the last raw values
+before its first equalized bin, and every one must equal the model's
+bit-exact raw values. For each DATA symbol the testbench fits the equalized
+errors ``u = e / x`` of its data subcarriers, weighted by the inverse of
+the model's error at each subcarrier, to a complex gain error and a phase
+slope. The slope, times ``1024 / (2 pi)``, is the applied slope less the
+true one in samples, and the fit at k = 225 is the error that the gain and
+slope leave at the pilots' centre.
+
+==============================  ===========================================================
+Test                            Scenario and check
+==============================  ===========================================================
+``top_track_bound_*``           Two frames of 104 QPSK symbols at 30 dB with ``SCO_EN`` set,
+                                on the flat channel (the loop on at 0 ppm) and at +/-100 ppm,
+                                in both builds. Every block of 32 subcarriers from k = 384
+                                up, in every symbol from DATA 0 to DATA 100, must stay below
+                                ``A q(2c) + E q(2c / 5) + 13.8 T + 2c (2 / 4096)^2``, summed
+                                over its c bins, with A the clipping noise, noise and rate
+                                term, E the channel estimate's error (one draw per window of
+                                five) and T the tracked pilot term, one draw for the whole
+                                symbol, each times the power of the point sent.
+``top_track_rate_*``            Two frames of 104 QPSK symbols at 20 dB with KI = 0, so the
+                                rate error that the training leaves stays for the whole
+                                frame and the residual follows the loop's proportional steps.
+                                The raw slope's error is the tracked one plus the raw less
+                                the tracked slope of the model's bit-exact path. No symbol's
+                                tracked error may exceed both the raw one and 4.89 times the
+                                RMS that the model gives the tracked slope plus the fit's own
+                                error, and the model's tracked RMS must never exceed its raw
+                                RMS.
+``top_track_qam1024_*``         Eight 1024-QAM frames at 45 dB and +/-100 ppm with
+                                ``MMSE_EN`` set, four of one symbol, one of two, one of three
+                                and two of four, and the bound above over the whole band of
+                                DATA 0 to DATA 3.
+``top_track_gain_s15``,         Six frames of 100 QPSK symbols at +100 ppm and 15, 30 and
+``_s30``, ``_s45``              45 dB. The mean of the fitted error power at k = 225 over the
+                                600 symbols must lie within the 1e-6 chi-square limits of the
+                                model's expected value (tracked term, channel estimate and the
+                                fit's own error), with the degrees of freedom of the sum by
+                                Satterthwaite's rule.
+==============================  ===========================================================
+
+Each test prints per frame the blocks checked and the worst against its
+bound, the slope errors of DATA 0 to 3 and of every sixteenth symbol with
+the model's RMS beside them, and the gain error with its limits.
+
+In ``make test`` on the merged RTL, every LLR and report of these tests
+equals the model's bit-exact path, and so does every raw pilot value. The
+worst block lies 2.15, 1.51 and 2.13 dB below its bound in
+``top_track_bound_flat``, ``_plus100ppm`` and ``_minus100ppm``, and 2.49
+and 2.62 dB below it in the two ``top_track_qam1024_*`` runs. The ACO runs
+of ``top_track_bound_*`` fail and are listed: at +/-100 ppm the model
+channel's aliasing of the zero clip lies outside every term of the bound,
+and at 0 ppm one symbol that clipped hard in the upper rail exceeds two
+blocks by up to 0.29 dB. With KI = 0 the training left rate errors of -8.1
+and +10.2 ppm in ``top_track_rate_flat``, and over the six frames of the
+three rate runs the tracked slope's RMS error was 0.0078 to 0.0166 sample
+against 0.0219 to 0.0287 sample for the raw slope (the model gives 0.0227
+to 0.0274), with no symbol worse than both the raw slope and its limit.
+The gain error at k = 225 measured -32.1, -45.3 and -55.9 dB at 15, 30 and
+45 dB, against the model's -30.9, -45.4 and -54.1 dB.
+
+With the trackers at their reset depth, ``top_eq_evm_clip_s20`` and
+``_s25`` miss the EVM limit against the reference receiver (0.58 and
+1.33 dB), where they passed with raw values. Their LLRs equal the model's
+bit-exact path, and in every frame of the ``top_eq_evm_clip_*`` runs the
+calibration ratio equals the model's receiver with the same trackers within
+0.05 dB, so the specified trackers, not the arithmetic, cause the miss in
+these 8-symbol frames (known issues, ``weakness:track-gain-lever``).
+``top_evm_clip`` misses its report EVM limit in one frame for the same
+reason (0.62 dB, and 0.37 dB at worst with ``TRACK_DEPTH`` 0). Every other
+``tb_top`` row of ``dv/tests.list`` was run on the merged RTL with the
+trackers at their reset depth and passes or fails as listed, with no LLR
+different from the model's bit-exact path.
+
 
 Header scrambling
 -----------------
@@ -2002,4 +2136,24 @@ DR-16                                   chest_dco, chest_aco, chest_fine_random,
                                         top_time_target_aco                           one-symbol frames on the fs/8 LED channel
                                                                                       and at +/-100 ppm, with their share
                                                                                       printed apart (known issues)
+DR-24                                   top_track_bound_flat,                         every block of 32 subcarriers from k = 384
+                                        top_track_bound_plus100ppm,                   up in every symbol from DATA 0 to DATA 100
+                                        top_track_bound_minus100ppm,                  within the bound of the model's effective
+                                        top_track_bound_aco_*, top_track_rate_flat,   SNR with the tracked pilot term, at 30 dB
+                                        top_track_rate_plus100ppm,                    with SCO_EN set at 0 and +/-100 ppm, and
+                                        top_track_rate_aco_flat                       with KI = 0 the tracked slope's error never
+                                                                                      worse than the raw one beyond the model's
+                                                                                      limit. Partly: the ACO bound runs are
+                                                                                      listed (aliasing at +/-100 ppm, one
+                                                                                      symbol clipped hard at 0 ppm)
+DR-25                                   top_track_qam1024_plus100ppm,                 1024-QAM frames of one to four symbols at
+                                        top_track_qam1024_minus100ppm                 45 dB and +/-100 ppm with MMSE_EN set,
+                                                                                      every block of DATA 0 to DATA 3 within its
+                                                                                      bound, every LLR against the model
+DR-26                                   top_track_gain_s15, top_track_gain_s30,       every raw pilot gain and slope equal to the
+                                        top_track_gain_s45                            model's bit-exact values (pilots 0 to 13),
+                                                                                      and the tracked gain's error at k = 225
+                                                                                      within the chi-square limits of the model's
+                                                                                      expected error at 15, 30 and 45 dB and
+                                                                                      +100 ppm
 ======================================  ============================================  ===========================================
