@@ -505,7 +505,11 @@ The table gives the results on the RTL of commit 2fe60a7, measured with
 ``UNIT_PARAM=ACO_BUILD=0`` or ``1`` where the build column names one, and the
 ``make equiv`` line that the simulation printed. The RTL of every unit but
 the sample buffer, LLR output, detection, FFT and channel estimator is the
-same at 48b0a3e, where some of these rows were measured. The proof column
+same at 48b0a3e, where some of these rows were measured. Pilot tracking
+(commit 724c4fe) then changed the equalizer, the register file and the
+channel estimator. The register file rows and ``equalizer_dco`` were run
+again on that RTL and pass, and the other equalizer row is of the RTL
+before it. The proof column
 names the proof of the netlist that was simulated: the ``make equiv`` line
 for a second synthesis, or the proof of the unit layout
 (``make equiv ROUTED=1``, which also pairs the layout's registers with those
@@ -528,7 +532,7 @@ pvl_resampler      \-     resampler_gaps         passed      proved       96; 44
 pvl_fft            \-     fft_random             passed      proved       73; 141
 pvl_detect         0      detect_frames          passed      proved       230; 99
 pvl_detect         1      detect_aco             passed      proved       99; 61
-pvl_equalizer      0      equalizer_dco          passed      proved       183; 372
+pvl_equalizer      0      equalizer_dco          passed      proved       244; 672
 pvl_equalizer      1      equalizer_aco          passed      proved       85; 408
 pvl_seq            0      seq_directed           passed      proved       14; 41
 pvl_seq            1      seq_aco                passed      proved       8; 44
@@ -539,8 +543,8 @@ pvl_afe_front      0      afe_front_random       passed      proved       88; 52
 pvl_sample_buffer  \-     sample_buffer_random   passed      proved       5; 9
 pvl_llr_out        \-     llr_out_directed       passed      proved       7; 41
 pvl_llr_out        \-     llr_out_seed2          passed      proved       5; 27
-pvl_regs           0      regs_dco_seed2         passed      layout       1
-pvl_regs           1      regs_directed          passed      layout       2
+pvl_regs           0      regs_dco_seed2         passed      layout       5
+pvl_regs           1      regs_directed          passed      layout       6
 pvl_chest          0      chest_dco              not run     \-           \-
 =================  =====  =====================  ==========  ===========  ============
 
