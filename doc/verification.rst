@@ -507,9 +507,9 @@ The table gives the results on the RTL of commit 2fe60a7, measured with
 the sample buffer, LLR output, detection, FFT and channel estimator is the
 same at 48b0a3e, where some of these rows were measured. Pilot tracking
 (commit 724c4fe) then changed the equalizer, the register file and the
-channel estimator. The register file rows and ``equalizer_dco`` were run
-again on that RTL and pass, and the other equalizer row is of the RTL
-before it. The proof column
+channel estimator. The register file and equalizer rows were run again on
+that RTL and pass, and the proofs of the register file rows are those of its
+layouts of that RTL. The proof column
 names the proof of the netlist that was simulated: the ``make equiv`` line
 for a second synthesis, or the proof of the unit layout
 (``make equiv ROUTED=1``, which also pairs the layout's registers with those
@@ -533,7 +533,7 @@ pvl_fft            \-     fft_random             passed      proved       73; 14
 pvl_detect         0      detect_frames          passed      proved       230; 99
 pvl_detect         1      detect_aco             passed      proved       99; 61
 pvl_equalizer      0      equalizer_dco          passed      proved       244; 672
-pvl_equalizer      1      equalizer_aco          passed      proved       85; 408
+pvl_equalizer      1      equalizer_aco          passed      proved       117; 187
 pvl_seq            0      seq_directed           passed      proved       14; 41
 pvl_seq            1      seq_aco                passed      proved       8; 44
 pvl_led_lut        \-     lut_random             passed      proved       6; 16
