@@ -1925,8 +1925,7 @@ Coverage
 --------
 
 ``make coverage`` is not part of ``make ci``, because it has not completed a
-whole pass and three tests still fail only under Verilator (known issues).
-It runs every
+whole pass (known issues). It runs every
 test of ``dv/tests.list`` in Verilator, with line, branch and covergroup
 coverage, and merges the results of both builds. It builds each testbench
 configuration once (the DCO and ACO builds of ``tb_top`` and ``tb_reset``,
@@ -1943,7 +1942,10 @@ that was built with the same commands and is newer than every source under
 The unit testbenches draw their stimulus from a generator of their own
 (``dv/unit/shared/tb_random.svh``), seeded with the test's seed, and assign
 each input at most once a clock. A unit test therefore sees the same
-stimulus in Verilator as in the simulator. Verilator loses the second of two
+stimulus in Verilator as in the simulator. The APB drivers of ``tb_regs``
+and ``tb_reset`` also assign each bus signal at most once a clock: an access
+leaves the bus as it completed, and the next access, or the next clock the
+testbench waits for, returns it to idle in that same clock. Verilator loses the second of two
 nonblocking assignments to one variable in the same time step when they come
 from a process that was suspended, so a driver that clears ``valid`` after
 its clock and sets it again for the next word stalled every other word
@@ -1994,9 +1996,16 @@ branch points (1,831 of 1,858) of ``rtl/``, with 5,292 points excluded, and
 73 of the 74 covergroup bins hit (``make coverage``). Of those tests, 80
 passed, 3 failed as listed known issues, and ``top_reset``,
 ``top_reset_aco`` and ``regs_directed`` failed in Verilator although they
-pass in the simulator (known issues). The bin left, a commit while disabled,
-belongs to ``top_reset``. The time of a whole pass on an idle 8-core machine
-is not measured.
+passed in the simulator, because their APB drivers cleared ``psel`` after an
+access and set it again for the next one in the same time step. With the
+drivers changed, a filtered run of ``top_reset``, ``top_reset_aco``,
+``regs_directed`` and ``regs_dco_seed2`` passed in Verilator. The bin left,
+a commit while disabled, is not hit by ``top_reset`` either: the register
+file takes a ``COMMIT`` written while disabled at once, without raising
+``commit_req``, on whose rise the bin is sampled. Only a ``COMMIT`` written
+together with a soft reset or with the clearing of ``ENABLE`` raises
+``commit_req`` while ``rx_enable`` is low. The time of a whole pass on an
+idle 8-core machine is not measured.
 
 Every exclusion sits in ``dv/coverage/exclusions.list`` with its reason on
 its line. The classes are:

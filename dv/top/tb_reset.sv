@@ -279,10 +279,32 @@ module tb_reset;
     if (cycle > WatchdogClocks) $fatal(1, "watchdog: still running after %0d clocks", cycle);
   end
 
-  // APB master, one access after the other with no idle clock between them
+  // APB master, one access after the other with no idle clock between them. Every
+  // APB input is assigned at most once a clock, because Verilator keeps the first of
+  // two nonblocking assignments made in one time step by a suspended process. A
+  // finished access therefore leaves the bus as it is, and the next access or the
+  // next clocks() call returns it to idle in the clock the access completed in.
+  bit apb_idle_due = 1'b0;
+  realtime apb_done_time;
+
+  task automatic apb_done();
+    apb_idle_due  = 1'b1;
+    apb_done_time = $realtime;
+  endtask
+
+  task automatic apb_idle();
+    if (apb_idle_due) begin
+      s_apb_psel <= 1'b0;
+      s_apb_penable <= 1'b0;
+      s_apb_pwrite <= 1'b0;
+      apb_idle_due = 1'b0;
+    end
+  endtask
+
   task automatic apb_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit err,
                             output int waits);
+    apb_idle_due = 1'b0;
     s_apb_psel <= 1'b1;
     s_apb_penable <= 1'b0;
     s_apb_pwrite <= write;
@@ -304,9 +326,7 @@ module tb_reset;
     end
     rdata = s_apb_prdata;
     err   = s_apb_pslverr;
-    s_apb_psel <= 1'b0;
-    s_apb_penable <= 1'b0;
-    s_apb_pwrite <= 1'b0;
+    apb_done();
   endtask
 
   task automatic apb_write(input logic [15:0] addr, input logic [31:0] data,
@@ -360,7 +380,10 @@ module tb_reset;
   endtask
 
   task automatic clocks(input int count);
-    repeat (count) @(posedge clk);
+    repeat (count) begin
+      apb_idle();
+      @(posedge clk);
+    end
   endtask
 
   // Register map
@@ -448,6 +471,7 @@ module tb_reset;
 
     // Put the access in its setup phase, then assert rst_n with the access phase
     if (held_access != 0) begin
+      apb_idle_due = 1'b0;
       s_apb_psel <= 1'b1;
       s_apb_penable <= 1'b0;
       s_apb_pwrite <= (held_access == 2);
@@ -485,9 +509,7 @@ module tb_reset;
       if (held_access == 1 && rdata !== `PVL_ID_VALUE)
         fail($sformatf("%s: held ID read returned 0x%08h", label, rdata));
     end
-    s_apb_psel <= 1'b0;
-    s_apb_penable <= 1'b0;
-    s_apb_pwrite <= 1'b0;
+    apb_done();
     if (held_access != 0) begin
       $display("[%0d] %s: held APB access completed %0d clocks after the release edge", cycle,
                label, completion_clock);
@@ -665,7 +687,7 @@ module tb_reset;
   endtask
 
   task automatic wait_frame_played();
-    while (play_position < frame_samples.size()) @(posedge clk);
+    while (play_position < frame_samples.size()) clocks(1);
     adc_play = 1'b0;
   endtask
 
@@ -689,7 +711,7 @@ module tb_reset;
     longint start = cycle;
     seen = 1'b0;
     while (cycle - start < StreamWait) begin
-      @(posedge clk);
+      clocks(1);
       if (m_llr_tvalid === 1'b1 && m_llr_tuser[`PVL_TUSER_HEADER]) begin
         seen = 1'b1;
         $display("[%0d] %s: header beat presented", cycle, label);
@@ -701,7 +723,7 @@ module tb_reset;
 
   task automatic wait_reports(input int count, input string label);
     longint start = cycle;
-    while (rpt_length.size() < count && cycle - start < StreamWait) @(posedge clk);
+    while (rpt_length.size() < count && cycle - start < StreamWait) clocks(1);
     if (rpt_length.size() < count)
       fail($sformatf(
            "%s: %0d reports after %0d clocks, expected %0d",
@@ -1356,7 +1378,7 @@ module tb_reset;
     llr_ready_mode = 2;
     rpt_ready_mode = 2;
     start_frame();
-    while (play_position < frame_b_offset + EarlyFlushSamples) @(posedge clk);
+    while (play_position < frame_b_offset + EarlyFlushSamples) clocks(1);
     apb_write(`PVL_REG_CTRL, 32'h0000_0003);
     $display("[%0d] %s: CTRL written at ADC sample B + %0d", cycle, label,
              play_position - frame_b_offset);
@@ -1376,7 +1398,7 @@ module tb_reset;
   task automatic wait_report_presented(input string label, output bit seen);
     longint start = cycle;
     seen = 1'b0;
-    while (m_rpt_tvalid !== 1'b1 && cycle - start < StreamWait) @(posedge clk);
+    while (m_rpt_tvalid !== 1'b1 && cycle - start < StreamWait) clocks(1);
     seen = m_rpt_tvalid === 1'b1;
     if (!seen) fail($sformatf("%s: no report beat within %0d clocks", label, StreamWait));
     else
@@ -1404,7 +1426,7 @@ module tb_reset;
       clocks(beats_taken);
       rpt_ready_mode = 0;
       clocks(4);
-      while (m_rpt_tvalid !== 1'b1) @(posedge clk);
+      while (m_rpt_tvalid !== 1'b1) clocks(1);
     end
     held = m_rpt_tdata;
     apb_write(`PVL_REG_CTRL, disable_it ? 32'h0 : 32'h0000_0003);
@@ -1530,7 +1552,7 @@ module tb_reset;
     // rst_n under traffic and while idle
     test_reset_mid_traffic(1'b0);
     test_reset_mid_traffic(1'b1);
-    @(posedge clk);
+    clocks(1);
     pulse_reset("rst_n while idle", 5, 1, completion);
     check_first_sample("rst_n while idle");
     frames_validated = 0;
@@ -1545,6 +1567,12 @@ module tb_reset;
     if (errors == 0) $display("TEST PASSED: top_reset (%s build)", AcoBuild ? "ACO" : "DCO");
     else $error("TEST FAILED: top_reset with %0d errors", errors);
     $finish;
+  end
+
+  // Stop on a bus left in its access phase after the completion clock
+  always @(posedge clk) begin
+    if (apb_idle_due && apb_done_time < $realtime)
+      $fatal(1, "APB bus not returned to idle after an access");
   end
 
 endmodule

@@ -326,12 +326,34 @@ module tb_regs #(
     end
   end
 
-  // APB transfer with wait-state count
+  // APB transfer with wait-state count. Every APB input is assigned at most once a
+  // clock, because Verilator keeps the first of two nonblocking assignments made in
+  // one time step by a suspended process. A finished transfer therefore leaves the
+  // bus as it is, and the next transfer or the next clocks() call returns it to idle
+  // in the clock the transfer completed in.
   longint last_completion = 0;
+  bit apb_idle_due = 1'b0;
+  realtime apb_done_time;
+
+  task automatic apb_idle();
+    if (apb_idle_due) begin
+      psel <= 1'b0;
+      penable <= 1'b0;
+      apb_idle_due = 1'b0;
+    end
+  endtask
+
+  task automatic clocks(input int count);
+    repeat (count) begin
+      apb_idle();
+      @(posedge clk);
+    end
+  endtask
 
   task automatic apb(input bit write, input logic [15:0] address, input logic [31:0] data,
                      input logic [3:0] strobe, output logic [31:0] read_data, output bit error,
                      output int waits);
+    apb_idle_due = 1'b0;
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -354,8 +376,8 @@ module tb_regs #(
     read_data = prdata;
     error = pslverr;
     last_completion = cycle;
-    psel <= 1'b0;
-    penable <= 1'b0;
+    apb_idle_due = 1'b1;
+    apb_done_time = $realtime;
   endtask
 
   function automatic bit is_window(input logic [15:0] address);
@@ -404,6 +426,7 @@ module tb_regs #(
   // Reset the design and the reference
   task automatic reset_all();
     rst_n <= 1'b0;
+    apb_idle_due = 1'b0;
     psel <= 1'b0;
     penable <= 1'b0;
     events <= '0;
@@ -447,7 +470,7 @@ module tb_regs #(
 
   task automatic pulse_events(input logic [9:0] pattern);
     events <= pattern;
-    @(posedge clk);
+    clocks(1);
     events <= '0;
   endtask
 
@@ -463,7 +486,7 @@ module tb_regs #(
       PULSE_DRAINED: commit_drained <= 1'b1;
       default: fr_valid <= 1'b1;
     endcase
-    @(posedge clk);
+    clocks(1);
     commit_take <= 1'b0;
     commit_drained <= 1'b0;
     fr_valid <= 1'b0;
@@ -640,7 +663,7 @@ module tb_regs #(
     ambient <= 16'h0123;
     sco_rate <= 24'h800002;
     seq_busy <= 1'b1;
-    @(posedge clk);
+    clocks(1);
     read_expect(16'h03C, 32'hDEADBEEF, 1'b0);
     read_expect(16'h040, 32'h00001234, 1'b0);
     read_expect(16'h04C, 32'h0000002A, 1'b0);
@@ -668,7 +691,7 @@ module tb_regs #(
     $display("regs: commit while disabled");
     write_expect(16'h008, 32'h4, 4'h1, 1'b0);
     model_take();
-    @(posedge clk);
+    clocks(1);
     check_committed("commit while disabled");
     read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b0}, 1'b0);
     read_expect(16'h010, 32'h1 << IRQ_COMMIT_DONE | 32'h1, 1'b0);
@@ -677,11 +700,11 @@ module tb_regs #(
 
     $display("regs: commit while enabled, refused writes while pending");
     write_expect(16'h008, 32'h1, 4'h1, 1'b0);
-    @(posedge clk);
+    clocks(1);
     check(rx_enable, "rx_enable not set");
     write_random_shadows();
     write_expect(16'h008, 32'h5, 4'h1, 1'b0);
-    @(posedge clk);
+    clocks(1);
     check(commit_req, "commit_req not raised");
     read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b1}, 1'b0);
     write_expect(16'h100, 32'h123, 4'hF, 1'b1);
@@ -701,20 +724,20 @@ module tb_regs #(
     // The AFE takes the commit, then the sequencer reports it drained
     pulse(PULSE_TAKE);
     model_take();
-    @(posedge clk);
+    clocks(1);
     check_committed("after commit_take");
     check(!commit_req, "commit_req still high after the take");
     read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b1}, 1'b0);
     pulse(PULSE_TAKE);
-    @(posedge clk);
+    clocks(1);
     check_committed("second commit_take ignored");
     pulse(PULSE_DRAINED);
-    repeat (2) @(posedge clk);
+    clocks(2);
     check(irq, "irq not raised for COMMIT_DONE");
     read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b0}, 1'b0);
     read_expect(16'h010, 32'h1 << IRQ_COMMIT_DONE, 1'b0);
     write_expect(16'h010, 32'h1 << IRQ_COMMIT_DONE, 4'hF, 1'b0);
-    repeat (2) @(posedge clk);
+    clocks(2);
     check(!irq, "irq still raised after W1C");
 
     $display("regs: soft reset while a commit is pending and not taken");
@@ -736,7 +759,7 @@ module tb_regs #(
     pulse(PULSE_TAKE);
     model_take();
     write_expect(16'h008, 32'h3, 4'h1, 1'b0);
-    @(posedge clk);
+    clocks(1);
     check_committed("flush after take");
     read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b0}, 1'b0);
 
@@ -745,7 +768,7 @@ module tb_regs #(
     write_expect(16'h008, 32'h5, 4'h1, 1'b0);
     pulses_before = flush_pulses;
     write_expect(16'h008, 32'h0, 4'h1, 1'b0);
-    repeat (2) @(posedge clk);
+    clocks(2);
     check(flush_pulses == pulses_before + 1, "disable gave no flush pulse");
     check(flush_clock == last_completion + 1, "flush not in the clock after the write");
     model_take();
@@ -753,29 +776,29 @@ module tb_regs #(
     read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b0}, 1'b0);
     pulses_before = flush_pulses;
     write_expect(16'h008, 32'h0, 4'h1, 1'b0);
-    repeat (2) @(posedge clk);
+    clocks(2);
     check(flush_pulses == pulses_before, "clearing a clear ENABLE flushed");
 
     $display("regs: soft reset and commit in one write");
     write_random_shadows();
     write_expect(16'h008, 32'h6, 4'h1, 1'b0);
-    @(posedge clk);
+    clocks(1);
     check_committed("soft reset first");
     check(flush, "no flush in the clock after the write");
-    @(posedge clk);
+    clocks(1);
     model_take();
     check_committed("commit after the soft reset, disabled");
     write_expect(16'h008, 32'h1, 4'h1, 1'b0);
     write_random_shadows();
     write_expect(16'h008, 32'h7, 4'h1, 1'b0);
-    repeat (2) @(posedge clk);
+    clocks(2);
     model_take();
     check_committed("commit after the soft reset, enabled");
     read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b0}, 1'b0);
 
     $display("regs: CTRL byte strobes");
     write_expect(16'h008, 32'h6, 4'hE, 1'b0);
-    @(posedge clk);
+    clocks(1);
     check_committed("CTRL write without lane 0");
     read_expect(16'h008, 32'h1, 1'b0);
     write_expect(16'h008, 32'h0, 4'h1, 1'b0);
@@ -818,7 +841,7 @@ module tb_regs #(
       end
     end
     lut_busy_percent = 0;
-    @(posedge clk);
+    clocks(1);
     check(held_reads > 50, $sformatf("only %0d LUT window read clocks held", held_reads));
     check(lut_read_errors == 0, $sformatf(
           "%0d LUT window reads completed out of step with the LUT", lut_read_errors));
@@ -832,11 +855,11 @@ module tb_regs #(
       logic [9:0] pattern;
       pattern = 10'($urandom());
       events <= pattern;
-      @(posedge clk);
+      clocks(1);
       for (int counter = 0; counter < COUNTER_COUNT; counter++) counters[counter] += pattern[counter];
     end
     events <= '0;
-    @(posedge clk);
+    clocks(1);
     check_read_only(counters);
     read_expect(16'h010, 32'h000001DE, 1'b0);
     check(irq, "irq not raised by events");
@@ -853,14 +876,13 @@ module tb_regs #(
     join
     read_expect(16'h010, 32'h000001DE, 1'b0);
     write_expect(16'h014, 32'h0, 4'hF, 1'b0);
-    repeat (2) @(posedge clk);
+    clocks(2);
     check(!irq, "irq raised with every source disabled");
     write_expect(16'h010, 32'h1FF, 4'hF, 1'b0);
     write_expect(16'h014, 32'h1, 4'hF, 1'b0);
     pulse(PULSE_FRAME);
     check(!irq, "irq not registered");
-    @(posedge clk);
-    @(posedge clk);
+    clocks(2);
     check(irq, "irq missing for FRAME_DONE");
 
     $display("regs: candidate drops");
@@ -870,7 +892,7 @@ module tb_regs #(
     read_expect(16'h068, value + 1, 1'b0);
     read_expect(16'h010, 32'h100, 1'b0);
     write_expect(16'h014, 32'h100, 4'hF, 1'b0);
-    repeat (2) @(posedge clk);
+    clocks(2);
     check(irq, "irq missing for CAND_DROP");
     write_expect(16'h010, 32'h100, 4'h2, 1'b0);
     read_expect(16'h010, 32'h0, 1'b0);
@@ -885,7 +907,7 @@ module tb_regs #(
     dut.u_counters.low_max_reg[7] = 1'b0;
     dut.u_counters.count_high_reg[7] = 16'hFFFF;
     dut.u_counters.high_max_reg[7] = 1'b1;
-    @(posedge clk);
+    clocks(1);
     pulse_events(10'h081);
     read_expect(16'h020, 32'h0000FFFF, 1'b0);
     pulse_events(10'h081);
@@ -900,11 +922,13 @@ module tb_regs #(
     write_expect(16'h008, 32'h5, 4'h1, 1'b0);
     fork
       begin
-        psel   <= 1'b1;
-        pwrite <= 1'b1;
-        paddr  <= 16'h4020;
-        pwdata <= 32'h1;
-        pstrb  <= 4'hF;
+        apb_idle_due = 1'b0;
+        psel    <= 1'b1;
+        penable <= 1'b0;
+        pwrite  <= 1'b1;
+        paddr   <= 16'h4020;
+        pwdata  <= 32'h1;
+        pstrb   <= 4'hF;
         @(posedge clk);
         penable <= 1'b1;
         @(posedge clk);
@@ -918,7 +942,7 @@ module tb_regs #(
     penable <= 1'b0;
     psel <= 1'b0;
     events <= '0;
-    @(posedge clk);
+    clocks(1);
     check_committed("after reset in mid-traffic");
     check(!commit_req && !irq && !rx_enable, "state survived reset");
     // Access right after the reset again
@@ -936,6 +960,12 @@ module tb_regs #(
   initial begin
     #(2 * WATCHDOG_CYCLES);
     $fatal(1, "watchdog: test did not finish");
+  end
+
+  // Stop on a bus left in its access phase after the completion clock
+  always @(posedge clk) begin
+    if (apb_idle_due && apb_done_time < $realtime)
+      $fatal(1, "APB bus not returned to idle after a transfer");
   end
 
 endmodule
