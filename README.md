@@ -107,8 +107,7 @@ undecided proof is never counted as a pass.
 list, merges both builds and fails below 90% line or branch coverage of
 `rtl/` or on any cover point that no test hits (verification plan,
 Coverage). It is not part of `make ci` yet, because it has not completed a
-whole pass and three tests (`top_reset`, `top_reset_aco`, `regs_directed`)
-still fail only under Verilator (known issues).
+whole pass (known issues).
 
 The tool commands sit in `tools/`. `make synth` synthesizes both builds,
 `make pnr` lays out every unit and `make pnr-unit UNIT=name` one unit,
@@ -133,7 +132,7 @@ requirements' own figures.
 | Header peak-to-average ratio, median of 100 frames | close to that of data | 10.0 dB against 10.5 dB for QPSK data (DCO), 9.7 against 10.0 dB (ACO); 21.1 and 17.4 dB before scrambling | `make test` (`dv/model/check_tx.py`) |
 | Formal proofs | every proof decided and passing | 20 of 20 pass, the slowest in 160 s | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 71 rows: 66 killed, 4 proved equivalent, 1 waived (the 19 rows of the latest draw run on their own, the others in the last whole run) | `make mutants` |
-| Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | not complete: 98.1% of lines and 98.5% of branches over the 85 of 177 tests that finished in partial runs, 73 of 74 cover-point bins hit (`cg_commit.disabled` needs `top_reset`) | `make coverage` |
+| Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | not complete: 98.1% of lines and 98.5% of branches over the 85 of 177 tests that finished in partial runs, 73 of 74 cover-point bins hit (no test reaches `cg_commit.disabled`) | `make coverage` |
 | Synthesis, DCO build | 533.33 MHz | 446,181 cells, 86,573 um2, 74 macros, +33 ps by the layout estimate at the slow corner | `make synth` |
 | Synthesis, ACO build | 533.33 MHz | 443,232 cells, 86,400 um2, 74 macros, +24 ps by the layout estimate | `make synth` |
 
@@ -172,7 +171,7 @@ The unit RTL files of every row are the same as today's, with two
 exceptions. Commit 724c4fe widened the configuration bus by 4 bits for
 `TRACK_DEPTH`, so the rows on 48b0a3e and 2fe60a7 have a narrower
 configuration port than today's units. The channel estimator rows are on
-2fe60a7, before it gained the pilot tag and the early slope for the tracker.
+a26662f, today's RTL apart from the testbench and documents.
 The small gap hold (`pvl_gap_hold`) sits in the top level and is not laid
 out as a unit. The routed netlist column is the result of
 `make equiv UNIT=name ROUTED=1`: the routed netlist is proved equal to the
@@ -207,8 +206,8 @@ RTL or of the clock.
 | Equalizer | DCO | 724c4fe | 10,362 | +186.8 / +870.8 ps | +19.5 / +14.8 ps | +19.5 / +17.0 ps | proved | met |
 | Equalizer | ACO | 724c4fe | 10,272 | +211.7 / +883.2 ps | +42.8 / +16.1 ps | +42.8 / +23.7 ps | proved | met |
 | FFT | DCO | 2fe60a7 | 11,088 | +324.2 / +997.5 ps | +34.0 / +13.9 ps | +34.0 / +21.4 ps | proved | met |
-| Channel estimation | DCO | 2fe60a7 | 32,111 | +184.2 / +839.3 ps | +44.6 / +12.6 ps | +44.6 / +22.8 ps | not proved (undecided in 1,800 s) | met |
-| Channel estimation | ACO | 2fe60a7 | 32,129 | +152.8 / +850.2 ps | +44.1 / +12.9 ps | +45.0 / +22.0 ps | not proved (stopped unfinished) | met |
+| Channel estimation | DCO | a26662f | 32,150 | +157.9 / +845.0 ps | +27.5 / +15.0 ps | +27.5 / +20.7 ps | not proved (undecided in 1,800 s on the layout of 2fe60a7, not run on this one) | met |
+| Channel estimation | ACO | a26662f | 32,199 | +171.1 / +832.2 ps | +34.4 / +15.4 ps | +35.7 / +19.7 ps | not proved (stopped unfinished on the layout of 2fe60a7, not run on this one) | met |
 
 The per-unit worst slack of the whole-design synthesis (`make synth`,
 `build/synth/acoN/units.rpt`, RTL of 724c4fe) is taken before any buffering,
@@ -270,7 +269,8 @@ each. In short:
   and its directed fine offsets by their RMS, because single symbols and
   frames pass the per-symbol bounds of the specification.
 - `make coverage` runs outside `make ci`: it has not completed a whole pass,
-  and three tests fail only under Verilator because of their APB drivers.
+  and no test reaches the cover point of a commit taken while the receiver
+  is disabled.
 - Eight units show negative slack in the per-unit synthesis figures before
   buffering, although every unit meets the clock in its own layout and the
   layout estimate of the whole design meets it. The unit layouts were made
