@@ -296,7 +296,7 @@
       model_raw += sigma_raw * sigma_raw;
       count++;
       if (n < 4 || n % 16 == 0)
-        $display("  frame %0d DATA %3d: tracked slope error %+.5f, raw %+.5f sample (model RMS %.5f and %.5f, fit %.5f)",
+        $display("  frame %0d DATA %3d: tracked slope error %.5f, raw %.5f sample (model RMS %.5f and %.5f, fit %.5f)",
                  f, n, tracked, raw, sigma_track, sigma_raw, $sqrt(variance));
       if (sigma_track > sigma_raw * 1.0001)
         fail($sformatf("frame %0d DATA %0d: the model's tracked slope RMS %.5f exceeds the raw %.5f",
