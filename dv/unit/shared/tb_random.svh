@@ -9,14 +9,20 @@ class tb_random;
     state = seed;
   endfunction
 
+  // Mix one 64-bit word (the finalizer of SplitMix64)
+  static function longint unsigned mix(input longint unsigned value);
+    longint unsigned mixed;
+    mixed = value;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return mixed ^ (mixed >> 31);
+  endfunction
+
   // Draw 32 bits (SplitMix64)
   function int unsigned next();
     longint unsigned mixed;
     state = state + 64'h9E37_79B9_7F4A_7C15;
-    mixed = state;
-    mixed = (mixed ^ (mixed >> 30)) * 64'hBF58_476D_1CE4_E5B9;
-    mixed = (mixed ^ (mixed >> 27)) * 64'h94D0_49BB_1331_11EB;
-    mixed = mixed ^ (mixed >> 31);
+    mixed = mix(state);
     return mixed[63:32];
   endfunction
 
