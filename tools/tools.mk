@@ -85,7 +85,7 @@ pnr-unit: synth-unit
 
 # Every unit layout, smallest first, two at a time on three cores each, then
 # the ACO build of the units that take ACO_BUILD
-PNR_UNITS     := pvl_sco pvl_dc_bias pvl_sample_buffer pvl_seq pvl_resampler pvl_led_lut pvl_afe_front \
+PNR_UNITS     := pvl_sco pvl_gap_hold pvl_dc_bias pvl_sample_buffer pvl_seq pvl_resampler pvl_led_lut pvl_afe_front \
                  pvl_llr_out pvl_regs pvl_eq_track pvl_detect pvl_demapper pvl_stats_report pvl_equalizer pvl_fft pvl_chest
 PNR_ACO_UNITS := pvl_seq pvl_afe_front pvl_regs pvl_detect pvl_demapper pvl_stats_report pvl_equalizer pvl_chest
 PNR_LAYOUTS   := $(PNR_UNITS) $(addsuffix _ACO_BUILD1,$(PNR_ACO_UNITS))
