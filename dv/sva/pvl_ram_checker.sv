@@ -166,15 +166,26 @@ module pvl_ram_stream_checker #(
 
 endmodule
 
-module pvl_ram_banked_checker (
-    input logic clk,
-    input logic rst_n,
-    input logic wr_en,
-    input logic wr_bank,
-    input logic rd_en,
-    input logic rd_bank,
-    input logic write_lost
+module pvl_ram_banked_checker #(
+    parameter int DEPTH = 512
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     wr_en,
+    input logic [$clog2(DEPTH)-1:0] wr_addr,
+    input logic                     rd_en,
+    input logic [$clog2(DEPTH)-1:0] rd_addr,
+    input logic                     pending_valid,
+    input logic [$clog2(DEPTH)-1:0] pending_addr
 );
+
+  logic wr_bank;
+  logic rd_bank;
+  logic pending_bank;
+
+  assign wr_bank      = wr_addr[0];
+  assign rd_bank      = rd_addr[0];
+  assign pending_bank = pending_addr[0];
 
   // No port takes one bank in two clocks in a row, the rule under which the
   // wrapper is proved never to lose a write
@@ -187,6 +198,19 @@ module pvl_ram_banked_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
                    rd_en ##1 rd_en |-> rd_bank != $past(rd_bank))
   else $error("banked RAM bank %0d read in two clocks in a row", $sampled(rd_bank));
+
+  // Rebuild the lost write from the ports and the pending register. The
+  // wrapper's own write_lost net drives nothing, so synthesis removes it,
+  // and this form lets the checker bind to a gate netlist as well.
+  logic drain;
+  logic direct;
+  logic defer;
+  logic write_lost;
+
+  assign drain = pending_valid && !(rd_en && (rd_bank == pending_bank));
+  assign direct = wr_en && !(rd_en && (rd_bank == wr_bank)) && !(drain && (pending_bank == wr_bank));
+  assign defer = wr_en && !direct;
+  assign write_lost = defer && pending_valid && !drain && (pending_addr != wr_addr);
 
   // A deferred write always finds the pending register free
   a_no_write_lost :
@@ -234,12 +258,15 @@ bind pvl_ram_stream pvl_ram_stream_checker #(
     .rd_data      (rd_data)
 );
 
-bind pvl_ram_banked pvl_ram_banked_checker u_ram_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .wr_en     (wr_en),
-    .wr_bank   (wr_bank),
-    .rd_en     (rd_en),
-    .rd_bank   (rd_bank),
-    .write_lost(write_lost)
+bind pvl_ram_banked pvl_ram_banked_checker #(
+    .DEPTH(DEPTH)
+) u_ram_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .wr_en        (wr_en),
+    .wr_addr      (wr_addr),
+    .rd_en        (rd_en),
+    .rd_addr      (rd_addr),
+    .pending_valid(pending_valid_reg),
+    .pending_addr (pending_addr_reg)
 );
