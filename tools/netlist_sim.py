@@ -182,6 +182,25 @@ def hierarchy(unit, rtl_files, params, out):
         return {member["name"]: member.get("value") for member in members
                 if member.get("kind") == "Parameter" and member.get("value") is not None}
 
+    def truth(value):
+        """Truth of a constant as the elaborator prints it (1'b1, 32'sd0, 5), None where it holds x or z."""
+        digits = re.sub(r"^\d*'s?[bodh]", "", value.strip().lower())
+        if re.search(r"[xz?]", digits):
+            return None
+        return bool(re.search(r"[1-9a-f]", digits))
+
+    def folded(expression):
+        """Value of an expression that the elaborator folds, or of a choice on a constant condition."""
+        if "constant" in expression:
+            return expression["constant"]
+        conditions = expression.get("conditions", [])
+        if expression.get("kind") == "ConditionalOp" and len(conditions) == 1:
+            condition = folded(conditions[0].get("expr", {}))
+            chosen = truth(condition) if condition is not None else None
+            if chosen is not None:
+                return folded(expression.get("left" if chosen else "right", {}))
+        return None
+
     def tied(node):
         """Nets of one instance that the RTL ties to a constant: {name: (type, value)}."""
         nets = {}
@@ -191,8 +210,9 @@ def hierarchy(unit, rtl_files, params, out):
         elif isinstance(node, dict) and node.get("kind") != "Instance" and not node.get("isUninstantiated"):
             assignment = node.get("assignment", {}) if node.get("kind") == "ContinuousAssign" else {}
             left, right = assignment.get("left", {}), assignment.get("right", {})
-            if left.get("kind") == "NamedValue" and "constant" in right:
-                nets[left["symbol"].split()[-1]] = (left.get("type", "logic"), right["constant"])
+            value = folded(right) if left.get("kind") == "NamedValue" else None
+            if value is not None:
+                nets[left["symbol"].split()[-1]] = (left.get("type", "logic"), value)
             for key in ("members", "body"):
                 if key in node and node.get("kind") != "ContinuousAssign":
                     nets.update(tied(node[key]))
@@ -665,6 +685,16 @@ def main():
                   f"{' '.join(merged)}", flush=True)
         if rebuilt or merged:
             run_synthesis(unit, out, args.param, args.libs, args.jobs, keep, hier, bool(merged))
+
+        # Keep by its net a register whose bits nothing reads, because set_keep_registers lets those go
+        if merged:
+            text = read_netlist(os.path.join(out, f"{unit}.v"))
+            unread = [name for name in merged if missing_bits(register_bits(text).get(name, {}))]
+            if unread:
+                print(f"netlist-sim: synthesizing again with the unread bits of {' '.join(unread)} kept",
+                      flush=True)
+                keep += unread
+                run_synthesis(unit, out, args.param, args.libs, args.jobs, keep, hier, True)
         line = f"make equiv UNIT={unit}"
         line += f" KEEP=\"{' '.join(keep)}\"" if keep else ""
         line += f" HIER=\"{' '.join(hier)}\"" if hier else ""
@@ -697,6 +727,24 @@ def main():
                 if variant not in pending:
                     pending.append(variant)
 
+    # Move a tap that lies inside a kept module into the taps of that module, or drop it where it
+    # names a port, which the netlist keeps as in the RTL
+    place_variant = {place: variant for variant, places in module_places.items() for place in places if place}
+    inner_taps = {}
+    unit_taps = []
+    for name in register_taps + net_taps:
+        inside = [place for place in place_variant if name.startswith(place + ".")]
+        if not inside:
+            unit_taps.append(name)
+            continue
+        place = max(inside, key=len)
+        variant, inner = place_variant[place], name[len(place) + 1:]
+        module = next(module for module, names in variants.items() if variant in names)
+        if inner not in rtl_ports(module, rtl_files):
+            inner_taps.setdefault(variant, {})[inner] = selects[name]
+        print(f"netlist-sim: {name} is read inside the kept {place} as "
+              f"{'a port' if inner not in inner_taps.get(variant, {}) else 'a tap'} of {variant}", flush=True)
+
     # Tap each wrapper module and bind its checkers to every form that synthesis wrote of it
     binds = []
     for module, (statements, names, wrapper_constants, wrapper_registers, wrapper_nets) in wrapper_taps.items():
@@ -711,7 +759,9 @@ def main():
             variant_text = modules[variant]
             variant_registers = register_bits(variant_text)
             parameter_values, tied_nets = values.pop()
-            tree = tap_tree(variant_text, variant_registers, names, wrapper_registers + wrapper_nets,
+            extra = inner_taps.get(variant, {})
+            tree = tap_tree(variant_text, variant_registers, {**names, **extra},
+                            wrapper_registers + wrapper_nets + sorted(set(extra) - set(wrapper_registers + wrapper_nets)),
                             wrapper_constants, rtl_files, dict(parameter_values), {}, module, dict(tied_nets))
             lines = ["", "  // Checker taps of the netlist simulation"] + scope_lines(tree)
             modules[variant] = variant_text[:-len("endmodule")] + "\n".join(lines) + "\nendmodule"
@@ -723,7 +773,7 @@ def main():
             fail(f"{module} is not kept at {', '.join(missing)}, so its checkers would not run there")
 
     # Add the taps that the checkers of the unit read
-    tree = tap_tree(unit_text, registers, selects, register_taps + net_taps, constants, rtl_files, None, aliases,
+    tree = tap_tree(unit_text, registers, selects, unit_taps, constants, rtl_files, None, aliases,
                     module=unit, rebuilt=rebuilt)
     if any("`" in line for line in tree["lines"]):
         preamble += '`include "pvl_defs.vh"\n'
