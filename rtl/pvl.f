@@ -77,4 +77,7 @@ pvl_stats_mean.v
 pvl_stats_scan.v
 pvl_stats_bank.v
 pvl_stats_report.v
+pvl_acquisition.v
+pvl_symbol_path.v
+pvl_outputs.v
 pvl_top.v

@@ -24,7 +24,7 @@ module tb_eq_probe (
 
 endmodule
 
-bind pvl_top tb_eq_probe u_eq_probe (
+bind pvl_symbol_path tb_eq_probe u_eq_probe (
     .clk     (clk),
     .rst_n   (rst_n),
     .eq_valid(eq_valid),

@@ -18,7 +18,7 @@ module tb_pilot_probe (
 
 endmodule
 
-bind pvl_top tb_pilot_probe u_pilot_probe (
+bind pvl_symbol_path tb_pilot_probe u_pilot_probe (
     .clk       (clk),
     .rst_n     (rst_n),
     .pg_valid  (pg_valid),
