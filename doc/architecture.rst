@@ -53,9 +53,31 @@ Pilot tracking        ``pvl_eq_track``         recursive gain average and line f
 Demapper              ``pvl_demapper``         max-log LLRs for 1 to 10 bits, loading tables
 LLR output            ``pvl_llr_out``          beat packing, one-symbol buffer, fixed-latency release,
                                                drops
-Statistics            ``pvl_stats_report`      error energy banks and the report stream
+Statistics            ``pvl_stats_report``     error energy banks and the report stream
 Register file         ``pvl_regs``             APB4 slave, shadow registers, commit, windows, interrupts
 ====================  =======================  ============================================================
+
+``pvl_top`` holds the register file and three blocks that only instantiate
+and wire the units, grouped so that few signals cross between them.
+
+=====================  ===================  ==================================================
+Block                  Module               Units
+=====================  ===================  ==================================================
+Acquisition front      ``pvl_acquisition``  AFE front, sample buffer, LED post-distortion,
+                                            detection, sequencer, gap hold
+Symbol path            ``pvl_symbol_path``  resampler, SCO loop, DC-bias removal, FFT, channel
+                                            estimation, pilot tracking, equalizer
+Outputs                ``pvl_outputs``      demapper, LLR output, statistics
+=====================  ===================  ==================================================
+
+The acquisition front hands the linearized samples, the symbol schedule and
+the decoded header to the symbol path, and the frame records to the outputs.
+The symbol path returns the fine timing to the sequencer and passes the
+equalized bins (``eq_valid`` to ``eq_tag``) to the outputs, which return the
+header LLRs and the demapped symbols to the sequencer. The register file
+reaches every block through the configuration buses, the commit handshake,
+the LUT and loading-table windows and the event lines. Each unit keeps its
+instance name inside its block (``u_symbol_path.u_fft``).
 
 Shared pieces are ``pvl_ram_1p``, ``pvl_ram_stream``, ``pvl_ram_banked`` and
 ``pvl_ram_1r1w`` (RAM wrappers that map

@@ -1067,10 +1067,11 @@ Equalizer observation point
 ---------------------------
 
 The equalizer tests observe the internal stream from the equalizer to the
-demapper in ``pvl_top``: ``eq_valid``, ``eq_k``, ``eq_re``, ``eq_im``,
-``eq_snr``, ``eq_first``, ``eq_last`` and ``eq_tag``. These names are the
-observation point and must be kept. ``dv/top/tb_eq_probe.sv`` is bound to
-``pvl_top`` and hands every bin to ``tb_top``, which numbers the frames by
+demapper, which leaves ``pvl_symbol_path`` on its ports ``eq_valid``,
+``eq_k``, ``eq_re``, ``eq_im``, ``eq_snr``, ``eq_first``, ``eq_last`` and
+``eq_tag``. These names are the observation point and must be kept.
+``dv/top/tb_eq_probe.sv`` is bound to ``pvl_symbol_path`` and hands every
+bin to ``tb_top``, which numbers the frames by
 their HEADER bins and compares each DATA bin with the point that the model
 sent. A test that lists the probe and sees no bin fails.
 
@@ -1223,7 +1224,7 @@ from DATA 0 to DATA 95, at 30 dB on the flat channel and at 45 dB and
 +100 ppm).
 
 The tests list ``dv/top/tb_eq_probe.sv`` and ``dv/top/tb_pilot_probe.sv``,
-which is bound to ``pvl_top`` and hands every raw pilot gain and slope of
+which is bound to ``pvl_symbol_path`` and hands every raw pilot gain and slope of
 ``pg_valid`` to ``tb_top``. Each DATA symbol takes the last raw values
 before its first equalized bin, and every one must equal the model's
 bit-exact raw values. For each DATA symbol the testbench fits the equalized

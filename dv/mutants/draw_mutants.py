@@ -27,6 +27,9 @@ OPERATORS = [
     ("~", ""), ("!", ""),
 ]
 
+# The top and its blocks only instantiate and wire units, so no unit test owns them
+WIRING_FILES = {"pvl_top.v", "pvl_acquisition.v", "pvl_symbol_path.v", "pvl_outputs.v"}
+
 CONTROL = re.compile(r"\b(if|case)\b|==|!=|&&|\|\||_state|valid|ready|first|last|count|pending|busy|abort")
 SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|parameter\b|localparam\b|wire\b|reg\b|integer\b|genvar\b|\.|\)|;|begin\b|end\b|else\b\s*$)")
 
@@ -115,7 +118,7 @@ def main():
                 unit, test = line.split()[:2]
                 unit_tests[unit] = test
     files = sorted(f"rtl/{name}" for name in os.listdir(os.path.join(ROOT, "rtl"))
-                   if name.endswith(".v") and name != "pvl_top.v")
+                   if name.endswith(".v") and name not in WIRING_FILES)
     os.makedirs(os.path.join(ROOT, "build"), exist_ok=True)
     rows = []
     if os.path.exists(TABLE):
