@@ -42,27 +42,58 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
-# Find the units instantiated in the top
-set units {}
-if {$opt(units)} {
-  set top_file ""
-  foreach source $sources {
-    if {[file rootname [file tail $source]] eq $top} {
-      set top_file $source
+# List the instances of a module's file as instance and module pairs
+proc file_instances {file} {
+  set handle [open $file]
+  set text [read $handle]
+  close $handle
+  set pairs {}
+  set module ""
+  foreach line [split $text "\n"] {
+    if {[regexp {^\s*(pvl_\w+)\s*(#|u_\w+\s*\()} $line -> name]} {
+      set module $name
+    }
+    if {$module ne "" && [regexp {(u_\w+)\s*\($} [string trim $line] -> instance]} {
+      lappend pairs $instance $module
+      set module ""
     }
   }
+  return $pairs
+}
+
+# Find the file of a module in the source list
+proc module_file {sources module} {
+  foreach source $sources {
+    if {[file rootname [file tail $source]] eq $module} {
+      return $source
+    }
+  }
+  return ""
+}
+
+# Find the units instantiated in the top. A block of the top that holds no
+# always or assign statement only wires units, so its units are taken instead.
+set units {}
+set blocks {}
+if {$opt(units)} {
+  set top_file [module_file $sources $top]
   if {$top_file ne ""} {
-    set handle [open $top_file]
-    set text [read $handle]
-    close $handle
-    set module ""
-    foreach line [split $text "\n"] {
-      if {[regexp {^\s*(pvl_\w+)\s*(#|u_\w+\s*\()} $line -> name]} {
-        set module $name
+    foreach {instance module} [file_instances $top_file] {
+      set module_source [module_file $sources $module]
+      set wiring 0
+      if {$module_source ne ""} {
+        set handle [open $module_source]
+        set text [read $handle]
+        close $handle
+        set wiring [expr {![regexp -line {^\s*(always|assign)\M} $text]}]
       }
-      if {$module ne "" && [regexp {(u_\w+)\s*\($} [string trim $line] -> instance]} {
+      if {$wiring} {
+        lappend blocks $instance
+        foreach {inner inner_module} [file_instances $module_source] {
+          lappend units $instance/$inner $inner_module
+        }
+      } else {
         lappend units $instance $module
-        set module ""
       }
     }
   }
@@ -162,7 +193,10 @@ foreach pin $ends {
   }
   set name [get_full_name $pin]
   set unit $top
-  if {[regexp {^(u_\w+)/} $name -> instance]} {
+  set path [string map {\\ "" . /} $name]
+  if {[regexp {^(u_\w+)/(u_\w+)/} $path -> block instance] && [lsearch -exact $blocks $block] >= 0} {
+    set unit $block/$instance
+  } elseif {[regexp {^(u_\w+)/} $path -> instance]} {
     set unit $instance
   }
   if {![info exists worst($unit)] || $slack < $worst($unit)} {
@@ -194,7 +228,7 @@ close $handle
 
 # Write the unit table
 set handle [open $out/units.rpt w]
-puts $handle [format "%-18s %-22s %8s %11s %10s %8s %11s  %s" \
+puts $handle [format "%-30s %-22s %8s %11s %10s %8s %11s  %s" \
     unit module cells area_um2 wns_ps failing tns_ps "worst endpoint"]
 foreach unit [lsort [array names worst]] {
   set module $top
@@ -211,7 +245,7 @@ foreach unit [lsort [array names worst]] {
   }
   set count [expr {[info exists failing($unit)] ? $failing($unit) : 0}]
   set sum [expr {[info exists total($unit)] ? $total($unit) : 0.0}]
-  puts $handle [format "%-18s %-22s %8s %11s %10.1f %8d %11.1f  %s" \
+  puts $handle [format "%-30s %-22s %8s %11s %10.1f %8d %11.1f  %s" \
       $unit $module $cells $area $worst($unit) $count $sum [get_full_name $worst_end($unit)]]
 }
 close $handle
