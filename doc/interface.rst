@@ -443,6 +443,7 @@ Offset   Register          Type  Reset       Fields
 0x00C    STATUS            RO    0           [0] COMMIT_PENDING, [1] EPOCH, [2] FRAME_ACTIVE
 0x010    IRQ_STATUS        W1C   0           sticky events, below
 0x014    IRQ_ENABLE        RW    0           one enable per IRQ_STATUS bit
+0x018    VERSION           RO    0x00000100  [7:0] MINOR, [15:8] MAJOR (release 1.0)
 0x020    CNT_FRAMES        RO    0           frames whose header passed
 0x024    CNT_HDR_ERR       RO    0           frames whose header failed or timed out
 0x028    CNT_LLR_DROP      RO    0           frames dropped on LLR overflow

@@ -137,6 +137,7 @@
 `define PVL_REG_STATUS        16'h000C
 `define PVL_REG_IRQ_STATUS    16'h0010
 `define PVL_REG_IRQ_ENABLE    16'h0014
+`define PVL_REG_VERSION       16'h0018
 `define PVL_REG_CNT_FRAMES    16'h0020
 `define PVL_REG_CNT_HDR_ERR   16'h0024
 `define PVL_REG_CNT_LLR_DROP  16'h0028
@@ -210,6 +211,8 @@
 `define PVL_TABLE_ENTRY_W     4
 
 `define PVL_ID_VALUE          32'h50564C01
+`define PVL_VERSION_MAJOR     8'd1
+`define PVL_VERSION_MINOR     8'd0
 `define PVL_L_FIX             4096
 
 // Pipeline latencies in clocks

@@ -95,6 +95,11 @@ module pvl_regs #(
   localparam [15:0] CAL_RESET = 16'h0000;
   localparam [15:0] L_FIX = `PVL_L_FIX;
 
+  // VERSION fields
+  localparam [7:0] VERSION_MAJOR = `PVL_VERSION_MAJOR;
+  localparam [7:0] VERSION_MINOR = `PVL_VERSION_MINOR;
+  localparam [31:0] VERSION_VALUE = {16'd0, VERSION_MAJOR, VERSION_MINOR};
+
   // Reset values of the shadowed registers
   localparam [31:0] RESET_ADC_OFFSET = 32'h0000_0000;
   localparam [31:0] RESET_GAIN_TIMING = 32'h0000_2010;
@@ -299,7 +304,7 @@ module pvl_regs #(
   reg is_read_only_decode;
   always @(*) begin
     case (address)
-      `PVL_REG_ID, `PVL_REG_BUILD, `PVL_REG_STATUS, `PVL_REG_CNT_FRAMES, `PVL_REG_CNT_HDR_ERR,
+      `PVL_REG_ID, `PVL_REG_BUILD, `PVL_REG_VERSION, `PVL_REG_STATUS, `PVL_REG_CNT_FRAMES, `PVL_REG_CNT_HDR_ERR,
       `PVL_REG_CNT_LLR_DROP, `PVL_REG_CNT_RPT_DROP, `PVL_REG_CNT_FALSE, `PVL_REG_CNT_REJECT,
       `PVL_REG_CNT_NO_STATS, `PVL_REG_SAT_TOTAL, `PVL_REG_SAT_FRAME, `PVL_REG_SLIPS,
       `PVL_REG_INSERTS, `PVL_REG_GAIN_NOW, `PVL_REG_BACKGROUND, `PVL_REG_AMBIENT,
@@ -581,6 +586,7 @@ module pvl_regs #(
       case (address)
         `PVL_REG_ID: read_mux = `PVL_ID_VALUE;
         `PVL_REG_BUILD: read_mux = {L_FIX, 15'd0, ACO_BUILD != 0};
+        `PVL_REG_VERSION: read_mux = VERSION_VALUE;
         `PVL_REG_CTRL: read_mux = {31'd0, enable_reg};
         `PVL_REG_STATUS: read_mux = {29'd0, seq_busy, epoch_reg, pending_reg};
         `PVL_REG_IRQ_STATUS: read_mux = {{(32 - IRQ_W) {1'b0}}, irq_status_reg};

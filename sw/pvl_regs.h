@@ -11,6 +11,7 @@
 #define PVL_STATUS                  0x00Cu
 #define PVL_IRQ_STATUS              0x010u
 #define PVL_IRQ_ENABLE              0x014u
+#define PVL_VERSION                 0x018u
 #define PVL_CNT_FRAMES              0x020u
 #define PVL_CNT_HDR_ERR             0x024u
 #define PVL_CNT_LLR_DROP            0x028u
@@ -64,6 +65,7 @@
 
 /* Reset values */
 #define PVL_ID_VALUE                0x50564C01u
+#define PVL_VERSION_VALUE           0x00000100u
 #define PVL_GAIN_TIMING_RESET       0x00002010u
 #define PVL_AGC_TARGET_RESET        0x00000800u
 #define PVL_AGC_LIMITS_RESET        0x00103F00u
@@ -85,6 +87,11 @@
 #define PVL_BUILD_ACO_MASK          0x00000001u
 #define PVL_BUILD_L_FIX_SHIFT       16
 #define PVL_BUILD_L_FIX_MASK        0xFFFF0000u
+
+#define PVL_VERSION_MINOR_SHIFT     0
+#define PVL_VERSION_MINOR_MASK      0x000000FFu
+#define PVL_VERSION_MAJOR_SHIFT     8
+#define PVL_VERSION_MAJOR_MASK      0x0000FF00u
 
 #define PVL_CTRL_ENABLE_SHIFT       0
 #define PVL_CTRL_ENABLE_MASK        0x00000001u

@@ -400,6 +400,7 @@ module tb_reset;
     status_regs = '{
         '{`PVL_REG_ID, `PVL_ID_VALUE, 32'hFFFF_FFFF},
         '{`PVL_REG_BUILD, {16'(LFix), 15'h0, 1'(AcoBuild)}, 32'hFFFF_0001},
+        '{`PVL_REG_VERSION, 32'h0000_0100, 32'hFFFF_FFFF},
         '{`PVL_REG_CTRL, 32'h0, 32'h7},
         '{`PVL_REG_STATUS, 32'h0, 32'h7},
         '{`PVL_REG_IRQ_STATUS, 32'h0, 32'h1FF},
@@ -996,9 +997,9 @@ module tb_reset;
 
     step("PSLVERR on unmapped addresses, a refused read returns zero");
     unmapped = '{
-        16'h0018,
         16'h001C,
         16'h006C,
+        16'h0070,
         16'h00FC,
         16'h0148,
         16'h01FC,

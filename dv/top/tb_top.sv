@@ -1496,6 +1496,7 @@ module tb_top;
     status_regs = '{
       '{`PVL_REG_ID, `PVL_ID_VALUE, 32'hFFFF_FFFF},
       '{`PVL_REG_BUILD, {16'(LFix), 15'h0, 1'(AcoBuild)}, 32'hFFFF_0001},
+      '{`PVL_REG_VERSION, 32'h0000_0100, 32'hFFFF_FFFF},
       '{`PVL_REG_CTRL, 32'h0, 32'h7},
       '{`PVL_REG_STATUS, 32'h0, 32'h7},
       '{`PVL_REG_IRQ_STATUS, 32'h0, 32'h1FF},
@@ -1569,7 +1570,7 @@ module tb_top;
     apb_write(`PVL_WIN_TIA_BASE + 16'h0004, 32'h0000_4000);
 
     $display("[%0d] PSLVERR on unmapped addresses and read-only registers", cycle);
-    unmapped = '{16'h0018, 16'h001C, 16'h006C, 16'h00FC, 16'h0148, 16'h01FC, 16'h0400, 16'h0FFC,
+    unmapped = '{16'h001C, 16'h006C, 16'h0070, 16'h00FC, 16'h0148, 16'h01FC, 16'h0400, 16'h0FFC,
                  16'h3FFC, 16'h5000, 16'h7FFC, 16'h8400, 16'hC000, 16'hFFFC};
     foreach (unmapped[i]) begin
       apb_expect_error(1'b0, unmapped[i]);
@@ -1580,6 +1581,7 @@ module tb_top;
     apb_expect_error(1'b0, `PVL_WIN_LUT_BASE + 16'h0013);
     apb_expect_error(1'b1, `PVL_REG_ID);
     apb_expect_error(1'b1, `PVL_REG_BUILD);
+    apb_expect_error(1'b1, `PVL_REG_VERSION);
     apb_expect_error(1'b1, `PVL_REG_STATUS);
     apb_expect_error(1'b1, `PVL_REG_CNT_FRAMES);
     apb_expect(`PVL_REG_ID, `PVL_ID_VALUE);

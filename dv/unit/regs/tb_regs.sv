@@ -534,6 +534,7 @@ module tb_regs #(
   task automatic check_read_only(input logic [31:0] counters[COUNTER_COUNT]);
     read_expect(16'h000, 32'h50564C01, 1'b0);
     read_expect(16'h004, {16'(`PVL_L_FIX), 15'd0, 1'(ACO_BUILD)}, 1'b0);
+    read_expect(16'h018, {16'd0, 8'd1, 8'd0}, 1'b0);
     read_expect(16'h020, counters[0], 1'b0);
     read_expect(16'h024, counters[1], 1'b0);
     read_expect(16'h028, counters[2], 1'b0);
@@ -546,9 +547,10 @@ module tb_regs #(
     read_expect(16'h068, counters[9], 1'b0);
   endtask
 
-  logic [15:0] read_only_address[22] = '{
+  logic [15:0] read_only_address[23] = '{
       16'h000,
       16'h004,
+      16'h018,
       16'h00C,
       16'h020,
       16'h024,
@@ -571,8 +573,8 @@ module tb_regs #(
       16'h068
   };
   logic [15:0] unmapped_address[12] = '{
-      16'h018,
       16'h01C,
+      16'h070,
       16'h06C,
       16'h0FC,
       16'h148,
@@ -630,7 +632,7 @@ module tb_regs #(
     check_committed("after reset");
     check_read_only(zero_counters);
     foreach (read_only_address[index]) begin
-      if (read_only_address[index] > 16'h004 && read_only_address[index] < 16'h020) begin
+      if (read_only_address[index] > 16'h004 && read_only_address[index] < 16'h018) begin
         read_expect(read_only_address[index], 32'h0, 1'b0);
       end else if (read_only_address[index] >= 16'h03C) begin
         read_expect(read_only_address[index], 32'h0, 1'b0);
