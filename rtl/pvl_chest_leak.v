@@ -73,6 +73,7 @@ module pvl_chest_leak (
   reg signed [23:0] total_re_reg;
   reg signed [23:0] total_im_reg;
   integer tap;
+  integer position;
 
   // Count the mirrored sources after the last bin
   // Bin 512 enters as the zero that follows s_last, and bins 513 to 607
@@ -95,12 +96,22 @@ module pvl_chest_leak (
     end
   end
 
-  // Negate the real part of the mirrored source
+  // Pick the mirrored source at line position 2 x count
+  // The count stops at MIRROR_COUNT, one past MIRROR_END, so constant
+  // positions up to 2 x MIRROR_COUNT cover every value it takes and the read
+  // stays inside the line. Any other count picks position 0.
   always @(*) begin
-    mirror_pick_re = line_re_reg[{mirror_count_reg, 1'b0}];
-    mirror_pick_im = line_im_reg[{mirror_count_reg, 1'b0}];
+    mirror_pick_re = line_re_reg[0];
+    mirror_pick_im = line_im_reg[0];
+    for (position = 1; position <= MIRROR_COUNT; position = position + 1) begin
+      if (mirror_count_reg == position) begin
+        mirror_pick_re = line_re_reg[2*position];
+        mirror_pick_im = line_im_reg[2*position];
+      end
+    end
   end
 
+  // Negate the real part of the mirrored source
   always @(posedge clk) begin
     mirror_re_reg <= (mirror_pick_re == SOURCE_MIN) ? SOURCE_MAX : -mirror_pick_re;
     mirror_im_reg <= mirror_pick_im;

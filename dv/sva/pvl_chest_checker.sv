@@ -285,7 +285,8 @@ module pvl_chest_leak_checker (
     input wire [14:0] s_p_re,
     input wire [14:0] s_p_im,
     input wire        mirror_take,
-    input wire        mirror_use
+    input wire        mirror_use,
+    input wire [ 6:0] mirror_count
 );
 
   default clocking cb @(posedge clk);
@@ -302,15 +303,26 @@ module pvl_chest_leak_checker (
   assert property (mirror_use |-> s_p_re == 15'd0 && s_p_im == 15'd0 && !s_last)
   else $error("pvl_chest_leak: mirrored source meets a live source");
 
+  // The mirror count stops one past its last source, so the read at line
+  // position 2 x count never passes the 193-entry line
+  a_mirror_count_range :
+  assert property (mirror_count <= 7'd95)
+  else $error("pvl_chest_leak: mirror count %0d above 95", mirror_count);
+
+  a_mirror_count_taken :
+  assert property (mirror_take |-> mirror_count <= 7'd94)
+  else $error("pvl_chest_leak: mirrored source read at count %0d", mirror_count);
+
 endmodule
 
 bind pvl_chest_leak pvl_chest_leak_checker u_pvl_chest_leak_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .flush      (flush),
-    .s_last     (s_last),
-    .s_p_re     (s_p_re),
-    .s_p_im     (s_p_im),
-    .mirror_take(mirror_take_reg),
-    .mirror_use (mirror_use_reg)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .s_last      (s_last),
+    .s_p_re      (s_p_re),
+    .s_p_im      (s_p_im),
+    .mirror_take (mirror_take_reg),
+    .mirror_use  (mirror_use_reg),
+    .mirror_count(mirror_count_reg)
 );
