@@ -38,7 +38,24 @@ module pvl_gap_hold (
   reg  [ HALF_W-1:0] index_high_reg;
   reg  [ HALF_W-1:0] limit_high_reg;
 
+  // Keep the SCO_EN of the frame in flight
+  // No commit is taken while the sequencer's gap is shut, so the SCO_EN of the
+  // last shut clock is the ending frame's own. After a failed or timed-out
+  // header the gap opens a clock before frame_end, and a commit taken there
+  // already shows in cfg_new at frame_end.
+  reg frame_sco_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_sco_reg <= 1'b0;
+    end else if (!s_gap_open) begin
+      frame_sco_reg <= sco_enable;
+    end
+  end
+
   // Take the frame's end and span at frame_end
+  // frame_boundary still names the ending frame there, because frame_end is
+  // not sent for a frame once a newer one has been accepted.
   // The drift bound needs only the span's high bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ SPAN_W-1:0] span = frame_end_index[SPAN_W-1:0] - frame_boundary[SPAN_W-1:0];
@@ -86,7 +103,7 @@ module pvl_gap_hold (
       hold_reg  <= 1'b0;
       known_reg <= 3'd0;
     end else if (frame_end) begin
-      hold_reg  <= sco_enable;
+      hold_reg  <= frame_sco_reg;
       known_reg <= 3'b001;
     end else if (limit_passed) begin
       hold_reg  <= 1'b0;

@@ -200,6 +200,14 @@ clock c + 3 on are compared, and the sample at or beyond E_hold in clock t
 releases the hold in clock t + 2. ``flush`` and a low ``rx_enable`` release
 it at once. With ``SCO_EN`` clear no body moves and nothing is held.
 
+B and ``SCO_EN`` are the ending frame's own. ``frame_end`` is not sent once a
+newer frame has been accepted, so ``frame_boundary`` still holds that frame's
+B in its clock. A commit is never taken while the sequencer's gap is shut,
+so ``SCO_EN`` is taken from the committed configuration of the last clock in
+which the gap was shut. After a failed or timed-out header the gap can open
+in clock t + 2, one clock before ``frame_end``, and a commit taken there
+already changes the committed configuration in the clock of ``frame_end``.
+
 A change of ``cfg_epoch`` starts a drain. The drain completes when, in one
 clock, all of these hold:
 
