@@ -205,8 +205,9 @@ newer frame has been accepted, so ``frame_boundary`` still holds that frame's
 B in its clock. A commit is never taken while the sequencer's gap is shut,
 so ``SCO_EN`` is taken from the committed configuration of the last clock in
 which the gap was shut. After a failed or timed-out header the gap can open
-in clock t + 2, one clock before ``frame_end``, and a commit taken there
-already changes the committed configuration in the clock of ``frame_end``.
+two clocks after the decision, one clock before ``frame_end``, and a commit
+taken there already changes the committed configuration in the clock of
+``frame_end``.
 
 A change of ``cfg_epoch`` starts a drain. The drain completes when, in one
 clock, all of these hold:
