@@ -84,19 +84,83 @@ def shuf(entries, count, seed):
 ASSIGN = re.compile(r"^\s*(assign\s+)?[\w\[\]\.:+\-\s`'{},]*?(<=|(?<![=!<>])=(?!=))")
 
 
+CONDITION = re.compile(r"^\s*(end\s+)?(else\s+)?if\s*\(")
+
+
 def operand_start(text):
     """Return where the expression of a line starts, past any assignment target."""
     match = ASSIGN.match(text)
     return match.end() if match else 0
 
 
-def mutate(text):
-    start = operand_start(text)
-    for old, new in OPERATORS:
-        position = text.find(old, start)
-        if position >= 0:
-            return old, new, position
+def condition_end(text, start):
+    """Return the index of the parenthesis that closes the one before start, or None."""
+    depth = 1
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
     return None
+
+
+def regions(text):
+    """Return the spans of a line that a fault may change.
+
+    A line that opens with an if keeps its condition and, when a statement
+    follows on the same line, that statement's expression past its target, so
+    the non-blocking assignment after the condition is never the fault.
+    """
+    match = CONDITION.match(text)
+    if not match:
+        return [(operand_start(text), len(text))]
+    close = condition_end(text, match.end())
+    if close is None:
+        return []
+    spans = [(match.end(), close)]
+    rest = text[close + 1:]
+    if rest.strip() and not re.match(r"^\s*begin\b", rest):
+        if not ASSIGN.match(rest):
+            return []
+        spans.append((close + 1 + operand_start(rest), len(text)))
+    return spans
+
+
+def mutate(text):
+    spans = regions(text)
+    for old, new in OPERATORS:
+        for start, end in spans:
+            position = text.find(old, start, end)
+            if position >= 0:
+                return old, new, position
+    return None
+
+
+def check():
+    """Check the operator placement on lines whose form has built badly before."""
+    cases = [
+        ("if (take) count_reg <= count_reg + 1'b1;", "if (take) count_reg <= count_reg + 1'b0;"),
+        ("if (take) count_reg <= count_reg + step;", "if (take) count_reg <= count_reg - step;"),
+        ("if (a && b) x_reg <= y;", "if (a || b) x_reg <= y;"),
+        ("end else if (fine_valid) fine_reg <= fine;", None),
+        ("if (flag) begin", None),
+        ("else if (count_reg == LAST) done_reg <= 1'b1;", "else if (count_reg != LAST) done_reg <= 1'b1;"),
+        ("if (f(a, b)) x_reg <= ~y;", "if (f(a, b)) x_reg <= y;"),
+        ("x_reg <= (a == b) ? c : d;", "x_reg <= (a != b) ? c : d;"),
+        ("assign y = a & b;", "assign y = a | b;"),
+    ]
+    failures = 0
+    for text, expected in cases:
+        result = mutate(text)
+        mutated = None if result is None else text[:result[2]] + result[1] + text[result[2] + len(result[0]):]
+        status = "ok" if mutated == expected else "FAIL"
+        failures += status == "FAIL"
+        print(f"{status}: {text!r} -> {mutated!r}")
+    if failures:
+        sys.exit(f"{failures} of {len(cases)} operator placements wrong")
+    print(f"all {len(cases)} operator placements as expected")
 
 
 def main():
@@ -106,7 +170,11 @@ def main():
     parser.add_argument("--tests", default=os.path.join(HERE, "unit_tests.tsv"))
     parser.add_argument("--since", help="draw only from RTL lines changed since this revision")
     parser.add_argument("--first", type=int, help="number of the first new row, past any row that left the table")
+    parser.add_argument("--check", action="store_true", help="check the operator placement and exit")
     options = parser.parse_args()
+    if options.check:
+        check()
+        return
 
     unit_tests = {}
     with open(options.tests) as handle:
