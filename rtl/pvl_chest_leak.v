@@ -104,7 +104,7 @@ module pvl_chest_leak (
     mirror_pick_re = line_re_reg[0];
     mirror_pick_im = line_im_reg[0];
     for (position = 1; position <= MIRROR_COUNT; position = position + 1) begin
-      if (mirror_count_reg == position) begin
+      if (mirror_count_reg == position[MIRROR_W-1:0]) begin
         mirror_pick_re = line_re_reg[2*position];
         mirror_pick_im = line_im_reg[2*position];
       end
