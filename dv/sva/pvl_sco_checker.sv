@@ -9,6 +9,8 @@ module pvl_sco_checker (
     input logic        busy,
     input logic        late_request,
     input logic        late_window,
+    input logic        data_start,
+    input logic [ 1:0] data_count,
     input logic        sco_valid,
     input logic [23:0] sco_phase,
     input logic [23:0] sco_rate
@@ -30,6 +32,19 @@ module pvl_sco_checker (
   a_late_init_in_time :
   assert property (@(posedge clk) disable iff (!rst_n || flush || frame_start)
       late_request |-> late_window);
+
+`ifndef PVL_SCO_UNIT
+  // A late initial rate comes during the HEADER body (m = 0)
+  // In the receiver the last TRAIN2 bin leaves the FFT 49 + 717 clocks after
+  // it takes x[1021] of the EXTENSION body and the rate follows 76 clocks
+  // later, 865 clocks after the resampler takes that raw sample, while DATA 0
+  // begins at least 1154 raw samples after it. The unit testbench also drives
+  // m = 1, which the unit allows.
+  a_late_init_in_header :
+  assert property (@(posedge clk) disable iff (!rst_n || flush || frame_start)
+      late_request |-> data_count == 2'd0 && !data_start)
+  else $error("late initial rate during DATA %0d", data_count);
+`endif
 
   // The rate never leaves the clamp
   a_rate_clamped :
@@ -65,6 +80,8 @@ bind pvl_sco pvl_sco_checker u_sco_checker (
     .busy        (step_reg != 10'd0),
     .late_request(late_request),
     .late_window (late_window),
+    .data_start  (event_data),
+    .data_count  (data_count_reg),
     .sco_valid   (sco_valid),
     .sco_phase   (sco_phase),
     .sco_rate    (sco_rate)
