@@ -327,7 +327,8 @@ Slips and inserts (beat 4)  those made before symbols with a_n <= t - 2081.
                             The slip or insert before the FLUSH, and one
                             before symbol m when a_m > t - 2081, are counted in
                             the next report.
-Fine offset and fit rate    the first fit of the frame (below)
+Fine offset and fit rate    the last fit that reached the frame's record in
+                            clock t or earlier (below)
 SNR and EVM fields          gathered until the report is captured, not
                             specified to the bit
 ==========================  ==================================================
@@ -335,10 +336,21 @@ SNR and EVM fields          gathered until the report is captured, not
 The channel estimator gives a frame's fine offset twice. The first fit uses
 the training symbols and the header only. Its weight W is 0, so its rate is
 the fit's own rate (datapath specification, Joint fit). The final fit adds
-the loop's rate and needs data symbol N - 1. A dropped frame whose symbol
-N - 1 was flushed keeps the first fit. With ``SCO_EN`` clear both fits are the
-same. When the drop comes after the body of symbol N - 1 began, the report can
-carry either fit, and which one is not specified.
+the loop's rate and needs data symbol N - 1. The report of a dropped frame
+is captured two clocks after the drop, so it carries the fit that the frame
+had at the drop and the fit rate of that same fit. A dropped frame whose
+symbol N - 1 was flushed keeps the first fit. When symbol N - 1 was
+processed, its pilot pass begins 3157 clocks after a_N (the slot after it,
+at 2064 + 1021 + 19 + 4 + 49 clocks), and the final fit reaches the record
+within 64 clocks of that. A drop in an earlier clock than a_N + 3157
+therefore reports the first fit, and a drop in clock a_N + 3221 or later
+reports the final fit, as an undropped frame would. Within those 64 clocks
+the report carries either fit, because the channel estimator gives the
+final fit's clock only to within 64 clocks (datapath specification, Fine
+offset). For N below 3 the header replay can end after the pass, and the
+final fit then comes within 64 clocks of the replay instead. With
+``SCO_EN`` clear both fits are the same. The loop rate of beat 5 and the slip
+count of beat 4 follow the rules above in every case.
 
 The SNR and EVM fields of a dropped frame count the processed symbols that
 reached the demapper before the report was captured, the last of them in

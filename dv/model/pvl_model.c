@@ -27,6 +27,10 @@
 #define HDR_COPIES_DCO 7
 #define HDR_COPIES_ACO 3
 #define LOOKAHEAD 4
+
+/* Clocks from the pilot pass of DATA N - 1 within which the final fit is given */
+#define FINE_FINAL_CLOCKS 64
+
 #define TRAIL_SAMPLES 20000
 #define ADC_MAX 4095
 #define UNITY_GAIN_CODE 8
@@ -210,6 +214,7 @@ typedef struct {
     int64_t chain_drop_rate;
     int64_t chain_drop_after;
     int64_t chain_drop_before;
+    int64_t chain_drop_pass;
 } frame_t;
 
 typedef struct {
@@ -3977,14 +3982,22 @@ static int chain_run(frame_t *f)
         f->chain_fit = timing_last_fit(&f->chain_fine_rate);
 
         /*
-         * A dropped frame reports the loop's rate at the drop. Its record keeps
-         * the first fit (W = 0, loop rate 0) when DATA N - 1 was flushed, and
-         * the model does not follow a drop after DATA N - 1 began.
+         * A dropped frame reports the loop's rate at the drop and the last fit
+         * that reached its record by the drop clock: the first fit (W = 0,
+         * loop rate 0) before the pilot pass of DATA N - 1 begins, the final
+         * fit once the pass and its fit window have passed. Within the window
+         * the clock of the final fit is not specified, and for N below 3 the
+         * header replay may come after the pass, so the model leaves those
+         * drops open.
          */
         if (f->drop_set) {
+            int first_fit = (f->chain_drop_slot >= 0 && f->chain_drop_slot < nsym) ||
+                            f->drop_index < f->chain_drop_pass;
+            int final_fit = !first_fit && nsym >= 3 &&
+                            f->drop_index >= f->chain_drop_pass + FINE_FINAL_CLOCKS;
             f->chain_rate = f->chain_drop_rate;
-            f->chain_drop_fine_known = f->chain_drop_slot >= 0 && f->chain_drop_slot < nsym;
-            if (f->chain_drop_fine_known) {
+            f->chain_drop_fine_known = first_fit || final_fit;
+            if (first_fit) {
                 timing_loop(0, 0);
                 f->chain_fine = timing_fine(y1, y2, yh, known, header, hdr_ok);
                 f->chain_fit = timing_last_fit(&f->chain_fine_rate);
@@ -6125,15 +6138,25 @@ static void sco_symbol(int64_t start, int64_t rate, int64_t bias, int64_t *mean,
 #define RS_FIRST_CLOCKS 19
 #define SCO_UPDATE_CLOCKS 11
 
+/*
+ * The pilot pass of DATA N - 1 begins when its first pilot bin leaves the
+ * FFT, 49 clocks after the FFT takes x[1021] of the slot after it, which
+ * leaves the resampler 1021 + 19 clocks after that slot begins and the
+ * centering 4 clocks later. The final fit follows within FINE_FINAL_CLOCKS.
+ */
+#define DROP_PASS_CLOCKS (1021 + RS_FIRST_CLOCKS + 4 + 49)
+
 static int drop_slips;
 static int drop_inserts;
 
 /* Follow an LLR drop at one slot; the first slot begun after rs_stop is the FLUSH */
 static void sco_drop_slot(frame_t *f, int n, int64_t start, int step, int update, int64_t rate)
 {
+    int64_t begin = start + LOOKAHEAD + RS_INPUT_CLOCKS;
+    if (n == f->nsym)
+        f->chain_drop_pass = begin + DROP_PASS_CLOCKS;
     if (!f->drop_set || f->chain_drop_slot >= 0)
         return;
-    int64_t begin = start + LOOKAHEAD + RS_INPUT_CLOCKS;
     int64_t report = f->drop_index + 2;
     int flushed = begin > f->drop_index + 1;
     int counted = !flushed && begin + RS_FIRST_CLOCKS <= report;
