@@ -178,7 +178,14 @@ wrapper's bank rule. A third draw took 20 rows (M58 to M77, 10 from control
 logic) from the lines changed since the second, with ``python3
 dv/mutants/draw_mutants.py --since 9fa9f89 --count 20 --first 58``, and one of
 them (M58) does not build and left the table. The table now holds 71 rows,
-35 of them from control logic.
+35 of them from control logic. M58's fault had landed on the assignment that
+follows an ``if`` condition on the same line. The drawer now faults only the
+condition or the expression past that assignment's target, and ``python3
+dv/mutants/draw_mutants.py --check`` tests its placement on such lines. M60
+moved with its line when the leak correction's mirror read was rewritten
+with constant line positions, and keeps its fault (an odd line position
+instead of the even one). M60 and M69 were run again on the rewritten line
+and both were killed.
 
 ``make mutants`` on the whole table, before M57 left it, killed 48 rows. Four (M17, M41, M51,
 M54) are proved equivalent to the RTL by ``eqy`` in
