@@ -6128,6 +6128,9 @@ static void sco_symbol(int64_t start, int64_t rate, int64_t bias, int64_t *mean,
 static int drop_slips;
 static int drop_inserts;
 
+/* Net slips before each DATA slot of the bit-exact resampler, by frame */
+static int16_t chain_net[MAX_FRAMES][MAX_NSYM + 8];
+
 /* Follow an LLR drop at one slot; the first slot begun after rs_stop is the FLUSH */
 static void sco_drop_slot(frame_t *f, int n, int64_t start, int step, int update, int64_t rate)
 {
@@ -6201,6 +6204,7 @@ static void sco_frame(frame_t *f, int64_t boundary, int nsym, int64_t init_rate,
         }
         int64_t bulk = sat(b, 16);
         int64_t start = boundary + OFS_DATA0 + (int64_t)SYM_LEN * n - model.backoff + net;
+        chain_net[f - model.frames][n] = (int16_t)net;
         int64_t rate = out_rate;
 
         /* Update the loop at the body's first sample with the error that waits */
@@ -6251,6 +6255,8 @@ static void sco_frame(frame_t *f, int64_t boundary, int nsym, int64_t init_rate,
             f->chain_inserts++;
             step = -1;
         }
+        if (n < MAX_NSYM + 8)
+            chain_net[f - model.frames][n] = (int16_t)net;
         sco_drop_slot(f, n, boundary + OFS_DATA0 + (int64_t)SYM_LEN * n - model.backoff + net, step,
                       n < flush_slot, r);
         if (n == flush_slot)
@@ -6331,6 +6337,22 @@ int pvl_model_fixed_drop_margin(int frame, int *after, int *before)
     *after = (int)f->chain_drop_after;
     *before = (int)f->chain_drop_before;
     return 0;
+}
+
+/*
+ * Raw sample p_0 + 4 of DATA slot n in the bit-exact chain, whose acceptance
+ * clock is a_n of the interface specification (Dropped frames), or -1
+ */
+int64_t pvl_model_fixed_slot_sample(int frame, int symbol)
+{
+    frame_t *f = frame_of(frame);
+    int64_t boundary;
+    int background, fine_gain, ambient;
+    if (!f || symbol < 0 || symbol >= MAX_NSYM + 8 || !chain_ready(f) ||
+        pvl_model_fixed_frame(frame, &boundary, &background, &fine_gain, &ambient))
+        return -1;
+    int64_t net = model.sco_en ? chain_net[frame][symbol] : 0;
+    return boundary + OFS_DATA0 + (int64_t)SYM_LEN * symbol - model.backoff + net + LOOKAHEAD;
 }
 
 /* First DATA slot that an LLR drop turned into a FLUSH, or -1 */

@@ -108,6 +108,7 @@ int pvl_model_fixed_fine(int frame, int *fine);
 int pvl_model_fixed_sco(int frame, int *rate, int *slips, int *inserts);
 int pvl_model_fixed_carried(int frame, int *slips, int *inserts);
 int pvl_model_fixed_drop_slot(int frame);
+int64_t pvl_model_fixed_slot_sample(int frame, int symbol);
 int pvl_model_fixed_drop_margin(int frame, int *after, int *before);
 double pvl_model_fine_rms(int frame, double *train_rms);
 int pvl_model_fixed_fine_fit(int frame, double *fit);

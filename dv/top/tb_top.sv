@@ -603,6 +603,7 @@ module tb_top;
     int count;
     llr_beats_seen++;
     record_header_beat();
+    edge_beat_taken();
     if (llr_frame >= num_frames) begin
       fail($sformatf("LLR beat 0x%016h tuser 0x%04h after the last expected frame", m_llr_tdata,
                      m_llr_tuser));
@@ -1231,6 +1232,7 @@ module tb_top;
   `include "tests_records.svh"
   `include "tests_calibration.svh"
   `include "tests_random.svh"
+  `include "tests_edges.svh"
 
   // Scenario set-up
   task automatic setup_scenario();
@@ -1423,7 +1425,8 @@ module tb_top;
       end
       default:
         if (!frame_test_setup() && !time_scenario() && !eq_setup() && !record_test_setup() &&
-            !calibration_test_setup() && !random_test_setup())
+            !calibration_test_setup() && !random_test_setup() &&
+            !edge_test_setup())
           $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("snr=%f", snr_db));
@@ -1872,6 +1875,9 @@ module tb_top;
     end else if (test_name == "top_random") begin
       repeat (3) @(posedge clk);
       run_random();
+    end else if (edge_test_owns()) begin
+      repeat (3) @(posedge clk);
+      run_edge_test();
     end else begin
       repeat (3) @(posedge clk);
       adc_running <= 1'b1;

@@ -1,0 +1,262 @@
+// Drop, gap-hold and reset edge tests
+
+  import "DPI-C" function longint pvl_model_fixed_slot_sample(input int frame, input int symbol);
+
+  localparam int EdgeNone = 0;
+  localparam int EdgeDrop = 1;
+  localparam int EdgeGap = 2;
+  localparam int EdgeReset = 3;
+
+  // The RAM keeps one of its 640 beats for the abort beat, and the read-ahead queue (3)
+  // and the output register (1) hold beats outside it (datapath specification, LLR output)
+  localparam int DropCapacity = 639 + 3 + 1;
+  localparam int DropStallClocks = 8000;
+  localparam int DropModulation = 10;
+  localparam int DropReferenceSymbol = 1;
+  localparam int DropWriteToPresent = 4;
+  localparam int DropIrqDelay = 2;
+
+  int edge_mode = EdgeNone;
+
+  // Drop plan, one entry a frame
+  int drop_take[MaxFrames];
+  int drop_symbol[MaxFrames];
+  int drop_position[MaxFrames];
+  longint drop_irq_sample[MaxFrames];
+  int drop_beats_before_abort[MaxFrames];
+  int drop_symbol_beats = 0;
+  int drop_armed_frame = -1;
+
+  // Presentation clocks of the reference frame, as ADC sample indices
+  int edge_presented = 0;
+  int edge_headers = 0;
+  logic edge_waiting = 1'b0;
+  logic edge_irq_before = 1'b0;
+  longint drop_ref_presented[$];
+
+  // Set up the edge scenarios, and return 0 for another test
+  function automatic bit edge_test_setup();
+    int s0;
+    case (test_name)
+      "top_drop_edges": begin
+        // A clean reference frame, then one drop a frame at the last beats of symbol s and
+        // the first beats of symbol s + 1, then a clean frame. With the loop on, eight
+        // symbol pairs take the last beat but one and the first beat of the next symbol.
+        bit loop = $test$plusargs("drop_sco");
+        int pairs = loop ? 8 : 2;
+        int places = loop ? 2 : 4;
+        edge_mode = EdgeDrop;
+        snr_db = 40.0;
+        llr_ready_pct = 100;
+        require_exact = 1'b1;
+        llr_stall_done = 1'b1;
+        if (loop) channel_name = "sco_plus100ppm";
+        s0 = AcoBuild ? 3 : 1;
+        num_frames = pairs * places + 2;
+        pvl_model_set_frame(0, DropModulation, 0, 4, 8704);
+        for (int f = 1; f < num_frames - 1; f++) begin
+          int pair = (f - 1) / places;
+          int place = loop ? 2 * ((f - 1) % places) : (f - 1) % places;
+          // Places 0 and 1 are the last two beats of symbol s, 2 and 3 the first two of s + 1
+          drop_symbol[f] = s0 + pair + (place >= 2);
+          drop_position[f] = place;
+          pvl_model_set_frame(f, DropModulation, 0, s0 + pair + 8, 8704);
+          frame_llr_mode[f] = LlrDrop;
+          frame_status_extra[f] = 1 << `PVL_ST_LLR_DROP;
+        end
+        pvl_model_set_frame(num_frames - 1, DropModulation, 0, 3, 8704);
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  function automatic bit edge_test_owns();
+    return edge_mode != EdgeNone;
+  endfunction
+
+  // Beats to take before the stall so that beat X + capacity is the chosen one
+  task automatic drop_plan();
+    int beats;
+    beats = pvl_model_llr_beats(0);
+    drop_symbol_beats = (beats - 1) / pvl_model_frame_field(0, 2);
+    $display("  %0d beats a symbol, %0d beats held before a drop", drop_symbol_beats, DropCapacity);
+    for (int f = 0; f < num_frames; f++) begin
+      int index;
+      drop_take[f] = -1;
+      drop_irq_sample[f] = -1;
+      drop_beats_before_abort[f] = -1;
+      if (frame_llr_mode[f] != LlrDrop) continue;
+      index = 1 + drop_symbol_beats * drop_symbol[f] +
+              (drop_position[f] < 2 ? drop_symbol_beats - 2 + drop_position[f] : drop_position[f] - 2);
+      drop_take[f] = index - DropCapacity;
+      if (drop_take[f] < 1) $fatal(1, "frame %0d: drop at beat %0d leaves no beat to take", f, index);
+      $display("  frame %0d: drop at beat %0d (symbol %0d beat %0d) after %0d beats taken", f, index,
+               drop_symbol[f], (index - 1) % drop_symbol_beats, drop_take[f]);
+    end
+  endtask
+
+  // Stall the stream after the planned beat of the armed frame, and count beats to the abort
+  task automatic edge_beat_taken();
+    if (edge_mode != EdgeDrop || llr_frame >= MaxFrames) return;
+    if (m_llr_tuser[`PVL_TUSER_ABORT]) begin
+      drop_beats_before_abort[llr_frame] = llr_beat;
+      return;
+    end
+    if (llr_frame == drop_armed_frame && llr_beat + 1 == drop_take[llr_frame]) begin
+      llr_stall_left = DropStallClocks;
+      $display("[%0d] frame %0d: LLR stream stalled after beat %0d", cycle, llr_frame, llr_beat);
+    end
+  endtask
+
+  // Note the presentation of the reference frame's beats and the irq of each drop
+  always @(posedge clk) begin
+    if (rst_n && edge_mode == EdgeDrop) begin
+      if (m_llr_tvalid && !edge_waiting) begin
+        if (m_llr_tuser[`PVL_TUSER_HEADER]) begin
+          edge_headers++;
+          edge_presented = 0;
+        end else if (!m_llr_tuser[`PVL_TUSER_ABORT]) begin
+          edge_presented++;
+        end
+        // Keep the reference symbol's beats, all but its EOS beat, which waits for its release
+        if (edge_headers == 1 && drop_symbol_beats > 0 &&
+            edge_presented > drop_symbol_beats * DropReferenceSymbol &&
+            edge_presented < drop_symbol_beats * (DropReferenceSymbol + 1))
+          drop_ref_presented.push_back(accepted_now());
+      end
+      if (drop_watch && irq && !edge_irq_before && drop_armed_frame >= 0)
+        drop_irq_sample[drop_armed_frame] = accepted_now();
+    end
+    edge_waiting <= m_llr_tvalid && !m_llr_tready;
+    edge_irq_before <= irq;
+  end
+
+  // Arm one dropped frame at a time, and clear LLR_DROP after each drop but the last
+  task automatic drop_stimulus();
+    int last_drop = -1;
+    for (int f = 0; f < num_frames; f++) if (drop_take[f] >= 0) last_drop = f;
+    for (int f = 0; f < num_frames; f++) begin
+      if (drop_take[f] < 0) continue;
+      llr_stall_frame = f;
+      drop_armed_frame = f;
+      while (drop_irq_sample[f] < 0 && !(llr_frames_done >= num_frames)) @(posedge clk);
+      if (drop_irq_sample[f] < 0) return;
+
+      // Keep the frame armed until its abort beat is taken, so its late EOS beats are not timed
+      while (drop_beats_before_abort[f] < 0 && !(llr_frames_done >= num_frames)) @(posedge clk);
+      if (f != last_drop) begin
+        repeat (4) @(posedge clk);
+        apb_write(`PVL_REG_IRQ_STATUS, 32'(1 << IrqLlrDrop));
+      end
+    end
+  endtask
+
+  // Compare the drop clock that irq gives with the write clock of the chosen beat
+  task automatic drop_check();
+    longint ref_a;
+    longint offset[$];
+    int observed_slips = 0;
+    int drops = 0;
+    ref_a = pvl_model_fixed_slot_sample(0, DropReferenceSymbol);
+    if (ref_a < 0 || drop_ref_presented.size() != drop_symbol_beats - 1) begin
+      fail($sformatf("the reference frame gave %0d beat times and bit-exact slot sample %0d",
+                     drop_ref_presented.size(), ref_a));
+      return;
+    end
+
+    // A beat written into an empty buffer in clock W is presented in clock W + 4
+    foreach (drop_ref_presented[i]) offset.push_back(drop_ref_presented[i] - DropWriteToPresent - ref_a);
+    $display("  reference frame: symbol %0d writes beats 0 and 1 at a_n + %0d and %0d, beat %0d at a_n + %0d",
+             DropReferenceSymbol, offset[0], offset[1], drop_symbol_beats - 2, offset[drop_symbol_beats - 2]);
+    for (int f = 0; f < num_frames; f++) begin
+      longint t;
+      longint expected;
+      longint a_flush;
+      longint a_before;
+      int slot;
+      if (drop_take[f] < 0) continue;
+      fail_frame = f;
+      drops++;
+      if (drop_irq_sample[f] < 0) begin
+        fail($sformatf("frame %0d: no irq for the drop", f));
+        continue;
+      end
+      t = drop_irq_sample[f] - DropIrqDelay;
+      if (drop_beats_before_abort[f] != drop_take[f] + DropCapacity)
+        fail($sformatf("frame %0d: abort beat after %0d beats, %0d taken and %0d held expected", f,
+                       drop_beats_before_abort[f], drop_take[f], DropCapacity));
+      // The first symbol with a_n > t - 2063 is the FLUSH (interface specification, Dropped frames)
+      slot = 0;
+      while (slot < 2 * MaxNsym && pvl_model_fixed_slot_sample(f, slot) >= 0 &&
+             pvl_model_fixed_slot_sample(f, slot) <= t - 2063)
+        slot++;
+      if (slot == 0 || pvl_model_fixed_slot_sample(f, slot) < 0) begin
+        fail($sformatf("frame %0d: no bit-exact slot times around the drop clock %0d", f, t));
+        continue;
+      end
+      if (sco_enabled && pvl_model_fixed_drop_slot(f) != slot)
+        fail($sformatf("frame %0d: the model turned DATA %0d into the FLUSH, the rule gives DATA %0d", f,
+                       pvl_model_fixed_drop_slot(f), slot));
+      a_flush = pvl_model_fixed_slot_sample(f, slot);
+      a_before = pvl_model_fixed_slot_sample(f, slot - 1);
+      $display("  frame %0d: drop clock at sample %0d, DATA %0d flushed at t - a_n = %0d, DATA %0d processed at t - a_n = %0d",
+               f, t, slot, t - a_flush, slot - 1, t - a_before);
+
+      // The EOS beat (place 1) has no reference write clock and is only ordered
+      if (drop_position[f] == 1) begin
+        longint low = pvl_model_fixed_slot_sample(f, drop_symbol[f]) + offset[drop_symbol_beats - 2];
+        longint high = pvl_model_fixed_slot_sample(f, drop_symbol[f] + 1) + offset[0];
+        if (t <= low || t >= high)
+          fail($sformatf("frame %0d: drop at the EOS beat in the clock of sample %0d, outside %0d to %0d",
+                         f, t, low, high));
+      end else begin
+        expected = pvl_model_fixed_slot_sample(f, drop_symbol[f]) +
+                   offset[drop_position[f] == 0 ? drop_symbol_beats - 2 : drop_position[f] - 2];
+        if (t != expected)
+          fail($sformatf("frame %0d: irq gives the drop clock at sample %0d, the write of the beat that overflows is at %0d",
+                         f, t, expected));
+      end
+
+      // Distances of the two symbols to the rules' edges at 2063, 2081 and 2092 clocks
+      $display("  frame %0d: DATA %0d lies %0d clocks short of the 2063-clock edge, DATA %0d %0d clocks past the 2092-clock edge",
+               f, slot, 2063 - (t - a_flush), slot - 1, t - a_before - 2092);
+      if (sco_enabled && pvl_model_fixed_slot_sample(f, slot) != pvl_model_fixed_slot_sample(f, slot - 1) + `PVL_SYM_LEN)
+        observed_slips++;
+    end
+    fail_frame = -1;
+    if (sco_enabled) begin
+      $display("  %0d of %0d drops have a slip or insert before the flushed symbol", observed_slips,
+               drops);
+      if (observed_slips == 0)
+        fail("no drop has a slip or insert before its flushed symbol, so the slip rule is not exercised");
+    end
+  endtask
+
+  // Drop scenario: program, drops, outputs and counters
+  task automatic run_drop_edges();
+    drop_plan();
+    adc_running <= 1'b1;
+    program_receiver();
+    apb_write(`PVL_REG_IRQ_ENABLE, 32'(1 << IrqLlrDrop));
+    drop_sample = -1;
+    repeat (2) @(posedge clk);
+    drop_watch = 1'b1;
+    fork
+      wait_outputs();
+      drop_stimulus();
+    join
+    drop_watch = 1'b0;
+    apb_write(`PVL_REG_IRQ_ENABLE, 32'h0000_00FF);
+    check_counters();
+    if (deferred_frame.size() > 0 || deferred_fine_frame.size() > 0)
+      fail("an aborted frame's LLRs or fine offset were never compared with the model");
+    drop_check();
+  endtask
+
+  task automatic run_edge_test();
+    case (edge_mode)
+      EdgeDrop: run_drop_edges();
+      default: $fatal(1, "edge test %s has no sequence", test_name);
+    endcase
+  endtask
