@@ -1710,7 +1710,7 @@ module tb_top;
     while (adc_driven < last_sample + LFix + DrainClocks &&
            (llr_frames_done < num_frames || reports_seen < num_frames)) begin
       @(posedge clk);
-      if (gain_frame + 1 < num_frames && headers_seen > gain_frame) begin
+      if (gain_frame + 1 < num_frames && headers_seen > gain_frame && edge_mode != EdgeGap) begin
         gain_frame++;
         if (pvl_model_frame_gain(gain_frame) != code) begin
           code = pvl_model_frame_gain(gain_frame);

@@ -18,6 +18,19 @@
 
   int edge_mode = EdgeNone;
 
+  // Gap hold: the commit changes the gain code, whose strobe dates the gap's opening
+  localparam int GapNewCode = 12;
+  localparam int GapCommitSymbol = 100;
+  localparam int GapStatusLead = 40;
+  localparam int GapAcceptToAfe = 5;
+  localparam int GapReleaseClocks = 2;
+  localparam int GapOpenClocks = 3;
+  localparam int GapStrobeClocks = 2;
+  longint gap_strobes[$];
+  logic [31:0] gap_status_before;
+  logic [31:0] gap_status_after;
+  longint gap_status_before_sample = -1;
+
   // Drop plan, one entry a frame
   int drop_take[MaxFrames];
   int drop_symbol[MaxFrames];
@@ -65,6 +78,20 @@
           frame_status_extra[f] = 1 << `PVL_ST_LLR_DROP;
         end
         pvl_model_set_frame(num_frames - 1, DropModulation, 0, 3, 8704);
+      end
+      "top_gap_hold": begin
+        // The longest frame at the clock offset of the channel (+channel=), with a commit
+        // written in its data that clears LUT_EN and changes the manual gain code, then a
+        // short frame. On a channel without a clock offset SCO_EN is clear and nothing is held.
+        edge_mode = EdgeGap;
+        snr_db = 35.0;
+        llr_ready_pct = 100;
+        uses_lut = 1;
+        channel_name = "sco_plus100ppm";
+        num_frames = 2;
+        pvl_model_set_frame(0, 2, 0, MaxNsym, 8704);
+        pvl_model_set_frame(1, 4, 0, 3, 8704);
+        pvl_model_set_frame_gain(1, GapNewCode);
       end
       default: return 1'b0;
     endcase
@@ -254,9 +281,112 @@
     drop_check();
   endtask
 
+  // Strobes of the gain code, as the index of the sample accepted in the strobe clock
+  always @(posedge clk) begin
+    if (rst_n && edge_mode == EdgeGap && m_gain_apply) gap_strobes.push_back(accepted_now());
+  end
+
+  // Widened end of a frame with SCO_EN set (datapath specification, Gap and commit drain)
+  function automatic longint gap_hold_end(input longint boundary, input int nsym);
+    longint frame_end = boundary + 4352 + longint'(`PVL_SYM_LEN) * nsym - 64;
+    return frame_end + ((frame_end - boundary) >>> 13) + 16;
+  endfunction
+
+  // Sample of the clock in which the gain strobe of a commit pending at the frame's end is
+  // expected. Without the loop the sample at E opens the gap three clocks after it leaves the
+  // AFE, and with the loop the sample at E_hold releases the hold two clocks after. The
+  // commit is taken by the sample of the clock in which the gap opens (clock g), cfg_new holds
+  // the new code from clock g + 1, and the strobe is issued in the clock after one in which
+  // the gap was open and the code differed, so in clock g + 2 (datapath specification, AFE
+  // front, Gain code and compensation).
+  function automatic longint gap_expected_strobe(input longint boundary, input int nsym);
+    longint frame_end = boundary + 4352 + longint'(`PVL_SYM_LEN) * nsym - 64;
+    if (!sco_enabled) return frame_end + GapAcceptToAfe + GapOpenClocks + GapStrobeClocks;
+    return gap_hold_end(boundary, nsym) + GapAcceptToAfe + GapReleaseClocks + GapStrobeClocks;
+  endfunction
+
+  // Commit in the data of frame 0, and read STATUS just before the widened end
+  task automatic gap_stimulus();
+    longint b = pvl_model_frame_b(0);
+    longint hold_end = gap_expected_strobe(b, MaxNsym) - GapAcceptToAfe - GapReleaseClocks -
+                       GapStrobeClocks;
+    logic [31:0] status;
+    while (adc_driven < b + 4352 + `PVL_SYM_LEN * GapCommitSymbol) @(posedge clk);
+    $display("[%0d] commit at sample %0d in the data of frame 0: LUT_EN 0, manual gain code %0d",
+             cycle, adc_driven, GapNewCode);
+    write_config(`PVL_REG_LUT_CTRL, 32'h0000_0002);
+    write_config(`PVL_REG_AGC_CTRL, {18'h0, 6'(GapNewCode), 8'h0});
+    apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+    pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
+    apb_read(`PVL_REG_STATUS, status);
+    if (!status[0]) fail($sformatf("STATUS 0x%08h after a commit in the data of frame 0", status));
+    while (adc_driven < hold_end - GapStatusLead) @(posedge clk);
+    gap_status_before_sample = adc_driven;
+    apb_read(`PVL_REG_STATUS, gap_status_before);
+    while (gap_strobes.size() < 2 && adc_driven < hold_end + 4000) @(posedge clk);
+    apb_read(`PVL_REG_STATUS, gap_status_after);
+  endtask
+
+  // The gap opens two clocks after the sample at the widened end reaches the AFE output,
+  // the commit is taken by the sample of that clock, and the code follows a clock later
+  task automatic gap_check();
+    longint boundary;
+    longint frame_end;
+    longint hold_end;
+    longint expected;
+    int background;
+    int fine_gain;
+    int ambient;
+    int rate;
+    int slips;
+    int inserts;
+    if (pvl_model_fixed_frame(0, boundary, background, fine_gain, ambient) != 0) begin
+      fail("frame 0 has no bit-exact boundary");
+      return;
+    end
+    frame_end = boundary + 4352 + longint'(`PVL_SYM_LEN) * MaxNsym - 64;
+    hold_end = sco_enabled ? gap_hold_end(boundary, MaxNsym) : frame_end;
+    expected = gap_expected_strobe(boundary, MaxNsym);
+    if (!sco_enabled)
+      $display("  frame 0: B %0d, E %0d, SCO_EN clear, so nothing is held", boundary, frame_end);
+    else if (pvl_model_fixed_sco(0, rate, slips, inserts) == 0)
+      $display("  frame 0: B %0d, E %0d, E_hold %0d (hold %0d samples), %0d slips and %0d inserts in the frame",
+               boundary, frame_end, hold_end, hold_end - frame_end, slips, inserts);
+    else fail("frame 0 has no bit-exact slip count");
+    foreach (gap_strobes[i])
+      $display("  gain strobe %0d with sample %0d", i, gap_strobes[i]);
+    $display("  commit taken by sample %s + %0d, so its strobe is expected with sample %0d",
+             sco_enabled ? "E_hold" : "E", expected - GapStrobeClocks - hold_end, expected);
+    if (gap_strobes.size() != 2) fail($sformatf("%0d gain strobes, 2 expected", gap_strobes.size()));
+    else if (gap_strobes[1] != expected)
+      fail($sformatf("the commit's gain strobe came with sample %0d, %s + %0d, expected %s + %0d",
+                     gap_strobes[1], sco_enabled ? "E_hold" : "E", gap_strobes[1] - hold_end,
+                     sco_enabled ? "E_hold" : "E", expected - hold_end));
+    $display("  STATUS 0x%08h at sample %0d, 0x%08h after the strobe", gap_status_before,
+             gap_status_before_sample, gap_status_after);
+    if (!gap_status_before[0] || gap_status_before[1] !== 1'b1)
+      fail($sformatf("STATUS 0x%08h at sample %0d, before the gap: commit pending in epoch 1 expected",
+                     gap_status_before, gap_status_before_sample));
+    if (gap_status_after[1] !== 1'b0)
+      fail($sformatf("STATUS 0x%08h after the gain strobe: epoch 0 expected", gap_status_after));
+  endtask
+
+  // Gap scenario: program, commit inside the long frame, outputs and counters
+  task automatic run_gap_hold();
+    adc_running <= 1'b1;
+    program_receiver();
+    fork
+      wait_outputs();
+      gap_stimulus();
+    join
+    check_counters();
+    gap_check();
+  endtask
+
   task automatic run_edge_test();
     case (edge_mode)
       EdgeDrop: run_drop_edges();
+      EdgeGap: run_gap_hold();
       default: $fatal(1, "edge test %s has no sequence", test_name);
     endcase
   endtask
