@@ -18,6 +18,13 @@
 
   int edge_mode = EdgeNone;
 
+  // Reset under traffic
+  localparam int ResetStallBeats = 12;
+  localparam int ResetStallClocks = 600;
+  localparam int ResetLowClocks = 10;
+  localparam logic [31:0] ResetScale = 32'h0000_0140;
+  bit reset_done = 1'b0;
+
   // Gap hold: the commit changes the gain code, whose strobe dates the gap's opening
   localparam int GapNewCode = 12;
   localparam int GapCommitSymbol = 100;
@@ -92,6 +99,21 @@
         pvl_model_set_frame(0, 2, 0, MaxNsym, 8704);
         pvl_model_set_frame(1, 4, 0, 3, 8704);
         pvl_model_set_frame_gain(1, GapNewCode);
+      end
+      "top_reset_stalled": begin
+        // Before the reset a clean frame and a long one in whose data both streams stall;
+        // after it one clean frame
+        edge_mode = EdgeReset;
+        llr_ready_pct = 100;
+        rpt_ready_pct = 100;
+        if (!reset_done) begin
+          num_frames = 2;
+          pvl_model_set_frame(0, 4, 0, 2, 8704);
+          pvl_model_set_frame(1, 6, 0, 40, `PVL_GUARD_MIN);
+        end else begin
+          num_frames = 1;
+          pvl_model_set_frame(0, 6, 0, 4, 8704);
+        end
       end
       default: return 1'b0;
     endcase
@@ -383,10 +405,99 @@
     gap_check();
   endtask
 
+  // Stall both streams with a beat presented on each, inside the data of frame 1
+  task automatic reset_stall_streams();
+    while (rpt_index < ResetStallBeats) @(posedge clk);
+    rpt_stall_until = 64'h7FFF_FFFF_FFFF_FFFF;
+    $display("[%0d] report stream stalled after %0d beats of report %0d", cycle, rpt_index,
+             rpt_frame);
+    while (headers_seen < 2 || llr_beat < 4 * ResetStallBeats) @(posedge clk);
+    llr_stall_left = 1 << 30;
+    $display("[%0d] LLR stream stalled after %0d beats of frame %0d", cycle, llr_beat, llr_frame);
+    repeat (ResetStallClocks) @(posedge clk);
+    if (!m_llr_tvalid || !m_rpt_tvalid)
+      fail($sformatf("before the reset: LLR valid %0d, report valid %0d, both stalled streams should hold a beat",
+                     m_llr_tvalid, m_rpt_tvalid));
+  endtask
+
+  // Assert rst_n with both streams holding a beat, and put the access phase of a shadow
+  // write in the first clock after release (interface specification, Clock, reset and builds)
+  task automatic reset_pulse();
+    logic ready_first;
+    logic ready_second;
+    logic error_second;
+    $display("[%0d] rst_n low for %0d clocks at sample %0d of frame 1 (B %0d), LLR valid %0d, report valid %0d",
+             cycle, ResetLowClocks, adc_driven, pvl_model_frame_b(1), m_llr_tvalid, m_rpt_tvalid);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    adc_running <= 1'b0;
+    repeat (ResetLowClocks - 1) @(posedge clk);
+    if (m_llr_tvalid || m_rpt_tvalid || irq)
+      fail($sformatf("rst_n low: LLR valid %0d, report valid %0d, irq %0d", m_llr_tvalid,
+                     m_rpt_tvalid, irq));
+
+    // Setup phase in the last clock of the reset, access phase in the first clock after it
+    s_apb_psel <= 1'b1;
+    s_apb_penable <= 1'b0;
+    s_apb_pwrite <= 1'b1;
+    s_apb_paddr <= `PVL_REG_LLR_SCALE;
+    s_apb_pwdata <= ResetScale;
+    s_apb_pstrb <= 4'hF;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    s_apb_penable <= 1'b1;
+    @(posedge clk);
+    ready_first = s_apb_pready;
+    @(posedge clk);
+    ready_second = s_apb_pready;
+    error_second = s_apb_pslverr;
+    s_apb_psel <= 1'b0;
+    s_apb_penable <= 1'b0;
+    s_apb_pwrite <= 1'b0;
+    $display("[%0d] write with its access phase in the first clock after release: pready %0d, then %0d (PSLVERR %0d)",
+             cycle, ready_first, ready_second, error_second);
+    if (ready_first !== 1'b0 || ready_second !== 1'b1 || error_second !== 1'b0)
+      fail($sformatf("write across the release: pready %0d in the first clock and %0d in the second, PSLVERR %0d; held for one clock expected",
+                     ready_first, ready_second, error_second));
+    if (m_llr_tvalid || m_rpt_tvalid)
+      fail("a beat held before rst_n is presented after it");
+  endtask
+
+  // Reset scenario: a clean frame, stalls, reset, register checks and a clean frame
+  task automatic run_reset_stalled();
+    adc_running <= 1'b1;
+    program_receiver();
+    reset_stall_streams();
+    reset_pulse();
+
+    // Registers start again from their reset values, with the write that met the release
+    reset_done = 1'b1;
+    rpt_stall_until = -1;
+    llr_stall_left = 0;
+    clear_run_state();
+    apb_expect(`PVL_REG_LLR_SCALE, ResetScale, 32'h0000_FFFF);
+    apb_expect(`PVL_REG_CTRL, 32'h0, 32'h7);
+    apb_expect(`PVL_REG_STATUS, 32'h0, 32'h7);
+    apb_expect(`PVL_REG_IRQ_STATUS, 32'h0, 32'h1FF);
+    apb_expect(`PVL_REG_CNT_FRAMES, 32'h0);
+    apb_expect(`PVL_REG_CNT_LLR_DROP, 32'h0);
+    apb_expect(`PVL_REG_SAT_TOTAL, 32'h0);
+    if (m_gain_code !== '0) fail($sformatf("gain code %0d after rst_n", m_gain_code));
+    if (m_llr_tvalid || m_rpt_tvalid) fail("stream valid after rst_n with the receiver disabled");
+
+    // One clean frame, every LLR and report field against the model
+    llr_scale = ResetScale;
+    adc_running <= 1'b1;
+    program_receiver();
+    wait_outputs();
+    check_counters();
+  endtask
+
   task automatic run_edge_test();
     case (edge_mode)
       EdgeDrop: run_drop_edges();
       EdgeGap: run_gap_hold();
+      EdgeReset: run_reset_stalled();
       default: $fatal(1, "edge test %s has no sequence", test_name);
     endcase
   endtask
