@@ -1030,6 +1030,50 @@ top_detect_rate_*          200 QPSK frames of one symbol at the minimum guard an
                            missed, because a missed frame has no start and the
                            frame-start target asks for 99% of frames. The
                            frame-start figures are printed but not judged here
+top_drop_edges,            1024-QAM frames (``tready`` always high) that each drop on
+top_drop_edges_aco         a chosen beat: the stream stalls after X beats, and the
+                           buffer then holds exactly 643 (639 in the RAM, 3 read
+                           ahead, 1 presented), so beat X + 643 overflows. The drops
+                           fall on the last two beats of a symbol's writes and on
+                           the first two of the next, the nearest drop clocks to the
+                           2063, 2081 and 2092-clock edges of the interface
+                           specification (Dropped frames) that a sample in every
+                           clock allows. Every LLR, abort beat, ``tlast`` and report
+                           field must equal the model at the drop clock that ``irq``
+                           gives, the abort beat must follow after X + 643 beats, and
+                           ``irq`` must rise two clocks after the clock W in which
+                           the overflowing beat is written, W being four clocks
+                           before that beat's presentation in a clean frame
+top_drop_edges_sco,        as top_drop_edges at +100 ppm with ``SCO_EN`` set, on the
+top_drop_edges_aco_sco     last beat but one of symbol s and the first beat of
+                           s + 1 for eight values of s, with a_n taken from the
+                           model's bit-exact slips. At least one flushed symbol must
+                           follow a slip or insert, and the slips carried into the
+                           next report must equal the model
+top_gap_hold_*             a frame of 2000 QPSK symbols, the longest, with ``SCO_EN``
+                           set through the identity LUT, and a commit written at DATA
+                           100 that clears ``LUT_EN`` and changes the manual gain code,
+                           then a 16-QAM frame, at +100 ppm in both builds, -100 ppm
+                           and +119 ppm. The drift of 218 samples at 100 ppm (259 at
+                           119 ppm) comes near the hold of 282 samples. The
+                           commit must be taken by the sample accepted two clocks
+                           after sample E_hold leaves the AFE (E_hold + 7, datapath
+                           specification, Gap and commit drain), so the gain strobe
+                           must come with sample E_hold + 9; ``STATUS`` 40 samples
+                           before E_hold must show the commit pending in the old
+                           epoch. Every LLR of both frames must equal the model,
+                           which gives the first frame the LUT and the old gain.
+                           top_gap_hold_flat has ``SCO_EN`` clear, so nothing is
+                           held and the strobe must come with sample E + 10
+top_reset_stalled,         a clean 16-QAM frame, then ``rst_n`` for 10 clocks in the
+top_reset_stalled_aco      data of a 40-symbol 64-QAM frame while the LLR and report
+                           streams each hold a stalled beat. A shadow write has its
+                           access phase in the first clock after release and must
+                           get ``pready`` low there and complete in the next clock.
+                           No beat may follow the reset, the registers must read
+                           their reset values but the write, and one clean frame
+                           after it must equal the model in every LLR and report
+                           field
 =========================  ===========================================================
 
 The LUT scenarios program bank 1 with the inverse of the channel's power-current
@@ -1866,6 +1910,10 @@ Ambient step inside a frame                                    afe_front_random,
                                                                top_ambient_step,
                                                                top_lut_ambient_step,
                                                                top_lut_ambient_step_aco
+LLR drop on the first and the last beats of a symbol's writes  top_drop_edges*
+Commit held by the gap hold with a drift near its bound        top_gap_hold_*
+``rst_n`` with both streams stalled, then a held access        top_reset_stalled,
+                                                               top_reset_stalled_aco
 =============================================================  ==============================
 
 The covergroups of ``dv/coverage/pvl_cover.sv`` count the cover points of
