@@ -260,6 +260,12 @@
           fail($sformatf("frame %0d: drop at the EOS beat in the clock of sample %0d, outside %0d to %0d",
                          f, t, low, high));
       end else begin
+        if (sco_enabled)
+          $display("  frame %0d: %0d net slips before DATA %0d and %0d before DATA %0d", f,
+                   pvl_model_fixed_slot_sample(f, drop_symbol[f]) - pvl_model_fixed_slot_sample(f, 0) -
+                   longint'(`PVL_SYM_LEN) * drop_symbol[f], drop_symbol[f],
+                   pvl_model_fixed_slot_sample(f, drop_symbol[f] - 1) - pvl_model_fixed_slot_sample(f, 0) -
+                   longint'(`PVL_SYM_LEN) * (drop_symbol[f] - 1), drop_symbol[f] - 1);
         expected = pvl_model_fixed_slot_sample(f, drop_symbol[f]) +
                    offset[drop_position[f] == 0 ? drop_symbol_beats - 2 : drop_position[f] - 2];
         if (t != expected)
