@@ -296,8 +296,10 @@ earlier abort beat, so every header beat is still followed by its frame's
 Dropped frames
 ~~~~~~~~~~~~~~
 
-The drop clock t is the clock in which the beat that found the buffer full
-would have been written. ``IRQ_STATUS.LLR_DROP`` is set in clock t + 1, so
+The drop clock t is the clock after the one in which the beat that found the
+buffer full would have been written, because the drop is decided in that
+write clock and registered before the rest of the receiver acts on it.
+``IRQ_STATUS.LLR_DROP`` is set in clock t + 1, so
 ``irq`` rises in clock t + 2 when no other enabled bit is set. The frame is
 stopped at the resampler in clock t + 1, and its report is captured in clock
 t + 2 unless the report of an earlier frame is still to be captured.

@@ -224,12 +224,14 @@ The buffer is 640 beats of RAM. A read-ahead queue of up to three beats and
 the output register sit behind it and are not counted. A data or header beat
 is written only when at least two beats of the RAM are free, so one is always
 left for the abort beat. An SOS beat also needs a free release entry. When
-either is missing, the frame is dropped: ``ev_llr_drop`` is pulsed for one
-clock, the ring is emptied (a group taken in that clock included), the abort
-beat is written as soon as a beat is free, and groups are ignored until the
-next ``hdr_done``. A frame can be dropped at its header beat, and a ring beat
-that waits behind an owed abort or header beat is dropped as soon as the RAM
-has no room for it. A group that finds no room in the ring is dropped the
+either is missing, the frame is dropped in the clock in which the beat would
+have been written: the ring is emptied (a group taken in that clock
+included), ``ev_llr_drop`` is pulsed for one clock in the next clock (the
+drop clock of the interface specification), the abort beat is written as
+soon as a beat is free, and groups are ignored until the next ``hdr_done``.
+A frame can be dropped at its header beat, and a ring beat that waits behind
+an owed abort or header beat is dropped as soon as the RAM has no room for
+it. A group that finds no room in the ring is dropped the
 same way, which can happen only when groups come within a few clocks of
 ``hdr_done`` while an abort or header beat is owed. A ``hdr_done`` that arrives while a frame is still open
 ends that frame with an abort beat before the new header beat, without
