@@ -1048,15 +1048,21 @@ top_drop_edges_aco         a chosen beat: the stream stalls after X beats, and t
                            clock allows. Every LLR, abort beat, ``tlast`` and report
                            field must equal the model at the drop clock that ``irq``
                            gives, the abort beat must follow after X + 643 beats, and
-                           ``irq`` must rise two clocks after the clock W in which
-                           the overflowing beat is written, W being four clocks
-                           before that beat's presentation in a clean frame
+                           ``irq`` must rise two clocks after the drop clock W + 1,
+                           W being the clock in which the overflowing beat is
+                           written. W is taken four clocks before the presentation
+                           of the same beat in a clean frame, counted from
+                           a_(n+1) - 1088 of the symbol n + 1 that follows the
+                           beat's symbol, because the FFT times a symbol's bins
+                           from the input of the next symbol
 top_drop_edges_sco,        as top_drop_edges at +100 ppm with ``SCO_EN`` set, on the
 top_drop_edges_aco_sco     last beat but one of symbol s and the first beat of
                            s + 1 for eight values of s, with a_n taken from the
                            model's bit-exact slips. At least one flushed symbol must
-                           follow a slip or insert, and the slips carried into the
-                           next report must equal the model
+                           follow a slip or insert, at least one timed drop must
+                           have a slip or insert between its beat's symbol and the
+                           next, and the slips carried into the next report must
+                           equal the model
 top_gap_hold_*             a frame of 2000 QPSK symbols, the longest, with ``SCO_EN``
                            set through the identity LUT, and a commit written at DATA
                            100 that clears ``LUT_EN`` and changes the manual gain code,

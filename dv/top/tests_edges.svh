@@ -14,6 +14,7 @@
   localparam int DropModulation = 10;
   localparam int DropReferenceSymbol = 1;
   localparam int DropWriteToPresent = 4;
+  localparam int DropWriteToDrop = 1;
   localparam int DropIrqDelay = 2;
 
   int edge_mode = EdgeNone;
@@ -201,13 +202,23 @@
     end
   endtask
 
-  // Compare the drop clock that irq gives with the write clock of the chosen beat
+  // Base of the write clocks of symbol n's beats. The first pilot bin of a symbol leaves a
+  // fixed time after the FFT takes x[1021] of the symbol that follows it (datapath
+  // specification, FFT, Output order and timing), so a slip or insert before DATA n + 1 moves
+  // the writes of DATA n.
+  function automatic longint drop_write_base(input int frame, input int symbol);
+    longint next = pvl_model_fixed_slot_sample(frame, symbol + 1);
+    return next < 0 ? -1 : next - longint'(`PVL_SYM_LEN);
+  endfunction
+
+  // Compare the drop clock that irq gives with the clock after the write of the chosen beat
   task automatic drop_check();
     longint ref_a;
     longint offset[$];
     int observed_slips = 0;
+    int moved_writes = 0;
     int drops = 0;
-    ref_a = pvl_model_fixed_slot_sample(0, DropReferenceSymbol);
+    ref_a = drop_write_base(0, DropReferenceSymbol);
     if (ref_a < 0 || drop_ref_presented.size() != drop_symbol_beats - 1) begin
       fail($sformatf("the reference frame gave %0d beat times and bit-exact slot sample %0d",
                      drop_ref_presented.size(), ref_a));
@@ -216,8 +227,9 @@
 
     // A beat written into an empty buffer in clock W is presented in clock W + 4
     foreach (drop_ref_presented[i]) offset.push_back(drop_ref_presented[i] - DropWriteToPresent - ref_a);
-    $display("  reference frame: symbol %0d writes beats 0 and 1 at a_n + %0d and %0d, beat %0d at a_n + %0d",
-             DropReferenceSymbol, offset[0], offset[1], drop_symbol_beats - 2, offset[drop_symbol_beats - 2]);
+    $display("  reference frame: symbol %0d writes beats 0 and 1 at a_(n+1) - %0d + %0d and %0d, beat %0d at + %0d",
+             DropReferenceSymbol, `PVL_SYM_LEN, offset[0], offset[1], drop_symbol_beats - 2,
+             offset[drop_symbol_beats - 2]);
     for (int f = 0; f < num_frames; f++) begin
       longint t;
       longint expected;
@@ -254,22 +266,27 @@
 
       // The EOS beat (place 1) has no reference write clock and is only ordered
       if (drop_position[f] == 1) begin
-        longint low = pvl_model_fixed_slot_sample(f, drop_symbol[f]) + offset[drop_symbol_beats - 2];
-        longint high = pvl_model_fixed_slot_sample(f, drop_symbol[f] + 1) + offset[0];
+        longint low = drop_write_base(f, drop_symbol[f]) + offset[drop_symbol_beats - 2] + DropWriteToDrop;
+        longint high = drop_write_base(f, drop_symbol[f] + 1) + offset[0] + DropWriteToDrop;
         if (t <= low || t >= high)
           fail($sformatf("frame %0d: drop at the EOS beat in the clock of sample %0d, outside %0d to %0d",
                          f, t, low, high));
       end else begin
-        if (sco_enabled)
-          $display("  frame %0d: %0d net slips before DATA %0d and %0d before DATA %0d", f,
-                   pvl_model_fixed_slot_sample(f, drop_symbol[f]) - pvl_model_fixed_slot_sample(f, 0) -
-                   longint'(`PVL_SYM_LEN) * drop_symbol[f], drop_symbol[f],
-                   pvl_model_fixed_slot_sample(f, drop_symbol[f] - 1) - pvl_model_fixed_slot_sample(f, 0) -
-                   longint'(`PVL_SYM_LEN) * (drop_symbol[f] - 1), drop_symbol[f] - 1);
-        expected = pvl_model_fixed_slot_sample(f, drop_symbol[f]) +
+        if (sco_enabled) begin
+          longint slips_next = pvl_model_fixed_slot_sample(f, drop_symbol[f] + 1) -
+                               pvl_model_fixed_slot_sample(f, 0) - longint'(`PVL_SYM_LEN) * (drop_symbol[f] + 1);
+          longint slips_this = pvl_model_fixed_slot_sample(f, drop_symbol[f]) -
+                               pvl_model_fixed_slot_sample(f, 0) - longint'(`PVL_SYM_LEN) * drop_symbol[f];
+          $display("  frame %0d: %0d net slips before DATA %0d and %0d before DATA %0d", f, slips_next,
+                   drop_symbol[f] + 1, slips_this, drop_symbol[f]);
+          if (slips_next != slips_this) moved_writes++;
+        end
+        // The drop clock is the clock after the overflowing beat's write (interface
+        // specification, Dropped frames)
+        expected = drop_write_base(f, drop_symbol[f]) + DropWriteToDrop +
                    offset[drop_position[f] == 0 ? drop_symbol_beats - 2 : drop_position[f] - 2];
         if (t != expected)
-          fail($sformatf("frame %0d: irq gives the drop clock at sample %0d, the write of the beat that overflows is at %0d",
+          fail($sformatf("frame %0d: irq gives the drop clock at sample %0d, the clock after the write of the beat that overflows is at %0d",
                          f, t, expected));
       end
 
@@ -285,6 +302,10 @@
                drops);
       if (observed_slips == 0)
         fail("no drop has a slip or insert before its flushed symbol, so the slip rule is not exercised");
+      $display("  %0d timed drops have a slip or insert between the overflowing beat's symbol and the next",
+               moved_writes);
+      if (moved_writes == 0)
+        fail("no timed drop has a slip or insert after its beat's symbol, so the next symbol's write base is not exercised");
     end
   endtask
 
