@@ -259,6 +259,13 @@ module pvl_llr_out_checker #(
   a_drop_needs_stall :
   assert property (ev_llr_drop |-> stalled_reg);
 
+  // Pulse ev_llr_drop in the clock after the write clock of the beat that found
+  // no room, which is the drop clock of the interface specification
+  a_drop_clock :
+  assert property (frame_drop |=> ev_llr_drop);
+  a_drop_source :
+  assert property (ev_llr_drop |-> $past(frame_drop));
+
 endmodule
 
 bind pvl_llr_out pvl_llr_out_checker #(
