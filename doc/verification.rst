@@ -116,6 +116,15 @@ the first clock after it. ``top_reset`` and ``top_reset_aco`` list every
 unit checker among their sources, so the unit invariants are also checked
 with the whole datapath running.
 
+The clock of an LLR drop is asserted in every test that lists ``dv/sva.f``.
+``a_drop_clock`` and ``a_drop_source`` in ``pvl_llr_out_checker`` place
+``ev_llr_drop`` in the clock after the one in which the beat that found no
+room would have been written, which is the drop clock of the interface
+specification (Dropped frames). ``pvl_regs_checker`` asserts that
+``IRQ_STATUS.LLR_DROP`` is set in the clock after ``ev_llr_drop`` and that
+``irq`` is the OR of the enabled status bits of the clock before. The unit
+tests of the register file do not list this checker.
+
 The RAM wrappers are checked in ``shared_ram``, which drives every wrapper
 shape the units use against a behavioural model that returns the old word
 on a read of the word written in the same clock. It drives
