@@ -59,5 +59,11 @@ coverage:
 formal:
 	python3 formal/run_formal.py --jobs $(JOBS)
 
+# Project the frame-start share of the model's fit with the short preamble as a fourth symbol; not
+# run by continuous integration
+.PHONY: project-preamble
+project-preamble:
+	python3 dv/model/check_preamble_fit.py
+
 clean:
 	rm -rf build

@@ -253,6 +253,7 @@ static struct {
     int enable_known;
     int rx_detected;
     int frame_jitter;
+    int preamble_fit;
     int hdr_plain;
     int64_t tia_from;
     int64_t saturated;
@@ -774,6 +775,13 @@ void pvl_model_set_backoff(int samples)
 {
     ensure_init();
     model.backoff = samples;
+}
+
+/* Let the joint fit take the short preamble body as a fourth symbol */
+void pvl_model_set_preamble_fit(int on)
+{
+    ensure_init();
+    model.preamble_fit = on ? 1 : 0;
 }
 
 void pvl_model_set_gain_delay(int samples)
@@ -3232,7 +3240,7 @@ static int64_t body_mean(int64_t first)
 static void lut_frame(int64_t boundary, int background, int fine_gain, int nsym)
 {
     int64_t header_mean = body_mean(boundary + OFS_HEADER);
-    lutp.index[0] = boundary - 64;
+    lutp.index[0] = model.preamble_fit ? boundary - OFS_PREAMBLE : boundary - 64;
     lutp.background[0] = background;
     for (int n = 0; n < nsym; n++) {
         lutp.index[n + 1] = boundary + 4288 + (int64_t)SYM_LEN * n;
@@ -3614,8 +3622,8 @@ static void eq_clip_symbol(int64_t window_var, int64_t *rho, int64_t *kq);
 
 static ival_t cal_corr32(const ival_t *y, const int *known);
 static ival_t cal_corr256(const ival_t *y, const int *known);
-static int timing_fine(const ival_t *y1, const ival_t *y2, const ival_t *yh, const int *known,
-                       uint64_t header, int hdr_ok);
+static int timing_fine(const ival_t *y0, const ival_t *y1, const ival_t *y2, const ival_t *yh,
+                       const int *known, uint64_t header, int hdr_ok);
 #define SCO_RATE_LIMIT 128849
 static int sco_load_tables(void);
 static void sco_frame(frame_t *f, int64_t boundary, int nsym, int64_t init_rate, int64_t *bias,
@@ -3856,6 +3864,16 @@ static int chain_run(frame_t *f)
     }
     f->lut_clamped = lut_clamp_count;
 
+    /* Transform the short preamble body, centred like TRAIN1, for the fit alone */
+    ival_t *y0 = NULL;
+    if (model.preamble_fit) {
+        int64_t mean;
+        int64_t variance;
+        y0 = calloc(NHALF, sizeof(ival_t));
+        chain_symbol(boundary - OFS_PREAMBLE + CP_LEN - model.backoff, model.bias_reg, &mean,
+                     &variance, y0);
+    }
+
     /* Estimate the channel from the training pair */
     uint8_t seq[511];
     uint8_t pilot_bits[511];
@@ -3953,7 +3971,7 @@ static int chain_run(frame_t *f)
     /* Fit the delay of the frame's first sample */
     timing_loop(0, 32768);
     if (!model.sco_en) {
-        f->chain_fine = timing_fine(y1, y2, yh, known, header, hdr_ok);
+        f->chain_fine = timing_fine(y0, y1, y2, yh, known, header, hdr_ok);
         f->chain_fit = timing_last_fit(&f->chain_fine_rate);
     }
 
@@ -3973,7 +3991,7 @@ static int chain_run(frame_t *f)
                              : init_rate > SCO_RATE_LIMIT ? SCO_RATE_LIMIT
                              : init_rate < -SCO_RATE_LIMIT ? -SCO_RATE_LIMIT : init_rate;
         timing_loop(sat(f->chain_rate, 22), sco_rate_weight(nsym, hdr_ok));
-        f->chain_fine = timing_fine(y1, y2, yh, known, header, hdr_ok);
+        f->chain_fine = timing_fine(y0, y1, y2, yh, known, header, hdr_ok);
         f->chain_fit = timing_last_fit(&f->chain_fine_rate);
 
         /*
@@ -3986,7 +4004,7 @@ static int chain_run(frame_t *f)
             f->chain_drop_fine_known = f->chain_drop_slot >= 0 && f->chain_drop_slot < nsym;
             if (f->chain_drop_fine_known) {
                 timing_loop(0, 0);
-                f->chain_fine = timing_fine(y1, y2, yh, known, header, hdr_ok);
+                f->chain_fine = timing_fine(y0, y1, y2, yh, known, header, hdr_ok);
                 f->chain_fit = timing_last_fit(&f->chain_fine_rate);
             }
         }
@@ -4058,6 +4076,7 @@ static int chain_run(frame_t *f)
     report_fields(f, nsym, error_sum, last_snr, touched);
     free(sco_pilots);
     free(symbol_rate);
+    free(y0);
     free(bins);
     free(window_var);
     f->chain_ok = hdr_ok && header == f->header;
@@ -5816,11 +5835,12 @@ static int64_t training_angle(const ival_t *y, const int *known)
 
 /*
  * Fine offset of the frame's first sample in 1/64 sample, from the joint fit
- * over both training symbols and the header replay. The chain runs only with
- * SCO_EN clear, where the loop's rate is zero with full weight.
+ * over both training symbols and the header replay, and with the preamble
+ * fit on over the short preamble body (y0) as well. The loop's rate and its
+ * weight come from timing_loop.
  */
-static int timing_fine(const ival_t *y1, const ival_t *y2, const ival_t *yh, const int *known,
-                       uint64_t header, int hdr_ok)
+static int timing_fine(const ival_t *y0, const ival_t *y1, const ival_t *y2, const ival_t *yh,
+                       const int *known, uint64_t header, int hdr_ok)
 {
     int64_t y_1 = training_angle(y1, known);
     int64_t y_2 = training_angle(y2, known);
@@ -5851,13 +5871,37 @@ static int timing_fine(const ival_t *y1, const ival_t *y2, const ival_t *yh, con
         int64_t y_3 = wrap_bits(8 * (int64_t)fx_angle(cal_corr32(yh, values)), 19);
         d_3 = wrap_bits(y_1 - y_3, 19);
     }
-    int64_t u = 3 * d_2 + 10 * d_3;
-    int64_t fit_rate = sat(rnd_shift(119622 * u, 16), 22);
     int64_t loop_rate = timing.loop_rate;
     int64_t weight = timing.loop_weight;
-    int64_t rate = fit_rate + rnd_shift(weight * (loop_rate - fit_rate), 15);
-    int64_t centroid = 32 * t_1 + 14 * d_2 + 4 * d_3;
-    int64_t referral = (rate * (5095 - 2 * (int64_t)model.backoff)) >> 12;
+    int64_t fit_rate;
+    int64_t centroid;
+    int64_t referral;
+    int64_t rate;
+    if (y0) {
+        /* Short preamble body: the 128 bins k = 4m + 2 with their PN values */
+        int preamble[NHALF];
+        uint8_t seq[128];
+        pn_sequence(SEED_PREAMBLE, 128, seq);
+        memset(preamble, 0, sizeof(preamble));
+        for (int m = 0; m < 128; m++)
+            preamble[4 * m + 2] = 1 - 2 * seq[m];
+        int64_t y_0 = training_angle(y0, preamble);
+        int64_t d_0 = wrap_bits(y_1 - y_0, 19);
+
+        /* Weights 7 : 7 : 7 : 2 at -1088, 0, 1088 and 3264 samples from TRAIN1 */
+        int64_t u = -29 * d_0 + 17 * d_2 + 18 * d_3;
+        int64_t v = 7 * d_0 + 7 * d_2 + 2 * d_3;
+        fit_rate = sat(rnd_shift(39476 * u, 16), 22);
+        rate = fit_rate + rnd_shift(weight * (loop_rate - fit_rate), 15);
+        centroid = 32 * t_1 + rnd_shift(364722 * v, 18);
+        referral = (rate * (997031 - 512 * (int64_t)model.backoff)) >> 20;
+    } else {
+        int64_t u = 3 * d_2 + 10 * d_3;
+        fit_rate = sat(rnd_shift(119622 * u, 16), 22);
+        rate = fit_rate + rnd_shift(weight * (loop_rate - fit_rate), 15);
+        centroid = 32 * t_1 + 14 * d_2 + 4 * d_3;
+        referral = (rate * (5095 - 2 * (int64_t)model.backoff)) >> 12;
+    }
     timing.fit = wrap_bits(centroid - referral, 24);
     timing.rate = rate;
     return (int)rnd_shift(timing.fit, 13);
@@ -6416,10 +6460,40 @@ double pvl_model_fine_rms(int frame, double *train_rms)
     double header = gradient_variance(f, gradient);
     *train_rms = sqrt(train);
 
+    /*
+     * The short preamble body carries the bins k = 4m + 2 at the amplitude of
+     * its own scale. Its noise per bin is taken as the training symbol's, and
+     * in the ACO build, which estimates only odd bins, H and the noise of an
+     * even bin are the means of its two neighbours.
+     */
+    double preamble = 0.0;
+    if (model.preamble_fit) {
+        frame_t sp = *f;
+        int sp_known[NHALF];
+        double amplitude = f->scale[0] / f->scale[1];
+        memset(sp_known, 0, sizeof(sp_known));
+        for (int k = 2; k < NHALF; k += 4) {
+            sp_known[k] = 1;
+            cplx h = f->h[k];
+            double noise = f->noise[k];
+            if (!is_active(k)) {
+                int high = k + 1 < NHALF ? k + 1 : k - 1;
+                h = 0.5 * (f->h[k - 1] + f->h[high]);
+                noise = 0.5 * (f->noise[k - 1] + f->noise[high]);
+            }
+            sp.h[k] = amplitude * h;
+            sp.noise[k] = noise;
+        }
+        memset(gradient, 0, sizeof(gradient));
+        delay_gradient(&sp, sp_known, 32, -NFFT / (2.0 * M_PI * 32.0) / 8.0, gradient);
+        delay_gradient(&sp, sp_known, 256, -NFFT / (2.0 * M_PI * 256.0) * 7.0 / 8.0, gradient);
+        preamble = gradient_variance(&sp, gradient);
+    }
+
     /* Fit coefficients of the sources: TRAIN1, TRAIN2, header, then the DATA pilots */
     int hdr_ok = f->hdr_error == PVL_HDR_GOOD;
     int nsym = hdr_ok ? f->nsym : 0;
-    int sources = 3 + nsym;
+    int sources = 3 + nsym + model.preamble_fit;
     double *variance = calloc((size_t)sources, sizeof(double));
     double *rate = calloc((size_t)sources, sizeof(double));
     double *phase = calloc((size_t)sources, sizeof(double));
@@ -6429,9 +6503,30 @@ double pvl_model_fine_rms(int frame, double *train_rms)
     variance[2] = hdr_ok ? header : 0.0;
     for (int n = 0; n < nsym; n++)
         variance[3 + n] = 32.0 * train;
-    double centroid[3] = {7.0 / 16.0, 7.0 / 16.0, 2.0 / 16.0};
-    double fit_rate[3] = {-13.0 / 35904.0, 3.0 / 35904.0, 10.0 / 35904.0};
-    if (!hdr_ok) {
+    double centroid[4] = {7.0 / 16.0, 7.0 / 16.0, 2.0 / 16.0, 0.0};
+    double fit_rate[4] = {-13.0 / 35904.0, 3.0 / 35904.0, 10.0 / 35904.0, 0.0};
+    double reach = OFS_PREAMBLE + 511.5 - model.backoff + 884.0;
+    if (model.preamble_fit) {
+        /* Weights 7 : 7 : 7 : 2 with the preamble source last */
+        variance[3 + nsym] = preamble;
+        centroid[0] = 7.0 / 23.0;
+        centroid[1] = 7.0 / 23.0;
+        centroid[2] = 2.0 / 23.0;
+        centroid[3] = 7.0 / 23.0;
+        fit_rate[0] = -6.0 / 108800.0;
+        fit_rate[1] = 17.0 / 108800.0;
+        fit_rate[2] = 18.0 / 108800.0;
+        fit_rate[3] = -29.0 / 108800.0;
+        reach = OFS_PREAMBLE + 511.5 - model.backoff + 6528.0 / 23.0;
+        if (!hdr_ok) {
+            centroid[0] = 3.0 / 23.0;
+            centroid[1] = 13.0 / 23.0;
+            centroid[2] = 0.0;
+            fit_rate[0] = -42.0 / 108800.0;
+            fit_rate[1] = 71.0 / 108800.0;
+            fit_rate[2] = 0.0;
+        }
+    } else if (!hdr_ok) {
         /* d_3 = 3 d_2 stands in for the header */
         centroid[0] = (7.0 + 2.0 * -2.0) / 16.0;
         centroid[1] = (7.0 + 2.0 * 3.0) / 16.0;
@@ -6462,11 +6557,11 @@ double pvl_model_fine_rms(int frame, double *train_rms)
         for (int i = 0; i < sources; i++)
             e[i] = (i == 3 + n ? 1.0 : 0.0) - phase[i];
     }
-    double reach = OFS_PREAMBLE + 511.5 - model.backoff + 884.0;
     for (int i = 0; i < sources; i++) {
-        double own = i < 3 ? fit_rate[i] : 0.0;
+        int fitted = i < 3 ? i : i == 3 + nsym ? 3 : -1;
+        double own = fitted >= 0 ? fit_rate[fitted] : 0.0;
         double loop = model.sco_en ? rate[i] : 0.0;
-        fine[i] = (i < 3 ? centroid[i] : 0.0) - reach * (own + weight * (loop - own));
+        fine[i] = (fitted >= 0 ? centroid[fitted] : 0.0) - reach * (own + weight * (loop - own));
     }
     double total = 0.0;
     for (int i = 0; i < sources; i++)

@@ -22,6 +22,7 @@ void pvl_model_set_frames(int count);
 void pvl_model_set_frame(int frame, int mod, int table, int nsym, int guard);
 void pvl_model_set_frame_gain(int frame, int code);
 void pvl_model_set_frame_jitter(int on);
+void pvl_model_set_preamble_fit(int on);
 void pvl_model_set_frame_header_error(int frame, int kind);
 void pvl_model_set_frame_decoy(int frame, int length, int gap);
 void pvl_model_set_header_plain(int on);
