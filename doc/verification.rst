@@ -95,6 +95,12 @@ NumPy and SciPy. ``check_leak.py`` drifts bodies of random-phase sources in
 the time domain, applies the leakage kernel with the mirrored sources and
 compares the mean residual per block with the model's residual at +100 and
 -100 ppm in both builds, within 0.5 dB.
+``check_preamble_fit.py`` (``make project-preamble``, not part of ``make
+test``) runs the bit-exact chain over the frame-start target's channel set
+with the three-symbol fit and with the short preamble as a fourth symbol,
+and prints the share of stamps within 1/64 sample for each (see Short
+preamble as a fourth symbol in the channel estimation section). It fails
+only when a frame gives no detection or no fit.
 
 ``tb_reset`` needs no model. It builds its own test frame from the frame
 format of the interface specification (PN sequences, scrambled header with

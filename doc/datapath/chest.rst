@@ -576,6 +576,97 @@ corner at fs/8, that is 0.22 sample (14/64) less than the lag-32 delay
 alone. A calibration table that holds the phase of the link response
 removes this part of the channel delay.
 
+Short preamble as a fourth symbol
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The receiver does not implement this fit. It is specified here, and the
+model computes it when its preamble fit is switched on
+(``pvl_model_set_preamble_fit``), so that its effect can be projected before
+the sample buffer, the resampler and the estimator are changed for it. With
+the switch off, which every testbench leaves it at, the model gives the fit
+of the sections above.
+
+The short preamble body (receiver samples B - 1088 - BACKOFF to
+B - 65 - BACKOFF) is transformed like TRAIN1, centred on ``BIAS`` and without
+passing its mean on, and with the LUT background of the frame when the LED
+LUT is on. Its 128 bins k = 4m + 2 (m = 0 to 127) carry ``1 - 2 p[m]`` with
+p the PN sequence of seed 0x1FF, in both builds. Because the body has the
+same total power as a training symbol on a quarter of the bins, its delay has
+about the variance of a training symbol's delay, and the fit weights it as
+one. The steps are those of a training symbol with these bins as the known
+values, so the calibration, the unwrap and the blend apply unchanged:
+
+=================  =============================================================
+Step               Value
+=================  =============================================================
+preamble angle     ``y_0 = wrap19(8 a_0 + c_0)``, with ``a_0``, ``b_0``,
+                   ``e_0`` and ``c_0`` as for i = 1, 2 over the bins above
+preamble delay     ``d_0 = wrap19(y_1 - y_0)``
+fit rate           ``u = -29 d_0 + 17 d_2 + 18 d_3``,
+                   ``r_f = sat22(rnd(39476 u, 16))``
+rate               ``r = r_f + rnd(W (r_l - r_f), 15)``, W and r_l as above
+centroid           ``m = 32 t_1 + rnd(364722 (7 d_0 + 7 d_2 + 2 d_3), 18)``
+referral           ``g = floor(r (997031 - 512 BACKOFF) / 2^20)``
+result             ``fine_offset = rnd(wrap24(m - g), 13)``,
+                   ``fine_rate = sat16(rnd(r, 3))``
+=================  =============================================================
+
+t_1, d_2 and d_3 are those of the three-symbol fit, including
+``d_3 = wrap19(3 d_2)`` for a failed header. The fit weights the short
+preamble, TRAIN1, TRAIN2 and the header 7 : 7 : 7 : 2 at -1088, 0, 1088 and
+3264 samples from the TRAIN1 window centre. Its centroid lies 6528/23 =
+283.83 samples after that centre, which is ``1947.33 - BACKOFF`` samples
+after the frame's first sample, and its rate is ``u / 108800`` in 2^-14
+samples per sample. The constants are these values rounded: 39476 for
+2^32 / 108800 (39475.95), 364722 for 2^23 / 23 (364722.09) and 997031 for
+512 times 1947.326 (997030.96). Together they move the result by less than
+0.01/64 sample. ``|u|`` stays below 2^24 and ``|7 d_0 + 7 d_2 + 2 d_3|``
+below 2^22, so both products take ``pvl_mult``.
+
+With a known rate (W = 32768) the delay has about 0.30 times the variance of
+one training symbol's (0.44 without the short preamble), and at N = 1 about
+1.03 times (3.1 without it), because the short preamble brings the
+centroid of the fit to 1,939 samples from the first sample (at BACKOFF = 8)
+instead of 2,540. For the receiver the sample
+buffer must still hold the short preamble body when the pair of training
+peaks is accepted, about B + 1250. That takes a buffer delay of about 2,400
+samples instead of 2,048, and ``L_FIX`` grows by the same amount.
+
+Projection
+""""""""""
+
+``make project-preamble`` runs the model's bit-exact chain over the
+channel set of the frame-start target at 15 dB, with the frame lengths, the
+frame jitter, the link calibration and the SCO loop setting of
+``top_time_target``, on six streams of 84 frames per channel and build
+(504 frames each), once with the three-symbol fit and once with the
+preamble fit. Every stamp is compared with the true first sample:
+
+=================  ============  ============  ============  ============
+Channel            DCO, three    DCO, four     ACO, three    ACO, four
+=================  ============  ============  ============  ============
+flat               494 (0.29)    501 (0.24)    489 (0.34)    496 (0.30)
+led_corner_fs8     494 (0.33)    501 (0.27)    489 (0.38)    493 (0.34)
+led_corner_fs4     497 (0.31)    501 (0.25)    489 (0.34)    500 (0.28)
+ambient_flicker    499 (0.30)    501 (0.24)    489 (0.34)    502 (0.28)
+sco_plus100ppm     396 (0.76)    472 (0.44)    331 (1.00)    435 (0.56)
+sco_minus100ppm    394 (0.76)    467 (0.48)    335 (0.98)    447 (0.55)
+all, of 3024       2774 (91.7%)  2943 (97.3%)  2622 (86.7%)  2873 (95.0%)
+=================  ============  ============  ============  ============
+
+Each entry gives the stamps within 1/64 sample of the 504 and, in
+parentheses, the RMS error of the fit before its rounding, in 1/64 sample.
+The three-symbol shares are close to those that ``top_time_target`` measures
+in the receiver (90.9% and 88.1%), and every fit's RMS lies within 10% of the
+model's predicted RMS. At plus or minus 100 ppm the short preamble brings the
+predicted variance at the first sample from 2.95 to 1.02 times one training
+symbol's in the DCO build and from 3.20 to 1.06 times in the ACO build, as
+the fit's weights predict. That is still 0.44/64 sample RMS in the DCO build
+and 0.53/64 in the ACO build, and the rounding to
+1/64 sample adds 0.29/64 (weakness:timestamp-rounding), so the projection
+misses the target of 99% in both builds. Before the rounding, 2994 (99.0%)
+of the DCO fits and 2947 (97.5%) of the ACO fits lie within 1/64 sample.
+
 Latency
 ~~~~~~~
 
