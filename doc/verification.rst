@@ -184,7 +184,14 @@ wrapper's bank rule. A third draw took 20 rows (M58 to M77, 10 from control
 logic) from the lines changed since the second, with ``python3
 dv/mutants/draw_mutants.py --since 9fa9f89 --count 20 --first 58``, and one of
 them (M58) does not build and left the table. The table now holds 71 rows,
-35 of them from control logic.
+35 of them from control logic. M58's fault had landed on the assignment that
+follows an ``if`` condition on the same line. The drawer now faults only the
+condition or the expression past that assignment's target, and ``python3
+dv/mutants/draw_mutants.py --check`` tests its placement on such lines. M60
+moved with its line when the leak correction's mirror read was rewritten
+with constant line positions, and keeps its fault (an odd line position
+instead of the even one). M60 and M69 were run again on the rewritten line
+and both were killed.
 
 ``make mutants`` on the whole table, before M57 left it, killed 48 rows. Four (M17, M41, M51,
 M54) are proved equivalent to the RTL by ``eqy`` in
@@ -1073,10 +1080,11 @@ Equalizer observation point
 ---------------------------
 
 The equalizer tests observe the internal stream from the equalizer to the
-demapper in ``pvl_top``: ``eq_valid``, ``eq_k``, ``eq_re``, ``eq_im``,
-``eq_snr``, ``eq_first``, ``eq_last`` and ``eq_tag``. These names are the
-observation point and must be kept. ``dv/top/tb_eq_probe.sv`` is bound to
-``pvl_top`` and hands every bin to ``tb_top``, which numbers the frames by
+demapper, which leaves ``pvl_symbol_path`` on its ports ``eq_valid``,
+``eq_k``, ``eq_re``, ``eq_im``, ``eq_snr``, ``eq_first``, ``eq_last`` and
+``eq_tag``. These names are the observation point and must be kept.
+``dv/top/tb_eq_probe.sv`` is bound to ``pvl_symbol_path`` and hands every
+bin to ``tb_top``, which numbers the frames by
 their HEADER bins and compares each DATA bin with the point that the model
 sent. A test that lists the probe and sees no bin fails.
 
@@ -1229,7 +1237,7 @@ from DATA 0 to DATA 95, at 30 dB on the flat channel and at 45 dB and
 +100 ppm).
 
 The tests list ``dv/top/tb_eq_probe.sv`` and ``dv/top/tb_pilot_probe.sv``,
-which is bound to ``pvl_top`` and hands every raw pilot gain and slope of
+which is bound to ``pvl_symbol_path`` and hands every raw pilot gain and slope of
 ``pg_valid`` to ``tb_top``. Each DATA symbol takes the last raw values
 before its first equalized bin, and every one must equal the model's
 bit-exact raw values. For each DATA symbol the testbench fits the equalized
