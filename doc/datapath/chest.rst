@@ -625,12 +625,13 @@ below 2^22, so both products take ``pvl_mult``.
 
 With a known rate (W = 32768) the delay has about 0.30 times the variance of
 one training symbol's (0.44 without the short preamble), and at N = 1 about
-1.03 times (3.1 without it), because the short preamble brings the
-centroid of the fit to 1,939 samples from the first sample (at BACKOFF = 8)
-instead of 2,540. For the receiver the sample
-buffer must still hold the short preamble body when the pair of training
-peaks is accepted, about B + 1250. That takes a buffer delay of about 2,400
-samples instead of 2,048, and ``L_FIX`` grows by the same amount.
+1.03 times (3.1 without it), because the short preamble brings the centroid
+of the fit to 1,939 samples from the first sample (at BACKOFF = 8) instead of
+2,540. In the receiver the resampler would begin a frame with the short
+preamble body, 1,088 samples ahead of TRAIN1, so a frame would have to start
+before sample B - 1152 (now B - 64) leaves the sample buffer. Pairs are
+accepted at about B + 1250, so the buffer would need a delay of about 2,400
+samples instead of 2,048, and ``L_FIX`` would grow by the same amount.
 
 Projection
 """"""""""
