@@ -99,8 +99,12 @@ compares the mean residual per block with the model's residual at +100 and
 test``) runs the bit-exact chain over the frame-start target's channel set
 with the three-symbol fit and with the short preamble as a fourth symbol,
 and prints the share of stamps within 1/64 sample for each (see Short
-preamble as a fourth symbol in the channel estimation section). It fails
-only when a frame gives no detection or no fit.
+preamble as a fourth symbol in the channel estimation section). It first
+applies the integer steps of that fit, written out again in Python, to 20,000
+sets of angles made for chosen delays, rates, BACKOFF values and loop weights
+with added noise, and holds each fine offset within 0.6/64 sample of a
+double-precision weighted fit of the same angles. It fails when one is not,
+or when a frame gives no detection or no fit.
 
 ``tb_reset`` needs no model. It builds its own test frame from the frame
 format of the interface specification (PN sequences, scrambled header with

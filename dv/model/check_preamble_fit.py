@@ -3,6 +3,7 @@
 import argparse
 import ctypes
 import math
+import random
 import sys
 
 import model_lib
@@ -23,6 +24,73 @@ REG_AGC_CTRL = 0x108
 REG_LUT_BIAS = 0x120
 REG_CHEST_CTRL = 0x130
 REG_EQ_CTRL = 0x144
+
+
+def wrap(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >= 1 << (bits - 1) else value
+
+
+def rnd(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def sat(value, bits):
+    limit = (1 << (bits - 1)) - 1
+    return max(-limit - 1, min(limit, value))
+
+
+def integer_fit(y, backoff, weight, loop_rate, hdr_ok=True):
+    """Integer steps of the four-symbol fit from the angles y_0 to y_3, as the specification gives them."""
+    t_1 = wrap(-y[1] - 16384 * backoff, 19)
+    d_0 = wrap(y[1] - y[0], 19)
+    d_2 = wrap(y[1] - y[2], 19)
+    d_3 = wrap(y[1] - y[3], 19) if hdr_ok else wrap(3 * d_2, 19)
+    u = -29 * d_0 + 17 * d_2 + 18 * d_3
+    fit_rate = sat(rnd(39476 * u, 16), 22)
+    rate = fit_rate + rnd(weight * (loop_rate - fit_rate), 15)
+    centroid = 32 * t_1 + rnd(364722 * (7 * d_0 + 7 * d_2 + 2 * d_3), 18)
+    referral = (rate * (997031 - 512 * backoff)) >> 20
+    return rnd(wrap(centroid - referral, 24), 13)
+
+
+def double_fit(delays, backoff, weight, loop_rate):
+    """Weighted least-squares line through the four window-centre delays, carried to the first sample."""
+    centres = [575.5 - backoff + 1088.0 * i for i in (0, 1, 2, 4)]
+    weights = [7.0, 7.0, 7.0, 2.0]
+    total = sum(weights)
+    mean_x = sum(w * x for w, x in zip(weights, centres)) / total
+    mean_y = sum(w * d for w, d in zip(weights, delays)) / total
+    sxx = sum(w * (x - mean_x) ** 2 for w, x in zip(weights, centres))
+    sxy = sum(w * (x - mean_x) * (d - mean_y) for w, x, d in zip(weights, centres, delays))
+    rate = sxy / sxx + weight / 32768.0 * (loop_rate - sxy / sxx)
+    return mean_y - rate * mean_x
+
+
+def check_integer_fit(rng):
+    """Hold the integer steps within 0.6/64 sample of the double-precision fit of the same angles."""
+    worst = 0.0
+    trials = 20000
+    for trial in range(trials):
+        backoff = rng.randrange(64)
+        delay = rng.uniform(-3.4, 3.4)
+        rate = rng.uniform(-290e-6, 290e-6) if trial % 11 == 0 else rng.uniform(-120e-6, 120e-6)
+        weight = (0, 32768, rng.randrange(32769))[trial % 3]
+        loop_rate = rate + rng.gauss(0.0, 5e-6)
+        centres = [575.5 - backoff + 1088.0 * i for i in (0, 1, 2, 4)]
+        delays = [delay + rate * x + rng.gauss(0.0, 0.02) for x in centres]
+        angles = [8 * round(-2048.0 * (d + backoff)) for d in delays]
+        loop_q = sat(round(loop_rate * 2 ** 30), 22)
+        fine = integer_fit(angles, backoff, weight, loop_q)
+        exact = double_fit([-a / 16384.0 - backoff for a in angles], backoff, weight, loop_q / 2 ** 30)
+        fit_rate = (-29 * (angles[1] - angles[0]) + 17 * (angles[1] - angles[2]) +
+                    18 * (angles[1] - angles[3])) * 2 ** 16 / 108800.0
+        if abs(fit_rate) >= 2 ** 21 - 64:
+            continue
+        worst = max(worst, abs(fine / 64.0 - exact))
+    print(f"integer fit against the double-precision fit over {trials} angle sets: worst "
+          f"{64 * worst:.3f}/64 sample (limit 0.6/64)", flush=True)
+    return worst <= 0.6 / 64.0
 
 
 def prototypes(model):
@@ -126,10 +194,10 @@ def main():
     parser.add_argument("--seed", type=int, default=51, help="seed of the DCO build, one more for ACO")
     parser.add_argument("--build", choices=["dco", "aco", "both"], default="both")
     arguments = parser.parse_args()
+    failed = not check_integer_fit(random.Random(arguments.seed))
     model = model_lib.load()
     prototypes(model)
     builds = {"dco": [0], "aco": [1], "both": [0, 1]}[arguments.build]
-    failed = False
     for aco in builds:
         totals = {0: [0, 0, 0], 1: [0, 0, 0]}
         print(f"{'ACO' if aco else 'DCO'} build, {SNR_DB:.0f} dB, {arguments.streams} streams of "
@@ -163,7 +231,7 @@ def main():
                   f"({100.0 * inside / max(count, 1):.1f}%), fit before rounding {unrounded}/{count} "
                   f"({100.0 * unrounded / max(count, 1):.1f}%)", flush=True)
     if failed:
-        print("FAIL: frames without a detection or a fit", flush=True)
+        print("FAIL: integer fit beyond its limit, or frames without a detection or a fit", flush=True)
         return 1
     return 0
 
