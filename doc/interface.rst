@@ -15,7 +15,10 @@ Clock, reset and builds
 Every port is synchronous to ``clk`` (533.33 MHz, one ADC sample per clock).
 ``rst_n`` is a synchronous active-low reset of the whole block. The build is
 chosen by the top-level parameter ``ACO_BUILD`` (0 for DCO-OFDM, 1 for
-ACO-OFDM) and can be read in the ``BUILD`` register.
+ACO-OFDM) and can be read in the ``BUILD`` register. Both builds have the
+same ports, registers and ``L_FIX``. They differ in the active subcarriers
+and the header copies (Frame format), the reset value of ``XCORR_THRESH``
+and the use of the lower rail of ``CLIP_LEVELS``.
 
 While ``rst_n`` is low and in the first clock after it rises, every output is
 idle (``m_llr_tvalid``, ``m_rpt_tvalid``, ``m_gain_apply`` and ``irq`` low,
@@ -197,10 +200,10 @@ ends is dropped there, and its header never arrives. This happens to a
 candidate that was accepted before the header of the frame ahead of it was
 decided, and whose training starts inside that frame: a preamble within the
 data of a frame whose header then passes, or a guard much shorter than 4352
-samples after a header that then fails. Before the deadline existed, such a
-frame held its record until a soft reset, kept the receiver out of a gap,
-stalled a pending commit and took the next frame's fine offset and header
-as its own.
+samples after a header that then fails. Without the deadline, such a frame
+would hold its record until a soft reset, keep the receiver out of a gap,
+stall a pending commit and take the next frame's fine offset and header as
+its own.
 
 A transmitter that cuts a frame short shows the case at the pins. Frame 1
 is sent up to the end of its header body (B1 + 4288) with a header that
@@ -392,7 +395,8 @@ Beat  Bits           Field
 2     53:48          gain code in force for the frame
 2     63:54          reserved, 0
 3     63:0           header bits as received
-4     15:0           ambient estimate (datapath specification, AFE section)
+4     15:0           ambient estimate (datapath specification, Guard
+                     background and fine gain)
 4     31:16          saturated samples in the frame
 4     47:32          slips executed in the frame
 4     63:48          inserts executed in the frame
@@ -517,7 +521,7 @@ Offset   Register      Reset       Fields
 0x110    AGC_LIMITS    0x00103F00  [5:0] MIN_CODE, [13:8] MAX_CODE, [31:16] SAT_LIMIT
 0x114    DET_THRESH    0x40008000  [15:0] trigger level, [31:16] release level, both
                                    unsigned Q0.16 on the trigger ratio of the
-                                   datapath specification (Detection)
+                                   datapath specification (Autocorrelation trigger)
 0x118    XCORR_THRESH  see below   [15:0] peak level, unsigned Q0.16; reset value
                                    0x00004000 in the DCO build and 0x00001800 in
                                    the ACO build
@@ -525,7 +529,8 @@ Offset   Register      Reset       Fields
 0x120    LUT_BIAS      0x00008000  [15:0] LUT index of the bias point, unsigned Q10.6
 0x124    FINE_REF      0x00000800  [15:0] reference RMS of the short preamble, AFE units
 0x128    BACKOFF       0x00000008  [5:0] body start before the nominal CP end, samples
-0x12C    SCO_GAINS     0x00400400  [15:0] KP, [31:16] KI (datapath specification)
+0x12C    SCO_GAINS     0x00400400  [15:0] KP, [31:16] KI (datapath specification,
+                                   SCO loop)
 0x130    CHEST_CTRL    0x00000002  [2:0] smoothing half-width, [8] CAL_EN
 0x134    CLIP_LEVELS   0x7FFF8000  [15:0] lower rail, [31:16] upper rail, signed,
                                    LUT output units; the lower rail is not used
