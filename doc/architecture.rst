@@ -221,7 +221,7 @@ three readers can put two reads in a row on one bank. No lost write has
 been seen in the chest and top-level tests, where the RAM checker asserts
 it, but no proof covers these orders.
 
-The channel and noise memories stay on ``pvl_ram_1r1w``. The pilot
+The channel and noise memories sit on ``pvl_ram_1r1w``. The pilot
 estimate reads bins 17, 49, 81 and so on, all odd, up to every clock while
 the second pass writes the channel in bin order, so the odd bank can be
 read in clock after clock while two writes wait on it. In a trial on even
@@ -230,7 +230,7 @@ channel. With a pending register for each bank and the bank chosen by
 bits 0 and 5 together, so that the pilot reads alternate banks,
 ``chest_dco`` still lost a write in its frame whose header follows the
 second training symbol by one symbol period. The
-statistics sums stay on ``pvl_ram_1r1w`` too. The error updates may name
+statistics sums sit on ``pvl_ram_1r1w`` too. The error updates may name
 bins in any order, and one bin again before its last update is written
 back, so reads and writes fall on any addresses in one clock. In a trial
 on even and odd banks ``stats_report_directed`` lost writes in its
@@ -241,19 +241,18 @@ port holds them, which the statistics bank checker asserts.
 The leakage delay steps through its addresses in order, so it sits on
 ``pvl_ram_stream``, whose 64 pairs of 154 bits take the seven smallest
 macros (1,197 against 2,120 units of the placed footprint for the four
-macros of two copies). The design held 79 macros in each build, as counted
-in the synthesized netlist (``make synth``) before the leakage delay moved
-to ``pvl_ram_stream``, the training stash to ``pvl_ram_banked`` and the
-statistics SNR words to ``pvl_ram_1p``. Counted from the table, these moves
-add 3 macros and take out 4 training and 4 SNR macros, for 74 in each
-build, which has not been measured in synthesis yet.
+macros of two copies). The table gives 74 macros in each build, the number
+that the synthesized netlist of each build holds (``make synth``, README,
+Measured results).
 
 Timing rules
 ------------
 
-The design is closed at 533.33 MHz (1.875 ns) on the ASAP7 slow corner, with
-hold met at the fast corner. At the slow corner a 16 x 16 multiply takes
-about 1.5 ns and a 32-bit add about 1.1 ns, so the RTL keeps to these rules:
+The design is built for 533.33 MHz (1.875 ns) at the ASAP7 slow corner, with
+hold at the fast corner. Every unit that is laid out on its own meets both
+(README, Unit layouts), and the full design has not been laid out. At the
+slow corner a 16 x 16 multiply takes about 1.5 ns and a 32-bit add about
+1.1 ns, so the RTL keeps to these rules:
 
 * Every multiply of 16 x 16 bits or wider goes through ``pvl_mult``, which
   forms partial products in its first stage and sums them in the later
@@ -306,4 +305,8 @@ Builds
 The DCO build uses subcarriers 1 to 511. The ACO build, chosen with
 ``ACO_BUILD = 1``, uses the odd subcarriers only, with the signal clipped at
 zero and no bias, and drops the even bins, where the clipping noise falls.
-Both builds share every module and differ only through the parameter.
+Both builds share every module and differ only through the parameter, which
+you set on ``pvl_top`` (0 by default). ``make lint`` and ``make synth`` take
+both builds. The top-level testbench is built for the ACO build with the
+define ``ACO_BUILD=1``, and every test of the ACO build has ``aco`` in its
+name (``dv/tests.list``).
