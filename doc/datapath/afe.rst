@@ -297,9 +297,12 @@ input.
 
 The APB window reaches the bank that ``LUT_BANK`` of ``cfg_new`` does not
 select. A ``lut_wr`` writes ``lut_wdata`` at ``lut_addr`` in that clock. A
-``lut_rd`` in clock c gives ``lut_rdata`` in clock c + 1. In the few clocks
-after a commit that swaps banks, samples of the old epoch may still read the
-bank that the window now addresses. The datapath has priority there, and an
-APB read that meets it returns undefined data. An APB write that meets it is
+``lut_rd`` taken in clock c gives ``lut_rdata`` in clock c + 1. In the few
+clocks after a commit that swaps banks, samples of the old epoch may still
+read the bank that the window addresses. The datapath has priority there.
+``lut_rd_ready`` is low in every clock in which the datapath reads that
+bank, a ``lut_rd`` is taken only in a clock with ``lut_rd_ready`` high, and
+the register file repeats the strobe until it is taken (interface
+specification, Requests that meet). An APB write that meets the datapath is
 never possible, because the register file refuses it while the commit is
 pending.

@@ -523,7 +523,7 @@ after DATA n + 2 has begun (``pg_valid`` of DATA n comes 1,210 clocks after
 the symbol's last sample, and DATA n + 2 begins 1,153 clocks after it). Up to
 N = 3 the rate at the frame's end is therefore the training rate again and W
 is 0. W grows to 1 (32768) at N = 42, and entry 63 holds the value at
-N = 2000. With other loop gains the weights are no longer the
+N = 2000. With other loop gains the weights are not the
 best ones, but the result stays unbiased.
 
 The fine offset is given on ``fine_valid`` with ``fine_frame``, the frame
@@ -629,7 +629,7 @@ one training symbol's (0.44 without the short preamble), and at N = 1 about
 of the fit to 1,939 samples from the first sample (at BACKOFF = 8) instead of
 2,540. In the receiver the resampler would begin a frame with the short
 preamble body, 1,088 samples ahead of TRAIN1, so a frame would have to start
-before sample B - 1152 (now B - 64) leaves the sample buffer. Pairs are
+before sample B - 1152 (rather than B - 64) leaves the sample buffer. Pairs are
 accepted at about B + 1250, so the buffer would need a delay of about 2,400
 samples instead of 2,048, and ``L_FIX`` would grow by the same amount.
 
@@ -684,9 +684,9 @@ last TRAIN2 bin to channel RAM written        744 (DCO), 751 (ACO)
 
 In the receiver the header's first pilot bin comes about 1450 clocks after
 the last TRAIN2 bin, so the second pass ends some 700 clocks before it. The
-leakage kernel and the wide rotation add 117 clocks to the pass, and the
-ACO build now reads every bin as well. A ``flush`` returns the estimator to
-idle and abandons any pass in progress. The RAM contents are kept.
+leakage kernel and the wide rotation take 117 clocks of the pass, and the
+ACO build reads every bin as the DCO build does. A ``flush`` returns the
+estimator to idle and abandons any pass in progress. The RAM contents are kept.
 
 Accuracy
 ~~~~~~~~

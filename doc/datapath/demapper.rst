@@ -119,9 +119,9 @@ LLR                 ``L = sat(rnd(K D, h))`` with sat to -127 to 127
 P is ``snr scale 2^(19 - EXP)``, so the LLR is ``snr scale 2^-8 D 2^(1-F)
 / E`` within the rounding of K. Below h = 8 every nonzero D saturates
 (``|K D| >= 2^14 |D|``), and the limit keeps that result with a shift the
-lanes support. For an SNR float that equals a former Q10.6 value exactly,
-K and h are those of the Q10.6 weight (``P 2^(EXP - 13)`` is the former
-product), so the zero-forcing LLRs keep their meaning.
+lanes support. For an SNR float that equals a Q10.6 value v exactly
+(Zero-forcing case), K and h are those of a weight formed from v, because
+``P 2^(EXP - 13)`` is then ``v scale``.
 
 The LLRs of a group are the I bits l = 0 to mI - 1 followed by the Q bits
 l = 0 to mQ - 1. LLR i of the group is in ``m_llrs[8i+7:8i]`` and unused

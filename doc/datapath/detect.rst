@@ -18,7 +18,7 @@ of both windows are exact integers::
     R[n] = sum_{i=0}^{1023} x[n-i]^2                 (unsigned, fits 24 bits)
 
 R is the energy of the newest window plus that of the delayed one, so P is
-compared with their mean, and |P| <= R / 2 for every input. A window that is
+compared with their mean, and ``|P| <= R / 2`` for every input. A window that is
 quieter than the one before it (a frame end into the guard, or a gain step)
 therefore cannot raise the ratio. The sums are normalized by one shift and
 compared without a divide:

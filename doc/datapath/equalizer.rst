@@ -41,7 +41,7 @@ at the current rate plus the drift leakage that the channel estimator's
 kernel leaves in H. For a HEADER bin, whose body is placed at rate zero, it
 is the header body's own drift leakage plus that residual. With
 ``MMSE_EN`` clear, rho is 1, kq, ki and kt are 0 and nt is n, so the SNR is
-``|Heff|^2 / (16 n)`` as in the zero-forcing release.
+``|Heff|^2 / (16 n)``, that of a zero-forcing equalizer.
 ``MMSE_EN``, ``SCO_EN`` and the clip fields are read from the configuration
 of the tag's epoch (``cfg_new`` when the epoch equals ``cfg_epoch``, else
 ``cfg_old``).
@@ -96,7 +96,7 @@ output          ``eq = sat16(rnd(Y I, sh - 5 - q))`` per component (Q4.12),
 ==============  ===============================================================
 
 With rho = 16384, Wx is ``W << 8`` and Heff is ``sat16(rnd(H W, 14))``,
-the zero-forcing release's channel. The output shift is always from 1 to
+the channel of a zero-forcing equalizer. The output shift is always from 1 to
 18.
 
 The effective SNR continues from r, sh and q. Its inverse is formed in
@@ -448,7 +448,7 @@ j     WG     WO     WR     TG     TO     SG     SO
 ====  =====  =====  =====  =====  =====  =====  =====
 
 WO[0] and WR[0] are not used, and WG[0] enters only the gain steps at j = 0. The HEADER gives ``KG = KO = 0``, so
-its SNR leaves out the error of its raw pilot values as before. With
+its SNR leaves out the error of its raw pilot values. With
 tracking off (D = 0) every DATA symbol takes entry 0, which is the error of
 its raw values.
 
@@ -471,8 +471,8 @@ flat, 30 dB       -29.10    -29.30    -29.35    -29.37
 fs/8 LED, 15 dB   -12.21    -12.38    -12.44    -12.46
 ================  ========  ========  ========  ========
 
-The probe ran before the turn of the raw gain was added. A rerun at depth
-32 with the turn, on the flat and the +100 ppm channel, moved each frame's
+The probe was run without the turn of the raw gain. A rerun at depth 32
+with the turn, on the flat and the +100 ppm channel, moved each frame's
 EVM by at most 0.04 dB.
 
 On the fs/8 LED channel the hard-decision errors fell from 17,070 of
@@ -487,13 +487,13 @@ such as a transmitter clock that wanders, which the model does not contain.
 Zero-forcing case
 ~~~~~~~~~~~~~~~~~
 
-With ``MMSE_EN`` clear the point arithmetic is that of the zero-forcing
-release, bit for bit, for the same G and slope. G and the slope of a DATA
-symbol are now the tracked values, and ``TRACK_DEPTH`` = 0 gives the raw
-ones back. J is ``16 n / |Heff|^2`` in 2^-30 units, so the
-SNR is the same quantity as the former Q10.6 value ``|Heff|^2 / (16 n)``,
-carried with 12 significant bits instead of a fixed point that saturated at
-1023.98 (30.1 dB). A Q10.6 value v equals the float with ``EXP = p + 2``
+With ``MMSE_EN`` clear, rho is 16384 and the output point is that of a
+zero-forcing equalizer with the channel ``sat16(rnd(H W, 14))`` (Per-bin
+arithmetic). G and the slope of a DATA symbol are the tracked values, and
+``TRACK_DEPTH`` = 0 gives the raw ones. J is ``16 n / |Heff|^2`` in 2^-30
+units, so the SNR is ``|Heff|^2 / (16 n)``, carried as a float with 12
+significant bits, where a Q10.6 fixed point would saturate at 1023.98
+(30.1 dB). A Q10.6 value v equals the float with ``EXP = p + 2``
 and FRAC the 11 bits below the leading one of v at bit p, so the
 statistics and the demapper give the same result for both forms of one
 value (see their sections).
@@ -666,8 +666,8 @@ alpha is within 5e-4 and kc within ``0.02 kc + 2^-30`` when every rail in
 use lies at least one sigma from the bias, and within ``0.02 kc + 1e-3``
 for closer rails, where the linear interpolation of M2 dominates. rho is within 1e-3 of the ratio of the two attenuations. The unit testbench checks these bounds.
 
-Two approximations of the clip terms stay in the design, because neither
-can be replaced by an exact step of the same cost:
+The clip terms keep two approximations, because neither can be replaced by
+an exact step of the same cost:
 
 * The window variance of a DATA symbol is referred back to sigma in one
   first-order step, so a rail near the bias leaves kc low. For both rails

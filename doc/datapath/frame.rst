@@ -289,7 +289,7 @@ EVM    q with D = L(n) - L(sum[k]) + 3072        255 when sum[k] is 0
 
 The SNR word is the float of the equalizer (EXP and FRAC), and its field
 is ``256 log2(snr)`` rounded down to the table, the value that
-``L(v) - 1536`` gave for the former Q10.6 word v.
+``L(v) - 1536`` gives for a Q10.6 word v of the same SNR.
 
 Both fields are zero when the report holds no bank, when k is not touched
 (subcarrier 0, pilots, unloaded and inactive subcarriers), and for even k in

@@ -212,8 +212,10 @@ Port                      Behaviour
                           accepted LED LUT window access, with ``lut_addr`` (word
                           index) and ``lut_wdata`` valid in the same clock.
                           ``lut_rdata`` must be valid in the next clock, which is
-                          the clock in which ``pready`` rises. A refused access
-                          gives no strobe.
+                          the clock in which ``pready`` rises. A LUT read
+                          repeats its strobe in every clock in which
+                          ``lut_rd_ready`` is low and is taken in the first
+                          clock with it high. A refused access gives no strobe.
 ``tbl_wr``, ``tbl_rd``    the same for the loading-table window.
 ``flush``                 one-clock pulse in the clock after the completion of a
                           ``CTRL`` write that sets ``SOFT_RESET`` or clears
@@ -244,10 +246,6 @@ take is ignored.
 
 These details are not fixed by the interface specification:
 
-* An address that is not a multiple of four gets ``PSLVERR``.
-* A refused window access still takes one wait state.
-* ``BACKGROUND``, ``AMBIENT``, ``FINE_OFFSET`` and ``SCO_RATE`` are read
-  sign-extended to 32 bits.
 * A register read returns the value in the clock before ``pready`` rises.
 * An event and a write of one to its ``IRQ_STATUS`` bit in the same clock
   leave the bit set.
