@@ -7,7 +7,7 @@ R2-1 to R2-5, and R3-1 is a fault that the top-level tests found in the
 built design. DR-19 to DR-26 come from the review of the changes for the
 release. Each row gives the failing case, its severity, the fix or the
 reason for none, and the test or run that covers it. A row whose test column
-says "no test yet" is not covered today.
+says "no test yet" is not covered.
 
 .. list-table::
    :header-rows: 1
@@ -52,7 +52,7 @@ says "no test yet" is not covered today.
      - The per-symbol window mean contains the signal's own mean, which made the LUT clamp in the ACO build.
      - High
      - Data symbols use the guard background plus the change of their window mean from the header's.
-     - ``top_lut_curve``, ``top_lut_curve_aco``, ``top_lut_ambient_step``, ``top_lut_ambient_step_aco`` (the last listed as a known issue)
+     - ``top_lut_curve``, ``top_lut_curve_aco``, ``top_lut_ambient_step``, ``top_lut_ambient_step_aco``
    * - DR-08
      - At 1024-QAM the demapper made more LLRs than one beat per clock can take.
      - High
@@ -69,7 +69,7 @@ says "no test yet" is not covered today.
      - The commit is taken at a sample in a gap and carried as an epoch tag; candidates whose preamble began before it are rejected.
      - ``afe_front_random``, ``seq_directed``, ``top_reset``, ``top_commit_preamble``
    * - DR-11
-     - A soft reset between the AFE's switch and the back end's left COMMIT_PENDING set and a repor open.
+     - A soft reset between the AFE's switch and the back end's left COMMIT_PENDING set and a report open.
      - High
      - A flush applies the pending commit and clears COMMIT_PENDING. Open streams end with an abort beat, and a presented beat is never withdrawn.
      - ``top_reset``, ``seq_directed``, ``stats_report_directed``, ``llr_out_directed``
@@ -87,7 +87,7 @@ says "no test yet" is not covered today.
      - The equalizer applied the data symbol's Bussgang ratio twice.
      - Medium
      - The pilot gain is measured against H scaled by the Bussgang ratio.
-     - ``chest_dco``, ``chest_dco_seed2``, ``chest_aco``; at the top ``top_eq_dr14``, ``top_eq_dr14_aco`` (data driven 25% harder than the training; listed as known issues until the clip ratio is wired to the estimator)
+     - ``chest_dco``, ``chest_dco_seed2``, ``chest_aco``; at the top ``top_eq_dr14``, ``top_eq_dr14_aco`` (data driven 25% harder than the training)
    * - DR-17
      - At +/-100 ppm the training symbols are placed at rate zero, so the drift inside each body leaks into the channel estimate identically in both symbols (second-review case R2-5). Before the correction the top-level check measured -33 dB of equalized error at k = 257 to 400 against -39 dB from the drift-free model at 45 dB.
      - High
@@ -107,7 +107,7 @@ says "no test yet" is not covered today.
      - The header body is placed at rate zero, so at 100 ppm it carries the drift leakage of an uncorrected body (-20.8 dB at k = 511), while its effective SNR counted only the noise, and the soft header combining overweighted the upper band.
      - Medium
      - The header's effective SNR takes the header body's own leakage plus the kernel's residual from a table per subcarrier, scaled by the squared rate at the header's first bin.
-     - ``equalizer_dco``, ``equalizer_dco_seed3``, ``equalizer_aco`` (the header term against its table); at the top ``top_eq_header_plus100ppm``, ``top_eq_header_minus100ppm`` and their ACO runs at 15 dB (every header decided, every subcarrier within its bound), and ``top_eq_header_s30_*`` at 30 dB, where the header's SNR is checked against its measured error (three of four listed as known issues)
+     - ``equalizer_dco``, ``equalizer_dco_seed3``, ``equalizer_aco`` (the header term against its table); at the top ``top_eq_header_plus100ppm``, ``top_eq_header_minus100ppm`` and their ACO runs at 15 dB (every header decided, every subcarrier within its bound), and ``top_eq_header_s30_*`` at 30 dB, where the header's SNR is checked against its measured error (the two ACO runs listed as known issues)
    * - R2-1
      - COMMIT_PENDING never cleared when no frame followed a commit, and every shadow write was then refused.
      - High
