@@ -50,11 +50,11 @@ mismatch fails the test. Every testbench has a cycle watchdog and prints its
 progress as it runs. ``--build-check`` elaborates each test first, which
 tells a broken build apart from a failure.
 
-Tests that run from a random initial state carry ``-initreg=random:N`` in
-their line. Every register of the design then starts from a random value,
+Tests that run from a random initial state carry
+``@random-init=MODULE:SEED`` in their line. Every register of the design then starts from a random value,
 which shows any control state that is not reset.
 
-A test that fails today stays in the list. It is named in
+A test that fails stays in the list. It is named in
 ``dv/known_issues.list`` (the test name, a space and the reason), and the
 runner then reports it as ``KNOWN`` rather than as a failure. A listed test
 that passes again is reported as passing, and its line should be removed.
@@ -196,15 +196,14 @@ removed, because ``fifo_ram_banked`` proves it unreachable under the
 wrapper's bank rule. A third draw took 20 rows (M58 to M77, 10 from control
 logic) from the lines changed since the second, with ``python3
 dv/mutants/draw_mutants.py --since 9fa9f89 --count 20 --first 58``, and one of
-them (M58) does not build and left the table. The table now holds 71 rows,
-35 of them from control logic. M58's fault had landed on the assignment that
-follows an ``if`` condition on the same line. The drawer now faults only the
+them (M58) does not build and left the table. The table holds 71 rows,
+35 of them from control logic. M58's fault landed on the assignment that
+follows an ``if`` condition on the same line. The drawer faults only the
 condition or the expression past that assignment's target, and ``python3
 dv/mutants/draw_mutants.py --check`` tests its placement on such lines. M60
-moved with its line when the leak correction's mirror read was rewritten
-with constant line positions, and keeps its fault (an odd line position
-instead of the even one). M60 and M69 were run again on the rewritten line
-and both were killed.
+faults the leak correction's mirror read, which is written with constant
+line positions, with an odd line position instead of the even one. M60 and
+M69 were run on that form of the line and both were killed.
 
 ``make mutants`` on the whole table, before M57 left it, killed 48 rows. Four (M17, M41, M51,
 M54) are proved equivalent to the RTL by ``eqy`` in
@@ -438,8 +437,8 @@ in 78 s, ``llr_drop`` in 127 s and ``apb_epoch`` in 156 s.
 ``python3 formal/run_formal.py --filter fifo_ram --jobs 2`` was run after the
 stream wrapper gained its restart and ``fifo_ram_banked`` was added. All
 four FIFO and RAM proofs passed, in 6 s together. With the stream wrapper's
-ports no longer ignored in a restart clock, ``fifo_ram_stream`` fails at
-step 2. The LLR proofs, whose unit now connects ``flush`` to the restart of
+ports not ignored in a restart clock, ``fifo_ram_stream`` fails at
+step 2. The LLR proofs, whose unit connects ``flush`` to the restart of
 its buffer, were run again with ``--filter 'llr_(hold|drop|abort_count)'``
 and passed, ``llr_drop`` in 130 s. The other proofs were not run on these
 changes.
@@ -653,17 +652,18 @@ and no simulation with timing has been run.
 Start-up state
 --------------
 
-The registers that the census named as control state now have a synchronous
-reset: bank and read selects, epoch pipelines, step and scan counts, and
-frame, peak and gate flags. After that change the census of ``make netlist-sim`` (run for ``resampler_frames``,
-``lut_random``, ``demapper_dco``, ``stats_report_directed``,
-``afe_front_random``, ``detect_frames``, ``equalizer_dco`` and ``fft_random``)
-no longer names the registers that the earlier census listed. The registers
-that are still unknown after the reset, and those that carry control-like
-names, are listed in ``dv/known_issues.list``.
+The census of ``make netlist-sim`` lists the registers that are still
+unknown after the reset. Every register that it named as control state has
+a synchronous reset: bank and read selects, epoch pipelines, step and scan
+counts, and frame, peak and gate flags. A census run for
+``resampler_frames``, ``lut_random``, ``demapper_dco``,
+``stats_report_directed``, ``afe_front_random``, ``detect_frames``,
+``equalizer_dco`` and ``fft_random`` names none of them. The registers
+that are unknown after the reset, and those that carry control-like names,
+are listed in ``dv/known_issues.list``.
 
-The registers with control-like names that the second census still found
-unknown are reset too. These are the FFT's position sidebands, tag queue,
+The registers with control-like names that a second census found unknown
+are reset too. These are the FFT's position sidebands, tag queue,
 pass tag and read-half selects, the detector's first-peak registers, input
 epochs and energy-zero flags, the equalizer's zero-channel pipeline and the
 clip unit's job and training registers, the AFE epoch sidebands, the AGC's
@@ -674,20 +674,19 @@ valid, count, state, epoch, bank, tag, flag or pending gave the tag, flag
 and epoch sidebands of the channel estimator, smoother, CORDIC, reciprocal,
 DC bias, demapper input, LLR packer, stream RAM, resampler and sample
 buffer, which are reset as well. Data registers that are loaded before
-anything reads them stay unreset.
+anything reads them are not reset.
 
-The census was run again on this RTL for ``fft_random``, ``detect_frames``,
+The last census, for ``fft_random``, ``detect_frames``,
 ``equalizer_dco``, ``afe_front_random``, ``resampler_frames``,
-``demapper_dco`` and ``stats_report_directed``. It no longer names any of
-the registers above. The registers with control-like names that it still
-finds unknown travel with a sample, bin or table entry and are read only
-with it, and ``dv/known_issues.list`` lists them. The FFT split's side
-pipeline and the equalizer's bin metadata pipeline were reset after that
-census.
+``demapper_dco`` and ``stats_report_directed``, names none of the
+registers above. The registers with control-like names that it finds
+unknown travel with a sample, bin or table entry and are read only with
+it, and ``dv/known_issues.list`` lists them. The reset of the FFT split's
+side pipeline and of the equalizer's bin metadata pipeline is not covered
+by that census.
 
 The FFT and resampler testbenches check, from the first reset clock edge
-on, that the position, tag, half-select and flag sidebands reset in this
-change hold zero. ``fft_random_init`` and ``resampler_random_init`` start
+on, that their position, tag, half-select and flag sidebands hold zero. ``fft_random_init`` and ``resampler_random_init`` start
 every register from a random value, so there the check shows that the reset
 reaches those registers. The mutants that reset ``mirror_half_reg`` and
 ``last_delay_reg`` to one (M50, M38) fail it.
@@ -695,8 +694,8 @@ reaches those registers. The mutants that reset ``mirror_half_reg`` and
 Each unit test below starts every register of its unit from random values
 (``@random-init=MODULE:SEED`` in ``dv/tests.list``). The testbenches check
 outputs from the first reset clock on, because a synchronous reset cannot
-define them earlier. Note that these tests also pass on the RTL before the
-reset change, so the census, not these tests, shows that the reset reaches
+define them earlier. Note that these tests also pass on RTL without
+these resets, so the census, not these tests, shows that the reset reaches
 the registers.
 
 ========================  ================  ======
@@ -1433,9 +1432,9 @@ detection pairs noise marks and misses every frame.
 
 The ``top_detect_rate_*`` tests repeat the measurement at the top with the
 reset values. Both builds missed none of 200 frames on each of the three
-channels, in agreement with the model. An earlier register file that still
-reset ``XCORR_THRESH`` to 0x4000 in the ACO build missed 24 (flat), 48
-(+100 ppm) and 50 (-100 ppm) frames there. The same runs print the frame
+channels, in agreement with the model. With ``XCORR_THRESH`` at the DCO
+reset value 0x4000, the ACO build missed 24 (flat), 48 (+100 ppm) and 50
+(-100 ppm) frames there. The same runs print the frame
 starts outside 1/64 sample without judging them: 3, 48 and 50 of 200 in the
 DCO build and 8, 66 and 62 of 200 in the ACO build (flat, +100 ppm,
 -100 ppm). ``top_time_target_aco`` received all 504 frames of its channel
@@ -1587,13 +1586,12 @@ over 40 frames of eight QPSK symbols, the fixed-point chain made 97 errors
 against 32 of the double-precision receiver, and 46 with its pilot slope
 held at zero.
 
-The fit rate of beat 0 equals the model's in every report of both runs.
-The slip counts of
-one-symbol frames at +/-100 ppm first differed in 14 frames of each build,
-because the model ended such a frame with the FLUSH in the slot of DATA 1.
-The design runs DATA 1 as a data body, as the resampler specification
-says, because ``hdr_done`` comes after DATA 1 has begun, and the model now
-does the same.
+The fit rate of beat 0 equals the model's in every report of both runs,
+and so do the slip counts. In a one-symbol frame the design and the model
+run DATA 1 as a data body, as the datapath specification (Resampler) says,
+because ``hdr_done`` comes after DATA 1 has begun. A model that ends such a
+frame with the FLUSH in the slot of DATA 1 differs in the slip counts of 14
+frames of each build at +/-100 ppm.
 
 The single-channel tests of one-symbol frames gave the figures below, and
 every fine offset, loop rate and fit rate in them equals the model.
@@ -1633,8 +1631,8 @@ runs 250 frames, over which it fails on about 93% of streams. That run took
 which is still shorter than a ``top_random_*`` row. The tests of
 +/-100 ppm, whose expected share outside is some 20%, fail on every stream.
 
-Before the joint fit, with the fine offset referred to B by the training
-rate and no calibration, the DCO run gave 322 of 504 (flat 83, fs/8 76,
+A fine offset referred to B by the training rate alone, without the joint
+fit and without calibration, gave 322 of 504 in the DCO run (flat 83, fs/8 76,
 fs/4 81, flicker 82 and 0 at +/-100 ppm). On a machine shared with other
 runs, ``top_time_target`` and ``top_time_target_aco`` took 296 and 286
 seconds, the six ``top_timestamp_*`` tests of 100 frames 103 to 194 seconds
@@ -1654,26 +1652,25 @@ count, and so do ``top_detect_rate_*``. In every test with the equalizer
 probe each compared DATA bin equals the bit-exact path in its point and its
 ``eq_snr`` word.
 
-``top_eq_invariant_sco_plus100ppm`` and two of the eight
-``top_eq_leak_band_*`` runs used to fail on their error bounds, always where
-the error that every symbol of the frame shares stood 4 to 6 dB above the
+The error that every symbol of a frame shares can stand 4 to 6 dB above the
 expected drift-leakage residual (at k = 433 to 440 of the +100 ppm frames,
--39.3 dB against -43.8 dB). That shared error is the frame's own residual in
-H, which the equalizer section describes as one draw per frame, while the
-bounds gave it the chi-square margin of an error that each symbol draws
-anew. With the residual taken as one draw, as the estimate's error already
-was, all ten runs pass. On the streams of the listed seeds the worst bin of
+-39.3 dB against -43.8 dB). That shared error is the frame's own residual
+in H, which the equalizer section describes as one draw per frame, so the
+bounds take it as one draw, as they take the estimate's error. With the
+chi-square margin of an error that each symbol draws anew,
+``top_eq_invariant_sco_plus100ppm`` and two of the eight
+``top_eq_leak_band_*`` runs fail there. All ten runs pass. On the streams of the listed seeds the worst bin of
 ``top_eq_invariant_sco_plus100ppm`` lies 1.9 dB below its bound.
 
-The 30 dB header runs compared each block's ratio with the expected header
-leakage of a random header. The header of every frame is nearly the same,
-so its leakage is one draw for the run, and where it dominates the noise
-(from k = 257 up at 30 dB) the measured ratio lay up to 1.2 dB from the
-model's while the margin from the spread of the frames was 0.6 to 0.9 dB.
-The model now gives each frame's own header drift error, and with it the
-model's ratio at k = 385 to 448 of ``top_eq_header_s30_minus100ppm`` is
--0.21 dB against -0.25 dB measured, where it was 0.79 dB. All four DCO header
-runs pass. The two ACO runs at 30 dB still fail on single subcarriers and
+The header of every frame is nearly the same, so its leakage is one draw
+for the run, and where it dominates the noise (from k = 257 up at 30 dB)
+the expected leakage of a random header lies up to 1.2 dB from the measured
+ratio, against a margin of 0.6 to 0.9 dB from the spread of the frames.
+The 30 dB header runs therefore compare each block's ratio with the
+model's header drift error of each frame. The model's ratio at k = 385 to
+448 of ``top_eq_header_s30_minus100ppm`` is then -0.21 dB against -0.25 dB
+measured, and 0.79 dB with the leakage of a random header. All four DCO
+header runs pass. The two ACO runs at 30 dB fail on single subcarriers and
 blocks from k = 129 up, where the measured error exceeds the model's terms
 by about -30 dB: the model clips the drifting ACO waveform at the receiver's
 sample times, and the zero-clip distortion above fs/2 aliases onto the odd
@@ -1681,23 +1678,23 @@ subcarriers (see the known issues), which neither the header's SNR nor the
 model's terms hold. The effective SNR of a header bin follows the
 specification there, and the stimulus is at fault.
 
-``top_eq_sco_table_*`` first left a few LLRs per frame one step smaller than
-the model (1024-QAM at 45 dB with ``MMSE_EN`` set), also on the flat channel
-with ``SCO_EN`` clear. A probe of the equalizer output found every point
-equal and the SNR word one step lower in a few percent of the bins of about
-a third of the symbols. The model had interpolated the clip unit's tables
-with rounding and taken the magnitude of ``M1u - M1l`` where the
-specification truncates and takes ``ones``. At this small clipping noise
-the clip term has no bits to spare, so a step in kc moved kq by one unit.
-The clip tests with more clipping do not show it.
+In ``top_eq_sco_table_*`` (1024-QAM at 45 dB with ``MMSE_EN`` set) the
+clipping noise is small and the clip term has no bits to spare, so a step
+in kc moves kq by one unit. The model interpolates the clip unit's tables
+with truncation and takes ``ones`` of ``M1u - M1l``, as the specification
+does. A model that rounds there and takes the magnitude leaves a few LLRs
+per frame one step smaller than the design, also on the flat channel with
+``SCO_EN`` clear, with every point equal and the SNR word one step lower in
+a few percent of the bins of about a third of the symbols. The clip tests
+with more clipping do not show the difference.
 
-With ``SCO_EN`` and ``MMSE_EN`` set, ``top_eq_mmse_sco`` and
-``top_eq_sco_table_*`` then left LLRs a step off in every frame, because the
-model's rate term held only the interpolation table. The model now forms it
+With ``SCO_EN`` and ``MMSE_EN`` set, a model whose rate term holds only the
+interpolation table leaves LLRs a step off in every frame of
+``top_eq_mmse_sco`` and ``top_eq_sco_table_*``. The model forms the term
 as the equalizer section states: ``TI[k] + TR[512 g + k]`` for a DATA bin
 at the loop's rate after the update at DATA n + 2, and ``TH[k]`` for a
 HEADER bin at the clamped initial rate, which is in force when the header's
-first bin reaches the equalizer. All three tests then equal the model in
+first bin reaches the equalizer. All three tests equal the model in
 every compared LLR and pass.
 
 Top-level reset and register tests
@@ -2117,7 +2114,7 @@ Coverage of the requirements and the design review
 
 The table maps every target, invariant and corner case of the requirements
 and every row of the design-review document to the tests that check it. It
-names only checks that the tests make today. "Partly" says which part of
+names only checks that the tests make. "Partly" says which part of
 the stated check is still missing.
 
 ======================================  ============================================  ===========================================
