@@ -83,7 +83,8 @@ Shared pieces are ``pvl_ram_1p``, ``pvl_ram_stream``, ``pvl_ram_banked`` and
 ``pvl_ram_1r1w`` (RAM wrappers that map
 arrays over 4,096 bits to the ASAP7 macros), ``pvl_sync_fifo``,
 ``pvl_recip`` (table seed and one Newton step), ``pvl_cordic`` (pipelined
-vectoring) and ``pvl_sincos`` (quarter-wave table).
+vectoring), ``pvl_sincos`` (quarter-wave table) and ``pvl_mult``
+(pipelined multiplier, Timing rules).
 
 Streams and tags
 ----------------

@@ -225,8 +225,8 @@ Port                      Behaviour
                           not been taken.
 ``cfg_new``,              switch in the clock after the take: ``cfg_old`` gets
 ``cfg_old``,              ``cfg_new``, ``cfg_new`` gets the shadow registers,
-``cfg_epoch``             ``tia_old`` and ``tia_new`` do the same, and
-                          ``cfg_epoch`` toggles.
+``cfg_epoch``             ``tia_old`` and ``tia_new`` and ``cal_old`` and
+                          ``cal_new`` do the same, and ``cfg_epoch`` toggles.
 ``irq``                   registered OR of ``IRQ_STATUS & IRQ_ENABLE``, one clock
                           after the status bit.
 ========================  ==========================================================
