@@ -66,6 +66,42 @@ Port                 Width  Dir  Description
 ``irq``              1      out  OR of the enabled sticky status bits, registered
 ===================  =====  ===  ==========================================================
 
+An instance of the ACO build connects every port by name::
+
+    pvl_top #(
+        .ACO_BUILD(1)
+    ) u_receiver (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .s_adc_data   (adc_data),
+        .s_adc_valid  (adc_valid),
+        .m_gain_code  (tia_gain_code),
+        .m_gain_apply (tia_gain_apply),
+        .timebase     (timebase),
+        .s_apb_psel   (apb_psel),
+        .s_apb_penable(apb_penable),
+        .s_apb_pwrite (apb_pwrite),
+        .s_apb_paddr  (apb_paddr),
+        .s_apb_pwdata (apb_pwdata),
+        .s_apb_pstrb  (apb_pstrb),
+        .s_apb_pprot  (apb_pprot),
+        .s_apb_prdata (apb_prdata),
+        .s_apb_pready (apb_pready),
+        .s_apb_pslverr(apb_pslverr),
+        .m_llr_tdata  (llr_tdata),
+        .m_llr_tkeep  (llr_tkeep),
+        .m_llr_tuser  (llr_tuser),
+        .m_llr_tlast  (llr_tlast),
+        .m_llr_tvalid (llr_tvalid),
+        .m_llr_tready (llr_tready),
+        .m_rpt_tdata  (rpt_tdata),
+        .m_rpt_tuser  (rpt_tuser),
+        .m_rpt_tlast  (rpt_tlast),
+        .m_rpt_tvalid (rpt_tvalid),
+        .m_rpt_tready (rpt_tready),
+        .irq          (irq)
+    );
+
 ``pprot`` is accepted and ignored. ``pstrb`` is honoured on register writes
 (byte lanes with a zero strobe keep their value). RAM windows take whole
 words, and a window write with ``pstrb`` other than ``4'hF`` gets
