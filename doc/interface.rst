@@ -7,7 +7,9 @@ report per frame on a second. This document specifies what is seen at the
 ports and registers. The arithmetic inside each unit, to the bit, is in the
 datapath specification (``doc/datapath.rst``). Where the two are read
 together, this document fixes the stream formats and the datapath document
-fixes the values carried in them.
+fixes the values carried in them. Units of the receiver (AFE front, sample
+buffer, resampler and the others) are named as in the architecture
+document (Units).
 
 Clock, reset and builds
 -----------------------
@@ -28,7 +30,7 @@ the second clock after release every port operates normally. The block has a
 single clock domain, so no reset of one domain alone exists.
 
 The soft reset (``CTRL.SOFT_RESET``) and clearing ``CTRL.ENABLE`` flush the
-receive datapath. Registers, the LUT, the loading tables and the TIA gain
+receive datapath. Registers, the LED LUT, the loading tables and the TIA gain
 table keep their contents. An open LLR frame and an open report each end with
 an abort beat carrying ``tlast``. A beat already presented with ``tvalid`` is
 held until it is taken, also through a soft reset. A pending commit is applied
@@ -207,7 +209,7 @@ has not been decided when sample B + D reaches the AFE input ends as a
 header error: its report carries HDR_TIMEOUT (with CRC_ERR and FIELD_ERR
 zero and header bits zero), ``CNT_HDR_ERR`` counts it and
 ``IRQ_STATUS.HDR_ERR`` is set. Nothing is sent on the LLR stream for it,
-its frame record is freed, the receiver is in a gap from then on as after a
+its frame record is freed, the receiver is in a gap (Commit) from then on as after a
 failed header, and a pending commit can drain. The deadline counts raw
 samples accepted at the ADC port, not clocks.
 
@@ -223,7 +225,8 @@ ACO    B + 7638          B + 8152                 1064
 
 Samples accepted in fewer clocks make the decision earlier in raw samples,
 because the pipeline behind the sample buffer runs on clocks, and slips and
-inserts move it by a few samples, so a frame that passed through the
+inserts (a CP taken one sample longer or shorter to follow the
+sampling-clock offset) move it by a few samples, so a frame that passed through the
 receiver always meets the deadline. The training boundary of a later frame
 is at least B + 4288, so its first header LLR comes no earlier than
 B + 11926, 2710 samples after the deadline, and the header of one frame is
@@ -271,7 +274,7 @@ axis with no bits is zero. BPSK (b = 1) is therefore +1 or -1 on I.
 
 With MOD from 1 to 10 every data subcarrier carries MOD bits. With MOD 0,
 subcarrier k carries the number of bits in entry k of loading table TABLE
-(bank selected by ``TABLE_BANK`` for the frame's epoch). An entry of 0 leaves
+(bank selected by ``TABLE_BANK`` for the frame's epoch, see Commit). An entry of 0 leaves
 the subcarrier empty. Entries of pilots and inactive subcarriers are
 ignored. The bits of a symbol are taken in ascending k, and for each
 subcarrier first the I bits then the Q bits, each axis most significant bit
@@ -311,7 +314,8 @@ stalled. ``L_FIX`` is given in the ``BUILD`` register and the README and is
 the same for every loading, build and sampling-clock offset. The last raw
 sample used by data symbol n has index B + 4352 + 1088n + 1023 - BACKOFF +
 D_n + 4, where D_n is the net count of slips minus inserts executed before
-that symbol's body, and 4 is the interpolator look-ahead.
+that symbol's body, BACKOFF is the field of the ``BACKOFF`` register, and 4
+is the interpolator look-ahead.
 
 The buffer behind the stream holds one symbol of the largest loading (640
 beats). When a beat has to be written while the buffer is full, the rest of
