@@ -308,6 +308,7 @@ The DCO build uses subcarriers 1 to 511. The ACO build, chosen with
 zero and no bias, and drops the even bins, where the clipping noise falls.
 Both builds share every module and differ only through the parameter, which
 you set on ``pvl_top`` (0 by default). ``make lint`` and ``make synth`` take
-both builds. The top-level testbench is built for the ACO build with the
-define ``ACO_BUILD=1``, and every test of the ACO build has ``aco`` in its
-name (``dv/tests.list``).
+both builds. The top-level testbenches are built for the ACO build with the
+define ``ACO_BUILD=1`` and the unit testbenches with their own (verification
+plan, Testbenches), and every test of the ACO build has ``aco`` in its name
+(``dv/tests.list``).
