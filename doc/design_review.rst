@@ -154,7 +154,7 @@ says "no test yet" is not covered.
      - The first TRAIN1 bin is calibrated with the epoch of its own tag, and every later bin of the frame with the frame's epoch register.
      - ``top_cal_commit``, ``top_cal_commit_aco`` (frame 0 follows the commit of table A), ``top_time_target``, ``top_time_target_aco`` (frame 0 of each channel bit for bit against the model)
    * - DR-19
-     - A one-symbol frame takes its rate from TRAIN1, TRAIN2 and the header, whose weighted centre lies 2,547.5 samples after the frame's first sample, so the stamp there has 3.1 times the delay variance of one training symbol, and about 20% of stamps at +/-100 ppm miss 1/64 sample.
+     - A one-symbol frame takes its rate from TRAIN1, TRAIN2 and the header, whose weighted centre lies 2,547.5 - BACKOFF samples after the frame's first sample (2,539.5 at the reset BACKOFF of 8), so the stamp there has 3.1 times the delay variance of one training symbol, and about 20% of stamps at +/-100 ppm miss 1/64 sample.
      - High
      - The stamp stays at the first sample. The excess on the channels without a clock offset was traced first: the fit matches its predicted RMS there, and the rest is the rounding of the stamp to 1/64 sample (0.29/64 sample RMS). The short preamble body as a fourth symbol of the fit and a training sequence with more energy are not built.
      - ``top_time_target``, ``top_time_target_aco`` and the ``top_timestamp_*`` tests, which print the mean, RMS and worst error per channel beside the RMS that the fit's variance predicts (the target is missed and listed)
