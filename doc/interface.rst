@@ -7,7 +7,9 @@ report per frame on a second. This document specifies what is seen at the
 ports and registers. The arithmetic inside each unit, to the bit, is in the
 datapath specification (``doc/datapath.rst``). Where the two are read
 together, this document fixes the stream formats and the datapath document
-fixes the values carried in them.
+fixes the values carried in them. Units of the receiver (AFE front, sample
+buffer, resampler and the others) are named as in the architecture
+document (Units).
 
 Clock, reset and builds
 -----------------------
@@ -15,7 +17,10 @@ Clock, reset and builds
 Every port is synchronous to ``clk`` (533.33 MHz, one ADC sample per clock).
 ``rst_n`` is a synchronous active-low reset of the whole block. The build is
 chosen by the top-level parameter ``ACO_BUILD`` (0 for DCO-OFDM, 1 for
-ACO-OFDM) and can be read in the ``BUILD`` register.
+ACO-OFDM) and can be read in the ``BUILD`` register. Both builds have the
+same ports, registers and ``L_FIX``. They differ in the active subcarriers
+and the header copies (Frame format), the reset value of ``XCORR_THRESH``
+and the use of the lower rail of ``CLIP_LEVELS``.
 
 While ``rst_n`` is low and in the first clock after it rises, every output is
 idle (``m_llr_tvalid``, ``m_rpt_tvalid``, ``m_gain_apply`` and ``irq`` low,
@@ -25,7 +30,7 @@ the second clock after release every port operates normally. The block has a
 single clock domain, so no reset of one domain alone exists.
 
 The soft reset (``CTRL.SOFT_RESET``) and clearing ``CTRL.ENABLE`` flush the
-receive datapath. Registers, the LUT, the loading tables and the TIA gain
+receive datapath. Registers, the LED LUT, the loading tables and the TIA gain
 table keep their contents. An open LLR frame and an open report each end with
 an abort beat carrying ``tlast``. A beat already presented with ``tvalid`` is
 held until it is taken, also through a soft reset. A pending commit is applied
@@ -62,6 +67,42 @@ Port                 Width  Dir  Description
 ``m_rpt_tready``     1      in   AXI4-Stream ready
 ``irq``              1      out  OR of the enabled sticky status bits, registered
 ===================  =====  ===  ==========================================================
+
+An instance of the ACO build connects every port by name::
+
+    pvl_top #(
+        .ACO_BUILD(1)
+    ) u_receiver (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .s_adc_data   (adc_data),
+        .s_adc_valid  (adc_valid),
+        .m_gain_code  (tia_gain_code),
+        .m_gain_apply (tia_gain_apply),
+        .timebase     (timebase),
+        .s_apb_psel   (apb_psel),
+        .s_apb_penable(apb_penable),
+        .s_apb_pwrite (apb_pwrite),
+        .s_apb_paddr  (apb_paddr),
+        .s_apb_pwdata (apb_pwdata),
+        .s_apb_pstrb  (apb_pstrb),
+        .s_apb_pprot  (apb_pprot),
+        .s_apb_prdata (apb_prdata),
+        .s_apb_pready (apb_pready),
+        .s_apb_pslverr(apb_pslverr),
+        .m_llr_tdata  (llr_tdata),
+        .m_llr_tkeep  (llr_tkeep),
+        .m_llr_tuser  (llr_tuser),
+        .m_llr_tlast  (llr_tlast),
+        .m_llr_tvalid (llr_tvalid),
+        .m_llr_tready (llr_tready),
+        .m_rpt_tdata  (rpt_tdata),
+        .m_rpt_tuser  (rpt_tuser),
+        .m_rpt_tlast  (rpt_tlast),
+        .m_rpt_tvalid (rpt_tvalid),
+        .m_rpt_tready (rpt_tready),
+        .irq          (irq)
+    );
 
 ``pprot`` is accepted and ignored. ``pstrb`` is honoured on register writes
 (byte lanes with a zero strobe keep their value). RAM windows take whole
@@ -168,7 +209,7 @@ has not been decided when sample B + D reaches the AFE input ends as a
 header error: its report carries HDR_TIMEOUT (with CRC_ERR and FIELD_ERR
 zero and header bits zero), ``CNT_HDR_ERR`` counts it and
 ``IRQ_STATUS.HDR_ERR`` is set. Nothing is sent on the LLR stream for it,
-its frame record is freed, the receiver is in a gap from then on as after a
+its frame record is freed, the receiver is in a gap (Commit) from then on as after a
 failed header, and a pending commit can drain. The deadline counts raw
 samples accepted at the ADC port, not clocks.
 
@@ -184,7 +225,8 @@ ACO    B + 7638          B + 8152                 1064
 
 Samples accepted in fewer clocks make the decision earlier in raw samples,
 because the pipeline behind the sample buffer runs on clocks, and slips and
-inserts move it by a few samples, so a frame that passed through the
+inserts (a CP taken one sample longer or shorter to follow the
+sampling-clock offset) move it by a few samples, so a frame that passed through the
 receiver always meets the deadline. The training boundary of a later frame
 is at least B + 4288, so its first header LLR comes no earlier than
 B + 11926, 2710 samples after the deadline, and the header of one frame is
@@ -197,10 +239,10 @@ ends is dropped there, and its header never arrives. This happens to a
 candidate that was accepted before the header of the frame ahead of it was
 decided, and whose training starts inside that frame: a preamble within the
 data of a frame whose header then passes, or a guard much shorter than 4352
-samples after a header that then fails. Before the deadline existed, such a
-frame held its record until a soft reset, kept the receiver out of a gap,
-stalled a pending commit and took the next frame's fine offset and header
-as its own.
+samples after a header that then fails. Without the deadline, such a frame
+would hold its record until a soft reset, keep the receiver out of a gap,
+stall a pending commit and take the next frame's fine offset and header as
+its own.
 
 A transmitter that cuts a frame short shows the case at the pins. Frame 1
 is sent up to the end of its header body (B1 + 4288) with a header that
@@ -232,7 +274,7 @@ axis with no bits is zero. BPSK (b = 1) is therefore +1 or -1 on I.
 
 With MOD from 1 to 10 every data subcarrier carries MOD bits. With MOD 0,
 subcarrier k carries the number of bits in entry k of loading table TABLE
-(bank selected by ``TABLE_BANK`` for the frame's epoch). An entry of 0 leaves
+(bank selected by ``TABLE_BANK`` for the frame's epoch, see Commit). An entry of 0 leaves
 the subcarrier empty. Entries of pilots and inactive subcarriers are
 ignored. The bits of a symbol are taken in ascending k, and for each
 subcarrier first the I bits then the Q bits, each axis most significant bit
@@ -272,7 +314,8 @@ stalled. ``L_FIX`` is given in the ``BUILD`` register and the README and is
 the same for every loading, build and sampling-clock offset. The last raw
 sample used by data symbol n has index B + 4352 + 1088n + 1023 - BACKOFF +
 D_n + 4, where D_n is the net count of slips minus inserts executed before
-that symbol's body, and 4 is the interpolator look-ahead.
+that symbol's body, BACKOFF is the field of the ``BACKOFF`` register, and 4
+is the interpolator look-ahead.
 
 The buffer behind the stream holds one symbol of the largest loading (640
 beats). When a beat has to be written while the buffer is full, the rest of
@@ -296,8 +339,10 @@ earlier abort beat, so every header beat is still followed by its frame's
 Dropped frames
 ~~~~~~~~~~~~~~
 
-The drop clock t is the clock in which the beat that found the buffer full
-would have been written. ``IRQ_STATUS.LLR_DROP`` is set in clock t + 1, so
+The drop clock t is the clock after the one in which the beat that found the
+buffer full would have been written, because the drop is decided in that
+write clock and registered before the rest of the receiver acts on it.
+``IRQ_STATUS.LLR_DROP`` is set in clock t + 1, so
 ``irq`` rises in clock t + 2 when no other enabled bit is set. The frame is
 stopped at the resampler in clock t + 1, and its report is captured in clock
 t + 2 unless the report of an earlier frame is still to be captured.
@@ -327,7 +372,8 @@ Slips and inserts (beat 4)  those made before symbols with a_n <= t - 2081.
                             The slip or insert before the FLUSH, and one
                             before symbol m when a_m > t - 2081, are counted in
                             the next report.
-Fine offset and fit rate    the first fit of the frame (below)
+Fine offset and fit rate    the last fit that reached the frame's record in
+                            clock t or earlier (below)
 SNR and EVM fields          gathered until the report is captured, not
                             specified to the bit
 ==========================  ==================================================
@@ -335,10 +381,21 @@ SNR and EVM fields          gathered until the report is captured, not
 The channel estimator gives a frame's fine offset twice. The first fit uses
 the training symbols and the header only. Its weight W is 0, so its rate is
 the fit's own rate (datapath specification, Joint fit). The final fit adds
-the loop's rate and needs data symbol N - 1. A dropped frame whose symbol
-N - 1 was flushed keeps the first fit. With ``SCO_EN`` clear both fits are the
-same. When the drop comes after the body of symbol N - 1 began, the report can
-carry either fit, and which one is not specified.
+the loop's rate and needs data symbol N - 1. The report of a dropped frame
+is captured two clocks after the drop, so it carries the fit that the frame
+had at the drop and the fit rate of that same fit. A dropped frame whose
+symbol N - 1 was flushed keeps the first fit. When symbol N - 1 was
+processed, its pilot pass begins 3157 clocks after a_N (the slot after it,
+at 2064 + 1021 + 19 + 4 + 49 clocks), and the final fit reaches the record
+within 64 clocks of that. A drop in an earlier clock than a_N + 3157
+therefore reports the first fit, and a drop in clock a_N + 3221 or later
+reports the final fit, as an undropped frame would. Within those 64 clocks
+the report carries either fit, because the channel estimator gives the
+final fit's clock only to within 64 clocks (datapath specification, Fine
+offset). For N below 3 the header replay can end after the pass, and the
+final fit then comes within 64 clocks of the replay instead. With
+``SCO_EN`` clear both fits are the same. The loop rate of beat 5 and the slip
+count of beat 4 follow the rules above in every case.
 
 The SNR and EVM fields of a dropped frame count the processed symbols that
 reached the demapper before the report was captured, the last of them in
@@ -378,7 +435,8 @@ Beat  Bits           Field
 2     53:48          gain code in force for the frame
 2     63:54          reserved, 0
 3     63:0           header bits as received
-4     15:0           ambient estimate (datapath specification, AFE section)
+4     15:0           ambient estimate (datapath specification, Guard
+                     background and fine gain)
 4     31:16          saturated samples in the frame
 4     47:32          slips executed in the frame
 4     63:48          inserts executed in the frame
@@ -443,6 +501,7 @@ Offset   Register          Type  Reset       Fields
 0x00C    STATUS            RO    0           [0] COMMIT_PENDING, [1] EPOCH, [2] FRAME_ACTIVE
 0x010    IRQ_STATUS        W1C   0           sticky events, below
 0x014    IRQ_ENABLE        RW    0           one enable per IRQ_STATUS bit
+0x018    VERSION           RO    0x00000100  [7:0] MINOR, [15:8] MAJOR (release 1.0)
 0x020    CNT_FRAMES        RO    0           frames whose header passed
 0x024    CNT_HDR_ERR       RO    0           frames whose header failed or timed out
 0x028    CNT_LLR_DROP      RO    0           frames dropped on LLR overflow
@@ -502,7 +561,7 @@ Offset   Register      Reset       Fields
 0x110    AGC_LIMITS    0x00103F00  [5:0] MIN_CODE, [13:8] MAX_CODE, [31:16] SAT_LIMIT
 0x114    DET_THRESH    0x40008000  [15:0] trigger level, [31:16] release level, both
                                    unsigned Q0.16 on the trigger ratio of the
-                                   datapath specification (Detection)
+                                   datapath specification (Autocorrelation trigger)
 0x118    XCORR_THRESH  see below   [15:0] peak level, unsigned Q0.16; reset value
                                    0x00004000 in the DCO build and 0x00001800 in
                                    the ACO build
@@ -510,7 +569,8 @@ Offset   Register      Reset       Fields
 0x120    LUT_BIAS      0x00008000  [15:0] LUT index of the bias point, unsigned Q10.6
 0x124    FINE_REF      0x00000800  [15:0] reference RMS of the short preamble, AFE units
 0x128    BACKOFF       0x00000008  [5:0] body start before the nominal CP end, samples
-0x12C    SCO_GAINS     0x00400400  [15:0] KP, [31:16] KI (datapath specification)
+0x12C    SCO_GAINS     0x00400400  [15:0] KP, [31:16] KI (datapath specification,
+                                   SCO loop)
 0x130    CHEST_CTRL    0x00000002  [2:0] smoothing half-width, [8] CAL_EN
 0x134    CLIP_LEVELS   0x7FFF8000  [15:0] lower rail, [31:16] upper rail, signed,
                                    LUT output units; the lower rail is not used

@@ -119,9 +119,9 @@ LLR                 ``L = sat(rnd(K D, h))`` with sat to -127 to 127
 P is ``snr scale 2^(19 - EXP)``, so the LLR is ``snr scale 2^-8 D 2^(1-F)
 / E`` within the rounding of K. Below h = 8 every nonzero D saturates
 (``|K D| >= 2^14 |D|``), and the limit keeps that result with a shift the
-lanes support. For an SNR float that equals a former Q10.6 value exactly,
-K and h are those of the Q10.6 weight (``P 2^(EXP - 13)`` is the former
-product), so the zero-forcing LLRs keep their meaning.
+lanes support. For an SNR float that equals a Q10.6 value v exactly
+(Zero-forcing case), K and h are those of a weight formed from v, because
+``P 2^(EXP - 13)`` is then ``v scale``.
 
 The LLRs of a group are the I bits l = 0 to mI - 1 followed by the Q bits
 l = 0 to mQ - 1. LLR i of the group is in ``m_llrs[8i+7:8i]`` and unused
@@ -224,12 +224,14 @@ The buffer is 640 beats of RAM. A read-ahead queue of up to three beats and
 the output register sit behind it and are not counted. A data or header beat
 is written only when at least two beats of the RAM are free, so one is always
 left for the abort beat. An SOS beat also needs a free release entry. When
-either is missing, the frame is dropped: ``ev_llr_drop`` is pulsed for one
-clock, the ring is emptied (a group taken in that clock included), the abort
-beat is written as soon as a beat is free, and groups are ignored until the
-next ``hdr_done``. A frame can be dropped at its header beat, and a ring beat
-that waits behind an owed abort or header beat is dropped as soon as the RAM
-has no room for it. A group that finds no room in the ring is dropped the
+either is missing, the frame is dropped in the clock in which the beat would
+have been written: the ring is emptied (a group taken in that clock
+included), ``ev_llr_drop`` is pulsed for one clock in the next clock (the
+drop clock of the interface specification), the abort beat is written as
+soon as a beat is free, and groups are ignored until the next ``hdr_done``.
+A frame can be dropped at its header beat, and a ring beat that waits behind
+an owed abort or header beat is dropped as soon as the RAM has no room for
+it. A group that finds no room in the ring is dropped the
 same way, which can happen only when groups come within a few clocks of
 ``hdr_done`` while an abort or header beat is owed. A ``hdr_done`` that arrives while a frame is still open
 ends that frame with an abort beat before the new header beat, without

@@ -603,6 +603,7 @@ module tb_top;
     int count;
     llr_beats_seen++;
     record_header_beat();
+    edge_beat_taken();
     if (llr_frame >= num_frames) begin
       fail($sformatf("LLR beat 0x%016h tuser 0x%04h after the last expected frame", m_llr_tdata,
                      m_llr_tuser));
@@ -1231,6 +1232,7 @@ module tb_top;
   `include "tests_records.svh"
   `include "tests_calibration.svh"
   `include "tests_random.svh"
+  `include "tests_edges.svh"
 
   // Scenario set-up
   task automatic setup_scenario();
@@ -1423,7 +1425,8 @@ module tb_top;
       end
       default:
         if (!frame_test_setup() && !time_scenario() && !eq_setup() && !record_test_setup() &&
-            !calibration_test_setup() && !random_test_setup())
+            !calibration_test_setup() && !random_test_setup() &&
+            !edge_test_setup())
           $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("snr=%f", snr_db));
@@ -1496,6 +1499,7 @@ module tb_top;
     status_regs = '{
       '{`PVL_REG_ID, `PVL_ID_VALUE, 32'hFFFF_FFFF},
       '{`PVL_REG_BUILD, {16'(LFix), 15'h0, 1'(AcoBuild)}, 32'hFFFF_0001},
+      '{`PVL_REG_VERSION, 32'h0000_0100, 32'hFFFF_FFFF},
       '{`PVL_REG_CTRL, 32'h0, 32'h7},
       '{`PVL_REG_STATUS, 32'h0, 32'h7},
       '{`PVL_REG_IRQ_STATUS, 32'h0, 32'h1FF},
@@ -1569,7 +1573,7 @@ module tb_top;
     apb_write(`PVL_WIN_TIA_BASE + 16'h0004, 32'h0000_4000);
 
     $display("[%0d] PSLVERR on unmapped addresses and read-only registers", cycle);
-    unmapped = '{16'h0018, 16'h001C, 16'h006C, 16'h00FC, 16'h0148, 16'h01FC, 16'h0400, 16'h0FFC,
+    unmapped = '{16'h001C, 16'h006C, 16'h0070, 16'h00FC, 16'h0148, 16'h01FC, 16'h0400, 16'h0FFC,
                  16'h3FFC, 16'h5000, 16'h7FFC, 16'h8400, 16'hC000, 16'hFFFC};
     foreach (unmapped[i]) begin
       apb_expect_error(1'b0, unmapped[i]);
@@ -1580,6 +1584,7 @@ module tb_top;
     apb_expect_error(1'b0, `PVL_WIN_LUT_BASE + 16'h0013);
     apb_expect_error(1'b1, `PVL_REG_ID);
     apb_expect_error(1'b1, `PVL_REG_BUILD);
+    apb_expect_error(1'b1, `PVL_REG_VERSION);
     apb_expect_error(1'b1, `PVL_REG_STATUS);
     apb_expect_error(1'b1, `PVL_REG_CNT_FRAMES);
     apb_expect(`PVL_REG_ID, `PVL_ID_VALUE);
@@ -1707,7 +1712,7 @@ module tb_top;
     while (adc_driven < last_sample + LFix + DrainClocks &&
            (llr_frames_done < num_frames || reports_seen < num_frames)) begin
       @(posedge clk);
-      if (gain_frame + 1 < num_frames && headers_seen > gain_frame) begin
+      if (gain_frame + 1 < num_frames && headers_seen > gain_frame && edge_mode != EdgeGap) begin
         gain_frame++;
         if (pvl_model_frame_gain(gain_frame) != code) begin
           code = pvl_model_frame_gain(gain_frame);
@@ -1872,6 +1877,9 @@ module tb_top;
     end else if (test_name == "top_random") begin
       repeat (3) @(posedge clk);
       run_random();
+    end else if (edge_test_owns()) begin
+      repeat (3) @(posedge clk);
+      run_edge_test();
     end else begin
       repeat (3) @(posedge clk);
       adc_running <= 1'b1;
