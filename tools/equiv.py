@@ -92,6 +92,9 @@ def main():
     parser.add_argument("--jobs", default="3")
     parser.add_argument("--budget", type=int, default=1800, help="wall-clock budget of the proof in seconds")
     parser.add_argument("--netlist", help="prove this netlist (the routed one of the layout) instead of synthesis's")
+    parser.add_argument("--via-synthesis", action="store_true",
+                        help="with --netlist, prove the synthesis netlist that the layout was made from against the RTL "
+                             "and the routed netlist against it register by register")
     args = parser.parse_args()
     unit = args.unit
     libs = args.libs.split()
@@ -99,8 +102,10 @@ def main():
     macro_libs = [lib for lib in libs if "fakeram" in os.path.basename(lib)]
 
     # Work in a real folder, with the inputs one folder below it
+    if args.via_synthesis and (not args.netlist or args.keep or args.hier or args.keep_registers):
+        fail("--via-synthesis proves a routed netlist of the plain synthesis, so it takes --netlist and no kept nets")
     name = "_".join([unit] + [param.replace("=", "") for param in args.param] + (["kept"] if args.keep or args.hier or args.keep_registers else [])
-                    + (["routed"] if args.netlist else []))
+                    + (["routed"] if args.netlist else []) + (["via"] if args.via_synthesis else []))
     work = os.path.realpath(os.path.join(ROOT, "build", "equiv", name))
     shutil.rmtree(work, ignore_errors=True)
     out = os.path.join(work, "out")
@@ -125,9 +130,25 @@ def main():
         print(f"equiv: netlist {note} the last make synth-unit netlist, {os.path.relpath(production, ROOT)}",
               flush=True)
 
-    # Take the routed netlist in place of synthesis's, the stages still guiding the proof
+    # Prove the synthesis netlist of the layout against the RTL, with its own stages, where the routed
+    # netlist is then paired with it register by register. The fresh netlist must be the one laid out.
     netlist = f"{unit}.v"
-    if args.netlist:
+    if args.via_synthesis:
+        if not os.path.exists(args.netlist):
+            fail(f"no netlist {args.netlist}")
+        if not os.path.exists(production):
+            fail(f"no synthesis netlist {os.path.relpath(production, ROOT)} that the layout was made from")
+        with open(production, "rb") as first, open(os.path.join(out, netlist), "rb") as second:
+            if first.read() != second.read():
+                fail(f"the synthesis with stages differs from {os.path.relpath(production, ROOT)}, "
+                     f"which the layout was made from")
+        shutil.copyfile(production, os.path.join(out, "synthesis.v"))
+        shutil.copyfile(args.netlist, os.path.join(out, f"{unit}_routed.v"))
+        print(f"equiv: proving {os.path.relpath(production, ROOT)} against the RTL, and the netlist "
+              f"{os.path.relpath(os.path.abspath(args.netlist), ROOT)} against it register by register", flush=True)
+
+    # Take the routed netlist in place of synthesis's, the stages still guiding the proof
+    elif args.netlist:
         if not os.path.exists(args.netlist):
             fail(f"no netlist {args.netlist}")
         netlist = f"{unit}_routed.v"
@@ -171,9 +192,11 @@ def main():
     if passed and args.netlist:
         verdict_paired, code = prove_paired(work, unit, cell_libs + macro_libs, args)
         passed = code == 0 and verdict_paired.startswith("EQUIVALENT")
+        verdict = ("synthesis against the RTL: " if args.via_synthesis else "") + verdict
         verdict += "\nrouted against synthesis: " + verdict_paired
     seconds = time.time() - start
-    summary = (f"{' '.join([unit] + args.param)}{' routed' if args.netlist else ''} "
+    summary = (f"{' '.join([unit] + args.param)}{' routed' if args.netlist else ''}"
+               f"{' via synthesis' if args.via_synthesis else ''} "
                f"{'PROVED' if passed else 'FAILED'} in {seconds:.0f}s")
     if passed:
         summary += f" (golden_x {golden_x})"

@@ -138,7 +138,7 @@ ROUTED_NETLIST = $(PNR_DIR)/$(UNIT_NAME)/results/asap7/$(UNIT)/base/6_final.v
 
 equiv:
 	@python3 tools/equiv.py --unit $(UNIT) $(NETLIST_PARAMS) $(if $(KEEP),--keep "$(KEEP)") $(if $(HIER),--hier "$(HIER)") $(if $(KEEP_REGISTERS),--keep-registers) --libs "$(SYNTH_LIBS)" --jobs $(JOBS) \
-	  $(if $(ROUTED),--netlist $(ROUTED_NETLIST))
+	  $(if $(ROUTED),--netlist $(ROUTED_NETLIST)) $(if $(VIA_SYNTHESIS),--via-synthesis)
 
 # Prove the routed netlist of every layout of make pnr, one after another
 equiv-pnr:
