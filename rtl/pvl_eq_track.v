@@ -133,6 +133,8 @@ module pvl_eq_track (
   wire       [             31:0] slope_low_product;
   // verilator lint_on UNUSEDSIGNAL
   wire       [             15:0] early_slope;
+  wire                           at_floor;
+  wire       [      STATE_W-1:0] prediction;
   wire       [      STATE_W-1:0] offset;
   wire                           gain_update;
   wire       [             15:0] tracked_gain_re;
@@ -198,6 +200,8 @@ module pvl_eq_track (
   end
 
   // Fit the residual timing as a line
+  assign at_floor = !first_reg && index_reg == depth_last;
+
   pvl_eq_track_line u_line (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -207,9 +211,11 @@ module pvl_eq_track (
       .bulk         (bulk[13:0]),
       .data         (tag_data_reg),
       .first        (first_reg),
+      .at_floor     (at_floor),
       .weight_offset(weight_offset_reg),
       .weight_rate  (weight_rate_reg),
       .early_slope  (early_slope),
+      .prediction   (prediction),
       .offset       (offset)
   );
 
@@ -224,6 +230,7 @@ module pvl_eq_track (
       .pg_gain_im (pg_gain_im),
       .weight_gain(weight_gain_reg),
       .early_slope(early_slope),
+      .prediction (prediction),
       .offset     (offset),
       .update     (gain_update),
       .gain_re    (tracked_gain_re),

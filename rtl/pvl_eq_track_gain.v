@@ -11,6 +11,7 @@ module pvl_eq_track_gain (
     input  wire [15:0] pg_gain_im,
     input  wire [15:0] weight_gain,
     input  wire [15:0] early_slope,
+    input  wire [23:0] prediction,
     input  wire [23:0] offset,
     input  wire        update,
     output wire [15:0] gain_re,
@@ -18,72 +19,96 @@ module pvl_eq_track_gain (
 );
 
   localparam STATE_W = 24;
+  localparam KEPT_W = STATE_W + 1;
   localparam WEIGHT_W = 16;
-  localparam PRODUCT_W = STATE_W + WEIGHT_W;
   localparam MULT_LAT = 3;
+  localparam TURN_STEPS = 14;
+  localparam AT_RAW_ANGLE = 9;
+  localparam AT_KEEP_WEIGHT = 11;
+  localparam AT_KEEP_TURN = 13;
+  localparam AT_RAW_TURN = 14;
   localparam [8:0] CENTRE_NEGATIVE = 9'h11F;
 
   // Gain state
-  reg signed [  STATE_W-1:0] gain_re_reg;
-  reg signed [  STATE_W-1:0] gain_im_reg;
+  reg signed [ STATE_W-1:0] gain_re_reg;
+  reg signed [ STATE_W-1:0] gain_im_reg;
 
-  // Turn of the raw gain
-  reg        [    STATE_W:0] lever_reg;
-  reg        [         15:0] turn_reg;
-  reg        [ WEIGHT_W-1:0] turn_weight_re_reg;
-  reg        [ WEIGHT_W-1:0] turn_weight_im_reg;
-  reg        [         15:0] turn_re_reg;
-  reg        [         15:0] turn_im_reg;
-  reg        [ WEIGHT_W-1:0] keep_weight_re_reg;
-  reg        [ WEIGHT_W-1:0] keep_weight_im_reg;
-  reg        [  STATE_W-1:0] kept_re_reg;
-  reg        [  STATE_W-1:0] kept_im_reg;
+  // Angles at the pilots' centre
+  reg        [TURN_STEPS:1] turn_pipe_reg;
+  reg        [        15:0] angle_raw_reg;
+  reg        [        15:0] angle_predict_reg;
+  reg        [        15:0] angle_out_reg;
+  reg        [        15:0] turn_reg;
+  reg        [WEIGHT_W-1:0] turn_weight_reg;
+  reg        [WEIGHT_W-1:0] keep_weight_reg;
+  reg        [        15:0] keep_re_reg;
+  reg        [        15:0] keep_im_reg;
+  reg        [        15:0] turn_re_reg;
+  reg        [        15:0] turn_im_reg;
 
-  // Gain pipeline
-  reg        [         15:0] gain_re_a_reg;
-  reg        [         15:0] gain_re_b_reg;
-  reg        [         15:0] gain_im_a_reg;
-  reg        [         15:0] gain_im_b_reg;
-  reg        [         15:0] weighted_re_a_reg;
-  reg        [         15:0] weighted_re_b_reg;
-  reg        [         15:0] weighted_im_a_reg;
-  reg        [         15:0] weighted_im_b_reg;
-  reg        [  STATE_W-1:0] kept_re_hold_reg;
-  reg        [  STATE_W-1:0] kept_im_hold_reg;
+  // Kept part of the average
   // The bits below the rounding point only carry into the kept bits.
   // verilator lint_off UNUSEDSIGNAL
-  reg        [         17:0] state_low_re_reg;
-  reg        [         17:0] state_low_im_reg;
-  reg        [         17:0] out_low_re_reg;
-  reg        [         17:0] out_low_im_reg;
+  reg        [        21:0] kept_low_re_reg;
+  reg        [        21:0] kept_low_im_reg;
   // verilator lint_on UNUSEDSIGNAL
-  reg        [         15:0] high_kept_re_reg;
-  reg        [         15:0] high_kept_im_reg;
-  reg        [         15:0] high_rr_reg;
-  reg        [         15:0] high_ii_reg;
-  reg        [         15:0] high_ri_reg;
-  reg        [         15:0] high_ir_reg;
-  reg        [         17:0] out_re_reg;
-  reg        [         17:0] out_im_reg;
+  reg        [        18:0] kept_high_re_reg;
+  reg        [        18:0] kept_high_im_reg;
+  reg        [        18:0] kept_re_reg;
+  reg        [        18:0] kept_im_reg;
+  reg        [         5:0] kept_fraction_re_reg;
+  reg        [         5:0] kept_fraction_im_reg;
+
+  // Gain pipeline
+  reg        [        15:0] gain_re_a_reg;
+  reg        [        15:0] gain_re_b_reg;
+  reg        [        15:0] gain_im_a_reg;
+  reg        [        15:0] gain_im_b_reg;
+  reg        [        15:0] weighted_re_a_reg;
+  reg        [        15:0] weighted_re_b_reg;
+  reg        [        15:0] weighted_im_a_reg;
+  reg        [        15:0] weighted_im_b_reg;
+  // The bits below the rounding point only carry into the kept bits.
+  // verilator lint_off UNUSEDSIGNAL
+  reg        [        17:0] state_low_re_reg;
+  reg        [        17:0] state_low_im_reg;
+  reg        [        17:0] out_low_re_reg;
+  reg        [        17:0] out_low_im_reg;
+  // verilator lint_on UNUSEDSIGNAL
+  reg        [        15:0] high_kept_re_reg;
+  reg        [        15:0] high_kept_im_reg;
+  reg        [        15:0] high_rr_reg;
+  reg        [        15:0] high_ii_reg;
+  reg        [        15:0] high_ri_reg;
+  reg        [        15:0] high_ir_reg;
+  reg        [        17:0] out_re_reg;
+  reg        [        17:0] out_im_reg;
 
   // The sums below take the products modulo their width, which holds every result.
   // verilator lint_off UNUSEDSIGNAL
-  wire       [PRODUCT_W-1:0] kept_re_product;
-  wire       [PRODUCT_W-1:0] kept_im_product;
-  wire       [  STATE_W+9:0] turn_product;
-  wire       [         31:0] turn_re_product;
-  wire       [         31:0] turn_im_product;
-  wire       [         31:0] gain_rr_product;
-  wire       [         31:0] gain_ii_product;
-  wire       [         31:0] gain_ri_product;
-  wire       [         31:0] gain_ir_product;
+  wire       [        24:0] raw_angle_product;
+  wire       [ STATE_W+8:0] predict_angle_product;
+  wire       [ STATE_W+8:0] out_angle_product;
+  wire       [        31:0] turn_re_product;
+  wire       [        31:0] turn_im_product;
+  wire       [STATE_W+15:0] kept_rr_product;
+  wire       [STATE_W+15:0] kept_ii_product;
+  wire       [STATE_W+15:0] kept_ri_product;
+  wire       [STATE_W+15:0] kept_ir_product;
+  wire       [        31:0] gain_rr_product;
+  wire       [        31:0] gain_ii_product;
+  wire       [        31:0] gain_ri_product;
+  wire       [        31:0] gain_ir_product;
   // verilator lint_on UNUSEDSIGNAL
-  wire       [         15:0] turn_sin;
-  wire       [         15:0] turn_cos;
-  wire       [         15:0] state_high_re;
-  wire       [         15:0] state_high_im;
-  wire       [         15:0] out_high_re;
-  wire       [         15:0] out_high_im;
+  wire       [        15:0] turn_sin;
+  wire       [        15:0] turn_cos;
+  wire       [WEIGHT_W-1:0] turn_weight;
+  wire       [  KEPT_W-1:0] kept_re;
+  wire       [  KEPT_W-1:0] kept_im;
+  wire       [        15:0] state_high_re;
+  wire       [        15:0] state_high_im;
+  wire       [        15:0] out_high_re;
+  wire       [        15:0] out_high_im;
 
   // Saturate to 24 bits by the bits above the sign, without a comparator
   function [STATE_W-1:0] sat24;
@@ -106,31 +131,71 @@ module pvl_eq_track_gain (
     end
   endfunction
 
-  // Take the gain weight at the early slope
+  // Step the turn sequence from the early slope
   always @(posedge clk) begin
-    if (ps_valid) begin
-      turn_weight_re_reg <= weight_gain;
-      turn_weight_im_reg <= weight_gain;
+    if (!rst_n || flush) begin
+      turn_pipe_reg <= {TURN_STEPS{1'b0}};
+    end else begin
+      turn_pipe_reg <= {turn_pipe_reg[TURN_STEPS-1:1], ps_valid};
     end
   end
 
-  // Turn the gain by the raw slope less the new offset at the pilots' centre
+  // Take the gain weight at the early slope
   always @(posedge clk) begin
-    lever_reg <= {early_slope[15], early_slope, 8'd0} - {offset[STATE_W-1], offset};
-    turn_reg  <= turn_product[31:16] + {15'd0, turn_product[15]};
+    if (ps_valid) begin
+      turn_weight_reg <= weight_gain;
+      keep_weight_reg <= 16'd32768 - weight_gain;
+    end
   end
 
+  // Find the angles of the raw slope, the prediction and the new offset at the pilots' centre
   pvl_mult #(
-      .A_W   (STATE_W + 1),
+      .A_W   (16),
       .B_W   (9),
       .SIGNED(1),
       .STAGES(2)
-  ) u_lever (
+  ) u_raw_angle (
       .clk    (clk),
-      .a      (lever_reg),
+      .a      (early_slope),
       .b      (CENTRE_NEGATIVE),
-      .product(turn_product)
+      .product(raw_angle_product)
   );
+
+  pvl_mult #(
+      .A_W   (STATE_W),
+      .B_W   (9),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_predict_angle (
+      .clk    (clk),
+      .a      (prediction),
+      .b      (CENTRE_NEGATIVE),
+      .product(predict_angle_product)
+  );
+
+  pvl_mult #(
+      .A_W   (STATE_W),
+      .B_W   (9),
+      .SIGNED(1),
+      .STAGES(2)
+  ) u_out_angle (
+      .clk    (clk),
+      .a      (offset),
+      .b      (CENTRE_NEGATIVE),
+      .product(out_angle_product)
+  );
+
+  always @(posedge clk) begin
+    angle_raw_reg <= raw_angle_product[23:8] + {15'd0, raw_angle_product[7]};
+    angle_predict_reg <= predict_angle_product[31:16] + {15'd0, predict_angle_product[15]};
+    angle_out_reg <= out_angle_product[31:16] + {15'd0, out_angle_product[15]};
+  end
+
+  // Turn the kept average from the prediction first, then the raw gain, through one sine table
+  always @(posedge clk) begin
+    if (turn_pipe_reg[AT_RAW_ANGLE]) turn_reg <= angle_raw_reg - angle_out_reg;
+    else turn_reg <= angle_predict_reg - angle_out_reg;
+  end
 
   pvl_sincos u_turn (
       .clk  (clk),
@@ -138,6 +203,8 @@ module pvl_eq_track_gain (
       .sin  (turn_sin),
       .cos  (turn_cos)
   );
+
+  assign turn_weight = turn_pipe_reg[AT_KEEP_WEIGHT] ? keep_weight_reg : turn_weight_reg;
 
   pvl_mult #(
       .A_W     (WEIGHT_W),
@@ -147,7 +214,7 @@ module pvl_eq_track_gain (
       .STAGES  (2)
   ) u_turn_re (
       .clk    (clk),
-      .a      (turn_weight_re_reg),
+      .a      (turn_weight),
       .b      (turn_cos),
       .product(turn_re_product)
   );
@@ -160,49 +227,85 @@ module pvl_eq_track_gain (
       .STAGES  (2)
   ) u_turn_im (
       .clk    (clk),
-      .a      (turn_weight_im_reg),
+      .a      (turn_weight),
       .b      (turn_sin),
       .product(turn_im_product)
   );
 
   always @(posedge clk) begin
-    turn_re_reg <= turn_re_product[30:15] + {15'd0, turn_re_product[14]};
-    turn_im_reg <= turn_im_product[30:15] + {15'd0, turn_im_product[14]};
+    if (turn_pipe_reg[AT_KEEP_TURN]) begin
+      keep_re_reg <= turn_re_product[30:15] + {15'd0, turn_re_product[14]};
+      keep_im_reg <= turn_im_product[30:15] + {15'd0, turn_im_product[14]};
+    end
+    if (turn_pipe_reg[AT_RAW_TURN]) begin
+      turn_re_reg <= turn_re_product[30:15] + {15'd0, turn_re_product[14]};
+      turn_im_reg <= turn_im_product[30:15] + {15'd0, turn_im_product[14]};
+    end
   end
 
-  // Keep the part of the average that the gain weight leaves
-  always @(posedge clk) begin
-    keep_weight_re_reg <= 16'd32768 - weight_gain;
-    keep_weight_im_reg <= 16'd32768 - weight_gain;
-    kept_re_reg <= kept_re_product[STATE_W+14:15] + {{(STATE_W - 1) {1'b0}}, kept_re_product[14]};
-    kept_im_reg <= kept_im_product[STATE_W+14:15] + {{(STATE_W - 1) {1'b0}}, kept_im_product[14]};
-  end
-
+  // Turn and weight the kept average
   pvl_mult #(
-      .A_W     (STATE_W),
-      .B_W     (WEIGHT_W),
-      .A_SIGNED(1),
-      .B_SIGNED(0),
-      .STAGES  (MULT_LAT)
-  ) u_kept_re (
+      .A_W   (STATE_W),
+      .B_W   (16),
+      .SIGNED(1),
+      .STAGES(MULT_LAT)
+  ) u_kept_rr (
       .clk    (clk),
       .a      (gain_re_reg),
-      .b      (keep_weight_re_reg),
-      .product(kept_re_product)
+      .b      (keep_re_reg),
+      .product(kept_rr_product)
   );
 
   pvl_mult #(
-      .A_W     (STATE_W),
-      .B_W     (WEIGHT_W),
-      .A_SIGNED(1),
-      .B_SIGNED(0),
-      .STAGES  (MULT_LAT)
-  ) u_kept_im (
+      .A_W   (STATE_W),
+      .B_W   (16),
+      .SIGNED(1),
+      .STAGES(MULT_LAT)
+  ) u_kept_ii (
       .clk    (clk),
       .a      (gain_im_reg),
-      .b      (keep_weight_im_reg),
-      .product(kept_im_product)
+      .b      (keep_im_reg),
+      .product(kept_ii_product)
   );
+
+  pvl_mult #(
+      .A_W   (STATE_W),
+      .B_W   (16),
+      .SIGNED(1),
+      .STAGES(MULT_LAT)
+  ) u_kept_ri (
+      .clk    (clk),
+      .a      (gain_re_reg),
+      .b      (keep_im_reg),
+      .product(kept_ri_product)
+  );
+
+  pvl_mult #(
+      .A_W   (STATE_W),
+      .B_W   (16),
+      .SIGNED(1),
+      .STAGES(MULT_LAT)
+  ) u_kept_ir (
+      .clk    (clk),
+      .a      (gain_im_reg),
+      .b      (keep_re_reg),
+      .product(kept_ir_product)
+  );
+
+  // Add the kept products in two halves, rounded by 14 bits, the carries one clock later
+  always @(posedge clk) begin
+    kept_low_re_reg <= {2'b00, kept_rr_product[19:0]} + {2'b00, ~kept_ii_product[19:0]} + 22'd8193;
+    kept_low_im_reg <= {2'b00, kept_ri_product[19:0]} + {2'b00, kept_ir_product[19:0]} + 22'd8192;
+    kept_high_re_reg <= kept_rr_product[38:20] + ~kept_ii_product[38:20];
+    kept_high_im_reg <= kept_ri_product[38:20] + kept_ir_product[38:20];
+    kept_re_reg <= kept_high_re_reg + {17'd0, kept_low_re_reg[21:20]};
+    kept_im_reg <= kept_high_im_reg + {17'd0, kept_low_im_reg[21:20]};
+    kept_fraction_re_reg <= kept_low_re_reg[19:14];
+    kept_fraction_im_reg <= kept_low_im_reg[19:14];
+  end
+
+  assign kept_re = {kept_re_reg, kept_fraction_re_reg};
+  assign kept_im = {kept_im_reg, kept_fraction_im_reg};
 
   // Take the raw gain at pg_valid
   always @(posedge clk) begin
@@ -215,8 +318,6 @@ module pvl_eq_track_gain (
       weighted_re_b_reg <= turn_re_reg;
       weighted_im_a_reg <= turn_im_reg;
       weighted_im_b_reg <= turn_im_reg;
-      kept_re_hold_reg  <= kept_re_reg;
-      kept_im_hold_reg  <= kept_im_reg;
     end
   end
 
@@ -269,20 +370,22 @@ module pvl_eq_track_gain (
   );
 
   // Add the kept part and the turned raw gain in two halves, the carries one clock later
-  // The sums are exact in 32 bits. The state takes the sum rounded by 6 bits,
+  // The kept part is read without a hold, because it settles 19 clocks after
+  // ps_valid and changes only with the state or the next early slope. The
+  // sums are exact in 32 bits. The state takes the sum rounded by 6 bits,
   // whose rounding bit is the free bit 5 of 64 A, and the output takes it
   // rounded by 14 bits.
   always @(posedge clk) begin
-    state_low_re_reg <= {2'b00, kept_re_hold_reg[9:0], 6'b100000} + {2'b00, gain_rr_product[15:0]} +
+    state_low_re_reg <= {2'b00, kept_re[9:0], 6'b100000} + {2'b00, gain_rr_product[15:0]} +
         {2'b00, ~gain_ii_product[15:0]} + 18'd1;
-    state_low_im_reg <= {2'b00, kept_im_hold_reg[9:0], 6'b100000} + {2'b00, gain_ri_product[15:0]} +
+    state_low_im_reg <= {2'b00, kept_im[9:0], 6'b100000} + {2'b00, gain_ri_product[15:0]} +
         {2'b00, gain_ir_product[15:0]};
-    out_low_re_reg <= {2'b00, kept_re_hold_reg[9:0], 6'b000000} + {2'b00, gain_rr_product[15:0]} +
+    out_low_re_reg <= {2'b00, kept_re[9:0], 6'b000000} + {2'b00, gain_rr_product[15:0]} +
         {2'b00, ~gain_ii_product[15:0]} + 18'd8193;
-    out_low_im_reg <= {2'b00, kept_im_hold_reg[9:0], 6'b000000} + {2'b00, gain_ri_product[15:0]} +
+    out_low_im_reg <= {2'b00, kept_im[9:0], 6'b000000} + {2'b00, gain_ri_product[15:0]} +
         {2'b00, gain_ir_product[15:0]} + 18'd8192;
-    high_kept_re_reg <= {{2{kept_re_hold_reg[STATE_W-1]}}, kept_re_hold_reg[STATE_W-1:10]};
-    high_kept_im_reg <= {{2{kept_im_hold_reg[STATE_W-1]}}, kept_im_hold_reg[STATE_W-1:10]};
+    high_kept_re_reg <= {kept_re[KEPT_W-1], kept_re[KEPT_W-1:10]};
+    high_kept_im_reg <= {kept_im[KEPT_W-1], kept_im[KEPT_W-1:10]};
     high_rr_reg <= gain_rr_product[31:16];
     high_ii_reg <= ~gain_ii_product[31:16];
     high_ri_reg <= gain_ri_product[31:16];

@@ -10,9 +10,11 @@ module pvl_eq_track_line (
     input  wire [13:0] bulk,
     input  wire        data,
     input  wire        first,
+    input  wire        at_floor,
     input  wire [15:0] weight_offset,
     input  wire [15:0] weight_rate,
     output wire [15:0] early_slope,
+    output wire [23:0] prediction,
     output wire [23:0] offset
 );
 
@@ -43,6 +45,7 @@ module pvl_eq_track_line (
   reg        [ WEIGHT_W-1:0] mult_offset_weight_reg;
   reg        [ WEIGHT_W-1:0] mult_rate_weight_reg;
   reg signed [  STATE_W-1:0] predict_hold_reg;
+  reg        [  STATE_W-1:0] move_hold_reg;
   reg signed [  STATE_W-1:0] rate_step_reg;
 
   // The sums below take the products modulo their width, which holds every result.
@@ -54,6 +57,7 @@ module pvl_eq_track_line (
   wire                       at_state;
 
   assign early_slope = early_slope_reg;
+  assign prediction = move_hold_reg;
   assign offset = offset_reg;
 
   // Saturate to 24 bits by the bits above the sign, without a comparator
@@ -97,6 +101,8 @@ module pvl_eq_track_line (
       early_slope_reg        <= ps_slope;
       diff_slope_reg         <= sat24(slope_diff);
       predict_hold_reg       <= predict_reg;
+      // Move the kept gain by the prediction only at the floor, where the rate has settled
+      move_hold_reg          <= at_floor ? predict_reg : offset_reg;
       mult_offset_weight_reg <= weight_offset;
       mult_rate_weight_reg   <= weight_rate;
     end

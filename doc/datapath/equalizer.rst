@@ -257,10 +257,14 @@ which the fit follows without lag.
 The raw gain is referred to k = 0 with its own symbol's raw slope, so its
 error holds that slope's error times the pilots' centre, k = 225. With raw
 values the two errors cancel at k = 225, and the error of a bin grows with
-``|k - 225|``. The tracker keeps that pivot: before the average it turns
-each raw gain by 225 times the difference between the raw slope and the
-new tracked offset, which moves the gain's reference from the raw slope to
-the tracked one.
+``|k - 225|``. The tracker therefore averages the gain at the pilots'
+centre. Each raw gain is turned back to k = 225 with its own raw slope
+before it enters the average, which removes that slope's error from it. The
+gain at k = 225 turns from one symbol to the next as the residual moves, so
+once the weights reach their floor the kept average is first turned by the
+line fit's prediction of that move. The average leaves turned to k = 0 with
+the new tracked offset, the slope that the equalizer applies with it. The
+error of a bin then pivots at k = 225 on the error of the tracked offset.
 
 Inputs and configuration. With ``pg_valid`` the channel estimator gives
 the raw gain zg (``pg_gain_re``, ``pg_gain_im``, Q2.14), the raw slope zs
@@ -282,8 +286,9 @@ with its raw values).
 State. The gain g (two components), the offset o and the rate r are signed
 24-bit registers with 8 bits below the raw values' LSB: g in Q2.22, o in
 2^-22 samples (the tracked residual of the current symbol) and r in 2^-22
-samples per symbol (the rate of the true delay). bp is a 16-bit register.
-Reset and ``flush`` set all of them to zero.
+samples per symbol (the rate of the true delay). The gain is held turned to
+k = 0 with the offset of its last update. bp is a 16-bit register. Reset
+and ``flush`` set all of them to zero.
 
 Update of a DATA symbol, the line fit first:
 
@@ -299,16 +304,25 @@ rate              ``r = sat24(r + rnd(WR[j] ds, 15))``, j > 0
 last fraction     ``bp = b``
 ================  ===========================================================
 
-Then the gain, for every j, with o the new offset and ``WG[0]`` = 32768:
+Then the gain, for every j, with o the new offset and ``WG[0]`` = 32768.
+The kept average moves to the reference pm, which is the line fit's
+prediction p at the floor (``j = Dc - 1``), the offset before the update
+for ``0 < j < Dc - 1`` and ``256 zs`` for j = 0.
+The angle of a delay x (2^-22 samples) at the pilots' centre is
+``ang(x) = rnd(-225 x, 16)`` modulo 2^16, the angle that the equalizer's
+rotation gives k = 225 for the slope ``x / 256``.
 
 ================  ===========================================================
 Step              Value
 ================  ===========================================================
-lever             ``e = 256 zs - o`` (25 bits, exact)
-turn              ``d = rnd(-225 e, 16)`` modulo 2^16, and ``pvl_sincos`` of
-                  d gives (sn, cs)
-weighted turn     ``Cr = rnd(WG[j] cs, 15)``, ``Ci = rnd(WG[j] sn, 15)``
-kept part         ``A = rnd((32768 - WG[j]) g, 15)`` per component
+angles            ``u = ang(256 zs)``, ``q = ang(pm)``, ``v = ang(o)``
+kept turn         ``pvl_sincos`` of ``(q - v)`` modulo 2^16 gives (sk, ck),
+                  ``Kr = rnd((32768 - WG[j]) ck, 15)``,
+                  ``Ki = rnd((32768 - WG[j]) sk, 15)``
+raw turn          ``pvl_sincos`` of ``(u - v)`` modulo 2^16 gives (sn, cs),
+                  ``Cr = rnd(WG[j] cs, 15)``, ``Ci = rnd(WG[j] sn, 15)``
+kept part         ``Ar = rnd(gr Kr - gi Ki, 14)``,
+                  ``Ai = rnd(gr Ki + gi Kr, 14)`` (exact, 25 bits)
 sum               ``Fr = 64 Ar + zgr Cr - zgi Ci``,
                   ``Fi = 64 Ai + zgr Ci + zgi Cr`` (exact)
 gain              ``g = sat24(rnd(F, 6))`` per component
@@ -318,13 +332,31 @@ Here ``wrap14(a)`` is a modulo 2^14, taken as a signed 14-bit value. Every
 line weight is at most one, so the new o lies between p and p + ds and
 cannot leave its 24 bits. At j = 1 both line weights are one, so DATA 1
 sets ``o = 256 zs`` and ``r = 256 zs - p``, the delay step from DATA 0 to
-DATA 1, and the rate that DATA 0 left (zero) drops out. F is
-``64 ((1 - w) g + w 256 zg e^(j d))`` with w the gain weight, so the gain
-is the recursive average of the raw gains, each turned by the angle d,
-which is ``-2 pi 225 (e / 2^22) / 1024`` radians with the sign of the
-equalizer's rotation. At j = 0
-the lever e is zero, d is zero, ``(sn, cs) = (0, 16384)`` and A is zero,
-so ``g = 256 zg`` exactly.
+DATA 1, and the rate that DATA 0 left (zero) drops out.
+
+With w the gain weight and angles in units of ``2 pi / 2^16``, F is ``64
+((1 - w) g e^(j (q - v)) + w 256 zg e^(j (u - v)))``. With ``ol`` the
+offset of the last update, the average at the pilots' centre, ``m = g e^(j
+ang(ol))``, is therefore the recursive average ``m = (1 - w) m e^(j (q -
+ang(ol))) + w 256 zg e^(j u)`` of the raw gains turned to k = 225 with
+their own slopes, in which the kept average moves with the predicted change
+``pm - ol`` of the residual, the rate less the loop's phase step. Below the
+floor the rate is zero (j = 1) or still noisy, and a move by it would put
+its error into every kept gain, so there pm is ol and the average stays
+where it is. At j = 1, p would move it by the loop's whole phase step
+(about 0.1 sample per symbol at 100 ppm). The new g is the average turned
+back by the new offset's angle v, and the angle of ol drops out of F. At j
+= 0 the kept weight is zero, so K and A are zero, and ``o = 256 zs`` gives
+``u = v`` and ``(sn, cs) = (0, 16384)``, so ``g = 256 zg`` exactly. The
+HEADER leaves g as it was.
+
+The offset that turns the gain back is the one of the same update, the
+value that leaves rounded as the slope. Both turns go through one
+``pvl_sincos``, the kept turn first. Counted from the clock of
+``ps_valid``, the reference pm is ready 1 clock later, the new offset 5, K
+14, C 15 and the kept part A 19. The sum takes C at ``pg_valid`` and A 3
+clocks after it, so the lead of 16 clocks covers both, with no clock to
+spare for A.
 
 Outputs. For a DATA symbol the tracker gives ``G = sat16(rnd(F, 14))`` per
 component, from the same sum F, and the slope ``sat16(rnd(o, 8))``. At
@@ -389,10 +421,14 @@ slope term      ``KO = (P CO) >> 16``
 P is ``16 SN / SH`` in 2^-30 units, the mean inverse SNR of the 14 pilots
 taken with ``rho G`` as one. The raw gain has ``P / 14`` of relative error
 variance. The raw slope comes from the angle of six lag-256 pairs, whose
-variance is ``P / 6``. A delay error of tau samples turns bin k by
-``2 pi (k - 225) tau / 1024`` against the gain, whose own error holds the
-same tau at the pilots' centre, which is ``((k - 225) / 256)^2 P / 6`` of
-error at bin k.
+variance is ``P / 6``. The average at the pilots' centre keeps none of the
+raw slopes' errors (at the floor its move adds the error of the line fit's
+rate, which the term leaves out), and the gain leaves turned back to k = 0
+with the same offset that the equalizer applies. A delay error of tau samples in that
+offset therefore turns bin k by ``2 pi (k - 225) tau / 1024`` against the
+gain's value at k = 225, which is ``((k - 225) / 256)^2 P / 6`` of error at
+bin k for the raw slope. Raw values, whose gain is referred to k = 0 with
+the slope that is applied, have the same pivot.
 The factors CG and CO are those variances of the tracked values relative
 to the raw ones, divided by 14 and 6, in unsigned Q0.16:
 
@@ -471,9 +507,11 @@ flat, 30 dB       -29.10    -29.30    -29.35    -29.37
 fs/8 LED, 15 dB   -12.21    -12.38    -12.44    -12.46
 ================  ========  ========  ========  ========
 
-The probe ran before the turn of the raw gain was added. A rerun at depth
-32 with the turn, on the flat and the +100 ppm channel, moved each frame's
-EVM by at most 0.04 dB.
+The probe ran with an earlier gain average, which took no turn of the raw
+gains, and a rerun at depth 32 with a turn by the raw slope less the new
+offset moved each frame's EVM by at most 0.04 dB on the flat and the
++100 ppm channel. The probe has not been repeated with the average at the
+pilots' centre.
 
 On the fs/8 LED channel the hard-decision errors fell from 17,070 of
 594,000 bits with tracking off to 15,972, 15,465 and 15,179 at depths 8, 16

@@ -51,16 +51,20 @@ def simulate(weights, depth, random, fixed, symbols, draws, ks, rng):
         slope = np.angle(lag) / 256
         raw_gain = np.sum(z * np.exp(-1j * np.outer(slope, pilot_k)), axis=1) / PILOTS
         j = 0 if n == 0 or depth == 0 else min(n, last)
+        move = np.zeros(draws)
         if j == 0:
             offset, rate = slope, np.zeros(draws)
         else:
+            if j == last:
+                move = rate
             predicted = offset + rate
             innovation = slope - predicted
             offset = predicted + wo[j] / 32768 * innovation
             rate = rate + wr[j] / 32768 * innovation
-        turned = raw_gain * np.exp(1j * 225 * (slope - offset))
-        gain = gain + wg[j] / 32768 * (turned - gain)
-        applied = gain[:, None] * np.exp(1j * np.outer(offset, ks))
+        centred = raw_gain * np.exp(1j * 225 * slope)
+        gain = gain * np.exp(1j * 225 * move)
+        gain = gain + wg[j] / 32768 * (centred - gain)
+        applied = gain[:, None] * np.exp(1j * np.outer(offset, ks - 225))
         power[n] = np.mean(np.abs(applied - 1) ** 2, axis=0)
     return power
 
@@ -82,20 +86,28 @@ def track_frame(model, weights, depth, raw):
     out = []
     for n, (z_re, z_im, z_s, bulk) in enumerate(raw):
         j = 0 if n == 0 or depth == 0 else min(n, last)
+        p = 256 * z_s
+        move = p if j == 0 else offset
         if j == 0:
             offset, rate = 256 * z_s, 0
         else:
             step = ((bulk - last_bulk + 8192) & 16383) - 8192
             p = sat(offset + rate - 256 * step, 24)
+            if j == last:
+                move = p
             ds = sat(256 * z_s - p, 24)
             offset = p + rnd(wo[j] * ds, 15)
             rate = sat(rate + rnd(wr[j] * ds, 15), 24)
         last_bulk = bulk
-        lever = 256 * z_s - offset
+        angle_raw = rnd(-225 * 256 * z_s, 16) & 0xFFFF
+        angle_out = rnd(-225 * offset, 16) & 0xFFFF
         sine, cosine = ctypes.c_int(), ctypes.c_int()
-        model.pvl_model_fixed_sincos(rnd(-225 * lever, 16) & 0xFFFF, ctypes.byref(sine), ctypes.byref(cosine))
+        angle_predict = rnd(-225 * move, 16) & 0xFFFF
+        model.pvl_model_fixed_sincos((angle_predict - angle_out) & 0xFFFF, ctypes.byref(sine), ctypes.byref(cosine))
+        k_re, k_im = rnd((32768 - wg[j]) * cosine.value, 15), rnd((32768 - wg[j]) * sine.value, 15)
+        model.pvl_model_fixed_sincos((angle_raw - angle_out) & 0xFFFF, ctypes.byref(sine), ctypes.byref(cosine))
         c_re, c_im = rnd(wg[j] * cosine.value, 15), rnd(wg[j] * sine.value, 15)
-        a_re, a_im = rnd((32768 - wg[j]) * g_re, 15), rnd((32768 - wg[j]) * g_im, 15)
+        a_re, a_im = rnd(g_re * k_re - g_im * k_im, 14), rnd(g_re * k_im + g_im * k_re, 14)
         f_re = 64 * a_re + z_re * c_re - z_im * c_im
         f_im = 64 * a_im + z_re * c_im + z_im * c_re
         g_re, g_im = sat(rnd(f_re, 6), 24), sat(rnd(f_im, 6), 24)
@@ -138,6 +150,46 @@ def check_fixed_frames(model, checks, weights):
                      len(tracked) == 104 and differ == 0, f"{differ} differ")
 
 
+def receiver_difference(model, channel, symbols, depth, seed):
+    """EVM of the double-precision receiver with the tracked pilot values, less the data-aided reference."""
+    model.pvl_model_reset()
+    model.pvl_model_set_build(0)
+    model.pvl_model_set_seed(seed)
+    model.pvl_model_set_channel(channel)
+    model.pvl_model_set_snr(30.0)
+    model.pvl_model_set_drive(0.20, 0.20)
+    model.pvl_model_set_frames(1)
+    model.pvl_model_set_frame(0, 4, 0, symbols, 8704)
+    length = model.pvl_model_build()
+    levels, bias = ctypes.c_int(), ctypes.c_int()
+    model.pvl_model_clip_levels(ctypes.byref(levels), ctypes.byref(bias))
+    model.pvl_model_gain_apply(8, 0)
+    model.pvl_model_set_register(0x134, levels.value)
+    model.pvl_model_set_register(0x138, bias.value)
+    model.pvl_model_set_register(0x144, 3 | depth << 8)
+    model.pvl_model_set_register(0x008, 5)
+    model.pvl_model_advance(length)
+    if length < 0 or model.pvl_model_rx_frame(0):
+        return None
+    return model.pvl_model_rx_evm_pilot_db(0) - model.pvl_model_rx_evm_db(0)
+
+
+def check_receiver(model, checks):
+    """The tracked values against the raw ones in the model's receiver, eight seeds per frame length."""
+    for channel in (b"flat", b"sco_plus100ppm"):
+        for symbols in (8, 32, 100):
+            result = {}
+            for depth in (0, 32):
+                result[depth] = [receiver_difference(model, channel, symbols, depth, seed) for seed in range(1, 9)]
+            complete = all(value is not None for values in result.values() for value in values)
+            mean = {depth: np.mean(values) if complete else 0.0 for depth, values in result.items()}
+            worst = max(result[32]) if complete else 0.0
+            checks.check(f"{channel.decode()} 30 dB, drive sigma 0.20, {symbols:3d}-symbol frames: tracked values "
+                         f"{mean[32]:+.2f} dB against the reference receiver (worst {worst:+.2f} dB), "
+                         f"raw values {mean[0]:+.2f} dB", complete and mean[32] <= mean[0],
+                         "eight seeds each")
+
+
 def run():
     model = model_lib.load()
     checks = model_lib.Checks("pilot trackers")
@@ -152,6 +204,7 @@ def run():
 
     weights = [[model.pvl_model_track_table(t, j) for j in range(32)] for t in range(3)]
     check_fixed_frames(model, checks, weights)
+    check_receiver(model, checks)
 
     # Simulate the trackers at 30 dB on a flat channel and at 45 dB and +100 ppm
     rng = np.random.default_rng(5)

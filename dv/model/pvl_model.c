@@ -3737,28 +3737,38 @@ static pilot_t track_fixed_step(track_state_t *s, int n, pilot_t raw, int64_t *k
     int j = track_index(n, s->depth);
     int64_t b = raw.bulk;
 
-    /* Update the line fit first */
+    /* Update the line fit first; the kept gain moves by the prediction at the floor */
+    int floor_index = track_clamped_depth(s->depth) - 1;
+    int64_t p = 256 * raw.slope;
+    int64_t move = j > 0 ? s->offset : p;
     if (j == 0) {
         s->offset = 256 * raw.slope;
         s->rate = 0;
     } else {
         int64_t step = wrap14(b - s->last_bulk);
-        int64_t p = sat(s->offset + s->rate - 256 * step, 24);
+        p = sat(s->offset + s->rate - 256 * step, 24);
+        if (j == floor_index)
+            move = p;
         int64_t ds = sat(256 * raw.slope - p, 24);
         s->offset = p + rnd_shift(track_tables[TRACK_WO][j] * ds, 15);
         s->rate = sat(s->rate + rnd_shift(track_tables[TRACK_WR][j] * ds, 15), 24);
     }
     s->last_bulk = b;
 
-    /* Turn the raw gain from its own slope to the new offset, then average it */
-    int64_t lever = 256 * raw.slope - s->offset;
-    int64_t sn, cs;
-    fx_sincos(rnd_shift(-225 * lever, 16) & 0xFFFF, &sn, &cs);
+    /* Turn the kept average from the prediction and the raw gain from its own slope to the new offset */
+    int64_t angle_raw = rnd_shift(-225 * 256 * raw.slope, 16) & 0xFFFF;
+    int64_t angle_predict = rnd_shift(-225 * move, 16) & 0xFFFF;
+    int64_t angle_out = rnd_shift(-225 * s->offset, 16) & 0xFFFF;
     int64_t weight = track_tables[TRACK_WG][j];
+    int64_t sn, cs;
+    fx_sincos((angle_predict - angle_out) & 0xFFFF, &sn, &cs);
+    int64_t k_re = rnd_shift((32768 - weight) * cs, 15);
+    int64_t k_im = rnd_shift((32768 - weight) * sn, 15);
+    fx_sincos((angle_raw - angle_out) & 0xFFFF, &sn, &cs);
     int64_t c_re = rnd_shift(weight * cs, 15);
     int64_t c_im = rnd_shift(weight * sn, 15);
-    int64_t a_re = rnd_shift((32768 - weight) * s->g_re, 15);
-    int64_t a_im = rnd_shift((32768 - weight) * s->g_im, 15);
+    int64_t a_re = rnd_shift(s->g_re * k_re - s->g_im * k_im, 14);
+    int64_t a_im = rnd_shift(s->g_re * k_im + s->g_im * k_re, 14);
     int64_t f_re = 64 * a_re + raw.gain.re * c_re - raw.gain.im * c_im;
     int64_t f_im = 64 * a_im + raw.gain.re * c_im + raw.gain.im * c_re;
     s->g_re = sat(rnd_shift(f_re, 6), 24);
@@ -3779,21 +3789,27 @@ static void track_double_step(track_double_t *s, int n, cplx raw_gain, double ra
     int depth = eq_track_depth();
     int j = track_index(n, depth);
     track_make_tables();
+    int floor_index = track_clamped_depth(depth) - 1;
+    double move = 0.0;
     if (j == 0) {
         s->offset = raw_slope;
         s->rate = 0.0;
     } else {
         double p = s->offset + s->rate;
         double ds = raw_slope - p;
+        if (j == floor_index)
+            move = s->rate;
         s->offset = p + track_tables[TRACK_WO][j] / 32768.0 * ds;
         s->rate += track_tables[TRACK_WR][j] / 32768.0 * ds;
     }
 
-    /* Refer the raw gain to the new offset at the pilots' centre before the average */
-    cplx turned = raw_gain * cexp(I * 225.0 * (raw_slope - s->offset));
+    /*
+     * Average the raw gains at the pilots' centre, the kept average moved by
+     * the predicted change of the delay, and turn it back to the new offset
+     */
     double weight = track_tables[TRACK_WG][j] / 32768.0;
-    s->gain = (1.0 - weight) * s->gain + weight * turned;
-    *gain = s->gain;
+    s->gain = (1.0 - weight) * s->gain * cexp(I * 225.0 * move) + weight * raw_gain * cexp(I * 225.0 * raw_slope);
+    *gain = s->gain * cexp(-I * 225.0 * s->offset);
     *slope = s->offset;
     *cg = track_factor(TRACK_TG, n, depth) / 65536.0;
     *co = track_factor(TRACK_TO, n, depth) / 65536.0;
@@ -4955,9 +4971,12 @@ static void track_pilot_cov(int fixed, pilot_cov_t *c)
  * One tracker step as x' = A x + B u, with the state (gain re, gain im, slope
  * offset, slope rate) and the inputs (the raw gain's own error, re and im,
  * and the slope's angle error), the slope in radians of the lag-256 angle.
- * The line fit is updated first. The raw gain's error holds -centre / 256
- * of its slope's angle error, and the turn to the new offset adds 225 / 256
- * of the raw slope less the offset.
+ * The gain is the average at the pilots' centre k = 225: the raw gain's error
+ * holds -centre / 256 of its slope's angle error, and its turn to k = 225 by
+ * its own slope adds 225 / 256 of it. At the floor of the weights the kept
+ * average is moved by 225 / 256 of the previous rate, the delay's predicted
+ * change. The output gain at
+ * k = 0 takes -225 / 256 of the offset, so the error at k pivots at 225.
  */
 static void track_matrices(int n, double centre, double a[4][4], double b[4][3])
 {
@@ -4970,15 +4989,15 @@ static void track_matrices(int n, double centre, double a[4][4], double b[4][3])
     memset(b, 0, sizeof(double) * 12);
     a[0][0] = 1.0 - wg;
     a[1][1] = 1.0 - wg;
-    a[1][2] = -wg * turn * (1.0 - wo);
-    a[1][3] = -wg * turn * (1.0 - wo);
+    if (n > 0 && track_index(n, eqf.depth) == track_clamped_depth(eqf.depth) - 1)
+        a[1][3] = (1.0 - wg) * turn;
     a[2][2] = 1.0 - wo;
     a[2][3] = 1.0 - wo;
     a[3][2] = -wr;
     a[3][3] = 1.0 - wr;
     b[0][0] = wg;
     b[1][1] = wg;
-    b[1][2] = wg * (turn - own - turn * wo);
+    b[1][2] = wg * (turn - own);
     b[2][2] = wo;
     b[3][2] = wr;
 }
@@ -5070,7 +5089,7 @@ static int track_prepare(int count)
 static double track_random_term(int n, int k)
 {
     const double *p = trkc.state + (size_t)n * 16;
-    double lever = k / 256.0;
+    double lever = (k - 225.0) / 256.0;
     return p[0] + p[5] + 2.0 * lever * p[6] + lever * lever * p[10];
 }
 
@@ -5150,7 +5169,8 @@ double pvl_model_rx_track_mean(int count, int k, double *dof, double *fixed)
     double q[3][3] = {{v.gain[0][0], 0.0, 0.0},
                       {0.0, v.own_im, v.own_cross},
                       {0.0, v.own_cross, v.slope}};
-    double lever = k / 256.0;
+    double lever = (k - 225.0) / 256.0;
+    double fixed_lever = k / 256.0;
 
     /* Responses of the error at k, real and imaginary, to each input of symbol m */
     for (int m = 0; m < count; m++)
@@ -5172,7 +5192,8 @@ double pvl_model_rx_track_mean(int count, int k, double *dof, double *fixed)
 
     /* Covariances of the real and imaginary parts over the symbols, the fixed part in every entry */
     double fixed_re = trkc.fixed[0];
-    double fixed_im = trkc.fixed[1] + 2.0 * lever * trkc.fixed[3] + lever * lever * trkc.fixed[2];
+    double fixed_im =
+        trkc.fixed[1] + 2.0 * fixed_lever * trkc.fixed[3] + fixed_lever * fixed_lever * trkc.fixed[2];
     for (int n = 0; n < count; n++)
         for (int j = 0; j <= n; j++) {
             double r = fixed_re, i = fixed_im;

@@ -127,29 +127,40 @@ void track_update(int type, int symbol, int bulk, int depth, int gain_re, int ga
         factor_offset = steady_offset(limited - 1);
     }
     /* Line fit first */
+    int64_t predict = 256 * (int64_t)slope;
+    int64_t move = j > 0 ? offset_state : predict;
     if (j == 0) {
         offset_state = 256 * (int64_t)slope;
         rate_state = 0;
     } else {
         int64_t step = wrap14((int64_t)bulk - bulk_last);
-        int64_t predict = sat(offset_state + rate_state - 256 * step, 24);
+        predict = sat(offset_state + rate_state - 256 * step, 24);
+        if (j == limited - 1) {
+            move = predict;
+        }
         int64_t diff_slope = sat(256 * (int64_t)slope - predict, 24);
         offset_state = predict + rnd(weight_offset(j) * diff_slope, 15);
         rate_state = sat(rate_state + rnd(weight_rate(j) * diff_slope, 15), 24);
     }
     bulk_last = bulk;
 
-    /* Gain turned by 225 times the raw slope less the new offset */
+    /* Kept average turned from the prediction, raw gain from its own slope, both to the new offset */
     int64_t weight = weight_gain(j);
-    int64_t lever = 256 * (int64_t)slope - offset_state;
-    int turn = (int)(rnd(-225 * lever, 16) & 0xFFFF);
-    int sincos = model_sincos(turn);
+    int angle_raw = (int)(rnd(-225 * 256 * (int64_t)slope, 16) & 0xFFFF);
+    int angle_out = (int)(rnd(-225 * offset_state, 16) & 0xFFFF);
+    int angle_predict = (int)(rnd(-225 * move, 16) & 0xFFFF);
+    int sincos = model_sincos((angle_predict - angle_out) & 0xFFFF);
     int64_t sine = (int16_t)(sincos & 0xFFFF);
     int64_t cosine = (int16_t)((sincos >> 16) & 0xFFFF);
+    int64_t keep_re = rnd((32768 - weight) * cosine, 15);
+    int64_t keep_im = rnd((32768 - weight) * sine, 15);
+    sincos = model_sincos((angle_raw - angle_out) & 0xFFFF);
+    sine = (int16_t)(sincos & 0xFFFF);
+    cosine = (int16_t)((sincos >> 16) & 0xFFFF);
     int64_t turn_re = rnd(weight * cosine, 15);
     int64_t turn_im = rnd(weight * sine, 15);
-    int64_t kept_re = rnd((32768 - weight) * gain_state[0], 15);
-    int64_t kept_im = rnd((32768 - weight) * gain_state[1], 15);
+    int64_t kept_re = rnd(gain_state[0] * keep_re - gain_state[1] * keep_im, 14);
+    int64_t kept_im = rnd(gain_state[0] * keep_im + gain_state[1] * keep_re, 14);
     int64_t sum_re = 64 * kept_re + (int64_t)gain_re * turn_re - (int64_t)gain_im * turn_im;
     int64_t sum_im = 64 * kept_im + (int64_t)gain_re * turn_im + (int64_t)gain_im * turn_re;
     gain_state[0] = sat(rnd(sum_re, 6), 24);

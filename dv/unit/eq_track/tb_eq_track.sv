@@ -184,7 +184,7 @@ module tb_eq_track;
   // One frame: HEADER, then DATA symbols whose delay ramps while the bulk
   // fraction follows a loop-like phase with slips and inserts
   task automatic run_frame(input int symbols, input int depth, input int noise, input bit extreme,
-                           input int flush_after = -1);
+                           input int flush_after = -1, input int rate_limit = 2000);
     int bulk;
     int phase;
     int rate;
@@ -201,7 +201,7 @@ module tb_eq_track;
     repeat (LATENCY + 2) @(negedge clk);
     send_header(1 << $urandom_range(14, 8));
     phase = $urandom_range(16000) - 8000;
-    rate = $urandom_range(4000) - 2000;
+    rate = $urandom_range(2 * rate_limit) - rate_limit;
     delay = phase + $urandom_range(800) - 400;
     gain = 16384 + $urandom_range(4000) - 2000;
     for (int n = 0; n < symbols; n++) begin
@@ -265,6 +265,11 @@ module tb_eq_track;
     $display("tb_eq_track: noisy and saturating raw values");
     run_frame(70, 32, 12000, 1'b0);
     run_frame(40, 8, 2000, 1'b1);
+
+    // Fast ramps turn the kept average by a large angle at every update
+    $display("tb_eq_track: fast delay ramps");
+    run_frame(60, 32, 300, 1'b0, -1, 16000);
+    run_frame(40, 8, 3000, 1'b0, -1, 30000);
 
     $display("tb_eq_track: flush in the middle of a frame");
     run_frame(30, 16, 500, 1'b0, 12);
