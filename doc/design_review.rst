@@ -166,7 +166,7 @@ says "no test yet" is not covered today.
    * - DR-24
      - At 30 dB on a flat channel with ``SCO_EN`` set, at 0 ppm as at +/-100 ppm, the training leaves the loop about 2 ppm of rate error, so the raw residual slope ramps by about 0.002 sample a symbol and peaks near 0.024 sample around DATA 16. A plain average of the slope with a 1/32 floor lags that ramp and is 2.5 times worse than the raw slope at DATA 34 (-23 dB of phase error at k = 511 against -30 dB of noise), so the error bound fails in the upper band and the effective SNR overstates it.
      - High
-     - The equalizer applies tracked values: a recursive gain average and a running line fit of the residual timing (offset and rate) with weights that fall to the floor set by ``TRACK_DEPTH``, and the loop's phase step between two DATA symbols (the change of the bulk fraction modulo one sample) enters the fit as a known input. The tracking term ``kt`` of the effective SNR comes from the trackers' variance at the weights in use and the pilots' own SNR.
+     - The equalizer applies tracked values: a recursive average of the gains at the pilots' centre (each turned there with its own raw slope, the average turned back to k = 0 with the tracked offset) and a running line fit of the residual timing (offset and rate) with weights that fall to the floor set by ``TRACK_DEPTH``, and the loop's phase step between two DATA symbols (the change of the bulk fraction modulo one sample) enters the fit as a known input. The tracking term ``kt`` of the effective SNR comes from the trackers' variance at the weights in use and the pilots' own SNR.
      - ``top_track_bound_flat`` (loop on at 0 ppm), ``top_track_bound_plus100ppm``, ``top_track_bound_minus100ppm`` and their ACO runs: every block of 32 subcarriers from k = 384 up, every symbol from DATA 0 to DATA 100, within the bound of the model's effective SNR with the tracked estimate's error. ``top_track_rate_flat``, ``top_track_rate_plus100ppm``, ``top_track_rate_aco_flat`` (KI = 0, so the training's rate error stays for the whole frame): the tracked slope's error, measured from the equalized points, never worse than the raw slope's beyond the model's limit.
    * - DR-25
      - A one-symbol 1024-QAM frame at +100 ppm and 45 dB: restarting the average at the header puts half of the header's drift-leakage gain error (0.013 RMS) into DATA 0, 3.5 dB worse than its raw gain, with ``eq_snr`` 3.6 dB overconfident, and the header's 0.0125-sample slope error would add about 6 dB at k = 511.

@@ -727,8 +727,8 @@ Pilot tracking unit tests
 ``pg_valid``, bit for bit with ``model_eq_track.c``, which is written from
 the section Pilot tracking of the datapath specification. Each symbol's
 early slope (``ps_valid``) comes 16 clocks before its ``pg_valid``, the
-shortest lead that the specification allows, so the line fit and the turn
-of the raw gain must finish within it. The model forms
+shortest lead that the specification allows, so the line fit and both
+turns of the gain average must finish within it. The model forms
 the weights and variance factors in closed form, so the tests also check
 the tables that ``scripts/gen_eq_track.py`` wrote by recursion. Each frame
 sends a HEADER pilot estimate and the HEADER's bins with random channel and
@@ -738,8 +738,9 @@ The frames run at ``TRACK_DEPTH`` 32, 16, 8, 0 (off), 3 and 63 (clamped
 to 8 and 32) and 24, up to DATA 89, so the growing weights, the floor and
 the steady variance factors are all reached. Further frames use raw values
 with large noise and at both ends of their range, which saturate the
-prediction, the innovation and the rate, and one frame is flushed after
-DATA 12. The checker ``pvl_eq_track_checker`` holds the latency, the
+prediction, the innovation and the rate. Two frames ramp the delay fast, so
+the kept average turns by a large angle at every update, and one frame is
+flushed after DATA 12. The checker ``pvl_eq_track_checker`` holds the latency, the
 HEADER and DATA 0 pass-through, the lead of the early slope and the rule
 that the values reach the equalizer before the symbol's first bin. The equalizer's own tests tie its
 tracking inputs to zero, so the tracking term kt is checked only at the top
@@ -1214,13 +1215,20 @@ which change with every symbol and are averaged, and the channel estimate's
 error and the leakage kernel's residual at the pilots, which are the same in
 every symbol and pass the trackers unchanged. The raw gain is referred to
 k = 0 with its own symbol's slope, so it carries that slope's error times
-the distance to the pilots' centre (k = 225), and the term keeps that
-correlation. ``dv/model/check_track.py`` checks the model's weight and
-variance tables against the table of the specification entry by entry, and
-the term against a simulation of the trackers on pilots with the model's
-per-pilot errors (20,000 frames, within 0.25 dB at k = 1, 225, 400 and 511
-from DATA 0 to DATA 95, at 30 dB on the flat channel and at 45 dB and
-+100 ppm).
+the distance to the pilots' centre (k = 225). The tracker averages the
+gains at k = 225, where that error drops out, so in the term the error of a
+bin pivots at k = 225 on the tracked offset's error. ``dv/model/check_track.py``
+checks the model's weight and variance tables against the table of the
+specification entry by entry, and the term against a simulation of the
+trackers on pilots with the model's per-pilot errors (20,000 frames, within
+0.25 dB at k = 1, 225, 400 and 511 from DATA 0 to DATA 95, at 30 dB on the
+flat channel and at 45 dB and +100 ppm). It also runs the model's receiver
+with tracked and with raw values on eight seeds of 8-, 32- and 100-symbol
+16-QAM frames at 30 dB with drive sigma 0.20, on the flat channel and at
++100 ppm, and requires the tracked values to leave no more EVM against the
+data-aided reference receiver than the raw ones on average. The tracked
+values gave +0.01, -0.13 and -0.18 dB on the flat channel and +0.02, -0.12
+and -0.18 dB at +100 ppm, against +0.19 to +0.32 dB for raw values.
 
 The tests list ``dv/top/tb_eq_probe.sv`` and ``dv/top/tb_pilot_probe.sv``,
 which is bound to ``pvl_top`` and hands every raw pilot gain and slope of
@@ -1283,18 +1291,24 @@ and +10.2 ppm in ``top_track_rate_flat``, and over the six frames of the
 three rate runs the tracked slope's RMS error was 0.0078 to 0.0166 sample
 against 0.0219 to 0.0287 sample for the raw slope (the model gives 0.0227
 to 0.0274), with no symbol worse than both the raw slope and its limit.
-The gain error at k = 225 measured -31.4, -44.9 and -55.3 dB at 15, 30 and
-45 dB, against the model's -30.3, -44.9 and -53.7 dB.
+With the gain averaged at the pilots' centre, the gain error at k = 225
+measured -32.3, -43.7 and -57.6 dB at 15, 30 and 45 dB in
+``top_track_gain_*``, against the model's -33.3, -47.7 and -55.7 dB (with
+the earlier average -29.9, -43.5 and -55.6 dB against -30.3, -44.9 and
+-53.7 dB).
+At 30 dB the measured error lies 0.43 dB inside the limit. The model's
+covariance leaves out the lag that a moving residual leaves in the average
+below the floor of the weights (``weakness:track-gain-lever``). In the same
+run the worst block of ``top_track_bound_flat``, ``_plus100ppm`` and
+``_minus100ppm`` lay 0.69, 1.73 and 1.59 dB below its bound.
 
-With the trackers at their reset depth, ``top_eq_evm_clip_s20`` and
-``_s25`` miss the EVM limit against the reference receiver (0.67 and
-1.10 dB), where they passed with raw values, and ``top_evm_clip`` misses
-its report EVM limit in one frame (0.62 dB, and 0.37 dB at worst with
-``TRACK_DEPTH`` 0). Their LLRs equal the model's bit-exact path, and in
-every frame of the ``top_eq_evm_clip_*`` runs the calibration ratio equals
-the model's receiver with the same trackers within 0.05 dB, so the
-specified trackers, not the arithmetic, cause the miss in these 8-symbol
-frames (known issues, ``weakness:track-gain-lever``). Every ``tb_top``
+With the trackers at their reset depth and the gain averaged at the
+pilots' centre, every frame of ``top_eq_evm_clip_*``, ``top_eq_dr14`` and
+``top_eq_dr14_aco`` lies within 0.40 dB of the reference receiver's EVM
+(0.60 dB before, in ``top_eq_evm_clip_s17``), and every report of
+``top_evm_clip`` within 0.18 dB (0.79 dB before). Their LLRs equal the
+model's bit-exact path. These figures come from ``python3 dv/run_tests.py``
+runs of these tests, not from a full ``make test``. Every ``tb_top``
 row of ``dv/tests.list`` was run on the merged RTL with the trackers at
 their reset depth, and passes or fails as listed with no LLR different from
 the model's bit-exact path.
