@@ -927,7 +927,10 @@ top_eq_snr_range           two 64-QAM frames of four symbols on a flat 45 dB lin
                            mean SNR must exceed 40 dB and lie within 4.75 standard
                            deviations of the model's mean (about 1 dB, the noise
                            estimate being shared by windows of five), 0.32 dB more
-                           below it for the report's rounding
+                           below it for the report's rounding. The model's mean
+                           adds to every subcarrier the model's expected error of
+                           the tracked pilot values, averaged over the frame's
+                           symbols, which eq_snr carries as the tracking term
 top_eq_sco_table_*         one frame of one symbol and two of 30 at +100 or -100 ppm
                            and 45 dB, loading table 0 filled from the model's
                            effective SNR with a 9.8 dB gap, so 1024-QAM only where

@@ -409,12 +409,17 @@
     real probe = 0.0;
     real probe_square = 0.0;
     int count = 0;
-    real clip, noise, interp, estimate, snr_db, expected, spread, margin;
+    real clip, noise, interp, estimate, snr_db, expected, spread, margin, inverse, tracked;
     for (int k = 1; k < 512; k++) begin
       if (eq_k_count[rpt_frame][k] == 0) continue;
       snr_db = pvl_model_rx_snr_db(k, clip, noise, interp, estimate);
       // The noise estimate of the window is a mean of 2c exponential terms, so 1/n is biased by 2c/(2c-2)
-      sum += (10.0 ** (snr_db / 10.0)) * (2.0 * eq_window(k)) / (2.0 * eq_window(k) - 2.0);
+      inverse = 1.0 / ((10.0 ** (snr_db / 10.0)) * (2.0 * eq_window(k)) / (2.0 * eq_window(k) - 2.0));
+      // Add the error of the tracked pilot values, which eq_snr carries as the tracking term
+      tracked = 0.0;
+      for (int n = 0; n < eq_frame_symbols[rpt_frame]; n++) tracked += pvl_model_rx_track_term(n, k);
+      if (eq_frame_symbols[rpt_frame] > 0) inverse += tracked / eq_frame_symbols[rpt_frame];
+      sum += 1.0 / inverse;
       probe += eq_snr_value(eq_k_snr[rpt_frame][k]);
       probe_square += eq_snr_value(eq_k_snr[rpt_frame][k]) ** 2;
       count++;
