@@ -177,8 +177,9 @@ removed, because ``fifo_ram_banked`` proves it unreachable under the
 wrapper's bank rule. A third draw took 20 rows (M58 to M77, 10 from control
 logic) from the lines changed since the second, with ``python3
 dv/mutants/draw_mutants.py --since 9fa9f89 --count 20 --first 58``, and one of
-them (M58) does not build and left the table. The table now holds 71 rows,
-35 of them from control logic.
+them (M58) does not build and left the table. The table now holds 70 rows,
+35 of them from control logic, since M70 left it with its line when the
+pilot tracker's gain average was rebuilt.
 
 ``make mutants`` on the whole table, before M57 left it, killed 48 rows. Four (M17, M41, M51,
 M54) are proved equivalent to the RTL by ``eqy`` in
@@ -198,8 +199,10 @@ by new checks: the channel estimator's forward path and leak correction
 hold zero control state after a reset edge (M63, M64, M66, M68, M69), reset
 and ``flush`` clear the equalizer's squared rate slots (M75), and DATA
 updates of the pilot tracker that each follow a ``flush`` match the model
-started from the cleared state (M74). With the earlier run this gives 71
-rows: 66 killed, 4 proved equivalent and 1 waived.
+started from the cleared state (M74). With the earlier run this gave 71
+rows: 66 killed, 4 proved equivalent and 1 waived. After M70 left, the five
+rows of the pilot tracker were run on their own and all were killed, so the
+70 rows stand at 65 killed, 4 proved equivalent and 1 waived.
 
 Formal proofs
 -------------
