@@ -334,21 +334,22 @@ cannot leave its 24 bits. At j = 1 both line weights are one, so DATA 1
 sets ``o = 256 zs`` and ``r = 256 zs - p``, the delay step from DATA 0 to
 DATA 1, and the rate that DATA 0 left (zero) drops out.
 
-With w the gain weight and angles in units of ``2 pi / 2^16``, F is ``64
-((1 - w) g e^(j (q - v)) + w 256 zg e^(j (u - v)))``. With ``ol`` the
-offset of the last update, the average at the pilots' centre, ``m = g e^(j
-ang(ol))``, is therefore the recursive average ``m = (1 - w) m e^(j (q -
-ang(ol))) + w 256 zg e^(j u)`` of the raw gains turned to k = 225 with
-their own slopes, in which the kept average moves with the predicted change
-``pm - ol`` of the residual, the rate less the loop's phase step. Below the
-floor the rate is zero (j = 1) or still noisy, and a move by it would put
-its error into every kept gain, so there pm is ol and the average stays
-where it is. At j = 1, p would move it by the loop's whole phase step
-(about 0.1 sample per symbol at 100 ppm). The new g is the average turned
-back by the new offset's angle v, and the angle of ol drops out of F. At j
-= 0 the kept weight is zero, so K and A are zero, and ``o = 256 zs`` gives
-``u = v`` and ``(sn, cs) = (0, 16384)``, so ``g = 256 zg`` exactly. The
-HEADER leaves g as it was.
+With w the gain weight and angles in units of ``2 pi / 2^16``, F is
+``64 ((1 - w) g e^(j (q - v)) + w 256 zg e^(j (u - v)))``. With ol the
+offset of the last update, the average at the pilots' centre,
+``m = g e^(j ang(ol))``, is therefore the recursive average
+``m = (1 - w) m e^(j (q - ang(ol))) + w 256 zg e^(j u)`` of the raw gains
+turned to k = 225 with their own slopes, in which the kept average moves
+with the predicted change ``pm - ol`` of the residual, the rate less the
+loop's phase step. Below the floor the rate is zero (j = 1) or still
+noisy, and a move by it would put its error into every kept gain, so there
+pm is ol and the average stays where it is. At j = 1, p would move it by
+the loop's whole phase step (about 0.1 sample per symbol at 100 ppm). The
+new g is the average turned back by the new offset's angle v, and the
+angle of ol drops out of F. At j = 0 the kept weight is zero, so K and A
+are zero, and ``o = 256 zs`` gives ``u = v`` and
+``(sn, cs) = (0, 16384)``, so ``g = 256 zg`` exactly. The HEADER leaves g
+as it was.
 
 The offset that turns the gain back is the one of the same update, the
 value that leaves rounded as the slope. Both turns go through one
