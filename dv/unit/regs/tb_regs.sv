@@ -343,9 +343,26 @@ module tb_regs #(
     end
   endtask
 
+  // One-clock pulses of the event and commit inputs follow the same rule: a pulse
+  // stays up after its clock, and the next pulse, transfer or clocks() call returns
+  // it to zero in that same clock.
+  bit pulse_idle_due = 1'b0;
+  realtime pulse_done_time;
+
+  task automatic pulse_idle();
+    if (pulse_idle_due) begin
+      events <= '0;
+      commit_take <= 1'b0;
+      commit_drained <= 1'b0;
+      fr_valid <= 1'b0;
+      pulse_idle_due = 1'b0;
+    end
+  endtask
+
   task automatic clocks(input int count);
     repeat (count) begin
       apb_idle();
+      pulse_idle();
       @(posedge clk);
     end
   endtask
@@ -354,6 +371,7 @@ module tb_regs #(
                      input logic [3:0] strobe, output logic [31:0] read_data, output bit error,
                      output int waits);
     apb_idle_due = 1'b0;
+    pulse_idle();
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -427,6 +445,7 @@ module tb_regs #(
   task automatic reset_all();
     rst_n <= 1'b0;
     apb_idle_due = 1'b0;
+    pulse_idle_due = 1'b0;
     psel <= 1'b0;
     penable <= 1'b0;
     events <= '0;
@@ -468,10 +487,22 @@ module tb_regs #(
     expected_epoch = !expected_epoch;
   endtask
 
-  task automatic pulse_events(input logic [9:0] pattern);
+  // Drive every pulse input for one clock and leave it to be returned to zero
+  task automatic drive_pulses(input logic [9:0] pattern, input logic take, input logic drained,
+                              input logic frame);
     events <= pattern;
-    clocks(1);
-    events <= '0;
+    commit_take <= take;
+    commit_drained <= drained;
+    fr_valid <= frame;
+    pulse_idle_due = 1'b0;
+    apb_idle();
+    @(posedge clk);
+    pulse_idle_due  = 1'b1;
+    pulse_done_time = $realtime;
+  endtask
+
+  task automatic pulse_events(input logic [9:0] pattern);
+    drive_pulses(pattern, 1'b0, 1'b0, 1'b0);
   endtask
 
   typedef enum {
@@ -481,15 +512,7 @@ module tb_regs #(
   } pulse_kind_t;
 
   task automatic pulse(input pulse_kind_t kind);
-    case (kind)
-      PULSE_TAKE: commit_take <= 1'b1;
-      PULSE_DRAINED: commit_drained <= 1'b1;
-      default: fr_valid <= 1'b1;
-    endcase
-    clocks(1);
-    commit_take <= 1'b0;
-    commit_drained <= 1'b0;
-    fr_valid <= 1'b0;
+    drive_pulses('0, kind == PULSE_TAKE, kind == PULSE_DRAINED, kind == PULSE_FRAME);
   endtask
 
   // Write random values to every shadowed register and TIA entry
@@ -966,6 +989,12 @@ module tb_regs #(
   always @(posedge clk) begin
     if (apb_idle_due && apb_done_time < $realtime)
       $fatal(1, "APB bus not returned to idle after a transfer");
+  end
+
+  // Stop on a pulse input left high past its clock
+  always @(posedge clk) begin
+    if (pulse_idle_due && pulse_done_time < $realtime)
+      $fatal(1, "event or commit input not returned to zero after its pulse");
   end
 
 endmodule
