@@ -1678,6 +1678,22 @@ random initial state. The scenarios run in this order:
    requires, the frame gives no LLR beat, no report and no count in
    ``CNT_FRAMES``, and a clean frame after it is received whole.
 
+``top_reset_commit`` and ``top_reset_commit_aco`` run ``tb_reset`` with
+``+commit=flush``: after the register and bank scenarios they enable the
+receiver without a commit, stall the ADC and write ``COMMIT`` in the same
+``CTRL`` write as the clearing of ``ENABLE``, then, with the receiver
+disabled, in the same write as ``SOFT_RESET``. Before each write the bank
+selects are swapped in the shadow copy. By the interface specification
+(Commit, and Requests that meet) the flush acts in the clock after the write
+and the disabled receiver takes the commit at once, so two clocks after the
+write ``COMMIT_PENDING`` must read clear with ``EPOCH`` toggled,
+``COMMIT_DONE`` must be set, ``CTRL`` must read zero and the LUT and table
+windows must address the other bank. A clean frame follows.
+``top_reset_commit_enable`` (``+commit=enable``, DCO) enables with a commit
+on a stalled ADC and ten clocks later writes ``SOFT_RESET``, the clearing of
+``ENABLE`` and ``COMMIT`` in one write, with the same checks. The three tests
+fail on a sequencer assertion and are listed as known issues.
+
 Random top-level regression
 ---------------------------
 
@@ -1912,9 +1928,9 @@ Covergroup (unit)         Bins, and when the covergroup samples           Tests 
 (sequencer)               every frame record                              top_hdr_timeout, seq_directed
 ``cg_drop``               a dropped candidate                             top_cand_drop, seq_directed
 (sequencer)
-``cg_commit``             a ``COMMIT`` request while disabled, on an      top_reset, top_commit_preamble,
-(AFE front)               idle link, inside a preamble, inside a frame    top_commit_scale, top_cal_commit,
-                          and in the gap at the end of a frame            afe_front_random
+``cg_commit``             a ``COMMIT`` request while disabled, on an      top_reset, top_reset_commit*,
+(AFE front)               idle link, inside a preamble, inside a frame    top_commit_preamble, top_commit_scale,
+                          and in the gap at the end of a frame            top_cal_commit, afe_front_random
 ``cg_swap``               the datapath's LUT bank changing to bank 0 and  top_lut_swap, lut_random
 (LED LUT)                 to bank 1
 ``cg_report_stall``       a frame record that arrives while the report    top_rpt_stall,

@@ -1500,9 +1500,12 @@ module tb_reset;
     enable_receiver(label);
   endtask
 
+  `include "tests_reset_commit.svh"
+
   // Main sequence
   initial begin
     int completion;
+    string commit_case;
     s_apb_psel = 1'b0;
     s_apb_penable = 1'b0;
     s_apb_pwrite = 1'b0;
@@ -1530,6 +1533,19 @@ module tb_reset;
     // Registers and commit rules
     test_register_map();
     test_banks();
+
+    // Commits written with a flush, run alone
+    if ($value$plusargs("commit=%s", commit_case)) begin
+      if (commit_case == "flush") test_commit_with_flush();
+      else if (commit_case == "enable") test_commit_after_enable();
+      else fail($sformatf("unknown +commit=%s", commit_case));
+      test_clean_frame("clean frame after the flushed commits");
+      if (errors == 0)
+        $display("TEST PASSED: top_reset +commit=%s (%s build)", commit_case, AcoBuild ? "ACO" : "DCO");
+      else $error("TEST FAILED: top_reset +commit=%s with %0d errors", commit_case, errors);
+      $finish;
+    end
+
     test_commit_disabled();
     test_commit_idle();
 

@@ -1,0 +1,65 @@
+// Commits written together with a flush
+
+// Write CTRL with COMMIT and a flush request on a stalled ADC, after moving both bank
+// selects in the shadow copy. The receiver ends up disabled, so the commit must be
+// taken at once after the flush: COMMIT_PENDING reads clear and EPOCH toggled two
+// clocks after the write, COMMIT_DONE is set and the windows address the other bank.
+task automatic check_commit_with_flush(input string label, input logic [31:0] control,
+                                       input bit to_bank1);
+  logic [31:0] prior;
+  logic [31:0] lut_word;
+  logic [31:0] table_word;
+  step(label);
+  apb_write(`PVL_REG_IRQ_STATUS, 32'h0000_01FF);
+  read_status(prior);
+  if (prior[0] !== 1'b0) fail($sformatf("%s: commit pending before the write", label));
+  apb_write(`PVL_REG_LUT_CTRL, to_bank1 ? 32'h2 : 32'h0);
+  apb_write(`PVL_REG_TABLE_BANK, to_bank1 ? 32'h1 : 32'h0);
+  expect_reg(`PVL_WIN_LUT_BASE + 16'h0100, to_bank1 ? 32'hA1A1_0001 : 32'hB2B2_0002, 32'hFFFF_FFFF,
+             {label, ", LUT window before the write: "});
+  apb_write(`PVL_REG_CTRL, control);
+  check_flush_commit(label, prior);
+  expect_reg(`PVL_REG_CTRL, 32'h0, 32'h7, {label, ", CTRL: "});
+  expect_reg(`PVL_REG_IRQ_STATUS, 32'h20, 32'h20, {label, ", COMMIT_DONE: "});
+  expect_reg(`PVL_REG_LUT_CTRL, to_bank1 ? 32'h2 : 32'h0, 32'h3, {label, ", LUT_CTRL shadow: "});
+
+  // Bank 0 holds B2B2_0002 and 2222_2222, bank 1 A1A1_0001 and 1111_1111
+  lut_word   = to_bank1 ? 32'hB2B2_0002 : 32'hA1A1_0001;
+  table_word = to_bank1 ? 32'h2222_2222 : 32'h1111_1111;
+  expect_reg(`PVL_WIN_LUT_BASE + 16'h0100, lut_word, 32'hFFFF_FFFF, {label, ", LUT window: "});
+  expect_reg(`PVL_WIN_TABLE_BASE + 16'h0100, table_word, 32'hFFFF_FFFF,
+             {label, ", table window: "});
+  apb_write(`PVL_REG_IRQ_STATUS, 32'h0000_01FF);
+endtask
+
+// Enable without a commit and let samples run before stalling the ADC. End enabled
+// with bank 0 selected.
+task automatic test_commit_with_flush();
+  step("enable without a commit");
+  apb_write(`PVL_REG_CTRL, 32'h0000_0001);
+  clocks(256);
+  adc_on = 1'b0;
+  clocks(4);
+
+  // Enabled receiver: ENABLE cleared and COMMIT in one write
+  check_commit_with_flush("ENABLE cleared and COMMIT in one write", 32'h0000_0004, 1'b1);
+
+  // Disabled receiver: SOFT_RESET and COMMIT in one write
+  check_commit_with_flush("SOFT_RESET and COMMIT in one write while disabled", 32'h0000_0006,
+                          1'b0);
+  adc_on = 1'b1;
+  enable_receiver("after the flushed commits");
+endtask
+
+// Enable with a commit and flush with another one 10 clocks later
+task automatic test_commit_after_enable();
+  apb_write(`PVL_REG_CTRL, 32'h0000_0000);
+  adc_on = 1'b0;
+  clocks(4);
+  enable_receiver("enable with a commit on a stalled ADC");
+  check_commit_with_flush("SOFT_RESET, ENABLE cleared and COMMIT in one write", 32'h0000_0006,
+                          1'b1);
+  check_commit_with_flush("COMMIT while disabled", 32'h0000_0004, 1'b0);
+  adc_on = 1'b1;
+  enable_receiver("after the flushed commits");
+endtask
