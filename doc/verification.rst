@@ -1785,8 +1785,12 @@ write ``COMMIT_PENDING`` must read clear with ``EPOCH`` toggled,
 windows must address the other bank. A clean frame follows.
 ``top_reset_commit_enable`` (``+commit=enable``, DCO) enables with a commit
 on a stalled ADC and ten clocks later writes ``SOFT_RESET``, the clearing of
-``ENABLE`` and ``COMMIT`` in one write, with the same checks. The three tests
-fail on a sequencer assertion and are listed as known issues.
+``ENABLE`` and ``COMMIT`` in one write, with the same checks. In all three
+the sequencer's ``commit_drained`` must pulse at most once around the flush
+(``a_drained_pulse``), and in every test with the sequencer checker bound a
+pulse must end a drain that the register file waits for, or come within four
+clocks of a flush (``a_drained_owed``). Both follow the datapath
+specification (Gap and commit drain).
 
 Random top-level regression
 ---------------------------

@@ -115,13 +115,18 @@ module pvl_seq_gap (
 
   // Commit drain
   reg epoch_seen_reg;
+  reg enable_seen_reg;
   reg [2:0] flush_window_reg;
   reg drain_pending_reg;
   reg drain_lin_seen_reg;
   reg [NUM_RECORDS-1:0] drain_mask_reg;
   reg commit_drained_reg;
 
+  // Start no drain for a commit taken while the receiver was disabled. The register
+  // file completes that commit at once, and a drain left open for it would end at a
+  // later flush or sample, beside the pulse of another commit.
   wire epoch_change = cfg_epoch != epoch_seen_reg;
+  wire drain_start = epoch_change && enable_seen_reg;
   wire lin_new_epoch = lin_valid && lin_epoch == cfg_epoch;
   wire drain_ready = (drain_lin_seen_reg || lin_new_epoch) && (drain_mask_reg & in_use) == {NUM_RECORDS{1'b0}} &&
       llr_idle && rpt_idle;
@@ -129,6 +134,7 @@ module pvl_seq_gap (
   always @(posedge clk) begin
     if (!rst_n) begin
       epoch_seen_reg     <= 1'b0;
+      enable_seen_reg    <= 1'b0;
       flush_window_reg   <= 3'd0;
       drain_pending_reg  <= 1'b0;
       drain_lin_seen_reg <= 1'b0;
@@ -136,6 +142,7 @@ module pvl_seq_gap (
       commit_drained_reg <= 1'b0;
     end else begin
       epoch_seen_reg     <= cfg_epoch;
+      enable_seen_reg    <= rx_enable;
       commit_drained_reg <= 1'b0;
       if (flush) begin
         flush_window_reg <= FLUSH_WINDOW;
@@ -143,10 +150,10 @@ module pvl_seq_gap (
         flush_window_reg <= flush_window_reg - 1'b1;
       end
 
-      if (epoch_change && (flush || flush_window_reg != 3'd0)) begin
+      if (drain_start && (flush || flush_window_reg != 3'd0)) begin
         commit_drained_reg <= 1'b1;
         drain_pending_reg  <= 1'b0;
-      end else if (epoch_change) begin
+      end else if (drain_start) begin
         drain_pending_reg  <= 1'b1;
         drain_lin_seen_reg <= lin_new_epoch;
         drain_mask_reg     <= in_use | (drain_pending_reg ? drain_mask_reg : {NUM_RECORDS{1'b0}});

@@ -209,8 +209,9 @@ two clocks after the decision, one clock before ``frame_end``, and a commit
 taken there already changes the committed configuration in the clock of
 ``frame_end``.
 
-A change of ``cfg_epoch`` starts a drain. The drain completes when, in one
-clock, all of these hold:
+A change of ``cfg_epoch`` starts a drain when ``rx_enable`` was high in the
+clock before it, which is the clock of the take. The drain completes when, in
+one clock, all of these hold:
 
 * a ``lin_valid`` sample with ``lin_epoch`` equal to ``cfg_epoch`` has been
   seen since the change (the change clock included),
@@ -219,7 +220,15 @@ clock, all of these hold:
 
 ``commit_drained`` pulses in the next clock. A ``flush`` completes a pending
 drain at once (pulse in the next clock), and so does an epoch change in the
-clock of a flush or in the three clocks after it. ``seq_busy`` is high while
+clock of a flush or in the three clocks after it. An epoch change with
+``rx_enable`` low in the clock before starts no drain and gives no pulse,
+because the register file completes a commit taken while the receiver is
+disabled by itself. A drain left open for it would end at a later flush or at
+the first sample of the new epoch after the receiver is enabled, next to the
+pulse of another commit, and could then complete a later commit early.
+``commit_drained`` is therefore never high in two clocks running, and it
+pulses only for a commit that the AFE took, or within four clocks of a
+flush. ``seq_busy`` is high while
 a record is in use, a candidate is being checked, or ``llr_idle`` or
 ``rpt_idle`` is low.
 

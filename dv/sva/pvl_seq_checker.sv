@@ -16,6 +16,7 @@ module pvl_seq_checker (
     input logic                   ev_frame_ok,
     input logic                   ev_hdr_err,
     input logic                   commit_drained,
+    input logic                   cfg_epoch,
     input logic                   ev_llr_drop,
     input logic                   rs_stop,
     input logic                   dm_valid,
@@ -79,6 +80,23 @@ module pvl_seq_checker (
   assert property (rs_stop == $past(ev_llr_drop));
   a_drained_pulse :
   assert property (commit_drained |=> !commit_drained);
+
+  // A drain is owed only for a commit taken with the receiver enabled and no
+  // flush, as the register file waits for it. Any other pulse must follow a
+  // flush within four clocks, where the register file has completed the commit.
+  logic drain_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || !rx_enable || commit_drained) begin
+      drain_owed <= 1'b0;
+    end else if (cfg_epoch != $past(cfg_epoch) && $past(rx_enable) && !$past(flush)) begin
+      drain_owed <= 1'b1;
+    end
+  end
+
+  a_drained_owed :
+  assert property (commit_drained |-> drain_owed || $past(flush, 1) || $past(flush, 2) ||
+                   $past(flush, 3) || $past(flush, 4));
 
   // A record is opened free and released once, by the frame that opened it
   logic [3:0] owned;
@@ -185,6 +203,7 @@ bind pvl_seq pvl_seq_checker u_seq_checker (
     .ev_frame_ok(ev_frame_ok),
     .ev_hdr_err(ev_hdr_err),
     .commit_drained(commit_drained),
+    .cfg_epoch(cfg_epoch),
     .ev_llr_drop(ev_llr_drop),
     .rs_stop(rs_stop),
     .dm_valid(dm_valid),
