@@ -1539,6 +1539,7 @@ module tb_reset;
     if ($value$plusargs("commit=%s", commit_case)) begin
       if (commit_case == "flush") test_commit_with_flush();
       else if (commit_case == "enable") test_commit_after_enable();
+      else if (commit_case == "soft_reset") test_commit_behind_soft_reset();
       else fail($sformatf("unknown +commit=%s", commit_case));
       test_clean_frame("clean frame after the flushed commits");
       if (errors == 0)

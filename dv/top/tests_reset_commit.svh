@@ -63,3 +63,30 @@ task automatic test_commit_after_enable();
   adc_on = 1'b1;
   enable_receiver("after the flushed commits");
 endtask
+
+// Write COMMIT right behind a soft reset on a running link. The receiver stays
+// enabled, so the AFE takes the commit at a later sample, and the tagged sample
+// must pass the 2048-sample buffer before COMMIT_PENDING clears.
+task automatic test_commit_behind_soft_reset();
+  logic [31:0] status;
+  longint start;
+  int buffer_samples = 2048;
+  adc_on = 1'b1;
+  enable_receiver("commit behind a soft reset");
+  clocks(64);
+
+  step("COMMIT written in the access right after a soft reset");
+  apb_write(`PVL_REG_IRQ_STATUS, 32'h0000_01FF);
+  apb_write(`PVL_REG_CTRL, 32'h0000_0003);
+  apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+  start = cycle;
+  do begin
+    read_status(status);
+  end while (status[0] === 1'b1 && cycle - start < buffer_samples);
+  if (status[0] !== 1'b1) begin
+    fail($sformatf("COMMIT_PENDING clear %0d clocks after the write, before the tagged sample can have left the sample buffer",
+                   cycle - start));
+  end
+  wait_commit_clear("commit behind a soft reset", start, CommitClocks + 16);
+  expect_reg(`PVL_REG_IRQ_STATUS, 32'h20, 32'h20, "COMMIT_DONE after the commit behind a soft reset: ");
+endtask
