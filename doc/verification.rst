@@ -1785,12 +1785,19 @@ write ``COMMIT_PENDING`` must read clear with ``EPOCH`` toggled,
 windows must address the other bank. A clean frame follows.
 ``top_reset_commit_enable`` (``+commit=enable``, DCO) enables with a commit
 on a stalled ADC and ten clocks later writes ``SOFT_RESET``, the clearing of
-``ENABLE`` and ``COMMIT`` in one write, with the same checks. In all three
-the sequencer's ``commit_drained`` must pulse at most once around the flush
+``ENABLE`` and ``COMMIT`` in one write, with the same checks.
+``top_reset_commit_soft`` (``+commit=soft_reset``, DCO) writes ``SOFT_RESET``
+with ``ENABLE`` kept on a running link and ``COMMIT`` in the very next APB
+access, so the AFE can take the commit two clocks after the flush.
+``COMMIT_PENDING`` must read set for the first 2048 clocks after the write,
+because the tagged sample must pass the 2048-sample buffer, and then clear
+within 2100 clocks with ``COMMIT_DONE`` set. In all four tests the
+sequencer's ``commit_drained`` must pulse at most once around the flush
 (``a_drained_pulse``), and in every test with the sequencer checker bound a
-pulse must end a drain that the register file waits for, or come within four
+pulse must end a drain that the register file waits for, or come within two
 clocks of a flush (``a_drained_owed``). Both follow the datapath
-specification (Gap and commit drain).
+specification (Gap and commit drain). ``seq_directed`` checks the full drain
+of an epoch change three clocks after a flush.
 
 Random top-level regression
 ---------------------------

@@ -34,7 +34,6 @@ module pvl_seq_gap (
   localparam integer ID_W = 2;
   localparam integer INDEX_W = `PVL_INDEX_W;
   localparam integer HALF_W = INDEX_W / 2;
-  localparam [2:0] FLUSH_WINDOW = 3'd3;
 
   reg gap_open_reg;
   reg seq_busy_reg;
@@ -116,7 +115,7 @@ module pvl_seq_gap (
   // Commit drain
   reg epoch_seen_reg;
   reg enable_seen_reg;
-  reg [2:0] flush_window_reg;
+  reg flush_seen_reg;
   reg drain_pending_reg;
   reg drain_lin_seen_reg;
   reg [NUM_RECORDS-1:0] drain_mask_reg;
@@ -124,7 +123,9 @@ module pvl_seq_gap (
 
   // Start no drain for a commit taken while the receiver was disabled. The register
   // file completes that commit at once, and a drain left open for it would end at a
-  // later flush or sample, beside the pulse of another commit.
+  // later flush or sample, beside the pulse of another commit. Only a commit that the
+  // flush itself takes is drained at once, because the AFE can take the next one two
+  // clocks after the flush, ahead of samples of the old epoch.
   wire epoch_change = cfg_epoch != epoch_seen_reg;
   wire drain_start = epoch_change && enable_seen_reg;
   wire lin_new_epoch = lin_valid && lin_epoch == cfg_epoch;
@@ -135,7 +136,7 @@ module pvl_seq_gap (
     if (!rst_n) begin
       epoch_seen_reg     <= 1'b0;
       enable_seen_reg    <= 1'b0;
-      flush_window_reg   <= 3'd0;
+      flush_seen_reg     <= 1'b0;
       drain_pending_reg  <= 1'b0;
       drain_lin_seen_reg <= 1'b0;
       drain_mask_reg     <= {NUM_RECORDS{1'b0}};
@@ -143,14 +144,10 @@ module pvl_seq_gap (
     end else begin
       epoch_seen_reg     <= cfg_epoch;
       enable_seen_reg    <= rx_enable;
+      flush_seen_reg     <= flush;
       commit_drained_reg <= 1'b0;
-      if (flush) begin
-        flush_window_reg <= FLUSH_WINDOW;
-      end else if (flush_window_reg != 3'd0) begin
-        flush_window_reg <= flush_window_reg - 1'b1;
-      end
 
-      if (drain_start && (flush || flush_window_reg != 3'd0)) begin
+      if (drain_start && (flush || flush_seen_reg)) begin
         commit_drained_reg <= 1'b1;
         drain_pending_reg  <= 1'b0;
       end else if (drain_start) begin

@@ -220,14 +220,17 @@ one clock, all of these hold:
 
 ``commit_drained`` pulses in the next clock. A ``flush`` completes a pending
 drain at once (pulse in the next clock), and so does an epoch change in the
-clock of a flush or in the three clocks after it. An epoch change with
-``rx_enable`` low in the clock before starts no drain and gives no pulse,
-because the register file completes a commit taken while the receiver is
-disabled by itself. A drain left open for it would end at a later flush or at
-the first sample of the new epoch after the receiver is enabled, next to the
-pulse of another commit, and could then complete a later commit early.
-``commit_drained`` is therefore never high in two clocks running, and it
-pulses only for a commit that the AFE took, or within four clocks of a
+clock of a flush or in the clock after it, where the flush itself took the
+commit. An epoch change two or more clocks after a flush drains in full,
+because the AFE can take a commit written right after a soft reset two clocks
+after the flush, and samples of the old epoch are still in the sample buffer.
+An epoch change with ``rx_enable`` low in the clock before starts no drain and
+gives no pulse, because the register file completes a commit taken while the
+receiver is disabled by itself. A drain left open for it would end at a later
+flush or at the first sample of the new epoch after the receiver is enabled,
+next to the pulse of another commit, and could then complete a later commit
+early. ``commit_drained`` is therefore never high in two clocks running, and
+it pulses only for a commit that the AFE took, or within two clocks of a
 flush. ``seq_busy`` is high while
 a record is in use, a candidate is being checked, or ``llr_idle`` or
 ``rpt_idle`` is low.

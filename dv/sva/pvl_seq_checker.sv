@@ -83,7 +83,7 @@ module pvl_seq_checker (
 
   // A drain is owed only for a commit taken with the receiver enabled and no
   // flush, as the register file waits for it. Any other pulse must follow a
-  // flush within four clocks, where the register file has completed the commit.
+  // flush within two clocks, where the register file has completed the commit.
   logic drain_owed;
 
   always_ff @(posedge clk) begin
@@ -95,8 +95,7 @@ module pvl_seq_checker (
   end
 
   a_drained_owed :
-  assert property (commit_drained |-> drain_owed || $past(flush, 1) || $past(flush, 2) ||
-                   $past(flush, 3) || $past(flush, 4));
+  assert property (commit_drained |-> drain_owed || $past(flush, 1) || $past(flush, 2));
 
   // A record is opened free and released once, by the frame that opened it
   logic [3:0] owned;

@@ -1136,13 +1136,23 @@ module tb_seq;
     step(5);
     lin_epoch = cfg_epoch;
     do_flush('{});
-    step(1);
-    @(negedge clk);
     cfg_epoch = ~cfg_epoch;
     exp_drained.push_back(cyc + 1);
     step(10);
     lin_epoch = cfg_epoch;
     check_idle_queues("drain by flush");
+
+    $display("[%0d] commit taken two clocks after a flush drains in full", cyc);
+    do_flush('{});
+    step(1);
+    @(negedge clk);
+    cfg_epoch = ~cfg_epoch;
+    step(10);
+    @(negedge clk);
+    lin_epoch = cfg_epoch;
+    exp_drained.push_back(cyc + 1);
+    step(5);
+    check_idle_queues("drain after a flush");
 
     $display("[%0d] reset in mid-traffic", cyc);
     good_frame(afe_next + 32'd50000, 20, id_a);
