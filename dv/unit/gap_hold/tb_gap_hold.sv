@@ -253,8 +253,11 @@ module tb_gap_hold;
       endcase
       ahead = int'(random.range(700)) - 400;
       // Open the gap a clock before frame_end after a failed header
+      // A commit taken in that clock changes SCO_EN in the clock of frame_end,
+      // and the hold must still take the ending frame's own.
       if (random.range(2) == 0) begin
         gap_want = 1'b1;
+        if (random.range(1) == 0) sco_want = !sco_want;
         run_clocks(1);
       end
       end_frame(next_index + ahead, symbols);
