@@ -204,7 +204,12 @@ condition or the expression past that assignment's target, and ``python3
 dv/mutants/draw_mutants.py --check`` tests its placement on such lines. M60
 faults the leak correction's mirror read, which is written with constant
 line positions, with an odd line position instead of the even one. M60 and
-M69 were run on that form of the line and both were killed.
+M69 were run on that form of the line and both were killed. A fourth draw
+took 20 rows (M78 to M97, 10 from control logic) from the lines changed
+since the third, with ``python3 dv/mutants/draw_mutants.py --since b6af921
+--count 20 --first 78``: the split pilot tracker, the gap hold and the leak
+correction's mirror read. The gap hold's rows run its own unit tests. The
+table now holds 90 rows, 45 of them from control logic.
 
 ``make mutants`` on the whole table, before M57 left it, killed 48 rows. Four (M17, M41, M51,
 M54) are proved equivalent to the RTL by ``eqy`` in
@@ -227,7 +232,20 @@ updates of the pilot tracker that each follow a ``flush`` match the model
 started from the cleared state (M74). With the earlier run this gave 71
 rows: 66 killed, 4 proved equivalent and 1 waived. After M70 left, the five
 rows of the pilot tracker were run on their own and all were killed, so the
-70 rows stand at 65 killed, 4 proved equivalent and 1 waived.
+70 rows stood at 65 killed, 4 proved equivalent and 1 waived.
+
+The 20 rows of the fourth draw were run on their own (``python3
+dv/mutants/run_mutants.py --jobs 2 --table`` with a table of just those
+rows). Nineteen were killed. M94, which ends the leak correction's mirror
+read one line position early, survived. The position it drops is picked only
+once the mirror has stopped, and that pick never enters the line, so M94
+is proved equivalent. eqy cannot prove it, because the pick differs
+in that state, so ``prove_equivalent.py`` proves it by induction with
+Yosys. ``equiv_induct`` shows that the two sides never part once every
+signal but the mirror pick and its register has agreed for three clocks,
+and a SAT check from reset shows that they agree over those clocks. The same proof fails on
+M81, a killed row of the same module. The 90 rows stand at 84 killed, 5
+proved equivalent (M17, M41, M51, M54, M94) and 1 waived (M16).
 
 Formal proofs
 -------------
@@ -746,6 +764,25 @@ after the LUT took it, never before, and return that word. ``lut_random``
 and ``lut_seed2`` issue a window read in every clock around twelve bank
 swaps and check ``lut_rd_ready`` in every clock against the bank that the
 testbench's own pipeline model says the datapath reads.
+
+``gap_hold_random`` and ``gap_hold_seed2`` drive the gap hold
+(``pvl_gap_hold``) alone, with its checker bound, and compare ``gap_open``
+in every clock with a reference in the testbench that is written from the
+section Gap and commit drain of the datapath specification. Three directed
+frames check the release clock against E_hold worked out by hand: the
+longest frame (E_hold = E + 282), a failed header whose E_hold wraps past
+2^32, and a frame of 1,000 symbols whose E_hold carries into the upper half
+of the index. A ``flush`` and a low ``rx_enable`` must release a hold in the
+next clock, and nothing may be held with ``SCO_EN`` clear. The random case
+then sends 2,000 frames of legal spans, whose E lies from 400 samples
+behind to 300 samples ahead of the sample stream, with gaps in
+``afe_valid`` and junk indices in the gaps. In half of them the sequencer's
+gap opens a clock before ``frame_end``, as after a failed header, and in
+half of those a commit there changes ``SCO_EN`` in the clock of
+``frame_end``. Flushes, disables and resets come between frames. A run must
+see at least 60,000 clocks in which a hold shuts an open gap and 250
+releases at the widened end. In ``make test`` each run checks about 550,000
+clocks, about 90,000 of them held, with about 330 releases.
 
 Pilot tracking unit tests
 -------------------------
