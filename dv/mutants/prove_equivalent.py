@@ -23,6 +23,11 @@ SEQUENTIAL = {
     # The pick at count MIRROR_COUNT is registered when the mirror has
     # already stopped, so the line never takes it
     "M94": ["mirror_pick_re", "mirror_pick_im", "mirror_re_reg", "mirror_im_reg", "position"],
+    # The flush and enable of the last clock are read only beside an epoch
+    # change, which cannot come in the first clock after reset, when the
+    # reset value is still held
+    "M98": ["flush_seen_reg"],
+    "M99": ["enable_seen_reg"],
 }
 # Clocks that equiv_induct takes as agreeing, and that the check from reset covers
 INDUCT_CLOCKS = 3
