@@ -244,8 +244,16 @@ in that state, so ``prove_equivalent.py`` proves it by induction with
 Yosys. ``equiv_induct`` shows that the two sides never part once every
 signal but the mirror pick and its register has agreed for three clocks,
 and a SAT check from reset shows that they agree over those clocks. The same proof fails on
-M81, a killed row of the same module. The 90 rows stand at 84 killed, 5
-proved equivalent (M17, M41, M51, M54, M94) and 1 waived (M16).
+M81, a killed row of the same module.
+
+A fifth draw took the two rows of the sequencer's commit drain lines
+changed after the fourth (``draw_mutants.py --since eac6135 --count 4
+--first 98``, M98 and M99). M99 is killed by the case of ``seq_directed``
+that takes a commit in the first clock after a reset while disabled, and M98,
+whose registered flush is read only beside a drain start that cannot come in
+the clock after reset, is proved equivalent by induction. The 92 rows stand
+at 85 killed, 6 proved equivalent (M17, M41, M51, M54, M94, M98) and 1
+waived (M16).
 
 Formal proofs
 -------------

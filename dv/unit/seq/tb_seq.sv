@@ -1170,6 +1170,16 @@ module tb_seq;
     step(40);
     check_idle_queues("after reset");
 
+    $display("[%0d] commit in the first clock after a reset while disabled", cyc);
+    rx_enable = 1'b0;
+    apply_reset();
+    cfg_epoch = ~cfg_epoch;
+    step(10);
+    @(negedge clk);
+    lin_epoch = cfg_epoch;
+    step(40);
+    check_idle_queues("commit after reset");
+
     step(20);
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d mismatches", errors);
