@@ -196,14 +196,20 @@ removed, because ``fifo_ram_banked`` proves it unreachable under the
 wrapper's bank rule. A third draw took 20 rows (M58 to M77, 10 from control
 logic) from the lines changed since the second, with ``python3
 dv/mutants/draw_mutants.py --since 9fa9f89 --count 20 --first 58``, and one of
-them (M58) does not build and left the table. The table holds 71 rows,
-35 of them from control logic. M58's fault landed on the assignment that
+them (M58) does not build and left the table. The table holds 70 rows,
+35 of them from control logic. M70 left it with its line when the gain
+average of the pilot tracker moved to the pilots' centre. M58's fault landed on the assignment that
 follows an ``if`` condition on the same line. The drawer faults only the
 condition or the expression past that assignment's target, and ``python3
 dv/mutants/draw_mutants.py --check`` tests its placement on such lines. M60
 faults the leak correction's mirror read, which is written with constant
 line positions, with an odd line position instead of the even one. M60 and
-M69 were run on that form of the line and both were killed.
+M69 were run on that form of the line and both were killed. A fourth draw
+took 20 rows (M78 to M97, 10 from control logic) from the lines changed
+since the third, with ``python3 dv/mutants/draw_mutants.py --since b6af921
+--count 20 --first 78``: the split pilot tracker, the gap hold and the leak
+correction's mirror read. The gap hold's rows run its own unit tests. The
+table now holds 90 rows, 45 of them from control logic.
 
 ``make mutants`` on the whole table, before M57 left it, killed 48 rows. Four (M17, M41, M51,
 M54) are proved equivalent to the RTL by ``eqy`` in
@@ -223,8 +229,31 @@ by new checks: the channel estimator's forward path and leak correction
 hold zero control state after a reset edge (M63, M64, M66, M68, M69), reset
 and ``flush`` clear the equalizer's squared rate slots (M75), and DATA
 updates of the pilot tracker that each follow a ``flush`` match the model
-started from the cleared state (M74). With the earlier run this gives 71
-rows: 66 killed, 4 proved equivalent and 1 waived.
+started from the cleared state (M74). With the earlier run this gave 71
+rows: 66 killed, 4 proved equivalent and 1 waived. After M70 left, the five
+rows of the pilot tracker were run on their own and all were killed, so the
+70 rows stood at 65 killed, 4 proved equivalent and 1 waived.
+
+The 20 rows of the fourth draw were run on their own (``python3
+dv/mutants/run_mutants.py --jobs 2 --table`` with a table of just those
+rows). Nineteen were killed. M94, which ends the leak correction's mirror
+read one line position early, survived. The position it drops is picked only
+once the mirror has stopped, and that pick never enters the line, so M94
+is proved equivalent. eqy cannot prove it, because the pick differs
+in that state, so ``prove_equivalent.py`` proves it by induction with
+Yosys. ``equiv_induct`` shows that the two sides never part once every
+signal but the mirror pick and its register has agreed for three clocks,
+and a SAT check from reset shows that they agree over those clocks. The same proof fails on
+M81, a killed row of the same module.
+
+A fifth draw took the two rows of the sequencer's commit drain lines
+changed after the fourth (``draw_mutants.py --since eac6135 --count 4
+--first 98``, M98 and M99). M99 is killed by the case of ``seq_directed``
+that takes a commit in the first clock after a reset while disabled, and M98,
+whose registered flush is read only beside a drain start that cannot come in
+the clock after reset, is proved equivalent by induction. The 92 rows stand
+at 85 killed, 6 proved equivalent (M17, M41, M51, M54, M94, M98) and 1
+waived (M16).
 
 Formal proofs
 -------------
@@ -744,6 +773,25 @@ and ``lut_seed2`` issue a window read in every clock around twelve bank
 swaps and check ``lut_rd_ready`` in every clock against the bank that the
 testbench's own pipeline model says the datapath reads.
 
+``gap_hold_random`` and ``gap_hold_seed2`` drive the gap hold
+(``pvl_gap_hold``) alone, with its checker bound, and compare ``gap_open``
+in every clock with a reference in the testbench that is written from the
+section Gap and commit drain of the datapath specification. Three directed
+frames check the release clock against E_hold worked out by hand: the
+longest frame (E_hold = E + 282), a failed header whose E_hold wraps past
+2^32, and a frame of 1,000 symbols whose E_hold carries into the upper half
+of the index. A ``flush`` and a low ``rx_enable`` must release a hold in the
+next clock, and nothing may be held with ``SCO_EN`` clear. The random case
+then sends 2,000 frames of legal spans, whose E lies from 400 samples
+behind to 300 samples ahead of the sample stream, with gaps in
+``afe_valid`` and junk indices in the gaps. In half of them the sequencer's
+gap opens a clock before ``frame_end``, as after a failed header, and in
+half of those a commit there changes ``SCO_EN`` in the clock of
+``frame_end``. Flushes, disables and resets come between frames. A run must
+see at least 60,000 clocks in which a hold shuts an open gap and 250
+releases at the widened end. In ``make test`` each run checks about 550,000
+clocks, about 90,000 of them held, with about 330 releases.
+
 Pilot tracking unit tests
 -------------------------
 
@@ -752,8 +800,8 @@ Pilot tracking unit tests
 ``pg_valid``, bit for bit with ``model_eq_track.c``, which is written from
 the section Pilot tracking of the datapath specification. Each symbol's
 early slope (``ps_valid``) comes 16 clocks before its ``pg_valid``, the
-shortest lead that the specification allows, so the line fit and the turn
-of the raw gain must finish within it. The model forms
+shortest lead that the specification allows, so the line fit and both
+turns of the gain average must finish within it. The model forms
 the weights and variance factors in closed form, so the tests also check
 the tables that ``scripts/gen_eq_track.py`` wrote by recursion. Each frame
 sends a HEADER pilot estimate and the HEADER's bins with random channel and
@@ -763,8 +811,9 @@ The frames run at ``TRACK_DEPTH`` 32, 16, 8, 0 (off), 3 and 63 (clamped
 to 8 and 32) and 24, up to DATA 89, so the growing weights, the floor and
 the steady variance factors are all reached. Further frames use raw values
 with large noise and at both ends of their range, which saturate the
-prediction, the innovation and the rate, and one frame is flushed after
-DATA 12. The checker ``pvl_eq_track_checker`` holds the latency, the
+prediction, the innovation and the rate. Two frames ramp the delay fast, so
+the kept average turns by a large angle at every update, and one frame is
+flushed after DATA 12. The checker ``pvl_eq_track_checker`` holds the latency, the
 HEADER and DATA 0 pass-through, the lead of the early slope and the rule
 that the values reach the equalizer before the symbol's first bin. The equalizer's own tests tie its
 tracking inputs to zero, so the tracking term kt is checked only at the top
@@ -951,7 +1000,10 @@ top_eq_snr_range           two 64-QAM frames of four symbols on a flat 45 dB lin
                            mean SNR must exceed 40 dB and lie within 4.75 standard
                            deviations of the model's mean (about 1 dB, the noise
                            estimate being shared by windows of five), 0.32 dB more
-                           below it for the report's rounding
+                           below it for the report's rounding. The model's mean
+                           adds to every subcarrier the model's expected error of
+                           the tracked pilot values, averaged over the frame's
+                           symbols, which eq_snr carries as the tracking term
 top_eq_sco_table_*         one frame of one symbol and two of 30 at +100 or -100 ppm
                            and 45 dB, loading table 0 filled from the model's
                            effective SNR with a 9.8 dB gap, so 1024-QAM only where
@@ -1290,13 +1342,20 @@ which change with every symbol and are averaged, and the channel estimate's
 error and the leakage kernel's residual at the pilots, which are the same in
 every symbol and pass the trackers unchanged. The raw gain is referred to
 k = 0 with its own symbol's slope, so it carries that slope's error times
-the distance to the pilots' centre (k = 225), and the term keeps that
-correlation. ``dv/model/check_track.py`` checks the model's weight and
-variance tables against the table of the specification entry by entry, and
-the term against a simulation of the trackers on pilots with the model's
-per-pilot errors (20,000 frames, within 0.25 dB at k = 1, 225, 400 and 511
-from DATA 0 to DATA 95, at 30 dB on the flat channel and at 45 dB and
-+100 ppm).
+the distance to the pilots' centre (k = 225). The tracker averages the
+gains at k = 225, where that error drops out, so in the term the error of a
+bin pivots at k = 225 on the tracked offset's error. ``dv/model/check_track.py``
+checks the model's weight and variance tables against the table of the
+specification entry by entry, and the term against a simulation of the
+trackers on pilots with the model's per-pilot errors (20,000 frames, within
+0.25 dB at k = 1, 225, 400 and 511 from DATA 0 to DATA 95, at 30 dB on the
+flat channel and at 45 dB and +100 ppm). It also runs the model's receiver
+with tracked and with raw values on eight seeds of 8-, 32- and 100-symbol
+16-QAM frames at 30 dB with drive sigma 0.20, on the flat channel and at
++100 ppm, and requires the tracked values to leave no more EVM against the
+data-aided reference receiver than the raw ones on average. The tracked
+values gave +0.01, -0.13 and -0.18 dB on the flat channel and +0.02, -0.12
+and -0.18 dB at +100 ppm, against +0.19 to +0.32 dB for raw values.
 
 The tests list ``dv/top/tb_eq_probe.sv`` and ``dv/top/tb_pilot_probe.sv``,
 which is bound to ``pvl_symbol_path`` and hands every raw pilot gain and slope of
@@ -1359,18 +1418,24 @@ and +10.2 ppm in ``top_track_rate_flat``, and over the six frames of the
 three rate runs the tracked slope's RMS error was 0.0078 to 0.0166 sample
 against 0.0219 to 0.0287 sample for the raw slope (the model gives 0.0227
 to 0.0274), with no symbol worse than both the raw slope and its limit.
-The gain error at k = 225 measured -31.4, -44.9 and -55.3 dB at 15, 30 and
-45 dB, against the model's -30.3, -44.9 and -53.7 dB.
+With the gain averaged at the pilots' centre, the gain error at k = 225
+measured -32.3, -43.7 and -57.6 dB at 15, 30 and 45 dB in
+``top_track_gain_*``, against the model's -33.3, -47.7 and -55.7 dB (with
+the earlier average -29.9, -43.5 and -55.6 dB against -30.3, -44.9 and
+-53.7 dB).
+At 30 dB the measured error lies 0.43 dB inside the limit. The model's
+covariance leaves out the lag that a moving residual leaves in the average
+below the floor of the weights (``weakness:track-gain-lever``). In the same
+run the worst block of ``top_track_bound_flat``, ``_plus100ppm`` and
+``_minus100ppm`` lay 0.69, 1.73 and 1.59 dB below its bound.
 
-With the trackers at their reset depth, ``top_eq_evm_clip_s20`` and
-``_s25`` miss the EVM limit against the reference receiver (0.67 and
-1.10 dB), where they passed with raw values, and ``top_evm_clip`` misses
-its report EVM limit in one frame (0.62 dB, and 0.37 dB at worst with
-``TRACK_DEPTH`` 0). Their LLRs equal the model's bit-exact path, and in
-every frame of the ``top_eq_evm_clip_*`` runs the calibration ratio equals
-the model's receiver with the same trackers within 0.05 dB, so the
-specified trackers, not the arithmetic, cause the miss in these 8-symbol
-frames (known issues, ``weakness:track-gain-lever``). Every ``tb_top``
+With the trackers at their reset depth and the gain averaged at the
+pilots' centre, every frame of ``top_eq_evm_clip_*``, ``top_eq_dr14`` and
+``top_eq_dr14_aco`` lies within 0.40 dB of the reference receiver's EVM
+(0.60 dB before, in ``top_eq_evm_clip_s17``), and every report of
+``top_evm_clip`` within 0.18 dB (0.79 dB before). Their LLRs equal the
+model's bit-exact path. These figures come from ``python3 dv/run_tests.py``
+runs of these tests, not from a full ``make test``. Every ``tb_top``
 row of ``dv/tests.list`` was run on the merged RTL with the trackers at
 their reset depth, and passes or fails as listed with no LLR different from
 the model's bit-exact path.
@@ -1752,6 +1817,33 @@ random initial state. The scenarios run in this order:
    requires, the frame gives no LLR beat, no report and no count in
    ``CNT_FRAMES``, and a clean frame after it is received whole.
 
+``top_reset_commit`` and ``top_reset_commit_aco`` run ``tb_reset`` with
+``+commit=flush``: after the register and bank scenarios they enable the
+receiver without a commit, stall the ADC and write ``COMMIT`` in the same
+``CTRL`` write as the clearing of ``ENABLE``, then, with the receiver
+disabled, in the same write as ``SOFT_RESET``. Before each write the bank
+selects are swapped in the shadow copy. By the interface specification
+(Commit, and Requests that meet) the flush acts in the clock after the write
+and the disabled receiver takes the commit at once, so two clocks after the
+write ``COMMIT_PENDING`` must read clear with ``EPOCH`` toggled,
+``COMMIT_DONE`` must be set, ``CTRL`` must read zero and the LUT and table
+windows must address the other bank. A clean frame follows.
+``top_reset_commit_enable`` (``+commit=enable``, DCO) enables with a commit
+on a stalled ADC and ten clocks later writes ``SOFT_RESET``, the clearing of
+``ENABLE`` and ``COMMIT`` in one write, with the same checks.
+``top_reset_commit_soft`` (``+commit=soft_reset``, DCO) writes ``SOFT_RESET``
+with ``ENABLE`` kept on a running link and ``COMMIT`` in the very next APB
+access, so the AFE can take the commit two clocks after the flush.
+``COMMIT_PENDING`` must read set for the first 2048 clocks after the write,
+because the tagged sample must pass the 2048-sample buffer, and then clear
+within 2100 clocks with ``COMMIT_DONE`` set. In all four tests the
+sequencer's ``commit_drained`` must pulse at most once around the flush
+(``a_drained_pulse``), and in every test with the sequencer checker bound a
+pulse must end a drain that the register file waits for, or come within two
+clocks of a flush (``a_drained_owed``). Both follow the datapath
+specification (Gap and commit drain). ``seq_directed`` checks the full drain
+of an epoch change three clocks after a flush.
+
 Random top-level regression
 ---------------------------
 
@@ -1990,9 +2082,9 @@ Covergroup (unit)         Bins, and when the covergroup samples           Tests 
 (sequencer)               every frame record                              top_hdr_timeout, seq_directed
 ``cg_drop``               a dropped candidate                             top_cand_drop, seq_directed
 (sequencer)
-``cg_commit``             a ``COMMIT`` request while disabled, on an      top_reset, top_commit_preamble,
-(AFE front)               idle link, inside a preamble, inside a frame    top_commit_scale, top_cal_commit,
-                          and in the gap at the end of a frame            afe_front_random
+``cg_commit``             a ``COMMIT`` request while disabled, on an      top_reset, top_reset_commit*,
+(AFE front)               idle link, inside a preamble, inside a frame    top_commit_preamble, top_commit_scale,
+                          and in the gap at the end of a frame            top_cal_commit, afe_front_random
 ``cg_swap``               the datapath's LUT bank changing to bank 0 and  top_lut_swap, lut_random
 (LED LUT)                 to bank 1
 ``cg_report_stall``       a frame record that arrives while the report    top_rpt_stall,

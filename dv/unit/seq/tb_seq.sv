@@ -1136,13 +1136,23 @@ module tb_seq;
     step(5);
     lin_epoch = cfg_epoch;
     do_flush('{});
-    step(1);
-    @(negedge clk);
     cfg_epoch = ~cfg_epoch;
     exp_drained.push_back(cyc + 1);
     step(10);
     lin_epoch = cfg_epoch;
     check_idle_queues("drain by flush");
+
+    $display("[%0d] commit taken two clocks after a flush drains in full", cyc);
+    do_flush('{});
+    step(1);
+    @(negedge clk);
+    cfg_epoch = ~cfg_epoch;
+    step(10);
+    @(negedge clk);
+    lin_epoch = cfg_epoch;
+    exp_drained.push_back(cyc + 1);
+    step(5);
+    check_idle_queues("drain after a flush");
 
     $display("[%0d] reset in mid-traffic", cyc);
     good_frame(afe_next + 32'd50000, 20, id_a);
@@ -1159,6 +1169,16 @@ module tb_seq;
     finish_frame(id_a);
     step(40);
     check_idle_queues("after reset");
+
+    $display("[%0d] commit in the first clock after a reset while disabled", cyc);
+    rx_enable = 1'b0;
+    apply_reset();
+    cfg_epoch = ~cfg_epoch;
+    step(10);
+    @(negedge clk);
+    lin_epoch = cfg_epoch;
+    step(40);
+    check_idle_queues("commit after reset");
 
     step(20);
     if (errors == 0) $display("TEST PASSED");
