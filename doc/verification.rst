@@ -539,8 +539,18 @@ own, with the ports of the RTL, at every place where the unit instantiates
 it. The checker is bound to each form of the module that synthesis writes,
 with the parameters of its places, and a place that the netlist does not hold
 fails the run. The RAM wrapper checkers thus run on the unit netlists of the
-sample buffer, detection, FFT, AFE front, LLR output and statistics. The
-channel estimator's run stops at synthesis, as the table below shows.
+sample buffer, detection, FFT, AFE front, LLR output, statistics and channel
+estimator. A tap that lies inside such a kept module (the estimator's
+``u_pass.u_leak.mirror_count_reg``) is added to the taps of that module, and
+one that names a port of it (``u_pass.m_done``) is read through the port.
+
+The banked RAM checker does not read the wrapper's own ``write_lost`` net,
+which drives nothing and is therefore removed by synthesis. It rebuilds the
+flag from the wrapper's ports and its pending register (``pending_valid_reg``
+and ``pending_addr_reg``), which every netlist keeps, with the same
+expression as the RTL. A copy of the wrapper whose pending write never drains
+under a read of the other bank makes ``a_no_write_lost`` fail in
+``shared_ram``.
 
 Each netlist of such a second synthesis is proved equal to the RTL by itself,
 with the ``make equiv ... KEEP="..." HIER="..."`` line that ``make
@@ -575,7 +585,11 @@ same at 48b0a3e, where some of these rows were measured. Pilot tracking
 (commit 724c4fe) then changed the equalizer, the register file and the
 channel estimator. The register file and equalizer rows were run again on
 that RTL and pass, and the proofs of the register file rows are those of its
-layouts of that RTL. The proof column
+layouts of that RTL. The register file rows were run again on the RTL of
+commit 07c9375, which adds the VERSION register, and pass there with the
+proofs of its layouts of that RTL. The channel estimator rows are of the
+same commit, and the sequencer rows were run again on the RTL of commit
+11ffb15, which changes its gap control. The proof column
 names the proof of the netlist that was simulated: the ``make equiv`` line
 for a second synthesis, or the proof of the unit layout
 (``make equiv ROUTED=1``, which also pairs the layout's registers with those
@@ -600,8 +614,8 @@ pvl_detect         0      detect_frames          passed      proved       230; 9
 pvl_detect         1      detect_aco             passed      proved       99; 61
 pvl_equalizer      0      equalizer_dco          passed      proved       244; 672
 pvl_equalizer      1      equalizer_aco          passed      proved       117; 187
-pvl_seq            0      seq_directed           passed      proved       14; 41
-pvl_seq            1      seq_aco                passed      proved       8; 44
+pvl_seq            0      seq_directed           passed      proved       4; 19
+pvl_seq            1      seq_aco                passed      proved       3; 27
 pvl_led_lut        \-     lut_random             passed      proved       6; 16
 pvl_stats_report   0      stats_report_directed  passed      proved       26; 40
 pvl_stats_report   1      stats_report_aco       passed      proved       23; 34
@@ -609,9 +623,10 @@ pvl_afe_front      0      afe_front_random       passed      proved       88; 52
 pvl_sample_buffer  \-     sample_buffer_random   passed      proved       5; 9
 pvl_llr_out        \-     llr_out_directed       passed      proved       7; 41
 pvl_llr_out        \-     llr_out_seed2          passed      proved       5; 27
-pvl_regs           0      regs_dco_seed2         passed      layout       5
-pvl_regs           1      regs_directed          passed      layout       6
-pvl_chest          0      chest_dco              not run     \-           \-
+pvl_regs           0      regs_dco_seed2         passed      layout       2
+pvl_regs           1      regs_directed          passed      layout       2
+pvl_chest          0      chest_dco              passed      proved       514; 768
+pvl_chest          1      chest_aco              passed      proved       427; 620
 =================  =====  =====================  ==========  ===========  ============
 
 Every passing run ended with ``TEST PASSED`` and exit 0, with the RAM wrapper
@@ -620,13 +635,26 @@ buffer, LLR output and AFE front, two in the FFT, three in detection, and
 two bank RAMs with the statistics bank checker in the statistics unit. The
 LLR output's directed test reaches its overflow drop on the netlist, and
 the register file's tests reach the counter carry and saturation through
-the preloads described above.
+the preloads described above. The channel estimator keeps seven places:
+the two banked RAMs of the training symbols (``u_y1_ram``, ``u_y2_ram``), the
+channel and noise RAMs of the forward path (``pvl_ram_1r1w``), the stream RAM
+of the pass and the pass and leak correction modules, whose own checkers
+bind there.
 
-``chest_dco`` does not run. Its second synthesis keeps the banked RAM
-wrappers for their checker, which reads ``write_lost``, a net that nothing
-else reads and that elaboration therefore removes, so synthesis stops at
-that net. The channel estimator's netlist has not been simulated on the
-current RTL.
+The channel estimator's runs print the same log as their RTL runs, every
+frame, gain, slope, fine offset and latency line included, from unknown
+flip-flops. The census finds 12,104 of 14,883 register bits unknown after
+the reset in each build, in products, rotations, sums and pipelines, and no
+register whose name holds valid, count, state, epoch, bank, tag, flag,
+pending, busy or done. Two taps needed care. The DCO build ties
+``smooth_advance`` to one through a choice on ``ACO_BUILD``, so the copy
+declares it with that value. The low bits of ``clip_tag_reg``, which the
+testbench reads whole after reset, drive nothing, so a third synthesis keeps
+them by their net as well as with ``KEEP_REGISTERS=1``. The proofs of the
+two netlists took 768 s (DCO) and 620 s (ACO). The DCO proof on the RTL
+before the leak correction's mirror read became a choice among constant line
+positions (commit 037d010) was not decided within 1,800 s, with 33,301
+compare points open, among them the pilot gain and slope outputs.
 
 An earlier run of the table, on the RTL of commit 48f588b, found the
 unknown start-up state that the resets of the next section removed. On that
@@ -659,6 +687,20 @@ laid out from, with ``registers: paired``, so the layout added buffers and
 resized cells but kept every register. The results are in the unit layout
 table of the README.
 
+The channel estimator is the exception. The direct proof of its routed
+netlist (layout of commit 2fe60a7) was not decided within the 1,800 s budget,
+and it has not been run on the current layouts. The stages that guide the
+search describe the synthesis netlist, not the buffers and resized cells
+that layout adds, and the proof of the synthesis netlist itself is decided
+in about 8 minutes. Its layouts are therefore proved with
+``make equiv UNIT=pvl_chest ROUTED=1 VIA_SYNTHESIS=1``. This proves the
+synthesis netlist that the layout was made from against the RTL with free
+registers, after checking that the synthesis with stages writes exactly that
+netlist, and then the routed netlist against it register by register. The
+two proofs together make the same claim for the routed netlist as the
+direct proof. Both layouts of the RTL of commit 07c9375 are proved this way,
+in 754 s (DCO) and 799 s (ACO).
+
 The synthesized netlist of ``pvl_top`` runs ``top_clean_mod2`` (DCO) and
 ``top_clean_mod2_aco`` (ACO) with ``make top-netlist-sim``, from unknown
 flip-flops and without the random start of the RTL tests. The checkers on
@@ -671,12 +713,14 @@ through the frame comparison against the model. Their checkers run on the
 unit netlists above. The
 epoch assertion of ``pvl_apb_checker`` judges only known configuration
 values, because the configuration holds unknown data until the first
-commit loads it. On the current RTL both runs pass with the same frame
+commit loads it. On the RTL of commit 724c4fe, before the top was split
+into blocks, both runs pass with the same frame
 results as the RTL run and no control output unknown after the reset
 (``m_llr_tlast`` was unknown up to the first LLR beat until the LLR
 output's beat sidebands got their reset). The full netlist
-has not been proved equal to the RTL, no routed netlist has been simulated,
-and no simulation with timing has been run.
+has not been proved equal to the RTL, the split top has not been run this
+way, no routed netlist has been simulated, and no simulation with timing has
+been run.
 
 Start-up state
 --------------
