@@ -4,19 +4,48 @@ Pamplona-VLC is a receive baseband for visible-light OFDM. It takes one
 12-bit photodiode ADC sample per clock at 533.33 MHz, finds frames, tracks the
 sampling-clock offset, equalizes up to 511 subcarriers and hands signed 8-bit
 LLRs to an LDPC decoder over AXI4-Stream, with a per-frame report on a second
-stream. It is written in Verilog-2005 for ASAP7 and ships in two builds from
-one source tree, DCO-OFDM (`ACO_BUILD = 0`) and ACO-OFDM (`ACO_BUILD = 1`).
+stream. It is written in Verilog-2005 for ASAP7.
+
+This is release 1.0. Software reads the release from the `VERSION` register
+(0x018, major 1 and minor 0, `0x00000100`), the build from `BUILD` (0x004)
+and the block's identifier from `ID` (0x000); `sw/pvl_regs.h` gives the map.
 
 ```
  ADC -> afe_front -+-> sample_buffer -> led_lut -> resampler -> dc_bias -> fft -> chest -> equalizer -> demapper -> llr_out -> LLR stream
-                   |                                  ^                            |                       |
-                   +-> detect ------> seq ------------+----------------------------+--> sco               +--> stats_report -> report stream
+                   |                                  ^                            |    ^                  |
+                   +-> detect ------> seq ------------+----------------------------+--> sco, eq_track     +--> stats_report -> report stream
  TIA gain <- afe_front (AGC)          regs (APB) configures every unit
 ```
 
+The top level `pvl_top` holds the register file and three wiring blocks:
+the acquisition front (`pvl_acquisition`: AFE front, sample buffer, LED LUT,
+detection, sequencer, gap hold), the symbol path (`pvl_symbol_path`:
+resampler, SCO loop, DC bias, FFT, channel estimator, pilot tracking,
+equalizer) and the outputs (`pvl_outputs`: demapper, LLR output, statistics
+and report). `doc/architecture.rst` describes the units.
+
+## Builds
+
+One source tree gives two builds, chosen by the parameter `ACO_BUILD` of
+`pvl_top`:
+
+| `ACO_BUILD` | Build | Subcarriers |
+|---|---|---|
+| 0 | DCO-OFDM, with a DC bias | 511 |
+| 1 | ACO-OFDM, odd subcarriers only, clipped at zero | 256 |
+
+Ports, registers and `L_FIX` are the same in both. `BUILD[0]` reads the
+parameter back. The make targets below run both builds unless a target takes
+`BUILD=0` or `BUILD=1`, and each test of `dv/tests.list` names its build.
+
+`L_FIX`, the latency from the last raw sample of a data symbol to its last
+LLR beat, is 4096 clocks for every loading, build and setting of the
+sampling-clock loop, and `BUILD[31:16]` reads it.
+
 ## Features
 
-These work today and are covered by the tests named in `doc/verification.rst`.
+Every feature below is in the RTL of both builds and is checked by the tests
+named in `doc/verification.rst`.
 
 - ADC offset removal, saturation counts, TIA gain compensation switched exactly
   `GAIN_DELAY` samples after the gain strobe, AGC with gain changes only in
@@ -125,19 +154,19 @@ requirements' own figures.
 | `L_FIX`, last raw sample of a data symbol to its last LLR beat | fixed, the same for every loading, build and SCO | 4096 clocks for MOD 0 to 10 in both builds and with SCO on | `make test` (`top_lfix`, `top_lfix_aco`, `top_lfix_sco`) |
 | Residual timing error at +/-100 ppm over 2,000 symbols | under 1/32 sample RMS | 0.0090 and 0.0093 sample RMS, 0.0088 to 0.0095 with flicker or an ambient step | `make test` (`top_sco_sweep_*`) |
 | Frame-start timestamp at 15 dB, 504 frames over six channels, half of them one-symbol frames | within 1/64 sample in 99% of 500 frames | missed: 458 of 504 (90.9%) in the DCO build and 444 of 504 (88.1%) in the ACO build; 96 to 100% on the flat, LED and flicker channels, 67 to 80% at +/-100 ppm | `make test` (`top_time_target`, `top_time_target_aco`) |
-| Equalized EVM against the clipping-aware double-precision model at 30 dB | within 0.5 dB with clipping at both rails | met on every frame of the DCO run at drive sigma 0.25 (worst 0.25 dB), the ACO runs at sigma 0.40 and 0.45 (0.46 and 0.36 dB) and the runs whose data clip harder than the training (0.50 and 0.36 dB); missed on two frames at sigma 0.17 (0.60 and 0.53 dB), one at sigma 0.20 (0.55 dB) and in two reports of `top_evm_clip` (0.79 and 0.56 dB) | `make test` (`top_eq_evm_clip_*`, `top_eq_dr14`, `top_eq_dr14_aco`, `top_evm_clip`) |
+| Frame-start share with the short preamble as a fourth symbol of the fit, in the model only | the same | projected 97.3% (DCO) and 95.0% (ACO) of 3,024 stamps, against 91.7% and 86.7% for the built fit on the same streams | `make project-preamble` |
+| Equalized EVM against the clipping-aware double-precision model at 30 dB | within 0.5 dB with clipping at both rails | met on every frame at the equalizer output (worst 0.20 dB at drive sigma 0.17 and 0.20, 0.11 dB at 0.25, 0.10 and 0.40 dB in the ACO runs at 0.40 and 0.45, 0.24 and 0.26 dB where the data clip harder than the training) and in every report of `top_evm_clip` (0.06 dB above to 0.18 dB below the model) | `make test` (`top_eq_evm_clip_*`, `top_eq_dr14`, `top_eq_dr14_aco`, `top_evm_clip`) |
 | LLRs, equalized points and report beats against the reference model's fixed-point path | bit-exact | every LLR and report beat of the frame tests and every equalized point and `eq_snr` word of the equalizer tests, with the sampling-clock offset on and off, zero-forcing and MMSE, pilot tracking on and off, modulation codes 1 to 10 and loading tables; in the random regression every LLR and compared report field of all 871 frames (496 with SCO off, 375 with SCO on, 109 ended by an LLR drop); the statistics beats of a dropped frame are not compared | `make test` (`top_clean_mod2`, `top_mod_sweep`, `top_sco_sweep_*`, `top_eq_*`, `top_track_*`, `top_random_*`) |
 | Bit errors of 1024-QAM at +100 ppm and 45 dB | within the model's limit (3.1e-2, with the Farrow error) | 6.0e-3 to 6.5e-3 | `make test` (`top_sco_qam1024`) |
 | Missed frames at 15 dB with the reset `XCORR_THRESH` | none stated; for the reset value | 0 of 200 in both builds on the flat channel and at +/-100 ppm | `make test` (`top_detect_rate_*`) |
 | Header peak-to-average ratio, median of 100 frames | close to that of data | 10.0 dB against 10.5 dB for QPSK data (DCO), 9.7 against 10.0 dB (ACO); 21.1 and 17.4 dB before scrambling | `make test` (`dv/model/check_tx.py`) |
 | Formal proofs | every proof decided and passing | 20 of 20 pass, the slowest in 160 s | `make formal` |
-| Mutants | every row killed or proved, at most two waived | 71 rows: 66 killed, 4 proved equivalent, 1 waived | `make mutants` |
+| Mutants | every row killed or proved, at most two waived | 92 rows: 85 killed, 6 proved equivalent, 1 waived | `make mutants` |
 | Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | not complete: 98.1% of lines and 98.5% of branches over the 85 of 177 tests that finished in partial runs, 73 of 74 cover-point bins hit (no test reaches `cg_commit.disabled`) | `make coverage` |
-| Synthesis, DCO build | 533.33 MHz | 446,181 cells, 86,573 um2, 74 macros, +33 ps by the layout estimate at the slow corner | `make synth` |
-| Synthesis, ACO build | 533.33 MHz | 443,232 cells, 86,400 um2, 74 macros, +24 ps by the layout estimate | `make synth` |
+| Synthesis, DCO build | 533.33 MHz | 449,731 cells, 87,147 um2, 74 macros, +18 ps by the layout estimate at the slow corner | `make synth` |
+| Synthesis, ACO build | 533.33 MHz | 446,818 cells, 86,956 um2, 74 macros, +32 ps by the layout estimate | `make synth` |
 
-The synthesis figures were measured on the RTL before the gap hold and the
-split of the pilot tracker into three files (commit 724c4fe).
+The synthesis figures were measured on the RTL of commit 7216a42.
 
 ## Unit layouts
 
@@ -234,8 +263,8 @@ of the top and of the register file bind to this netlist.
 
 | Test | Target | Measured | Measured by |
 |---|---|---|---|
-| `top_clean_mod2`, DCO netlist (RTL of 724c4fe) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (702 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
-| `top_clean_mod2_aco`, ACO netlist (RTL of 724c4fe) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (255 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
+| `top_clean_mod2`, DCO netlist (RTL of 7216a42) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (241 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
+| `top_clean_mod2_aco`, ACO netlist (RTL of 7216a42) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (343 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
 
 `make netlist-sim UNIT=name TEST=test` runs a unit test on the unit's gate
 netlist. A second synthesis keeps the RAM wrappers and the other modules
@@ -249,34 +278,28 @@ a net that synthesis removes.
 ## Known issues
 
 Every known issue stands in `dv/known_issues.list`, one line and a reason
-each. In short:
+each. The list holds no known data corruption and no hang. In short:
 
 - The frame-start target is missed (90.9% and 88.1% of 504 frames), mostly
   at +/-100 ppm, where a one-symbol frame takes its rate from its own three
-  symbols. The short preamble as a fourth symbol of the fit and a training
-  sequence with more energy are not built.
-- The EVM target is missed on three frames of 8-symbol clipped runs (0.53
-  to 0.60 dB) and in two reports (0.56 and 0.79 dB), and a 45 dB frame of
-  four symbols reports 1.3 dB less SNR than the model. Every LLR of these
-  frames equals the bit-exact model. The specified pilot tracker keeps the
-  slope error of the first two data symbols in its gain average. A tracker
-  that turns each raw gain by its own slope removed this in a trial of the
-  model, and is not built.
+  symbols, and the rounding of the offset to 1/64 sample, the same step as
+  the target, leaves about 1% outside even on the flat channel. The short
+  preamble as a fourth symbol of the fit is specified and in the model,
+  which projects 97.3% and 95.0%, and is not built in the RTL. Training
+  symbols with more energy are not built.
+- The EVM target is met on every frame of the seeded tests, but an
+  8-symbol frame at 30 dB has little margin against its own spread: on
+  three other stimulus streams per test, 3 of 30 runs miss a check by up
+  to 0.53 dB.
 - The ACO runs at 30 dB and +/-100 ppm (header and tracking bounds) exceed
   their bounds, because the model's channel aliases the zero clip onto the
-  odd subcarriers.
-- The unit test of the channel estimator judges its 15 dB pilot estimates
-  and its directed fine offsets by their RMS, because single symbols and
-  frames pass the per-symbol bounds of the specification.
-- `make coverage` runs outside `make ci`: it has not completed a whole pass,
-  and no test reaches the cover point of a commit taken while the receiver
-  is disabled.
-- Eight units show negative slack in the per-unit synthesis figures before
-  buffering, although every unit meets the clock in its own layout and the
-  layout estimate of the whole design meets it. The unit layouts were made
-  on RTL that differs from today's in the configuration port's width, the
-  channel estimator's routed netlists are not proved, and the full design has
-  not been laid out.
+  odd subcarriers, and one hard-clipped ACO symbol exceeds the tracking
+  bound by 0.29 dB.
+- Per-unit synthesis before buffering shows negative slack in eleven units
+  in at least one build, although every unit meets the clock in its own
+  layout and the layout estimate of the whole design meets it. The full
+  design has not been laid out, and the netlist of `pvl_top` has not been
+  proved equal to the RTL.
 
 The test runner and the proof runner report listed failures as `KNOWN` and do
 not fail on them.
