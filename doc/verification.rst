@@ -713,14 +713,13 @@ through the frame comparison against the model. Their checkers run on the
 unit netlists above. The
 epoch assertion of ``pvl_apb_checker`` judges only known configuration
 values, because the configuration holds unknown data until the first
-commit loads it. On the RTL of commit 724c4fe, before the top was split
-into blocks, both runs pass with the same frame
+commit loads it. On the RTL of commit 7216a42, with the top split into
+blocks, both runs pass with the same frame
 results as the RTL run and no control output unknown after the reset
 (``m_llr_tlast`` was unknown up to the first LLR beat until the LLR
 output's beat sidebands got their reset). The full netlist
-has not been proved equal to the RTL, the split top has not been run this
-way, no routed netlist has been simulated, and no simulation with timing has
-been run.
+has not been proved equal to the RTL, no routed netlist has been simulated,
+and no simulation with timing has been run.
 
 Start-up state
 --------------
