@@ -688,8 +688,14 @@ resized cells but kept every register. The results are in the unit layout
 table of the README.
 
 The channel estimator is the exception. The direct proof of its routed
-netlist (layout of commit 2fe60a7) was not decided within the 1,800 s budget,
-and it has not been run on the current layouts. The stages that guide the
+netlist (layout of commit 2fe60a7) was not decided within the 1,800 s budget.
+On the DCO layout of commit 07c9375, a 600 s run that lists the open goals
+of the proof (the job of ``make equiv`` with ``ROUTED=1``) proved 260,197 of
+the 261,391 goals of the last guided step, from the stages to the routed
+netlist. It left open the pins of the RAM macros (chip enable, write enable,
+address and write data) and the registers of the layout that the step could
+not pair with the stages (``channel_ready_reg``, ``data_count_reg``,
+``fine_frame`` and ``frame_id_reg`` among them). The stages that guide the
 search describe the synthesis netlist, not the buffers and resized cells
 that layout adds, and the proof of the synthesis netlist itself is decided
 in about 8 minutes. Its layouts are therefore proved with
