@@ -85,7 +85,7 @@ pnr-unit: synth-unit
 
 # Every unit layout, smallest first, two at a time on three cores each, then
 # the ACO build of the units that take ACO_BUILD
-PNR_UNITS     := pvl_sco pvl_dc_bias pvl_sample_buffer pvl_seq pvl_resampler pvl_led_lut pvl_afe_front \
+PNR_UNITS     := pvl_sco pvl_gap_hold pvl_dc_bias pvl_sample_buffer pvl_seq pvl_resampler pvl_led_lut pvl_afe_front \
                  pvl_llr_out pvl_regs pvl_eq_track pvl_detect pvl_demapper pvl_stats_report pvl_equalizer pvl_fft pvl_chest
 PNR_ACO_UNITS := pvl_seq pvl_afe_front pvl_regs pvl_detect pvl_demapper pvl_stats_report pvl_equalizer pvl_chest
 PNR_LAYOUTS   := $(PNR_UNITS) $(addsuffix _ACO_BUILD1,$(PNR_ACO_UNITS))
@@ -138,7 +138,7 @@ ROUTED_NETLIST = $(PNR_DIR)/$(UNIT_NAME)/results/asap7/$(UNIT)/base/6_final.v
 
 equiv:
 	@python3 tools/equiv.py --unit $(UNIT) $(NETLIST_PARAMS) $(if $(KEEP),--keep "$(KEEP)") $(if $(HIER),--hier "$(HIER)") $(if $(KEEP_REGISTERS),--keep-registers) --libs "$(SYNTH_LIBS)" --jobs $(JOBS) \
-	  $(if $(ROUTED),--netlist $(ROUTED_NETLIST))
+	  $(if $(ROUTED),--netlist $(ROUTED_NETLIST)) $(if $(VIA_SYNTHESIS),--via-synthesis)
 
 # Prove the routed netlist of every layout of make pnr, one after another
 equiv-pnr:
