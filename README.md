@@ -170,12 +170,12 @@ The synthesis figures were measured on the RTL of commit 7216a42.
 
 ## Unit layouts
 
-The design has about 445,000 cells, so each unit is synthesized alone and
+The design has about 450,000 cells, so each unit is synthesized alone and
 placed and routed on ASAP7 at 533.33 MHz (1.875 ns), every one from
 `syn/config.mk` and `syn/pvl_unit.sdc` with the same settings, hold included
 (`HOLD_SLACK_MARGIN` of 20 ps). Lay out every unit with `make pnr-export` and
 then `make pnr` in the exported tree `build/tree_COMMIT`, which holds the
-committed RTL while you edit. It lays out the 16 units in the DCO build and
+committed RTL while you edit. It lays out the 17 units in the DCO build and
 then the eight units that take `ACO_BUILD` in the ACO build, two at a time.
 Lay out one unit with `make pnr-unit UNIT=name` (add
 `UNIT_PARAM=ACO_BUILD=1` for the ACO build). The steps and the reports are
@@ -196,56 +196,53 @@ or unrouted net, and no slack is negative at either corner. A missing or
 unparsed report section fails the check.
 
 The table gives the results with the commit of the RTL each was measured on.
-The unit RTL files of every row are the same as today's, with two
-exceptions. Commit 724c4fe widened the configuration bus by 4 bits for
-`TRACK_DEPTH`, so the rows on 48b0a3e and 2fe60a7 have a narrower
-configuration port than today's units. The channel estimator rows are on
-a26662f, today's RTL apart from the testbench and documents.
-The small gap hold (`pvl_gap_hold`) sits in the top level and is not laid
-out as a unit. The routed netlist column is the result of
-`make equiv UNIT=name ROUTED=1`: the routed netlist is proved equal to the
-RTL with free registers, and equal to the synthesis netlist that it was laid
-out from, register by register. The pairing of the RTL's registers with
-those of synthesis stays open, because synthesis merges and removes
-registers. Cell area includes the macros. Every unit meets hold at the
-common margin with no setting of its own, and no path needed a change of the
-RTL or of the clock.
+Every unit's RTL files in these commits are the same as in the release. The
+routed netlist column is the result of `make equiv UNIT=name ROUTED=1`: the
+routed netlist is proved equal to the RTL with free registers, and equal to
+the synthesis netlist that it was laid out from, register by register. The
+channel estimator's direct proof does not decide within its budget (the RAM
+macro pins and four registers that the checker cannot pair stay open), so
+`make equiv UNIT=pvl_chest ROUTED=1 VIA_SYNTHESIS=1` proves it in two
+steps: the synthesis netlist it was laid out from against the RTL, and the
+routed netlist against that netlist register by register. The pairing of
+the RTL's registers with those of synthesis stays open, because synthesis
+merges and removes registers. Cell area includes the macros. Every unit
+meets hold at the common margin with no setting of its own, and no path
+needed a change of the RTL or of the clock.
 
 | Unit | Build | RTL commit | Cell area (um2) | Setup slack WC / BC | Hold slack WC / BC | Input hold slack WC / BC | Routed netlist | Result |
 |---|---|---|---|---|---|---|---|---|
-| SCO loop | DCO | 48b0a3e | 424 | +418.6 / +1086.5 ps | +31.7 / +19.1 ps | +31.7 / +19.1 ps | proved | met |
-| DC bias | DCO | 48b0a3e | 548 | +565.4 / +1184.9 ps | +31.8 / +18.0 ps | +31.8 / +21.2 ps | proved | met |
-| Sample buffer | DCO | 2fe60a7 | 1,719 | +597.6 / +1047.1 ps | +33.8 / +18.0 ps | +33.8 / +18.0 ps | proved | met |
-| Sequencer | DCO | 48b0a3e | 1,639 | +607.0 / +887.4 ps | +36.0 / +19.0 ps | +36.0 / +19.9 ps | proved | met |
-| Sequencer | ACO | 48b0a3e | 1,609 | +608.4 / +928.0 ps | +38.9 / +18.1 ps | +38.9 / +18.1 ps | proved | met |
-| Resampler | DCO | 48b0a3e | 1,909 | +421.5 / +1018.7 ps | +37.6 / +18.2 ps | +37.6 / +20.7 ps | proved | met |
-| LED LUT | DCO | 48b0a3e | 3,511 | +343.7 / +922.6 ps | +17.4 / +14.4 ps | +17.4 / +14.4 ps | proved | met |
-| AFE front | DCO | 48b0a3e | 3,373 | +113.0 / +795.6 ps | +36.0 / +18.0 ps | +36.0 / +19.2 ps | proved | met |
-| AFE front | ACO | 48b0a3e | 3,354 | +169.8 / +816.6 ps | +28.9 / +16.8 ps | +28.9 / +19.6 ps | proved | met |
-| Pilot tracking | DCO | 724c4fe | 3,440 | +200.0 / +878.4 ps | +44.3 / +17.3 ps | +44.3 / +21.0 ps | proved | met |
-| LLR output | DCO | 2fe60a7 | 4,684 | +450.5 / +947.6 ps | +33.1 / +15.3 ps | +33.1 / +19.7 ps | proved | met |
-| Register file | DCO | 724c4fe | 4,450 | +335.4 / +705.7 ps | +31.6 / +19.1 ps | +31.6 / +20.2 ps | proved | met |
-| Register file | ACO | 724c4fe | 4,367 | +355.1 / +721.9 ps | +27.2 / +15.4 ps | +27.2 / +15.4 ps | proved | met |
-| Detection | DCO | 2fe60a7 | 4,721 | +382.3 / +966.0 ps | +24.8 / +16.0 ps | +24.8 / +19.3 ps | proved | met |
-| Detection | ACO | 2fe60a7 | 4,732 | +409.3 / +957.1 ps | +37.6 / +17.7 ps | +37.6 / +19.5 ps | proved | met |
-| Demapper | DCO | 48b0a3e | 5,247 | +266.2 / +1079.6 ps | +44.0 / +17.1 ps | +44.0 / +21.9 ps | proved | met |
-| Demapper | ACO | 48b0a3e | 5,253 | +309.1 / +1092.3 ps | +34.2 / +18.3 ps | +34.2 / +18.6 ps | proved | met |
-| Statistics and report | DCO | 48b0a3e | 5,664 | +361.4 / +912.1 ps | +37.7 / +18.8 ps | +37.7 / +19.7 ps | proved | met |
-| Statistics and report | ACO | 48b0a3e | 5,671 | +356.3 / +889.9 ps | +41.4 / +17.5 ps | +41.4 / +19.9 ps | proved | met |
-| Equalizer | DCO | 724c4fe | 10,362 | +186.8 / +870.8 ps | +19.5 / +14.8 ps | +19.5 / +17.0 ps | proved | met |
-| Equalizer | ACO | 724c4fe | 10,272 | +211.7 / +883.2 ps | +42.8 / +16.1 ps | +42.8 / +23.7 ps | proved | met |
-| FFT | DCO | 2fe60a7 | 11,088 | +324.2 / +997.5 ps | +34.0 / +13.9 ps | +34.0 / +21.4 ps | proved | met |
-| Channel estimation | DCO | a26662f | 32,150 | +157.9 / +845.0 ps | +27.5 / +15.0 ps | +27.5 / +20.7 ps | not proved (undecided in 1,800 s on the layout of 2fe60a7, not run on this one) | met |
-| Channel estimation | ACO | a26662f | 32,199 | +171.1 / +832.2 ps | +34.4 / +15.4 ps | +35.7 / +19.7 ps | not proved (stopped unfinished on the layout of 2fe60a7, not run on this one) | met |
+| SCO loop | DCO | c039a5b | 422 | +416.3 / +1038.9 ps | +38.4 / +18.6 ps | +38.4 / +20.2 ps | proved | met |
+| DC bias | DCO | c039a5b | 550 | +563.9 / +1155.8 ps | +37.0 / +17.6 ps | +37.0 / +19.4 ps | proved | met |
+| Gap hold | DCO | 07c9375 | 89 | +410.3 / +946.3 ps | +34.4 / +20.1 ps | +34.4 / +20.6 ps | proved | met |
+| Sequencer | DCO | 11ffb15 | 1,654 | +565.5 / +885.6 ps | +33.9 / +18.8 ps | +33.9 / +20.3 ps | proved | met |
+| Sequencer | ACO | 11ffb15 | 1,609 | +560.0 / +927.5 ps | +40.9 / +19.0 ps | +40.9 / +20.8 ps | proved | met |
+| Sample buffer | DCO | 11ffb15 | 1,719 | +597.6 / +1047.1 ps | +33.8 / +18.0 ps | +33.8 / +18.0 ps | proved | met |
+| Resampler | DCO | 11ffb15 | 1,914 | +415.7 / +996.5 ps | +38.9 / +14.5 ps | +38.9 / +19.4 ps | proved | met |
+| AFE front | DCO | c039a5b | 3,372 | +124.2 / +790.9 ps | +39.5 / +16.1 ps | +39.5 / +20.5 ps | proved | met |
+| AFE front | ACO | c039a5b | 3,360 | +114.6 / +783.8 ps | +29.9 / +18.0 ps | +29.9 / +18.7 ps | proved | met |
+| LED LUT | DCO | c039a5b | 3,511 | +356.1 / +912.9 ps | +27.0 / +17.2 ps | +27.0 / +18.6 ps | proved | met |
+| Pilot tracking | DCO | 11ffb15 | 3,946 | +182.9 / +844.9 ps | +30.2 / +16.8 ps | +30.2 / +18.5 ps | proved | met |
+| Register file | DCO | 07c9375 | 4,443 | +395.6 / +736.3 ps | +28.7 / +18.8 ps | +28.7 / +19.1 ps | proved | met |
+| Register file | ACO | 07c9375 | 4,490 | +383.1 / +737.1 ps | +29.2 / +17.3 ps | +29.2 / +17.3 ps | proved | met |
+| LLR output | DCO | c039a5b | 4,684 | +450.5 / +947.6 ps | +33.1 / +15.3 ps | +33.1 / +19.7 ps | proved | met |
+| Detection | DCO | 11ffb15 | 4,712 | +430.6 / +967.2 ps | +31.1 / +17.4 ps | +31.1 / +18.8 ps | proved | met |
+| Detection | ACO | 11ffb15 | 4,719 | +389.4 / +960.3 ps | +31.2 / +17.1 ps | +31.2 / +21.9 ps | proved | met |
+| Demapper | DCO | c039a5b | 5,241 | +277.7 / +1072.3 ps | +35.9 / +17.7 ps | +35.9 / +21.4 ps | proved | met |
+| Demapper | ACO | c039a5b | 5,254 | +327.4 / +1098.3 ps | +41.5 / +17.2 ps | +41.5 / +19.8 ps | proved | met |
+| Statistics and report | DCO | c039a5b | 5,664 | +361.4 / +912.1 ps | +37.7 / +18.8 ps | +37.7 / +19.7 ps | proved | met |
+| Statistics and report | ACO | c039a5b | 5,671 | +356.3 / +889.9 ps | +41.4 / +17.5 ps | +41.4 / +19.9 ps | proved | met |
+| Equalizer | DCO | c039a5b | 10,362 | +186.8 / +870.8 ps | +19.5 / +14.8 ps | +19.5 / +17.0 ps | proved | met |
+| Equalizer | ACO | c039a5b | 10,272 | +211.7 / +883.2 ps | +42.8 / +16.1 ps | +42.8 / +23.7 ps | proved | met |
+| FFT | DCO | 11ffb15 | 11,088 | +324.2 / +997.5 ps | +34.0 / +13.9 ps | +34.0 / +21.4 ps | proved | met |
+| Channel estimation | DCO | 07c9375 | 32,243 | +170.2 / +829.3 ps | +39.9 / +15.8 ps | +39.9 / +19.4 ps | proved through synthesis (754 s) | met |
+| Channel estimation | ACO | 07c9375 | 32,232 | +153.6 / +822.9 ps | +38.3 / +15.0 ps | +38.3 / +19.8 ps | proved through synthesis (799 s) | met |
 
 The per-unit worst slack of the whole-design synthesis (`make synth`,
-`build/synth/acoN/units.rpt`, RTL of 724c4fe) is taken before any buffering,
-with ideal clocks and wire loads by fan-out alone. It is negative in eight
-units in at least one build (DCO / ACO, in ps, failing endpoints in
-brackets): equalizer -152.6 (96) / -287.4 (141), channel estimation -182.3 /
--164.5, pilot tracking -156.9 / -175.2, LED LUT -150.3 / -0.7, demapper -96.4 /
--101.4, FFT -86.5 / -100.6, detection -69.0 in ACO and AFE front -18.5 / -1.5.
-It is listed under `weakness:unit-timing` in `dv/known_issues.list`. Every
+`build/synth/acoN/units.rpt`, RTL of 7216a42) is taken before any buffering,
+with ideal clocks and wire loads by fan-out alone. It is negative in eleven
+units in at least one build, by up to 267 ps in the channel estimator
+(`weakness:unit-timing` in `dv/known_issues.list` gives every figure). Every
 one of these units meets the clock in its own layout above.
 
 The full design has not been placed and routed, and no netlist of the full
@@ -269,11 +266,10 @@ of the top and of the register file bind to this netlist.
 `make netlist-sim UNIT=name TEST=test` runs a unit test on the unit's gate
 netlist. A second synthesis keeps the RAM wrappers and the other modules
 that carry bound checkers as modules of their own, so those checkers run on
-the netlist, and it is proved equal to the RTL. On the current RTL 24 unit
-tests of 14 units pass this way, `llr_out_directed` and `regs_directed`
-among them (`doc/verification.rst`, "Gate-level simulation and equivalence"). The channel
-estimator's netlist does not simulate, because the banked RAM checker reads
-a net that synthesis removes.
+the netlist, and it is proved equal to the RTL. On the current RTL 26 unit
+tests of 15 units pass this way, `chest_dco`, `chest_aco`,
+`llr_out_directed` and `regs_directed` among them (`doc/verification.rst`,
+"Gate-level simulation and equivalence").
 
 ## Known issues
 
