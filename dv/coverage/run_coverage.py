@@ -2,8 +2,8 @@
 """Build every testbench configuration of dv/tests.list in Verilator with coverage,
 run its tests, merge the databases and report line, branch and cover-point figures."""
 import argparse
-import concurrent.futures
 import hashlib
+import heapq
 import os
 import re
 import resource
@@ -23,9 +23,15 @@ OUT = os.path.join(ROOT, "build", "coverage")
 RUNS = os.path.join(ROOT, "build", "coverage-runs")
 COVER_FILE = os.path.join(ROOT, "dv", "coverage", "pvl_cover.sv")
 EXCLUDE_FILE = os.path.join(ROOT, "dv", "coverage", "exclusions.list")
+TIMES_FILE = os.path.join(ROOT, "dv", "coverage", "run_times.list")
 TARGET_PCT = 90.0
 TIMEOUT_S = 1500
-TOOLS = ["verilator", "verilator_coverage", "gcc"]
+TOOLS = ["verilator", "verilator_coverage", "gcc", "g++", "make"]
+# Covergroups with sample() and the coverage database format of this release
+VERILATOR_MIN = (5, 52)
+# Seconds assumed for a build or test that the times file does not name
+DEFAULT_BUILD_S = 120
+DEFAULT_TEST_S = 60
 # Verilate without building, so the C++ compile runs as its own step with its own jobs
 BUILD_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
@@ -62,6 +68,100 @@ class Tokens:
         with self.condition:
             self.free += count
             self.condition.notify_all()
+
+
+class Scheduler:
+    """Runs builds and tests on a fixed number of threads, longest remaining path first."""
+
+    def __init__(self, workers):
+        self.heap = []
+        self.order = 0
+        self.outstanding = 0
+        self.condition = threading.Condition()
+        self.results = []
+        self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
+        for thread in self.threads:
+            thread.start()
+
+    def submit(self, priority, function, *args):
+        with self.condition:
+            heapq.heappush(self.heap, (-priority, self.order, function, args))
+            self.order += 1
+            self.outstanding += 1
+            self.condition.notify_all()
+
+    def work(self):
+        while True:
+            with self.condition:
+                while not self.heap:
+                    self.condition.wait()
+                _, _, function, args = heapq.heappop(self.heap)
+            result = function(*args)
+            with self.condition:
+                self.results.append(result)
+                self.condition.notify_all()
+
+    def next_result(self):
+        """Wait for the next finished item; None once nothing is left."""
+        with self.condition:
+            while not self.results and self.outstanding:
+                self.condition.wait()
+            if not self.results:
+                return None
+            self.outstanding -= 1
+            return self.results.pop(0)
+
+
+def read_times(path):
+    """Read NAME SECONDS lines of an earlier pass: test names and build labels."""
+    times = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split("#", 1)[0].split()
+                if len(words) == 2:
+                    times[words[0]] = float(words[1])
+    return times
+
+
+def write_times(path, times):
+    with open(path, "w") as handle:
+        handle.write("# CPU seconds of each build (by testbench configuration) and test of the last whole\n"
+                     "# coverage pass, written by dv/coverage/run_coverage.py --record-times and read to\n"
+                     "# start the longest work first\n")
+        for name, seconds in sorted(times.items()):
+            handle.write(f"{name} {seconds:.0f}\n")
+
+
+def verilator_version():
+    """Version of the verilator on the path as (major, minor), or None."""
+    try:
+        result = subprocess.run(["verilator", "--version"], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True)
+    except OSError:
+        return None
+    match = re.search(r"Verilator (\d+)\.(\d+)", result.stdout)
+    return (int(match.group(1)), int(match.group(2))) if match else None
+
+
+def run_measured(command, log, cwd=None, timeout=None):
+    """Run a command with its output to an open log; return its exit code, CPU seconds
+    (its own and its children's) and whether it ran out of time."""
+    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT)
+    deadline = None if timeout is None else time.time() + timeout
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if deadline is not None and time.time() > deadline:
+            process.kill()
+            pid, status, usage = os.wait4(process.pid, 0)
+            timed_out = True
+            break
+        time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime, timed_out
 
 
 def take_build_jobs(tokens, build_tokens, wanted):
@@ -151,9 +251,10 @@ def build(config, tokens, build_tokens, reuse_after=None):
     start = time.time()
     # Keep a binary that is newer than every source, when asked to
     if up_to_date(config, folder, binary, reuse_after):
-        return config, True, 0.0
+        return config, True, 0.0, 0.0
     if os.path.exists(binary):
         os.remove(binary)
+    cpu = 0.0
     with open(log_path, "w") as log:
         objects = []
         held = take_build_jobs(tokens, build_tokens, 1)
@@ -161,14 +262,18 @@ def build(config, tokens, build_tokens, reuse_after=None):
             for source in config["c_files"]:
                 obj = os.path.join(folder, os.path.basename(source)[:-2] + ".o")
                 command = ["gcc", "-O2", "-fPIC", "-c", source, "-o", obj, "-I" + os.path.dirname(source)]
-                if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
-                    return config, False, time.time() - start
+                code, seconds, _ = run_measured(command, log)
+                cpu += seconds
+                if code != 0:
+                    return config, False, time.time() - start, cpu
                 objects.append(obj)
             command = verilate_command(config, folder, objects)
             log.write(" ".join(command) + "\n")
             log.flush()
-            if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
-                return config, False, time.time() - start
+            code, seconds, _ = run_measured(command, log)
+            cpu += seconds
+            if code != 0:
+                return config, False, time.time() - start, cpu
         finally:
             tokens.give(held)
             build_tokens.give(held)
@@ -179,12 +284,14 @@ def build(config, tokens, build_tokens, reuse_after=None):
                         "-j", str(held)] + MAKE_FLAGS)
             log.write(" ".join(command) + "\n")
             log.flush()
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+            code, seconds, _ = run_measured(command, log)
+            cpu += seconds
         finally:
             tokens.give(held)
             build_tokens.give(held)
-        log.write(f"verilated in {verilated:.0f}s, compiled in {time.time() - start - verilated:.0f}s\n")
-    return config, result.returncode == 0 and os.path.exists(binary), time.time() - start
+        log.write(f"verilated in {verilated:.0f}s, compiled in {time.time() - start - verilated:.0f}s, "
+                  f"{cpu:.0f} CPU seconds\n")
+    return config, code == 0 and os.path.exists(binary), time.time() - start, cpu
 
 
 def run(config, test, tokens):
@@ -205,22 +312,24 @@ def run(config, test, tokens):
                 "+verilator+coverage+file+" + os.path.join(folder, "coverage.dat")] + reset + test["plusargs"])
     held = tokens.take(1)
     start = time.time()
+    log_path = os.path.join(folder, "log")
     try:
-        result = subprocess.run(command, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                timeout=TIMEOUT_S, text=True, errors="replace")
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as error:
-        output = (error.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
-        code = 124
+        with open(log_path, "w") as log:
+            code, cpu, timed_out = run_measured(command, log, cwd=folder, timeout=TIMEOUT_S)
     finally:
         tokens.give(held)
-    with open(os.path.join(folder, "log"), "w") as handle:
-        handle.write(output)
+    with open(log_path, errors="replace") as handle:
+        output = handle.read()
+    if timed_out:
+        output += "\nwall-clock time-out\n"
+        code = 124
+        with open(log_path, "a") as handle:
+            handle.write("wall-clock time-out\n")
     # The error limit keeps a failing test running to its end, so errors are read from the log.
     passed = (code == 0 and re.search(r"^TEST PASSED", output, re.M) is not None
               and re.search(r"^%Error|^\[\d+\] %Error", output, re.M) is None)
     has_data = os.path.exists(os.path.join(folder, "coverage.dat"))
-    return test["name"], passed, has_data, time.time() - start, output
+    return test["name"], passed, has_data, time.time() - start, cpu, output
 
 
 def read_exclusions(path):
@@ -295,6 +404,48 @@ def cover_figures(points):
     return bins
 
 
+def hit_sets(points, exclusions):
+    """The RTL line and branch points and the bins that a database reaches, outside the exclusions."""
+    rtl = os.path.join(ROOT, "rtl") + os.sep
+    counts = {}
+    for fields, count in points:
+        kind = fields.get("t")
+        path = os.path.abspath(fields.get("f", ""))
+        if kind == "covergroup":
+            key = ("bin", fields["page"].split("/", 1)[1] + "." + fields["h"].split(".", 1)[1])
+        elif kind in ("line", "branch") and path.startswith(rtl):
+            name, line = path[len(rtl):], int(fields["l"])
+            if any(e["file"] == name and e["first"] <= line <= e["last"] and e["kind"] in (kind, "all")
+                   for e in exclusions):
+                continue
+            key = (kind, f"rtl/{name}:{line}", fields.get("n", ""), fields.get("o", ""))
+        else:
+            continue
+        counts[key] = counts.get(key, 0) + count
+    return {key for key, count in counts.items() if count > 0}
+
+
+def compare_left_out(databases, pattern, exclusions, full_points):
+    """Merge the databases of the tests that do not match the pattern and list every point
+    or bin that only the matching tests reach. Return that count, or None on a failed merge."""
+    kept = [path for path in databases if not re.search(pattern, os.path.basename(os.path.dirname(path)))]
+    print(f"Comparison: {len(databases) - len(kept)} databases of tests matching {pattern!r} left out, "
+          f"{len(kept)} kept")
+    merged = os.path.join(OUT, "merged_without.dat")
+    result = subprocess.run(["verilator_coverage", "--write", merged] + kept,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0 or not os.path.exists(merged):
+        print("coverage: verilator_coverage could not merge the kept databases\n" + result.stdout)
+        return None
+    only = sorted(hit_sets(full_points, exclusions) - hit_sets(read_points(merged), exclusions))
+    for key in only:
+        print(f"    only with the left-out tests: {' '.join(str(part) for part in key if part != '')}")
+    kinds = {kind: sum(1 for key in only if key[0] == kind) for kind in ("line", "branch", "bin")}
+    print(f"Comparison: {kinds['line']} line points, {kinds['branch']} branch points and {kinds['bin']} bins "
+          f"reached only by the tests matching {pattern!r}")
+    return len(only)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="processes at once, builds and tests")
@@ -303,6 +454,10 @@ def main():
     parser.add_argument("--filter", default="", help="run only the tests whose name matches")
     parser.add_argument("--plusargs", default="", help="plusargs added to every test, such as +cover_debug")
     parser.add_argument("--report-only", action="store_true", help="merge and report the databases of the last run")
+    parser.add_argument("--compare", default="",
+                        help="also list the points and bins that only the tests matching this reach")
+    parser.add_argument("--record-times", action="store_true",
+                        help="write the build and test times to build/coverage/run_times.list")
     parser.add_argument("--reuse", action="store_true",
                         help="keep a testbench binary newer than every source under rtl/ and dv/ built the same way")
     options = parser.parse_args()
@@ -311,6 +466,11 @@ def main():
     missing = [tool for tool in TOOLS if shutil.which(tool) is None]
     if missing:
         print(f"coverage: {', '.join(missing)} not installed, so coverage cannot run")
+        return 1
+    version = verilator_version()
+    if version is None or version < VERILATOR_MIN:
+        print(f"coverage: Verilator {VERILATOR_MIN[0]}.{VERILATOR_MIN[1]:03d} or later is needed, "
+              f"found {version}, so coverage cannot run")
         return 1
 
     tests = [t for t in read_list(os.path.join(ROOT, "dv", "tests.list")) if re.search(options.filter, t["name"])]
@@ -332,50 +492,81 @@ def main():
                 failures += 1
                 print(f"NOT RUN {test['name']}: no database in build/coverage-runs")
     else:
-        # Build the large configurations first and run each configuration's tests as
-        # soon as its binary is ready. Builds and runs share --jobs: verilating takes
-        # one job, the C++ compile up to COMPILE_JOBS and each test one.
-        configs.sort(key=lambda c: (c["top"] not in ("tb_top", "tb_reset", "tb_chest"), -len(c["tests"])))
+        # Builds and runs share --jobs: verilating takes one job, the C++ compile up to
+        # COMPILE_JOBS and each test one. Work starts longest path first, by the times
+        # of the last recorded pass: a build ranks by its own time and its longest test,
+        # so the large testbenches and their long tests start early and short work
+        # fills the gaps.
+        times = read_times(TIMES_FILE)
         extra = options.plusargs.split()
         tokens = Tokens(options.jobs)
         build_tokens = Tokens(min(options.build_jobs or options.jobs, options.jobs))
-        builders = concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs)
-        runners = concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs)
+        scheduler = Scheduler(options.jobs)
         reuse_after = newest_source() if options.reuse else None
-        pending = {builders.submit(build, c, tokens, build_tokens, reuse_after) for c in configs}
-        while pending:
-            finished, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in finished:
-                result = future.result()
-                if isinstance(result[0], dict):
-                    config, ok, seconds = result
-                    print(f"{'BUILT' if ok else 'BUILD FAILED'} {config['label']} ({len(config['tests'])} tests) "
-                          f"{seconds:.0f}s", flush=True)
-                    if not ok:
-                        failures += 1
-                        print(f"    log in build/coverage/build/{config['label']}/build.log")
-                        continue
-                    for test in config["tests"]:
-                        pending.add(runners.submit(run, config, dict(test, plusargs=test["plusargs"] + extra), tokens))
-                    continue
-                name, passed, has_data, seconds, output = result
-                if has_data:
-                    databases.append(os.path.join(RUNS, name, "coverage.dat"))
-                if passed and has_data:
-                    passed_count += 1
-                    print(f"PASS {name} {seconds:.0f}s", flush=True)
-                elif name in known and has_data:
-                    known_count += 1
-                    print(f"KNOWN {name} {seconds:.0f}s: {known[name]}", flush=True)
-                else:
+        build_seconds = {}
+        build_cpu = {}
+        test_seconds = {}
+        test_cpu = {}
+
+        def test_time(test):
+            return times.get(test["name"], DEFAULT_TEST_S)
+
+        for config in configs:
+            config["tests"].sort(key=test_time, reverse=True)
+            config["name"] = "build:" + min(t["name"] for t in config["tests"])
+            path = times.get(config["name"], DEFAULT_BUILD_S) + test_time(config["tests"][0])
+            scheduler.submit(path, build, config, tokens, build_tokens, reuse_after)
+        while True:
+            result = scheduler.next_result()
+            if result is None:
+                break
+            if isinstance(result[0], dict):
+                config, ok, seconds, cpu = result
+                if seconds > 0:
+                    build_seconds[config["name"]] = seconds
+                    build_cpu[config["name"]] = cpu
+                print(f"{'BUILT' if ok else 'BUILD FAILED'} {config['label']} ({len(config['tests'])} tests) "
+                      f"{seconds:.0f}s, {cpu:.0f} CPU s", flush=True)
+                if not ok:
                     failures += 1
-                    failed_count += 1
-                    reason = "" if has_data else ", no coverage written"
-                    print(f"FAIL {name} {seconds:.0f}s{reason}, log in build/coverage-runs/{name}/log", flush=True)
-                    for line in output.splitlines()[-10:]:
-                        print(f"    {line}")
-        builders.shutdown()
-        runners.shutdown()
+                    print(f"    log in build/coverage/build/{config['label']}/build.log")
+                    continue
+                for test in config["tests"]:
+                    scheduler.submit(test_time(test), run, config, dict(test, plusargs=test["plusargs"] + extra),
+                                     tokens)
+                continue
+            name, passed, has_data, seconds, cpu, output = result
+            test_seconds[name] = seconds
+            test_cpu[name] = cpu
+            if has_data:
+                databases.append(os.path.join(RUNS, name, "coverage.dat"))
+            if passed and has_data:
+                passed_count += 1
+                print(f"PASS {name} {seconds:.0f}s, {cpu:.0f} CPU s", flush=True)
+            elif name in known and has_data:
+                known_count += 1
+                print(f"KNOWN {name} {seconds:.0f}s, {cpu:.0f} CPU s: {known[name]}", flush=True)
+            else:
+                failures += 1
+                failed_count += 1
+                reason = "" if has_data else ", no coverage written"
+                print(f"FAIL {name} {seconds:.0f}s, {cpu:.0f} CPU s{reason}, log in build/coverage-runs/{name}/log", flush=True)
+                for line in output.splitlines()[-10:]:
+                    print(f"    {line}")
+        run_wall = time.time() - wall
+        if build_seconds:
+            print(f"Builds: {len(build_seconds)} of {len(configs)} built, {sum(build_cpu.values()) / 60:.0f} CPU "
+                  f"minutes, longest {max(build_seconds.values()) / 60:.1f} minutes wall")
+        if test_seconds:
+            longest = sorted(test_cpu.items(), key=lambda item: -item[1])[:10]
+            print(f"Tests: {len(test_cpu)} run, {sum(test_cpu.values()) / 60:.0f} CPU minutes, longest (CPU minutes) "
+                  + ", ".join(f"{name} {seconds / 60:.1f}" for name, seconds in longest))
+        print(f"Builds and tests: {run_wall / 60:.1f} minutes wall", flush=True)
+        if options.record_times:
+            times.update(build_cpu)
+            times.update(test_cpu)
+            write_times(os.path.join(OUT, "run_times.list"), times)
+            print("coverage: times written to build/coverage/run_times.list")
 
     # Merge both builds and every test
     merged = os.path.join(OUT, "merged.dat")
@@ -390,6 +581,8 @@ def main():
     points = read_points(merged)
     figures, missed = code_figures(points, exclusions)
     bins = cover_figures(points)
+    if options.compare and compare_left_out(databases, options.compare, exclusions, points) is None:
+        failures += 1
     # A run of some tests only reports its figures; only the whole list is held to the targets
     partial = bool(options.filter)
     if figures["line"][1] == 0 or figures["branch"][1] == 0 or (not bins and not partial):
