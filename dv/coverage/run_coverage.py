@@ -29,9 +29,10 @@ TIMEOUT_S = 1500
 TOOLS = ["verilator", "verilator_coverage", "gcc", "g++", "make"]
 # Covergroups with sample() and the coverage database format of this release
 VERILATOR_MIN = (5, 52)
-# Seconds assumed for a build or test that the times file does not name
-DEFAULT_BUILD_S = 120
-DEFAULT_TEST_S = 60
+# CPU seconds assumed for a build or test that the times file does not name
+DEFAULT_BUILD_S = {"tb_top": 900, "tb_reset": 600, "tb_chest": 300}
+DEFAULT_TEST_S = [(r"^top_sco_sweep", 1200), (r"^top_time_target", 900), (r"^top_timestamp", 600),
+                  (r"^top_", 120), (r"", 30)]
 # Verilate without building, so the C++ compile runs as its own step with its own jobs
 BUILD_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
@@ -278,6 +279,11 @@ def build(config, tokens, build_tokens, reuse_after=None):
             tokens.give(held)
             build_tokens.give(held)
         verilated = time.time() - start
+        # Drop precompiled headers, which a build stopped during their compile leaves
+        # invalid and the make rules do not redo
+        for name in os.listdir(os.path.join(folder, "obj")):
+            if name.endswith(".gch"):
+                os.remove(os.path.join(folder, "obj", name))
         held = take_build_jobs(tokens, build_tokens, COMPILE_JOBS)
         try:
             command = (["make", "-C", os.path.join(folder, "obj"), "-f", "V" + config["top"] + ".mk",
@@ -509,12 +515,14 @@ def main():
         test_cpu = {}
 
         def test_time(test):
-            return times.get(test["name"], DEFAULT_TEST_S)
+            if test["name"] in times:
+                return times[test["name"]]
+            return next(seconds for pattern, seconds in DEFAULT_TEST_S if re.search(pattern, test["name"]))
 
         for config in configs:
             config["tests"].sort(key=test_time, reverse=True)
             config["name"] = "build:" + min(t["name"] for t in config["tests"])
-            path = times.get(config["name"], DEFAULT_BUILD_S) + test_time(config["tests"][0])
+            path = times.get(config["name"], DEFAULT_BUILD_S.get(config["top"], 120)) + test_time(config["tests"][0])
             scheduler.submit(path, build, config, tokens, build_tokens, reuse_after)
         while True:
             result = scheduler.next_result()
