@@ -338,6 +338,28 @@ def run(config, test, tokens):
     return test["name"], passed, has_data, time.time() - start, cpu, output
 
 
+def resumable(config, test, reuse_after):
+    """Read back a test that passed in an earlier run of the same binary and sources: its
+    log and database are newer than the binary, the log has TEST PASSED, Verilator's own
+    $finish line and no error. Return the result that run() would give, or None."""
+    folder = os.path.join(RUNS, test["name"])
+    binary = os.path.join(OUT, "build", config["label"], "obj", config["top"])
+    log_path = os.path.join(folder, "log")
+    database = os.path.join(folder, "coverage.dat")
+    if not all(os.path.exists(path) for path in (binary, log_path, database)):
+        return None
+    built = max(os.path.getmtime(binary), reuse_after)
+    if min(os.path.getmtime(log_path), os.path.getmtime(database)) <= built:
+        return None
+    with open(log_path, errors="replace") as handle:
+        output = handle.read()
+    if (re.search(r"^TEST PASSED", output, re.M) is None or re.search(r"^- Verilator: \$finish", output, re.M) is None
+            or re.search(r"%Error|%Fatal|time-out", output) is not None):
+        return None
+    match = re.search(r"^- Verilator: cpu ([0-9.]+) s", output, re.M)
+    return test["name"], True, True, 0.0, float(match.group(1)) if match else 0.0, output
+
+
 def read_exclusions(path):
     """Read FILE:FIRST[-LAST] KIND REASON lines; every line needs a reason."""
     exclusions = []
@@ -464,10 +486,14 @@ def main():
                         help="also list the points and bins that only the tests matching this reach")
     parser.add_argument("--record-times", action="store_true",
                         help="write the build and test times to build/coverage/run_times.list")
+    parser.add_argument("--resume", action="store_true",
+                        help="with --reuse, keep the passed tests of an earlier run of the same binaries and sources")
     parser.add_argument("--reuse", action="store_true",
                         help="keep a testbench binary newer than every source under rtl/ and dv/ built the same way")
     options = parser.parse_args()
     wall = time.time()
+    if options.resume and not options.reuse:
+        parser.error("--resume needs --reuse")
 
     missing = [tool for tool in TOOLS if shutil.which(tool) is None]
     if missing:
@@ -524,8 +550,9 @@ def main():
             config["name"] = "build:" + min(t["name"] for t in config["tests"])
             path = times.get(config["name"], DEFAULT_BUILD_S.get(config["top"], 120)) + test_time(config["tests"][0])
             scheduler.submit(path, build, config, tokens, build_tokens, reuse_after)
+        resumed = []
         while True:
-            result = scheduler.next_result()
+            result = resumed.pop() if resumed else scheduler.next_result()
             if result is None:
                 break
             if isinstance(result[0], dict):
@@ -540,10 +567,16 @@ def main():
                     print(f"    log in build/coverage/build/{config['label']}/build.log")
                     continue
                 for test in config["tests"]:
-                    scheduler.submit(test_time(test), run, config, dict(test, plusargs=test["plusargs"] + extra),
-                                     tokens)
+                    earlier = resumable(config, test, reuse_after) if options.resume else None
+                    if earlier:
+                        resumed.append(earlier)
+                    else:
+                        scheduler.submit(test_time(test), run, config, dict(test, plusargs=test["plusargs"] + extra),
+                                         tokens)
                 continue
             name, passed, has_data, seconds, cpu, output = result
+            if seconds == 0.0:
+                print(f"RESUMED {name} from build/coverage-runs/{name}", flush=True)
             test_seconds[name] = seconds
             test_cpu[name] = cpu
             if has_data:
