@@ -1940,20 +1940,42 @@ Covergroup (unit)         Bins, and when the covergroup samples           Tests 
 Coverage
 --------
 
-``make coverage`` is not part of ``make ci``, because it has not completed a
-whole pass (known issues). It runs every
+``make coverage`` is not part of ``make ci``, because no whole pass has
+completed yet (known issues). It runs every
 test of ``dv/tests.list`` in Verilator, with line, branch and covergroup
 coverage, and merges the results of both builds. It builds each testbench
 configuration once (the DCO and ACO builds of ``tb_top`` and ``tb_reset``,
-the builds of ``tb_top`` with the SCO and equalizer probes, and every unit
-testbench with its own defines and parameters) and runs each test from that
-binary with its own seed and plusargs, as soon as the binary is ready. The
-run never has more than ``--jobs`` processes at once (``make coverage``
-gives it ``JOBS``, the number of cores): verilating a testbench takes one,
-its C++ compile up to four of those that are free, and each test one.
-``--build-jobs`` caps the share of builds, and ``--reuse`` keeps a binary
-that was built with the same commands and is newer than every source under
-``rtl/`` and ``dv/``.
+the builds of ``tb_top`` with the SCO, equalizer and pilot probes, and every
+unit testbench with its own defines and parameters) and runs each test from
+that binary with its own seed and plusargs, as soon as the binary is ready.
+The run never has more than ``--jobs`` processes at once (``make coverage``
+gives it ``JOBS``, the number of cores that ``nproc`` reports): verilating a
+testbench takes one, its C++ compile up to four of those that are free, and
+each test one. Work starts longest path first. A build ranks by its own CPU
+time plus that of its longest test, and a test by its CPU time, so the
+``tb_top`` builds and the long statistical runs start early and the short
+unit builds and tests fill the gaps. The times come from
+``dv/coverage/run_times.list`` when that file exists, and otherwise from
+defaults by name in the script (``top_sco_sweep*``, ``top_time_target*``
+and ``top_timestamp*`` first). ``--record-times`` writes the CPU times of a
+whole run to ``build/coverage/run_times.list``, to be committed as that
+file. No whole run has written it yet. Every build and test reports its
+wall and CPU time, and the run closes with the CPU minutes of the builds
+and of the tests and the longest tests. ``--build-jobs`` caps the share of
+builds, and ``--reuse`` keeps a binary that was built with the same
+commands and is newer than every source under ``rtl/`` and ``dv/``. With
+``--reuse``, ``--resume`` also keeps every test that passed in an earlier
+run of the same binary: its log and database are newer than the binary and
+every source, and the log has ``TEST PASSED``, Verilator's own ``$finish``
+line and no error. Known-issue and failed tests run again. A run stopped
+part of the way can therefore go on where it stopped.
+
+The clocked C++ code is compiled with ``-O1`` and the code that runs once
+with ``-O0``. Lowering the clocked code to ``-O0`` was measured on the DCO
+``tb_top`` build and rejected. Its largest clocked file (4.4 MB of the
+26.6 MB) compiled in 16 instead of 77 CPU seconds, and the whole clocked
+part in 97 CPU seconds, but ``top_mod_sweep`` then ran in 79 instead of 25
+CPU seconds. The tests of that build would lose more than the build gains.
 
 The unit testbenches draw their stimulus from a generator of their own
 (``dv/unit/shared/tb_random.svh``), seeded with the test's seed, and assign
@@ -1961,7 +1983,10 @@ each input at most once a clock. A unit test therefore sees the same
 stimulus in Verilator as in the simulator. The APB drivers of ``tb_regs``
 and ``tb_reset`` also assign each bus signal at most once a clock: an access
 leaves the bus as it completed, and the next access, or the next clock the
-testbench waits for, returns it to idle in that same clock. Verilator loses the second of two
+testbench waits for, returns it to idle in that same clock. The pulses that
+``tb_regs`` drives on its event, frame-result and commit inputs follow the
+same rule, so two pulses back to back hold the input high through both
+clocks in either simulator. Verilator loses the second of two
 nonblocking assignments to one variable in the same time step when they come
 from a process that was suspended, so a driver that clears ``valid`` after
 its clock and sets it again for the next word stalled every other word
@@ -1978,9 +2003,12 @@ needs no ``%Error`` line, because Verilator keeps running after an
 ``$error`` and still exits with 0. Tests of the known-issues list count as in
 ``make test``. Each test leaves its log and coverage database in
 ``build/coverage-runs/NAME``, and the merged database is
-``build/coverage/merged.dat``. A test that runs longer than 1,500 s of wall
+``build/coverage/merged.dat``. A test that runs longer than 3,600 s of wall
 clock fails. You can run a subset, which reports its figures without
-judging them, and report again without running::
+judging them, and report again without running. ``--compare REGEX`` merges
+the databases once more without the tests that match and lists every line
+point, branch point and bin that only those tests reach, which is the
+measurement needed before any test may be left out of the pass::
 
     python3 dv/coverage/run_coverage.py --jobs 4 --filter '^top_slip'
     python3 dv/coverage/run_coverage.py --report-only

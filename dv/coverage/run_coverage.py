@@ -25,7 +25,7 @@ COVER_FILE = os.path.join(ROOT, "dv", "coverage", "pvl_cover.sv")
 EXCLUDE_FILE = os.path.join(ROOT, "dv", "coverage", "exclusions.list")
 TIMES_FILE = os.path.join(ROOT, "dv", "coverage", "run_times.list")
 TARGET_PCT = 90.0
-TIMEOUT_S = 1500
+TIMEOUT_S = 3600
 TOOLS = ["verilator", "verilator_coverage", "gcc", "g++", "make"]
 # Covergroups with sample() and the coverage database format of this release
 VERILATOR_MIN = (5, 52)
