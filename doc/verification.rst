@@ -2024,32 +2024,53 @@ a missing tool, a failed build or test, a figure below 90%, a bin that no
 test hits, an exclusion that matches no point, or a database that holds no
 RTL or covergroup data.
 
-No whole pass of ``make coverage`` has completed yet. The last runs were
-made on a shared 8-core machine with a load average of 24 to 44, where each
-process had about a quarter of a core. The first, with ``--jobs 3``, built
-the five ``tb_top`` configurations in 12 to 15 minutes each, three at a
-time, and was stopped. The second, with ``--jobs 6 --build-jobs 3
---reuse``, ran 48 minutes and was stopped with 37 of the 177 tests done,
-while it built 12 more configurations (``tb_reset`` took 11 and 15
-minutes). The ``top_sco_sweep_*`` runs took 17 to 21 minutes each there and
-the ``top_timestamp_*`` runs 10 to 12. Two more runs with ``--reuse`` then
-ran the channel estimator and equalizer tests and every other unit test and
-``top_reset*``. Merged with ``--report-only``, the 85 tests that wrote a
-database gave 98.1% of the line points (1,414 of 1,442) and 98.5% of the
-branch points (1,831 of 1,858) of ``rtl/``, with 5,292 points excluded, and
-73 of the 74 covergroup bins hit (``make coverage``). Of those tests, 80
-passed, 3 failed as listed known issues, and ``top_reset``,
-``top_reset_aco`` and ``regs_directed`` failed in Verilator although they
-passed in the simulator, because their APB drivers cleared ``psel`` after an
-access and set it again for the next one in the same time step. With the
-drivers changed, a filtered run of ``top_reset``, ``top_reset_aco``,
-``regs_directed`` and ``regs_dco_seed2`` passed in Verilator. The bin left,
-a commit while disabled, is not hit by ``top_reset`` either: the register
-file takes a ``COMMIT`` written while disabled at once, without raising
-``commit_req``, on whose rise the bin is sampled. Only a ``COMMIT`` written
-together with a soft reset or with the clearing of ``ENABLE`` raises
-``commit_req`` while ``rx_enable`` is low. The time of a whole pass on an
-idle 8-core machine is not measured.
+No whole pass of ``make coverage`` has completed yet. The latest pass ran
+on the shared 8-core machine while other work loaded it (load average 8 to
+36, where a process got a third of a core to a whole one), in five runs
+with ``--jobs 3``, 5 and 8. Each run was stopped and the next went on with
+``--reuse`` and, from the fourth, ``--resume``. After 2 hours 14 minutes of wall clock it
+had run 133 of the 198 tests and was stopped. Each of them passed or failed
+as a listed known issue, and none failed only in Verilator. The databases
+of those tests give 97.3% of the line points (1,697 of 1,744) and 97.8% of the branch
+points (1,888 of 1,930) of ``rtl/``, and 71 of the 74 covergroup bins hit
+(``make coverage``, merged with ``--report-only``). ``top_reset_commit``,
+``top_reset_commit_aco`` and ``top_reset_commit_enable`` hit
+``cg_commit.cp_phase.disabled``, which no earlier test reached: the register file
+takes a ``COMMIT`` written while disabled at once, without raising
+``commit_req``, on whose rise the bin is sampled, and only a ``COMMIT``
+written together with a soft reset or with the clearing of ``ENABLE`` raises
+``commit_req`` while ``rx_enable`` is low. These three tests fail the same
+sequencer assertion in Verilator as in the simulator. The three bins that
+the pass left unhit (``cg_commit.cp_phase.frame_tail`` and the ACO bins of
+loading tables 0 and 3) were hit in earlier runs, whose 85 tests included
+the unit tests that this pass had not reached. The 65 tests not reached are
+the unit tests, ``top_random_*`` and ``top_commit_lut_sco_aco``.
+
+The CPU time of each step carries over to an idle machine. These were
+measured in that pass:
+
+========================================  =======================================
+Step                                      CPU time
+========================================  =======================================
+``tb_top`` build (seven configurations)   over 290 s each; the rest of a build
+                                          that a stopped run had begun took 267
+                                          to 291 s
+``tb_reset`` build (two)                  219 and 248 s
+``tb_chest`` build (two)                  400 and 411 s
+``tb_equalizer`` build (two)              213 and 219 s
+other unit testbench builds               10 to 83 s
+``top_time_target``, ``_aco``             1,014 and 1,010 s
+``top_sco_sweep_*`` (six)                 275 to 300 s
+``top_timestamp_*`` (eight)               129 to 350 s
+``top_detect_rate_*_aco``                 about 280 s
+other ``tb_top`` tests                    mostly 10 to 90 s
+========================================  =======================================
+
+The 133 tests that ran took about 150 CPU minutes. By these figures a whole pass
+takes roughly four to five CPU hours, most of it in the ``tb_top`` tests
+and the seven ``tb_top`` compiles, so on an idle 8-core machine it needs at
+least 35 minutes, and ``make ci`` would grow from about 19 to about 55
+minutes. This estimate is not a measurement of a whole pass.
 
 Every exclusion sits in ``dv/coverage/exclusions.list`` with its reason on
 its line. The classes are:
