@@ -2143,20 +2143,42 @@ Covergroup (unit)         Bins, and when the covergroup samples           Tests 
 Coverage
 --------
 
-``make coverage`` is not part of ``make ci``, because it has not completed a
-whole pass (known issues). It runs every
+``make coverage`` is not part of ``make ci``, because no whole pass has
+completed yet (known issues). It runs every
 test of ``dv/tests.list`` in Verilator, with line, branch and covergroup
 coverage, and merges the results of both builds. It builds each testbench
 configuration once (the DCO and ACO builds of ``tb_top`` and ``tb_reset``,
-the builds of ``tb_top`` with the SCO and equalizer probes, and every unit
-testbench with its own defines and parameters) and runs each test from that
-binary with its own seed and plusargs, as soon as the binary is ready. The
-run never has more than ``--jobs`` processes at once (``make coverage``
-gives it ``JOBS``, the number of cores): verilating a testbench takes one,
-its C++ compile up to four of those that are free, and each test one.
-``--build-jobs`` caps the share of builds, and ``--reuse`` keeps a binary
-that was built with the same commands and is newer than every source under
-``rtl/`` and ``dv/``.
+the builds of ``tb_top`` with the SCO, equalizer and pilot probes, and every
+unit testbench with its own defines and parameters) and runs each test from
+that binary with its own seed and plusargs, as soon as the binary is ready.
+The run never has more than ``--jobs`` processes at once (``make coverage``
+gives it ``JOBS``, the number of cores that ``nproc`` reports): verilating a
+testbench takes one, its C++ compile up to four of those that are free, and
+each test one. Work starts longest path first. A build ranks by its own CPU
+time plus that of its longest test, and a test by its CPU time, so the
+``tb_top`` builds and the long statistical runs start early and the short
+unit builds and tests fill the gaps. The times come from
+``dv/coverage/run_times.list`` when that file exists, and otherwise from
+defaults by name in the script (``top_sco_sweep*``, ``top_time_target*``
+and ``top_timestamp*`` first). ``--record-times`` writes the CPU times of a
+whole run to ``build/coverage/run_times.list``, to be committed as that
+file. No whole run has written it yet. Every build and test reports its
+wall and CPU time, and the run closes with the CPU minutes of the builds
+and of the tests and the longest tests. ``--build-jobs`` caps the share of
+builds, and ``--reuse`` keeps a binary that was built with the same
+commands and is newer than every source under ``rtl/`` and ``dv/``. With
+``--reuse``, ``--resume`` also keeps every test that passed in an earlier
+run of the same binary: its log and database are newer than the binary and
+every source, and the log has ``TEST PASSED``, Verilator's own ``$finish``
+line and no error. Known-issue and failed tests run again. A run stopped
+part of the way can therefore go on where it stopped.
+
+The clocked C++ code is compiled with ``-O1`` and the code that runs once
+with ``-O0``. Lowering the clocked code to ``-O0`` was measured on the DCO
+``tb_top`` build and rejected. Its largest clocked file (4.4 MB of the
+26.6 MB) compiled in 16 instead of 77 CPU seconds, and the whole clocked
+part in 97 CPU seconds, but ``top_mod_sweep`` then ran in 79 instead of 25
+CPU seconds. The tests of that build would lose more than the build gains.
 
 The unit testbenches draw their stimulus from a generator of their own
 (``dv/unit/shared/tb_random.svh``), seeded with the test's seed, and assign
@@ -2164,7 +2186,10 @@ each input at most once a clock. A unit test therefore sees the same
 stimulus in Verilator as in the simulator. The APB drivers of ``tb_regs``
 and ``tb_reset`` also assign each bus signal at most once a clock: an access
 leaves the bus as it completed, and the next access, or the next clock the
-testbench waits for, returns it to idle in that same clock. Verilator loses the second of two
+testbench waits for, returns it to idle in that same clock. The pulses that
+``tb_regs`` drives on its event, frame-result and commit inputs follow the
+same rule, so two pulses back to back hold the input high through both
+clocks in either simulator. Verilator loses the second of two
 nonblocking assignments to one variable in the same time step when they come
 from a process that was suspended, so a driver that clears ``valid`` after
 its clock and sets it again for the next word stalled every other word
@@ -2181,9 +2206,12 @@ needs no ``%Error`` line, because Verilator keeps running after an
 ``$error`` and still exits with 0. Tests of the known-issues list count as in
 ``make test``. Each test leaves its log and coverage database in
 ``build/coverage-runs/NAME``, and the merged database is
-``build/coverage/merged.dat``. A test that runs longer than 1,500 s of wall
+``build/coverage/merged.dat``. A test that runs longer than 3,600 s of wall
 clock fails. You can run a subset, which reports its figures without
-judging them, and report again without running::
+judging them, and report again without running. ``--compare REGEX`` merges
+the databases once more without the tests that match and lists every line
+point, branch point and bin that only those tests reach, which is the
+measurement needed before any test may be left out of the pass::
 
     python3 dv/coverage/run_coverage.py --jobs 4 --filter '^top_slip'
     python3 dv/coverage/run_coverage.py --report-only
@@ -2199,32 +2227,53 @@ a missing tool, a failed build or test, a figure below 90%, a bin that no
 test hits, an exclusion that matches no point, or a database that holds no
 RTL or covergroup data.
 
-No whole pass of ``make coverage`` has completed yet. The last runs were
-made on a shared 8-core machine with a load average of 24 to 44, where each
-process had about a quarter of a core. The first, with ``--jobs 3``, built
-the five ``tb_top`` configurations in 12 to 15 minutes each, three at a
-time, and was stopped. The second, with ``--jobs 6 --build-jobs 3
---reuse``, ran 48 minutes and was stopped with 37 of the 177 tests done,
-while it built 12 more configurations (``tb_reset`` took 11 and 15
-minutes). The ``top_sco_sweep_*`` runs took 17 to 21 minutes each there and
-the ``top_timestamp_*`` runs 10 to 12. Two more runs with ``--reuse`` then
-ran the channel estimator and equalizer tests and every other unit test and
-``top_reset*``. Merged with ``--report-only``, the 85 tests that wrote a
-database gave 98.1% of the line points (1,414 of 1,442) and 98.5% of the
-branch points (1,831 of 1,858) of ``rtl/``, with 5,292 points excluded, and
-73 of the 74 covergroup bins hit (``make coverage``). Of those tests, 80
-passed, 3 failed as listed known issues, and ``top_reset``,
-``top_reset_aco`` and ``regs_directed`` failed in Verilator although they
-passed in the simulator, because their APB drivers cleared ``psel`` after an
-access and set it again for the next one in the same time step. With the
-drivers changed, a filtered run of ``top_reset``, ``top_reset_aco``,
-``regs_directed`` and ``regs_dco_seed2`` passed in Verilator. The bin left,
-a commit while disabled, is not hit by ``top_reset`` either: the register
-file takes a ``COMMIT`` written while disabled at once, without raising
-``commit_req``, on whose rise the bin is sampled. Only a ``COMMIT`` written
-together with a soft reset or with the clearing of ``ENABLE`` raises
-``commit_req`` while ``rx_enable`` is low. The time of a whole pass on an
-idle 8-core machine is not measured.
+No whole pass of ``make coverage`` has completed yet. The latest pass ran
+on the shared 8-core machine while other work loaded it (load average 8 to
+36, where a process got a third of a core to a whole one), in five runs
+with ``--jobs 3``, 5 and 8. Each run was stopped and the next went on with
+``--reuse`` and, from the fourth, ``--resume``. After 2 hours 14 minutes of wall clock it
+had run 133 of the 198 tests and was stopped. Each of them passed or failed
+as a listed known issue, and none failed only in Verilator. The databases
+of those tests give 97.3% of the line points (1,697 of 1,744) and 97.8% of the branch
+points (1,888 of 1,930) of ``rtl/``, and 71 of the 74 covergroup bins hit
+(``make coverage``, merged with ``--report-only``). ``top_reset_commit``,
+``top_reset_commit_aco`` and ``top_reset_commit_enable`` hit
+``cg_commit.cp_phase.disabled``, which no earlier test reached: the register file
+takes a ``COMMIT`` written while disabled at once, without raising
+``commit_req``, on whose rise the bin is sampled, and only a ``COMMIT``
+written together with a soft reset or with the clearing of ``ENABLE`` raises
+``commit_req`` while ``rx_enable`` is low. These three tests fail the same
+sequencer assertion in Verilator as in the simulator. The three bins that
+the pass left unhit (``cg_commit.cp_phase.frame_tail`` and the ACO bins of
+loading tables 0 and 3) were hit in earlier runs, whose 85 tests included
+the unit tests that this pass had not reached. The 65 tests not reached are
+the unit tests, ``top_random_*`` and ``top_commit_lut_sco_aco``.
+
+The CPU time of each step carries over to an idle machine. These were
+measured in that pass:
+
+========================================  =======================================
+Step                                      CPU time
+========================================  =======================================
+``tb_top`` build (seven configurations)   over 290 s each; the rest of a build
+                                          that a stopped run had begun took 267
+                                          to 291 s
+``tb_reset`` build (two)                  219 and 248 s
+``tb_chest`` build (two)                  400 and 411 s
+``tb_equalizer`` build (two)              213 and 219 s
+other unit testbench builds               10 to 83 s
+``top_time_target``, ``_aco``             1,014 and 1,010 s
+``top_sco_sweep_*`` (six)                 275 to 300 s
+``top_timestamp_*`` (eight)               129 to 350 s
+``top_detect_rate_*_aco``                 about 280 s
+other ``tb_top`` tests                    mostly 10 to 90 s
+========================================  =======================================
+
+The 133 tests that ran took about 150 CPU minutes. By these figures a whole pass
+takes roughly four to five CPU hours, most of it in the ``tb_top`` tests
+and the seven ``tb_top`` compiles, so on an idle 8-core machine it needs at
+least 35 minutes, and ``make ci`` would grow from about 19 to about 55
+minutes. This estimate is not a measurement of a whole pass.
 
 Every exclusion sits in ``dv/coverage/exclusions.list`` with its reason on
 its line. The classes are:
