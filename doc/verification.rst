@@ -2242,8 +2242,10 @@ points (1,888 of 1,930) of ``rtl/``, and 71 of the 74 covergroup bins hit
 takes a ``COMMIT`` written while disabled at once, without raising
 ``commit_req``, on whose rise the bin is sampled, and only a ``COMMIT``
 written together with a soft reset or with the clearing of ``ENABLE`` raises
-``commit_req`` while ``rx_enable`` is low. These three tests fail the same
-sequencer assertion in Verilator as in the simulator. The three bins that
+``commit_req`` while ``rx_enable`` is low. In that pass these three tests
+tripped the sequencer's ``a_drained_pulse`` in Verilator as in the simulator,
+on the RTL before the commit drain was limited to commits that the register
+file waits for; they pass on the current RTL. The three bins that
 the pass left unhit (``cg_commit.cp_phase.frame_tail`` and the ACO bins of
 loading tables 0 and 3) were hit in earlier runs, whose 85 tests included
 the unit tests that this pass had not reached. The 65 tests not reached are
