@@ -135,14 +135,25 @@ undecided proof is never counted as a pass.
 `make coverage` builds every testbench in Verilator, runs every test of the
 list, merges both builds and fails below 90% line or branch coverage of
 `rtl/` or on any cover point that no test hits (verification plan,
-Coverage). It is not part of `make ci` yet, because it has not completed a
-whole pass (known issues).
+Coverage). It is not part of `make ci`, because a whole pass takes well over
+an hour on an 8-core machine, most of it in the top-level tests and their
+seven Verilator builds, where `make ci` takes 28 minutes (known issues,
+`weakness:coverage-run-time`).
 
-The tool commands sit in `tools/`. `make synth` synthesizes both builds,
-`make pnr` lays out every unit and `make pnr-unit UNIT=name` one unit,
-`make equiv-pnr` proves the routed netlists and `make top-netlist-sim` runs
-a top-level test on the synthesized netlist; these run outside continuous
-integration.
+The tool commands sit in `tools/`. These run outside continuous
+integration:
+
+| Target | What it does |
+|---|---|
+| `make synth` | synthesizes both builds and reports the slack per unit |
+| `make pnr-export`, then `make pnr` in `build/tree_COMMIT` | lays out every unit in both builds |
+| `make pnr-unit UNIT=name` | lays out one unit (`UNIT_PARAM=ACO_BUILD=1` for the ACO build) |
+| `make equiv UNIT=name [ROUTED=1]` | proves a unit's synthesis or routed netlist equal to its RTL |
+| `make equiv-pnr` | proves every routed netlist |
+| `make netlist-sim UNIT=name TEST=test` | runs a unit test on the unit's gate netlist |
+| `make top-netlist-sim TEST=name BUILD=n` | runs a top-level test on the synthesized `pvl_top` |
+| `make coverage` | line, branch and cover-point coverage in Verilator |
+| `make project-preamble` | the model's projection of the frame-start share with the short preamble in the fit |
 
 ## Measured results
 
@@ -160,9 +171,9 @@ requirements' own figures.
 | Bit errors of 1024-QAM at +100 ppm and 45 dB | within the model's limit (3.1e-2, with the Farrow error) | 6.0e-3 to 6.5e-3 | `make test` (`top_sco_qam1024`) |
 | Missed frames at 15 dB with the reset `XCORR_THRESH` | none stated; for the reset value | 0 of 200 in both builds on the flat channel and at +/-100 ppm | `make test` (`top_detect_rate_*`) |
 | Header peak-to-average ratio, median of 100 frames | close to that of data | 10.0 dB against 10.5 dB for QPSK data (DCO), 9.7 against 10.0 dB (ACO); 21.1 and 17.4 dB before scrambling | `make test` (`dv/model/check_tx.py`) |
-| Formal proofs | every proof decided and passing | 20 of 20 pass, the slowest in 160 s | `make formal` |
+| Formal proofs | every proof decided and passing | 20 of 20 pass, the slowest in 100 s, 102 s for all on 8 jobs | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 92 rows: 85 killed, 6 proved equivalent, 1 waived | `make mutants` |
-| Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | not complete: 98.1% of lines and 98.5% of branches over the 85 of 177 tests that finished in partial runs, 73 of 74 cover-point bins hit (no test reaches `cg_commit.disabled`) | `make coverage` |
+| Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | not judged: no whole pass has completed; 97.4% of lines and 97.8% of branches over the 139 of 212 tests that a pass on the release RTL had run after 72 minutes, 71 of 74 cover-point bins hit (the three left were hit in an earlier pass by unit tests that this one had not reached) | `make coverage` |
 | Synthesis, DCO build | 533.33 MHz | 449,731 cells, 87,147 um2, 74 macros, +18 ps by the layout estimate at the slow corner | `make synth` |
 | Synthesis, ACO build | 533.33 MHz | 446,818 cells, 86,956 um2, 74 macros, +32 ps by the layout estimate | `make synth` |
 
