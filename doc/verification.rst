@@ -2227,29 +2227,26 @@ a missing tool, a failed build or test, a figure below 90%, a bin that no
 test hits, an exclusion that matches no point, or a database that holds no
 RTL or covergroup data.
 
-No whole pass of ``make coverage`` has completed yet. The latest pass ran
-on the shared 8-core machine while other work loaded it (load average 8 to
-36, where a process got a third of a core to a whole one), in five runs
-with ``--jobs 3``, 5 and 8. Each run was stopped and the next went on with
-``--reuse`` and, from the fourth, ``--resume``. After 2 hours 14 minutes of wall clock it
-had run 133 of the 198 tests and was stopped. Each of them passed or failed
-as a listed known issue, and none failed only in Verilator. The databases
-of those tests give 97.3% of the line points (1,697 of 1,744) and 97.8% of the branch
-points (1,888 of 1,930) of ``rtl/``, and 71 of the 74 covergroup bins hit
-(``make coverage``, merged with ``--report-only``). ``top_reset_commit``,
-``top_reset_commit_aco`` and ``top_reset_commit_enable`` hit
-``cg_commit.cp_phase.disabled``, which no earlier test reached: the register file
-takes a ``COMMIT`` written while disabled at once, without raising
-``commit_req``, on whose rise the bin is sampled, and only a ``COMMIT``
-written together with a soft reset or with the clearing of ``ENABLE`` raises
-``commit_req`` while ``rx_enable`` is low. In that pass these three tests
-tripped the sequencer's ``a_drained_pulse`` in Verilator as in the simulator,
-on the RTL before the commit drain was limited to commits that the register
-file waits for; they pass on the current RTL. The three bins that
-the pass left unhit (``cg_commit.cp_phase.frame_tail`` and the ACO bins of
-loading tables 0 and 3) were hit in earlier runs, whose 85 tests included
-the unit tests that this pass had not reached. The 65 tests not reached are
-the unit tests, ``top_random_*`` and ``top_commit_lut_sco_aco``.
+No whole pass of ``make coverage`` has completed. A pass on the release RTL
+(``python3 dv/coverage/run_coverage.py --jobs 8 --record-times``, 212 tests in
+40 testbench configurations) ran on this 8-core machine, otherwise idle but
+for a ``.ci/run`` of 28 minutes beside it at higher priority, and had run 139
+of the 212 tests after 72 minutes. Each passed or failed as a listed known
+issue, and none failed only in Verilator. Their databases give 97.4% of the
+line points (1,699 of 1,745) and 97.8% of the branch points (1,886 of 1,928)
+of ``rtl/``, and 71 of the 74 covergroup bins hit (``--report-only``).
+``top_reset_commit``, ``top_reset_commit_aco`` and ``top_reset_commit_enable``
+hit ``cg_commit.cp_phase.disabled``, which no earlier test reached: the
+register file takes a ``COMMIT`` written while disabled at once, without
+raising ``commit_req``, on whose rise the bin is sampled, and only a
+``COMMIT`` written together with a soft reset or with the clearing of
+``ENABLE`` raises ``commit_req`` while ``rx_enable`` is low. The three bins
+that the pass left unhit (``cg_commit.cp_phase.frame_tail`` and the ACO bins
+of loading tables 0 and 3) were hit in an earlier pass by unit tests that
+this one had not reached. The tests not yet run were the unit tests, the
+eight ``top_random_*`` rows and four more top-level tests. An earlier pass on
+the shared machine, stopped after 133 of 198 tests, measured four to five
+CPU hours for the whole list, so ``make coverage`` runs outside ``make ci``.
 
 The CPU time of each step carries over to an idle machine. These were
 measured in that pass:
