@@ -454,14 +454,14 @@ lies at least 4,288 samples after it. The AFE index advances by at most one
 sample a clock, so the oldest waiting frame times out long before the index
 reaches the next deadline, and the next frame is then the oldest.
 
-The last run of the proofs, ``python3 formal/run_formal.py --jobs 2`` (the
-command of ``make formal`` with ``JOBS=2``, on a machine shared with other
-work at a load average near 27), passed all 19 in 290 s: ``afe_epoch``,
-``apb_dco``, ``apb_aco``, the FIFO and RAM proofs, ``resampler_prove``,
-``seq_own``, ``seq_gap`` and both statistics proofs in under 10 s each,
-``llr_hold`` and ``llr_abort_count`` in 19 s and 17 s, ``llr_order_read``,
-``llr_order_write`` and ``seq_order`` in 26 s, 45 s and 59 s, ``seq_bound``
-in 78 s, ``llr_drop`` in 127 s and ``apb_epoch`` in 156 s.
+The last run of the proofs, ``python3 formal/run_formal.py --jobs 8``
+within ``make ci`` (``.ci/run`` in a clean clone of the release commit,
+fb7fb94), passed all 20 in 102 s: the FIFO and RAM proofs, ``afe_epoch``,
+``apb_dco``, ``apb_aco``, ``resampler_prove``, ``seq_own``, ``seq_gap`` and
+both statistics proofs in under 7 s each, ``llr_hold`` and
+``llr_abort_count`` in 15 s and 14 s, ``llr_order_read``,
+``llr_order_write``, ``seq_order`` and ``seq_bound`` in 22 s, 32 s, 37 s and
+39 s, ``apb_epoch`` in 89 s and ``llr_drop`` in 100 s.
 
 ``python3 formal/run_formal.py --filter fifo_ram --jobs 2`` was run after the
 stream wrapper gained its restart and ``fifo_ram_banked`` was added. All
