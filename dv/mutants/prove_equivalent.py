@@ -54,16 +54,26 @@ def reader(sources, boxed=()):
                       for path in sources))
 
 
-def prove(row):
+def mutant_copy(row):
+    """Apply a row to a copy under build/eqy/<id>, and return the work folder,
+    the changed module and the source lists of both sides, or None if the line is gone."""
     work = os.path.join(ROOT, "build", "eqy", row["id"])
     subprocess.run(["rm", "-rf", work], check=True)
     os.makedirs(os.path.join(work, "gate"))
     mutated = os.path.join(work, "gate", os.path.basename(row["file"]))
     if not apply(row, os.path.join(ROOT, row["file"]), mutated):
-        return False, "line gone"
+        return None
     module = os.path.basename(row["file"])[:-2]
     gold = hierarchy(module)
     gate = [mutated if os.path.basename(p) == os.path.basename(row["file"]) else p for p in gold]
+    return work, module, gold, gate
+
+
+def prove(row):
+    copy = mutant_copy(row)
+    if copy is None:
+        return False, "line gone"
+    work, module, gold, gate = copy
     # The modules below the changed one are the same on both sides, so they
     # are read as black boxes, whose inputs the proof still compares
     boxed = set(gold[1:])
@@ -97,15 +107,10 @@ def prove_sequential(row, unmatched):
     state with rst_n low in the first clock shows that they agree over those
     clocks, every register but the unmatched ones compared.
     """
-    work = os.path.join(ROOT, "build", "eqy", row["id"])
-    subprocess.run(["rm", "-rf", work], check=True)
-    os.makedirs(os.path.join(work, "gate"))
-    mutated = os.path.join(work, "gate", os.path.basename(row["file"]))
-    if not apply(row, os.path.join(ROOT, row["file"]), mutated):
+    copy = mutant_copy(row)
+    if copy is None:
         return False, "line gone"
-    module = os.path.basename(row["file"])[:-2]
-    gold = hierarchy(module)
-    gate = [mutated if os.path.basename(p) == os.path.basename(row["file"]) else p for p in gold]
+    work, module, gold, gate = copy
     with open(os.path.join(work, "unmatched"), "w") as handle:
         handle.write("".join(name + "\n" for name in unmatched))
     joined = "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
