@@ -395,8 +395,9 @@ def read_points(path):
     return points
 
 
-def code_figures(points, exclusions):
-    """Line and branch coverage of rtl/, each point merged over its instances."""
+def code_points(points):
+    """Hits of every line and branch point of rtl/, merged over its instances and keyed
+    by kind, file under rtl/, line, name and comment."""
     rtl = os.path.join(ROOT, "rtl") + os.sep
     merged = {}
     for fields, count in points:
@@ -406,11 +407,21 @@ def code_figures(points, exclusions):
             continue
         key = (kind, path[len(rtl):], int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
         merged[key] = merged.get(key, 0) + count
+    return merged
+
+
+def exclusion_of(exclusions, kind, name, line):
+    """The exclusion rule that covers a point, or None."""
+    return next((e for e in exclusions if e["file"] == name and e["first"] <= line <= e["last"]
+                 and e["kind"] in (kind, "all")), None)
+
+
+def code_figures(points, exclusions):
+    """Line and branch coverage of rtl/, each point merged over its instances."""
     figures = {"line": [0, 0], "branch": [0, 0]}
     missed = {"line": [], "branch": []}
-    for (kind, name, line, _, comment), count in sorted(merged.items()):
-        rule = next((e for e in exclusions if e["file"] == name and e["first"] <= line <= e["last"]
-                     and e["kind"] in (kind, "all")), None)
+    for (kind, name, line, _, comment), count in sorted(code_points(points).items()):
+        rule = exclusion_of(exclusions, kind, name, line)
         if rule:
             rule["used"] += 1
             continue
@@ -434,23 +445,11 @@ def cover_figures(points):
 
 def hit_sets(points, exclusions):
     """The RTL line and branch points and the bins that a database reaches, outside the exclusions."""
-    rtl = os.path.join(ROOT, "rtl") + os.sep
-    counts = {}
-    for fields, count in points:
-        kind = fields.get("t")
-        path = os.path.abspath(fields.get("f", ""))
-        if kind == "covergroup":
-            key = ("bin", fields["page"].split("/", 1)[1] + "." + fields["h"].split(".", 1)[1])
-        elif kind in ("line", "branch") and path.startswith(rtl):
-            name, line = path[len(rtl):], int(fields["l"])
-            if any(e["file"] == name and e["first"] <= line <= e["last"] and e["kind"] in (kind, "all")
-                   for e in exclusions):
-                continue
-            key = (kind, f"rtl/{name}:{line}", fields.get("n", ""), fields.get("o", ""))
-        else:
-            continue
-        counts[key] = counts.get(key, 0) + count
-    return {key for key, count in counts.items() if count > 0}
+    hits = {("bin", name) for name, count in cover_figures(points).items() if count > 0}
+    for (kind, name, line, point, comment), count in code_points(points).items():
+        if count > 0 and exclusion_of(exclusions, kind, name, line) is None:
+            hits.add((kind, f"rtl/{name}:{line}", point, comment))
+    return hits
 
 
 def compare_left_out(databases, pattern, exclusions, full_points):
