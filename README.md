@@ -35,8 +35,11 @@ One source tree gives two builds, chosen by the parameter `ACO_BUILD` of
 | 1 | ACO-OFDM, odd subcarriers only, clipped at zero | 256 |
 
 Ports, registers and `L_FIX` are the same in both. `BUILD[0]` reads the
-parameter back. The make targets below run both builds unless a target takes
-`BUILD=0` or `BUILD=1`, and each test of `dv/tests.list` names its build.
+parameter back. `make lint`, `make elab` and `make synth` run both builds,
+and each test of `dv/tests.list` names its build. The targets of one unit
+(`synth-unit`, `pnr-unit`, `equiv`, `netlist-sim`) take the DCO build unless
+you add `UNIT_PARAM=ACO_BUILD=1`, and `make top-netlist-sim` takes `BUILD=0`
+or `BUILD=1`.
 
 `L_FIX`, the latency from the last raw sample of a data symbol to its last
 LLR beat, is 4096 clocks for every loading, build and setting of the
@@ -118,17 +121,21 @@ Run the checks that continuous integration runs with:
 make ci
 ```
 
-This runs `tools-check` (the lint, simulation and synthesis tools are installed; the proofs check their own), `lint`
+This runs `tools-check` (Verilator, slang, Yosys, eqy, the simulator and
+synthesis are installed; the proof runner checks its own tools), `lint`
 (Verilator `-Wall` and slang on both builds, and the add-chain audit, which
 fails on any carry chain or product over 24 bits in one stage in any RTL
-file, in a flat elaboration and in one that keeps the hierarchy), `test`
-(unit and top-level tests in the simulator, directed and random on fixed
-seeds, every LLR and report beat against the reference model), `elab`
+file, in a flat elaboration of each build, and on any such product also in
+an elaboration that keeps the hierarchy), `test` (the reference model's
+cross-checks against NumPy and SciPy, then the unit and top-level tests in
+the simulator, directed and random on fixed seeds, every LLR and report
+beat against the reference model), `elab`
 (synthesis reads each build and refuses latches, combinational loops,
 undriven and multiply driven nets), `formal` (20 SymbiYosys proofs of the
 ordering, ownership, epoch and bound properties under `formal/`) and `mutants`
 (deliberate one-line faults applied to copies of the RTL, each run against
-its unit's tests). A test or proof that fails and is named in
+its unit's tests, and a row that no test can kill proved equivalent with
+eqy or an induction in Yosys). A test or proof that fails and is named in
 `dv/known_issues.list` is reported as `KNOWN` and does not fail the run; an
 undecided proof is never counted as a pass.
 
@@ -146,6 +153,7 @@ integration:
 | Target | What it does |
 |---|---|
 | `make synth` | synthesizes both builds and reports the slack per unit |
+| `make synth-unit UNIT=name` | synthesizes one unit alone |
 | `make pnr-export`, then `make pnr` in `build/tree_COMMIT` | lays out every unit in both builds |
 | `make pnr-unit UNIT=name` | lays out one unit (`UNIT_PARAM=ACO_BUILD=1` for the ACO build) |
 | `make equiv UNIT=name [ROUTED=1]` | proves a unit's synthesis or routed netlist equal to its RTL |
@@ -181,13 +189,16 @@ The synthesis figures were measured on the RTL of commit 7216a42.
 
 ## Unit layouts
 
-The design has about 450,000 cells, so each unit is synthesized alone and
-placed and routed on ASAP7 at 533.33 MHz (1.875 ns), every one from
-`syn/config.mk` and `syn/pvl_unit.sdc` with the same settings, hold included
-(`HOLD_SLACK_MARGIN` of 20 ps). Lay out every unit with `make pnr-export` and
-then `make pnr` in the exported tree `build/tree_COMMIT`, which holds the
-committed RTL while you edit. It lays out the 17 units in the DCO build and
-then the eight units that take `ACO_BUILD` in the ACO build, two at a time.
+The design has about 450,000 cells, so each unit is synthesized alone with
+`syn/pvl_top.sdc` and placed and routed on ASAP7 at 533.33 MHz (1.875 ns).
+Every layout takes `syn/config.mk` and `syn/pvl_unit.sdc` with the same
+settings, hold included (`HOLD_SLACK_MARGIN` of 20 ps), except that the
+register file is placed at 25% core utilization instead of 40%, because its
+configuration buses need more pins than its cells need area. Lay out every
+unit with `make pnr-export` and then `make pnr` in the exported tree
+`build/tree_COMMIT`, which holds the committed RTL while you edit. It lays
+out the 17 units in the DCO build and then the eight units that take
+`ACO_BUILD` in the ACO build, two at a time.
 Lay out one unit with `make pnr-unit UNIT=name` (add
 `UNIT_PARAM=ACO_BUILD=1` for the ACO build). The steps and the reports are
 described in `tools/README.rst`.
@@ -207,7 +218,9 @@ or unrouted net, and no slack is negative at either corner. A missing or
 unparsed report section fails the check.
 
 The table gives the results with the commit of the RTL each was measured on.
-Every unit's RTL files in these commits are the same as in the release. The
+Every unit's RTL files in these commits are the same as in the release,
+except for `rtl/pvl_defs.vh`, which has since gained the macros of the
+`VERSION` register that only the register file reads. The
 routed netlist column is the result of `make equiv UNIT=name ROUTED=1`: the
 routed netlist is proved equal to the RTL with free registers, and equal to
 the synthesis netlist that it was laid out from, register by register. The
@@ -277,10 +290,13 @@ of the top and of the register file bind to this netlist.
 `make netlist-sim UNIT=name TEST=test` runs a unit test on the unit's gate
 netlist. A second synthesis keeps the RAM wrappers and the other modules
 that carry bound checkers as modules of their own, so those checkers run on
-the netlist, and it is proved equal to the RTL. On the current RTL 26 unit
-tests of 15 units pass this way, `chest_dco`, `chest_aco`,
-`llr_out_directed` and `regs_directed` among them (`doc/verification.rst`,
-"Gate-level simulation and equivalence").
+the netlist, and it is proved equal to the RTL. 26 unit tests of 15 units
+pass this way, `chest_dco`, `chest_aco`, `llr_out_directed` and
+`regs_directed` among them. Each ran on the RTL commit that the
+verification plan gives for its row (`doc/verification.rst`, "Gate-level
+simulation and equivalence"), and the unit files of those commits differ
+from the release at most in configuration-bus bits and register macros of
+`rtl/pvl_defs.vh` that the unit does not use.
 
 ## Known issues
 
