@@ -19,8 +19,8 @@ Block diagram
 ::
 
    ADC -> afe_front -+-> sample_buffer -> led_lut -> resampler -> dc_bias -> fft -> chest -> equalizer -> demapper -> llr_out -> LLR stream
-                     |                                  ^                            |                       |
-                     +-> detect ------> seq ------------+----------------------------+--> sco               +--> stats_report -> report stream
+                     |                                  ^                            |    ^                  |
+                     +-> detect ------> seq ------------+----------------------------+--> sco, eq_track     +--> stats_report -> report stream
    TIA gain <- afe_front (AGC)          regs (APB) configures every unit
 
 Units
@@ -192,7 +192,7 @@ Detection delay   256 x 32             ``pvl_ram_stream``  1 x fakeram7_128x64 (
 Detection time    512 x 16             ``pvl_ram_stream``  1 x fakeram7_256x32 (100 %)       timebase history, read 127 samples back
 Detection side    128 x 48             ``pvl_ram_stream``  4 x fakeram7_64x25 (96 %)         sample index and timebase of the window
 LED LUT           2 x 1024 x 32        ``pvl_ram_1p``      8 x fakeram7_256x32 (100 %)       datapath reads one bank, APB the other
-FFT delay lines   256 x 36, 128 x 36   ``pvl_ram_stream``  10 x fakeram7_64x25 (86 %)        SDF feedback of the first two stages
+FFT delay lines   256 x 36, 128 x 38   ``pvl_ram_stream``  10 x fakeram7_64x25 (88 %)        SDF feedback of the first two stages
 Reorder buffer    2 x 512 x 36         ``pvl_ram_1p``      4 x fakeram_256x64 (56 %)         one symbol written while one is read
 Channel           512 x 32, 512 x 16   ``pvl_ram_1r1w``    4 x fakeram7_256x32, 4 x          H and noise, written in the second pass
                                                            fakeram_512x8, both copies
