@@ -19,8 +19,10 @@ Every port is synchronous to ``clk`` (533.33 MHz, one ADC sample per clock).
 chosen by the top-level parameter ``ACO_BUILD`` (0 for DCO-OFDM, 1 for
 ACO-OFDM) and can be read in the ``BUILD`` register. Both builds have the
 same ports, registers and ``L_FIX``. They differ in the active subcarriers
-and the header copies (Frame format), the reset value of ``XCORR_THRESH``
-and the use of the lower rail of ``CLIP_LEVELS``.
+and the header copies (Frame format), the reset value of ``XCORR_THRESH``,
+the use of the lower rail of ``CLIP_LEVELS`` and the ambient estimate, which
+the ACO build gives in AFE units (datapath specification, Guard background
+and fine gain).
 
 While ``rst_n`` is low and in the first clock after it rises, every output is
 idle (``m_llr_tvalid``, ``m_rpt_tvalid``, ``m_gain_apply`` and ``irq`` low,
@@ -478,15 +480,16 @@ except a LUT window read that meets the datapath (Requests that meet).
 ``PSLVERR`` is returned for an unmapped address, a write to a read-only
 register, a write to a shadowed register or an inactive bank while
 ``COMMIT_PENDING`` is set, a ``COMMIT`` request while ``COMMIT_PENDING`` is
-set, and a window write with a partial strobe or a loading-table entry above
-10, and any address that is not a multiple of 4. An access that gets
-``PSLVERR`` changes nothing, and a read that gets it returns zero. A refused
-RAM-window access still takes its wait state. ``BACKGROUND``, ``AMBIENT``,
-``FINE_OFFSET`` and ``SCO_RATE`` hold signed values and read back
-sign-extended to 32 bits.
+set, a RAM-window write with a partial strobe, a loading-table write with
+an entry above 10, and any address that is not a multiple of 4. An access
+that gets ``PSLVERR`` changes nothing, and a read that gets it returns zero.
+A refused RAM-window access still takes its wait state. ``BACKGROUND``,
+``AMBIENT``, ``FINE_OFFSET`` and ``SCO_RATE`` hold signed values and read
+back sign-extended to 32 bits.
 
 Access types: RO read-only, RW read-write, W1C write one to clear, W1S write
-one to start (reads zero), SH shadowed read-write.
+one to start (reads zero), SH shadowed read-write, RAM memory window with one
+wait state.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
