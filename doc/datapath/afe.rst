@@ -22,7 +22,7 @@ Latencies
 Macro                  Clocks   From and to
 =====================  =======  ==================================================
 ``PVL_LAT_AFE``        5        acceptance clock to ``afe_valid``
-(detection output)     7        acceptance clock to ``det_valid``
+``PVL_LAT_DET``        7        acceptance clock to ``det_valid``
 ``PVL_LAT_BUF``        2        input clock to output clock, beyond 2048 samples
 ``PVL_LAT_LUT``        9        ``s_valid`` to ``m_valid``
 =====================  =======  ==================================================
@@ -297,9 +297,10 @@ input.
 
 The APB window reaches the bank that ``LUT_BANK`` of ``cfg_new`` does not
 select. A ``lut_wr`` writes ``lut_wdata`` at ``lut_addr`` in that clock. A
-``lut_rd`` taken in clock c gives ``lut_rdata`` in clock c + 1. In the few
-clocks after a commit that swaps banks, samples of the old epoch may still
-read the bank that the window addresses. The datapath has priority there.
+``lut_rd`` taken in clock c gives ``lut_rdata`` in clock c + 1. After a
+commit that swaps banks, samples of the old epoch still read the bank that
+the window addresses until the last of them has passed the LUT, up to about
+2,100 clocks with a sample in every clock. The datapath has priority there.
 ``lut_rd_ready`` is low in every clock in which the datapath reads that
 bank, a ``lut_rd`` is taken only in a clock with ``lut_rd_ready`` high, and
 the register file repeats the strobe until it is taken (interface

@@ -714,9 +714,10 @@ pilot gain and slope by the RMS of each symbol's error divided by its own
 limit, which must stay under 1, and the fine offsets of the directed
 flat-channel frames by their RMS, which must stay within 1/64 sample. This
 is weaker than the per-symbol and per-frame bounds above: on the seeded
-streams of the testbench one or two of about 1,500 symbols at 15 dB pass
-the gain bound (by up to 17%), and one directed frame passes 1/64 sample
-(1.036/64), so the bounds above do not hold for every symbol and frame.
+streams of the testbench one or two of about 1,500 symbols at 15 dB exceed
+the gain bound (by up to 17%), and one directed frame lies beyond 1/64
+sample (1.036/64), so the bounds above do not hold for every symbol and
+frame.
 
 The training symbols of the testbench drift inside their bodies at the
 frame's rate, with the mirrored frequencies included. At plus or minus

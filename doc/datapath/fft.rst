@@ -60,8 +60,9 @@ emits its DFT divided by 32. It packs the body into the complex sequence
 ``z[m] = x[2m] + j x[2m+1]`` (m = 0 to 511), runs a 512-point radix-2^2
 decimation-in-frequency pipeline on it, stores the result in a reorder RAM,
 and separates the real-input bins in a split stage. TRAIN1, TRAIN2, HEADER
-and DATA symbols give bins. Symbols of every other type (FLUSH, DISCARD) are
-consumed and give none.
+and DATA symbols give bins. Symbols of every other type (FLUSH, and
+DISCARD, a code of the tag that no unit sends) are consumed and give
+none.
 
 The position of a sample within its body is counted from the sample with
 ``s_first``, so every body must have exactly 1024 samples. ``s_last`` is not
@@ -75,7 +76,9 @@ Every rotation uses one generated quarter-wave table of 257 entries,
 
 ``Q[i] = round(16384 cos(pi i / 512))``, i = 0 to 256
 
-(no entry lies within 0.0003 of a rounding tie). For an exponent m
+(no entry lies within 0.0003 of a rounding tie), written into
+``rtl/pvl_fft_cos_table.v`` by ``dv/unit/fft/gen_cos_table.py``. For an
+exponent m
 (0 to 1023), with ``i = m mod 256``:
 
 =============  ==============  ==============
