@@ -2,10 +2,12 @@ Design review
 =============
 
 The architecture plan was reviewed before design work by reviewers who had
-only the requirements and the plan. A second reading of the plan added cases
-R2-1 to R2-5, and R3-1 is a fault that the top-level tests found in the
-built design. DR-19 to DR-26 come from the review of the changes for the
-release. Each row gives the failing case, its severity, the fix or the
+only the requirements and the plan (DR-01 to DR-14). A second reading of the
+plan added cases R2-1 to R2-5. DR-15 to DR-18 come from the review of the
+additions for the feature-complete build, DR-19 to DR-23 from the review of
+the changes for the release and DR-24 to DR-26 from the review of the pilot
+tracking, and R3-1 is a fault that the top-level tests found in the built
+design. Each row gives the failing case, its severity, the fix or the
 reason for none, and the test or run that covers it. A row whose test column
 says "no test yet" is not covered.
 
@@ -47,7 +49,7 @@ says "no test yet" is not covered.
      - A fine offset from the mean of the training slopes refers to their midpoint, off by 544 x rate.
      - High
      - Delay and rate fitted jointly over both training symbols (lag-256 angles unwrapped with the lag-32 angles) and the descrambled header, with the loop's end-of-frame rate weighted by its variance, carried to the frame's first sample and rounded once.
-     - ``chest_dco``, ``top_timestamp_*`` (five channels, 100 frames each; listed as known issues)
+     - ``chest_dco``, the six single-channel ``top_timestamp_*`` tests (100 one-symbol frames each, 250 on the fs/8 LED channel; five listed as known issues)
    * - DR-07
      - The per-symbol window mean contains the signal's own mean, which made the LUT clamp in the ACO build.
      - High
@@ -89,10 +91,10 @@ says "no test yet" is not covered.
      - The pilot gain is measured against H scaled by the Bussgang ratio.
      - ``chest_dco``, ``chest_dco_seed2``, ``chest_aco``; at the top ``top_eq_dr14``, ``top_eq_dr14_aco`` (data driven 25% harder than the training)
    * - DR-17
-     - At +/-100 ppm the training symbols are placed at rate zero, so the drift inside each body leaks into the channel estimate identically in both symbols (second-review case R2-5). Before the correction the top-level check measured -33 dB of equalized error at k = 257 to 400 against -39 dB from the drift-free model at 45 dB.
+     - At +/-100 ppm the training symbols are placed at rate zero, so the drift inside each body leaks into the channel estimate identically in both symbols (second-review case R2-5). Before the correction the top-level check measured -33 dB of equalized error at k = 257 to 400 against -39 dB from the drift-free model at 45 dB. In the ACO build the zero-clipped training also puts 0.36 of the odd-bin power on the even bins, whose leakage a kernel built from the training values and the LS estimate would leave.
      - High
-     - The second pass subtracts the leakage with a 96-tap kernel driven by the initial rate, leaving below -40 dB up to k = 400. The equalized error then lies within 1.4 dB of the drift-free model in every block up to k = 400.
-     - ``top_eq_leak_plus100ppm``, ``top_eq_leak_minus100ppm``, ``top_eq_leak_aco_plus100ppm``, ``top_eq_leak_aco_minus100ppm`` (equalized error per block of 64 subcarriers against the model's receiver plus -40 dB; in the ACO build the model channel's own aliasing at +/-100 ppm hides the leakage)
+     - The second pass subtracts the leakage with a 96-tap kernel driven by the initial rate on the averaged bins of every neighbour, odd and even, leaving below -40 dB up to k = 400. The equalized error then lies within 1.4 dB of the drift-free model in every block up to k = 400.
+     - ``chest_dco``, ``chest_aco`` (every block of 64 subcarriers up to k = 400 below -40 dB at +/-100 ppm), ``top_eq_leak_plus100ppm``, ``top_eq_leak_minus100ppm``, ``top_eq_leak_aco_plus100ppm``, ``top_eq_leak_aco_minus100ppm`` (equalized error per block of 64 subcarriers against the model's receiver plus -40 dB; in the ACO build the model channel's own aliasing at +/-100 ppm hides the leakage)
    * - DR-20
      - The leakage kernel took no neighbour above k = 511, so the residual rose from -44 dB at k = 400 to -29 dB at k = 511 at 100 ppm, and the effective SNR overstated the upper band (subcarriers k = 434 to 452 up to 2.9 dB past the bound of the model's SNR at +/-100 ppm).
      - Medium
