@@ -21,7 +21,7 @@ include tools/tools.mk
 # The recipes are in tools/tools.mk and tools/README.rst describes them.
 
 # Lint both builds with Verilator and slang, and hold every RTL file to 24-bit carry chains and
-# the listed files to 24-bit products
+# products
 lint: lint-verilator lint-slang lint-chains
 
 lint-verilator:
