@@ -24,6 +24,14 @@ resampler, SCO loop, DC bias, FFT, channel estimator, pilot tracking,
 equalizer) and the outputs (`pvl_outputs`: demapper, LLR output, statistics
 and report). `doc/architecture.rst` describes the units.
 
+Read the RTL with `-F rtl/pvl.f`, whose paths and include folder are
+relative to the list itself. Every array over 4,096 bits sits on one of six
+memory macros of the ASAP7 platform of OpenROAD-flow-scripts
+(`fakeram7_256x32` and the others that `dv/ram_models.f` names). Simulation
+takes their models from `dv/ram_models.f`, and synthesis their Liberty
+views. `doc/interface.rst` gives the ports, an example instance and the
+register map.
+
 ## Builds
 
 One source tree gives two builds, chosen by the parameter `ACO_BUILD` of
