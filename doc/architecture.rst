@@ -10,8 +10,10 @@ clock, and ``rst_n`` resets every register synchronously.
 The datapath has two halves. The sample domain takes one real sample in every
 clock and never stalls, because the ADC cannot be stalled. The frequency
 domain handles four subcarriers in every five clocks during about 720 of the
-1088 clocks of a symbol. Back-pressure is absorbed in exactly one place, the
-LLR output buffer.
+1088 clocks of a symbol. Back-pressure on the LLR stream is absorbed in
+exactly one place, the LLR output buffer. On the report stream the report
+generator absorbs it, with one report being sent and one waiting, and
+discards a newer report beyond these.
 
 Block diagram
 -------------
