@@ -129,7 +129,10 @@ Run the checks that continuous integration runs with:
 make ci
 ```
 
-This runs `tools-check` (Verilator, slang, Yosys, eqy, the simulator and
+The checks need the tools that `tools/README.rst` lists, Python 3 with NumPy
+and SciPy, and gcc, which builds the reference model.
+
+`make ci` runs `tools-check` (Verilator, slang, Yosys, eqy, the simulator and
 synthesis are installed; the proof runner checks its own tools), `lint`
 (Verilator `-Wall` and slang on both builds, and the add-chain audit, which
 fails on any carry chain or product over 24 bits in one stage in any RTL
