@@ -119,6 +119,7 @@ named in `doc/verification.rst`.
 | `doc/verification.rst` | the test plan and what each test checks |
 | `sw/pvl_regs.h` | register header for software |
 | `tools/README.rst` | which tool runs each step, and their versions |
+| `dv/mutants/README.rst` | the mutant table and how each row is judged |
 | `dv/known_issues.list` | every known issue, one line and a reason each |
 
 ## Checks
