@@ -476,7 +476,7 @@ Registers
 
 All registers are 32 bits wide at word addresses. Register accesses complete
 with zero wait states. RAM window accesses complete with one wait state,
-except a LUT window read that meets the datapath (Requests that meet).
+except a LUT window access that meets the datapath (Requests that meet).
 ``PSLVERR`` is returned for an unmapped address, a write to a read-only
 register, a write to a shadowed register or an inactive bank while
 ``COMMIT_PENDING`` is set, a ``COMMIT`` request while ``COMMIT_PENDING`` is
@@ -661,10 +661,11 @@ Soft reset and COMMIT in one write     soft reset first, then the commit is take
 Soft reset while a beat is presented   the beat is held until taken, then the abort
                                        beat follows
 RAM window read and write              one access at a time on APB, so no conflict
-LUT window read while the datapath     the read is held with wait states until the
-still reads the addressed bank         datapath has left that bank, then returns the
-(after a commit that swaps banks)      addressed word of the bank that ``LUT_BANK``
-                                       of the committed configuration does not select
+LUT window read or write while the     the access is held with wait states until the
+datapath still reads the addressed     datapath has left that bank, then reads or
+bank (after a commit that swaps        writes the addressed word of the bank that
+banks)                                 ``LUT_BANK`` of the committed configuration
+                                       does not select
 Third candidate while two frames are   the candidate is dropped, ``CNT_CAND_DROP``
 in flight                              counts it and ``IRQ_STATUS.CAND_DROP`` is set
 Header decided in the clock of its     the decision stands and the deadline has no
@@ -672,13 +673,16 @@ deadline                               effect
 Counter increment and read             the read returns the value before the increment
 =====================================  ===============================================
 
-A LUT window read that meets the datapath gets one wait state for every
-clock in which the datapath reads the addressed bank. The word is read in
-the first clock in which the datapath does not read that bank and returned
-in the clock after it. After a commit that swaps banks, with a sample
-accepted in every clock, the read therefore waits until the last sample of
-the old epoch has passed the LUT, at most about 2,100 clocks. A read of the
-other bank, or a read while the datapath reads neither, takes its usual
+A LUT window access that meets the datapath gets one wait state for every
+clock in which the datapath reads the addressed bank. The word is read or
+written in the first clock in which the datapath does not read that bank,
+and the access completes in the clock after it. After a commit that swaps
+banks, with a sample accepted in every clock, the access therefore waits
+until the last sample of the old epoch has passed the LUT, at most about
+2,100 clocks. This also holds after a commit taken while the receiver is
+disabled or completed by a soft reset, which clear ``COMMIT_PENDING`` at
+once while samples of the old epoch still fill the sample buffer. An access
+to the other bank, or one while the datapath reads neither, takes its usual
 single wait state.
 
 Gain control

@@ -345,7 +345,7 @@ Proof                  Module, size           Property and assumptions
                                               proof fails at step 3
 ``apb_dco``,           ``pvl_regs``, full     a register access completes in its first access clock, a
 ``apb_aco``            size, each build       window access by its second, and a LUT read one clock later
-                                              for each clock in which ``lut_rd_ready`` held it. Assumes the
+                                              for each clock in which ``lut_ready`` held it. Assumes the
                                               APB4 requester rules (setup then access, request held while
                                               waiting, also across a reset); the first clock after reset
                                               is exempt, as the interface specification allows
@@ -819,7 +819,7 @@ while a commit is pending, ``cal_new`` and ``cal_old`` after each commit),
 LUT is busy in 70% of the clocks: every read must complete in the clock
 after the LUT took it, never before, and return that word. ``lut_random``
 and ``lut_seed2`` issue a window read in every clock around twelve bank
-swaps and check ``lut_rd_ready`` in every clock against the bank that the
+swaps and check ``lut_ready`` in every clock against the bank that the
 testbench's own pipeline model says the datapath reads.
 
 ``gap_hold_random`` and ``gap_hold_seed2`` drive the gap hold

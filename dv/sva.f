@@ -15,6 +15,7 @@ sva/pvl_led_lut_checker.sv
 sva/pvl_llr_out_checker.sv
 sva/pvl_ram_checker.sv
 sva/pvl_regs_checker.sv
+sva/pvl_release_checker.sv
 sva/pvl_resampler_checker.sv
 sva/pvl_sample_buffer_checker.sv
 sva/pvl_sco_checker.sv

@@ -15,7 +15,7 @@ module pvl_apb_formal #(
     input wire [                  2:0] pprot,
     input wire                         commit_take,
     input wire                         commit_drained,
-    input wire                         lut_rd_ready,
+    input wire                         lut_ready,
     input wire [  `PVL_LUT_DATA_W-1:0] lut_rdata,
     input wire [                 31:0] tbl_rdata,
     input wire                         seq_busy,
@@ -35,6 +35,7 @@ module pvl_apb_formal #(
   wire        pready;
   wire        pslverr;
   wire        lut_rd;
+  wire        lut_wr;
   wire [    `PVL_CFG_W-1:0] cfg_new;
   wire [    `PVL_CFG_W-1:0] cfg_old;
   wire                      cfg_epoch;
@@ -73,9 +74,9 @@ module pvl_apb_formal #(
       .commit_req    (commit_req),
       .commit_take   (commit_take),
       .commit_drained(commit_drained),
-      .lut_wr        (),
+      .lut_wr        (lut_wr),
       .lut_rd        (lut_rd),
-      .lut_rd_ready  (lut_rd_ready),
+      .lut_ready  (lut_ready),
       .lut_addr      (),
       .lut_wdata     (),
       .lut_rdata     (lut_rdata),
@@ -167,7 +168,7 @@ module pvl_apb_formal #(
       holds_reg <= {COUNT_W{1'b0}};
     end else begin
       if (waits_reg != COUNT_TOP) waits_reg <= waits_reg + 1'b1;
-      if (holds_reg != COUNT_TOP && lut_rd && !lut_rd_ready) holds_reg <= holds_reg + 1'b1;
+      if (holds_reg != COUNT_TOP && (lut_rd || lut_wr) && !lut_ready) holds_reg <= holds_reg + 1'b1;
     end
   end
 

@@ -29,7 +29,7 @@ module pvl_acquisition #(
     // LUT window
     input  wire                           lut_wr,
     input  wire                           lut_rd,
-    output wire                           lut_rd_ready,
+    output wire                           lut_ready,
     input  wire [`PVL_LUT_ADDR_W-1:0]     lut_addr,
     input  wire [`PVL_LUT_DATA_W-1:0]     lut_wdata,
     output wire [`PVL_LUT_DATA_W-1:0]     lut_rdata,
@@ -204,7 +204,7 @@ module pvl_acquisition #(
       .lutp_fine_gain  (lutp_fine_gain),
       .lut_wr          (lut_wr),
       .lut_rd          (lut_rd),
-      .lut_rd_ready    (lut_rd_ready),
+      .lut_ready    (lut_ready),
       .lut_addr        (lut_addr),
       .lut_wdata       (lut_wdata),
       .lut_rdata       (lut_rdata),

@@ -595,7 +595,9 @@ module pvl_detect #(
     stamp_reg <= {stamp_high_reg, stamp_mid_reg[4][23:0], stamp_low_reg[4][23:0]};
   end
 
-  assign det_busy       = (window_reg != {WINDOW_W{1'b0}});
+  // Stay busy through the candidate checks, so that the sequencer's gap stays shut
+  // until cand_valid or ev_reject ends the decision
+  assign det_busy       = (window_reg != {WINDOW_W{1'b0}}) || (|check_valid_reg);
   assign cand_valid     = cand_reg;
   assign cand_boundary  = boundary_reg[5];
   assign cand_timestamp = stamp_reg;

@@ -18,7 +18,7 @@ module pvl_led_lut (
     input  wire [  `PVL_SAMPLE_W-1:0] lutp_fine_gain,
     input  wire                       lut_wr,
     input  wire                       lut_rd,
-    output wire                       lut_rd_ready,
+    output wire                       lut_ready,
     input  wire [`PVL_LUT_ADDR_W-1:0] lut_addr,
     input  wire [`PVL_LUT_DATA_W-1:0] lut_wdata,
     output wire [`PVL_LUT_DATA_W-1:0] lut_rdata,
@@ -246,7 +246,7 @@ module pvl_led_lut (
   end
 
   // Clear the epoch, enable and bank pipelines
-  // The bank select reaches lut_rd_ready and the read mux, so it must be
+  // The bank select reaches lut_ready and the read mux, so it must be
   // known before the first sample arrives.
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -311,11 +311,10 @@ module pvl_led_lut (
 
   // Read the active bank
   // The datapath wins a bank over the window. They meet only in the clocks after a bank
-  // swap, while the register file refuses window writes and holds a window read until
-  // lut_rd_ready.
+  // swap, and the register file holds a window read or write until lut_ready.
   assign lut_read = valid_reg[5] && enable_reg[5];
   assign apb_bank = ~cfg_new[`PVL_CFG_LUT_BANK];
-  assign lut_rd_ready = !(lut_read && (bank_reg[5] == apb_bank));
+  assign lut_ready = !(lut_read && (bank_reg[5] == apb_bank));
 
   genvar b;
   generate
@@ -349,7 +348,7 @@ module pvl_led_lut (
   always @(posedge clk) begin
     if (!rst_n) begin
       apb_read_bank_reg <= 1'b0;
-    end else if (lut_rd && lut_rd_ready) begin
+    end else if (lut_rd && lut_ready) begin
       apb_read_bank_reg <= apb_bank;
     end
   end

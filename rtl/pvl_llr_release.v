@@ -46,6 +46,15 @@ module pvl_llr_release #(
     end
   end
 
+  // Mark an entry pushed at or after its load clock due at once. A pause of the ADC
+  // port inside a symbol delays its beats past the release tag, which assumes a
+  // sample in every clock.
+  wire [CYCLE_W-1:0] push_wait;
+  wire               push_late;
+
+  assign push_wait = push_release - cycle_count - {{(CYCLE_W - 1) {1'b0}}, 1'b1};
+  assign push_late = push_wait[CYCLE_W-1] || (push_wait == {CYCLE_W{1'b0}});
+
   // Mark every entry whose load clock has come
   integer entry;
   always @(posedge clk) begin
@@ -58,7 +67,7 @@ module pvl_llr_release #(
         end
       end
       if (push) begin
-        due_reg[write_index] <= 1'b0;
+        due_reg[write_index] <= push_late;
       end
     end
   end

@@ -30,7 +30,7 @@ module pvl_regs #(
     input  wire                         commit_drained,
     output wire                         lut_wr,
     output wire                         lut_rd,
-    input  wire                         lut_rd_ready,
+    input  wire                         lut_ready,
     output wire [  `PVL_LUT_ADDR_W-1:0] lut_addr,
     output wire [  `PVL_LUT_DATA_W-1:0] lut_wdata,
     input  wire [  `PVL_LUT_DATA_W-1:0] lut_rdata,
@@ -380,16 +380,18 @@ module pvl_regs #(
       || (in_window && (s_apb_pstrb != 4'hF))
       || (in_table_window && table_entry_too_large)));
 
-  // Windows take one wait state, registers none. A LUT read repeats its strobe
-  // while the datapath reads the addressed bank, and completes in the clock
-  // after the LUT has taken it.
+  // Windows take one wait state, registers none. A LUT read or write repeats
+  // its strobe while the datapath reads the addressed bank, and completes in
+  // the clock after the LUT has taken it. After a bank swap taken while the
+  // receiver is disabled or at a flush, the samples of the old epoch still read
+  // the window's bank for up to about 2,100 clocks.
   wire window_start;
-  wire lut_read_held;
+  wire lut_held;
 
   assign complete = access && (!in_window || window_wait_reg);
   assign register_write = complete && s_apb_pwrite && !access_error;
   assign window_start = access && in_window && !window_wait_reg && !access_error;
-  assign lut_read_held = window_start && in_lut_window && !s_apb_pwrite && !lut_rd_ready;
+  assign lut_held = window_start && in_lut_window && !lut_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -397,7 +399,7 @@ module pvl_regs #(
       window_wait_reg <= 1'b0;
     end else begin
       active_reg <= 1'b1;
-      window_wait_reg <= access && in_window && !window_wait_reg && !lut_read_held;
+      window_wait_reg <= access && in_window && !window_wait_reg && !lut_held;
     end
   end
 

@@ -65,7 +65,7 @@ module pvl_top #(
   // RAM windows
   wire                           lut_wr;
   wire                           lut_rd;
-  wire                           lut_rd_ready;
+  wire                           lut_ready;
   wire [`PVL_LUT_ADDR_W-1:0]     lut_addr;
   wire [`PVL_LUT_DATA_W-1:0]     lut_wdata;
   wire [`PVL_LUT_DATA_W-1:0]     lut_rdata;
@@ -175,7 +175,7 @@ module pvl_top #(
       .commit_drained  (commit_drained),
       .lut_wr          (lut_wr),
       .lut_rd          (lut_rd),
-      .lut_rd_ready    (lut_rd_ready),
+      .lut_ready    (lut_ready),
       .lut_addr        (lut_addr),
       .lut_wdata       (lut_wdata),
       .lut_rdata       (lut_rdata),
@@ -230,7 +230,7 @@ module pvl_top #(
       .commit_drained  (commit_drained),
       .lut_wr          (lut_wr),
       .lut_rd          (lut_rd),
-      .lut_rd_ready    (lut_rd_ready),
+      .lut_ready    (lut_ready),
       .lut_addr        (lut_addr),
       .lut_wdata       (lut_wdata),
       .lut_rdata       (lut_rdata),

@@ -301,9 +301,10 @@ select. A ``lut_wr`` writes ``lut_wdata`` at ``lut_addr`` in that clock. A
 commit that swaps banks, samples of the old epoch still read the bank that
 the window addresses until the last of them has passed the LUT, up to about
 2,100 clocks with a sample in every clock. The datapath has priority there.
-``lut_rd_ready`` is low in every clock in which the datapath reads that
-bank, a ``lut_rd`` is taken only in a clock with ``lut_rd_ready`` high, and
-the register file repeats the strobe until it is taken (interface
-specification, Requests that meet). An APB write that meets the datapath is
-never possible, because the register file refuses it while the commit is
-pending.
+``lut_ready`` is low in every clock in which the datapath reads that
+bank, a ``lut_rd`` or ``lut_wr`` is taken only in a clock with
+``lut_ready`` high, and the register file repeats the strobe until it is
+taken (interface specification, Requests that meet). The register file
+refuses window writes while a commit is pending, but a commit taken while
+the receiver is disabled or completed by a flush clears that at once, while
+samples of the old epoch still pass the LUT.

@@ -208,14 +208,19 @@ SOS beat has been written and whose EOS beat has not yet been presented.
 Beats leave in order as soon as they are in the buffer, except an EOS beat,
 which is presented with ``tvalid`` in the clock in which ``cycle_count``
 equals its release tag. An EOS beat that reaches the head of the buffer after
-that clock, behind a stalled beat, is presented as soon as it can be.
+that clock, behind a stalled beat, is presented as soon as it can be. The
+release tag assumes a sample in every clock, so a pause of the ADC port
+inside a symbol can bring its SOS beat after the release tag. Such an entry,
+whose release tag lies up to 32,767 clocks before the clock of its SOS beat,
+is due at once.
 ``SYMBOL`` of every data beat is the number of the symbol it belongs to.
 
 A group that arrives in clock T is written into the buffer in clock T + 1
 when the ring holds no earlier beat and no abort or header beat is owed, and
 a beat written into an empty buffer in clock W is presented in clock W + 4.
 The ring can hold two beats ahead of the EOS beat, so the last group of a
-symbol must arrive at least 7 clocks before its release tag.
+symbol must arrive at least 7 clocks before its release tag for ``L_FIX`` to
+hold. With a sample in every clock it does.
 
 Drop
 ~~~~

@@ -100,8 +100,11 @@ decided while the window is still open. When the window runs out without an
 accepted pair, ``ev_false_alarm`` pulses once. A decision, accepted or
 rejected, empties the table at once, discards the peaks formed in the next
 eight samples and closes the window nine samples after the one at which the
-second peak was formed. ``det_busy`` is high while a window is open. These
-sample offsets assume samples in every clock.
+second peak was formed. ``det_busy`` is high while a window is open and
+while a decided pair is in the candidate checks below, so it falls in the
+clock of ``cand_valid``, ``ev_reject`` or ``ev_false_alarm`` and the
+sequencer's gap stays shut from the trigger to the outcome. These sample
+offsets assume samples in every clock.
 
 Candidate checks and timestamp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -212,9 +212,9 @@ Port                      Behaviour
                           accepted LED LUT window access, with ``lut_addr`` (word
                           index) and ``lut_wdata`` valid in the same clock.
                           ``lut_rdata`` must be valid in the next clock, which is
-                          the clock in which ``pready`` rises. A LUT read
-                          repeats its strobe in every clock in which
-                          ``lut_rd_ready`` is low and is taken in the first
+                          the clock in which ``pready`` rises. A LUT read or
+                          write repeats its strobe in every clock in which
+                          ``lut_ready`` is low and is taken in the first
                           clock with it high. A refused access gives no strobe.
 ``tbl_wr``, ``tbl_rd``    the same for the loading-table window.
 ``flush``                 one-clock pulse in the clock after the completion of a

@@ -17,7 +17,8 @@ module pvl_apb_checker #(
     input logic              pready,
     input logic              pslverr,
     input logic              lut_rd,
-    input logic              lut_rd_ready,
+    input logic              lut_wr,
+    input logic              lut_ready,
     input logic              cfg_epoch,
     input logic              commit_req,
     input logic              commit_take,
@@ -95,7 +96,7 @@ module pvl_apb_checker #(
 
   a_window_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_of_reset && psel && penable && !pready && !(lut_rd && !lut_rd_ready)
+                   out_of_reset && psel && penable && !pready && !((lut_rd || lut_wr) && !lut_ready)
                    |=> pready)
   else $error("APB window access took more than its wait state");
 
@@ -155,7 +156,8 @@ bind pvl_regs pvl_apb_checker #(
     .pready      (s_apb_pready),
     .pslverr     (s_apb_pslverr),
     .lut_rd      (lut_rd),
-    .lut_rd_ready(lut_rd_ready),
+    .lut_wr      (lut_wr),
+    .lut_ready   (lut_ready),
     .cfg_epoch   (cfg_epoch),
     .commit_req  (commit_req),
     .commit_take (commit_take),

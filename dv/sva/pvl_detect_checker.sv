@@ -6,6 +6,7 @@ module pvl_detect_checker (
     input logic [31:0] newest_index,
     input logic [11:0] window,
     input logic        det_busy,
+    input logic [4:1]  checks,
     input logic        cand_valid,
     input logic [31:0] cand_boundary,
     input logic        ev_false_alarm,
@@ -40,7 +41,12 @@ module pvl_detect_checker (
   assert property (@(posedge clk) disable iff (!rst_n || flush) window <= 12'd3264);
 
   a_busy_is_window :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) det_busy == (window != 12'd0));
+  assert property (@(posedge clk) disable iff (!rst_n || flush) det_busy == ((window != 12'd0) || (checks != 4'd0)));
+
+  // Keep the gap shut from the decision to its outcome
+  a_busy_to_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      $fell(det_busy) && !$past(flush) |-> cand_valid || ev_reject || ev_false_alarm);
 
   a_false_alarm_closes :
   assert property (@(posedge clk) disable iff (!rst_n || flush) ev_false_alarm |-> !det_busy);
@@ -78,6 +84,7 @@ bind pvl_detect pvl_detect_checker u_detect_checker (
     .newest_index   (in_index_reg[0]),
     .window         (window_reg),
     .det_busy       (det_busy),
+    .checks         (check_valid_reg),
     .cand_valid     (cand_valid),
     .cand_boundary  (cand_boundary),
     .ev_false_alarm (ev_false_alarm),

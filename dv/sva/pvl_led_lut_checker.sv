@@ -12,7 +12,7 @@ module pvl_led_lut_checker (
     input logic       queue_pop,
     input logic       lut_wr,
     input logic       lut_rd,
-    input logic       lut_rd_ready,
+    input logic       lut_ready,
     input logic       datapath_read,
     input logic       datapath_bank,
     input logic       apb_bank
@@ -48,17 +48,15 @@ module pvl_led_lut_checker (
   // The window and the datapath never share a bank in one clock
   wire datapath_in_apb_bank = datapath_read && (datapath_bank == apb_bank);
 
-  assert property (@(posedge clk) disable iff (!rst_n) lut_rd && lut_rd_ready |-> !datapath_in_apb_bank)
-  else $error("LUT window read taken while the datapath reads that bank");
+  assert property (@(posedge clk) disable iff (!rst_n) (lut_rd || lut_wr) && lut_ready |-> !datapath_in_apb_bank)
+  else $error("LUT window access taken while the datapath reads that bank");
 
-  assert property (@(posedge clk) disable iff (!rst_n) lut_rd && !lut_rd_ready |-> datapath_in_apb_bank)
-  else $error("LUT window read held while the datapath leaves that bank alone");
+  assert property (@(posedge clk) disable iff (!rst_n) (lut_rd || lut_wr) && !lut_ready |-> datapath_in_apb_bank)
+  else $error("LUT window access held while the datapath leaves that bank alone");
 
-  assert property (@(posedge clk) disable iff (!rst_n) lut_wr |-> !datapath_in_apb_bank)
-  else $error("LUT window write while the datapath reads that bank");
-
-  // Held window reads are visible in coverage
-  cover property (@(posedge clk) disable iff (!rst_n) lut_rd && !lut_rd_ready);
+  // Held window reads and writes are visible in coverage
+  cover property (@(posedge clk) disable iff (!rst_n) lut_rd && !lut_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) lut_wr && !lut_ready);
 
   // Dropped entries are visible in coverage
   cover property (@(posedge clk) disable iff (!rst_n) lutp_valid && !queue_push);
@@ -76,7 +74,7 @@ bind pvl_led_lut pvl_led_lut_checker u_led_lut_checker (
     .queue_pop  (queue_pop),
     .lut_wr     (lut_wr),
     .lut_rd     (lut_rd),
-    .lut_rd_ready(lut_rd_ready),
+    .lut_ready(lut_ready),
     .datapath_read(lut_read),
     .datapath_bank(bank_reg[5]),
     .apb_bank   (apb_bank)

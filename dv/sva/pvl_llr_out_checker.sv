@@ -104,11 +104,8 @@ module pvl_llr_out_checker #(
   a_eos_entry :
   assert property (head_valid && head_eos |-> release_valid);
 
-  // The last group of a symbol leaves time for its release
-  logic [`PVL_CYCLE_W-1:0] slack;
-  assign slack = s_tag[`PVL_STAG_RELEASE] - cycle_count;
-  a_release_slack :
-  assert property (group_accept && s_last |-> slack >= 16'd7 && slack < 16'h8000);
+  // The last group of a symbol leaves time for its release while the ADC port takes a
+  // sample in every clock (see pvl_release_checker in pvl_top_checker.sv)
 
   // Buffer level counts every beat written and read, so none is lost or doubled
   a_level_count :

@@ -304,6 +304,7 @@ module tb_reset;
   task automatic apb_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit err,
                             output int waits);
+    int limit;
     apb_idle_due = 1'b0;
     s_apb_psel <= 1'b1;
     s_apb_penable <= 1'b0;
@@ -315,11 +316,13 @@ module tb_reset;
     @(posedge clk);
     s_apb_penable <= 1'b1;
     waits = 0;
+    // A LUT window access waits while the old epoch's samples read its bank
+    limit = (addr[15:12] == 4'h4) ? CommitClocks + 16 : 100;
     @(posedge clk);
     while (s_apb_pready !== 1'b1) begin
       waits++;
-      if (waits > 100) begin
-        fail($sformatf("APB access to 0x%04h: no pready in 100 clocks", addr));
+      if (waits > limit) begin
+        fail($sformatf("APB access to 0x%04h: no pready in %0d clocks", addr, limit));
         break;
       end
       @(posedge clk);
@@ -1540,6 +1543,7 @@ module tb_reset;
       if (commit_case == "flush") test_commit_with_flush();
       else if (commit_case == "enable") test_commit_after_enable();
       else if (commit_case == "soft_reset") test_commit_behind_soft_reset();
+      else if (commit_case == "lut_write") test_lut_write_after_swap();
       else fail($sformatf("unknown +commit=%s", commit_case));
       test_clean_frame("clean frame after the flushed commits");
       if (errors == 0)

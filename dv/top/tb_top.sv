@@ -199,6 +199,10 @@ module tb_top;
   bit llr_stall_done = 1'b0;
   longint rpt_stall_until = -1;
   longint commit_at[$];
+  // For a commit requested where the specification defers it to the next gap: the
+  // sample its drain may not complete before, and the sample the model takes it at
+  longint commit_after[$];
+  longint commit_model_at[$];
   logic [15:0] commit_reg[$];
   int commit_value[$];
   int lut_curve = 0;
@@ -1342,6 +1346,10 @@ module tb_top;
         frame_llr_mode[1] = LlrNone;
         frame_rpt_mode[1] = RptNone;
       end
+      "top_commit_window", "top_commit_window_gain": begin
+        num_frames = 3;
+        for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 4, 0, 2, 8704);
+      end
       "top_commit_scale": begin
         num_frames = 3;
         uses_tables = 1;
@@ -1449,6 +1457,21 @@ module tb_top;
       commit_at.push_back(pvl_model_frame_b(1) - 1152 + 100);
       commit_reg.push_back(`PVL_REG_LLR_SCALE);
       commit_value.push_back(32'h00C0);
+    end
+    // Commits requested inside frame 1's detection window wait for the gap after it
+    if (test_name == "top_commit_window") begin
+      commit_at.push_back(pvl_model_frame_b(1));
+      commit_reg.push_back(`PVL_REG_LLR_SCALE);
+      commit_value.push_back(32'h00C0);
+      commit_after.push_back(pvl_model_frame_end(1));
+      commit_model_at.push_back(pvl_model_frame_end(1) + 64);
+    end
+    if (test_name == "top_commit_window_gain") begin
+      commit_at.push_back(pvl_model_frame_b(1) + 800);
+      commit_reg.push_back(`PVL_REG_AGC_CTRL);
+      commit_value.push_back(32'h0000_0C00);
+      commit_after.push_back(pvl_model_frame_end(1));
+      commit_model_at.push_back(pvl_model_frame_end(1) + 64);
     end
     if (test_name == "top_rpt_stall") rpt_stall_until = pvl_model_frame_end(2) + LFix + 4000;
     if (test_name == "top_commit_scale") begin
@@ -1799,6 +1822,19 @@ module tb_top;
                commit_reg[i], commit_value[i]);
       write_config(commit_reg[i], 32'(commit_value[i]));
       apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+      // The frame in flight ends before the gap in which the commit is taken, and
+      // COMMIT_PENDING stays set while it is in flight
+      if (i < commit_model_at.size()) begin
+        logic [31:0] status;
+        do begin
+          apb_read(`PVL_REG_STATUS, status);
+          if (!status[0] && adc_driven < commit_after[i]) begin
+            fail($sformatf("commit done at sample %0d, before sample %0d of the frame in flight",
+                           adc_driven, commit_after[i]));
+            break;
+          end
+        end while (adc_driven < commit_model_at[i]);
+      end
       pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
       wait_commit(30000);
     end

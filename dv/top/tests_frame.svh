@@ -78,6 +78,12 @@
         llr_ready_pct = 100;
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 4, 0, 3, 8704);
       end
+      "top_adc_stall_data": begin
+        // The ADC port pauses inside a data body of frame 1, past its symbol's release
+        num_frames = 3;
+        llr_ready_pct = 100;
+        for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 4, 0, 6, 8704);
+      end
       "top_hdr_clip": begin
         num_frames = 4;
         snr_db = 30.0;
@@ -112,6 +118,12 @@
         timeout_commit_at = pvl_model_frame_b(2) + 2000;
         $display("  frame 2: header deadline at sample %0d", pvl_model_frame_b(2) + HdrDeadline);
       end
+      "top_adc_stall_data": begin
+        // Raw sample B + 7788 reaches the resampler 2048 samples later, in the body of DATA 1
+        adc_pause_at = pvl_model_frame_b(1) + 7788;
+        adc_pause_clocks = 2000;
+        $display("  ADC paused for %0d clocks before sample %0d", adc_pause_clocks, adc_pause_at);
+      end
       "top_adc_stall": begin
         adc_pause_at = pvl_model_frame_b(1) + 3800;
         $display("  ADC paused for %0d clocks before sample %0d, deadline of frame 1 at sample %0d",
@@ -145,7 +157,7 @@
     case (test_name)
       "top_hdr_timeout": timeout_commit();
       "top_lut_swap": lut_swap_reads();
-      "top_adc_stall": pause_adc();
+      "top_adc_stall", "top_adc_stall_data": pause_adc();
       default: ;
     endcase
   endtask
@@ -183,7 +195,7 @@
              adc_driven, adc_driven - deadline);
   endtask
 
-  // Hold s_adc_valid low inside a header body, which must neither time out nor shift anything
+  // Hold s_adc_valid low inside a body, which must neither time out, drop nor shift anything
   task automatic pause_adc();
     while (adc_driven < adc_pause_at) @(posedge clk);
     adc_running <= 1'b0;

@@ -90,3 +90,55 @@ task automatic test_commit_behind_soft_reset();
   wait_commit_clear("commit behind a soft reset", start, CommitClocks + 16);
   expect_reg(`PVL_REG_IRQ_STATUS, 32'h20, 32'h20, "COMMIT_DONE after the commit behind a soft reset: ");
 endtask
+
+// Write the LUT window right after bank swaps that complete at once: one taken while
+// the receiver is disabled, one completed by a soft reset. Samples of the old epoch
+// still read the window's bank for a while, so each write must wait for the bank
+// and then land.
+task automatic check_lut_words(input string label, input logic [31:0] base_word);
+  for (int i = 0; i < 8; i++) begin
+    expect_reg(`PVL_WIN_LUT_BASE + 16'(4 * i), base_word + 32'(i), 32'hFFFF_FFFF,
+               $sformatf("%s, LUT entry %0d: ", label, i));
+  end
+endtask
+
+task automatic test_lut_write_after_swap();
+  logic [31:0] status;
+  apb_write(`PVL_REG_CTRL, 32'h0000_0000);
+  adc_on = 1'b1;
+  clocks(16);
+
+  step("LUT_EN on bank 0, committed while disabled");
+  apb_write(`PVL_REG_LUT_CTRL, 32'h1);
+  apb_write(`PVL_REG_CTRL, 32'h0000_0004);
+  clocks(3000);
+
+  step("bank 1 committed while disabled, then LUT window writes at once");
+  apb_write(`PVL_REG_LUT_CTRL, 32'h3);
+  apb_write(`PVL_REG_CTRL, 32'h0000_0004);
+  read_status(status);
+  if (status[0] !== 1'b0) fail("commit while disabled still pending");
+  for (int i = 0; i < 8; i++) apb_write(`PVL_WIN_LUT_BASE + 16'(4 * i), 32'h0001_1000 + 32'(i));
+  clocks(3000);
+  check_lut_words("writes after a swap taken while disabled", 32'h0001_1000);
+
+  step("swap to bank 0 taken by the AFE, soft reset while pending, then LUT window writes");
+  enable_receiver("LUT writes behind a soft reset");
+  // Let the samples of the commit taken while disabled leave the sample buffer, so the
+  // one-bit epoch of the next commit is not met by samples two epochs old
+  clocks(2200);
+  apb_write(`PVL_REG_LUT_CTRL, 32'h1);
+  apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+  clocks(100);
+  read_status(status);
+  if (status[0] !== 1'b1) fail("commit no longer pending 100 clocks after it was written");
+  apb_write(`PVL_REG_CTRL, 32'h0000_0003);
+  for (int i = 0; i < 8; i++) apb_write(`PVL_WIN_LUT_BASE + 16'(4 * i), 32'h0002_2000 + 32'(i));
+  clocks(3000);
+  check_lut_words("writes after a soft reset completed the swap", 32'h0002_2000);
+
+  step("LUT off again");
+  apb_write(`PVL_REG_LUT_CTRL, 32'h0);
+  apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+  wait_commit_clear("LUT off again", cycle, CommitClocks + 16);
+endtask

@@ -23,7 +23,7 @@ module tb_led_lut;
   logic [  `PVL_SAMPLE_W-1:0] lutp_fine_gain;
   logic                       lut_wr;
   logic                       lut_rd;
-  logic                       lut_rd_ready;
+  logic                       lut_ready;
   logic [`PVL_LUT_ADDR_W-1:0] lut_addr;
   logic [`PVL_LUT_DATA_W-1:0] lut_wdata;
   logic [`PVL_LUT_DATA_W-1:0] lut_rdata;
@@ -49,7 +49,7 @@ module tb_led_lut;
       .lutp_fine_gain (lutp_fine_gain),
       .lut_wr         (lut_wr),
       .lut_rd         (lut_rd),
-      .lut_rd_ready   (lut_rd_ready),
+      .lut_ready   (lut_ready),
       .lut_addr       (lut_addr),
       .lut_wdata      (lut_wdata),
       .lut_rdata      (lut_rdata),
@@ -103,6 +103,9 @@ module tb_led_lut;
   bit read_taken = 1'b0;
   int reads_taken = 0;
   int reads_held = 0;
+  bit write_taken = 1'b0;
+  int writes_taken = 0;
+  int writes_held = 0;
 
   // Bank read by the datapath in each of the last clocks, newest first
   typedef struct {
@@ -207,8 +210,8 @@ module tb_led_lut;
         logic expect_ready;
         window_bank = ~cfg_new[`PVL_CFG_LUT_BANK];
         expect_ready = !(bank_use[4].read && bank_use[4].bank == window_bank);
-        if (lut_rd_ready !== expect_ready) begin
-          $error("cycle %0d: lut_rd_ready %b, expected %b", cycle, lut_rd_ready, expect_ready);
+        if (lut_ready !== expect_ready) begin
+          $error("cycle %0d: lut_ready %b, expected %b", cycle, lut_ready, expect_ready);
           errors++;
         end
         for (int k = 7; k > 0; k--) bank_use[k] = bank_use[k-1];
@@ -218,7 +221,7 @@ module tb_led_lut;
 
       // Window accesses
       read_taken = 1'b0;
-      if (lut_rd && lut_rd_ready) begin
+      if (lut_rd && lut_ready) begin
         read_t r;
         r.due = cycle + 1;
         r.word = bank_model[~cfg_new[`PVL_CFG_LUT_BANK]][lut_addr];
@@ -228,7 +231,14 @@ module tb_led_lut;
       end else if (lut_rd) begin
         reads_held++;
       end
-      if (lut_wr) bank_model[~cfg_new[`PVL_CFG_LUT_BANK]][lut_addr] = lut_wdata;
+      write_taken = 1'b0;
+      if (lut_wr && lut_ready) begin
+        bank_model[~cfg_new[`PVL_CFG_LUT_BANK]][lut_addr] = lut_wdata;
+        write_taken = 1'b1;
+        writes_taken++;
+      end else if (lut_wr) begin
+        writes_held++;
+      end
     end
   end
 
@@ -462,6 +472,48 @@ module tb_led_lut;
       end
     end
     $display("tb_led_lut: %0d window reads taken, %0d clocks held", reads_taken, reads_held);
+
+    $display("tb_led_lut: window writes in every clock around bank swaps");
+    for (int swap = 0; swap < 12; swap++) begin
+      logic [`PVL_CFG_W-1:0] cfg;
+      logic [9:0] written[$];
+      logic [9:0] address;
+      logic [31:0] word;
+      int lead;
+      int held_before;
+      valid_percent = (swap % 3 == 2) ? 70 : 100;
+      cfg = cfg_new;
+      cfg[`PVL_CFG_LUT_EN] = (swap % 4 != 3);
+      cfg[`PVL_CFG_LUT_BANK] = ~cfg_new[`PVL_CFG_LUT_BANK];
+      held_before = writes_held;
+      cfg_old = cfg_new;
+      cfg_new = cfg;
+      cfg_epoch = ~cfg_epoch;
+      epoch_cfg[cfg_epoch] = cfg;
+      // Repeat each write strobe until the LUT takes it, as the register file does
+      lead = $urandom_range(30, 1);
+      address = 10'($urandom());
+      word = $urandom();
+      for (int k = 0; k < lead + LATENCY + 20; k++) begin
+        if (k == lead) stream_epoch = cfg_epoch;
+        drive_clock(1'b1, 1'b0, address, word);
+        if (write_taken) begin
+          written.push_back(address);
+          address = 10'($urandom());
+          word = $urandom();
+        end
+      end
+      if (valid_percent == 100 && epoch_cfg[~cfg_epoch][`PVL_CFG_LUT_EN] && writes_held == held_before) begin
+        $error("swap %0d: no window write was held after the swap", swap);
+        errors++;
+      end
+      // Read every written entry back from the window's bank
+      foreach (written[i]) begin
+        int waits;
+        window_read(written[i], waits);
+      end
+    end
+    $display("tb_led_lut: %0d window writes taken, %0d clocks held", writes_taken, writes_held);
 
     $display("tb_led_lut: back-to-back entries");
     valid_percent = 100;

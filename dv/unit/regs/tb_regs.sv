@@ -46,7 +46,7 @@ module tb_regs #(
   // Windows
   logic lut_wr;
   logic lut_rd;
-  logic lut_rd_ready = 1'b1;
+  logic lut_ready = 1'b1;
   int lut_busy_percent = 0;
   logic [`PVL_LUT_ADDR_W-1:0] lut_addr;
   logic [31:0] lut_wdata;
@@ -102,7 +102,7 @@ module tb_regs #(
       .commit_drained(commit_drained),
       .lut_wr        (lut_wr),
       .lut_rd        (lut_rd),
-      .lut_rd_ready  (lut_rd_ready),
+      .lut_ready  (lut_ready),
       .lut_addr      (lut_addr),
       .lut_wdata     (lut_wdata),
       .lut_rdata     (lut_rdata),
@@ -282,33 +282,33 @@ module tb_regs #(
   int window_strobes = 0;
   int strobe_clock_error = 0;
   bit access_waiting = 1'b0;
-  bit held_read_waiting = 1'b0;
+  bit held_access_waiting = 1'b0;
 
-  function automatic bit in_lut_read();
-    return !pwrite && paddr[15:12] == 4'h4 && paddr[1:0] == 2'b00;
+  function automatic bit in_lut_access();
+    return paddr[15:12] == 4'h4 && paddr[1:0] == 2'b00;
   endfunction
 
-  // A held LUT read repeats its strobe until the LUT takes it
-  int held_reads = 0;
-  int lut_read_errors = 0;
-  bit lut_read_taken = 1'b0;
+  // A held LUT read or write repeats its strobe until the LUT takes it
+  int held_accesses = 0;
+  int lut_access_errors = 0;
+  bit lut_access_taken = 1'b0;
   always @(posedge clk) begin
-    if (lut_wr || (lut_rd && lut_rd_ready) || tbl_wr || tbl_rd) begin
+    if (((lut_wr || lut_rd) && lut_ready) || tbl_wr || tbl_rd) begin
       window_strobes++;
-      // A strobe belongs to the first clock of the access phase or follows a held read
-      if (!(psel && penable) || (access_waiting && !held_read_waiting)) strobe_clock_error++;
+      // A strobe belongs to the first clock of the access phase or follows a held access
+      if (!(psel && penable) || (access_waiting && !held_access_waiting)) strobe_clock_error++;
     end
-    if (lut_rd && !lut_rd_ready) held_reads++;
+    if ((lut_rd || lut_wr) && !lut_ready) held_accesses++;
     // The access completes in the clock after the LUT took the read, and not before
-    if (psel && penable && pready && in_lut_read() && !lut_read_taken) lut_read_errors++;
-    if (psel && penable && !pready && lut_read_taken && rst_n) lut_read_errors++;
-    lut_read_taken <= lut_rd && lut_rd_ready;
-    held_read_waiting <= lut_rd && !lut_rd_ready;
+    if (psel && penable && pready && !pslverr && in_lut_access() && !lut_access_taken) lut_access_errors++;
+    if (psel && penable && !pready && lut_access_taken && rst_n) lut_access_errors++;
+    lut_access_taken <= (lut_rd || lut_wr) && lut_ready;
+    held_access_waiting <= (lut_rd || lut_wr) && !lut_ready;
     access_waiting <= psel && penable && !pready && rst_n;
-    lut_rd_ready <= ($urandom_range(99) >= lut_busy_percent);
-    if (lut_wr) lut_model[lut_addr] <= lut_wdata;
+    lut_ready <= ($urandom_range(99) >= lut_busy_percent);
+    if (lut_wr && lut_ready) lut_model[lut_addr] <= lut_wdata;
     if (tbl_wr) table_model[tbl_addr] <= tbl_wdata;
-    if (lut_rd && lut_rd_ready) lut_rdata <= lut_model[lut_addr];
+    if (lut_rd && lut_ready) lut_rdata <= lut_model[lut_addr];
     else lut_rdata <= $urandom();
     if (tbl_rd) tbl_rdata <= table_model[tbl_addr];
     else tbl_rdata <= $urandom();
@@ -412,8 +412,10 @@ module tb_regs #(
     apb(1'b1, address, data, strobe, unused, error, waits);
     check(error == expect_error, $sformatf(
           "write %h to %h: pslverr %0d, expected %0d", data, address, error, expect_error));
-    check(waits == (is_window(address) ? 1 : 0), $sformatf(
-          "write to %h: %0d wait states", address, waits));
+    if (lut_busy_percent == 0 || address[15:12] != 4'h4 || expect_error) begin
+      check(waits == (is_window(address) ? 1 : 0), $sformatf(
+            "write to %h: %0d wait states", address, waits));
+    end
     if (is_window(address)) begin
       check(window_strobes - strobes_before == (expect_error ? 0 : 1), $sformatf(
             "write to %h: %0d window strobes", address, window_strobes - strobes_before));
@@ -852,13 +854,20 @@ module tb_regs #(
     read_expect(16'h800C, 32'hAAAA_AAAA, 1'b0);
     check(strobe_clock_error == 0, "window strobe outside the first access clock");
 
-    $display("regs: LUT window reads held while the datapath reads the bank");
-    held_reads = 0;
+    $display("regs: LUT window reads and writes held while the datapath reads the bank");
+    held_accesses = 0;
     lut_busy_percent = 70;
     for (int index = 0; index < 100; index++) begin
       logic [15:0] address;
+      logic [31:0] word;
       address = 16'h4000 + 16'(4 * $urandom_range(1023));
-      read_expect(address, lut_model[address[11:2]], 1'b0);
+      if (index % 2 == 0) begin
+        word = $urandom();
+        write_expect(address, word, 4'hF, 1'b0);
+        read_expect(address, word, 1'b0);
+      end else begin
+        read_expect(address, lut_model[address[11:2]], 1'b0);
+      end
       if (index % 10 == 0) begin
         read_expect(16'h000, 32'h50564C01, 1'b0);
         address = 16'h8000 + 16'(4 * $urandom_range(255));
@@ -867,9 +876,9 @@ module tb_regs #(
     end
     lut_busy_percent = 0;
     clocks(1);
-    check(held_reads > 50, $sformatf("only %0d LUT window read clocks held", held_reads));
-    check(lut_read_errors == 0, $sformatf(
-          "%0d LUT window reads completed out of step with the LUT", lut_read_errors));
+    check(held_accesses > 50, $sformatf("only %0d LUT window access clocks held", held_accesses));
+    check(lut_access_errors == 0, $sformatf(
+          "%0d LUT window accesses completed out of step with the LUT", lut_access_errors));
     check(strobe_clock_error == 0, "window strobe outside its access clock");
 
     $display("regs: counters and interrupts");
