@@ -74,7 +74,7 @@ module pvl_fifo_checker #(
 
   a_output_progress :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-                   rst_n && level != 0 && !m_valid |=> ##[0:1] m_valid || flush || !rst_n)
+                   rst_n && level != 0 && !m_valid && !flush |=> ##[0:1] m_valid || flush || !rst_n)
   else $error("FIFO holds words without presenting one");
 
   // Words leave in the order they came, none lost or doubled

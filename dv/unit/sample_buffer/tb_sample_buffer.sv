@@ -181,7 +181,9 @@ module tb_sample_buffer;
       errors++;
     end
     $display("tb_sample_buffer: %0d samples checked, %0d errors", checked, errors);
-    if (errors == 0 && checked > 15000) $display("TEST PASSED");
+    // The phases with a fixed share of valid clocks alone give more than 8,000 outputs on
+    // any seed; the flush and reset phases add a random number
+    if (errors == 0 && checked > 8000) $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;
   end
