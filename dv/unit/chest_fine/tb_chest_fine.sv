@@ -5,6 +5,7 @@
 module tb_chest_fine;
 
   localparam int FRAMES = 300;
+  localparam int CLAMP_FRAMES = 12;
   localparam int WATCHDOG = 400000;
   localparam real TWO_PI = 6.283185307179586;
   // Rounding once gives half a unit. The CORDIC angles are within 2 units of
@@ -15,6 +16,9 @@ module tb_chest_fine;
   // fit and the 64 clocks that the specification allows
   localparam int ANGLE_CLOCKS = 40;
   localparam int FIT_CLOCKS = 64;
+  // Limits of the fit rate, sat22 in 2^-30 samples per sample
+  localparam longint FIT_RATE_MAX = (longint'(1) << 21) - 1;
+  localparam longint FIT_RATE_MIN = -(longint'(1) << 21);
 
   // Clock and DUT
   logic clk = 1'b0;
@@ -144,6 +148,10 @@ module tb_chest_fine;
   int errors = 0;
   real worst = 0.0;
   int exact_checked = 0;
+  string mode;
+  int fit_rates_low = 0;
+  int fit_rates_high = 0;
+  longint last_fit_rate = 0;
 
   // Integer helpers of the specification
   function automatic longint wrap(input longint value, input int width);
@@ -183,6 +191,7 @@ module tb_chest_fine;
     step3 = header ? wrap(y[0] - y[2], 19) : wrap(3 * step2, 19);
     slope_sum = 3 * step2 + 10 * step3;
     fit_rate = saturate(round_shift(119622 * slope_sum, 16), 22);
+    last_fit_rate = fit_rate;
     rate_value = fit_rate + round_shift(weight_value * (saturate(loop_rate, 22) - fit_rate), 15);
     centre = 32 * first + 14 * step2 + 4 * step3;
     referral = (rate_value * (5095 - 2 * backoff_value)) >>> 12;
@@ -212,13 +221,58 @@ module tb_chest_fine;
       errors++;
     end
     if (want_rate == 32767 || want_rate == -32768) rates_saturated++;
+    if (last_fit_rate == FIT_RATE_MIN) fit_rates_low++;
+    if (last_fit_rate == FIT_RATE_MAX) fit_rates_high++;
+  endtask
+
+  // Training delays of a failed header in the rate clamp mode. A lag-32
+  // delay more than 2 samples from its lag-256 delay slips the unwrap by 4
+  // samples, so the blended delay of TRAIN2 moves by 3.5 samples; noise
+  // correlations, as from a false detection, give unrelated delays.
+  task automatic clamp_frame(input int index, inout real lag32[3], inout real lag256[2],
+                             output bit compare_double);
+    compare_double = 1'b1;
+    case (index % 3)
+      0: lag32[1] = lag256[1] - uniform(2.05, 2.45);
+      1: lag32[1] = lag256[1] + uniform(2.05, 2.45);
+      default: begin
+        for (int i = 0; i < 2; i++) begin
+          lag256[i] = uniform(-16.0, 16.0);
+          lag32[i]  = uniform(-16.0, 16.0);
+        end
+        compare_double = 1'b0;
+      end
+    endcase
+    train_weight = (index % 2 == 0) ? 16'd0 : 16'd32768;
+  endtask
+
+  // Clamped fit rate and the reported rate that follows from it
+  task automatic check_clamp(input int index, input int rate_value, input bit slipped);
+    longint want_fit;
+    int want_rate;
+    if (!slipped) return;
+    want_fit = (index % 3 == 0) ? FIT_RATE_MIN : FIT_RATE_MAX;
+    if (last_fit_rate != want_fit) begin
+      $error("frame %0d: fit rate %0d of the slipped unwrap, expected the limit %0d", index,
+             last_fit_rate, want_fit);
+      errors++;
+    end
+    // W = 0 keeps the clamped rate, W = 32768 takes the loop's zero rate
+    want_rate = 0;
+    if (train_weight == 16'd0) want_rate = (index % 3 == 0) ? -32768 : 32767;
+    if (rate_value != want_rate) begin
+      $error("frame %0d: reported rate %0d with W = %0d, expected %0d", index, rate_value,
+             train_weight, want_rate);
+      errors++;
+    end
   endtask
 
   task automatic run_frame(input int index);
     real ppm, first, noise, step2, step3;
     real lag32[3], lag256[2], blended[2];
     real loop_rate, fit_rate, combined, start, expected, early, miss;
-    bit header_good, end_first;
+    bit header_good, end_first, compare_double;
+    real unwrapped;
     int end_delay;
     longint last_event;
     int count_before;
@@ -250,12 +304,22 @@ module tb_chest_fine;
     // The fits without the end-of-frame rate take the rate as zero when the
     // loop is off
     train_weight = (index % 3 == 2) ? 16'd32768 : 16'd0;
+    compare_double = 1'b1;
+
+    // Failed headers whose training delays lie far apart
+    if (mode == "rate_clamp") clamp_frame(index, lag32, lag256, compare_double);
+    if (mode == "rate_clamp") header_good = 1'b0;
 
     // Double-precision fit
-    for (int i = 0; i < 2; i++) blended[i] = 0.875 * lag256[i] + 0.125 * lag32[i];
+    for (int i = 0; i < 2; i++) begin
+      unwrapped  = lag256[i] + 4.0 * $floor((lag32[i] - lag256[i]) / 4.0 + 0.5);
+      blended[i] = 0.875 * unwrapped + 0.125 * lag32[i];
+    end
     step2 = blended[1] - blended[0];
     step3 = header_good ? lag32[2] - blended[0] : 3.0 * step2;
     fit_rate = (3.0 * step2 + 10.0 * step3) / 35904.0;
+    if (fit_rate > FIT_RATE_MAX / 1073741824.0) fit_rate = FIT_RATE_MAX / 1073741824.0;
+    if (fit_rate < FIT_RATE_MIN / 1073741824.0) fit_rate = FIT_RATE_MIN / 1073741824.0;
     combined = fit_rate - train_weight / 32768.0 * fit_rate;
     start = blended[0] - backoff + (7.0 * step2 + 2.0 * step3) / 16.0 - combined * (2547.5 - backoff);
     early = 64.0 * wrap32(start);
@@ -362,10 +426,13 @@ module tb_chest_fine;
     if (miss > 1024.0) miss -= 2048.0;
     if (miss < -1024.0) miss += 2048.0;
     if (miss < 0.0) miss = -miss;
+    if (!compare_double) miss = 0.0;
     if (miss > worst) worst = miss;
-    if (index % 25 == 0 || miss > FINE_BOUND)
+    if (index % 25 == 0 || miss > FINE_BOUND || mode == "rate_clamp")
       $display("frame %0d: backoff %0d, %0.1f ppm, header %0d, weights %0d %0d: fine %0d/64, expected %0.3f/64",
                index, backoff, ppm, header_good, weight, train_weight, fine, expected);
+    if (mode == "rate_clamp" && pulse_values.size() == 1)
+      check_clamp(index, pulse_rates[0], compare_double);
     if (miss > FINE_BOUND) begin
       $error("frame %0d: fine offset %0d/64 is %0.3f/64 from the double-precision fit", index, fine,
              miss);
@@ -374,10 +441,14 @@ module tb_chest_fine;
   endtask
 
   initial begin
+    int frames;
+    if (!$value$plusargs("MODE=%s", mode)) mode = "random";
+    frames = (mode == "rate_clamp") ? CLAMP_FRAMES : FRAMES;
+    $display("tb_chest_fine: mode %s, %0d frames", mode, frames);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
-    for (int index = 0; index < FRAMES; index++) run_frame(index);
+    for (int index = 0; index < frames; index++) run_frame(index);
 
     // A flush in the wait for the frame's end leaves no final fine offset
     $display("frame: flush before the frame's end");
@@ -415,7 +486,7 @@ module tb_chest_fine;
              FINE_BOUND);
     $display("%0d fine offsets compared bit for bit with the specification's integer fit",
              exact_checked);
-    if (exact_checked < FRAMES) begin
+    if (exact_checked < frames) begin
       $error("only %0d fine offsets compared bit for bit", exact_checked);
       errors++;
     end
@@ -423,6 +494,14 @@ module tb_chest_fine;
     if (rates_saturated == 0) begin
       $error("no fit rate reached the limits of the report field");
       errors++;
+    end
+    if (mode == "rate_clamp") begin
+      $display("%0d fit rates at the lower limit and %0d at the upper limit of sat22",
+               fit_rates_low, fit_rates_high);
+      if (fit_rates_low == 0 || fit_rates_high == 0) begin
+        $error("the fit rate did not reach both limits");
+        errors++;
+      end
     end
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
