@@ -201,6 +201,9 @@ module tb_afe_front;
   logic sat_frame_pending;
   int sat_frame_check_cycle;
   real fine_error_max = 0.0;
+  int reference_clamps = 0;
+  real fine_gain_exact = 0.0;
+  string mode;
 
   // Signal generator
   int adc_offset_true = 0;
@@ -217,6 +220,7 @@ module tb_afe_front;
   logic [31:0] mod_b = 32'hFFFF_FFFF;
   logic [31:0] mod_end = 32'h0;
   int preamble_table[512];
+  real preamble_scale = 1.0;
   int valid_percent = 100;
   int force_rail_first = -1;
   int bump_first = -1;
@@ -261,7 +265,7 @@ module tb_afe_front;
     light += $signed($urandom_range(2 * noise_amplitude)) - noise_amplitude;
     pos = int'(i - mod_b);
     if (modulation != 0 && pos >= -1152 && i != mod_end && pos < int'(mod_end - mod_b)) begin
-      if (pos < -64) light += preamble_table[(pos+1152)%512];
+      if (pos < -64) light += preamble_scale * preamble_table[(pos+1152)%512];
       else light += $signed($urandom_range(2 * modulation)) - modulation;
     end
     if (rail_percent != 0 && $urandom_range(99) < rail_percent)
@@ -322,7 +326,10 @@ module tb_afe_front;
     end
     big_p = longint'(reference) * y;
     t = big_p >> (15 - s / 2);
-    if (t >= (64'd1 << 17)) return 16'hFFFF;
+    if (t >= (64'd1 << 17)) begin
+      reference_clamps++;
+      return 16'hFFFF;
+    end
     t = (t + 1) >> 1;
     if (t > 65535) t = 65535;
     return t[15:0];
@@ -368,6 +375,7 @@ module tb_afe_front;
         count++;
       end
       ms = ms / count;
+      fine_gain_exact = (ms > 0.0) ? real'(cfg[`PVL_CFG_FINE_REF]) / $sqrt(ms) : 0.0;
       if (ms > 1.0e4 && model_fine_gain != 16'hFFFF) begin
         real exact, got, err;
         exact = real'(cfg[`PVL_CFG_FINE_REF]) / $sqrt(ms);
@@ -375,8 +383,12 @@ module tb_afe_front;
         err   = (got - exact) / exact;
         if (err < 0) err = -err;
         if (err > fine_error_max) fine_error_max = err;
-        if (err > 0.004) begin
-          $error("fine gain %f differs from the double reference %f", got, exact);
+        // The floors of x * x >> 13 and of the block sums >> 4 can lower F by
+        // 158, or 10112 / ms of the preamble's power, so a dim preamble's
+        // gain can lie up to 5056 / ms above the exact one.
+        if (err > 0.004 + 5056.0 / ms) begin
+          $error("fine gain %f differs from the double reference %f by more than %f", got, exact,
+                 0.004 + 5056.0 / ms);
           errors++;
         end
       end
@@ -991,6 +1003,63 @@ module tb_afe_front;
     gap_open   = 1'b1;
   endtask
 
+  // Fine gains of 4 and above, which the Q2.14 field cannot hold: a dim
+  // preamble at the reset FINE_REF and a large FINE_REF on a full preamble,
+  // then a dim preamble whose gain stays below 4
+  task automatic gain_clamp_frames(input logic [CFG_W-1:0] base_cfg,
+                                   input logic [TIA_BUS_W-1:0] tia);
+    automatic real scales[3] = '{0.35, 1.0, 0.5};
+    automatic logic [15:0] references[3] = '{16'h0800, 16'h9000, 16'h0800};
+    logic [CFG_W-1:0] cfg;
+    int clamps_before;
+    int clamped_frames;
+    clamped_frames = 0;
+    cfg = base_cfg;
+    cfg[`PVL_CFG_MANUAL_CODE] = 6'd0;
+    cfg[`PVL_CFG_GAIN_DELAY] = 8'd4;
+    cfg[`PVL_CFG_SETTLE] = 8'd8;
+    ambient_level = 0;
+    for (int k = 0; k < 3; k++) begin
+      cfg[`PVL_CFG_FINE_REF] = references[k];
+      commit(cfg, tia);
+      run_clocks(2000);
+      preamble_scale = scales[k];
+      clamps_before = reference_clamps;
+      run_frame(model_index + 6000, 1, 600, -1);
+      $display("tb_afe_front: FINE_REF %h, preamble scale %0.2f, gain %0.3f in double precision, fine gain %h",
+               references[k], scales[k], fine_gain_exact, model_fine_gain);
+      if (model_fine_sum <= 0) begin
+        $error("frame %0d: the preamble group was not usable", k);
+        errors++;
+      end
+      // Compare the saturation with the double-precision gain
+      if (fine_gain_exact >= 4.01 && (model_fine_gain != 16'hFFFF || reference_clamps == clamps_before)) begin
+        $error("frame %0d: gain %0.3f gave %h without the reference clamp", k, fine_gain_exact,
+               model_fine_gain);
+        errors++;
+      end
+      if (fine_gain_exact < 3.99 && model_fine_gain == 16'hFFFF) begin
+        $error("frame %0d: gain %0.3f saturated", k, fine_gain_exact);
+        errors++;
+      end
+      if (reference_clamps != clamps_before) clamped_frames++;
+    end
+    preamble_scale = 1.0;
+
+    s_adc_valid   = 1'b0;
+    valid_percent = 0;
+    run_clocks(20);
+    if (entry_queue.size() != 0) begin
+      $error("%0d entries never came", entry_queue.size());
+      errors++;
+    end
+    $display("tb_afe_front: %0d afe samples, %0d entries, %0d frames with the reference clamp, %0d errors",
+             checked_afe, entries_checked, clamped_frames, errors);
+    if (errors == 0 && entries_checked >= 6 && clamped_frames == 2) $display("TEST PASSED");
+    else $error("TEST FAILED");
+    $finish;
+  endtask
+
   initial begin
     logic [CFG_W-1:0] cfg;
     logic [TIA_BUS_W-1:0] tia;
@@ -1025,6 +1094,10 @@ module tb_afe_front;
     #1;
     s_adc_valid = 1'b1;
     rst_n = 1'b1;
+
+    if (!$value$plusargs("MODE=%s", mode)) mode = "random";
+    $display("tb_afe_front: mode %s", mode);
+    if (mode == "gain_clamp") gain_clamp_frames(cfg, tia);
 
     $display("tb_afe_front: offset and rails at unity gain");
     rail_percent = 10;
