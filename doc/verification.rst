@@ -2037,6 +2037,8 @@ Flush with an LLR beat presented                               top_reset, llr_ou
 Flush with a report beat presented and in mid-report           top_reset, stats_report_directed
 Commit while disabled, on an idle link and inside a frame      top_reset, top_reset_aco
 Commit at random clocks of the sample stream                   afe_front_random
+Fine gain clamped at 4 or more and at the rounding carry       afe_front_gain_clamp
+Fit rate of a failed header at both 22-bit limits              chest_fine_rate_clamp
 ``PSLVERR`` for each refusal rule                              top_reset, top_regs, regs_directed
 LLR buffer overflow during a 1024-QAM symbol                   llr_out_directed, top_llr_drop
 Report stream stalled across three frames                      stats_report_directed,

@@ -202,6 +202,7 @@ module tb_afe_front;
   int sat_frame_check_cycle;
   real fine_error_max = 0.0;
   int reference_clamps = 0;
+  longint last_reference_t = 0;
   real fine_gain_exact = 0.0;
   string mode;
 
@@ -304,11 +305,10 @@ module tb_afe_front;
     return longint'($floor(16384.0 / $sqrt((j + 0.5) / 64.0) + 0.5));
   endfunction
 
-  // Fine gain as the specification states
-  function automatic logic [15:0] fine_gain_of(input longint f, input logic [15:0] reference);
-    longint fn, v, y, p, q, w, big_p, t;
-    int s;
-    if (f == 0) return 16'hFFFF;
+  // Inverse square root of a nonzero fine sum and its even shift, as the
+  // specification states
+  function automatic longint inverse_root(input longint f, output int s);
+    longint fn, v, y, p, q, w;
     fn = f;
     s  = 0;
     while (fn < (64'd1 << 24)) begin
@@ -324,8 +324,17 @@ module tb_afe_front;
       y = (y * w) >> 15;
       if (y > 65535) y = 65535;
     end
-    big_p = longint'(reference) * y;
-    t = big_p >> (15 - s / 2);
+    return y;
+  endfunction
+
+  // Fine gain as the specification states
+  function automatic logic [15:0] fine_gain_of(input longint f, input logic [15:0] reference);
+    longint y, t;
+    int s;
+    if (f == 0) return 16'hFFFF;
+    y = inverse_root(f, s);
+    t = (longint'(reference) * y) >> (15 - s / 2);
+    last_reference_t = t;
     if (t >= (64'd1 << 17)) begin
       reference_clamps++;
       return 16'hFFFF;
@@ -1003,9 +1012,28 @@ module tb_afe_front;
     gap_open   = 1'b1;
   endtask
 
+  // Fine sum of the preamble group at boundary b, from the generator with
+  // noise, flicker and rails off and a TIA gain of 0x4000 (x = 4 c)
+  function automatic longint preamble_fine_sum(input logic [31:0] b);
+    longint sum_q, block, x;
+    int first;
+    sum_q = 0;
+    first = 64 * (int'(b - 1088) / 64);
+    for (int k = 0; k < 16; k++) begin
+      block = 0;
+      for (int i = 0; i < 64; i++) begin
+        x = 4 * (longint'(adc_code(32'(first + 64 * k + i))) - 2048);
+        block += (x * x) >> 13;
+      end
+      sum_q += block >> 4;
+    end
+    return 2 * sum_q;
+  endfunction
+
   // Fine gains of 4 and above, which the Q2.14 field cannot hold: a dim
   // preamble at the reset FINE_REF and a large FINE_REF on a full preamble,
-  // then a dim preamble whose gain stays below 4
+  // then a dim preamble whose gain stays below 4, and a FINE_REF for which
+  // t = 2^17 - 1 rounds up to 2^16
   task automatic gain_clamp_frames(input logic [CFG_W-1:0] base_cfg,
                                    input logic [TIA_BUS_W-1:0] tia);
     automatic real scales[3] = '{0.35, 1.0, 0.5};
@@ -1045,6 +1073,57 @@ module tb_afe_front;
       if (reference_clamps != clamps_before) clamped_frames++;
     end
     preamble_scale = 1.0;
+
+    // Choose the level and FINE_REF of the rounding carry
+    begin
+      logic [31:0] b;
+      longint f, y, reference;
+      int shift;
+      bit found;
+      noise_amplitude = 0;
+      flicker_amplitude = 0;
+      b = model_index + 9000;
+      mod_b = b;
+      mod_end = b + 4288 + 1088;
+      modulation = frame_modulation;
+      found = 1'b0;
+      for (int level = 1400; level < 1700 && !found; level++) begin
+        ambient_level = level;
+        f = preamble_fine_sum(b);
+        y = inverse_root(f, shift);
+        reference = ((longint'(131071) << (15 - shift / 2)) + y - 1) / y;
+        found = (reference <= 65535) && (((reference * y) >> (15 - shift / 2)) == 131071);
+      end
+      if (!found) begin
+        $error("no level from 1400 to 1699 gives t = 131071 with a 16-bit FINE_REF");
+        errors++;
+      end
+      cfg[`PVL_CFG_FINE_REF] = 16'(reference);
+      commit(cfg, tia);
+      run_frame(b, 1, 600, -1);
+      $display("tb_afe_front: FINE_REF %h, level %0d, F %0d, t %0d, gain %0.5f in double precision, fine gain %h",
+               cfg[`PVL_CFG_FINE_REF], ambient_level, f, last_reference_t, fine_gain_exact,
+               model_fine_gain);
+      if (2 * model_fine_sum != f || last_reference_t != 131071 || model_fine_gain != 16'hFFFF) begin
+        $error("rounding carry: F %0d (expected %0d), t %0d, fine gain %h, expected t = 131071 and 0xFFFF",
+               2 * model_fine_sum, f, last_reference_t, model_fine_gain);
+        errors++;
+      end
+      // The clamped gain stays within the double-precision bound
+      if (fine_gain_exact > 0.0) begin
+        real ms, error_value;
+        ms = (real'(reference) / fine_gain_exact) ** 2;
+        error_value = (65535.0 / 16384.0 - fine_gain_exact) / fine_gain_exact;
+        if (error_value < 0.0) error_value = -error_value;
+        if (error_value > 0.004 + 5056.0 / ms) begin
+          $error("rounding carry: 0xFFFF lies %f from the double-precision gain %f", error_value,
+                 fine_gain_exact);
+          errors++;
+        end
+      end
+      noise_amplitude = 3;
+      ambient_level = 0;
+    end
 
     s_adc_valid   = 1'b0;
     valid_percent = 0;
