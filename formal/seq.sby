@@ -19,14 +19,15 @@ gap: smtbmc yices
 order: smtbmc yices
 
 [script]
-own: read_slang --top pvl_seq_formal -I . -D SEQ_OWN pvl_seq_gap.v pvl_seq.v seq.sv
-bound: read_slang --top pvl_seq_formal -I . -D SEQ_BOUND pvl_seq_gap.v pvl_seq.v seq.sv
-gap: read_slang --top pvl_seq_formal -I . -D SEQ_GAP pvl_seq_gap.v pvl_seq.v seq.sv
-order: read_slang --top pvl_seq_formal -I . -D SEQ_ORDER pvl_seq_gap.v pvl_seq.v seq.sv
+own: read_slang --top pvl_seq_formal -I . -D SEQ_OWN pvl_seq_gap.v pvl_seq.v hdr_cut.sv seq.sv
+bound: read_slang --top pvl_seq_formal -I . -D SEQ_BOUND pvl_seq_gap.v pvl_seq.v hdr_cut.sv seq.sv
+gap: read_slang --top pvl_seq_formal -I . -D SEQ_GAP pvl_seq_gap.v pvl_seq.v hdr_cut.sv seq.sv
+order: read_slang --top pvl_seq_formal -I . -D SEQ_ORDER pvl_seq_gap.v pvl_seq.v hdr_cut.sv seq.sv
 prep
 
 [files]
 rtl/pvl_defs.vh
 rtl/pvl_seq_gap.v
 rtl/pvl_seq.v
+formal/hdr_cut.sv
 formal/seq.sv
