@@ -264,7 +264,8 @@ least easily. ``make formal`` runs every task of every ``.sby`` file under
 prints one line per proof with PASS, FAIL or KNOWN and its time. Each file has one
 harness (``formal/*.sv``) that instantiates the unit, drives its inputs
 freely within the interface rules (``assume``) and checks the property with
-immediate assertions. A proof fails the target when it ends with a
+immediate assertions. The sequencer and drain harnesses share the header
+decoder cut in ``formal/hdr_cut.sv``. A proof fails the target when it ends with a
 counterexample, an error, an undecided result or its time limit (900 s, and
 300 s for ``llr_order_write``, ``llr_order_read`` and ``seq_order``). A
 failing proof that the known-issues list names (``formal:NAME``) is printed as KNOWN with its reason and, as in ``make
@@ -310,8 +311,8 @@ harnesses use these techniques:
   to zero and gives the symbol numbers one bit, which still gives every
   final-symbol decision.
 * Arithmetic cut out where it cannot steer the property: the header decoder
-  in the sequencer proofs, the logarithm and the bank RAMs in the statistics
-  proofs and the interpolator datapath in the resampler proof are replaced in
+  in the sequencer and drain proofs, the logarithm and the bank RAMs in the
+  statistics proofs and the interpolator datapath in the resampler proof are replaced in
   the harness by modules whose outputs are free inputs (the interpolator
   keeps its 16-clock valid pipeline). A free output covers every value the
   real block can give, so the cut can hide no counterexample, but it can
@@ -383,6 +384,19 @@ Proof                  Module, size           Property and assumptions
                                               of the header body) after the older one's, in the signed
                                               modular sense of the deadline comparison, so the oldest
                                               waiting frame reaches its deadline first. Same assumptions
+``drain_owed``         ``pvl_regs`` and       a ``commit_drained`` pulse ends an owed drain (a commit
+                       ``pvl_seq``, DCO,      taken with the receiver enabled outside a flush, with no
+                       header decoder cut     flush, disable or pulse since) or comes within two clocks
+                       out                    of a flush. Assumes the APB4 requester rules, the decoder
+                                              rules of ``seq_own`` and that the AFE takes a pending
+                                              commit only at a sample in the sequencer's gap; every
+                                              other input of both units is free
+``drain_pending``      as ``drain_owed``      ``COMMIT_PENDING`` clears outside a flush clock only when
+                                              no record open in the clock of the epoch swap, or opened
+                                              in it, is still open, a ``lin_valid`` sample of the new
+                                              epoch has come since the swap, and ``llr_idle`` and
+                                              ``rpt_idle`` were high in the clock before the pulse.
+                                              Same assumptions
 ``stats_dco``,         ``pvl_stats_report``,  a bank is claimed only when no frame and no report owns it,
 ``stats_aco``          log and bank RAMs cut  scrubbed only then, and read for a report only while that
                        out, each build        report owns it; a report gives up its bank only when its last
@@ -453,6 +467,11 @@ header, and ``seq_order`` proves that the deadline of a younger waiting frame
 lies at least 4,288 samples after it. The AFE index advances by at most one
 sample a clock, so the oldest waiting frame times out long before the index
 reaches the next deadline, and the next frame is then the oldest.
+The drain proofs take ``lin_valid``, ``lin_epoch``, ``llr_idle`` and
+``rpt_idle`` as free inputs. They prove the drain rule of the sequencer and
+the register file, but not that the sample buffer, the LED LUT, the LLR
+output and the report unit give these signals rightly, which only the
+top-level tests check.
 
 The last run of the proofs, ``python3 formal/run_formal.py --jobs 8``
 within ``make ci`` (``.ci/run`` in a clean clone of the release commit,
@@ -472,6 +491,28 @@ its buffer, were run again with ``--filter 'llr_(hold|drop|abort_count)'``
 and passed, ``llr_drop`` in 130 s. The other proofs were not run on these
 changes.
 
+``python3 formal/run_formal.py --filter '^(seq|drain)' --jobs 4`` was run
+after ``drain_owed`` and ``drain_pending`` were added and the header decoder
+cut moved to its own file. All six passed in 46 s, ``drain_owed`` in 6 s and
+``drain_pending`` in 5 s with ``abc pdr``, so both are unbounded and cover
+every frame phase, disable, soft reset and flush that the inputs can give.
+The other proofs were not run on this change. Two faults planted in a copy of
+``pvl_seq_gap`` outside the repository show that the drain proofs fail on a
+broken drain. With a drain started also for a commit taken while the
+receiver was disabled, ``drain_owed`` fails at step 7, and ``drain_pending``
+fails at step 8: the drain left open ends at a new sample in the clock in
+which the AFE takes the next commit, and ``COMMIT_PENDING`` clears with a
+frame accepted before that take still open. With an epoch change up to three
+clocks after a flush drained at once, ``drain_pending`` fails at step 10 on a
+commit written in the APB access right after a soft reset, which clears
+before any sample of the new epoch has come. ``drain_owed`` passes on that
+fault, because the pulse ends an owed drain. Without the gap rule on the
+AFE's take, ``drain_pending`` fails at step 11 with a frame accepted in the
+clock of the swap, which the sequencer's drain does not wait for. Copies of
+the harness whose assertions forbid an owed pulse away from a flush, or a
+clear that waited for an open record and for a new sample, fail at step 9
+and step 14, so both events are reachable and neither proof is vacuous.
+
 Each property is also written as a concurrent assertion in the bound
 checker of its unit, so the existing tests check it in simulation:
 ``a_order`` and ``a_scoreboard_level`` in ``pvl_fifo_checker``,
@@ -483,14 +524,15 @@ of a word written since the last reset or restart), ``a_no_write_lost``,
 ``a_epoch_swap_drained`` and ``a_epoch_config_kept`` in
 ``pvl_apb_checker``, ``a_open_free``, ``a_release_once``,
 ``a_deadline_bound``, ``a_deadline_order``, ``a_last_symbol_bound`` and
-``a_gap_closed`` in ``pvl_seq_checker``, ``a_read_not_scrubbed`` and ``a_read_not_collecting``
+``a_gap_closed`` and ``a_drained_owed`` in ``pvl_seq_checker``, ``a_read_not_scrubbed`` and ``a_read_not_collecting``
 in ``pvl_stats_bank_checker``, ``a_level_count``,
 ``a_header_outside_frame``, ``a_dropped_frame_aborts``, ``a_ring_order``,
 ``a_ring_drained``, ``a_beat_order`` and ``a_beats_drained`` in
 ``pvl_llr_out_checker`` (with ``a_abort_count``, ``a_abort_first`` and
 ``a_header_first`` for the drop rules), ``a_span_matches_events`` in
 ``pvl_resampler_checker``, and the epoch of the acceptance clock in
-``pvl_afe_front_checker``.
+``pvl_afe_front_checker``. The clear rule of ``drain_pending`` spans the
+register file and the sequencer and has no concurrent assertion of its own.
 In simulation the LLR order is checked for every LLR and every beat, against
 a scoreboard of the LLRs in the packing ring and of the beats in the buffer,
 rather than for two marks.
