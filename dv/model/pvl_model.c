@@ -45,6 +45,7 @@
 #define SEED_TRAINING 0x0B5
 #define SEED_PILOTS 0x155
 #define SEED_HDR_SCRAMBLE 0x1A3
+#define HDR_FIELD_BITS 0xFFFFFFFFFFFF0000ULL
 
 /*
  * Bit-exact coverage by section of the datapath specification: 2 follows the
@@ -150,6 +151,8 @@ typedef struct {
     int guard;
     int gain;
     int hdr_error;
+    uint64_t hdr_mask;
+    uint64_t hdr_value;
     int decoy_length;
     int decoy_gap;
     int cut;
@@ -831,6 +834,15 @@ void pvl_model_set_frame_header_error(int frame, int kind)
         model.frames[frame].hdr_error = kind;
 }
 
+void pvl_model_set_frame_header_bits(int frame, uint64_t mask, uint64_t value)
+{
+    ensure_init();
+    if (frame >= 0 && frame < MAX_FRAMES) {
+        model.frames[frame].hdr_mask = mask & HDR_FIELD_BITS;
+        model.frames[frame].hdr_value = value & mask & HDR_FIELD_BITS;
+    }
+}
+
 void pvl_model_set_frame_decoy(int frame, int length, int gap)
 {
     ensure_init();
@@ -906,6 +918,25 @@ static void header_scramble(int copies, uint8_t *out)
         memset(out, 0, (size_t)64 * copies);
 }
 
+/*
+ * Nonzero when header bits 63:16 (as a 48-bit word) disagree with the frame's
+ * kind: a good header must pass the field checks and announce the frame as it
+ * is sent, and a field error must fail them (interface specification, Header).
+ */
+static int header_fields_error(const frame_t *f, uint64_t fields)
+{
+    int ver = (int)((fields >> 44) & 15);
+    int mod = (int)((fields >> 40) & 15);
+    int table = (int)((fields >> 38) & 3);
+    int nsym = (int)((fields >> 27) & 0x7FF);
+    int bad = ver != 1 || mod > 10 || nsym < 1 || nsym > MAX_NSYM;
+    if (f->hdr_error == PVL_HDR_FIELD_ERR)
+        return !bad;
+    if (f->hdr_error != PVL_HDR_GOOD)
+        return 0;
+    return bad || mod != f->mod || nsym != f->nsym || (mod == 0 && table != f->table);
+}
+
 static int build_frame(int index, uint64_t *rng)
 {
     frame_t *f = &model.frames[index];
@@ -930,6 +961,14 @@ static int build_frame(int index, uint64_t *rng)
     fields |= (uint64_t)(f->table & 3) << 38;
     fields |= (uint64_t)(f->nsym & 0x7FF) << 27;
     fields |= (uint64_t)(f->seq & 0xFFFF) << 11;
+
+    /* Replace chosen header bits, and refuse a set that the frame's kind contradicts */
+    fields = (fields & ~(f->hdr_mask >> 16)) | (f->hdr_value >> 16);
+    if (f->hdr_mask && header_fields_error(f, fields)) {
+        set_error("frame %d: header bits 0x%012llx contradict the header kind %d", index,
+                  (unsigned long long)fields, f->hdr_error);
+        return -1;
+    }
     f->header = (fields << 16) | pvl_model_crc16(fields);
 
     /* Flip one CRC bit for a header that must fail its check */

@@ -24,6 +24,7 @@ void pvl_model_set_frame_gain(int frame, int code);
 void pvl_model_set_frame_jitter(int on);
 void pvl_model_set_preamble_fit(int on);
 void pvl_model_set_frame_header_error(int frame, int kind);
+void pvl_model_set_frame_header_bits(int frame, uint64_t mask, uint64_t value);
 void pvl_model_set_frame_decoy(int frame, int length, int gap);
 void pvl_model_set_header_plain(int on);
 void pvl_model_set_frame_cut(int frame, int on);

@@ -1233,6 +1233,7 @@ module tb_top;
   `include "tests_calibration.svh"
   `include "tests_random.svh"
   `include "tests_edges.svh"
+  `include "tests_frame_edges.svh"
 
   // Scenario set-up
   task automatic setup_scenario();
@@ -1423,6 +1424,7 @@ module tb_top;
         channel_name = "sco_plus100ppm";
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 10, 0, f ? 30 : 1, 8704);
       end
+      "top_hdr_fields", "top_rpt_banks", "top_frame_extremes": void'(frame_edges_setup());
       default:
         if (!frame_test_setup() && !time_scenario() && !eq_setup() && !record_test_setup() &&
             !calibration_test_setup() && !random_test_setup() &&
@@ -1445,6 +1447,7 @@ module tb_top;
     frame_test_schedule();
     record_test_schedule();
     calibration_test_schedule();
+    frame_edges_schedule();
     if (test_name == "top_commit_preamble") begin
       commit_at.push_back(pvl_model_frame_b(1) - 1152 + 100);
       commit_reg.push_back(`PVL_REG_LLR_SCALE);
@@ -1889,6 +1892,7 @@ module tb_top;
         frame_test_stimulus();
         record_test_stimulus();
         calibration_stimulus();
+        frame_edges_stimulus();
       join_none
       wait_outputs();
       if (!count_misses) check_counters();
