@@ -1899,6 +1899,7 @@ module tb_top;
       frame_test_check();
       record_test_check();
       calibration_check();
+      frame_edges_check();
     end
     summary();
     $finish;

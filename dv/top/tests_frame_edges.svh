@@ -21,9 +21,13 @@
   localparam int BankNoStatsFrame = 3;
   localparam int BankHeldFrame = 6;
 
-  // Extremes: one frame of the longest length among one-symbol frames of every code
+  // Extremes: bursts before the preambles, the last eight spread across the window's end
   localparam int ExtremeDecoyLength = 1400;
+  localparam int ExtremeSpreadFirst = 6;
+  localparam int ExtremeSpreadGap = 1840;
+  localparam int ExtremeSpreadStep = 4;
 
+  int edges_decoy_frames[$];
   int edges_decoy_gaps[$];
   longint bank_stall_end[2];
   longint bank_stall_start = -1;
@@ -121,8 +125,10 @@
       end
       "top_frame_extremes": begin
         // One-symbol frames of every modulation code and loading table around a frame of
-        // 2000 symbols, all at the minimum guard, with false alarms that end 0, 64 and 300
-        // samples before a real preamble
+        // 2000 symbols, all at the minimum guard. Bursts that repeat at lag 512 end 0 and 64
+        // samples before the preambles of frames 0 and 2, and 1840 to 1868 samples before
+        // those of frames 6 to 13, where the burst's window runs out close to the preamble's
+        // trigger.
         num_frames = 14;
         uses_tables = 1;
         check_false_alarms = 1'b1;
@@ -130,10 +136,14 @@
         pvl_model_set_frame(1, 2, 0, MaxNsym, guard);
         for (f = 0; f < 4; f++) pvl_model_set_frame(2 + f, 0, f, 1, guard);
         for (f = 3; f <= 10; f++) pvl_model_set_frame(3 + f, f, 0, 1, guard);
-        edges_decoy_gaps = '{0, 64, 300};
-        pvl_model_set_frame_decoy(0, ExtremeDecoyLength, edges_decoy_gaps[0]);
-        pvl_model_set_frame_decoy(2, ExtremeDecoyLength, edges_decoy_gaps[1]);
-        pvl_model_set_frame_decoy(13, ExtremeDecoyLength, edges_decoy_gaps[2]);
+        edges_decoy_frames = '{0, 2};
+        edges_decoy_gaps = '{0, 64};
+        for (f = ExtremeSpreadFirst; f < num_frames; f++) begin
+          edges_decoy_frames.push_back(f);
+          edges_decoy_gaps.push_back(ExtremeSpreadGap + ExtremeSpreadStep * (f - ExtremeSpreadFirst));
+        end
+        foreach (edges_decoy_frames[i])
+          pvl_model_set_frame_decoy(edges_decoy_frames[i], ExtremeDecoyLength, edges_decoy_gaps[i]);
       end
       default: return 1'b0;
     endcase
@@ -180,9 +190,9 @@
                          bank_stall_start));
       end
       "top_frame_extremes": begin
-        foreach (edges_decoy_gaps[i])
-          $display("  false alarm %0d ends %0d samples before the short preamble", i,
-                   edges_decoy_gaps[i]);
+        foreach (edges_decoy_frames[i])
+          $display("  frame %0d: burst ends %0d samples before the short preamble",
+                   edges_decoy_frames[i], edges_decoy_gaps[i]);
       end
       default: ;
     endcase
@@ -206,4 +216,18 @@
     if (!m_rpt_tvalid || rpt_frame != BankNoStatsFrame + 1)
       fail($sformatf("end of the second stall: report valid %0d on report %0d, report %0d held expected",
                      m_rpt_tvalid, rpt_frame, BankNoStatsFrame + 1));
+  endtask
+
+  // Checks that follow the run
+  task automatic frame_edges_check();
+    int alarms;
+    if (test_name != "top_frame_extremes") return;
+
+    // The spread bursts must fall on both sides of the window's end, or the edge is not reached
+    alarms = pvl_model_fixed_false_alarms();
+    $display("  %0d of %0d bursts end their window without a pair in the bit-exact detection",
+             alarms, edges_decoy_frames.size());
+    if (alarms == 0 || alarms >= num_frames - ExtremeSpreadFirst)
+      fail($sformatf("%0d false alarms from %0d spread bursts, so they do not straddle the window's end",
+                     alarms, num_frames - ExtremeSpreadFirst));
   endtask
