@@ -337,6 +337,7 @@ module tb_top;
   // Sample i is accepted at cycle adc_first_cycle + i, later by the clocks of a pause before it,
   // with the timebase of that clock.
   function automatic longint accept_cycle(input longint index);
+    if (edges_gaps_active()) return edges_accept_cycle(index);
     if (adc_stall_index >= 0 && index >= adc_stall_index) return adc_first_cycle + index + adc_stall_clocks;
     return adc_first_cycle + index;
   endfunction
@@ -537,6 +538,10 @@ module tb_top;
     if (lfix_checked == 0 || latency < lfix_min) lfix_min = latency;
     if (lfix_checked == 0 || latency > lfix_max) lfix_max = latency;
     lfix_checked++;
+    if (edges_gaps_active()) begin
+      edges_gaps_latency(symbol, sample, latency);
+      return;
+    end
     if (sco_enabled && llr_ready_pct == 100 && llr_frame != llr_stall_frame) begin
       track_slips(symbol, sample);
     end else if (sco_enabled) begin
@@ -1424,7 +1429,8 @@ module tb_top;
         channel_name = "sco_plus100ppm";
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 10, 0, f ? 30 : 1, 8704);
       end
-      "top_hdr_fields", "top_rpt_banks", "top_frame_extremes": void'(frame_edges_setup());
+      "top_hdr_fields", "top_rpt_banks", "top_frame_extremes", "top_adc_gaps":
+        void'(frame_edges_setup());
       default:
         if (!frame_test_setup() && !time_scenario() && !eq_setup() && !record_test_setup() &&
             !calibration_test_setup() && !random_test_setup() &&

@@ -27,6 +27,27 @@
   localparam int ExtremeSpreadGap = 1840;
   localparam int ExtremeSpreadStep = 4;
 
+  // Sample gaps: clocks without a sample at chosen edges of a frame, random ones in the next
+  localparam int GapBackoff = 8;
+  localparam int GapLookAhead = 4;
+  localparam int GapWindow = 4352;
+  localparam int GapSlack = 64;
+  localparam int GapRandomPercent = 10;
+  localparam int GapRandomLead = 600;
+  localparam int GapRandomTail = 3500;
+
+  bit edges_gaps = 1'b0;
+  longint edges_accepted[$];
+  longint gap_at[$];
+  int gap_clocks[$];
+  string gap_place[$];
+  bit gap_pauses = 1'b0;
+  int gap_first = 1000;
+  int gap_long = 40000;
+  int gap_worst = 0;
+  int gap_late = 0;
+  tb_stream gap_stream;
+
   int edges_decoy_frames[$];
   int edges_decoy_gaps[$];
   longint bank_stall_end[2];
@@ -145,6 +166,22 @@
         foreach (edges_decoy_frames[i])
           pvl_model_set_frame_decoy(edges_decoy_frames[i], ExtremeDecoyLength, edges_decoy_gaps[i]);
       end
+      "top_adc_gaps": begin
+        // A clean frame, then clocks without a sample at the CP and body edges of a 1024-QAM
+        // frame and across the windows in which its symbols pass the sample buffer and the
+        // FFT, random gaps in every tenth clock over a 64-QAM frame, and gaps before a QPSK
+        // frame's preamble, training and header. With +adc_pauses a last 1024-QAM frame
+        // follows with pauses of 1000 and 40000 clocks in the same windows of two symbols.
+        gap_pauses = $test$plusargs("adc_pauses");
+        num_frames = gap_pauses ? 5 : 4;
+        edges_gaps = 1'b1;
+        llr_ready_pct = 100;
+        pvl_model_set_frame(0, 4, 0, 2, 8704);
+        pvl_model_set_frame(1, 10, 0, 6, guard);
+        pvl_model_set_frame(2, 6, 0, 4, guard);
+        pvl_model_set_frame(3, 2, 0, 2, guard);
+        if (gap_pauses) pvl_model_set_frame(4, 10, 0, 6, guard);
+      end
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -189,6 +226,7 @@
           fail($sformatf("the second stall starts at sample %0d, after report 4 is ready",
                          bank_stall_start));
       end
+      "top_adc_gaps": gap_schedule();
       "top_frame_extremes": begin
         foreach (edges_decoy_frames[i])
           $display("  frame %0d: burst ends %0d samples before the short preamble",
@@ -200,6 +238,7 @@
 
   // Hold both stalls with a report beat presented, and start the second at its sample
   task automatic frame_edges_stimulus();
+    if (test_name == "top_adc_gaps") gap_stimulus_run();
     if (test_name != "top_rpt_banks") return;
     while (adc_driven < bank_stall_end[0] - 1) @(posedge clk);
     if (!m_rpt_tvalid || rpt_frame != 0)
@@ -221,6 +260,7 @@
   // Checks that follow the run
   task automatic frame_edges_check();
     int alarms;
+    if (test_name == "top_adc_gaps") gap_check_run();
     if (test_name != "top_frame_extremes") return;
 
     // The spread bursts must fall on both sides of the window's end, or the edge is not reached
@@ -230,4 +270,116 @@
     if (alarms == 0 || alarms >= num_frames - ExtremeSpreadFirst)
       fail($sformatf("%0d false alarms from %0d spread bursts, so they do not straddle the window's end",
                      alarms, num_frames - ExtremeSpreadFirst));
+  endtask
+
+  // Acceptance clock of every sample while the gap test runs
+  always @(posedge clk) begin
+    if (edges_gaps && rst_n && s_adc_valid === 1'b1) edges_accepted.push_back(longint'(cycle));
+  end
+
+  function automatic bit edges_gaps_active();
+    return edges_gaps;
+  endfunction
+
+  // Clock in which sample index was accepted, or will be with no further gap
+  function automatic longint edges_accept_cycle(input longint index);
+    if (edges_accepted.size() == 0) return adc_first_cycle + index;
+    if (index < edges_accepted.size()) return edges_accepted[index];
+    return edges_accepted[$] + index - edges_accepted.size() + 1;
+  endfunction
+
+  // Clocks without a sample from the acceptance of sample first to that of sample last
+  function automatic longint edges_lost(input longint first, input longint last);
+    return edges_accept_cycle(last) - edges_accept_cycle(first) - (last - first);
+  endfunction
+
+  // Place a pause of the ADC stream before a sample, in the order of the samples
+  function automatic void gap_add(input longint sample, input int clocks, input string place);
+    int i = 0;
+    while (i < gap_at.size() && gap_at[i] < sample) i++;
+    gap_at.insert(i, sample);
+    gap_clocks.insert(i, clocks);
+    gap_place.insert(i, place);
+  endfunction
+
+  // Lay the pauses out from the frames' boundaries (interface specification, Frame format)
+  task automatic gap_schedule();
+    longint b1 = pvl_model_frame_b(1);
+    longint b3 = pvl_model_frame_b(3);
+    longint data0 = b1 + 4352;
+    longint last0 = data0 + 1023 - GapBackoff + GapLookAhead;
+    longint last4 = pvl_model_frame_b(gap_pauses ? 4 : 3) + 4352 + 1023 - GapBackoff + GapLookAhead;
+    gap_stream = new(stream_seed, test_name, "adc_gaps");
+    gap_add(data0 + `PVL_SYM_LEN - 64, 1, "first CP sample of DATA 1");
+    gap_add(data0 + 2 * `PVL_SYM_LEN - GapBackoff, 1, "first body sample of DATA 2 after BACKOFF");
+    gap_add(data0 + 2 * `PVL_SYM_LEN, 3, "nominal body start of DATA 2");
+    gap_add(last0 + 1500, 16, "1500 samples after the last raw sample of DATA 0");
+    gap_add(last0 + 2 * `PVL_SYM_LEN + 2000, 200, "2000 samples after the last raw sample of DATA 2");
+    gap_add(last0 + 5 * `PVL_SYM_LEN + 1200, 64, "1200 samples after the last raw sample of DATA 5");
+    gap_add(pvl_model_frame_end(1) + 1, 5, "first guard sample after frame 1");
+    gap_add(b3 - 1152, 50, "first sample of the short preamble of frame 3");
+    gap_add(b3, 1, "first sample of the TRAIN1 body of frame 3");
+    gap_add(b3 + 3264, 5, "first sample of the header body of frame 3");
+    if (gap_pauses) begin
+      void'($value$plusargs("gap_first=%d", gap_first));
+      void'($value$plusargs("gap_long=%d", gap_long));
+      gap_add(last4 + 1500, gap_first, "1500 samples after the last raw sample of DATA 0 of frame 4");
+      gap_add(last4 + 3 * `PVL_SYM_LEN + 1500, gap_long,
+              "1500 samples after the last raw sample of DATA 3 of frame 4");
+    end
+    foreach (gap_at[i])
+      $display("  pause of %0d clocks before sample %0d, the %s", gap_clocks[i], gap_at[i],
+               gap_place[i]);
+    $display("  random pauses in %0d%% of the clocks from sample %0d to %0d (frame 2)",
+             GapRandomPercent, pvl_model_frame_b(2) - 1152 - GapRandomLead,
+             pvl_model_frame_end(2) + GapRandomTail);
+  endtask
+
+  // Hold s_adc_valid low at each placed pause, and at random over frame 2
+  task automatic gap_stimulus_run();
+    longint random_first = pvl_model_frame_b(2) - 1152 - GapRandomLead;
+    longint random_last = pvl_model_frame_end(2) + GapRandomTail;
+    int next = 0;
+    while (next < gap_at.size() || adc_driven <= random_last) begin
+      @(posedge clk);
+      if (next < gap_at.size() && adc_driven >= gap_at[next]) begin
+        $display("[%0d] ADC paused for %0d clocks before sample %0d, the %s", cycle,
+                 gap_clocks[next], adc_driven, gap_place[next]);
+        adc_running <= 1'b0;
+        repeat (gap_clocks[next]) @(posedge clk);
+        adc_running <= 1'b1;
+        next++;
+      end else if (adc_driven >= random_first && adc_driven <= random_last) begin
+        adc_running <= gap_stream.range(0, 99) >= GapRandomPercent;
+      end else begin
+        adc_running <= 1'b1;
+      end
+    end
+    adc_running <= 1'b1;
+    $display("[%0d] last pause done at sample %0d, %0d clocks without a sample in all", cycle,
+             adc_driven, edges_lost(0, edges_accepted.size() - 1));
+  endtask
+
+  // An EOS beat is never early, and late only by the clocks without a sample while its symbol
+  // and the next one pass the sample buffer and the FFT
+  task automatic edges_gaps_latency(input int symbol, input longint sample, input int latency);
+    longint lost = edges_lost(sample, sample + GapWindow);
+    if (latency - LFix > gap_worst) gap_worst = latency - LFix;
+    if (latency != LFix) gap_late++;
+    if (latency < LFix)
+      fail($sformatf("frame %0d symbol %0d: EOS presented %0d clocks after sample %0d, before L_FIX %0d",
+                     llr_frame, symbol, latency, sample, LFix));
+    else if (latency > LFix + lost + GapSlack)
+      fail($sformatf("frame %0d symbol %0d: EOS presented %0d clocks after sample %0d, %0d clocks without a sample in the %0d after it",
+                     llr_frame, symbol, latency, sample, lost, GapWindow));
+  endtask
+
+  task automatic gap_check_run();
+    $display("  %0d EOS beats after their L_FIX, at most %0d clocks", gap_late, gap_worst);
+    if (m_llr_tvalid)
+      fail($sformatf("LLR beat of frame %0d (tuser 0x%04h) still presented with tready high, %0d clocks after the last transfer",
+                     llr_frame, m_llr_tuser, cycle - llr_last_transfer));
+    if (gain_strobes != 1)
+      fail($sformatf("%0d gain strobes, the test dates only the one before the first pause",
+                     gain_strobes));
   endtask
