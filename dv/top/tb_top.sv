@@ -1429,7 +1429,8 @@ module tb_top;
         channel_name = "sco_plus100ppm";
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 10, 0, f ? 30 : 1, 8704);
       end
-      "top_hdr_fields", "top_rpt_banks", "top_frame_extremes", "top_adc_gaps":
+      "top_hdr_fields", "top_rpt_banks", "top_rpt_banks_drop", "top_frame_extremes",
+      "top_adc_gaps":
         void'(frame_edges_setup());
       default:
         if (!frame_test_setup() && !time_scenario() && !eq_setup() && !record_test_setup() &&

@@ -144,6 +144,24 @@
         frame_rpt_mode[2] = RptDiscard;
         frame_status_extra[BankNoStatsFrame] = 1 << `PVL_ST_NO_STATS;
       end
+      "top_rpt_banks_drop": begin
+        // Frame 0 is dropped on an LLR stall, and its report is presented and held from its
+        // first beat. The report of frame 1 waits, so frame 2 finds no bank, because the
+        // report of a dropped frame keeps the bank that it collected in.
+        num_frames = 4;
+        snr_db = 45.0;
+        llr_ready_pct = 100;
+        pvl_model_set_frame(0, 10, 0, 4, 8704);
+        pvl_model_set_frame(1, 4, 0, 1, guard);
+        pvl_model_set_frame(2, 4, 0, BankLongSymbols, guard);
+        pvl_model_set_frame(3, 4, 0, 1, guard);
+        frame_llr_mode[0] = LlrDrop;
+        frame_status_extra[0] = 1 << `PVL_ST_LLR_DROP;
+        llr_stall_frame = 0;
+        llr_stall_symbol = 1;
+        llr_stall_clocks = 4000;
+        frame_status_extra[2] = 1 << `PVL_ST_NO_STATS;
+      end
       "top_frame_extremes": begin
         // One-symbol frames of every modulation code and loading table around a frame of
         // 2000 symbols, all at the minimum guard. Bursts that repeat at lag 512 end 0 and 64
@@ -226,6 +244,16 @@
           fail($sformatf("the second stall starts at sample %0d, after report 4 is ready",
                          bank_stall_start));
       end
+      "top_rpt_banks_drop": begin
+        decide = AcoBuild ? BankDecideAco : BankDecideDco;
+        bank_stall_end[0] = pvl_model_frame_b(2) + decide + BankStallMargin;
+        rpt_stall_until = bank_stall_end[0];
+        $display("  report stall to sample %0d", bank_stall_end[0]);
+        ready = pvl_model_frame_end(2) + LFix;
+        if (ready < bank_stall_end[0] + 2 * BankReportClocks)
+          fail($sformatf("report 2 is ready at sample %0d, too soon after the stall ends at %0d",
+                         ready, bank_stall_end[0]));
+      end
       "top_adc_gaps": gap_schedule();
       "top_frame_extremes": begin
         foreach (edges_decoy_frames[i])
@@ -239,6 +267,12 @@
   // Hold both stalls with a report beat presented, and start the second at its sample
   task automatic frame_edges_stimulus();
     if (test_name == "top_adc_gaps") gap_stimulus_run();
+    if (test_name == "top_rpt_banks_drop") begin
+      while (adc_driven < bank_stall_end[0] - 1) @(posedge clk);
+      if (!m_rpt_tvalid || rpt_frame != 0)
+        fail($sformatf("end of the stall: report valid %0d on report %0d, report 0 held expected",
+                       m_rpt_tvalid, rpt_frame));
+    end
     if (test_name != "top_rpt_banks") return;
     while (adc_driven < bank_stall_end[0] - 1) @(posedge clk);
     if (!m_rpt_tvalid || rpt_frame != 0)
