@@ -76,7 +76,11 @@ frame starts and latencies back from the model. A frame can carry a header
 fault (``pvl_model_set_frame_header_error``): a wrong CRC, a field out of
 range, a transmitter that stops after the training, or a frame that the
 scenario arranges to miss its header deadline, which the model then expects
-to report ``HDR_TIMEOUT``. ``pvl_model_set_frame_cut`` sends a frame only up
+to report ``HDR_TIMEOUT``. ``pvl_model_set_frame_header_bits`` replaces
+chosen header bits before the CRC is computed, and the build refuses a set
+that contradicts the frame's fault (a good header must pass every field check
+and announce the frame as it is sent, a field error must fail one).
+``pvl_model_set_frame_cut`` sends a frame only up
 to its header body, so that the next frame follows at once.
 ``pvl_model_set_frame_fraction`` places a frame's TRAIN1 body at a chosen
 fraction of a receiver sample. ``pvl_model_set_cal_entry``
@@ -1206,6 +1210,58 @@ top_reset_stalled_aco      data of a 40-symbol 64-QAM frame while the LLR and re
                            their reset values but the write, and one clean frame
                            after it must equal the model in every LLR and report
                            field
+top_hdr_fields,            twelve frames at the minimum guard in which every header
+top_hdr_fields_aco         check meets its limit: ``VER`` 0, 2 and 15, ``MOD`` 11 and
+                           15, ``NSYM`` 0, 2001 and 2047, all three at once, and a
+                           wrong CRC on a header with ``VER`` 0, which must report
+                           ``CRC_ERR`` alone. Between them good frames with every
+                           reserved and sequence bit set, ``MOD`` 10, ``TABLE`` bits
+                           set under ``MOD`` 10, and loading table 3 (empty
+                           symbols). Every failed header must send no LLR beat and
+                           report its status with the header as sent, and every good
+                           frame must equal the model in its header beat, which holds
+                           the reserved bits, and every LLR
+top_rpt_banks,             report ``tready`` low from the start: report 0 is held on
+top_rpt_banks_aco          its first beat, report 1 waits, the report of frame 2
+                           (wrong CRC) is discarded and frame 3 (eight symbols) finds
+                           no bank. The stall ends 500 samples after frame 3's header
+                           is decided, so report 3 must be sent with ``NO_STATS`` and
+                           zero fields. A second stall holds report 4, the report of
+                           frame 5 (field error) waits without a bank, and frame 6
+                           must find a free bank and report statistics equal to the
+                           model. ``CNT_RPT_DROP`` and ``CNT_NO_STATS`` must be 1
+top_rpt_banks_drop,        frame 0 (1024-QAM) dropped on a 4000-clock LLR stall with
+top_rpt_banks_drop_aco     report ``tready`` low, so its report is held on its first
+                           beat and report 1 waits. The dropped frame's report keeps
+                           its bank, so frame 2 must report ``NO_STATS``
+top_frame_extremes,        one-symbol frames of ``MOD`` 1 and 3 to 10 and of loading
+top_frame_extremes_aco,    tables 0 to 3, and a frame of 2000 symbols, all at the
+top_frame_extremes_sco     minimum guard, on ``flat`` and (``_sco``) on
+                           ``sco_plus100ppm`` with ``SCO_EN`` set. Bursts that repeat
+                           at lag 512 end 0 and 64 samples before two preambles,
+                           where the frame joins the burst's validation window, and
+                           1840 to 1868 samples before eight more, which straddle the
+                           end of that window. ``CNT_FALSE`` must equal the bit-exact
+                           detection, which must count a false alarm for some but not
+                           all of the eight, and every frame must equal the model
+top_adc_gaps,              ``s_adc_valid`` low at chosen samples: the first CP sample
+top_adc_gaps_aco           of a symbol, the first body sample with and without
+                           ``BACKOFF``, 16, 200 and 64 clocks 1500, 2000 and 1200
+                           samples after a symbol's last raw sample, where they delay
+                           the symbol at the sample buffer and the FFT after its
+                           release tag was set, and before the preamble, training and
+                           header of a later frame; and in a random 10% of the clocks
+                           over a 64-QAM frame. ``SCO_EN`` is clear. The testbench
+                           records the clock of every accepted sample for the
+                           timestamps, and requires every EOS beat from ``L_FIX`` to
+                           ``L_FIX`` plus 64 and the clocks without a sample in the
+                           4352 samples after the symbol's last raw sample. Every LLR
+                           and report field must equal the model
+top_adc_pause,             as top_adc_gaps (``+adc_pauses``) with a last 1024-QAM frame
+top_adc_pause_aco          paused for 1000 and 40,000 clocks 1500 samples after the
+                           last raw sample of DATA 0 and DATA 3 (``+gap_first`` and
+                           ``+gap_long`` change the two lengths). With ``tready``
+                           always high no frame may be dropped
 =========================  ===========================================================
 
 The LUT scenarios program bank 1 with the inverse of the channel's power-current
