@@ -341,6 +341,7 @@ module tb_top;
   // Sample i is accepted at cycle adc_first_cycle + i, later by the clocks of a pause before it,
   // with the timebase of that clock.
   function automatic longint accept_cycle(input longint index);
+    if (edges_gaps_active()) return edges_accept_cycle(index);
     if (adc_stall_index >= 0 && index >= adc_stall_index) return adc_first_cycle + index + adc_stall_clocks;
     return adc_first_cycle + index;
   endfunction
@@ -541,6 +542,10 @@ module tb_top;
     if (lfix_checked == 0 || latency < lfix_min) lfix_min = latency;
     if (lfix_checked == 0 || latency > lfix_max) lfix_max = latency;
     lfix_checked++;
+    if (edges_gaps_active()) begin
+      edges_gaps_latency(symbol, sample, latency);
+      return;
+    end
     if (sco_enabled && llr_ready_pct == 100 && llr_frame != llr_stall_frame) begin
       track_slips(symbol, sample);
     end else if (sco_enabled) begin
@@ -1237,6 +1242,7 @@ module tb_top;
   `include "tests_calibration.svh"
   `include "tests_random.svh"
   `include "tests_edges.svh"
+  `include "tests_frame_edges.svh"
 
   // Scenario set-up
   task automatic setup_scenario();
@@ -1431,6 +1437,9 @@ module tb_top;
         channel_name = "sco_plus100ppm";
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 10, 0, f ? 30 : 1, 8704);
       end
+      "top_hdr_fields", "top_rpt_banks", "top_rpt_banks_drop", "top_frame_extremes",
+      "top_adc_gaps":
+        void'(frame_edges_setup());
       default:
         if (!frame_test_setup() && !time_scenario() && !eq_setup() && !record_test_setup() &&
             !calibration_test_setup() && !random_test_setup() &&
@@ -1453,6 +1462,7 @@ module tb_top;
     frame_test_schedule();
     record_test_schedule();
     calibration_test_schedule();
+    frame_edges_schedule();
     if (test_name == "top_commit_preamble") begin
       commit_at.push_back(pvl_model_frame_b(1) - 1152 + 100);
       commit_reg.push_back(`PVL_REG_LLR_SCALE);
@@ -1925,12 +1935,14 @@ module tb_top;
         frame_test_stimulus();
         record_test_stimulus();
         calibration_stimulus();
+        frame_edges_stimulus();
       join_none
       wait_outputs();
       if (!count_misses) check_counters();
       frame_test_check();
       record_test_check();
       calibration_check();
+      frame_edges_check();
     end
     summary();
     $finish;
