@@ -466,7 +466,9 @@ Bit     Name         Meaning
 ======  ===========  ============================================================
 
 A report that is open when a soft reset or disable arrives ends at once with
-an abort beat: ``tdata`` zero, ``tuser`` 1 and ``tlast`` set. When a report
+an abort beat: ``tdata`` zero, ``tuser`` 1 and ``tlast`` set. A report that
+has not presented a beat by then ends without one and is not counted, and a
+report waiting behind it is discarded and counted in ``CNT_RPT_DROP``. When a report
 is ready and the previous one is still waiting to start, the newer report is
 discarded and counted in ``CNT_RPT_DROP``. The LLR stream is never affected
 by the report stream.
