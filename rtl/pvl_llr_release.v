@@ -21,6 +21,8 @@ module pvl_llr_release #(
   localparam INDEX_W = $clog2(DEPTH);
   localparam SYMBOL_W = `PVL_SYMNUM_W;
   localparam CYCLE_W = `PVL_CYCLE_W;
+  // With a sample in every clock a release tag lies at most L_FIX + 1023 clocks ahead
+  localparam AHEAD_W = 13;
 
   reg  [SYMBOL_W-1:0] symbol_reg    [0:DEPTH-1];
   reg  [ CYCLE_W-1:0] load_cycle_reg[0:DEPTH-1];
@@ -46,14 +48,15 @@ module pvl_llr_release #(
     end
   end
 
-  // Mark an entry pushed at or after its load clock due at once. A pause of the ADC
-  // port inside a symbol delays its beats past the release tag, which assumes a
-  // sample in every clock.
+  // Mark an entry due at once when its load clock is not ahead by 1 to 2^AHEAD_W - 1
+  // clocks. A pause of the ADC port inside a symbol delays its beats past the release
+  // tag, which assumes a sample in every clock, and a long pause wraps the 16-bit
+  // count, so a tag further ahead than any unpaused symbol can be is a passed one.
   wire [CYCLE_W-1:0] push_wait;
   wire               push_late;
 
   assign push_wait = push_release - cycle_count - {{(CYCLE_W - 1) {1'b0}}, 1'b1};
-  assign push_late = push_wait[CYCLE_W-1] || (push_wait == {CYCLE_W{1'b0}});
+  assign push_late = (|push_wait[CYCLE_W-1:AHEAD_W]) || (push_wait == {CYCLE_W{1'b0}});
 
   // Mark every entry whose load clock has come
   integer entry;

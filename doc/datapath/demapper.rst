@@ -210,9 +210,14 @@ which is presented with ``tvalid`` in the clock in which ``cycle_count``
 equals its release tag. An EOS beat that reaches the head of the buffer after
 that clock, behind a stalled beat, is presented as soon as it can be. The
 release tag assumes a sample in every clock, so a pause of the ADC port
-inside a symbol can bring its SOS beat after the release tag. Such an entry,
-whose release tag lies up to 32,767 clocks before the clock of its SOS beat,
-is due at once.
+inside a symbol can bring its SOS beat after the release tag, and a pause
+longer than 65,535 clocks wraps the tag. With a sample in every clock a tag
+lies at most ``L_FIX`` + 1023 clocks ahead of its SOS beat, so an entry is
+due at once unless its load clock (one clock before the tag) lies 1 to 8,191
+clocks ahead of the clock in which its SOS beat is written. A pause whose
+length lies a little below a multiple of 65,536 clocks can wrap a passed tag
+back into that window, and then holds that symbol's EOS beat for up to 8,191
+clocks.
 ``SYMBOL`` of every data beat is the number of the symbol it belongs to.
 
 A group that arrives in clock T is written into the buffer in clock T + 1
