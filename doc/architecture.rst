@@ -174,10 +174,11 @@ Wrapper                 Construction
 ``pvl_ram_banked``      one read and one write per clock on an even and an odd
                         bank of one port each. A write that meets a read of its own
                         bank waits in a pending register and goes in the next
-                        clock that leaves its bank free. A read of the waiting
-                        word returns it. Reads and writes that each step
-                        through the addresses one by one never lose a write,
-                        and the RAM checker asserts that none is lost.
+                        clock that leaves its bank free. The waiting word is
+                        not forwarded to a read, because neither port may take
+                        one bank in two clocks in a row. Reads and writes that
+                        each step through the addresses one by one never lose
+                        a write, and the RAM checker asserts that none is lost.
 ``pvl_ram_1r1w``        one read and one write per clock at any addresses, on two
                         full copies and a table of one bit per word that names the
                         copy holding the latest word. Reset points every word at
@@ -218,11 +219,11 @@ The training stash is written in bin order and read in bin order by the
 lag-256 correlation, the second pass and the header replay, so even and odd
 banks serve it. The correlation reads bin k - 256 while bin k is written,
 and both lie in one bank, so each write waits one clock and lands while the
-next read takes the other bank. The header bins skip the pilots, so two
-header writes in a row can fall on one bank, and a switch between the
-three readers can put two reads in a row on one bank. No lost write has
-been seen in the chest and top-level tests, where the RAM checker asserts
-it, but no proof covers these orders.
+next read takes the other bank. The header bins are written in bin order
+too, pilots included. A switch between the three readers could put two
+reads in a row on one bank. No lost write has been seen in the chest and
+top-level tests, where the RAM checker asserts it, but no proof covers
+these orders.
 
 The channel and noise memories sit on ``pvl_ram_1r1w``. The pilot
 estimate reads bins 17, 49, 81 and so on, all odd, up to every clock while
