@@ -87,6 +87,8 @@ module tb_llr_out;
   int drops_seen = 0;
   int abort_license = 0;
   bit strict_release = 1'b1;
+  // Release tags that have passed, or lie past any unpaused lead, when the symbol arrives
+  bit passed_tags = 1'b0;
   int frame_number = 0;
   int nsym = 0;
   bit tready_random = 1'b0;
@@ -289,7 +291,7 @@ module tb_llr_out;
             if (strict_release && shown !== beat.release_cycle) begin
               fail($sformatf("EOS presented at %04x, release %04x", shown, beat.release_cycle));
             end
-            if (!strict_release && 16'(shown - beat.release_cycle) >= 16'h8000) begin
+            if (!strict_release && !passed_tags && 16'(shown - beat.release_cycle) >= 16'h8000) begin
               fail($sformatf("EOS presented early at %04x, release %04x", shown, beat.release_cycle
                    ));
             end
@@ -594,6 +596,27 @@ module tb_llr_out;
     wait_idle(8000);
     if (aborts_seen != aborts_before + 1) fail("no abort after the release entries ran out");
     if (drops_seen != 2) fail($sformatf("%0d drops, expected 2", drops_seen));
+
+    // A pause of the ADC port leaves a symbol's release tag behind by the time its
+    // first group arrives, or wraps it far ahead: its EOS beat leaves at once
+    $display("release tags passed or wrapped when the symbol arrives");
+    strict_release = 1'b0;
+    passed_tags = 1'b1;
+    send_header(16, 1'b1);
+    idle(20);
+    for (int n = 0; n < 16; n++) begin
+      int eos_before;
+      int slack;
+      slack = (n < 12) ? n - 10 : (n == 12) ? -40000 : (n == 13) ? 8200 : (n == 14) ? 30000 : -3;
+      eos_before = releases_checked;
+      drive_symbol(n, 4, 8, slack, 1'b1, 1'b1);
+      idle(16);
+      if (releases_checked != eos_before + 1)
+        fail($sformatf("symbol %0d with release slack %0d: EOS beat not presented 16 clocks after its last group",
+                       n, slack));
+    end
+    wait_idle(4000);
+    passed_tags = 1'b0;
 
     // Reset in the middle of a frame
     $display("reset in the middle of a frame");
