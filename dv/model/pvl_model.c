@@ -2568,12 +2568,25 @@ static int fine_gain_of(uint64_t f)
     return gain > 65535 ? 65535 : (int)gain;
 }
 
-/* Compute the guard background, fine gain and ambient of an accepted boundary */
-static void frame_levels(candidate_t *c)
+/* Whether a commit was taken after sample first and up to sample last */
+static int commit_within(int64_t first, int64_t last)
+{
+    for (int i = 0; i < model.ncommits; i++)
+        if (model.commit_index[i] > first && model.commit_index[i] <= last)
+            return 1;
+    return 0;
+}
+
+/*
+ * Compute the guard background, fine gain and ambient of a boundary accepted at sample n.
+ * A group whose blocks do not all carry the epoch of sample n leaves the previous value.
+ */
+static void frame_levels(candidate_t *c, int64_t n)
 {
     int64_t guard_end = (c->boundary - 1216) >= 0 ? (c->boundary - 1216) / BLOCK_LEN : -1;
     int64_t pre_first = (c->boundary - 1088) / BLOCK_LEN;
-    int usable = guard_end >= 8 && guard_end <= fx.nblocks;
+    int usable = guard_end >= 8 && guard_end <= fx.nblocks &&
+                 !commit_within((guard_end - 8) * BLOCK_LEN, n);
     for (int64_t b = guard_end - 8; usable && b < guard_end; b++)
         usable = fx.block_good[b];
     if (usable) {
@@ -2582,7 +2595,8 @@ static void frame_levels(candidate_t *c)
             sum += fx.block_x[b];
         fx.background = (int)sat((sum + 16) >> 5, 16);
     }
-    usable = pre_first >= 0 && pre_first + 16 <= fx.nblocks;
+    usable = pre_first >= 0 && pre_first + 16 <= fx.nblocks &&
+             !commit_within(pre_first * BLOCK_LEN, n);
     for (int64_t b = pre_first; usable && b < pre_first + 16; b++)
         usable = fx.block_good[b];
     if (usable) {
@@ -2648,7 +2662,7 @@ static void accept_pair(int64_t boundary, int64_t n)
     fx.span_set = 1;
     fx.span_move_to = span_end(boundary);
     fx.span_move_at = fx.span_move_to != fx.span_limit ? boundary + (model.aco ? 8152 : 8218) : -1;
-    frame_levels(c);
+    frame_levels(c, n);
 }
 
 /* Form a peak at mark m, evaluated at sample n = m + 2 */
