@@ -1233,6 +1233,7 @@ module tb_top;
   `include "tests_calibration.svh"
   `include "tests_random.svh"
   `include "tests_edges.svh"
+  `include "tests_stress.svh"
 
   // Scenario set-up
   task automatic setup_scenario();
@@ -1426,7 +1427,7 @@ module tb_top;
       default:
         if (!frame_test_setup() && !time_scenario() && !eq_setup() && !record_test_setup() &&
             !calibration_test_setup() && !random_test_setup() &&
-            !edge_test_setup())
+            !edge_test_setup() && !stress_test_setup())
           $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("snr=%f", snr_db));
@@ -1880,6 +1881,9 @@ module tb_top;
     end else if (edge_test_owns()) begin
       repeat (3) @(posedge clk);
       run_edge_test();
+    end else if (stress_test_owns()) begin
+      repeat (3) @(posedge clk);
+      run_stress_test();
     end else begin
       repeat (3) @(posedge clk);
       adc_running <= 1'b1;
