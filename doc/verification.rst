@@ -1206,6 +1206,68 @@ top_reset_stalled_aco      data of a 40-symbol 64-QAM frame while the LLR and re
                            their reset values but the write, and one clean frame
                            after it must equal the model in every LLR and report
                            field
+top_stress_apb,            six frames of random loading through the identity LUT
+top_stress_apb_aco         with random ``tready`` on both streams, one of them
+                           dropped by a stall past the LLR buffer, and an APB access
+                           every one to eight clocks. Every read must give the
+                           specified value: ID, BUILD, VERSION, CTRL, IRQ_ENABLE, the
+                           shadow copies, the TIA and calibration windows, words
+                           written to the inactive LUT and table banks, counters that
+                           never go down and stay zero for events not sent, and
+                           sign-extended signed registers. Shadow writes read back
+                           and are undone before the next commit. Refused accesses
+                           (unmapped, misaligned, read-only, partial strobes, table
+                           entries above 10, and every shadow and window write,
+                           COMMIT or SOFT_RESET with COMMIT while a commit is
+                           pending) get ``PSLVERR`` and change nothing. Writes to
+                           CTRL and ``IRQ_STATUS`` whose byte 0 has no strobe change
+                           no bit of it. Registers and the TIA and calibration
+                           windows take no wait state, LUT and table windows one.
+                           ``irq`` is compared in every clock while the enabled
+                           bits are known, and ``IRQ_STATUS`` after each access to
+                           it. Up to two commits a frame change ``LLR_SCALE`` and
+                           ``LUT_EN``, and every LLR and report is compared with
+                           the model. At the end, 96 commits on an idle link are
+                           each followed by back-to-back writes of one kind (LUT
+                           window, table window, shadowed register, TIA window,
+                           calibration window, COMMIT) at 16 alignments to the
+                           clear, and the first write not refused must take effect
+top_stress_commit,         eight frames, ``tready`` random on both streams, a commit
+top_stress_commit_aco      of a new ``LLR_SCALE`` (and ``LUT_EN`` in three) in each
+                           phase: the TRAIN2 body, the header body, DATA 1, between
+                           the last sample and the header decision of a two-symbol
+                           frame, after the decision while the outputs drain, 400
+                           samples before the next preamble (inside the guard
+                           background's blocks), and the last data symbol. STATUS is
+                           read every few clocks: ``EPOCH`` must not change before
+                           the gap opens (the later of the frame's last sample and
+                           its header decision at B + 8218, B + 8152 in the ACO
+                           build), must change within 64 samples of it and never
+                           back, and ``COMMIT_PENDING`` must stay set until every
+                           frame begun before the take has ended on both streams,
+                           and clear no more than 100 clocks after the later of
+                           that end and 2100 clocks after the take. Every frame is
+                           compared with the model at its own epoch
+top_stress_flush,          clean frames between five frames of eight 16-QAM symbols,
+top_stress_flush_aco       each flushed in one phase (training, header body, data
+                           before and after the header decision, outputs draining)
+                           by a soft reset, a disable, SOFT_RESET with COMMIT in one
+                           write, or a soft reset with a commit pending, with both
+                           streams stalled and, at random, the report of the frame
+                           before held open. The access after the request completes
+                           with no wait state, and a commit taken by the flush
+                           clears with ``EPOCH`` toggled two clocks after the write.
+                           The held beats must leave unchanged, then one LLR abort
+                           beat if the header beat was written and one report abort
+                           beat for an open report, then the flushed frame's report
+                           (``ABORTED``, with ``HDR_OK`` after the decision, frame
+                           count, B, timestamp and header). The LLR beats taken
+                           before the abort are compared with the model,
+                           ``CNT_FRAMES``, ``LLR_SCALE`` and a TIA entry keep their
+                           values, and the next frame must equal the model with
+                           the scale of its epoch. The beats of an open report
+                           before its abort and the statistics beats of a flushed
+                           frame's report are not compared
 =========================  ===========================================================
 
 The LUT scenarios program bank 1 with the inverse of the channel's power-current

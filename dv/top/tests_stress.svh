@@ -435,6 +435,14 @@
     if (!stress_pending && data[StressCommitDone] !== stress_done)
       fail($sformatf("IRQ_STATUS 0x%03h: COMMIT_DONE %0d expected", data, stress_done));
     if (data[31:9] !== '0) fail($sformatf("IRQ_STATUS 0x%08h: bits above 8 set", data));
+
+    // Sticky bits of the frames, which the traffic never clears
+    if (drops_seen > 0 && !data[2])
+      fail($sformatf("IRQ_STATUS 0x%03h: LLR_DROP clear after the abort beat of the drop", data));
+    if (!llr_stall_done && data[2])
+      fail($sformatf("IRQ_STATUS 0x%03h: LLR_DROP set before the stream stalled", data));
+    if (reports_seen > 0 && !data[0])
+      fail($sformatf("IRQ_STATUS 0x%03h: FRAME_DONE clear after a report", data));
   endtask
 
   // Mask and clear COMMIT_DONE, the only status bit whose events the traffic owns
@@ -574,72 +582,104 @@
     end
   endtask
 
-  // Window writes back to back across the clear of a commit on an idle link. The first
-  // write that is not refused must land in the inactive bank. Afterwards both banks are
-  // swapped in, so the words of the banks in use can be read back through the window.
-  localparam int StressClearRounds = 16;
+  // Writes back to back across the clear of a commit on an idle link, one kind a round:
+  // LUT and table windows, a shadowed register, the TIA and calibration windows, and COMMIT.
+  // The first write that is not refused must take effect. Afterwards both banks are swapped
+  // in, so the words of the banks that were in use can be read back through the windows.
+  localparam int StressClearKinds = 6;
+  localparam int StressClearRounds = StressClearKinds * 16;
+  string stress_clear_name[StressClearKinds] = '{
+    "LUT window", "table window", "AGC_TARGET", "TIA window", "calibration window", "COMMIT"
+  };
 
   task automatic stress_clear_writes();
     int lost_entry[$];
     bit lost_lut[$];
     logic [31:0] lost_word[$];
+    int lost_kinds[StressClearKinds];
     logic [31:0] data;
     logic [31:0] status;
     logic [31:0] word;
+    logic [31:0] keep;
     logic [15:0] addr;
     bit err;
     int waits;
     int attempts;
     longint start;
-    longint refused_at;
-    longint accepted_at;
-    $display("[%0d] window writes across the clear of %0d commits", cycle, StressClearRounds);
+    longint accepted;
+    $display("[%0d] writes across the clear of %0d commits", cycle, StressClearRounds);
+    foreach (lost_kinds[k]) lost_kinds[k] = 0;
     for (int round = 0; round < StressClearRounds; round++) begin
-      bit lut = round % 2 == 0;
-      int entry = lut ? 900 + round : 200 + round;
-      addr = 16'((lut ? `PVL_WIN_LUT_BASE : `PVL_WIN_TABLE_BASE) + 4 * entry);
-      word = lut ? 32'hC0DE_0000 + round : 32'h1111_1111 * (round % 10);
-      stress_access(1'b1, addr, word, 4'hF, 1'b0, 1, data);
-      if (lut) stress_lut_inactive[entry] = word;
-      else stress_table_inactive[entry] = word;
+      int kind = round % StressClearKinds;
+      int gap = (round / StressClearKinds) % 4;
+      int offset = round / (4 * StressClearKinds);
+      int entry = kind == 0 ? 900 + round : kind == 1 ? 128 + round : kind == 3 ? 40 : 20;
+      case (kind)
+        0: addr = 16'(`PVL_WIN_LUT_BASE + 4 * entry);
+        1: addr = 16'(`PVL_WIN_TABLE_BASE + 4 * entry);
+        2: addr = `PVL_REG_AGC_TARGET;
+        3: addr = 16'(`PVL_WIN_TIA_BASE + 4 * entry);
+        4: addr = 16'(`PVL_WIN_CAL_BASE + 4 * entry);
+        default: addr = `PVL_REG_CTRL;
+      endcase
+
+      // A known word before the commit
+      keep = kind == 0 ? 32'hC0DE_0000 + round : kind == 1 ? 32'h1111_1111 * (round % 10) :
+             kind == 2 ? 32'h0000_0800 : kind == 3 ? stress_tia[entry] : 32'h0;
+      if (kind < 2) begin
+        stress_access(1'b1, addr, keep, 4'hF, 1'b0, 1, data);
+        if (kind == 0) stress_lut_inactive[entry] = keep;
+        else stress_table_inactive[entry] = keep;
+      end
       apb_write(`PVL_REG_CTRL, 32'h0000_0005);
-      pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
       stress_commits++;
       start = cycle;
       attempts = 0;
-      repeat (round / 4) @(posedge clk);
-      refused_at = -1;
-      err = 1'b1;
+      repeat (offset) @(posedge clk);
       do begin
-        repeat (round % 4) @(posedge clk);
-        word = lut ? 32'hA000_0000 + (round << 16) + attempts : 32'h2222_2222 * (1 + attempts % 4);
-        if (err) refused_at = cycle;
+        repeat (gap) @(posedge clk);
+        case (kind)
+          0: word = 32'hA000_0000 + (round << 16) + attempts;
+          1: word = 32'h2222_2222 * (1 + attempts % 4);
+          2, 3, 4: word = 32'h0000_1000 + 16'(attempts);
+          default: word = 32'h0000_0005;
+        endcase
         apb_access(1'b1, addr, word, 4'hF, data, err, waits);
         attempts++;
-        if (waits != 1) fail($sformatf("window write to 0x%04h: %0d wait states", addr, waits));
+        if (waits != (kind < 2 ? 1 : 0))
+          fail($sformatf("%s write to 0x%04h: %0d wait states", stress_clear_name[kind], addr, waits));
       end while (err && cycle - start < 4 * CommitClocks);
-      if (err) fail($sformatf("window writes to 0x%04h refused for %0d clocks after a commit on an idle link",
-                              addr, cycle - start));
-      accepted_at = cycle;
-      apb_access(1'b0, addr, 32'h0, 4'h0, data, err, waits);
-      apb_access(1'b0, `PVL_REG_STATUS, 32'h0, 4'h0, status, err, waits);
-      $display("[%0d] round %0d: last refused write completed in clock %0d, the accepted one in clock %0d (commit write completed in clock %0d)",
-               cycle, round, refused_at, accepted_at, start);
-      $display("[%0d] round %0d: %0d writes refused, then 0x%08h to 0x%04h accepted %0d clocks after the commit (gap %0d, offset %0d), reads back 0x%08h, STATUS 0x%08h",
-               cycle, round, attempts - 1, word, addr, cycle - start, round % 4, round / 4, data,
-               status);
-      if (status[0]) fail($sformatf("window write to 0x%04h accepted with the commit still pending", addr));
-      if (data !== word) begin
-        fail($sformatf("window write of 0x%08h to 0x%04h accepted at the clear of a commit, reads back 0x%08h",
-                       word, addr, data));
-        lost_entry.push_back(entry);
-        lost_lut.push_back(lut);
-        lost_word.push_back(word);
+      accepted = cycle - start;
+      if (err) fail($sformatf("%s writes refused for %0d clocks after a commit on an idle link",
+                              stress_clear_name[kind], cycle - start));
+
+      // The accepted write took effect: the word reads back, or the new commit is pending
+      apb_access(1'b0, kind == 5 ? `PVL_REG_STATUS : addr, 32'h0, 4'h0, data, err, waits);
+      $display("[%0d] round %0d: %s write %0d accepted, completed %0d clocks after the COMMIT write (gap %0d, offset %0d), wrote 0x%08h, reads 0x%08h",
+               cycle, round, stress_clear_name[kind], attempts, accepted, gap, offset, word, data);
+      if (kind == 5 ? data[0] !== 1'b1 : data !== (kind < 2 ? word : word & 32'hFFFF)) begin
+        fail($sformatf("%s write of 0x%08h, completed without PSLVERR %0d clocks after the COMMIT write on an idle link, was lost: reads 0x%08h",
+                       stress_clear_name[kind], word, accepted, data));
+        lost_kinds[kind]++;
+        if (kind < 2) begin
+          lost_entry.push_back(entry);
+          lost_lut.push_back(kind == 0);
+          lost_word.push_back(word);
+        end
       end
-      if (lut) stress_lut_inactive[entry] = data;
-      else stress_table_inactive[entry] = data;
+
+      // Put the view back: the bank word as read, the shadow copy restored, the commit drained
+      if (kind == 0) stress_lut_inactive[entry] = data;
+      if (kind == 1) stress_table_inactive[entry] = data;
+      if (kind >= 2 && kind <= 4) apb_write(addr, keep);
+      if (kind == 5) wait_commit(CommitClocks + 200);
+      apb_read(`PVL_REG_STATUS, status);
+      if (status[0]) fail($sformatf("STATUS 0x%08h after the round", status));
       stress_epoch = status[1];
     end
+    foreach (lost_kinds[k])
+      $display("  %s: %0d of %0d writes accepted at the clear were lost", stress_clear_name[k],
+               lost_kinds[k], StressClearRounds / StressClearKinds);
 
     // Swap both banks and look for the lost words in the banks that were in use
     if (lost_entry.size() > 0) begin
@@ -691,6 +731,7 @@
 
     // A last commit leaves COMMIT_DONE set for the counter check
     stress_irq_expect = -1;
+    watchdog_limit = longint'(cycle) + StressClearRounds * (CommitClocks + 600) + 100000;
     stress_clear_writes();
     stress_commit("end of the run", cleared);
     stress_irq_expect = -1;
@@ -856,7 +897,14 @@
     $display("  %0d commits, %0d STATUS reads", stress_commits, stress_status_reads);
   endtask
 
-  // Flush episodes: phase of the frame at the flush request
+  // Flush episodes: the request, and the phase of the frame at the request
+  localparam int FlushSoft = 0;
+  localparam int FlushDisable = 1;
+  localparam int FlushSoftCommit = 2;
+  localparam int FlushPendingCommit = 3;
+  string stress_kind_name[4] = '{
+    "soft reset", "disable", "soft reset and COMMIT in one write", "soft reset with a commit pending"
+  };
   localparam int FlushTrain = 0;
   localparam int FlushHeader = 1;
   localparam int FlushUndecided = 2;
@@ -908,7 +956,7 @@
   endfunction
 
   // Soft reset or disable in frame f with both streams stalled, then check what leaves
-  task automatic stress_flush_episode(input int f, input int phase, input bit disable_it,
+  task automatic stress_flush_episode(input int f, input int phase, input int kind,
                                       input bit report_open);
     longint at = stress_flush_sample(f, phase);
     bit decided = phase == FlushDecided || phase == FlushDrain;
@@ -929,7 +977,11 @@
     int background;
     int fine_gain;
     int ambient;
-    string label = $sformatf("%s in frame %0d (%s)", disable_it ? "disable" : "soft reset", f,
+    bit disable_it = kind == FlushDisable;
+    bit commits = kind == FlushSoftCommit || kind == FlushPendingCommit;
+    bit old_epoch = stress_epoch;
+    logic [31:0] control = kind == FlushDisable ? 32'h0 : kind == FlushSoftCommit ? 32'h7 : 32'h3;
+    string label = $sformatf("%s in frame %0d (%s)", stress_kind_name[kind], f,
                              stress_flush_name[phase]);
 
     // Hold the report of the frame earlier open from one of its beats
@@ -959,6 +1011,20 @@
     rpt_open_beats = rpt_frame == f - 1 && rpt_index > 0 ? rpt_index : 0;
     if (report_open && rpt_open_beats == 0)
       fail($sformatf("%s: the report of frame %0d was not open at the stall", label, f - 1));
+    // A new scale, committed before the request or in the same write
+    if (commits) begin
+      stress_access(1'b1, `PVL_REG_IRQ_STATUS, 32'(1 << StressCommitDone), 4'hF, 1'b0, 0, data);
+      stress_scale = 32'h80 + 32'h30 * ((f * 7) % 8);
+      write_config(`PVL_REG_LLR_SCALE, 32'(stress_scale));
+    end
+    if (kind == FlushPendingCommit) begin
+      while (adc_driven < at - StressStallLead / 2) @(posedge clk);
+      apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+      pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
+      stress_read(`PVL_REG_STATUS, 0, status);
+      if (status[0] !== 1'b1)
+        fail($sformatf("%s: STATUS 0x%08h after a commit in the frame, pending expected", label, status));
+    end
     while (adc_driven < at) @(posedge clk);
 
     // The request, with the access behind it in the next clocks
@@ -972,11 +1038,24 @@
     $display("[%0d] %s at sample %0d (B + %0d): LLR beat presented %0d (tuser 0x%04h, %0d beats of the frame taken), report beat presented %0d (%0d beats of report %0d taken)",
              cycle, label, adc_driven, adc_driven - pvl_model_frame_b(f), llr_presented,
              llr_held_user, llr_taken_before, rpt_presented, rpt_open_beats, f - 1);
-    stress_access(1'b1, `PVL_REG_CTRL, disable_it ? 32'h0 : 32'h0000_0003, 4'hF, 1'b0, 0, data);
+    stress_access(1'b1, `PVL_REG_CTRL, control, 4'hF, 1'b0, 0, data);
     start = cycle;
-    stress_expect(`PVL_REG_ID, `PVL_ID_VALUE, 32'hFFFF_FFFF);
+    if (kind == FlushSoftCommit) pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
+
+    // The flush takes a pending or written commit at once (interface specification, Requests
+    // that meet), and acts in the clock after the write, so one idle clock precedes the read
+    if (commits) begin
+      @(posedge clk);
+      stress_read(`PVL_REG_STATUS, 0, status);
+      if (status[0] !== 1'b0 || status[1] === old_epoch)
+        fail($sformatf("%s: STATUS 0x%08h two clocks after the request, epoch %0d before", label,
+                       status, old_epoch));
+      stress_epoch = !old_epoch;
+    end else begin
+      stress_expect(`PVL_REG_ID, `PVL_ID_VALUE, 32'hFFFF_FFFF);
+    end
     stress_expect(`PVL_REG_CTRL, disable_it ? 32'h0 : 32'h1, 32'h7);
-    stress_expect(`PVL_REG_LLR_SCALE, 32'(llr_scale), 32'hFFFF);
+    stress_expect(`PVL_REG_LLR_SCALE, 32'(stress_scale), 32'hFFFF);
     repeat (StressHoldClocks) @(posedge clk);
     if (llr_presented && (m_llr_tvalid !== 1'b1 || m_llr_tdata !== llr_held))
       fail($sformatf("%s: presented LLR beat withdrawn", label));
@@ -1081,9 +1160,11 @@
                      status, stress_epoch));
     stress_expect(`PVL_REG_CNT_FRAMES, 32'(f / 2 + 1 + stress_flushed_decided + decided), 32'hFFFF_FFFF);
     stress_expect(16'(`PVL_WIN_TIA_BASE + 4 * 17), 32'(pvl_model_inverse_gain_q14(17)) & 32'hFFFF, 32'hFFFF_FFFF);
-    stress_expect(`PVL_REG_LLR_SCALE, 32'(llr_scale), 32'hFFFF);
+    stress_expect(`PVL_REG_LLR_SCALE, 32'(stress_scale), 32'hFFFF);
     stress_read(`PVL_REG_IRQ_STATUS, 0, data);
     if (!data[0]) fail($sformatf("%s: IRQ_STATUS 0x%03h without FRAME_DONE", label, data));
+    if (commits && !data[StressCommitDone])
+      fail($sformatf("%s: IRQ_STATUS 0x%03h without COMMIT_DONE", label, data));
     stress_flushed_decided += decided;
     if (disable_it) begin
       stress_access(1'b1, `PVL_REG_CTRL, 32'h1, 4'hF, 1'b0, 0, data);
@@ -1121,7 +1202,7 @@
     fork
       wait_outputs();
       for (int f = 1; f < num_frames; f += 2) begin
-        stress_flush_episode(f, phases[episode], episode == 0 ? 1'b0 : episode == 1 ? 1'b1 : $urandom_range(0, 1),
+        stress_flush_episode(f, phases[episode], episode < 4 ? episode : $urandom_range(0, 3),
                              $urandom_range(0, 1));
         episode++;
       end
