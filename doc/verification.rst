@@ -1232,17 +1232,19 @@ top_stress_apb_aco         with random ``tready`` on both streams, one of them
                            window, table window, shadowed register, TIA window,
                            calibration window, COMMIT) at 16 alignments to the
                            clear, and the first write not refused must take effect
-top_stress_commit,         eight frames, ``tready`` random on both streams, a commit
+top_stress_commit,         ten frames, ``tready`` random on both streams, a commit
 top_stress_commit_aco      of a new ``LLR_SCALE`` (and ``LUT_EN`` in three) in each
                            phase: the TRAIN2 body, the header body, DATA 1, between
                            the last sample and the header decision of a two-symbol
                            frame, after the decision while the outputs drain, 400
                            samples before the next preamble (inside the guard
-                           background's blocks), and the last data symbol. STATUS is
+                           background's blocks), the last data symbol, and DATA 0
+                           of a frame whose header fails its CRC. STATUS is
                            read every few clocks: ``EPOCH`` must not change before
                            the gap opens (the later of the frame's last sample and
                            its header decision at B + 8218, B + 8152 in the ACO
-                           build), must change within 64 samples of it and never
+                           build, or the decision alone after a failed header),
+                           must change within 64 samples of it and never
                            back, and ``COMMIT_PENDING`` must stay set until every
                            frame begun before the take has ended on both streams,
                            and clear no more than 100 clocks after the later of
@@ -1265,7 +1267,10 @@ top_stress_flush_aco       each flushed in one phase (training, header body, dat
                            before the abort are compared with the model,
                            ``CNT_FRAMES``, ``LLR_SCALE`` and a TIA entry keep their
                            values, and the next frame must equal the model with
-                           the scale of its epoch. The beats of an open report
+                           the scale of its epoch. While disabled, a commit of a
+                           new scale must clear with ``EPOCH`` toggled by the next
+                           read, before the receiver is enabled again. The beats
+                           of an open report
                            before its abort and the statistics beats of a flushed
                            frame's report are not compared
 =========================  ===========================================================

@@ -132,6 +132,14 @@
         pvl_model_set_frame(5, 4, 0, 3, 8704);
         pvl_model_set_frame(6, 6, 0, 3, 8704);
         pvl_model_set_frame(7, 4, 0, 2, 8704);
+
+        // A frame whose header fails, with a commit in its data, and one after it
+        num_frames = 10;
+        pvl_model_set_frame(8, 4, 0, 6, 8704);
+        pvl_model_set_frame(9, 6, 0, 2, 8704);
+        frame_hdr_error[8] = HdrCrcError;
+        pvl_model_set_frame_header_error(8, HdrCrcError);
+        frame_llr_mode[8] = LlrNone;
       end
       "top_stress_flush": begin
         stress_mode = StressFlush;
@@ -754,10 +762,11 @@
   localparam int PhaseDraining = 4;
   localparam int PhaseGuard = 5;
   localparam int PhaseLastSymbol = 6;
-  string stress_phase_name[7] = '{
+  localparam int PhaseFailed = 7;
+  string stress_phase_name[8] = '{
     "TRAIN2 body", "header body", "DATA 1", "after the last sample, header undecided",
     "after the header decision, outputs draining", "guard before the next preamble",
-    "last data symbol"
+    "last data symbol", "DATA 0 of a frame whose header fails"
   };
 
   // Write one commit in the given phase of frame f and follow STATUS until it clears
@@ -771,6 +780,7 @@
     longint last_out = 0;
     longint bound;
     int earlier = 0;
+    int earlier_llr = 0;
     logic [31:0] status;
     logic [31:0] data;
     bit old_epoch;
@@ -784,11 +794,14 @@
       PhaseUndecided: at = e + (decided - e) / 2;
       PhaseDraining: at = decided + 400;
       PhaseGuard: at = pvl_model_frame_b(f + 1) - 1152 - 400;
+      PhaseFailed: at = b + 4352 + 500;
       default: at = e - 300;
     endcase
 
-    // In a frame the gap opens once the header is decided and the last sample has passed
+    // In a frame the gap opens once the header is decided and the last sample has passed,
+    // and after a failed header at once
     if (phase == PhaseDraining || phase == PhaseGuard) not_before = at;
+    else if (phase == PhaseFailed) not_before = decided;
     else not_before = e > decided ? e : decided;
     if (phase == PhaseUndecided && !(at > e && at < decided))
       $fatal(1, "frame %0d: no room between its last sample %0d and its header decision %0d", f, e,
@@ -806,8 +819,8 @@
       write_config(`PVL_REG_LUT_CTRL, {30'h0, 1'b1, stress_lut_en});
     end
     old_epoch = stress_epoch;
-    $display("[%0d] commit at sample %0d, %s of frame %0d: LLR_SCALE 0x%04h, LUT_EN %0d, not to be taken before sample %0d",
-             cycle, adc_driven, stress_phase_name[phase], f, stress_scale, stress_lut_en, not_before);
+    $display("[%0d] commit at sample %0d in frame %0d (%s): LLR_SCALE 0x%04h, LUT_EN %0d, not to be taken before sample %0d",
+             cycle, adc_driven, f, stress_phase_name[phase], stress_scale, stress_lut_en, not_before);
     apb_write(`PVL_REG_CTRL, 32'h0000_0005);
     pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
     stress_pending = 1'b1;
@@ -851,15 +864,19 @@
                                stress_phase_name[phase]));
 
     // Every frame that began before the taken sample has ended at both streams
-    for (int g = 0; g < num_frames; g++) if (pvl_model_frame_b(g) - 1152 < not_before) earlier++;
-    if (stress_llr_last_cycle.size() < earlier || stress_rpt_last_cycle.size() < earlier)
-      fail($sformatf("frame %0d, %s: COMMIT_PENDING cleared with %0d LLR frames and %0d reports ended, %0d frames began before the commit",
+    for (int g = 0; g < num_frames; g++)
+      if (pvl_model_frame_b(g) - 1152 < not_before) begin
+        earlier++;
+        earlier_llr += frame_hdr_error[g] == 0;
+      end
+    if (stress_llr_last_cycle.size() < earlier_llr || stress_rpt_last_cycle.size() < earlier)
+      fail($sformatf("frame %0d, %s: COMMIT_PENDING cleared with %0d LLR frames and %0d reports ended, %0d frames (%0d with LLRs) began before the commit",
                      f, stress_phase_name[phase], stress_llr_last_cycle.size(),
-                     stress_rpt_last_cycle.size(), earlier));
-    if (earlier > 0 && stress_llr_last_cycle.size() >= earlier && stress_rpt_last_cycle.size() >= earlier) begin
-      last_out = stress_llr_last_cycle[earlier - 1];
-      if (stress_rpt_last_cycle[earlier - 1] > last_out) last_out = stress_rpt_last_cycle[earlier - 1];
-    end
+                     stress_rpt_last_cycle.size(), earlier, earlier_llr));
+    if (earlier_llr > 0 && stress_llr_last_cycle.size() >= earlier_llr)
+      last_out = stress_llr_last_cycle[earlier_llr - 1];
+    if (earlier > 0 && stress_rpt_last_cycle.size() >= earlier && stress_rpt_last_cycle[earlier - 1] > last_out)
+      last_out = stress_rpt_last_cycle[earlier - 1];
     taken_cycle = accept_cycle(not_before);
     bound = (taken_cycle + CommitClocks > last_out ? taken_cycle + CommitClocks : last_out) + StressClearMargin;
     $display("[%0d] frame %0d, %s: COMMIT_PENDING clear %0d clocks after the write, %0d after the gap, %0d after the last output of the frames before",
@@ -888,6 +905,7 @@
         stress_phase_commit(4, PhaseDraining, 1'b1);
         stress_phase_commit(5, PhaseGuard, 1'b0);
         stress_phase_commit(6, PhaseLastSymbol, 1'b1);
+        stress_phase_commit(8, PhaseFailed, 1'b0);
       end
     join
     apb_write(`PVL_REG_CTRL, 32'h0000_0005);
@@ -1041,6 +1059,7 @@
     stress_access(1'b1, `PVL_REG_CTRL, control, 4'hF, 1'b0, 0, data);
     start = cycle;
     if (kind == FlushSoftCommit) pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
+    if (disable_it) pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h0);
 
     // The flush takes a pending or written commit at once (interface specification, Requests
     // that meet), and acts in the clock after the write, so one idle clock precedes the read
@@ -1166,8 +1185,24 @@
     if (commits && !data[StressCommitDone])
       fail($sformatf("%s: IRQ_STATUS 0x%03h without COMMIT_DONE", label, data));
     stress_flushed_decided += decided;
+    // While disabled a commit is taken at once and clears in the same clock
     if (disable_it) begin
+      stress_access(1'b1, `PVL_REG_IRQ_STATUS, 32'(1 << StressCommitDone), 4'hF, 1'b0, 0, data);
+      stress_scale = 32'h90 + 32'h10 * f;
+      write_config(`PVL_REG_LLR_SCALE, 32'(stress_scale));
+      stress_access(1'b1, `PVL_REG_CTRL, 32'h4, 4'hF, 1'b0, 0, data);
+      pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h4);
+      stress_read(`PVL_REG_STATUS, 0, status);
+      if (status[0] !== 1'b0 || status[1] === stress_epoch)
+        fail($sformatf("%s: STATUS 0x%08h right after a commit while disabled, epoch %0d before",
+                       label, status, stress_epoch));
+      stress_epoch = status[1];
+      stress_read(`PVL_REG_IRQ_STATUS, 0, data);
+      if (!data[StressCommitDone])
+        fail($sformatf("%s: IRQ_STATUS 0x%03h after a commit while disabled", label, data));
+      stress_expect(`PVL_REG_CTRL, 32'h0, 32'h7);
       stress_access(1'b1, `PVL_REG_CTRL, 32'h1, 4'hF, 1'b0, 0, data);
+      pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h1);
       stress_expect(`PVL_REG_CTRL, 32'h1, 32'h7);
     end
 
