@@ -22,7 +22,7 @@
 
   int stress_mode = StressNone;
 
-  // Shadowed registers: address, reset value and implemented fields
+  // Shadowed registers and their implemented fields
   logic [15:0] stress_shadow_addr[StressShadowCount] = '{
     `PVL_REG_ADC_OFFSET, `PVL_REG_GAIN_TIMING, `PVL_REG_AGC_CTRL, `PVL_REG_AGC_TARGET,
     `PVL_REG_AGC_LIMITS, `PVL_REG_DET_THRESH, `PVL_REG_XCORR_THRESH, `PVL_REG_LUT_CTRL,
@@ -37,7 +37,7 @@
   };
   logic [31:0] stress_shadow_value[StressShadowCount];
 
-  // Status registers that only count up, and those that this traffic never moves
+  // Status registers read under traffic
   logic [15:0] stress_counter_addr[StressCounterCount] = '{
     `PVL_REG_CNT_FRAMES, `PVL_REG_CNT_HDR_ERR, `PVL_REG_CNT_LLR_DROP, `PVL_REG_CNT_RPT_DROP,
     `PVL_REG_CNT_FALSE, `PVL_REG_CNT_REJECT, `PVL_REG_CNT_NO_STATS, `PVL_REG_SAT_TOTAL,
@@ -75,11 +75,9 @@
   longint stress_commit_at[$];
   string stress_commit_place[$];
 
-  // Beats and last-beat clocks seen at the ports
+  // Clocks of the last beats taken at the ports
   longint stress_llr_last_cycle[$];
   longint stress_rpt_last_cycle[$];
-  longint stress_rpt_first_cycle[$];
-  bit stress_rpt_started = 1'b0;
 
   // Set up the stress scenarios, and return 0 for another test
   function automatic bit stress_test_setup();
@@ -123,7 +121,7 @@
         aco_lut_bias = 32'h4000;
         llr_ready_pct = 70;
         rpt_ready_pct = 40;
-        num_frames = 8;
+        num_frames = 10;
         pvl_model_set_frame(0, 4, 0, 4, 8704);
         pvl_model_set_frame(1, 4, 0, 4, 8704);
         pvl_model_set_frame(2, 6, 0, 6, 8704);
@@ -134,7 +132,6 @@
         pvl_model_set_frame(7, 4, 0, 2, 8704);
 
         // A frame whose header fails, with a commit in its data, and one after it
-        num_frames = 10;
         pvl_model_set_frame(8, 4, 0, 6, 8704);
         pvl_model_set_frame(9, 6, 0, 2, 8704);
         frame_hdr_error[8] = HdrCrcError;
@@ -159,15 +156,11 @@
     return stress_mode != StressNone;
   endfunction
 
-  // Record the clocks of first and last beats at both ports
+  // Record the clocks of the last beats at both ports
   always @(posedge clk) begin
     if (rst_n && stress_mode != StressNone) begin
       if (m_llr_tvalid && m_llr_tready && m_llr_tlast) stress_llr_last_cycle.push_back(cycle);
-      if (m_rpt_tvalid && m_rpt_tready) begin
-        if (!stress_rpt_started) stress_rpt_first_cycle.push_back(cycle);
-        stress_rpt_started = !m_rpt_tlast;
-        if (m_rpt_tlast) stress_rpt_last_cycle.push_back(cycle);
-      end
+      if (m_rpt_tvalid && m_rpt_tready && m_rpt_tlast) stress_rpt_last_cycle.push_back(cycle);
     end
   end
 
@@ -319,6 +312,8 @@
     int i = $urandom_range(0, StressShadowCount - 1);
     logic [15:0] addr = stress_shadow_addr[i];
     logic [31:0] mask = stress_shadow_mask[i];
+    logic [31:0] expected;
+    logic [3:0] strb;
     if ($urandom_range(0, 2) == 0 || stress_pending) begin
       if (stress_pending && $urandom_range(0, 1)) begin
         stress_access(1'b1, addr, pattern, 4'hF, StressRefusedIfPending, 0, data);
@@ -327,8 +322,11 @@
       stress_expect(addr, stress_shadow_value[i], mask);
       return;
     end
-    stress_access(1'b1, addr, pattern, 4'(1 + $urandom_range(0, 14)), 1'b0, 0, data);
-    stress_read(addr, 0, data);
+    strb = 4'($urandom_range(1, 15));
+    for (int lane = 0; lane < 4; lane++)
+      expected[8*lane+:8] = strb[lane] ? pattern[8*lane+:8] : stress_shadow_value[i][8*lane+:8];
+    stress_access(1'b1, addr, pattern, strb, 1'b0, 0, data);
+    stress_expect(addr, expected, mask);
     stress_access(1'b1, addr, stress_shadow_value[i], 4'hF, 1'b0, 0, data);
     stress_expect(addr, stress_shadow_value[i], mask);
   endtask
@@ -405,7 +403,7 @@
   // Writes whose strobes leave the control and W1C bits of byte 0 alone
   task automatic stress_strobe_write();
     logic [31:0] data;
-    logic [31:0] earlier;
+    logic [31:0] prior;
     logic [31:0] after;
     case (stress_pending ? $urandom_range(1, 3) : $urandom_range(0, 3))
       0: begin
@@ -422,14 +420,14 @@
       end
       default: begin
         // W1C of nothing, or of every bit in lanes without a strobe for bits 7:0
-        stress_read(`PVL_REG_IRQ_STATUS, 0, earlier);
+        stress_read(`PVL_REG_IRQ_STATUS, 0, prior);
         if ($urandom_range(0, 1)) stress_access(1'b1, `PVL_REG_IRQ_STATUS, 32'h0, 4'hF, 1'b0, 0, data);
         else stress_access(1'b1, `PVL_REG_IRQ_STATUS, 32'h1FF, 4'($urandom_range(1, 7) << 1), 1'b0,
                            0, data);
         stress_read(`PVL_REG_IRQ_STATUS, 0, after);
-        if ((earlier & 32'hFF & ~after) != 0)
+        if ((prior & 32'hFF & ~after) != 0)
           fail($sformatf("IRQ_STATUS 0x%03h became 0x%03h on a write that clears none of bits 7:0",
-                         earlier, after));
+                         prior, after));
         stress_check_irq_status(after);
       end
     endcase
