@@ -1227,11 +1227,14 @@ top_stress_apb_aco         with random ``tready`` on both streams, one of them
                            bits are known, and ``IRQ_STATUS`` after each access to
                            it. Up to two commits a frame change ``LLR_SCALE`` and
                            ``LUT_EN``, and every LLR and report is compared with
-                           the model. At the end, 96 commits on an idle link are
+                           the model. At the end, 128 commits on an idle link are
                            each followed by back-to-back writes of one kind (LUT
                            window, table window, shadowed register, TIA window,
-                           calibration window, COMMIT) at 16 alignments to the
-                           clear, and the first write not refused must take effect
+                           calibration window, COMMIT, and the LUT and table
+                           windows at a commit that swaps their bank) at 16
+                           alignments to the clear. The first write not refused
+                           must take effect in the bank that the new select leaves
+                           inactive, and the bank in use must keep its words
 top_stress_commit,         ten frames, ``tready`` random on both streams, a commit
 top_stress_commit_aco      of a new ``LLR_SCALE`` (and ``LUT_EN`` in three) in each
                            phase: the TRAIN2 body, the header body, DATA 1, between

@@ -589,14 +589,21 @@
   endtask
 
   // Writes back to back across the clear of a commit on an idle link, one kind a round:
-  // LUT and table windows, a shadowed register, the TIA and calibration windows, and COMMIT.
-  // The first write that is not refused must take effect. Afterwards both banks are swapped
-  // in, so the words of the banks that were in use can be read back through the windows.
-  localparam int StressClearKinds = 6;
+  // LUT and table windows, a shadowed register, the TIA and calibration windows, COMMIT, and
+  // the LUT and table windows at a commit that swaps their bank. The first write that is not
+  // refused must take effect, in the bank that the new select leaves inactive. Afterwards
+  // both banks are swapped in, so the words of the banks that were in use can be read back.
+  localparam int StressClearKinds = 8;
   localparam int StressClearRounds = StressClearKinds * 16;
   string stress_clear_name[StressClearKinds] = '{
-    "LUT window", "table window", "AGC_TARGET", "TIA window", "calibration window", "COMMIT"
+    "LUT window", "table window", "AGC_TARGET", "TIA window", "calibration window", "COMMIT",
+    "LUT window after a bank swap", "table window after a bank swap"
   };
+
+  function automatic int stress_shadow_index(input logic [15:0] addr);
+    foreach (stress_shadow_addr[i]) if (stress_shadow_addr[i] == addr) return i;
+    return 0;
+  endfunction
 
   task automatic stress_clear_writes();
     int lost_entry[$];
@@ -619,10 +626,15 @@
       int kind = round % StressClearKinds;
       int gap = (round / StressClearKinds) % 4;
       int offset = round / (4 * StressClearKinds);
-      int entry = kind == 0 ? 900 + round : kind == 1 ? 128 + round : kind == 3 ? 40 : 20;
+      bit swap = kind >= 6;
+      bit lut = kind == 0 || kind == 6;
+      bit ram = kind < 2 || swap;
+      int select = stress_shadow_index(lut ? `PVL_REG_LUT_CTRL : `PVL_REG_TABLE_BANK);
+      int entry = kind == 0 ? 900 + round % 120 : kind == 1 ? 128 + round % 128 :
+                  kind == 6 ? 600 + round % 300 : kind == 7 ? (3 * round) % 128 : kind == 3 ? 40 : 20;
       case (kind)
-        0: addr = 16'(`PVL_WIN_LUT_BASE + 4 * entry);
-        1: addr = 16'(`PVL_WIN_TABLE_BASE + 4 * entry);
+        0, 6: addr = 16'(`PVL_WIN_LUT_BASE + 4 * entry);
+        1, 7: addr = 16'(`PVL_WIN_TABLE_BASE + 4 * entry);
         2: addr = `PVL_REG_AGC_TARGET;
         3: addr = 16'(`PVL_WIN_TIA_BASE + 4 * entry);
         4: addr = 16'(`PVL_WIN_CAL_BASE + 4 * entry);
@@ -630,13 +642,16 @@
       endcase
 
       // A known word before the commit
-      keep = kind == 0 ? 32'hC0DE_0000 + round : kind == 1 ? 32'h1111_1111 * (round % 10) :
+      keep = lut ? 32'hC0DE_0000 + round : ram ? 32'h1111_1111 * (round % 10) :
              kind == 2 ? 32'h0000_0800 : kind == 3 ? stress_tia[entry] : 32'h0;
-      if (kind < 2) begin
+      if (ram) begin
         stress_access(1'b1, addr, keep, 4'hF, 1'b0, 1, data);
-        if (kind == 0) stress_lut_inactive[entry] = keep;
+        if (lut) stress_lut_inactive[entry] = keep;
         else stress_table_inactive[entry] = keep;
       end
+      if (swap)
+        apb_write(lut ? `PVL_REG_LUT_CTRL : `PVL_REG_TABLE_BANK,
+                  stress_shadow_value[select] ^ (lut ? 32'h2 : 32'h1));
       apb_write(`PVL_REG_CTRL, 32'h0000_0005);
       stress_commits++;
       start = cycle;
@@ -645,14 +660,14 @@
       do begin
         repeat (gap) @(posedge clk);
         case (kind)
-          0: word = 32'hA000_0000 + (round << 16) + attempts;
-          1: word = 32'h2222_2222 * (1 + attempts % 4);
+          0, 6: word = 32'hA000_0000 + (round << 16) + attempts;
+          1, 7: word = 32'h2222_2222 * (1 + attempts % 4);
           2, 3, 4: word = 32'h0000_1000 + 16'(attempts);
           default: word = 32'h0000_0005;
         endcase
         apb_access(1'b1, addr, word, 4'hF, data, err, waits);
         attempts++;
-        if (waits != (kind < 2 ? 1 : 0))
+        if (waits != (ram ? 1 : 0))
           fail($sformatf("%s write to 0x%04h: %0d wait states", stress_clear_name[kind], addr, waits));
       end while (err && cycle - start < 4 * CommitClocks);
       accepted = cycle - start;
@@ -660,10 +675,11 @@
                               stress_clear_name[kind], cycle - start));
 
       // The accepted write took effect: the word reads back, or the new commit is pending
-      apb_access(1'b0, kind == 5 ? `PVL_REG_STATUS : addr, 32'h0, 4'h0, data, err, waits);
+      apb_access(1'b0, kind == 5 ? `PVL_REG_STATUS : addr, 32'h0, 4'h0, data, err, waits,
+                 LutHeldLimit);
       $display("[%0d] round %0d: %s write %0d accepted, completed %0d clocks after the COMMIT write (gap %0d, offset %0d), wrote 0x%08h, reads 0x%08h",
                cycle, round, stress_clear_name[kind], attempts, accepted, gap, offset, word, data);
-      if (kind == 5 ? data[0] !== 1'b1 : data !== (kind < 2 ? word : word & 32'hFFFF)) begin
+      if (kind == 5 ? data[0] !== 1'b1 : data !== (ram ? word : word & 32'hFFFF)) begin
         fail($sformatf("%s write of 0x%08h, completed without PSLVERR %0d clocks after the COMMIT write on an idle link, was lost: reads 0x%08h",
                        stress_clear_name[kind], word, accepted, data));
         lost_kinds[kind]++;
@@ -672,6 +688,17 @@
           lost_lut.push_back(kind == 0);
           lost_word.push_back(word);
         end
+      end
+
+      // Swap back: the bank that was in use must still hold its word
+      if (swap) begin
+        apb_write(lut ? `PVL_REG_LUT_CTRL : `PVL_REG_TABLE_BANK, stress_shadow_value[select]);
+        apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+        wait_commit(CommitClocks + 200);
+        apb_access(1'b0, addr, 32'h0, 4'h0, data, err, waits, LutHeldLimit);
+        if (data !== keep)
+          fail($sformatf("%s: the bank in use during the swap reads 0x%08h after a write at the clear, 0x%08h written before",
+                         stress_clear_name[kind], data, keep));
       end
 
       // Put the view back: the bank word as read, the shadow copy restored, the commit drained
