@@ -1251,8 +1251,11 @@ top_stress_commit_aco      of a new ``LLR_SCALE`` (and ``LUT_EN`` in three) in e
                            back, and ``COMMIT_PENDING`` must stay set until every
                            frame begun before the take has ended on both streams,
                            and clear no more than 100 clocks after the later of
-                           that end and 2100 clocks after the take. Every frame is
-                           compared with the model at its own epoch
+                           that end and 2100 clocks after the take. The frame after
+                           the DATA 1 commit follows at the minimum guard, so that
+                           commit clears while a frame of the new epoch is in
+                           flight. Every frame is compared with the model at its
+                           own epoch
 top_stress_flush,          clean frames between five frames of eight 16-QAM symbols,
 top_stress_flush_aco       each flushed in one phase (training, header body, data
                            before and after the header decision, outputs draining)

@@ -125,7 +125,7 @@
         pvl_model_set_frame(0, 4, 0, 4, 8704);
         pvl_model_set_frame(1, 4, 0, 4, 8704);
         pvl_model_set_frame(2, 6, 0, 6, 8704);
-        pvl_model_set_frame(3, 4, 0, 2, 8704);
+        pvl_model_set_frame(3, 4, 0, 2, `PVL_GUARD_MIN);
         pvl_model_set_frame(4, 2, 0, 2, 8704);
         pvl_model_set_frame(5, 4, 0, 3, 8704);
         pvl_model_set_frame(6, 6, 0, 3, 8704);
