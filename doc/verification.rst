@@ -1236,7 +1236,7 @@ top_stress_apb_aco         with random ``tready`` on both streams, one of them
                            must take effect in the bank that the new select leaves
                            inactive, and the bank in use must keep its words
 top_stress_commit,         ten frames, ``tready`` random on both streams, a commit
-top_stress_commit_aco      of a new ``LLR_SCALE`` (and ``LUT_EN`` in three) in each
+top_stress_commit_aco_sco  of a new ``LLR_SCALE`` (and ``LUT_EN`` in three) in each
                            phase: the TRAIN2 body, the header body, DATA 1, between
                            the last sample and the header decision of a two-symbol
                            frame, after the decision while the outputs drain, 400
@@ -1244,9 +1244,10 @@ top_stress_commit_aco      of a new ``LLR_SCALE`` (and ``LUT_EN`` in three) in e
                            background's blocks), the last data symbol, and DATA 0
                            of a frame whose header fails its CRC. STATUS is
                            read every few clocks: ``EPOCH`` must not change before
-                           the gap opens (the later of the frame's last sample and
-                           its header decision at B + 8218, B + 8152 in the ACO
-                           build, or the decision alone after a failed header),
+                           the gap opens (the later of the frame's last sample,
+                           E_hold with ``SCO_EN`` set, and its header decision at
+                           B + 8218, B + 8152 in the ACO build, or the decision
+                           alone after a failed header),
                            must change within 64 samples of it and never
                            back, and ``COMMIT_PENDING`` must stay set until every
                            frame begun before the take has ended on both streams,
@@ -1257,7 +1258,7 @@ top_stress_commit_aco      of a new ``LLR_SCALE`` (and ``LUT_EN`` in three) in e
                            flight. Every frame is compared with the model at its
                            own epoch
 top_stress_flush,          clean frames between five frames of eight 16-QAM symbols,
-top_stress_flush_aco       each flushed in one phase (training, header body, data
+top_stress_flush_aco_sco   each flushed in one phase (training, header body, data
                            before and after the header decision, outputs draining)
                            by a soft reset, a disable, SOFT_RESET with COMMIT in one
                            write, or a soft reset with a commit pending, with both
@@ -1278,7 +1279,9 @@ top_stress_flush_aco       each flushed in one phase (training, header body, dat
                            read, before the receiver is enabled again. The beats
                            of an open report
                            before its abort and the statistics beats of a flushed
-                           frame's report are not compared
+                           frame's report are not compared. The ``_aco_sco`` rows
+                           of these two tests run the ACO build at +100 ppm with
+                           ``SCO_EN`` set
 =========================  ===========================================================
 
 The LUT scenarios program bank 1 with the inverse of the channel's power-current

@@ -823,8 +823,10 @@
       default: at = e - 300;
     endcase
 
-    // In a frame the gap opens once the header is decided and the last sample has passed,
-    // and after a failed header at once
+    // In a frame the gap opens once the header is decided and the last sample, or with
+    // SCO_EN the widened end (datapath specification, Gap and commit drain), has passed, and
+    // after a failed header at once
+    if (sco_enabled) e = gap_hold_end(b, pvl_model_frame_field(f, 2));
     if (phase == PhaseDraining || phase == PhaseGuard) not_before = at;
     else if (phase == PhaseFailed) not_before = decided;
     else not_before = e > decided ? e : decided;
