@@ -1257,10 +1257,12 @@ top_stress_commit_aco_sco  of a new ``LLR_SCALE`` (and ``LUT_EN`` in three) in e
                            commit clears while a frame of the new epoch is in
                            flight. Every frame is compared with the model at its
                            own epoch
-top_stress_flush,          clean frames between five frames of eight 16-QAM symbols,
+top_stress_flush,          clean frames between six frames of eight 16-QAM symbols,
 top_stress_flush_aco_sco   each flushed in one phase (training, header body, data
-                           before and after the header decision, outputs draining)
-                           by a soft reset, a disable, SOFT_RESET with COMMIT in one
+                           before and after the header decision, outputs draining,
+                           and after an LLR drop whose report has left while its
+                           abort beat is still owed on the stalled stream) by a
+                           soft reset, a disable, SOFT_RESET with COMMIT in one
                            write, or a soft reset with a commit pending, with both
                            streams stalled and, at random, the report of the frame
                            before held open. The access after the request completes
@@ -1270,7 +1272,10 @@ top_stress_flush_aco_sco   each flushed in one phase (training, header body, dat
                            beat if the header beat was written and one report abort
                            beat for an open report, then the flushed frame's report
                            (``ABORTED``, with ``HDR_OK`` after the decision, frame
-                           count, B, timestamp and header). The LLR beats taken
+                           count, B, timestamp and header). After a drop the flush
+                           ends no frame: exactly one abort beat follows the held
+                           beat, no further report comes, and ``CNT_LLR_DROP``
+                           counts the drop. The LLR beats taken
                            before the abort are compared with the model,
                            ``CNT_FRAMES``, ``LLR_SCALE`` and a TIA entry keep their
                            values, and the next frame must equal the model with

@@ -143,7 +143,7 @@
         snr_db = 40.0;
         llr_ready_pct = 80;
         rpt_ready_pct = 50;
-        num_frames = 11;
+        num_frames = 13;
         for (int f = 0; f < num_frames; f++)
           pvl_model_set_frame(f, f % 2 ? 4 : 2 + 2 * ((f / 2) % 3), 0, f % 2 ? 8 : 3, 8704);
       end
@@ -955,10 +955,14 @@
   localparam int FlushUndecided = 2;
   localparam int FlushDecided = 3;
   localparam int FlushDrain = 4;
-  string stress_flush_name[5] = '{
+  localparam int FlushDropped = 5;
+  localparam int StressDropStall = 8800;
+  localparam int StressDropFlush = 4500;
+  string stress_flush_name[6] = '{
     "training", "header body", "data before the header decision", "data after the header decision",
-    "outputs draining after the last sample"
+    "outputs draining after the last sample", "LLR drop with its abort beat owed"
   };
+  int stress_flush_drops = 0;
 
   // Beats taken while the checkers stand aside
   bit stress_episode = 1'b0;
@@ -996,6 +1000,7 @@
       FlushHeader: return b + 3300 + $urandom_range(0, 900);
       FlushUndecided: return b + 4600 + $urandom_range(0, 2700);
       FlushDecided: return b + StressHeaderDecided + 700 + $urandom_range(0, 32'(e - b - StressHeaderDecided - 1200));
+      FlushDropped: return b + StressDropStall + StressDropFlush + $urandom_range(0, 500);
       default: return e + 200 + $urandom_range(0, 2300);
     endcase
   endfunction
@@ -1004,7 +1009,9 @@
   task automatic stress_flush_episode(input int f, input int phase, input int kind,
                                       input bit report_open);
     longint at = stress_flush_sample(f, phase);
-    bit decided = phase == FlushDecided || phase == FlushDrain;
+    bit decided = phase == FlushDecided || phase == FlushDrain || phase == FlushDropped;
+    bit dropped = phase == FlushDropped;
+    longint stall_at = dropped ? pvl_model_frame_b(f) + StressDropStall : at - StressStallLead;
     bit llr_presented;
     bit rpt_presented;
     logic [63:0] llr_held;
@@ -1029,19 +1036,21 @@
     string label = $sformatf("%s in frame %0d (%s)", stress_kind_name[kind], f,
                              stress_flush_name[phase]);
 
-    // Hold the report of the frame earlier open from one of its beats
-    if (report_open) begin
+    // Hold the report of the frame before open from one of its beats
+    if (report_open && !dropped) begin
       int beat = $urandom_range(2, 100);
-      while (!(rpt_frame == f - 1 && rpt_index >= beat) && adc_driven < at - StressStallLead) @(posedge clk);
+      while (!(rpt_frame == f - 1 && rpt_index >= beat) && adc_driven < stall_at) @(posedge clk);
       rpt_stall_until = 64'h7FFF_FFFF_FFFF_FFFF;
       $display("[%0d] %s: report stream stalled after %0d beats of report %0d", cycle, label,
                rpt_index, rpt_frame);
     end
-    while (adc_driven < at - StressStallLead) @(posedge clk);
+    while (adc_driven < stall_at) @(posedge clk);
 
-    // Stall both streams, then let the checkers stand aside with nothing in transfer
+    // Stall both streams, then let the checkers stand aside with nothing in transfer. Before
+    // a drop only the LLR stream stalls, long enough for the buffer to overflow, so the
+    // dropped frame's report leaves before the request.
     llr_stall_left = 1 << 30;
-    rpt_stall_until = 64'h7FFF_FFFF_FFFF_FFFF;
+    if (!dropped) rpt_stall_until = 64'h7FFF_FFFF_FFFF_FFFF;
     repeat (2) @(posedge clk);
     ep_llr_data.delete();
     ep_llr_user.delete();
@@ -1054,7 +1063,7 @@
     stress_episode = 1'b1;
     llr_taken_before = llr_frame == f ? llr_beat : 0;
     rpt_open_beats = rpt_frame == f - 1 && rpt_index > 0 ? rpt_index : 0;
-    if (report_open && rpt_open_beats == 0)
+    if (report_open && !dropped && rpt_open_beats == 0)
       fail($sformatf("%s: the report of frame %0d was not open at the stall", label, f - 1));
     // A new scale, committed before the request or in the same write
     if (commits) begin
@@ -1070,11 +1079,27 @@
       if (status[0] !== 1'b1)
         fail($sformatf("%s: STATUS 0x%08h after a commit in the frame, pending expected", label, status));
     end
-    while (adc_driven < at) @(posedge clk);
+    if (!dropped) while (adc_driven < at) @(posedge clk);
+
+    // The drop must have happened, with its report sent and its abort beat still owed
+    if (dropped) begin
+      start = cycle;
+      while (!(ep_rpt_last.size() > 0 && ep_rpt_last[$]) && cycle - start < StressEpisodeClocks)
+        @(posedge clk);
+      if (ep_rpt_last.size() == 0 || !ep_rpt_last[$])
+        fail($sformatf("%s: no whole report of the dropped frame within %0d clocks", label,
+                       StressEpisodeClocks));
+      repeat ($urandom_range(16, 500)) @(posedge clk);
+      stress_read(`PVL_REG_IRQ_STATUS, 0, data);
+      if (!data[2]) fail($sformatf("%s: IRQ_STATUS 0x%03h, no LLR drop before the request", label, data));
+      rpt_stall_until = 64'h7FFF_FFFF_FFFF_FFFF;
+      at = adc_driven;
+    end
 
     // The request, with the access behind it in the next clocks
     stress_read(`PVL_REG_STATUS, 0, status);
-    if (status[2] !== 1'b1) fail($sformatf("%s: STATUS 0x%08h, FRAME_ACTIVE expected", label, status));
+    if (!dropped && status[2] !== 1'b1)
+      fail($sformatf("%s: STATUS 0x%08h, FRAME_ACTIVE expected", label, status));
     llr_presented = m_llr_tvalid;
     llr_held = m_llr_tdata;
     llr_held_user = m_llr_tuser;
@@ -1111,19 +1136,19 @@
     // What must leave: the held beats, an abort beat for each open frame and report, and
     // the flushed frame's report
     llr_expected = (llr_presented ? 1 : 0) + (decided ? 1 : 0);
-    rpt_expected = (rpt_open_beats > 0 ? 2 : 0) + RptBeats;
+    rpt_expected = (rpt_open_beats > 0 && !dropped ? 2 : 0) + RptBeats;
     llr_stall_left = 0;
     rpt_stall_until = -1;
     while ((ep_llr_data.size() < llr_expected || ep_rpt_data.size() < rpt_expected) &&
            cycle - start < StressEpisodeClocks)
       @(posedge clk);
     repeat (256) @(posedge clk);
-    $display("[%0d] %s: %0d LLR beats and %0d report beats after the request, %0d and %0d expected",
+    $display("[%0d] %s: %0d LLR beats and %0d report beats since the stall, %0d and %0d expected",
              cycle, label, ep_llr_data.size(), ep_rpt_data.size(), llr_expected, rpt_expected);
 
     // LLR stream: the held beat, then the abort beat if the header beat was written
     if (ep_llr_data.size() != llr_expected)
-      fail($sformatf("%s: %0d LLR beats after the request, %0d expected", label,
+      fail($sformatf("%s: %0d LLR beats since the stall, %0d expected", label,
                      ep_llr_data.size(), llr_expected));
     position = 0;
     if (llr_presented && ep_llr_data.size() > 0) begin
@@ -1149,7 +1174,7 @@
       if (llr_taken_before == 0) fail($sformatf("%s: abort beat with no header beat before it", label));
     end
 
-    // The beats of the frame taken earlier the abort against the model, once it has the frame
+    // The beats of the frame taken before the abort against the model, once it has the frame
     if (llr_frame == f && pending_beats.size() > 0) begin
       deferred_frame.push_back(f);
       deferred_count.push_back(pending_beats.size());
@@ -1163,7 +1188,7 @@
 
     // Report stream: the held beat and an abort beat, then the flushed frame's report
     position = 0;
-    if (rpt_open_beats > 0 && ep_rpt_data.size() >= 2) begin
+    if (rpt_open_beats > 0 && !dropped && ep_rpt_data.size() >= 2) begin
       if (rpt_presented && ep_rpt_data[0] !== rpt_held)
         fail($sformatf("%s: first report beat is not the held one", label));
       if (ep_rpt_data[1] !== 64'h0 || ep_rpt_user[1] !== 1'b1 || ep_rpt_last[1] !== 1'b1 ||
@@ -1174,10 +1199,11 @@
       position = 2;
     end
     if (ep_rpt_data.size() != rpt_expected) begin
-      fail($sformatf("%s: %0d report beats after the request, %0d expected", label,
+      fail($sformatf("%s: %0d report beats since the stall, %0d expected", label,
                      ep_rpt_data.size(), rpt_expected));
     end else begin
-      logic [15:0] expected_status = 16'(1 << `PVL_ST_ABORTED) | (decided ? 16'h1 : 16'h0);
+      logic [15:0] expected_status = dropped ? 16'(1 << `PVL_ST_LLR_DROP) | 16'h1 :
+                                     16'(1 << `PVL_ST_ABORTED) | (decided ? 16'h1 : 16'h0);
       logic [63:0] beat0 = ep_rpt_data[position];
       longint got_b = longint'(ep_rpt_data[position + 2][47:16]);
       for (int j = 0; j < RptBeats; j++)
@@ -1212,6 +1238,7 @@
     if (commits && !data[StressCommitDone])
       fail($sformatf("%s: IRQ_STATUS 0x%03h without COMMIT_DONE", label, data));
     stress_flushed_decided += decided;
+    stress_flush_drops += dropped;
     // While disabled a commit is taken at once and clears in the same clock
     if (disable_it) begin
       stress_access(1'b1, `PVL_REG_IRQ_STATUS, 32'(1 << StressCommitDone), 4'hF, 1'b0, 0, data);
@@ -1250,7 +1277,8 @@
 
   // Flush scenario: clean frames between frames flushed in a random phase each
   task automatic run_stress_flush();
-    int phases[$] = '{FlushTrain, FlushHeader, FlushUndecided, FlushDecided, FlushDrain};
+    int phases[$] = '{FlushTrain, FlushHeader, FlushUndecided, FlushDecided, FlushDrain,
+                      FlushDropped};
     int episode = 0;
     int drops = 0;
     phases.shuffle();
@@ -1272,7 +1300,7 @@
     $display("[%0d] counters after the run", cycle);
     stress_expect(`PVL_REG_CNT_FRAMES, 32'((num_frames + 1) / 2 + stress_flushed_decided), 32'hFFFF_FFFF);
     stress_expect(`PVL_REG_CNT_HDR_ERR, 32'h0, 32'hFFFF_FFFF);
-    stress_expect(`PVL_REG_CNT_LLR_DROP, 32'h0, 32'hFFFF_FFFF);
+    stress_expect(`PVL_REG_CNT_LLR_DROP, 32'(stress_flush_drops), 32'hFFFF_FFFF);
     stress_expect(`PVL_REG_CNT_RPT_DROP, 32'h0, 32'hFFFF_FFFF);
     stress_expect(`PVL_REG_CNT_REJECT, 32'h0, 32'hFFFF_FFFF);
     stress_expect(`PVL_REG_CNT_NO_STATS, 32'h0, 32'hFFFF_FFFF);
