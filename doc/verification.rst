@@ -1255,8 +1255,12 @@ top_stress_commit_aco_sco  of a new ``LLR_SCALE`` (and ``LUT_EN`` in three) in e
                            that end and 2100 clocks after the take. The frame after
                            the DATA 1 commit follows at the minimum guard, so that
                            commit clears while a frame of the new epoch is in
-                           flight. Every frame is compared with the model at its
-                           own epoch
+                           flight. ``FRAME_ACTIVE`` must read set from B + 1700
+                           until the frame's last LLR and report beats are taken
+                           (a failed frame up to its header decision only), and
+                           clear once every frame begun has ended and had its last
+                           sample, away from the next preamble. Every frame is
+                           compared with the model at its own epoch
 top_stress_flush,          clean frames between six frames of eight 16-QAM symbols,
 top_stress_flush_aco_sco   each flushed in one phase (training, header body, data
                            before and after the header decision, outputs draining,

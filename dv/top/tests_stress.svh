@@ -70,6 +70,8 @@
   int stress_commits_skipped = 0;
   int stress_irq_clocks = 0;
   int stress_status_reads = 0;
+  int stress_active_checks = 0;
+  int stress_idle_checks = 0;
 
   // Commit plan: sample at which each commit is written and where it falls
   longint stress_commit_at[$];
@@ -273,6 +275,49 @@
     if (!stress_pending && (data[0] !== 1'b0 || data[1] !== stress_epoch))
       fail($sformatf("STATUS 0x%08h with no commit outstanding, epoch %0d expected", data,
                      stress_epoch));
+    stress_check_active(data);
+  endtask
+
+  // Whether frame g had taken its last LLR and report beats by clock c
+  function automatic bit stress_frame_ended(input int g, input longint c);
+    int llr_index = 0;
+    for (int h = 0; h < g; h++) llr_index += frame_hdr_error[h] == 0;
+    if (g >= stress_rpt_last_cycle.size() || stress_rpt_last_cycle[g] >= c) return 1'b0;
+    if (frame_hdr_error[g] != 0) return 1'b1;
+    return llr_index < stress_llr_last_cycle.size() && stress_llr_last_cycle[llr_index] < c;
+  endfunction
+
+  // FRAME_ACTIVE is set from a frame's acceptance until its last beats have left, and clear
+  // once every frame begun has left and has had all its samples, away from the next preamble.
+  // A frame whose header fails is only required to be active up to its decision, because its
+  // report leaves after the record is freed (weakness:frame-active-failed-header). Only the
+  // commit test, where every frame ends whole or with a failed header, checks it.
+  task automatic stress_check_active(input logic [31:0] status);
+    bit active = 1'b0;
+    bit idle = 1'b1;
+    int busy = -1;
+    if (stress_mode != StressCommit) return;
+    for (int g = 0; g < num_frames; g++) begin
+      longint b = pvl_model_frame_b(g);
+      if (adc_driven >= b + StressAcceptMargin && !stress_frame_ended(g, longint'(cycle) + 1) &&
+          (frame_hdr_error[g] == 0 || adc_driven < b + StressHeaderDecided - StressEpochMargin)) begin
+        active = 1'b1;
+        busy = g;
+      end
+      if (adc_driven >= b - 1152 - StressPreambleMargin &&
+          (!stress_frame_ended(g, longint'(cycle) - StressEpochMargin) ||
+           adc_driven <= pvl_model_frame_end(g) + StressEpochMargin))
+        idle = 1'b0;
+    end
+    stress_active_checks += active;
+    stress_idle_checks += idle;
+    if (active && status[2] !== 1'b1)
+      fail($sformatf("STATUS 0x%08h at sample %0d: FRAME_ACTIVE clear with frame %0d in flight (%0d LLR frames and %0d reports ended, LLR valid %0d, report valid %0d)",
+                     status, adc_driven, busy, stress_llr_last_cycle.size(),
+                     stress_rpt_last_cycle.size(), m_llr_tvalid, m_rpt_tvalid));
+    if (idle && status[2] !== 1'b0)
+      fail($sformatf("STATUS 0x%08h at sample %0d: FRAME_ACTIVE set with every frame ended",
+                     status, adc_driven));
   endtask
 
   // Counters only count up, and those of events this traffic never makes stay zero
@@ -860,6 +905,7 @@
       repeat ($urandom_range(0, 3)) @(posedge clk);
       stress_read(`PVL_REG_STATUS, 0, status);
       stress_status_reads++;
+      stress_check_active(status);
       if (first && status[0] !== 1'b1)
         fail($sformatf("frame %0d, %s: STATUS 0x%08h right after the commit", f,
                        stress_phase_name[phase], status));
@@ -939,7 +985,8 @@
     pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
     wait_commit(CommitClocks + 200);
     check_counters();
-    $display("  %0d commits, %0d STATUS reads", stress_commits, stress_status_reads);
+    $display("  %0d commits, %0d STATUS reads, FRAME_ACTIVE required set in %0d and clear in %0d",
+             stress_commits, stress_status_reads, stress_active_checks, stress_idle_checks);
   endtask
 
   // Flush episodes: the request, and the phase of the frame at the request
