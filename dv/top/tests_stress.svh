@@ -500,6 +500,7 @@
   task automatic stress_irq_step();
     logic [31:0] data;
     logic [31:0] enable;
+    logic [3:0] strb;
     if (stress_pending) begin
       stress_read(`PVL_REG_IRQ_STATUS, 0, data);
       stress_check_irq_status(data);
@@ -511,9 +512,13 @@
                     ($urandom() & StressStableIrq), 4'hF, 1'b0, 0, data);
       stress_done = 1'b0;
     end else begin
+      // Byte lanes without a strobe keep their enables
       enable = ($urandom() & StressStableIrq) | ($urandom_range(0, 1) << StressCommitDone);
-      stress_access(1'b1, `PVL_REG_IRQ_ENABLE, enable, 4'hF, 1'b0, 0, data);
-      stress_irq_enable = enable;
+      strb = $urandom_range(0, 1) ? 4'hF : 4'($urandom_range(1, 15));
+      stress_access(1'b1, `PVL_REG_IRQ_ENABLE, enable, strb, 1'b0, 0, data);
+      for (int lane = 0; lane < 4; lane++)
+        if (strb[lane]) stress_irq_enable[8*lane+:8] = enable[8*lane+:8];
+      stress_expect(`PVL_REG_IRQ_ENABLE, stress_irq_enable, 32'h1FF);
     end
     repeat (StressIrqSettle) @(posedge clk);
     stress_irq_expect = stress_irq_enable[StressCommitDone] && stress_done;
