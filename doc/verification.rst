@@ -1227,7 +1227,10 @@ top_stress_apb_aco         with random ``tready`` on both streams, one of them
                            bits are known, and ``IRQ_STATUS`` after each access to
                            it. Up to two commits a frame change ``LLR_SCALE`` and
                            ``LUT_EN``, and every LLR and report is compared with
-                           the model. At the end, 128 commits on an idle link are
+                           the model. Once a commit written in a frame is taken,
+                           LUT window writes back to back follow the clear that
+                           the end of the frame's outputs brings, and the first
+                           not refused must land. At the end, 128 commits on an idle link are
                            each followed by back-to-back writes of one kind (LUT
                            window, table window, shadowed register, TIA window,
                            calibration window, COMMIT, and the LUT and table

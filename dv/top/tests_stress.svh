@@ -76,6 +76,7 @@
   // Commit plan: sample at which each commit is written and where it falls
   longint stress_commit_at[$];
   string stress_commit_place[$];
+  bit stress_commit_in_frame[$];
 
   // Clocks of the last beats taken at the ports
   longint stress_llr_last_cycle[$];
@@ -549,7 +550,7 @@
   endfunction
 
   // Commit a new scale and LUT_EN, with traffic while it is pending; returns the clock of the clear
-  task automatic stress_commit(input string place, output longint cleared);
+  task automatic stress_commit(input string place, input bit in_frame, output longint cleared);
     logic [31:0] data;
     logic [31:0] status;
     bit epoch_seen;
@@ -589,6 +590,31 @@
         taken = 1'b1;
         stress_epoch = epoch_seen;
       end
+
+      // Once a commit written in a frame is taken, LUT window writes back to back find the
+      // clear that the end of the frame's outputs brings: the first one not refused must land
+      if (taken && status[0] && in_frame) begin
+        logic [15:0] addr = 16'(`PVL_WIN_LUT_BASE + 4 * (1000 + stress_commits % 24));
+        bit err;
+        int waits;
+        int attempts = 0;
+        logic [31:0] word;
+        do begin
+          word = 32'hB000_0000 + (stress_commits << 16) + attempts;
+          apb_access(1'b1, addr, word, 4'hF, data, err, waits);
+          attempts++;
+        end while (err && cycle - start < random_commit_limit() + 64);
+        apb_access(1'b0, addr, 32'h0, 4'h0, data, err, waits);
+        $display("[%0d] commit at %s: LUT window write accepted after %0d refused, reads back 0x%08h, 0x%08h written",
+                 cycle, place, attempts - 1, data, word);
+        if (data !== word)
+          fail($sformatf("commit at %s: LUT window write of 0x%08h, completed without PSLVERR at the clear, reads back 0x%08h",
+                         place, word, data));
+        stress_lut_inactive[1000 + stress_commits % 24] = data;
+        stress_read(`PVL_REG_STATUS, 0, status);
+        if (status[0]) fail($sformatf("commit at %s: LUT window write accepted with STATUS 0x%08h",
+                                      place, status));
+      end
       if (cycle - start > random_commit_limit() + 64) begin
         fail($sformatf("commit at %s still pending after %0d clocks", place, cycle - start));
         break;
@@ -617,8 +643,10 @@
       stress_commit_at.push_back(b + StressAcceptMargin + 64 +
                                  longint'($urandom_range(0, 32'(e - b - StressAcceptMargin))));
       stress_commit_place.push_back($sformatf("frame %0d", f));
+      stress_commit_in_frame.push_back(1'b1);
       stress_commit_at.push_back(e + longint'($urandom_range(0, 32'(next - e))));
       stress_commit_place.push_back($sformatf("after frame %0d", f));
+      stress_commit_in_frame.push_back(1'b0);
     end
   endtask
 
@@ -629,7 +657,8 @@
     while (!(llr_frames_done >= num_frames && reports_seen >= num_frames)) begin
       repeat ($urandom_range(1, StressGapMax)) @(posedge clk);
       if (next < stress_commit_at.size() && adc_driven >= stress_commit_at[next]) begin
-        if (stress_commit_safe(adc_driven)) stress_commit(stress_commit_place[next], cleared);
+        if (stress_commit_safe(adc_driven))
+          stress_commit(stress_commit_place[next], stress_commit_in_frame[next], cleared);
         else stress_commits_skipped++;
         next++;
       end else begin
@@ -816,7 +845,7 @@
     stress_irq_expect = -1;
     watchdog_limit = longint'(cycle) + StressClearRounds * (CommitClocks + 600) + 100000;
     stress_clear_writes();
-    stress_commit("end of the run", cleared);
+    stress_commit("end of the run", 1'b0, cleared);
     stress_irq_expect = -1;
     apb_write(`PVL_REG_IRQ_ENABLE, 32'h0000_00FF);
     check_counters();
