@@ -1230,14 +1230,15 @@ top_stress_apb_aco         with random ``tready`` on both streams, one of them
                            the model. Once a commit written in a frame is taken,
                            LUT window writes back to back follow the clear that
                            the end of the frame's outputs brings, and the first
-                           not refused must land. At the end, 128 commits on an idle link are
-                           each followed by back-to-back writes of one kind (LUT
-                           window, table window, shadowed register, TIA window,
-                           calibration window, COMMIT, and the LUT and table
-                           windows at a commit that swaps their bank) at 16
-                           alignments to the clear. The first write not refused
-                           must take effect in the bank that the new select leaves
-                           inactive, and the bank in use must keep its words
+                           not refused must land. At the end, 128 commits on an
+                           idle link are each followed by back-to-back writes of
+                           one kind (LUT window, table window, shadowed register,
+                           TIA window, calibration window, COMMIT, and the LUT
+                           and table windows at a commit that swaps their bank)
+                           at 16 alignments to the clear. The first write not
+                           refused must take effect in the bank that the new
+                           select leaves inactive, and the bank in use must keep
+                           its words
 top_stress_commit,         ten frames, ``tready`` random on both streams, a commit
 top_stress_commit_aco_sco  of a new ``LLR_SCALE`` (and ``LUT_EN`` in three) in each
                            phase: the TRAIN2 body, the header body, DATA 1, between
