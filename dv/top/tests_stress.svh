@@ -1047,27 +1047,27 @@
 
   // Beats taken while the checkers stand aside
   bit stress_episode = 1'b0;
-  logic [63:0] ep_llr_data[$];
-  logic [15:0] ep_llr_user[$];
-  logic [7:0] ep_llr_keep[$];
-  bit ep_llr_last[$];
-  logic [63:0] ep_rpt_data[$];
-  bit ep_rpt_user[$];
-  bit ep_rpt_last[$];
+  logic [63:0] episode_llr_data[$];
+  logic [15:0] episode_llr_user[$];
+  logic [7:0] episode_llr_keep[$];
+  bit episode_llr_last[$];
+  logic [63:0] episode_rpt_data[$];
+  bit episode_rpt_user[$];
+  bit episode_rpt_last[$];
   int stress_flushed_decided = 0;
 
   always @(posedge clk) begin
     if (rst_n && stress_episode) begin
       if (m_llr_tvalid && m_llr_tready) begin
-        ep_llr_data.push_back(m_llr_tdata);
-        ep_llr_user.push_back(m_llr_tuser);
-        ep_llr_keep.push_back(m_llr_tkeep);
-        ep_llr_last.push_back(m_llr_tlast);
+        episode_llr_data.push_back(m_llr_tdata);
+        episode_llr_user.push_back(m_llr_tuser);
+        episode_llr_keep.push_back(m_llr_tkeep);
+        episode_llr_last.push_back(m_llr_tlast);
       end
       if (m_rpt_tvalid && m_rpt_tready) begin
-        ep_rpt_data.push_back(m_rpt_tdata);
-        ep_rpt_user.push_back(m_rpt_tuser[0]);
-        ep_rpt_last.push_back(m_rpt_tlast);
+        episode_rpt_data.push_back(m_rpt_tdata);
+        episode_rpt_user.push_back(m_rpt_tuser[0]);
+        episode_rpt_last.push_back(m_rpt_tlast);
       end
     end
   end
@@ -1133,13 +1133,13 @@
     llr_stall_left = 1 << 30;
     if (!dropped) rpt_stall_until = 64'h7FFF_FFFF_FFFF_FFFF;
     repeat (2) @(posedge clk);
-    ep_llr_data.delete();
-    ep_llr_user.delete();
-    ep_llr_keep.delete();
-    ep_llr_last.delete();
-    ep_rpt_data.delete();
-    ep_rpt_user.delete();
-    ep_rpt_last.delete();
+    episode_llr_data.delete();
+    episode_llr_user.delete();
+    episode_llr_keep.delete();
+    episode_llr_last.delete();
+    episode_rpt_data.delete();
+    episode_rpt_user.delete();
+    episode_rpt_last.delete();
     ignore_streams = 1'b1;
     stress_episode = 1'b1;
     llr_taken_before = llr_frame == f ? llr_beat : 0;
@@ -1165,9 +1165,9 @@
     // The drop must have happened, with its report sent and its abort beat still owed
     if (dropped) begin
       start = cycle;
-      while (!(ep_rpt_last.size() > 0 && ep_rpt_last[$]) && cycle - start < StressEpisodeClocks)
+      while (!(episode_rpt_last.size() > 0 && episode_rpt_last[$]) && cycle - start < StressEpisodeClocks)
         @(posedge clk);
-      if (ep_rpt_last.size() == 0 || !ep_rpt_last[$])
+      if (episode_rpt_last.size() == 0 || !episode_rpt_last[$])
         fail($sformatf("%s: no whole report of the dropped frame within %0d clocks", label,
                        StressEpisodeClocks));
       repeat ($urandom_range(16, 500)) @(posedge clk);
@@ -1220,20 +1220,20 @@
     rpt_expected = (rpt_open_beats > 0 && !dropped ? 2 : 0) + RptBeats;
     llr_stall_left = 0;
     rpt_stall_until = -1;
-    while ((ep_llr_data.size() < llr_expected || ep_rpt_data.size() < rpt_expected) &&
+    while ((episode_llr_data.size() < llr_expected || episode_rpt_data.size() < rpt_expected) &&
            cycle - start < StressEpisodeClocks)
       @(posedge clk);
     repeat (256) @(posedge clk);
     $display("[%0d] %s: %0d LLR beats and %0d report beats since the stall, %0d and %0d expected",
-             cycle, label, ep_llr_data.size(), ep_rpt_data.size(), llr_expected, rpt_expected);
+             cycle, label, episode_llr_data.size(), episode_rpt_data.size(), llr_expected, rpt_expected);
 
     // LLR stream: the held beat, then the abort beat if the header beat was written
-    if (ep_llr_data.size() != llr_expected)
+    if (episode_llr_data.size() != llr_expected)
       fail($sformatf("%s: %0d LLR beats since the stall, %0d expected", label,
-                     ep_llr_data.size(), llr_expected));
+                     episode_llr_data.size(), llr_expected));
     position = 0;
-    if (llr_presented && ep_llr_data.size() > 0) begin
-      if (ep_llr_data[0] !== llr_held) fail($sformatf("%s: first LLR beat is not the held one", label));
+    if (llr_presented && episode_llr_data.size() > 0) begin
+      if (episode_llr_data[0] !== llr_held) fail($sformatf("%s: first LLR beat is not the held one", label));
       if (llr_held_user[`PVL_TUSER_HEADER]) begin
         if (llr_held !== 64'(pvl_model_frame_header(f)))
           fail($sformatf("%s: held header beat 0x%016h, header sent 0x%016h", label, llr_held,
@@ -1246,12 +1246,12 @@
       end
       position = 1;
     end
-    if (decided && ep_llr_data.size() > position) begin
-      if (ep_llr_data[position] !== 64'h0 || ep_llr_keep[position] !== 8'h00 ||
-          ep_llr_user[position] !== 16'(1 << `PVL_TUSER_ABORT) || ep_llr_last[position] !== 1'b1)
+    if (decided && episode_llr_data.size() > position) begin
+      if (episode_llr_data[position] !== 64'h0 || episode_llr_keep[position] !== 8'h00 ||
+          episode_llr_user[position] !== 16'(1 << `PVL_TUSER_ABORT) || episode_llr_last[position] !== 1'b1)
         fail($sformatf("%s: abort beat tdata 0x%016h tkeep 0x%02h tuser 0x%04h tlast %0d", label,
-                       ep_llr_data[position], ep_llr_keep[position], ep_llr_user[position],
-                       ep_llr_last[position]));
+                       episode_llr_data[position], episode_llr_keep[position], episode_llr_user[position],
+                       episode_llr_last[position]));
       if (llr_taken_before == 0) fail($sformatf("%s: abort beat with no header beat before it", label));
     end
 
@@ -1269,41 +1269,41 @@
 
     // Report stream: the held beat and an abort beat, then the flushed frame's report
     position = 0;
-    if (rpt_open_beats > 0 && !dropped && ep_rpt_data.size() >= 2) begin
-      if (rpt_presented && ep_rpt_data[0] !== rpt_held)
+    if (rpt_open_beats > 0 && !dropped && episode_rpt_data.size() >= 2) begin
+      if (rpt_presented && episode_rpt_data[0] !== rpt_held)
         fail($sformatf("%s: first report beat is not the held one", label));
-      if (ep_rpt_data[1] !== 64'h0 || ep_rpt_user[1] !== 1'b1 || ep_rpt_last[1] !== 1'b1 ||
-          ep_rpt_user[0] !== 1'b0 || ep_rpt_last[0] !== 1'b0)
+      if (episode_rpt_data[1] !== 64'h0 || episode_rpt_user[1] !== 1'b1 || episode_rpt_last[1] !== 1'b1 ||
+          episode_rpt_user[0] !== 1'b0 || episode_rpt_last[0] !== 1'b0)
         fail($sformatf("%s: open report of frame %0d ends with beats 0x%016h (abort %0d, last %0d) and 0x%016h (abort %0d, last %0d)",
-                       label, f - 1, ep_rpt_data[0], ep_rpt_user[0], ep_rpt_last[0],
-                       ep_rpt_data[1], ep_rpt_user[1], ep_rpt_last[1]));
+                       label, f - 1, episode_rpt_data[0], episode_rpt_user[0], episode_rpt_last[0],
+                       episode_rpt_data[1], episode_rpt_user[1], episode_rpt_last[1]));
       position = 2;
     end
-    if (ep_rpt_data.size() != rpt_expected) begin
+    if (episode_rpt_data.size() != rpt_expected) begin
       fail($sformatf("%s: %0d report beats since the stall, %0d expected", label,
-                     ep_rpt_data.size(), rpt_expected));
+                     episode_rpt_data.size(), rpt_expected));
     end else begin
       logic [15:0] expected_status = dropped ? 16'(1 << `PVL_ST_LLR_DROP) | 16'h1 :
                                      16'(1 << `PVL_ST_ABORTED) | (decided ? 16'h1 : 16'h0);
-      logic [63:0] beat0 = ep_rpt_data[position];
-      longint got_b = longint'(ep_rpt_data[position + 2][47:16]);
+      logic [63:0] beat0 = episode_rpt_data[position];
+      longint got_b = longint'(episode_rpt_data[position + 2][47:16]);
       for (int j = 0; j < RptBeats; j++)
-        if (ep_rpt_user[position + j] !== 1'b0 || ep_rpt_last[position + j] !== (j == RptBeats - 1))
+        if (episode_rpt_user[position + j] !== 1'b0 || episode_rpt_last[position + j] !== (j == RptBeats - 1))
           fail($sformatf("%s: report beat %0d abort %0d last %0d", label, j,
-                         ep_rpt_user[position + j], ep_rpt_last[position + j]));
+                         episode_rpt_user[position + j], episode_rpt_last[position + j]));
       $display("[%0d] %s: report status 0x%04h count %0d B %0d header 0x%016h", cycle, label,
-               beat0[15:0], beat0[63:32], got_b, ep_rpt_data[position + 3]);
+               beat0[15:0], beat0[63:32], got_b, episode_rpt_data[position + 3]);
       if (beat0[15:0] !== expected_status)
         fail($sformatf("%s: report status 0x%04h, expected 0x%04h", label, beat0[15:0], expected_status));
       if (beat0[63:32] !== 32'(f + 1))
         fail($sformatf("%s: report frame count %0d, expected %0d", label, beat0[63:32], f + 1));
       if (pvl_model_fixed_frame(f, boundary, background, fine_gain, ambient) == 0 && got_b != boundary)
         fail($sformatf("%s: report B %0d, bit-exact detection gives %0d", label, got_b, boundary));
-      if (ep_rpt_data[position + 1] !== adc_first_timebase + 64'(accept_cycle(got_b) - adc_first_cycle))
-        fail($sformatf("%s: timestamp 0x%016h for sample %0d", label, ep_rpt_data[position + 1], got_b));
-      if (decided && ep_rpt_data[position + 3] !== 64'(pvl_model_frame_header(f)))
+      if (episode_rpt_data[position + 1] !== adc_first_timebase + 64'(accept_cycle(got_b) - adc_first_cycle))
+        fail($sformatf("%s: timestamp 0x%016h for sample %0d", label, episode_rpt_data[position + 1], got_b));
+      if (decided && episode_rpt_data[position + 3] !== 64'(pvl_model_frame_header(f)))
         fail($sformatf("%s: report header 0x%016h, header sent 0x%016h", label,
-                       ep_rpt_data[position + 3], pvl_model_frame_header(f)));
+                       episode_rpt_data[position + 3], pvl_model_frame_header(f)));
     end
 
     // Nothing in flight, registers and counters kept, COMMIT_PENDING clear
