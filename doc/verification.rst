@@ -1304,6 +1304,95 @@ top_adc_pause_aco          paused for 1000 and 40,000 clocks 1500 samples after 
                            last raw sample of DATA 0 and DATA 3 (``+gap_first`` and
                            ``+gap_long`` change the two lengths). With ``tready``
                            always high no frame may be dropped
+top_stress_apb,            six frames of random loading through the identity LUT
+top_stress_apb_aco         with random ``tready`` on both streams, one of them
+                           dropped by a stall past the LLR buffer, and an APB access
+                           every one to eight clocks. Every read must give the
+                           specified value: ID, BUILD, VERSION, CTRL, IRQ_ENABLE, the
+                           shadow copies, the TIA and calibration windows, words
+                           written to the inactive LUT and table banks, counters that
+                           never go down and stay zero for events not sent, and
+                           sign-extended signed registers. Shadow writes read back
+                           and are undone before the next commit. Refused accesses
+                           (unmapped, misaligned, read-only, partial strobes, table
+                           entries above 10, and every shadow and window write,
+                           COMMIT or SOFT_RESET with COMMIT while a commit is
+                           pending) get ``PSLVERR`` and change nothing. Writes to
+                           CTRL and ``IRQ_STATUS`` whose byte 0 has no strobe change
+                           no bit of it. Registers and the TIA and calibration
+                           windows take no wait state, LUT and table windows one.
+                           ``irq`` is compared in every clock while the enabled
+                           bits are known, and ``IRQ_STATUS`` after each access to
+                           it. Up to two commits a frame change ``LLR_SCALE`` and
+                           ``LUT_EN``, and every LLR and report is compared with
+                           the model. Once a commit written in a frame is taken,
+                           LUT window writes back to back follow the clear that
+                           the end of the frame's outputs brings, and the first
+                           not refused must land. At the end, 128 commits on an
+                           idle link are each followed by back-to-back writes of
+                           one kind (LUT window, table window, shadowed register,
+                           TIA window, calibration window, COMMIT, and the LUT
+                           and table windows at a commit that swaps their bank)
+                           at 16 alignments to the clear. The first write not
+                           refused must take effect in the bank that the new
+                           select leaves inactive, and the bank in use must keep
+                           its words
+top_stress_commit,         ten frames, ``tready`` random on both streams, a commit
+top_stress_commit_aco_sco  of a new ``LLR_SCALE`` (and ``LUT_EN`` in three) in each
+                           phase: the TRAIN2 body, the header body, DATA 1, between
+                           the last sample and the header decision of a two-symbol
+                           frame, after the decision while the outputs drain, 400
+                           samples before the next preamble (inside the guard
+                           background's blocks), the last data symbol, and DATA 0
+                           of a frame whose header fails its CRC. STATUS is
+                           read every few clocks: ``EPOCH`` must not change before
+                           the gap opens (the later of the frame's last sample,
+                           E_hold with ``SCO_EN`` set, and its header decision at
+                           B + 8218, B + 8152 in the ACO build, or the decision
+                           alone after a failed header),
+                           must change within 64 samples of it and never
+                           back, and ``COMMIT_PENDING`` must stay set until every
+                           frame begun before the take has ended on both streams,
+                           and clear no more than 100 clocks after the later of
+                           that end and 2100 clocks after the take. The frame after
+                           the DATA 1 commit follows at the minimum guard, so that
+                           commit clears while a frame of the new epoch is in
+                           flight. ``FRAME_ACTIVE`` must read set from B + 1700
+                           until the frame's last LLR and report beats are taken
+                           (a failed frame up to its header decision only), and
+                           clear once every frame begun has ended and had its last
+                           sample, away from the next preamble. Every frame is
+                           compared with the model at its own epoch
+top_stress_flush,          clean frames between six frames of eight 16-QAM symbols,
+top_stress_flush_aco_sco   each flushed in one phase (training, header body, data
+                           before and after the header decision, outputs draining,
+                           and after an LLR drop whose report has left while its
+                           abort beat is still owed on the stalled stream) by a
+                           soft reset, a disable, SOFT_RESET with COMMIT in one
+                           write, or a soft reset with a commit pending, with both
+                           streams stalled and, at random, the report of the frame
+                           before held open. The access after the request completes
+                           with no wait state, and a commit taken by the flush
+                           clears with ``EPOCH`` toggled two clocks after the write.
+                           The held beats must leave unchanged, then one LLR abort
+                           beat if the header beat was written and one report abort
+                           beat for an open report, then the flushed frame's report
+                           (``ABORTED``, with ``HDR_OK`` after the decision, frame
+                           count, B, timestamp and header). After a drop the flush
+                           ends no frame: exactly one abort beat follows the held
+                           beat, no further report comes, and ``CNT_LLR_DROP``
+                           counts the drop. The LLR beats taken
+                           before the abort are compared with the model,
+                           ``CNT_FRAMES``, ``LLR_SCALE`` and a TIA entry keep their
+                           values, and the next frame must equal the model with
+                           the scale of its epoch. While disabled, a commit of a
+                           new scale must clear with ``EPOCH`` toggled by the next
+                           read, before the receiver is enabled again. The beats
+                           of an open report
+                           before its abort and the statistics beats of a flushed
+                           frame's report are not compared. The ``_aco_sco`` rows
+                           of these two tests run the ACO build at +100 ppm with
+                           ``SCO_EN`` set
 =========================  ===========================================================
 
 The LUT scenarios program bank 1 with the inverse of the channel's power-current
