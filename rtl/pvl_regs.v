@@ -329,6 +329,7 @@ module pvl_regs #(
   // Control and commit state
   reg                        active_reg;
   reg                        window_wait_reg;
+  reg                        window_error_reg;
   reg                        enable_reg;
   reg                        flush_reg;
   reg                        pending_reg;
@@ -355,6 +356,7 @@ module pvl_regs #(
   wire                       write_commit;
   wire                       table_entry_too_large;
   wire                       access_error;
+  wire                       complete_error;
   wire                       complete;
   wire                       register_write;
 
@@ -402,6 +404,18 @@ module pvl_regs #(
       window_wait_reg <= access && in_window && !window_wait_reg && !lut_held;
     end
   end
+
+  // Keep a window access's verdict from the clock of its strobe to its completion,
+  // because COMMIT_PENDING can clear in between
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_error_reg <= 1'b0;
+    end else if (access && in_window && !window_wait_reg) begin
+      window_error_reg <= access_error;
+    end
+  end
+
+  assign complete_error = in_window ? window_error_reg : access_error;
 
   // Window strobes in the first access clock
   assign lut_wr = window_start && in_lut_window && s_apb_pwrite;
@@ -622,7 +636,7 @@ module pvl_regs #(
   reg [31:0] prdata_select;
   always @(*) begin
     prdata_select = 32'd0;
-    if (complete && !s_apb_pwrite && !access_error) begin
+    if (complete && !s_apb_pwrite && !complete_error) begin
       if (in_lut_window) begin
         prdata_select = lut_rdata;
       end else if (in_table_window) begin
@@ -635,7 +649,7 @@ module pvl_regs #(
 
   assign s_apb_prdata = prdata_select;
   assign s_apb_pready = complete;
-  assign s_apb_pslverr = complete && access_error;
+  assign s_apb_pslverr = complete && complete_error;
 
   assign cfg_new = cfg_new_reg;
   assign cfg_old = cfg_old_reg;
