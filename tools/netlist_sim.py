@@ -348,17 +348,35 @@ def localparam_value(name, rtl_files):
     fail(f"{name} is read by a checker, but the unit defines no such localparam")
 
 
-def missing_bits(bits):
+def declared_low(name, rtl_files):
+    """Lowest index of a vector register as the RTL declares it ([4:1] gives 1), or 0 where the
+    declaration is not found once with a plain number there."""
+    leaf = name.split(".")[-1]
+    lows = set()
+    for path in rtl_files:
+        with open(path) as handle:
+            text = re.sub(r"//[^\n]*", "", handle.read())
+        for match in re.finditer(r"\breg\s+(?:signed\s+)?\[[^\]:]+:\s*(\d+)\s*\]\s*" + re.escape(leaf) + r"\b", text):
+            lows.add(int(match.group(1)))
+    return lows.pop() if len(lows) == 1 else 0
+
+
+def bit_ranges(bits, low):
+    """Index ranges of a vector or array from its bits, the vector starting at its declared low index."""
+    rank = len(next(iter(bits)))
+    starts = [low if rank == 1 else 0] + [0] * (rank - 1)
+    return [range(starts[position], max(indices[position] for indices in bits) + 1) for position in range(rank)]
+
+
+def missing_bits(bits, low=0):
     """Indices of the bits of a vector or array that synthesis left out, below its highest index."""
     ranks = {len(indices) for indices in bits}
     if len(ranks) != 1:
         return []
-    rank = ranks.pop()
-    shape = [max(indices[position] for indices in bits) + 1 for position in range(rank)]
-    return [indices for indices in itertools.product(*[range(size) for size in shape]) if indices not in bits]
+    return [indices for indices in itertools.product(*bit_ranges(bits, low)) if indices not in bits]
 
 
-def tap_lines(name, bits, selects):
+def tap_lines(name, bits, selects, low=0):
     """Declare a tap and drive it from its bits, as lines of the scope that its dotted name gives."""
     leaf = name.split(".")[-1]
     ranks = {len(indices) for indices in bits}
@@ -366,14 +384,14 @@ def tap_lines(name, bits, selects):
         fail(f"the bits of {name} do not form a vector or an array of vectors")
     rank = ranks.pop()
     shape = [max(indices[position] for indices in bits) + 1 for position in range(rank)]
-    missing = [indices for indices in itertools.product(*[range(size) for size in shape]) if indices not in bits]
+    missing = missing_bits(bits, low)
     # A bit that synthesis removed is unknown in the tap, which only a checker that never reads it may allow
     if missing and (rank != 1 or None in selects or any((index,) in missing for index in selects)):
         fail(f"bits {missing[:8]} of {name} are not in the netlist")
     if rank == 0:
         lines = [f"wire {leaf};"]
     elif rank == 1:
-        lines = [f"wire [{shape[0] - 1}:0] {leaf};"]
+        lines = [f"wire [{shape[0] - 1}:{low}] {leaf};"]
     else:
         lines = [f"wire [{shape[1] - 1}:0] {leaf} [0:{shape[0] - 1}];"]
     for indices in sorted(bits):
@@ -490,7 +508,7 @@ def port_terms(alias, rtl_files, unit):
 
 
 def tap_tree(text, registers, selects, names, constants, rtl_files, values, aliases, module=None, tied_nets=None,
-             rebuilt=None):
+             rebuilt=None, lows=None):
     """Declare the taps of one netlist module: registers, kept nets, nets tied to a constant and constants."""
     tree = {"lines": [], "scopes": {}}
     wiring = {}
@@ -511,7 +529,7 @@ def tap_tree(text, registers, selects, names, constants, rtl_files, values, alia
                                          text, re.M):
             continue
         if name in registers:
-            add_tap(tree, name, tap_lines(name, registers[name], selects[name]))
+            add_tap(tree, name, tap_lines(name, registers[name], selects[name], (lows or {}).get(name, 0)))
             continue
         if name in (tied_nets or {}) and not net_bits(text, name):
             kind, value = tied_nets[name]
@@ -630,6 +648,7 @@ def main():
     given = {param.split("=", 1)[0] for param in args.param}
     constants = sorted(name for name in taps if name.isupper() and name not in given)
     register_taps = sorted(name for name in taps if name in registers)
+    lows = {name: declared_low(name, rtl_files) for name in register_taps}
     net_taps = sorted(taps - set(constants) - set(register_taps) - given)
     aliases = {name: port_aliases(name, rtl_files, unit) for name in net_taps}
     keep = ["|".join([name] + aliases[name]) for name in net_taps]
@@ -679,7 +698,7 @@ def main():
                   f"{', '.join(f'{alias}: {terms[0]}' for alias, terms in sorted(rebuilt.items()))}", flush=True)
 
         # Keep a register whose bits synthesis merged into others, where the checker reads it whole
-        merged = [name for name in register_taps if missing_bits(register_bits(text).get(name, {}))]
+        merged = [name for name in register_taps if missing_bits(register_bits(text).get(name, {}), lows[name])]
         if merged:
             print(f"netlist-sim: synthesizing again with constant and equal registers kept, for "
                   f"{' '.join(merged)}", flush=True)
@@ -689,7 +708,7 @@ def main():
         # Keep by its net a register whose bits nothing reads, because set_keep_registers lets those go
         if merged:
             text = read_netlist(os.path.join(out, f"{unit}.v"))
-            unread = [name for name in merged if missing_bits(register_bits(text).get(name, {}))]
+            unread = [name for name in merged if missing_bits(register_bits(text).get(name, {}), lows[name])]
             if unread:
                 print(f"netlist-sim: synthesizing again with the unread bits of {' '.join(unread)} kept",
                       flush=True)
@@ -774,7 +793,7 @@ def main():
 
     # Add the taps that the checkers of the unit read
     tree = tap_tree(unit_text, registers, selects, unit_taps, constants, rtl_files, None, aliases,
-                    module=unit, rebuilt=rebuilt)
+                    module=unit, rebuilt=rebuilt, lows=lows)
     if any("`" in line for line in tree["lines"]):
         preamble += '`include "pvl_defs.vh"\n'
     for param in args.param:
