@@ -599,7 +599,8 @@ def main():
         kept.append(word)
         previous = word
     print(f"netlist-sim: {len(rtl_files)} RTL files replaced by the netlist", flush=True)
-    out = os.path.join(ROOT, "build", "netlist", unit)
+    # Name the folder by the parameters too, so runs of one unit in two builds can go side by side
+    out = os.path.join(ROOT, "build", "netlist", "_".join([unit] + [param.replace("=", "") for param in args.param]))
     os.makedirs(out, exist_ok=True)
 
     # Copy each testbench that writes registers of the unit, with the writes turned into tasks of the netlist
