@@ -567,11 +567,12 @@ sets the parameter must get the same value, or the run stops.
 ``build/netlist`` and ``build/equiv``.
 
 The bound checkers read registers and nets inside the unit. A register is
-rebuilt from its flip-flops in a copy of the netlist. A net that synthesis
-would take apart is kept by a second synthesis with those nets marked. Where
-synthesis drops a net even so, and the instance that drives it writes it as
-plain logic of its own nets, those nets are kept and the net is rebuilt from
-them in the copy (the LLR output's ``pack_overflow``, from the two terms of
+rebuilt from its flip-flops in a copy of the netlist, from the low index of
+its declaration up (detection's ``check_valid_reg`` is ``[4:1]``). A net
+that synthesis would take apart is kept by a second synthesis with those
+nets marked. Where synthesis drops a net even so, and the instance that
+drives it writes it as plain logic of its own nets, those nets are kept
+and the net is rebuilt from them in the copy (the LLR output's ``pack_overflow``, from the two terms of
 ``m_overflow`` in ``pvl_llr_pack``). A net that the RTL writes as a select
 of a port is taken from that port (the sequencer's ``dm_id``). Where a
 checker reads a register whole and synthesis has merged some of its bits
@@ -635,8 +636,15 @@ layouts of that RTL. The register file rows were run again on the RTL of
 commit 07c9375, which adds the VERSION register, and pass there with the
 proofs of its layouts of that RTL. The channel estimator rows are of the
 same commit, and the sequencer rows were run again on the RTL of commit
-11ffb15, which changes its gap control. The proof column
-names the proof of the netlist that was simulated: the ``make equiv`` line
+11ffb15, which changes its gap control. The detection, LED table, LLR
+output and register file rows were run again on the RTL of commit 7a25a30,
+which keeps detection busy through its candidate checks, holds a LUT window
+write while the datapath reads the bank and makes an LLR release tag that
+has passed due at once. They pass there with the proofs of the ``make
+equiv`` lines that they printed, the two LLR output rows sharing one line,
+and the register file rows with the proofs of its layouts of that RTL,
+whose synthesis netlists are the simulated ones byte for byte. The proof
+column names the proof of the netlist that was simulated: the ``make equiv`` line
 for a second synthesis, or the proof of the unit layout
 (``make equiv ROUTED=1``, which also pairs the layout's registers with those
 of the synthesis netlist) where the run took the netlist of
@@ -656,21 +664,21 @@ pvl_demapper       1      demapper_aco           passed      proved       71; 12
 pvl_resampler      \-     resampler_frames       passed      proved       108; 50
 pvl_resampler      \-     resampler_gaps         passed      proved       96; 44
 pvl_fft            \-     fft_random             passed      proved       73; 141
-pvl_detect         0      detect_frames          passed      proved       230; 99
-pvl_detect         1      detect_aco             passed      proved       99; 61
+pvl_detect         0      detect_frames          passed      proved       43; 18
+pvl_detect         1      detect_aco             passed      proved       19; 19
 pvl_equalizer      0      equalizer_dco          passed      proved       244; 672
 pvl_equalizer      1      equalizer_aco          passed      proved       117; 187
 pvl_seq            0      seq_directed           passed      proved       4; 19
 pvl_seq            1      seq_aco                passed      proved       3; 27
-pvl_led_lut        \-     lut_random             passed      proved       6; 16
+pvl_led_lut        \-     lut_random             passed      proved       2; 4
 pvl_stats_report   0      stats_report_directed  passed      proved       26; 40
 pvl_stats_report   1      stats_report_aco       passed      proved       23; 34
 pvl_afe_front      0      afe_front_random       passed      proved       88; 52
 pvl_sample_buffer  \-     sample_buffer_random   passed      proved       5; 9
-pvl_llr_out        \-     llr_out_directed       passed      proved       7; 41
-pvl_llr_out        \-     llr_out_seed2          passed      proved       5; 27
-pvl_regs           0      regs_dco_seed2         passed      layout       2
-pvl_regs           1      regs_directed          passed      layout       2
+pvl_llr_out        \-     llr_out_directed       passed      proved       2; 9
+pvl_llr_out        \-     llr_out_seed2          passed      proved       2; 9
+pvl_regs           0      regs_dco_seed2         passed      layout       1
+pvl_regs           1      regs_directed          passed      layout       1
 pvl_chest          0      chest_dco              passed      proved       514; 768
 pvl_chest          1      chest_aco              passed      proved       427; 620
 =================  =====  =====================  ==========  ===========  ============
@@ -679,9 +687,10 @@ Every passing run ended with ``TEST PASSED`` and exit 0, with the RAM wrapper
 checkers bound at every place of a wrapper in the unit: one in the sample
 buffer, LLR output and AFE front, two in the FFT, three in detection, and
 two bank RAMs with the statistics bank checker in the statistics unit. The
-LLR output's directed test reaches its overflow drop on the netlist, and
-the register file's tests reach the counter carry and saturation through
-the preloads described above. The channel estimator keeps seven places:
+LLR output's directed test reaches its overflow drop and its release tags
+that have passed or wrapped on the netlist, and the register file's tests
+reach the counter carry and saturation through the preloads described
+above. The channel estimator keeps seven places:
 the two banked RAMs of the training symbols (``u_y1_ram``, ``u_y2_ram``), the
 channel and noise RAMs of the forward path (``pvl_ram_1r1w``), the stream RAM
 of the pass and the pass and leak correction modules, whose own checkers
@@ -765,7 +774,7 @@ through the frame comparison against the model. Their checkers run on the
 unit netlists above. The
 epoch assertion of ``pvl_apb_checker`` judges only known configuration
 values, because the configuration holds unknown data until the first
-commit loads it. On the RTL of commit 7216a42, with the top split into
+commit loads it. On the RTL of commit 7a25a30, with the top split into
 blocks, both runs pass with the same frame
 results as the RTL run and no control output unknown after the reset
 (``m_llr_tlast`` was unknown up to the first LLR beat until the LLR

@@ -194,10 +194,10 @@ requirements' own figures.
 | Formal proofs | every proof decided and passing | 20 of 20 pass, the slowest in 100 s, 102 s for all on 8 jobs | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 92 rows: 85 killed, 6 proved equivalent, 1 waived | `make mutants` |
 | Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | not judged: no whole pass has completed; 97.4% of lines and 97.8% of branches over the 139 of 212 tests that a pass on the release RTL had run after 72 minutes, 71 of 74 cover-point bins hit (the three left were hit in an earlier pass by unit tests that this one had not reached) | `make coverage` |
-| Synthesis, DCO build | 533.33 MHz | 449,731 cells, 87,147 um2, 74 macros, +18 ps by the layout estimate at the slow corner | `make synth` |
-| Synthesis, ACO build | 533.33 MHz | 446,818 cells, 86,956 um2, 74 macros, +32 ps by the layout estimate | `make synth` |
+| Synthesis, DCO build | 533.33 MHz | 450,284 cells, 87,150 um2, 74 macros, +3 ps by the layout estimate at the slow corner | `make synth` |
+| Synthesis, ACO build | 533.33 MHz | 447,022 cells, 86,966 um2, 74 macros, +22 ps by the layout estimate | `make synth` |
 
-The synthesis figures were measured on the RTL of commit 7216a42.
+The synthesis figures were measured on the RTL of commit 7a25a30.
 
 ## Unit layouts
 
@@ -257,13 +257,13 @@ needed a change of the RTL or of the clock.
 | Resampler | DCO | 11ffb15 | 1,914 | +415.7 / +996.5 ps | +38.9 / +14.5 ps | +38.9 / +19.4 ps | proved | met |
 | AFE front | DCO | c039a5b | 3,372 | +124.2 / +790.9 ps | +39.5 / +16.1 ps | +39.5 / +20.5 ps | proved | met |
 | AFE front | ACO | c039a5b | 3,360 | +114.6 / +783.8 ps | +29.9 / +18.0 ps | +29.9 / +18.7 ps | proved | met |
-| LED LUT | DCO | c039a5b | 3,511 | +356.1 / +912.9 ps | +27.0 / +17.2 ps | +27.0 / +18.6 ps | proved | met |
+| LED LUT | DCO | 7a25a30 | 3,510 | +349.5 / +911.7 ps | +20.2 / +15.8 ps | +20.2 / +15.8 ps | proved | met |
 | Pilot tracking | DCO | 11ffb15 | 3,946 | +182.9 / +844.9 ps | +30.2 / +16.8 ps | +30.2 / +18.5 ps | proved | met |
-| Register file | DCO | 07c9375 | 4,443 | +395.6 / +736.3 ps | +28.7 / +18.8 ps | +28.7 / +19.1 ps | proved | met |
-| Register file | ACO | 07c9375 | 4,490 | +383.1 / +737.1 ps | +29.2 / +17.3 ps | +29.2 / +17.3 ps | proved | met |
-| LLR output | DCO | c039a5b | 4,684 | +450.5 / +947.6 ps | +33.1 / +15.3 ps | +33.1 / +19.7 ps | proved | met |
-| Detection | DCO | 11ffb15 | 4,712 | +430.6 / +967.2 ps | +31.1 / +17.4 ps | +31.1 / +18.8 ps | proved | met |
-| Detection | ACO | 11ffb15 | 4,719 | +389.4 / +960.3 ps | +31.2 / +17.1 ps | +31.2 / +21.9 ps | proved | met |
+| Register file | DCO | 7a25a30 | 4,336 | +370.0 / +732.3 ps | +33.7 / +19.2 ps | +33.7 / +19.2 ps | proved | met |
+| Register file | ACO | 7a25a30 | 4,496 | +351.1 / +720.9 ps | +30.1 / +18.8 ps | +30.1 / +21.6 ps | proved | met |
+| LLR output | DCO | 7a25a30 | 4,672 | +397.9 / +940.0 ps | +34.7 / +19.0 ps | +34.7 / +19.7 ps | proved | met |
+| Detection | DCO | 7a25a30 | 4,734 | +409.5 / +962.0 ps | +40.6 / +17.3 ps | +40.6 / +20.9 ps | proved | met |
+| Detection | ACO | 7a25a30 | 4,708 | +400.3 / +967.7 ps | +22.0 / +15.4 ps | +22.0 / +15.4 ps | proved | met |
 | Demapper | DCO | c039a5b | 5,241 | +277.7 / +1072.3 ps | +35.9 / +17.7 ps | +35.9 / +21.4 ps | proved | met |
 | Demapper | ACO | c039a5b | 5,254 | +327.4 / +1098.3 ps | +41.5 / +17.2 ps | +41.5 / +19.8 ps | proved | met |
 | Statistics and report | DCO | c039a5b | 5,664 | +361.4 / +912.1 ps | +37.7 / +18.8 ps | +37.7 / +19.7 ps | proved | met |
@@ -275,9 +275,9 @@ needed a change of the RTL or of the clock.
 | Channel estimation | ACO | 07c9375 | 32,232 | +153.6 / +822.9 ps | +38.3 / +15.0 ps | +38.3 / +19.8 ps | proved through synthesis (799 s) | met |
 
 The per-unit worst slack of the whole-design synthesis (`make synth`,
-`build/synth/acoN/units.rpt`, RTL of 7216a42) is taken before any buffering,
-with ideal clocks and wire loads by fan-out alone. It is negative in eleven
-units in at least one build, by up to 267 ps in the channel estimator
+`build/synth/acoN/units.rpt`, RTL of 7a25a30) is taken before any buffering,
+with ideal clocks and wire loads by fan-out alone. It is negative in nine
+units in at least one build, by up to 270 ps in the equalizer
 (`weakness:unit-timing` in `dv/known_issues.list` gives every figure). Every
 one of these units meets the clock in its own layout above.
 
@@ -296,8 +296,8 @@ of the top and of the register file bind to this netlist.
 
 | Test | Target | Measured | Measured by |
 |---|---|---|---|
-| `top_clean_mod2`, DCO netlist (RTL of 7216a42) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (241 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
-| `top_clean_mod2_aco`, ACO netlist (RTL of 7216a42) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (343 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
+| `top_clean_mod2`, DCO netlist (RTL of 7a25a30) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (97 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
+| `top_clean_mod2_aco`, ACO netlist (RTL of 7a25a30) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (98 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
 
 `make netlist-sim UNIT=name TEST=test` runs a unit test on the unit's gate
 netlist. A second synthesis keeps the RAM wrappers and the other modules
@@ -330,7 +330,7 @@ each. The list holds no known data corruption and no hang. In short:
   their bounds, because the model's channel aliases the zero clip onto the
   odd subcarriers, and one hard-clipped ACO symbol exceeds the tracking
   bound by 0.29 dB.
-- Per-unit synthesis before buffering shows negative slack in eleven units
+- Per-unit synthesis before buffering shows negative slack in nine units
   in at least one build, although every unit meets the clock in its own
   layout and the layout estimate of the whole design meets it. The full
   design has not been laid out, and the netlist of `pvl_top` has not been
