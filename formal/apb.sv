@@ -76,7 +76,7 @@ module pvl_apb_formal #(
       .commit_drained(commit_drained),
       .lut_wr        (lut_wr),
       .lut_rd        (lut_rd),
-      .lut_ready  (lut_ready),
+      .lut_ready     (lut_ready),
       .lut_addr      (),
       .lut_wdata     (),
       .lut_rdata     (lut_rdata),

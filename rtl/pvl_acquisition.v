@@ -204,7 +204,7 @@ module pvl_acquisition #(
       .lutp_fine_gain  (lutp_fine_gain),
       .lut_wr          (lut_wr),
       .lut_rd          (lut_rd),
-      .lut_ready    (lut_ready),
+      .lut_ready       (lut_ready),
       .lut_addr        (lut_addr),
       .lut_wdata       (lut_wdata),
       .lut_rdata       (lut_rdata),

@@ -74,7 +74,7 @@ bind pvl_led_lut pvl_led_lut_checker u_led_lut_checker (
     .queue_pop  (queue_pop),
     .lut_wr     (lut_wr),
     .lut_rd     (lut_rd),
-    .lut_ready(lut_ready),
+    .lut_ready  (lut_ready),
     .datapath_read(lut_read),
     .datapath_bank(bank_reg[5]),
     .apb_bank   (apb_bank)

@@ -49,7 +49,7 @@ module tb_led_lut;
       .lutp_fine_gain (lutp_fine_gain),
       .lut_wr         (lut_wr),
       .lut_rd         (lut_rd),
-      .lut_ready   (lut_ready),
+      .lut_ready      (lut_ready),
       .lut_addr       (lut_addr),
       .lut_wdata      (lut_wdata),
       .lut_rdata      (lut_rdata),

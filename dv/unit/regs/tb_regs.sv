@@ -102,7 +102,7 @@ module tb_regs #(
       .commit_drained(commit_drained),
       .lut_wr        (lut_wr),
       .lut_rd        (lut_rd),
-      .lut_ready  (lut_ready),
+      .lut_ready     (lut_ready),
       .lut_addr      (lut_addr),
       .lut_wdata     (lut_wdata),
       .lut_rdata     (lut_rdata),
