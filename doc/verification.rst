@@ -76,7 +76,11 @@ frame starts and latencies back from the model. A frame can carry a header
 fault (``pvl_model_set_frame_header_error``): a wrong CRC, a field out of
 range, a transmitter that stops after the training, or a frame that the
 scenario arranges to miss its header deadline, which the model then expects
-to report ``HDR_TIMEOUT``. ``pvl_model_set_frame_cut`` sends a frame only up
+to report ``HDR_TIMEOUT``. ``pvl_model_set_frame_header_bits`` replaces
+chosen header bits before the CRC is computed, and the build refuses a set
+that contradicts the frame's fault (a good header must pass every field check
+and announce the frame as it is sent, a field error must fail one).
+``pvl_model_set_frame_cut`` sends a frame only up
 to its header body, so that the next frame follows at once.
 ``pvl_model_set_frame_fraction`` places a frame's TRAIN1 body at a chosen
 fraction of a receiver sample. ``pvl_model_set_cal_entry``
@@ -346,7 +350,7 @@ Proof                  Module, size           Property and assumptions
                                               proof fails at step 3
 ``apb_dco``,           ``pvl_regs``, full     a register access completes in its first access clock, a
 ``apb_aco``            size, each build       window access by its second, and a LUT read one clock later
-                                              for each clock in which ``lut_rd_ready`` held it. Assumes the
+                                              for each clock in which ``lut_ready`` held it. Assumes the
                                               APB4 requester rules (setup then access, request held while
                                               waiting, also across a reset); the first clock after reset
                                               is exempt, as the interface specification allows
@@ -563,11 +567,12 @@ sets the parameter must get the same value, or the run stops.
 ``build/netlist`` and ``build/equiv``.
 
 The bound checkers read registers and nets inside the unit. A register is
-rebuilt from its flip-flops in a copy of the netlist. A net that synthesis
-would take apart is kept by a second synthesis with those nets marked. Where
-synthesis drops a net even so, and the instance that drives it writes it as
-plain logic of its own nets, those nets are kept and the net is rebuilt from
-them in the copy (the LLR output's ``pack_overflow``, from the two terms of
+rebuilt from its flip-flops in a copy of the netlist, from the low index of
+its declaration up (detection's ``check_valid_reg`` is ``[4:1]``). A net
+that synthesis would take apart is kept by a second synthesis with those
+nets marked. Where synthesis drops a net even so, and the instance that
+drives it writes it as plain logic of its own nets, those nets are kept
+and the net is rebuilt from them in the copy (the LLR output's ``pack_overflow``, from the two terms of
 ``m_overflow`` in ``pvl_llr_pack``). A net that the RTL writes as a select
 of a port is taken from that port (the sequencer's ``dm_id``). Where a
 checker reads a register whole and synthesis has merged some of its bits
@@ -631,8 +636,15 @@ layouts of that RTL. The register file rows were run again on the RTL of
 commit 07c9375, which adds the VERSION register, and pass there with the
 proofs of its layouts of that RTL. The channel estimator rows are of the
 same commit, and the sequencer rows were run again on the RTL of commit
-11ffb15, which changes its gap control. The proof column
-names the proof of the netlist that was simulated: the ``make equiv`` line
+11ffb15, which changes its gap control. The detection, LED table, LLR
+output and register file rows were run again on the RTL of commit 7a25a30,
+which keeps detection busy through its candidate checks, holds a LUT window
+write while the datapath reads the bank and makes an LLR release tag that
+has passed due at once. They pass there with the proofs of the ``make
+equiv`` lines that they printed, the two LLR output rows sharing one line,
+and the register file rows with the proofs of its layouts of that RTL,
+whose synthesis netlists are the simulated ones byte for byte. The proof
+column names the proof of the netlist that was simulated: the ``make equiv`` line
 for a second synthesis, or the proof of the unit layout
 (``make equiv ROUTED=1``, which also pairs the layout's registers with those
 of the synthesis netlist) where the run took the netlist of
@@ -652,21 +664,21 @@ pvl_demapper       1      demapper_aco           passed      proved       71; 12
 pvl_resampler      \-     resampler_frames       passed      proved       108; 50
 pvl_resampler      \-     resampler_gaps         passed      proved       96; 44
 pvl_fft            \-     fft_random             passed      proved       73; 141
-pvl_detect         0      detect_frames          passed      proved       230; 99
-pvl_detect         1      detect_aco             passed      proved       99; 61
+pvl_detect         0      detect_frames          passed      proved       43; 18
+pvl_detect         1      detect_aco             passed      proved       19; 19
 pvl_equalizer      0      equalizer_dco          passed      proved       244; 672
 pvl_equalizer      1      equalizer_aco          passed      proved       117; 187
 pvl_seq            0      seq_directed           passed      proved       4; 19
 pvl_seq            1      seq_aco                passed      proved       3; 27
-pvl_led_lut        \-     lut_random             passed      proved       6; 16
+pvl_led_lut        \-     lut_random             passed      proved       2; 4
 pvl_stats_report   0      stats_report_directed  passed      proved       26; 40
 pvl_stats_report   1      stats_report_aco       passed      proved       23; 34
 pvl_afe_front      0      afe_front_random       passed      proved       88; 52
 pvl_sample_buffer  \-     sample_buffer_random   passed      proved       5; 9
-pvl_llr_out        \-     llr_out_directed       passed      proved       7; 41
-pvl_llr_out        \-     llr_out_seed2          passed      proved       5; 27
-pvl_regs           0      regs_dco_seed2         passed      layout       2
-pvl_regs           1      regs_directed          passed      layout       2
+pvl_llr_out        \-     llr_out_directed       passed      proved       2; 9
+pvl_llr_out        \-     llr_out_seed2          passed      proved       2; 9
+pvl_regs           0      regs_dco_seed2         passed      layout       1
+pvl_regs           1      regs_directed          passed      layout       1
 pvl_chest          0      chest_dco              passed      proved       514; 768
 pvl_chest          1      chest_aco              passed      proved       427; 620
 =================  =====  =====================  ==========  ===========  ============
@@ -675,9 +687,10 @@ Every passing run ended with ``TEST PASSED`` and exit 0, with the RAM wrapper
 checkers bound at every place of a wrapper in the unit: one in the sample
 buffer, LLR output and AFE front, two in the FFT, three in detection, and
 two bank RAMs with the statistics bank checker in the statistics unit. The
-LLR output's directed test reaches its overflow drop on the netlist, and
-the register file's tests reach the counter carry and saturation through
-the preloads described above. The channel estimator keeps seven places:
+LLR output's directed test reaches its overflow drop and its release tags
+that have passed or wrapped on the netlist, and the register file's tests
+reach the counter carry and saturation through the preloads described
+above. The channel estimator keeps seven places:
 the two banked RAMs of the training symbols (``u_y1_ram``, ``u_y2_ram``), the
 channel and noise RAMs of the forward path (``pvl_ram_1r1w``), the stream RAM
 of the pass and the pass and leak correction modules, whose own checkers
@@ -761,7 +774,7 @@ through the frame comparison against the model. Their checkers run on the
 unit netlists above. The
 epoch assertion of ``pvl_apb_checker`` judges only known configuration
 values, because the configuration holds unknown data until the first
-commit loads it. On the RTL of commit 7216a42, with the top split into
+commit loads it. On the RTL of commit 7a25a30, with the top split into
 blocks, both runs pass with the same frame
 results as the RTL run and no control output unknown after the reset
 (``m_llr_tlast`` was unknown up to the first LLR beat until the LLR
@@ -861,7 +874,7 @@ while a commit is pending, ``cal_new`` and ``cal_old`` after each commit),
 LUT is busy in 70% of the clocks: every read must complete in the clock
 after the LUT took it, never before, and return that word. ``lut_random``
 and ``lut_seed2`` issue a window read in every clock around twelve bank
-swaps and check ``lut_rd_ready`` in every clock against the bank that the
+swaps and check ``lut_ready`` in every clock against the bank that the
 testbench's own pipeline model says the datapath reads.
 
 ``gap_hold_random`` and ``gap_hold_seed2`` drive the gap hold
@@ -1248,6 +1261,147 @@ top_reset_stalled_aco      data of a 40-symbol 64-QAM frame while the LLR and re
                            their reset values but the write, and one clean frame
                            after it must equal the model in every LLR and report
                            field
+top_hdr_fields,            twelve frames at the minimum guard in which every header
+top_hdr_fields_aco         check meets its limit: ``VER`` 0, 2 and 15, ``MOD`` 11 and
+                           15, ``NSYM`` 0, 2001 and 2047, all three at once, and a
+                           wrong CRC on a header with ``VER`` 0, which must report
+                           ``CRC_ERR`` alone. Between them good frames with every
+                           reserved and sequence bit set, ``MOD`` 10, ``TABLE`` bits
+                           set under ``MOD`` 10, and loading table 3 (empty
+                           symbols). Every failed header must send no LLR beat and
+                           report its status with the header as sent, and every good
+                           frame must equal the model in its header beat, which holds
+                           the reserved bits, and every LLR
+top_rpt_banks,             report ``tready`` low from the start: report 0 is held on
+top_rpt_banks_aco          its first beat, report 1 waits, the report of frame 2
+                           (wrong CRC) is discarded and frame 3 (eight symbols) finds
+                           no bank. The stall ends 500 samples after frame 3's header
+                           is decided, so report 3 must be sent with ``NO_STATS`` and
+                           zero fields. A second stall holds report 4, the report of
+                           frame 5 (field error) waits without a bank, and frame 6
+                           must find a free bank and report statistics equal to the
+                           model. ``CNT_RPT_DROP`` and ``CNT_NO_STATS`` must be 1
+top_rpt_banks_drop,        frame 0 (1024-QAM) dropped on a 4000-clock LLR stall with
+top_rpt_banks_drop_aco     report ``tready`` low, so its report is held on its first
+                           beat and report 1 waits. The dropped frame's report keeps
+                           its bank, so frame 2 must report ``NO_STATS``
+top_frame_extremes,        one-symbol frames of ``MOD`` 1 and 3 to 10 and of loading
+top_frame_extremes_aco,    tables 0 to 3, and a frame of 2000 symbols, all at the
+top_frame_extremes_sco     minimum guard, on ``flat`` and (``_sco``) on
+                           ``sco_plus100ppm`` with ``SCO_EN`` set. Bursts that repeat
+                           at lag 512 end 0 and 64 samples before two preambles,
+                           where the frame joins the burst's validation window, and
+                           1840 to 1868 samples before eight more, which straddle the
+                           end of that window. ``CNT_FALSE`` must equal the bit-exact
+                           detection, which must count a false alarm for some but not
+                           all of the eight, and every frame must equal the model
+top_adc_gaps,              ``s_adc_valid`` low at chosen samples: the first CP sample
+top_adc_gaps_aco           of a symbol, the first body sample with and without
+                           ``BACKOFF``, 16, 200 and 64 clocks 1500, 2000 and 1200
+                           samples after a symbol's last raw sample, where they delay
+                           the symbol at the sample buffer and the FFT after its
+                           release tag was set, and before the preamble, training and
+                           header of a later frame; and in a random 10% of the clocks
+                           over a 64-QAM frame. ``SCO_EN`` is clear. The testbench
+                           records the clock of every accepted sample for the
+                           timestamps, and requires every EOS beat from ``L_FIX`` to
+                           ``L_FIX`` plus 64 and the clocks without a sample in the
+                           4352 samples after the symbol's last raw sample. Every LLR
+                           and report field must equal the model
+top_adc_pause,             as top_adc_gaps (``+adc_pauses``) with a last 1024-QAM frame
+top_adc_pause_aco          paused for 1000 and 40,000 clocks 1500 samples after the
+                           last raw sample of DATA 0 and DATA 3 (``+gap_first`` and
+                           ``+gap_long`` change the two lengths). With ``tready``
+                           always high no frame may be dropped
+top_stress_apb,            six frames of random loading through the identity LUT
+top_stress_apb_aco         with random ``tready`` on both streams, one of them
+                           dropped by a stall past the LLR buffer, and an APB access
+                           every one to eight clocks. Every read must give the
+                           specified value: ID, BUILD, VERSION, CTRL, IRQ_ENABLE, the
+                           shadow copies, the TIA and calibration windows, words
+                           written to the inactive LUT and table banks, counters that
+                           never go down and stay zero for events not sent, and
+                           sign-extended signed registers. Shadow writes read back
+                           and are undone before the next commit. Refused accesses
+                           (unmapped, misaligned, read-only, partial strobes, table
+                           entries above 10, and every shadow and window write,
+                           COMMIT or SOFT_RESET with COMMIT while a commit is
+                           pending) get ``PSLVERR`` and change nothing. Writes to
+                           CTRL and ``IRQ_STATUS`` whose byte 0 has no strobe change
+                           no bit of it. Registers and the TIA and calibration
+                           windows take no wait state, LUT and table windows one.
+                           ``irq`` is compared in every clock while the enabled
+                           bits are known, and ``IRQ_STATUS`` after each access to
+                           it. Up to two commits a frame change ``LLR_SCALE`` and
+                           ``LUT_EN``, and every LLR and report is compared with
+                           the model. Once a commit written in a frame is taken,
+                           LUT window writes back to back follow the clear that
+                           the end of the frame's outputs brings, and the first
+                           not refused must land. At the end, 128 commits on an
+                           idle link are each followed by back-to-back writes of
+                           one kind (LUT window, table window, shadowed register,
+                           TIA window, calibration window, COMMIT, and the LUT
+                           and table windows at a commit that swaps their bank)
+                           at 16 alignments to the clear. The first write not
+                           refused must take effect in the bank that the new
+                           select leaves inactive, and the bank in use must keep
+                           its words
+top_stress_commit,         ten frames, ``tready`` random on both streams, a commit
+top_stress_commit_aco_sco  of a new ``LLR_SCALE`` (and ``LUT_EN`` in three) in each
+                           phase: the TRAIN2 body, the header body, DATA 1, between
+                           the last sample and the header decision of a two-symbol
+                           frame, after the decision while the outputs drain, 400
+                           samples before the next preamble (inside the guard
+                           background's blocks), the last data symbol, and DATA 0
+                           of a frame whose header fails its CRC. STATUS is
+                           read every few clocks: ``EPOCH`` must not change before
+                           the gap opens (the later of the frame's last sample,
+                           E_hold with ``SCO_EN`` set, and its header decision at
+                           B + 8218, B + 8152 in the ACO build, or the decision
+                           alone after a failed header),
+                           must change within 64 samples of it and never
+                           back, and ``COMMIT_PENDING`` must stay set until every
+                           frame begun before the take has ended on both streams,
+                           and clear no more than 100 clocks after the later of
+                           that end and 2100 clocks after the take. The frame after
+                           the DATA 1 commit follows at the minimum guard, so that
+                           commit clears while a frame of the new epoch is in
+                           flight. ``FRAME_ACTIVE`` must read set from B + 1700
+                           until the frame's last LLR and report beats are taken
+                           (a failed frame up to its header decision only), and
+                           clear once every frame begun has ended and had its last
+                           sample, away from the next preamble. Every frame is
+                           compared with the model at its own epoch
+top_stress_flush,          clean frames between six frames of eight 16-QAM symbols,
+top_stress_flush_aco_sco   each flushed in one phase (training, header body, data
+                           before and after the header decision, outputs draining,
+                           and after an LLR drop whose report has left while its
+                           abort beat is still owed on the stalled stream) by a
+                           soft reset, a disable, SOFT_RESET with COMMIT in one
+                           write, or a soft reset with a commit pending, with both
+                           streams stalled and, at random, the report of the frame
+                           before held open. The access after the request completes
+                           with no wait state, and a commit taken by the flush
+                           clears with ``EPOCH`` toggled two clocks after the write.
+                           The held beats must leave unchanged, then one LLR abort
+                           beat if the header beat was written and one report abort
+                           beat for an open report, then the flushed frame's report
+                           (``ABORTED``, with ``HDR_OK`` after the decision, frame
+                           count, B, timestamp and header). After a drop the flush
+                           ends no frame: exactly one abort beat follows the held
+                           beat, no further report comes, and ``CNT_LLR_DROP``
+                           counts the drop. The LLR beats taken
+                           before the abort are compared with the model,
+                           ``CNT_FRAMES``, ``LLR_SCALE`` and a TIA entry keep their
+                           values, and the next frame must equal the model with
+                           the scale of its epoch. While disabled, a commit of a
+                           new scale must clear with ``EPOCH`` toggled by the next
+                           read, before the receiver is enabled again. The beats
+                           of an open report
+                           before its abort and the statistics beats of a flushed
+                           frame's report are not compared. The ``_aco_sco`` rows
+                           of these two tests run the ACO build at +100 ppm with
+                           ``SCO_EN`` set
 =========================  ===========================================================
 
 The LUT scenarios program bank 1 with the inverse of the channel's power-current

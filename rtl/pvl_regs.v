@@ -30,7 +30,7 @@ module pvl_regs #(
     input  wire                         commit_drained,
     output wire                         lut_wr,
     output wire                         lut_rd,
-    input  wire                         lut_rd_ready,
+    input  wire                         lut_ready,
     output wire [  `PVL_LUT_ADDR_W-1:0] lut_addr,
     output wire [  `PVL_LUT_DATA_W-1:0] lut_wdata,
     input  wire [  `PVL_LUT_DATA_W-1:0] lut_rdata,
@@ -329,6 +329,7 @@ module pvl_regs #(
   // Control and commit state
   reg                        active_reg;
   reg                        window_wait_reg;
+  reg                        window_error_reg;
   reg                        enable_reg;
   reg                        flush_reg;
   reg                        pending_reg;
@@ -355,6 +356,7 @@ module pvl_regs #(
   wire                       write_commit;
   wire                       table_entry_too_large;
   wire                       access_error;
+  wire                       complete_error;
   wire                       complete;
   wire                       register_write;
 
@@ -380,16 +382,18 @@ module pvl_regs #(
       || (in_window && (s_apb_pstrb != 4'hF))
       || (in_table_window && table_entry_too_large)));
 
-  // Windows take one wait state, registers none. A LUT read repeats its strobe
-  // while the datapath reads the addressed bank, and completes in the clock
-  // after the LUT has taken it.
+  // Windows take one wait state, registers none. A LUT read or write repeats
+  // its strobe while the datapath reads the addressed bank, and completes in
+  // the clock after the LUT has taken it. After a bank swap taken while the
+  // receiver is disabled or at a flush, the samples of the old epoch still read
+  // the window's bank for up to about 2,100 clocks.
   wire window_start;
-  wire lut_read_held;
+  wire lut_held;
 
   assign complete = access && (!in_window || window_wait_reg);
   assign register_write = complete && s_apb_pwrite && !access_error;
   assign window_start = access && in_window && !window_wait_reg && !access_error;
-  assign lut_read_held = window_start && in_lut_window && !s_apb_pwrite && !lut_rd_ready;
+  assign lut_held = window_start && in_lut_window && !lut_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -397,9 +401,21 @@ module pvl_regs #(
       window_wait_reg <= 1'b0;
     end else begin
       active_reg <= 1'b1;
-      window_wait_reg <= access && in_window && !window_wait_reg && !lut_read_held;
+      window_wait_reg <= access && in_window && !window_wait_reg && !lut_held;
     end
   end
+
+  // Keep a window access's verdict from the clock of its strobe to its completion,
+  // because COMMIT_PENDING can clear in between
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_error_reg <= 1'b0;
+    end else if (access && in_window && !window_wait_reg) begin
+      window_error_reg <= access_error;
+    end
+  end
+
+  assign complete_error = in_window ? window_error_reg : access_error;
 
   // Window strobes in the first access clock
   assign lut_wr = window_start && in_lut_window && s_apb_pwrite;
@@ -620,7 +636,7 @@ module pvl_regs #(
   reg [31:0] prdata_select;
   always @(*) begin
     prdata_select = 32'd0;
-    if (complete && !s_apb_pwrite && !access_error) begin
+    if (complete && !s_apb_pwrite && !complete_error) begin
       if (in_lut_window) begin
         prdata_select = lut_rdata;
       end else if (in_table_window) begin
@@ -633,7 +649,7 @@ module pvl_regs #(
 
   assign s_apb_prdata = prdata_select;
   assign s_apb_pready = complete;
-  assign s_apb_pslverr = complete && access_error;
+  assign s_apb_pslverr = complete && complete_error;
 
   assign cfg_new = cfg_new_reg;
   assign cfg_old = cfg_old_reg;

@@ -208,14 +208,24 @@ SOS beat has been written and whose EOS beat has not yet been presented.
 Beats leave in order as soon as they are in the buffer, except an EOS beat,
 which is presented with ``tvalid`` in the clock in which ``cycle_count``
 equals its release tag. An EOS beat that reaches the head of the buffer after
-that clock, behind a stalled beat, is presented as soon as it can be.
+that clock, behind a stalled beat, is presented as soon as it can be. The
+release tag assumes a sample in every clock, so a pause of the ADC port
+inside a symbol can bring its SOS beat after the release tag, and a pause
+longer than 65,535 clocks wraps the tag. With a sample in every clock a tag
+lies at most ``L_FIX`` + 1023 clocks ahead of its SOS beat, so an entry is
+due at once unless its load clock (one clock before the tag) lies 1 to 8,191
+clocks ahead of the clock in which its SOS beat is written. A pause whose
+length lies a little below a multiple of 65,536 clocks can wrap a passed tag
+back into that window, and then holds that symbol's EOS beat for up to 8,191
+clocks.
 ``SYMBOL`` of every data beat is the number of the symbol it belongs to.
 
 A group that arrives in clock T is written into the buffer in clock T + 1
 when the ring holds no earlier beat and no abort or header beat is owed, and
 a beat written into an empty buffer in clock W is presented in clock W + 4.
 The ring can hold two beats ahead of the EOS beat, so the last group of a
-symbol must arrive at least 7 clocks before its release tag.
+symbol must arrive at least 7 clocks before its release tag for ``L_FIX`` to
+hold. With a sample in every clock it does.
 
 Drop
 ~~~~

@@ -45,6 +45,7 @@
 #define SEED_TRAINING 0x0B5
 #define SEED_PILOTS 0x155
 #define SEED_HDR_SCRAMBLE 0x1A3
+#define HDR_FIELD_BITS 0xFFFFFFFFFFFF0000ULL
 
 /*
  * Bit-exact coverage by section of the datapath specification: 2 follows the
@@ -150,6 +151,8 @@ typedef struct {
     int guard;
     int gain;
     int hdr_error;
+    uint64_t hdr_mask;
+    uint64_t hdr_value;
     int decoy_length;
     int decoy_gap;
     int cut;
@@ -831,6 +834,15 @@ void pvl_model_set_frame_header_error(int frame, int kind)
         model.frames[frame].hdr_error = kind;
 }
 
+void pvl_model_set_frame_header_bits(int frame, uint64_t mask, uint64_t value)
+{
+    ensure_init();
+    if (frame >= 0 && frame < MAX_FRAMES) {
+        model.frames[frame].hdr_mask = mask & HDR_FIELD_BITS;
+        model.frames[frame].hdr_value = value & mask & HDR_FIELD_BITS;
+    }
+}
+
 void pvl_model_set_frame_decoy(int frame, int length, int gap)
 {
     ensure_init();
@@ -906,6 +918,25 @@ static void header_scramble(int copies, uint8_t *out)
         memset(out, 0, (size_t)64 * copies);
 }
 
+/*
+ * Nonzero when header bits 63:16 (as a 48-bit word) disagree with the frame's
+ * kind: a good header must pass the field checks and announce the frame as it
+ * is sent, and a field error must fail them (interface specification, Header).
+ */
+static int header_fields_error(const frame_t *f, uint64_t fields)
+{
+    int ver = (int)((fields >> 44) & 15);
+    int mod = (int)((fields >> 40) & 15);
+    int table = (int)((fields >> 38) & 3);
+    int nsym = (int)((fields >> 27) & 0x7FF);
+    int bad = ver != 1 || mod > 10 || nsym < 1 || nsym > MAX_NSYM;
+    if (f->hdr_error == PVL_HDR_FIELD_ERR)
+        return !bad;
+    if (f->hdr_error != PVL_HDR_GOOD)
+        return 0;
+    return bad || mod != f->mod || nsym != f->nsym || (mod == 0 && table != f->table);
+}
+
 static int build_frame(int index, uint64_t *rng)
 {
     frame_t *f = &model.frames[index];
@@ -930,6 +961,14 @@ static int build_frame(int index, uint64_t *rng)
     fields |= (uint64_t)(f->table & 3) << 38;
     fields |= (uint64_t)(f->nsym & 0x7FF) << 27;
     fields |= (uint64_t)(f->seq & 0xFFFF) << 11;
+
+    /* Replace chosen header bits, and refuse a set that the frame's kind contradicts */
+    fields = (fields & ~(f->hdr_mask >> 16)) | (f->hdr_value >> 16);
+    if (f->hdr_mask && header_fields_error(f, fields)) {
+        set_error("frame %d: header bits 0x%012llx contradict the header kind %d", index,
+                  (unsigned long long)fields, f->hdr_error);
+        return -1;
+    }
     f->header = (fields << 16) | pvl_model_crc16(fields);
 
     /* Flip one CRC bit for a header that must fail its check */
@@ -2568,12 +2607,25 @@ static int fine_gain_of(uint64_t f)
     return gain > 65535 ? 65535 : (int)gain;
 }
 
-/* Compute the guard background, fine gain and ambient of an accepted boundary */
-static void frame_levels(candidate_t *c)
+/* Whether a commit was taken after sample first and up to sample last */
+static int commit_within(int64_t first, int64_t last)
+{
+    for (int i = 0; i < model.ncommits; i++)
+        if (model.commit_index[i] > first && model.commit_index[i] <= last)
+            return 1;
+    return 0;
+}
+
+/*
+ * Compute the guard background, fine gain and ambient of a boundary accepted at sample n.
+ * A group whose blocks do not all carry the epoch of sample n leaves the previous value.
+ */
+static void frame_levels(candidate_t *c, int64_t n)
 {
     int64_t guard_end = (c->boundary - 1216) >= 0 ? (c->boundary - 1216) / BLOCK_LEN : -1;
     int64_t pre_first = (c->boundary - 1088) / BLOCK_LEN;
-    int usable = guard_end >= 8 && guard_end <= fx.nblocks;
+    int usable = guard_end >= 8 && guard_end <= fx.nblocks &&
+                 !commit_within((guard_end - 8) * BLOCK_LEN, n);
     for (int64_t b = guard_end - 8; usable && b < guard_end; b++)
         usable = fx.block_good[b];
     if (usable) {
@@ -2582,7 +2634,8 @@ static void frame_levels(candidate_t *c)
             sum += fx.block_x[b];
         fx.background = (int)sat((sum + 16) >> 5, 16);
     }
-    usable = pre_first >= 0 && pre_first + 16 <= fx.nblocks;
+    usable = pre_first >= 0 && pre_first + 16 <= fx.nblocks &&
+             !commit_within(pre_first * BLOCK_LEN, n);
     for (int64_t b = pre_first; usable && b < pre_first + 16; b++)
         usable = fx.block_good[b];
     if (usable) {
@@ -2648,7 +2701,7 @@ static void accept_pair(int64_t boundary, int64_t n)
     fx.span_set = 1;
     fx.span_move_to = span_end(boundary);
     fx.span_move_at = fx.span_move_to != fx.span_limit ? boundary + (model.aco ? 8152 : 8218) : -1;
-    frame_levels(c);
+    frame_levels(c, n);
 }
 
 /* Form a peak at mark m, evaluated at sample n = m + 2 */

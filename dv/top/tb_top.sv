@@ -199,6 +199,10 @@ module tb_top;
   bit llr_stall_done = 1'b0;
   longint rpt_stall_until = -1;
   longint commit_at[$];
+  // For a commit requested where the specification defers it to the next gap: the
+  // sample its drain may not complete before, and the sample the model takes it at
+  longint commit_after[$];
+  longint commit_model_at[$];
   logic [15:0] commit_reg[$];
   int commit_value[$];
   int lut_curve = 0;
@@ -337,6 +341,7 @@ module tb_top;
   // Sample i is accepted at cycle adc_first_cycle + i, later by the clocks of a pause before it,
   // with the timebase of that clock.
   function automatic longint accept_cycle(input longint index);
+    if (edges_gaps_active()) return edges_accept_cycle(index);
     if (adc_stall_index >= 0 && index >= adc_stall_index) return adc_first_cycle + index + adc_stall_clocks;
     return adc_first_cycle + index;
   endfunction
@@ -537,6 +542,10 @@ module tb_top;
     if (lfix_checked == 0 || latency < lfix_min) lfix_min = latency;
     if (lfix_checked == 0 || latency > lfix_max) lfix_max = latency;
     lfix_checked++;
+    if (edges_gaps_active()) begin
+      edges_gaps_latency(symbol, sample, latency);
+      return;
+    end
     if (sco_enabled && llr_ready_pct == 100 && llr_frame != llr_stall_frame) begin
       track_slips(symbol, sample);
     end else if (sco_enabled) begin
@@ -1233,6 +1242,8 @@ module tb_top;
   `include "tests_calibration.svh"
   `include "tests_random.svh"
   `include "tests_edges.svh"
+  `include "tests_frame_edges.svh"
+  `include "tests_stress.svh"
 
   // Scenario set-up
   task automatic setup_scenario();
@@ -1342,6 +1353,10 @@ module tb_top;
         frame_llr_mode[1] = LlrNone;
         frame_rpt_mode[1] = RptNone;
       end
+      "top_commit_window", "top_commit_window_gain": begin
+        num_frames = 3;
+        for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 4, 0, 2, 8704);
+      end
       "top_commit_scale": begin
         num_frames = 3;
         uses_tables = 1;
@@ -1423,10 +1438,13 @@ module tb_top;
         channel_name = "sco_plus100ppm";
         for (int f = 0; f < 3; f++) pvl_model_set_frame(f, 10, 0, f ? 30 : 1, 8704);
       end
+      "top_hdr_fields", "top_rpt_banks", "top_rpt_banks_drop", "top_frame_extremes",
+      "top_adc_gaps":
+        void'(frame_edges_setup());
       default:
         if (!frame_test_setup() && !time_scenario() && !eq_setup() && !record_test_setup() &&
             !calibration_test_setup() && !random_test_setup() &&
-            !edge_test_setup())
+            !edge_test_setup() && !stress_test_setup())
           $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("snr=%f", snr_db));
@@ -1445,10 +1463,26 @@ module tb_top;
     frame_test_schedule();
     record_test_schedule();
     calibration_test_schedule();
+    frame_edges_schedule();
     if (test_name == "top_commit_preamble") begin
       commit_at.push_back(pvl_model_frame_b(1) - 1152 + 100);
       commit_reg.push_back(`PVL_REG_LLR_SCALE);
       commit_value.push_back(32'h00C0);
+    end
+    // Commits requested inside frame 1's detection window wait for the gap after it
+    if (test_name == "top_commit_window") begin
+      commit_at.push_back(pvl_model_frame_b(1));
+      commit_reg.push_back(`PVL_REG_LLR_SCALE);
+      commit_value.push_back(32'h00C0);
+      commit_after.push_back(pvl_model_frame_end(1));
+      commit_model_at.push_back(pvl_model_frame_end(1) + 64);
+    end
+    if (test_name == "top_commit_window_gain") begin
+      commit_at.push_back(pvl_model_frame_b(1) + 800);
+      commit_reg.push_back(`PVL_REG_AGC_CTRL);
+      commit_value.push_back(32'h0000_0C00);
+      commit_after.push_back(pvl_model_frame_end(1));
+      commit_model_at.push_back(pvl_model_frame_end(1) + 64);
     end
     if (test_name == "top_rpt_stall") rpt_stall_until = pvl_model_frame_end(2) + LFix + 4000;
     if (test_name == "top_commit_scale") begin
@@ -1799,6 +1833,19 @@ module tb_top;
                commit_reg[i], commit_value[i]);
       write_config(commit_reg[i], 32'(commit_value[i]));
       apb_write(`PVL_REG_CTRL, 32'h0000_0005);
+      // The frame in flight ends before the gap in which the commit is taken, and
+      // COMMIT_PENDING stays set while it is in flight
+      if (i < commit_model_at.size()) begin
+        logic [31:0] status;
+        do begin
+          apb_read(`PVL_REG_STATUS, status);
+          if (!status[0] && adc_driven < commit_after[i]) begin
+            fail($sformatf("commit done at sample %0d, before sample %0d of the frame in flight",
+                           adc_driven, commit_after[i]));
+            break;
+          end
+        end while (adc_driven < commit_model_at[i]);
+      end
       pvl_model_set_register(int'(`PVL_REG_CTRL), 32'h5);
       wait_commit(30000);
     end
@@ -1880,6 +1927,9 @@ module tb_top;
     end else if (edge_test_owns()) begin
       repeat (3) @(posedge clk);
       run_edge_test();
+    end else if (stress_test_owns()) begin
+      repeat (3) @(posedge clk);
+      run_stress_test();
     end else begin
       repeat (3) @(posedge clk);
       adc_running <= 1'b1;
@@ -1889,12 +1939,14 @@ module tb_top;
         frame_test_stimulus();
         record_test_stimulus();
         calibration_stimulus();
+        frame_edges_stimulus();
       join_none
       wait_outputs();
       if (!count_misses) check_counters();
       frame_test_check();
       record_test_check();
       calibration_check();
+      frame_edges_check();
     end
     summary();
     $finish;
