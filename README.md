@@ -335,6 +335,15 @@ each. The list holds no known data corruption and no hang. In short:
   layout and the layout estimate of the whole design meets it. The full
   design has not been laid out, and the netlist of `pvl_top` has not been
   proved equal to the RTL.
+- `L_FIX` holds only while the ADC port takes a sample in every clock. A
+  pause inside a frame delays the symbols behind it, which then leave as
+  soon as they can, but a pause whose length lies a little below a
+  multiple of 65,536 clocks can hold one symbol's EOS beat for up to 8,191
+  clocks. No test drives ADC gaps with `SCO_EN` set.
+- The one-bit epoch on the samples can end a commit drain early when the
+  AFE takes a commit less than 2,048 samples after one taken while the
+  receiver was disabled. The samples concerned belong to no accepted frame.
+  A soft reset can leave one report uncounted in `CNT_RPT_DROP`.
 
 The test runner and the proof runner report listed failures as `KNOWN` and do
 not fail on them.
