@@ -62,8 +62,8 @@ named in `doc/verification.rst`.
   `GAIN_DELAY` samples after the gain strobe, AGC with gain changes only in
   gaps, guard background and per-symbol background tracking, fine gain.
 - Two-bank piecewise-linear LED post-distortion LUT loaded over APB, with
-  bypass as the reset default, and window reads and writes that wait while the datapath
-  reads the addressed bank.
+  bypass as the reset default, and window reads and writes that wait while
+  the datapath reads the addressed bank.
 - Delayed-autocorrelation trigger with hysteresis, training cross-correlation,
   first-pair acceptance, timebase capture of the integer frame boundary.
 - Resampler with CP removal, slips and inserts inside the CP, and an 8-tap
