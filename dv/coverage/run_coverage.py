@@ -25,6 +25,10 @@ COVER_FILE = os.path.join(ROOT, "dv", "coverage", "pvl_cover.sv")
 EXCLUDE_FILE = os.path.join(ROOT, "dv", "coverage", "exclusions.list")
 TIMES_FILE = os.path.join(ROOT, "dv", "coverage", "run_times.list")
 TARGET_PCT = 90.0
+# Probes of the top-level testbench and the plusarg that switches each off
+TOP_TESTBENCH = "dv/top/tb_top.sv"
+PROBES = {"dv/top/tb_eq_probe.sv": "no_eq_probe", "dv/top/tb_pilot_probe.sv": "no_pilot_probe",
+          "dv/top/tb_sco_probe.sv": "no_sco_probe"}
 TIMEOUT_S = 3600
 TOOLS = ["verilator", "verilator_coverage", "gcc", "g++", "make"]
 # Covergroups with sample() and the coverage database format of this release
@@ -193,11 +197,22 @@ def split_sources(sources):
     return build, c_files, run, random_init
 
 
+def share_probes(build, run):
+    """Build every top-level probe into a tb_top test and switch off, by its plusarg, each
+    probe that the test does not name, so the tb_top tests share one binary a build."""
+    if os.path.join(ROOT, TOP_TESTBENCH) not in build:
+        return build, run
+    paths = [os.path.join(ROOT, probe) for probe in PROBES]
+    off = ["+" + plusarg for probe, plusarg in PROBES.items() if os.path.join(ROOT, probe) not in build]
+    return [word for word in build if word not in paths] + paths, run + off
+
+
 def configurations(tests):
     """Group the tests by testbench configuration, so each is built once."""
     configs = {}
     for test in tests:
         build, c_files, run, random_init = split_sources(test["sources"])
+        build, run = share_probes(build, run)
         key = " ".join([test["top"]] + build + c_files)
         label = test["top"] + "_" + hashlib.sha1(key.encode()).hexdigest()[:8]
         config = configs.setdefault(key, {"label": label, "top": test["top"], "build": build,

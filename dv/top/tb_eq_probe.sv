@@ -15,8 +15,14 @@ module tb_eq_probe (
     input logic [`PVL_STAG_W-1:0] eq_tag
 );
 
+  // Stay silent under +no_eq_probe, which the coverage run passes to the tests that
+  // do not name this probe, because its build holds every probe
+  bit enabled;
+
+  initial enabled = !$test$plusargs("no_eq_probe");
+
   always @(posedge clk) begin
-    if (rst_n && eq_valid)
+    if (enabled && rst_n && eq_valid)
       tb_top.note_eq_bin(int'(eq_tag[`PVL_STAG_FRAME]), int'(eq_tag[`PVL_STAG_TYPE]),
                          int'(eq_tag[`PVL_STAG_SYMBOL]), int'(eq_k), int'($signed(eq_re)),
                          int'($signed(eq_im)), int'(eq_snr), eq_first, eq_last);

@@ -10,8 +10,14 @@ module tb_pilot_probe (
     input logic [15:0] pg_slope
 );
 
+  // Stay silent under +no_pilot_probe, which the coverage run passes to the tests that
+  // do not name this probe, because its build holds every probe
+  bit enabled;
+
+  initial enabled = !$test$plusargs("no_pilot_probe");
+
   always @(posedge clk) begin
-    if (rst_n && pg_valid)
+    if (enabled && rst_n && pg_valid)
       tb_top.note_pilot_values(int'($signed(pg_gain_re)), int'($signed(pg_gain_im)),
                                int'($signed(pg_slope)));
   end

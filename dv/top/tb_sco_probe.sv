@@ -8,8 +8,14 @@ module tb_sco_probe (
     input logic [15:0] sco_err
 );
 
+  // Stay silent under +no_sco_probe, which the coverage run passes to the tests that
+  // do not name this probe, because its build holds every probe
+  bit enabled;
+
+  initial enabled = !$test$plusargs("no_sco_probe");
+
   always @(posedge clk) begin
-    if (rst_n && sco_err_valid) tb_top.note_sco_error(int'($signed(sco_err)));
+    if (enabled && rst_n && sco_err_valid) tb_top.note_sco_error(int'($signed(sco_err)));
   end
 
 endmodule
