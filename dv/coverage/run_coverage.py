@@ -50,6 +50,14 @@ BUILD_FLAGS = [
 MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
 # Compiler jobs of one testbench's C++ compile
 COMPILE_JOBS = 4
+# An initial process with timing controls is one C++ coroutine that --output-split-cfuncs
+# cannot split, and tb_top's, with every test task inlined, runs to about 100,000 lines.
+# gcc -O1 spends over 200 CPU seconds on that one file, most of it in incremental SSA
+# updates after inlining, and the whole build waits for it. A file holding a function
+# longer than this is compiled with LARGE_FUNCTION_OPT, without the precompiled header.
+LARGE_FUNCTION_LINES = 20000
+LARGE_FUNCTION_OPT = "-O0"
+MAKE_WRAPPER = "coverage.mk"
 
 
 class Tokens:
@@ -243,10 +251,8 @@ def verilate_command(config, folder, objects):
             + ["-LDFLAGS", "-lm"])
 
 
-def up_to_date(config, folder, binary, reuse_after):
-    """Tell whether the binary is newer than every source and was built with today's commands."""
-    if reuse_after is None or not os.path.exists(binary) or os.path.getmtime(binary) <= reuse_after:
-        return False
+def same_commands(config, folder):
+    """Tell whether the last build in a folder ran today's verilate and make commands."""
     objects = [os.path.join(folder, os.path.basename(c)[:-2] + ".o") for c in config["c_files"]]
     try:
         with open(os.path.join(folder, "build.log")) as handle:
@@ -255,7 +261,48 @@ def up_to_date(config, folder, binary, reuse_after):
         return False
     make_flags = " ".join(MAKE_FLAGS)
     return (log.startswith(" ".join(verilate_command(config, folder, objects)) + "\n")
-            and re.search(r"^make .* " + re.escape(make_flags) + "$", log, re.M) is not None)
+            and re.search(f"^compiled with {re.escape(LARGE_FUNCTION_OPT)}: ", log, re.M) is not None
+            and re.search(r"^make .* -f " + re.escape(MAKE_WRAPPER) + r" -j \d+ " + re.escape(make_flags) + "$",
+                          log, re.M) is not None)
+
+
+def up_to_date(config, folder, binary, reuse_after):
+    """Tell whether the binary is newer than every source and was built with today's commands."""
+    if reuse_after is None or not os.path.exists(binary) or os.path.getmtime(binary) <= reuse_after:
+        return False
+    return same_commands(config, folder)
+
+
+def large_function_files(obj):
+    """The clocked C++ files of a verilated model that hold a function longer than LARGE_FUNCTION_LINES."""
+    found = []
+    start = re.compile(r"^\S.*\) \{$")
+    for name in sorted(os.listdir(obj)):
+        if not name.endswith(".cpp") or name.endswith("__Slow.cpp"):
+            continue
+        longest = lines = 0
+        with open(os.path.join(obj, name), errors="replace") as handle:
+            for line in handle:
+                lines += 1
+                if start.match(line):
+                    lines = 0
+                longest = max(longest, lines)
+        if longest > LARGE_FUNCTION_LINES:
+            found.append(name)
+    return found
+
+
+def write_make_wrapper(config, obj):
+    """Write the makefile that compiles the model with its large-function files set apart."""
+    prefix = "V" + config["top"]
+    large = large_function_files(obj)
+    with open(os.path.join(obj, MAKE_WRAPPER), "w") as handle:
+        handle.write(f"include {prefix}.mk\n")
+        for name in large:
+            target = name[:-4] + ".o"
+            handle.write(f"{target}: private OPT_FAST = {LARGE_FUNCTION_OPT}\n"
+                         f"{target}: private VK_PCH_I_FAST = -include {prefix}__pch.h\n")
+    return large
 
 
 def build(config, tokens, build_tokens, reuse_after=None):
@@ -268,6 +315,10 @@ def build(config, tokens, build_tokens, reuse_after=None):
     # Keep a binary that is newer than every source, when asked to
     if up_to_date(config, folder, binary, reuse_after):
         return config, True, 0.0, 0.0
+    # Start from an empty folder when the commands changed, because make would keep
+    # objects compiled with other options
+    if not same_commands(config, folder):
+        shutil.rmtree(os.path.join(folder, "obj"), ignore_errors=True)
     if os.path.exists(binary):
         os.remove(binary)
     cpu = 0.0
@@ -299,10 +350,12 @@ def build(config, tokens, build_tokens, reuse_after=None):
         for name in os.listdir(os.path.join(folder, "obj")):
             if name.endswith(".gch"):
                 os.remove(os.path.join(folder, "obj", name))
+        large = write_make_wrapper(config, os.path.join(folder, "obj"))
+        log.write(f"compiled with {LARGE_FUNCTION_OPT}: {' '.join(large) or 'no file'}\n")
         held = take_build_jobs(tokens, build_tokens, COMPILE_JOBS)
         try:
-            command = (["make", "-C", os.path.join(folder, "obj"), "-f", "V" + config["top"] + ".mk",
-                        "-j", str(held)] + MAKE_FLAGS)
+            command = (["make", "-C", os.path.join(folder, "obj"), "-f", MAKE_WRAPPER, "-j", str(held)]
+                       + MAKE_FLAGS)
             log.write(" ".join(command) + "\n")
             log.flush()
             code, seconds, _ = run_measured(command, log)
