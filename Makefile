@@ -7,7 +7,7 @@ MACRO_LIST  := dv/ram_models.f
 JOBS        ?= $(shell nproc)
 
 # Checks run by continuous integration
-.PHONY: all ci tools-check lint lint-verilator lint-slang lint-chains test elab mutants mutants-draw coverage formal clean
+.PHONY: all ci tools-check lint lint-verilator lint-slang lint-chains test elab mutants mutants-draw coverage coverage-full formal clean
 
 all: ci
 
@@ -51,9 +51,13 @@ test:
 mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
 
-# Line, branch and cover-point coverage of both builds in Verilator
+# Line, branch and cover-point coverage of both builds in Verilator, from the tests of
+# dv/coverage/ci_tests.list or, for coverage-full, from every test
 coverage:
 	python3 dv/coverage/run_coverage.py --jobs $(JOBS)
+
+coverage-full:
+	python3 dv/coverage/run_coverage.py --jobs $(JOBS) --all
 
 # Run the SymbiYosys proofs under formal/; an undecided, timed-out or failed proof fails unless the known-issues list names it
 formal:

@@ -1,21 +1,23 @@
 #!/usr/bin/env python3
-"""Build every testbench configuration of dv/tests.list in Verilator with coverage,
-run its tests, merge the databases and report line, branch and cover-point figures."""
+"""Build the testbench configurations of the coverage list or of every test in Verilator
+with coverage, run the tests, merge the databases and report line, branch and cover-point figures."""
 import argparse
 import hashlib
-import heapq
 import os
 import re
 import resource
 import shutil
 import subprocess
 import sys
-import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "coverage"))
+from coverage_db import (code_figures, cover_figures, hit_sets, merge, read_exclusions,  # noqa: E402
+                         read_points)
 from run_tests import read_known, read_list  # noqa: E402
+from scheduling import Scheduler, Tokens  # noqa: E402
 
 OUT = os.path.join(ROOT, "build", "coverage")
 # Tests run three folders below the root, as in dv/run_tests.py, because some
@@ -24,6 +26,8 @@ RUNS = os.path.join(ROOT, "build", "coverage-runs")
 COVER_FILE = os.path.join(ROOT, "dv", "coverage", "pvl_cover.sv")
 EXCLUDE_FILE = os.path.join(ROOT, "dv", "coverage", "exclusions.list")
 TIMES_FILE = os.path.join(ROOT, "dv", "coverage", "run_times.list")
+# Tests that make coverage runs, written by dv/coverage/choose_tests.py
+LIST_FILE = os.path.join(ROOT, "dv", "coverage", "ci_tests.list")
 TARGET_PCT = 90.0
 # Probes of the top-level testbench and the plusarg that switches each off
 TOP_TESTBENCH = "dv/top/tb_top.sv"
@@ -60,69 +64,24 @@ LARGE_FUNCTION_OPT = "-O0"
 MAKE_WRAPPER = "coverage.mk"
 
 
-class Tokens:
-    """Shares the allowed number of concurrent jobs between builds and test runs."""
-
-    def __init__(self, count):
-        self.count = count
-        self.free = count
-        self.condition = threading.Condition()
-
-    def take(self, wanted):
-        """Take up to the wanted number of jobs, at least one, without waiting for more than one."""
-        with self.condition:
-            while self.free < 1:
-                self.condition.wait()
-            taken = min(wanted, self.free)
-            self.free -= taken
-        return taken
-
-    def give(self, count):
-        with self.condition:
-            self.free += count
-            self.condition.notify_all()
+def read_chosen(path):
+    """Test names of the coverage list, first word of each line."""
+    with open(path) as handle:
+        return [line.split()[0] for line in handle if line.split() and not line.startswith("#")]
 
 
-class Scheduler:
-    """Runs builds and tests on a fixed number of threads, longest remaining path first."""
-
-    def __init__(self, workers):
-        self.heap = []
-        self.order = 0
-        self.outstanding = 0
-        self.condition = threading.Condition()
-        self.results = []
-        self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
-        for thread in self.threads:
-            thread.start()
-
-    def submit(self, priority, function, *args):
-        with self.condition:
-            heapq.heappush(self.heap, (-priority, self.order, function, args))
-            self.order += 1
-            self.outstanding += 1
-            self.condition.notify_all()
-
-    def work(self):
-        while True:
-            with self.condition:
-                while not self.heap:
-                    self.condition.wait()
-                _, _, function, args = heapq.heappop(self.heap)
-            result = function(*args)
-            with self.condition:
-                self.results.append(result)
-                self.condition.notify_all()
-
-    def next_result(self):
-        """Wait for the next finished item; None once nothing is left."""
-        with self.condition:
-            while not self.results and self.outstanding:
-                self.condition.wait()
-            if not self.results:
-                return None
-            self.outstanding -= 1
-            return self.results.pop(0)
+def select_tests(tests, every):
+    """The tests to run and a description of where they come from, or None and the reason."""
+    if every:
+        return tests, f"every test of dv/tests.list ({len(tests)})"
+    name = os.path.relpath(LIST_FILE, ROOT)
+    if not os.path.exists(LIST_FILE):
+        return None, f"{name} is missing"
+    chosen = set(read_chosen(LIST_FILE))
+    stale = sorted(chosen - {test["name"] for test in tests})
+    if stale:
+        return None, f"{name} names {', '.join(stale)}, which dv/tests.list does not hold"
+    return [test for test in tests if test["name"] in chosen], f"{name} ({len(chosen)} of the {len(tests)} tests)"
 
 
 def read_times(path):
@@ -428,98 +387,6 @@ def resumable(config, test, reuse_after):
     return test["name"], True, True, 0.0, float(match.group(1)) if match else 0.0, output
 
 
-def read_exclusions(path):
-    """Read FILE:FIRST[-LAST] KIND REASON lines; every line needs a reason."""
-    exclusions = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            text = line.strip()
-            if not text or text.startswith("#"):
-                continue
-            match = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s+(line|branch|all)\s+(\S.*)$", text)
-            if not match:
-                sys.exit(f"{path}:{number}: needs FILE:LINE[-LINE], line, branch or all, and a reason")
-            first = int(match.group(2))
-            last = int(match.group(3) or first)
-            exclusions.append({"file": match.group(1), "first": first, "last": last, "kind": match.group(4),
-                               "reason": match.group(5), "used": 0, "where": f"{path}:{number}"})
-    return exclusions
-
-
-def read_points(path):
-    """Read the merged database into (keys, count) pairs."""
-    points = []
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
-    with open(path, errors="replace") as handle:
-        for line in handle:
-            match = pattern.match(line.rstrip("\n"))
-            if not match:
-                continue
-            fields = {}
-            for item in match.group(1).split("\x01")[1:]:
-                key, _, value = item.partition("\x02")
-                fields[key] = value
-            points.append((fields, int(match.group(2))))
-    return points
-
-
-def code_points(points):
-    """Hits of every line and branch point of rtl/, merged over its instances and keyed
-    by kind, file under rtl/, line, name and comment."""
-    rtl = os.path.join(ROOT, "rtl") + os.sep
-    merged = {}
-    for fields, count in points:
-        kind = fields.get("t")
-        path = os.path.abspath(fields.get("f", ""))
-        if kind not in ("line", "branch") or not path.startswith(rtl):
-            continue
-        key = (kind, path[len(rtl):], int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
-        merged[key] = merged.get(key, 0) + count
-    return merged
-
-
-def exclusion_of(exclusions, kind, name, line):
-    """The exclusion rule that covers a point, or None."""
-    return next((e for e in exclusions if e["file"] == name and e["first"] <= line <= e["last"]
-                 and e["kind"] in (kind, "all")), None)
-
-
-def code_figures(points, exclusions):
-    """Line and branch coverage of rtl/, each point merged over its instances."""
-    figures = {"line": [0, 0], "branch": [0, 0]}
-    missed = {"line": [], "branch": []}
-    for (kind, name, line, _, comment), count in sorted(code_points(points).items()):
-        rule = exclusion_of(exclusions, kind, name, line)
-        if rule:
-            rule["used"] += 1
-            continue
-        figures[kind][1] += 1
-        if count > 0:
-            figures[kind][0] += 1
-        else:
-            missed[kind].append((name, line, comment))
-    return figures, missed
-
-
-def cover_figures(points):
-    """Hits of every covergroup bin, summed over builds and tests."""
-    bins = {}
-    for fields, count in points:
-        if fields.get("t") == "covergroup":
-            name = fields["page"].split("/", 1)[1] + "." + fields["h"].split(".", 1)[1]
-            bins[name] = bins.get(name, 0) + count
-    return bins
-
-
-def hit_sets(points, exclusions):
-    """The RTL line and branch points and the bins that a database reaches, outside the exclusions."""
-    hits = {("bin", name) for name, count in cover_figures(points).items() if count > 0}
-    for (kind, name, line, point, comment), count in code_points(points).items():
-        if count > 0 and exclusion_of(exclusions, kind, name, line) is None:
-            hits.add((kind, f"rtl/{name}:{line}", point, comment))
-    return hits
-
-
 def compare_left_out(databases, pattern, exclusions, full_points):
     """Merge the databases of the tests that do not match the pattern and list every point
     or bin that only the matching tests reach. Return that count, or None on a failed merge."""
@@ -527,10 +394,9 @@ def compare_left_out(databases, pattern, exclusions, full_points):
     print(f"Comparison: {len(databases) - len(kept)} databases of tests matching {pattern!r} left out, "
           f"{len(kept)} kept")
     merged = os.path.join(OUT, "merged_without.dat")
-    result = subprocess.run(["verilator_coverage", "--write", merged] + kept,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    if result.returncode != 0 or not os.path.exists(merged):
-        print("coverage: verilator_coverage could not merge the kept databases\n" + result.stdout)
+    failure = merge(kept, merged)
+    if failure:
+        print("coverage: verilator_coverage could not merge the kept databases\n" + failure)
         return None
     only = sorted(hit_sets(full_points, exclusions) - hit_sets(read_points(merged), exclusions))
     for key in only:
@@ -546,6 +412,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="processes at once, builds and tests")
     parser.add_argument("--build-jobs", type=int, default=0,
                         help="of those, processes at once for verilating and compiling (default: all)")
+    parser.add_argument("--all", action="store_true",
+                        help="run every test of dv/tests.list instead of those of dv/coverage/ci_tests.list")
     parser.add_argument("--filter", default="", help="run only the tests whose name matches")
     parser.add_argument("--plusargs", default="", help="plusargs added to every test, such as +cover_debug")
     parser.add_argument("--report-only", action="store_true", help="merge and report the databases of the last run")
@@ -572,12 +440,16 @@ def main():
               f"found {version}, so coverage cannot run")
         return 1
 
-    tests = [t for t in read_list(os.path.join(ROOT, "dv", "tests.list")) if re.search(options.filter, t["name"])]
+    selected, source = select_tests(read_list(os.path.join(ROOT, "dv", "tests.list")), options.all)
+    if selected is None:
+        print(f"coverage: {source}, so coverage cannot run")
+        return 1
+    tests = [t for t in selected if re.search(options.filter, t["name"])]
     known = read_known(os.path.join(ROOT, "dv", "known_issues.list"))
     exclusions = read_exclusions(EXCLUDE_FILE)
     configs = configurations(tests)
     os.makedirs(OUT, exist_ok=True)
-    print(f"coverage: {len(tests)} tests in {len(configs)} testbench configurations", flush=True)
+    print(f"coverage: {len(tests)} tests from {source} in {len(configs)} testbench configurations", flush=True)
 
     failures = 0
     passed_count = known_count = failed_count = 0
@@ -681,10 +553,9 @@ def main():
     if not databases:
         print("coverage: no coverage database was written")
         return 1
-    result = subprocess.run(["verilator_coverage", "--write", merged] + databases,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    if result.returncode != 0 or not os.path.exists(merged):
-        print("coverage: verilator_coverage could not merge the databases\n" + result.stdout)
+    failure = merge(databases, merged)
+    if failure:
+        print("coverage: verilator_coverage could not merge the databases\n" + failure)
         return 1
     points = read_points(merged)
     figures, missed = code_figures(points, exclusions)
@@ -728,8 +599,8 @@ def main():
           f"target {TARGET_PCT:.0f}%")
     print(f"Excluded points: {excluded} ({len(exclusions)} rules in dv/coverage/exclusions.list)")
     print(f"Cover-point bins hit: {len(bins) - unhit} of {len(bins)}")
-    print(f"Tests: {passed_count + known_count + failed_count} run of {len(tests)}, {known_count} failed as "
-          f"listed known issues, both builds merged from {len(databases)} databases")
+    print(f"Tests: {passed_count + known_count + failed_count} run of {len(tests)} from {source}, {known_count} "
+          f"failed as listed known issues, both builds merged from {len(databases)} databases")
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     load = os.getloadavg()
     print(f"coverage: {time.time() - wall:.0f}s wall, {(usage.ru_utime + usage.ru_stime) / 60:.0f} CPU minutes, "
