@@ -445,7 +445,10 @@ def main():
         print(f"coverage: {source}, so coverage cannot run")
         return 1
     tests = [t for t in selected if re.search(options.filter, t["name"])]
+    # A test that fails only in Verilator is listed as coverage:NAME, apart from the
+    # simulator's known issues
     known = read_known(os.path.join(ROOT, "dv", "known_issues.list"))
+    known.update({name.split(":", 1)[1]: reason for name, reason in known.items() if name.startswith("coverage:")})
     exclusions = read_exclusions(EXCLUDE_FILE)
     configs = configurations(tests)
     os.makedirs(OUT, exist_ok=True)
