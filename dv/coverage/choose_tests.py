@@ -69,26 +69,25 @@ def read_pass(tests, folders, exclusions):
     return runs
 
 
-def choose(tests, runs, config_of, build_seconds):
+def choose(tests, runs, config_of, build_seconds, target):
     """Pick tests greedily by newly reached points per CPU second, counting a build's CPU
     time with the first test that needs it, then drop every test that the rest cover."""
-    target = set().union(*(run["hits"] for run in runs.values()))
     reached = set()
     chosen = []
     built = set()
     while reached != target:
         def gain(name):
             cost = runs[name]["cpu"] + (0.0 if config_of[name] in built else build_seconds[config_of[name]])
-            return len(runs[name]["hits"] - reached) / max(cost, 1.0)
+            return len((runs[name]["hits"] & target) - reached) / max(cost, 1.0)
         best = max((t["name"] for t in tests if t["name"] not in chosen), key=gain)
         chosen.append(best)
         built.add(config_of[best])
-        reached |= runs[best]["hits"]
+        reached |= runs[best]["hits"] & target
     for name in sorted(chosen, key=lambda n: -runs[n]["cpu"]):
         others = [n for n in chosen if n != name]
         if set().union(*(runs[n]["hits"] for n in others)) >= target:
             chosen = others
-    return chosen, target
+    return chosen
 
 
 def main():
@@ -101,6 +100,9 @@ def main():
     parser.add_argument("--without", default="",
                         help="leave the tests matching out of the choice, for a pass that lacks them, and name them "
                              "in the list's header")
+    parser.add_argument("--max-test-cpu", type=float, default=0.0,
+                        help="choose no test longer than this many CPU seconds, and name in the list's header "
+                             "every point that only the longer tests reach (default: no limit)")
     parser.add_argument("--output", default=LIST_FILE)
     options = parser.parse_args()
     folders = [os.path.abspath(f) for f in options.runs] or [RUNS]
@@ -120,7 +122,13 @@ def main():
     runs = read_pass(tests, folders, exclusions)
 
     # Choose and check the choice once more against the whole pass
-    chosen, target = choose(tests, runs, config_of, build_seconds)
+    whole = set().union(*(run["hits"] for run in runs.values()))
+    eligible = [t for t in tests if not options.max_test_cpu or runs[t["name"]]["cpu"] <= options.max_test_cpu]
+    target = set().union(*(runs[t["name"]]["hits"] for t in eligible))
+    long_only = sorted(whole - target)
+    for key in long_only:
+        print(f"choose: only tests over {options.max_test_cpu:.0f} CPU s reach {' '.join(str(p) for p in key if p)}")
+    chosen = choose(eligible, runs, config_of, build_seconds, target)
     reached = set().union(*(runs[n]["hits"] for n in chosen))
     if reached != target:
         sys.exit("choose: the chosen tests miss points of the pass")
@@ -135,7 +143,14 @@ def main():
               f"coverage pass of commit {options.commit} ({len(tests)} tests); do not edit by hand."]
     if left_out:
         header.append(f"The pass lacked {', '.join(left_out)}, which were left out of the choice.")
-    header += ["Together they reach every point and bin outside the exclusions that the pass reaches:",
+    if long_only:
+        header.append(f"Only tests over {options.max_test_cpu:.0f} CPU seconds, which were not chosen, reach:")
+        for key in long_only:
+            reaching = sorted(n for n in runs if key in runs[n]["hits"])
+            header.append(f"    {' '.join(str(p) for p in key if p)} ({', '.join(reaching)})")
+    header += ["Together they reach every other point and bin outside the exclusions that the pass reaches:"
+               if long_only else
+               "Together they reach every point and bin outside the exclusions that the pass reaches:",
                f"{kinds['line']} line points, {kinds['branch']} branch points and {kinds['bin']} bins, with "
                f"{test_seconds:.0f} of the pass's {total_seconds:.0f} test CPU seconds in {len(labels)} of "
                f"{len(configs)} testbench builds."]
