@@ -11,7 +11,7 @@ JOBS        ?= $(shell nproc)
 
 all: ci
 
-ci: tools-check lint test elab formal mutants
+ci: tools-check lint test elab coverage formal mutants
 
 include tools/tools.mk
 
