@@ -542,6 +542,10 @@ module tb_top;
     if (lfix_checked == 0 || latency < lfix_min) lfix_min = latency;
     if (lfix_checked == 0 || latency > lfix_max) lfix_max = latency;
     lfix_checked++;
+    if (gaps_random_owns()) begin
+      gaps_random_latency(symbol, sample, latency);
+      return;
+    end
     if (edges_gaps_active()) begin
       edges_gaps_latency(symbol, sample, latency);
       return;
@@ -1244,6 +1248,7 @@ module tb_top;
   `include "tests_edges.svh"
   `include "tests_frame_edges.svh"
   `include "tests_stress.svh"
+  `include "tests_gaps_random.svh"
 
   // Scenario set-up
   task automatic setup_scenario();
@@ -1444,7 +1449,7 @@ module tb_top;
       default:
         if (!frame_test_setup() && !time_scenario() && !eq_setup() && !record_test_setup() &&
             !calibration_test_setup() && !random_test_setup() &&
-            !edge_test_setup() && !stress_test_setup())
+            !edge_test_setup() && !stress_test_setup() && !gaps_random_setup())
           $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("snr=%f", snr_db));
@@ -1930,6 +1935,9 @@ module tb_top;
     end else if (stress_test_owns()) begin
       repeat (3) @(posedge clk);
       run_stress_test();
+    end else if (gaps_random_owns()) begin
+      repeat (3) @(posedge clk);
+      run_gaps_random();
     end else begin
       repeat (3) @(posedge clk);
       adc_running <= 1'b1;
