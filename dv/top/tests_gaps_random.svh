@@ -16,6 +16,8 @@
   localparam int GapsRunSpacingMax = 8000;
   localparam int GapsPauseMin = 1000;
   localparam int GapsPauseMax = 40000;
+  localparam int GapsPauseShort = 5000;
+  localparam int GapsPauseLong = 30000;
   localparam int GapsPauseSpacing = 12000;
   localparam int GapsPauseStart = 3000;
   localparam int GapsHeaderBody = 3264;
@@ -171,9 +173,16 @@
     return 1'b1;
   endfunction
 
+  // Draw a third of the pauses past half the 16-bit clock count, where a passed tag looks ahead
   function automatic bit gaps_add_pause(input longint sample, input string place);
+    int band;
+    int clocks;
     if (!gaps_pause_clear(sample)) return 1'b0;
-    gaps_add(sample, gaps_plan_stream.range(GapsPauseMin, GapsPauseMax), place);
+    band = gaps_plan_stream.range(0, 2);
+    clocks = band == 0 ? gaps_plan_stream.range(GapsPauseMin, GapsPauseShort) :
+             band == 1 ? gaps_plan_stream.range(GapsPauseShort, GapsPauseLong) :
+             gaps_plan_stream.range(GapsPauseLong, GapsPauseMax);
+    gaps_add(sample, clocks, place);
     gaps_pauses++;
     return 1'b1;
   endfunction
