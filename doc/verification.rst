@@ -1402,6 +1402,39 @@ top_stress_flush_aco_sco   each flushed in one phase (training, header body, dat
                            frame's report are not compared. The ``_aco_sco`` rows
                            of these two tests run the ACO build at +100 ppm with
                            ``SCO_EN`` set
+top_gaps_random,           twelve frames drawn from the test's seed: random ``MOD``
+top_gaps_random_aco        and loading table, 1 to 40 symbols with one frame of 200
+                           to 400, guards from the minimum to 12,000 samples above
+                           it, random loading tables, ``LUT_EN``, ``MMSE_EN`` and
+                           ``LLR_SCALE``, a channel without clock offset (``SCO_EN``
+                           clear) and 30 to 45 dB. ``s_adc_valid`` goes low in
+                           single clocks at a rate of 0, 0.5, 3 or 15% that changes
+                           every 3,000 to 30,000 samples, in runs of 2 to 300
+                           clocks every 2,000 to 8,000 samples, and in two to four
+                           pauses of 1,000 to 40,000 clocks (a third of them above
+                           30,000), one in a header body, one in a data body and
+                           the others anywhere, at least 12,000 samples apart so
+                           that no symbol is held by two. LLR ``tready`` is high in
+                           half the frames and random (70 to 99%) in the others,
+                           report ``tready`` random (10 to 100%). One frame of
+                           ``MOD`` 4 to 10 is stalled from the SOS beat of DATA 0,
+                           1 or 2 until ``irq`` shows its drop, which must come.
+                           In the guards, once the gap has opened and at least
+                           1,000 samples before the next preamble, the test
+                           commits a new ``LLR_SCALE``, or rewrites the tables over
+                           random words in the inactive bank and commits a
+                           ``TABLE_BANK`` swap, or writes random words into the
+                           inactive bank alone. Every LLR and report field must
+                           equal the model at its epoch, every frame but the
+                           stalled one must arrive whole, every commit must clear
+                           with ``EPOCH`` toggled, and every EOS beat must come no
+                           earlier than ``L_FIX`` after its last raw sample, and,
+                           in a frame whose beats were all taken when presented,
+                           no later than top_adc_gaps allows. On two copies of the
+                           RTL whose LLR release logic was taken from before each
+                           of its two fixes for paused symbols (commits fb453cb
+                           and 15433c8), the DCO row failed on both and the ACO
+                           row on the first only
 =========================  ===========================================================
 
 The LUT scenarios program bank 1 with the inverse of the channel's power-current
