@@ -284,6 +284,13 @@
     return longint'(low);
   endfunction
 
+  // Whether the stalled frame's last beat has had time to be written
+  function automatic bit gaps_stall_overdue();
+    longint index = pvl_model_frame_end(gaps_stall_frame) + GapsWindow;
+    if (index >= edges_accepted.size()) return 1'b0;
+    return longint'(cycle) > edges_accepted[index] + LFix + GapsStallLate;
+  endfunction
+
   // Ready of each frame, clocks of a held beat, and the end of the stall at the drop
   always @(posedge clk) begin
     if (gaps_active && rst_n) begin
@@ -309,10 +316,7 @@
       gaps_irq_before = gaps_watch && irq;
 
       // Every beat of the stalled frame has had time to reach the buffer
-      if (llr_stall_done && !gaps_stall_ended &&
-          edges_accepted.size() > pvl_model_frame_end(gaps_stall_frame) + GapsWindow &&
-          longint'(cycle) > edges_accepted[int'(pvl_model_frame_end(gaps_stall_frame)) + GapsWindow] +
-                            LFix + GapsStallLate) begin
+      if (llr_stall_done && !gaps_stall_ended && gaps_stall_overdue()) begin
         fail($sformatf("frame %0d: no LLR drop while the stream stalled from DATA %0d past the buffer",
                        gaps_stall_frame, llr_stall_symbol));
         llr_stall_left = 0;
