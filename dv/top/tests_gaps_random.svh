@@ -307,7 +307,7 @@
           fail($sformatf("irq for an LLR drop at sample %0d before the stall", gaps_drop_sample));
         end else begin
           pvl_model_set_frame_drop(gaps_stall_frame, gaps_drop_sample);
-          llr_stall_left = gaps_drive_stream.range(0, GapsStallHoldMax);
+          llr_stall_left = gaps_plan_stream.range(0, GapsStallHoldMax);
           gaps_stall_ended = 1'b1;
           $display("[%0d] LLR drop in the clock of sample %0d, frame %0d; stall held %0d clocks more",
                    cycle, gaps_drop_sample, gaps_stall_frame, llr_stall_left);
