@@ -623,65 +623,54 @@ Every proof passed with registers free (synthesis removes and merges
 registers, so they are not paired one to one) and with each x of the RTL
 free, so the netlist agrees whatever value an x of the RTL would take.
 
-The table gives the results on the RTL of commit 2fe60a7, measured with
-``make netlist-sim UNIT=UNIT TEST=TEST JOBS=2``, with
-``UNIT_PARAM=ACO_BUILD=0`` or ``1`` where the build column names one, and the
-``make equiv`` line that the simulation printed. The RTL of every unit but
-the sample buffer, LLR output, detection, FFT and channel estimator is the
-same at 48b0a3e, where some of these rows were measured. Pilot tracking
-(commit 724c4fe) then changed the equalizer, the register file and the
-channel estimator. The register file and equalizer rows were run again on
-that RTL and pass, and the proofs of the register file rows are those of its
-layouts of that RTL. The register file rows were run again on the RTL of
-commit 07c9375, which adds the VERSION register, and pass there with the
-proofs of its layouts of that RTL. The channel estimator rows are of the
-same commit, and the sequencer rows were run again on the RTL of commit
-11ffb15, which changes its gap control. The detection, LED table, LLR
-output and register file rows were run again on the RTL of commit 7a25a30,
-which keeps detection busy through its candidate checks, holds a LUT window
-write while the datapath reads the bank and makes an LLR release tag that
-has passed due at once. They pass there with the proofs of the ``make
-equiv`` lines that they printed, the two LLR output rows sharing one line,
-and the register file rows with the proofs of its layouts of that RTL,
-whose synthesis netlists are the simulated ones byte for byte. The proof
-column names the proof of the netlist that was simulated: the ``make equiv`` line
-for a second synthesis, or the proof of the unit layout
+The table gives the results measured with ``make netlist-sim UNIT=UNIT
+TEST=TEST JOBS=2``, with ``UNIT_PARAM=ACO_BUILD=0`` or ``1`` where the build
+column names one, and the ``make equiv`` line that the simulation printed.
+Each row names the RTL commit it ran on. The unit's RTL files in that commit
+are the same as in the release, except for ``rtl/pvl_defs.vh``, which has
+since gained register macros that the unit does not read. The rows of commit
+2fe60a7 were partly run on commit 48b0a3e, whose files of those units are
+the same. The register file rows simulate the netlist of ``make synth-unit``
+itself and take the proof of ``make equiv`` without ``ROUTED``, which proves
+that netlist equal to the RTL.
+The proof column names the proof of the netlist that was simulated: the
+``make equiv`` line for a second synthesis, or the proof of the unit layout
 (``make equiv ROUTED=1``, which also pairs the layout's registers with those
-of the synthesis netlist) where the run took the netlist of
-``make synth-unit`` itself. Run times are wall-clock seconds on the shared
-machine, first the simulation and then the proof with its synthesis.
+of the synthesis netlist) where the run took the netlist of ``make
+synth-unit`` itself. Run times are wall-clock seconds on the shared machine,
+first the simulation and then the proof with its synthesis.
 
-=================  =====  =====================  ==========  ===========  ============
-Unit               Build  Test                   Netlist     Proof        Run time (s)
-                                                 simulation
-=================  =====  =====================  ==========  ===========  ============
-pvl_sco            \-     sco_loop               passed      proved       4; 11
-pvl_dc_bias        \-     dc_bias_random         passed      layout       2
-pvl_dc_bias        \-     dc_bias_gapfree        passed      layout       1
-pvl_dc_bias        \-     dc_bias_random_init    passed      layout       172
-pvl_demapper       0      demapper_dco           passed      proved       81; 77
-pvl_demapper       1      demapper_aco           passed      proved       71; 128
-pvl_resampler      \-     resampler_frames       passed      proved       108; 50
-pvl_resampler      \-     resampler_gaps         passed      proved       96; 44
-pvl_fft            \-     fft_random             passed      proved       73; 141
-pvl_detect         0      detect_frames          passed      proved       43; 18
-pvl_detect         1      detect_aco             passed      proved       19; 19
-pvl_equalizer      0      equalizer_dco          passed      proved       244; 672
-pvl_equalizer      1      equalizer_aco          passed      proved       117; 187
-pvl_seq            0      seq_directed           passed      proved       4; 19
-pvl_seq            1      seq_aco                passed      proved       3; 27
-pvl_led_lut        \-     lut_random             passed      proved       2; 4
-pvl_stats_report   0      stats_report_directed  passed      proved       26; 40
-pvl_stats_report   1      stats_report_aco       passed      proved       23; 34
-pvl_afe_front      0      afe_front_random       passed      proved       88; 52
-pvl_sample_buffer  \-     sample_buffer_random   passed      proved       5; 9
-pvl_llr_out        \-     llr_out_directed       passed      proved       2; 9
-pvl_llr_out        \-     llr_out_seed2          passed      proved       2; 9
-pvl_regs           0      regs_dco_seed2         passed      layout       1
-pvl_regs           1      regs_directed          passed      layout       1
-pvl_chest          0      chest_dco              passed      proved       514; 768
-pvl_chest          1      chest_aco              passed      proved       427; 620
-=================  =====  =====================  ==========  ===========  ============
+=================  =====  =====================  =======  ==========  ===========  ============
+Unit               Build  Test                   RTL      Netlist     Proof        Run time (s)
+                                                 commit   simulation
+=================  =====  =====================  =======  ==========  ===========  ============
+pvl_sco            \-     sco_loop               2fe60a7  passed      proved       4; 11
+pvl_dc_bias        \-     dc_bias_random         2fe60a7  passed      layout       2
+pvl_dc_bias        \-     dc_bias_gapfree        2fe60a7  passed      layout       1
+pvl_dc_bias        \-     dc_bias_random_init    2fe60a7  passed      layout       172
+pvl_demapper       0      demapper_dco           2fe60a7  passed      proved       81; 77
+pvl_demapper       1      demapper_aco           2fe60a7  passed      proved       71; 128
+pvl_resampler      \-     resampler_frames       2fe60a7  passed      proved       108; 50
+pvl_resampler      \-     resampler_gaps         2fe60a7  passed      proved       96; 44
+pvl_fft            \-     fft_random             2fe60a7  passed      proved       73; 141
+pvl_detect         0      detect_frames          7a25a30  passed      proved       43; 18
+pvl_detect         1      detect_aco             7a25a30  passed      proved       19; 19
+pvl_equalizer      0      equalizer_dco          724c4fe  passed      proved       244; 672
+pvl_equalizer      1      equalizer_aco          724c4fe  passed      proved       117; 187
+pvl_seq            0      seq_directed           11ffb15  passed      proved       4; 19
+pvl_seq            1      seq_aco                11ffb15  passed      proved       3; 27
+pvl_led_lut        \-     lut_random             7a25a30  passed      proved       2; 4
+pvl_stats_report   0      stats_report_directed  2fe60a7  passed      proved       26; 40
+pvl_stats_report   1      stats_report_aco       2fe60a7  passed      proved       23; 34
+pvl_afe_front      0      afe_front_random       2fe60a7  passed      proved       88; 52
+pvl_sample_buffer  \-     sample_buffer_random   2fe60a7  passed      proved       5; 9
+pvl_llr_out        \-     llr_out_directed       7a25a30  passed      proved       2; 9
+pvl_llr_out        \-     llr_out_seed2          7a25a30  passed      proved       2; 9
+pvl_regs           0      regs_dco_seed2         33e994e  passed      proved       5; 34
+pvl_regs           1      regs_directed          33e994e  passed      proved       3; 30
+pvl_chest          0      chest_dco              07c9375  passed      proved       514; 768
+pvl_chest          1      chest_aco              07c9375  passed      proved       427; 620
+=================  =====  =====================  =======  ==========  ===========  ============
 
 Every passing run ended with ``TEST PASSED`` and exit 0, with the RAM wrapper
 checkers bound at every place of a wrapper in the unit: one in the sample
@@ -774,11 +763,9 @@ through the frame comparison against the model. Their checkers run on the
 unit netlists above. The
 epoch assertion of ``pvl_apb_checker`` judges only known configuration
 values, because the configuration holds unknown data until the first
-commit loads it. On the RTL of commit 7a25a30, with the top split into
-blocks, both runs pass with the same frame
-results as the RTL run and no control output unknown after the reset
-(``m_llr_tlast`` was unknown up to the first LLR beat until the LLR
-output's beat sidebands got their reset). The full netlist
+commit loads it. On the release RTL (commit 33e994e) both runs pass with
+the same frame results as the RTL run and no control output unknown after
+the reset, in 127 s (DCO) and 154 s (ACO) of simulation. The full netlist
 has not been proved equal to the RTL, no routed netlist has been simulated,
 and no simulation with timing has been run.
 

@@ -194,10 +194,11 @@ requirements' own figures.
 | Formal proofs | every proof decided and passing | 20 of 20 pass, the slowest in 100 s, 102 s for all on 8 jobs | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 92 rows: 85 killed, 6 proved equivalent, 1 waived | `make mutants` |
 | Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | not judged: no whole pass has completed; 97.4% of lines and 97.8% of branches over the 139 of 212 tests that a pass on the release RTL had run after 72 minutes, 71 of 74 cover-point bins hit (the three left were hit in an earlier pass by unit tests that this one had not reached) | `make coverage` |
-| Synthesis, DCO build | 533.33 MHz | 450,284 cells, 87,150 um2, 74 macros, +3 ps by the layout estimate at the slow corner | `make synth` |
-| Synthesis, ACO build | 533.33 MHz | 447,022 cells, 86,966 um2, 74 macros, +22 ps by the layout estimate | `make synth` |
+| Synthesis, DCO build | 533.33 MHz | 450,285 cells, 87,151 um2, 74 macros, +15 ps by the layout estimate at the slow corner | `make synth` |
+| Synthesis, ACO build | 533.33 MHz | 447,175 cells, 86,982 um2, 74 macros, +9 ps by the layout estimate | `make synth` |
 
-The synthesis figures were measured on the RTL of commit 7a25a30.
+The synthesis figures were measured on the RTL of commit 33e994e, which is
+the release's RTL.
 
 ## Unit layouts
 
@@ -259,8 +260,8 @@ needed a change of the RTL or of the clock.
 | AFE front | ACO | c039a5b | 3,360 | +114.6 / +783.8 ps | +29.9 / +18.0 ps | +29.9 / +18.7 ps | proved | met |
 | LED LUT | DCO | 7a25a30 | 3,510 | +349.5 / +911.7 ps | +20.2 / +15.8 ps | +20.2 / +15.8 ps | proved | met |
 | Pilot tracking | DCO | 11ffb15 | 3,946 | +182.9 / +844.9 ps | +30.2 / +16.8 ps | +30.2 / +18.5 ps | proved | met |
-| Register file | DCO | 7a25a30 | 4,336 | +370.0 / +732.3 ps | +33.7 / +19.2 ps | +33.7 / +19.2 ps | proved | met |
-| Register file | ACO | 7a25a30 | 4,496 | +351.1 / +720.9 ps | +30.1 / +18.8 ps | +30.1 / +21.6 ps | proved | met |
+| Register file | DCO | 9f3bf84 | 4,306 | +436.6 / +761.1 ps | +35.5 / +18.9 ps | +35.5 / +18.9 ps | proved | met |
+| Register file | ACO | 9f3bf84 | 4,369 | +402.4 / +746.3 ps | +30.4 / +17.2 ps | +30.4 / +17.9 ps | proved | met |
 | LLR output | DCO | 7a25a30 | 4,672 | +397.9 / +940.0 ps | +34.7 / +19.0 ps | +34.7 / +19.7 ps | proved | met |
 | Detection | DCO | 7a25a30 | 4,734 | +409.5 / +962.0 ps | +40.6 / +17.3 ps | +40.6 / +20.9 ps | proved | met |
 | Detection | ACO | 7a25a30 | 4,708 | +400.3 / +967.7 ps | +22.0 / +15.4 ps | +22.0 / +15.4 ps | proved | met |
@@ -275,9 +276,9 @@ needed a change of the RTL or of the clock.
 | Channel estimation | ACO | 07c9375 | 32,232 | +153.6 / +822.9 ps | +38.3 / +15.0 ps | +38.3 / +19.8 ps | proved through synthesis (799 s) | met |
 
 The per-unit worst slack of the whole-design synthesis (`make synth`,
-`build/synth/acoN/units.rpt`, RTL of 7a25a30) is taken before any buffering,
+`build/synth/acoN/units.rpt`, RTL of 33e994e) is taken before any buffering,
 with ideal clocks and wire loads by fan-out alone. It is negative in nine
-units in at least one build, by up to 270 ps in the equalizer
+units in at least one build, by up to 189 ps in the channel estimator
 (`weakness:unit-timing` in `dv/known_issues.list` gives every figure). Every
 one of these units meets the clock in its own layout above.
 
@@ -296,19 +297,19 @@ of the top and of the register file bind to this netlist.
 
 | Test | Target | Measured | Measured by |
 |---|---|---|---|
-| `top_clean_mod2`, DCO netlist (RTL of 7a25a30) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (97 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
-| `top_clean_mod2_aco`, ACO netlist (RTL of 7a25a30) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (98 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
+| `top_clean_mod2`, DCO netlist (RTL of 33e994e) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (127 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
+| `top_clean_mod2_aco`, ACO netlist (RTL of 33e994e) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (154 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
 
 `make netlist-sim UNIT=name TEST=test` runs a unit test on the unit's gate
-netlist. A second synthesis keeps the RAM wrappers and the other modules
-that carry bound checkers as modules of their own, so those checkers run on
-the netlist, and it is proved equal to the RTL. 26 unit tests of 15 units
+netlist. Where a unit holds RAM wrappers or other modules that carry bound
+checkers, a second synthesis keeps them as modules of their own, so those
+checkers run on the netlist, and it is proved equal to the RTL. 26 unit tests of 15 units
 pass this way, `chest_dco`, `chest_aco`, `llr_out_directed` and
 `regs_directed` among them. Each ran on the RTL commit that the
 verification plan gives for its row (`doc/verification.rst`, "Gate-level
-simulation and equivalence"), and the unit files of those commits differ
-from the release at most in configuration-bus bits and register macros of
-`rtl/pvl_defs.vh` that the unit does not use.
+simulation and equivalence"), and the unit files of those commits are the
+release's except for register macros of `rtl/pvl_defs.vh` that the unit
+does not read.
 
 ## Known issues
 
