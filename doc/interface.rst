@@ -50,7 +50,7 @@ Port                 Width  Dir  Description
 ``rst_n``            1      in   synchronous reset, active low
 ``s_adc_data``       12     in   ADC sample, offset binary (2048 is mid-scale)
 ``s_adc_valid``      1      in   sample valid; the port cannot stall
-``m_gain_code``      6      out  TIA gain code; reset value is ``AGC_CTRL.MANUAL_CODE`` (0)
+``m_gain_code``      6      out  TIA gain code, 0 after reset
 ``m_gain_apply``     1      out  one-clock strobe when ``m_gain_code`` changes
 ``timebase``         64     in   chip timebase, sampled in the clock an ADC sample is taken
 ``s_apb_*``          \-     \-   APB4 slave: ``psel``, ``penable``, ``pwrite``,
@@ -480,8 +480,8 @@ All registers are 32 bits wide at word addresses. Register accesses complete
 with zero wait states. RAM window accesses complete with one wait state,
 except a LUT window access that meets the datapath (Requests that meet).
 ``PSLVERR`` is returned for an unmapped address, a write to a read-only
-register, a write to a shadowed register or an inactive bank while
-``COMMIT_PENDING`` is set, a ``COMMIT`` request while ``COMMIT_PENDING`` is
+register, a write to a shadowed register, the TIA gain or calibration window
+or an inactive bank while ``COMMIT_PENDING`` is set, a ``COMMIT`` request while ``COMMIT_PENDING`` is
 set, a RAM-window write with a partial strobe, a loading-table write with
 an entry above 10, and any address that is not a multiple of 4. An access
 that gets ``PSLVERR`` changes nothing, and a read that gets it returns zero.
@@ -651,11 +651,12 @@ Requests that meet
 =====================================  ===============================================
 Case                                   Outcome
 =====================================  ===============================================
-APB write to a shadowed register in    the write lands first and is committed
-the clock the commit is taken
+APB write to a shadowed register in    ``PSLVERR``, nothing changes, because
+the clock the commit is taken          ``COMMIT_PENDING`` is set from the ``COMMIT``
+                                       write until the commit completes
 COMMIT while COMMIT_PENDING            ``PSLVERR``, nothing changes
-LUT or table write while the commit    ``PSLVERR`` while pending, otherwise the write
-that swaps banks is pending            goes to the inactive bank
+LUT or table write while a commit is   ``PSLVERR``, also when the commit swaps no bank
+pending
 Soft reset while a commit is pending   the commit is applied to every unit during the
                                        flush and ``COMMIT_PENDING`` clears
 Soft reset and COMMIT in one write     soft reset first, then the commit is taken
@@ -694,10 +695,11 @@ A new gain code is driven on ``m_gain_code`` together with a one-clock
 ``m_gain_apply`` strobe. The AFE switches its compensation to the new table
 entry exactly ``GAIN_DELAY`` samples after the strobe: the sample accepted
 ``GAIN_DELAY`` samples after the strobe clock is the first to use it. The
-saturation count and the background measurement ignore the following
-``SETTLE`` samples. A code change is issued only in a gap as defined for the
-commit. A candidate whose short preamble or training symbols overlap a gain
-change or its settling is rejected and counted in ``CNT_REJECT``.
+saturation counts, the AGC and the background measurement ignore ``SETTLE``
+samples, starting with that first sample. A code change is issued only in a
+gap as defined for the commit. A candidate whose short preamble or training
+symbols overlap a gain change or its settling is rejected and counted in
+``CNT_REJECT``.
 
 Latency
 -------
