@@ -157,8 +157,8 @@ Arrays of 4,096 bits or less are built from flip-flops. Larger arrays sit on
 the ASAP7 one-port macros, which take a read or a write in each clock and have
 no write mask. No wrapper uses what a macro returns for a read and a write of
 one address in the same clock, because a one-port macro never gets both, and
-the checkers of ``dv/sva/pvl_ram_checker.sv`` and ``pvl_fft_checker`` assert
-it. The wrappers tile each array with the shape that takes the least placed
+the RAM checkers (``dv/sva/pvl_ram_checker.sv``) and the FFT checker
+(``dv/sva/pvl_fft_checker.sv``) assert it. The wrappers tile each array with the shape that takes the least placed
 area, counting the 2 um halo around each macro.
 
 ======================  ==============================================================
@@ -228,19 +228,19 @@ these orders.
 The channel and noise memories sit on ``pvl_ram_1r1w``. The pilot
 estimate reads bins 17, 49, 81 and so on, all odd, up to every clock while
 the second pass writes the channel in bin order, so the odd bank can be
-read in clock after clock while two writes wait on it. In a trial on even
-and odd banks ``chest_dco`` lost such a write and forwarded an unknown
-channel. With a pending register for each bank and the bank chosen by
-bits 0 and 5 together, so that the pilot reads alternate banks,
-``chest_dco`` still lost a write in its frame whose header follows the
-second training symbol by one symbol period. The
-statistics sums sit on ``pvl_ram_1r1w`` too. The error updates may name
-bins in any order, and one bin again before its last update is written
-back, so reads and writes fall on any addresses in one clock. In a trial
-on even and odd banks ``stats_report_directed`` lost writes in its
-back-to-back updates of one word and missed its expected report. The SNR words of a statistics bank are written only while the bank
-collects or is scrubbed and read only while it is reported, so a single
-port holds them, which the statistics bank checker asserts.
+read in clock after clock while two writes wait on it. On even and odd
+banks ``chest_dco`` loses such a write and forwards an unknown channel.
+With a pending register for each bank and the bank chosen by bits 0 and 5
+together, so that the pilot reads alternate banks, ``chest_dco`` still
+loses a write in its frame whose header follows the second training symbol
+by one symbol period. The statistics sums sit on ``pvl_ram_1r1w`` too. The
+error updates may name bins in any order, and one bin again before its last
+update is written back, so reads and writes fall on any addresses in one
+clock. On even and odd banks ``stats_report_directed`` loses writes in its
+back-to-back updates of one word and misses its expected report. The SNR
+words of a statistics bank are written only while the bank collects or is
+scrubbed and read only while it is reported, so a single port holds them,
+which the statistics bank checker asserts.
 
 The leakage delay steps through its addresses in order, so it sits on
 ``pvl_ram_stream``, whose 64 pairs of 154 bits take the seven smallest
