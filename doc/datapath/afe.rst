@@ -9,7 +9,8 @@ the LED post-distortion stage (``pvl_led_lut``) removes the background,
 applies the fine gain and looks the result up in the LUT.
 
 In this section a sample is accepted in clock c when ``s_adc_valid`` is high
-in clock c and the block is out of reset (see the interface specification).
+in clock c and the block is out of reset (interface specification, Clock,
+reset and builds).
 Every count below is in accepted samples, so gaps in ``s_adc_valid`` delay
 events but never change their result. ``cfg(e)`` is ``cfg_new`` when e equals
 ``cfg_epoch`` and ``cfg_old`` otherwise, read in the clock where the field is

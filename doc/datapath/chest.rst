@@ -581,8 +581,8 @@ Short preamble as a fourth symbol
 
 The receiver does not implement this fit. It is specified here, and the
 model computes it when its preamble fit is switched on
-(``pvl_model_set_preamble_fit``), so that its effect can be projected before
-the sample buffer, the resampler and the estimator are changed for it. With
+(``pvl_model_set_preamble_fit``), so that its effect can be projected without
+changes to the sample buffer, the resampler and the estimator. With
 the switch off, which every testbench leaves it at, the model gives the fit
 of the sections above.
 

@@ -383,7 +383,7 @@ The step s is correct while the loop's phase step between two DATA
 symbols lies within half a sample. With the reset gains of ``SCO_GAINS`` a
 step is at most 0.13 sample of rate (at the loop's 120 ppm clamp) plus
 0.125 sample of proportional step. A late initial rate that arrives during
-DATA 0 (m = 1 in the loop section) moves DATA 1 by ``5440 r0``, which is
+DATA 0 (m = 1 in the SCO loop section) moves DATA 1 by ``5440 r0``, which is
 more than half a sample above about 92 ppm. The fit is then one sample off
 from DATA 1 on.
 
@@ -494,8 +494,8 @@ as one. On a channel whose pilots differ in power the slope's variance is
 higher than ``P / 6``, and a ratio rho below one raises both terms by
 ``1 / rho^2``, which the term leaves out.
 
-The reset value of ``TRACK_DEPTH`` is 32, the lowest floor. It was chosen
-from a probe run of the top-level testbench (not a listed test) with the
+The reset value of ``TRACK_DEPTH`` is 32, the lowest floor. The choice
+rests on a probe of the top-level testbench (not a listed test) with the
 depth at 0 (off), 8, 16 and 32, on three frames of 100 16-QAM DATA symbols
 each with ``MMSE_EN`` and ``SCO_EN`` set. The table gives the EVM at the
 equalizer output, the mean of the three frames in dB:
@@ -508,14 +508,16 @@ flat, 30 dB       -29.10    -29.30    -29.35    -29.37
 fs/8 LED, 15 dB   -12.21    -12.38    -12.44    -12.46
 ================  ========  ========  ========  ========
 
-The probe was run without the turn of the raw gain. A rerun at depth 32
-with a turn by the raw slope less the new offset moved each frame's EVM by
-at most 0.04 dB on the flat and the +100 ppm channel. The probe has not been
-run with the average at the pilots' centre.
+The probe's tracker turns no raw gain and does not average at the pilots'
+centre. A rerun at depth 32 with each raw gain turned by its raw slope less
+the new offset moves each frame's EVM by at most 0.04 dB on the flat and
+the +100 ppm channel. No probe has been run with the average at the pilots'
+centre, so the table shows the trend with the depth and not the EVM of the
+tracker above.
 
-On the fs/8 LED channel the hard-decision errors fell from 17,070 of
-594,000 bits with tracking off to 15,972, 15,465 and 15,179 at depths 8, 16
-and 32. The error falls with the depth in every case, because nothing in
+On the fs/8 LED channel the probe gives 17,070 hard-decision errors in
+594,000 bits with tracking off, and 15,972, 15,465 and 15,179 at depths 8,
+16 and 32. The error falls with the depth in every case, because nothing in
 the modelled link moves the gain or the true rate within a frame and the
 loop's steps are exact known inputs. At the floor of depth 32 the gain keeps
 1/63 of the raw variance (SG[31] against TG[0]) and the slope 0.084 (SO[31]
@@ -534,7 +536,8 @@ significant bits, where a Q10.6 fixed point would saturate at 1023.98
 (30.1 dB). A Q10.6 value v equals the float with ``EXP = p + 2``
 and FRAC the 11 bits below the leading one of v at bit p, so the
 statistics and the demapper give the same result for both forms of one
-value (see their sections).
+value (Scaling in the soft demapper section, Subcarrier fields in the
+statistics section).
 
 Clip unit
 ~~~~~~~~~
