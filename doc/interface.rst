@@ -481,13 +481,13 @@ with zero wait states. RAM window accesses complete with one wait state,
 except a LUT window access that meets the datapath (Requests that meet).
 ``PSLVERR`` is returned for an unmapped address, a write to a read-only
 register, a write to a shadowed register, the TIA gain or calibration window
-or an inactive bank while ``COMMIT_PENDING`` is set, a ``COMMIT`` request while ``COMMIT_PENDING`` is
-set, a RAM-window write with a partial strobe, a loading-table write with
-an entry above 10, and any address that is not a multiple of 4. An access
-that gets ``PSLVERR`` changes nothing, and a read that gets it returns zero.
-A refused RAM-window access still takes its wait state. ``BACKGROUND``,
-``AMBIENT``, ``FINE_OFFSET`` and ``SCO_RATE`` hold signed values and read
-back sign-extended to 32 bits.
+or an inactive bank while ``COMMIT_PENDING`` is set, a ``COMMIT`` request
+while ``COMMIT_PENDING`` is set, a RAM-window write with a partial strobe, a
+loading-table write with an entry above 10, and any address that is not a
+multiple of 4. An access that gets ``PSLVERR`` changes nothing, and a read
+that gets it returns zero. A refused RAM-window access still takes its wait
+state. ``BACKGROUND``, ``AMBIENT``, ``FINE_OFFSET`` and ``SCO_RATE`` hold
+signed values and read back sign-extended to 32 bits.
 
 Access types: RO read-only, RW read-write, W1C write one to clear, W1S write
 one to start (reads zero), SH shadowed read-write, RAM memory window with one
