@@ -154,12 +154,13 @@ Memories
 --------
 
 Arrays of 4,096 bits or less are built from flip-flops. Larger arrays sit on
-the ASAP7 one-port macros, which take a read or a write in each clock and have
-no write mask. No wrapper uses what a macro returns for a read and a write of
-one address in the same clock, because a one-port macro never gets both, and
-the RAM checkers (``dv/sva/pvl_ram_checker.sv``) and the FFT checker
-(``dv/sva/pvl_fft_checker.sv``) assert it. The wrappers tile each array with the shape that takes the least placed
-area, counting the 2 um halo around each macro.
+the ASAP7 one-port macros, which take a read or a write in each clock and
+have no write mask. No wrapper uses what a macro returns for a read and a
+write of one address in the same clock, because a one-port macro never gets
+both, and the RAM checkers (``dv/sva/pvl_ram_checker.sv``) and the FFT
+checker (``dv/sva/pvl_fft_checker.sv``) assert it. The wrappers tile each
+array with the shape that takes the least placed area, counting the 2 um
+halo around each macro.
 
 ======================  ==============================================================
 Wrapper                 Construction
