@@ -232,8 +232,8 @@ unparsed report section fails the check.
 
 The table gives the results with the commit of the RTL each was measured on.
 Every unit's RTL files in these commits are the same as in the release,
-except for `rtl/pvl_defs.vh`, which has since gained the macros of the
-`VERSION` register that only the register file reads. The
+except for `rtl/pvl_defs.vh`, whose release version also holds the macros
+of the `VERSION` register, which only the register file reads. The
 routed netlist column is the result of `make equiv UNIT=name ROUTED=1`: the
 routed netlist is proved equal to the RTL with free registers, and equal to
 the synthesis netlist that it was laid out from, register by register. The
