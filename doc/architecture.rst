@@ -81,12 +81,13 @@ reaches every block through the configuration buses, the commit handshake,
 the LUT and loading-table windows and the event lines. Each unit keeps its
 instance name inside its block (``u_symbol_path.u_fft``).
 
-Shared pieces are ``pvl_ram_1p``, ``pvl_ram_stream``, ``pvl_ram_banked`` and
-``pvl_ram_1r1w`` (RAM wrappers that map
-arrays over 4,096 bits to the ASAP7 macros), ``pvl_sync_fifo``,
-``pvl_recip`` (table seed and one Newton step), ``pvl_cordic`` (pipelined
-vectoring), ``pvl_sincos`` (quarter-wave table) and ``pvl_mult``
-(pipelined multiplier, Timing rules).
+Shared pieces are ``pvl_ram_1p``, ``pvl_ram_stream``, ``pvl_ram_banked``
+and ``pvl_ram_1r1w`` (RAM wrappers that map arrays over 4,096 bits to the
+ASAP7 macros), ``pvl_recip`` (table seed and one Newton step),
+``pvl_cordic`` (pipelined vectoring), ``pvl_sincos`` (quarter-wave table)
+and ``pvl_mult`` (pipelined multiplier, Timing rules). ``pvl_sync_fifo``, a
+FIFO on ``pvl_ram_1r1w``, is in the RTL list with its own unit tests and
+proof, but no unit of this release instantiates it, so synthesis drops it.
 
 Streams and tags
 ----------------
