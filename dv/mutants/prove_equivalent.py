@@ -28,6 +28,10 @@ SEQUENTIAL = {
     # reset value is still held
     "M98": ["flush_seen_reg"],
     "M99": ["enable_seen_reg"],
+    # A window access completes only in the clock after its strobe, which has
+    # already replaced the reset value of the kept verdict. The verdict's mux
+    # differs before that, where only a completion reads it.
+    "M104": ["window_error_reg", "complete_error"],
 }
 # Clocks that equiv_induct takes as agreeing, and that the check from reset covers
 INDUCT_CLOCKS = 3
