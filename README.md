@@ -192,7 +192,7 @@ requirements' own figures.
 | Missed frames at 15 dB with the reset `XCORR_THRESH` | none stated; for the reset value | 0 of 200 in both builds on the flat channel and at +/-100 ppm | `make test` (`top_detect_rate_*`) |
 | Header peak-to-average ratio, median of 100 frames | close to that of data | 10.0 dB against 10.5 dB for QPSK data (DCO), 9.7 against 10.0 dB (ACO); 21.1 and 17.4 dB before scrambling | `make test` (`dv/model/check_tx.py`) |
 | Formal proofs | every proof decided and passing | 20 of 20 pass, the slowest in 100 s, 102 s for all on 8 jobs | `make formal` |
-| Mutants | every row killed or proved, at most two waived | 92 rows: 85 killed, 6 proved equivalent, 1 waived | `make mutants` |
+| Mutants | every row killed or proved, at most two waived | 97 rows, 49 of them in control logic: 89 killed, 7 proved equivalent, 1 waived | `make mutants` |
 | Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | not judged: no whole pass has completed; 97.4% of lines and 97.8% of branches over the 139 of 212 tests that a pass on the release RTL had run after 72 minutes, 71 of 74 cover-point bins hit (the three left were hit in an earlier pass by unit tests that this one had not reached) | `make coverage` |
 | Synthesis, DCO build | 533.33 MHz | 450,285 cells, 87,151 um2, 74 macros, +15 ps by the layout estimate at the slow corner | `make synth` |
 | Synthesis, ACO build | 533.33 MHz | 447,175 cells, 86,982 um2, 74 macros, +9 ps by the layout estimate | `make synth` |
