@@ -189,54 +189,55 @@ tests first pass.
 The first 30 rows were drawn, 15 from control logic and 15 from the
 datapath, and rows M31 to M36 were written by hand for the header
 descrambling, the header deadline, the candidate-drop count, held LUT window
-reads and the calibration commit. After the RTL had changed, 20 more rows
-(M37 to M56, 10 from control logic) were drawn from the lines that differ
-from the commit of the first draw, with ``python3
-dv/mutants/draw_mutants.py --since 08993fc --count 20``. Two of them (M43,
-M52) do not build and left the table. Row M57 was written by hand for the
-forwarding of a waiting write in ``pvl_ram_banked``. Row M25 left the table
-when its line in the demapper went away, and M57 when that forwarding was
-removed, because ``fifo_ram_banked`` proves it unreachable under the
-wrapper's bank rule. A third draw took 20 rows (M58 to M77, 10 from control
-logic) from the lines changed since the second, with ``python3
+reads and the calibration commit. A second draw took 20 rows (M37 to M56,
+10 from control logic) from the lines that differ from commit 08993fc of the
+first draw, with ``python3 dv/mutants/draw_mutants.py --since 08993fc
+--count 20``. Two of them (M43, M52) do not build and left the table. Row
+M57 was written by hand for a forwarding of a waiting write in
+``pvl_ram_banked``. The wrapper has no such forwarding, because
+``fifo_ram_banked`` proves the case unreachable under the wrapper's bank
+rule, so M57 left the table, as did M25, whose line is not in the RTL.
+A third draw took 20 rows (M58 to M77, 10 from control logic) from the lines
+that differ from commit 9fa9f89 of the second, with ``python3
 dv/mutants/draw_mutants.py --since 9fa9f89 --count 20 --first 58``, and one of
-them (M58) does not build and left the table. The table holds 70 rows,
-35 of them from control logic. M70 left it with its line when the gain
-average of the pilot tracker moved to the pilots' centre. M58's fault landed on the assignment that
+them (M58) does not build and left the table. After the third draw the table
+held 70 rows, 35 of them from control logic. M70 is not among them, because
+its line is not in the RTL. M58's fault landed on the assignment that
 follows an ``if`` condition on the same line. The drawer faults only the
 condition or the expression past that assignment's target, and ``python3
 dv/mutants/draw_mutants.py --check`` tests its placement on such lines. M60
 faults the leak correction's mirror read, which is written with constant
 line positions, with an odd line position instead of the even one. M60 and
 M69 were run on that form of the line and both were killed. A fourth draw
-took 20 rows (M78 to M97, 10 from control logic) from the lines changed
-since the third, with ``python3 dv/mutants/draw_mutants.py --since b6af921
---count 20 --first 78``: the split pilot tracker, the gap hold and the leak
-correction's mirror read. The gap hold's rows run its own unit tests. The
-table now holds 90 rows, 45 of them from control logic.
+took 20 rows (M78 to M97, 10 from control logic) from the lines that differ
+from commit b6af921 of the third, with ``python3 dv/mutants/draw_mutants.py
+--since b6af921 --count 20 --first 78``: the pilot tracker's line fit and
+gain average, the gap hold and the leak correction's mirror read. The gap
+hold's rows run its own unit tests. After the fourth draw the table held
+90 rows, 45 of them from control logic.
 
-``make mutants`` on the whole table, before M57 left it, killed 48 rows. Four (M17, M41, M51,
+``make mutants`` on the rows up to M57 killed 48 rows. Four (M17, M41, M51,
 M54) are proved equivalent to the RTL by ``eqy`` in
 ``dv/mutants/prove_equivalent.py``, which runs again on every ``make
 mutants``, and one (M16) is waived with its reason in the table. The proof
 reads the modules below the changed one as black boxes on both sides and
 still compares their inputs. A real fault at the top of the detector (M24)
-fails it. The first run of the new rows left seven alive. Three of them were
-proved equivalent, and new checks kill the other four: the LS estimate of
-the channel estimator's second pass against its rounding rule (M55), a dark
-preamble whose fine sum is zero in the AFE front test (M45), and the reset
-value of the FFT and resampler sidebands (M50, M38).
+fails it. Seven rows of the second draw survived their first run. Three of
+them are proved equivalent, and these checks kill the other four: the LS
+estimate of the channel estimator's second pass against its rounding rule
+(M55), a dark preamble whose fine sum is zero in the AFE front test (M45),
+and the reset value of the FFT and resampler sidebands (M50, M38).
 
-The 19 rows of the third draw were run on their own. Twelve were killed at
-once, and the seven that survived, all faults in a reset value, are killed
-by new checks: the channel estimator's forward path and leak correction
+The 19 rows of the third draw were run on their own. Twelve were killed in
+that run. The seven that survived it, all faults in a reset value, are killed
+by these checks: the channel estimator's forward path and leak correction
 hold zero control state after a reset edge (M63, M64, M66, M68, M69), reset
 and ``flush`` clear the equalizer's squared rate slots (M75), and DATA
 updates of the pilot tracker that each follow a ``flush`` match the model
-started from the cleared state (M74). With the earlier run this gave 71
-rows: 66 killed, 4 proved equivalent and 1 waived. After M70 left, the five
-rows of the pilot tracker were run on their own and all were killed, so the
-70 rows stood at 65 killed, 4 proved equivalent and 1 waived.
+started from the cleared state (M74). With the run of the rows up to M57
+this gave 71 rows: 66 killed, 4 proved equivalent and 1 waived. Without
+M70, the five rows of the pilot tracker were run on their own and all were
+killed, so the 70 rows stood at 65 killed, 4 proved equivalent and 1 waived.
 
 The 20 rows of the fourth draw were run on their own (``python3
 dv/mutants/run_mutants.py --jobs 2 --table`` with a table of just those
@@ -250,9 +251,9 @@ signal but the mirror pick and its register has agreed for three clocks,
 and a SAT check from reset shows that they agree over those clocks. The same proof fails on
 M81, a killed row of the same module.
 
-A fifth draw took the two rows of the sequencer's commit drain lines
-changed after the fourth (``draw_mutants.py --since eac6135 --count 4
---first 98``, M98 and M99). M99 is killed by the case of ``seq_directed``
+A fifth draw took the two rows of the sequencer's commit drain lines that
+differ from commit eac6135 of the fourth (``draw_mutants.py --since eac6135
+--count 4 --first 98``, M98 and M99). M99 is killed by the case of ``seq_directed``
 that takes a commit in the first clock after a reset while disabled, and M98,
 whose registered flush is read only beside a drain start that cannot come in
 the clock after reset, is proved equivalent by induction. The 92 rows stand
@@ -486,21 +487,20 @@ both statistics proofs in under 7 s each, ``llr_hold`` and
 ``llr_order_write``, ``seq_order`` and ``seq_bound`` in 22 s, 32 s, 37 s and
 39 s, ``apb_epoch`` in 89 s and ``llr_drop`` in 100 s.
 
-``python3 formal/run_formal.py --filter fifo_ram --jobs 2`` was run after the
-stream wrapper gained its restart and ``fifo_ram_banked`` was added. All
-four FIFO and RAM proofs passed, in 6 s together. With the stream wrapper's
+A run of ``python3 formal/run_formal.py --filter fifo_ram --jobs 2`` on the
+stream wrapper with its restart passed all four FIFO and RAM proofs,
+``fifo_ram_banked`` included, in 6 s together. With the stream wrapper's
 ports not ignored in a restart clock, ``fifo_ram_stream`` fails at
 step 2. The LLR proofs, whose unit connects ``flush`` to the restart of
-its buffer, were run again with ``--filter 'llr_(hold|drop|abort_count)'``
-and passed, ``llr_drop`` in 130 s. The other proofs were not run on these
-changes.
+its buffer, passed in a run with ``--filter 'llr_(hold|drop|abort_count)'``,
+``llr_drop`` in 130 s. These two runs took only the proofs that their
+filters name.
 
-``python3 formal/run_formal.py --filter '^(seq|drain)' --jobs 4`` was run
-after ``drain_owed`` and ``drain_pending`` were added and the header decoder
-cut moved to its own file. All six passed in 46 s, ``drain_owed`` in 6 s and
-``drain_pending`` in 5 s with ``abc pdr``, so both are unbounded and cover
-every frame phase, disable, soft reset and flush that the inputs can give.
-The other proofs were not run on this change. Two faults planted in a copy of
+A run of ``python3 formal/run_formal.py --filter '^(seq|drain)' --jobs 4``,
+with the header decoder cut in its own file, passed all six proofs in 46 s,
+``drain_owed`` in 6 s and ``drain_pending`` in 5 s with ``abc pdr``, so both
+are unbounded and cover every frame phase, disable, soft reset and flush
+that the inputs can give. That run took no other proof. Two faults planted in a copy of
 ``pvl_seq_gap`` outside the repository show that the drain proofs fail on a
 broken drain. With a drain started also for a commit taken while the
 receiver was disabled, ``drain_owed`` fails at step 7, and ``drain_pending``
