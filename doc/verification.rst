@@ -695,27 +695,18 @@ pending, busy or done. Two taps needed care. The DCO build ties
 declares it with that value. The low bits of ``clip_tag_reg``, which the
 testbench reads whole after reset, drive nothing, so a third synthesis keeps
 them by their net as well as with ``KEEP_REGISTERS=1``. The proofs of the
-two netlists took 768 s (DCO) and 620 s (ACO). The DCO proof on the RTL
-before the leak correction's mirror read became a choice among constant line
-positions (commit 037d010) was not decided within 1,800 s, with 33,301
-compare points open, among them the pilot gain and slope outputs.
+two netlists took 768 s (DCO) and 620 s (ACO).
 
-An earlier run of the table, on the RTL of commit 48f588b, found the
-unknown start-up state that the resets of the next section removed. On that
-RTL ``stats_report_directed`` reported about 2,100 report beats with unknown
-data, which came from the copy tables (``live_reg``) of the bank RAMs in
-``pvl_ram_1r1w``, and ``chest_dco`` failed with ``a_rate_known`` and with
-``pg_valid`` and ``sco_err_valid`` unknown, from the copy tables of the
-estimator's RAM wrappers. In the RTL an unknown table bit selects copy 0,
-but in the gates it makes the copy enables unknown. The same channel
-estimator netlist with every flip-flop started from random values
-(``@random-init=pvl_chest:5``, and again with seed 7) printed the same log
-as the RTL through the first three of the 47 frames. Those tables and the
-estimator's own start-up state now have a reset, and
+The copy tables (``live_reg``) of the two-copy RAM wrapper ``pvl_ram_1r1w``
+are reset, and so is the channel estimator's own start-up state. In the RTL
+an unknown table bit selects copy 0, but in the gates it makes the copy
+enables unknown, so the tables must be reset for a netlist run from unknown
+flip-flops to read known data.
 ``chest_dco_random_init5``, ``chest_dco_random_init7``,
-``chest_dco_random_init8`` and ``chest_aco_random_init9`` pass on the RTL.
-The testbench ignores the outputs while reset is asserted, because they
-still hold their start-up values then.
+``chest_dco_random_init8`` and ``chest_aco_random_init9`` start every
+register of the estimator from random values (``@random-init=pvl_chest:N``)
+and pass on the RTL. The testbench ignores the outputs while reset is
+asserted, because they hold their start-up values then.
 
 No ``valid`` output was unknown after the reset in any run. The reset leaves
 mostly datapath registers unknown (products, sums, pipelines and data
@@ -942,16 +933,16 @@ reseeds its main process from the same seed, so that ``$urandom`` in that
 process and in the processes it forks (the segments of ``top_random``)
 follows it too. The simulator seeds the other processes of a module in their
 order, so without this a checker or an ``always`` block added to
-``tb_top`` moved the stimulus of every test. With it, two such processes
+``tb_top`` would move the stimulus of every test. Two such processes
 added to a scratch copy left the logs of ``top_regs``, ``top_clean_mod2``,
 ``top_llr_drop``, ``top_commit_scale``, ``top_eq_evm_clip_s25`` and two
-segments of ``top_random_s1`` unchanged apart from source line numbers,
-where before they moved the model's seed of each test. The generator is the
+segments of ``top_random_s1`` unchanged apart from source line numbers.
+The generator is the
 testbench's own arithmetic, so Verilator, whose ``+verilator+seed`` is the
 same number, draws the same model seed and timebase: ``top_eq_evm_clip_s25``
 gives the same figures in both simulators. ``+stream_seed=N`` draws every
 stream from another seed, without changing the random start of the design,
-and ``+model_seed=N`` still sets the model's seed alone.
+and ``+model_seed=N`` sets the model's seed alone.
 
 The statistical top-level tests were run on four streams each, the listed
 seed and ``+stream_seed=1001`` to ``1003``. The invariant, leak-band and
@@ -1581,9 +1572,7 @@ lies within 0.1 dB of that receiver (``dv/model/check_fixed.py``, with
 figures is the error of the pilot estimate, which the model's reference
 receiver (gain from all 16 pilots, no slope) does not have. With
 ``MMSE_EN`` set, that receiver's inverse SNR carries the tracking term
-``kt`` as the equalizer forms it. Before tracking, against that receiver
-the calibration ratio of the equalizer lay within 0.05 dB in every frame of
-the ``top_eq_evm_clip_*`` runs, and the EVM within 0.02 dB.
+``kt`` as the equalizer forms it.
 
 Pilot tracking tests
 --------------------
@@ -1671,40 +1660,41 @@ Each test prints per frame the blocks checked and the worst against its
 bound, the slope errors of DATA 0 to 3 and of every sixteenth symbol with
 the model's RMS beside them, and the gain error with its limits.
 
-In ``make test`` on the merged RTL, every LLR and report of these tests
-equals the model's bit-exact path, and so does every raw pilot value. The
-worst block lies 2.20, 1.54 and 2.08 dB below its bound in
+The figures of this paragraph were measured on RTL older than commit
+0827e55, whose gain average is not the one described here. In
+``make test`` on the RTL of commit a900e76, every LLR and report of these
+tests equalled the model's bit-exact path, and so did every raw pilot value.
+The worst block lay 2.20, 1.54 and 2.08 dB below its bound in
 ``top_track_bound_flat``, ``_plus100ppm`` and ``_minus100ppm``, and 2.21
 and 2.62 dB below it in the two ``top_track_qam1024_*`` runs. The ACO runs
-of ``top_track_bound_*`` fail and are listed: at +/-100 ppm the model
+of ``top_track_bound_*`` failed and are listed: at +/-100 ppm the model
 channel's aliasing of the zero clip lies outside every term of the bound,
-and at 0 ppm one symbol that clipped hard in the upper rail exceeds three
+and at 0 ppm one symbol that clipped hard in the upper rail exceeded three
 blocks by up to 0.29 dB. With KI = 0 the training left rate errors of -8.1
 and +10.2 ppm in ``top_track_rate_flat``, and over the six frames of the
 three rate runs the tracked slope's RMS error was 0.0078 to 0.0166 sample
 against 0.0219 to 0.0287 sample for the raw slope (the model gives 0.0227
 to 0.0274), with no symbol worse than both the raw slope and its limit.
-With the gain averaged at the pilots' centre, the gain error at k = 225
+
+The RTL of commit 0827e55 has the pilot tracker described here, which
+averages the gains at the pilots' centre. On it the gain error at k = 225
 measured -32.3, -43.7 and -57.6 dB at 15, 30 and 45 dB in
-``top_track_gain_*``, against the model's -33.3, -47.7 and -55.7 dB (with
-the earlier average -29.9, -43.5 and -55.6 dB against -30.3, -44.9 and
--53.7 dB).
+``top_track_gain_*``, against the model's -33.3, -47.7 and -55.7 dB.
 At 30 dB the measured error lies 0.43 dB inside the limit. The model's
 covariance leaves out the lag that a moving residual leaves in the average
 below the floor of the weights (``weakness:track-gain-lever``). In the same
 run the worst block of ``top_track_bound_flat``, ``_plus100ppm`` and
 ``_minus100ppm`` lay 0.69, 1.73 and 1.59 dB below its bound.
 
-With the trackers at their reset depth and the gain averaged at the
-pilots' centre, every frame of ``top_eq_evm_clip_*``, ``top_eq_dr14`` and
-``top_eq_dr14_aco`` lies within 0.40 dB of the reference receiver's EVM
-(0.60 dB before, in ``top_eq_evm_clip_s17``), and every report of
-``top_evm_clip`` within 0.18 dB (0.79 dB before). Their LLRs equal the
-model's bit-exact path. These figures come from ``python3 dv/run_tests.py``
-runs of these tests, not from a full ``make test``. Every ``tb_top``
-row of ``dv/tests.list`` was run on the merged RTL with the trackers at
-their reset depth, and passes or fails as listed with no LLR different from
-the model's bit-exact path.
+On the RTL of commit 0827e55 with the trackers at their reset depth, every
+frame of ``top_eq_evm_clip_*``, ``top_eq_dr14`` and ``top_eq_dr14_aco`` lies
+within 0.40 dB of the reference receiver's EVM, and every report of
+``top_evm_clip`` within 0.18 dB. Their LLRs equal the model's bit-exact
+path. These figures come from ``python3 dv/run_tests.py`` runs of these
+tests, not from a full ``make test``. Every ``tb_top`` row of
+``dv/tests.list`` was run on the RTL of commit a900e76 with the trackers at
+their reset depth, and passed or failed as the known issues of that commit
+list, with no LLR different from the model's bit-exact path.
 
 Header scrambling
 -----------------
@@ -1729,12 +1719,9 @@ ACO    scrambled header  9.7 dB   11.6 dB          11.9 dB
 ACO    QPSK data         10.0 dB  12.1 dB          12.5 dB
 =====  ================  =======  ===============  =======
 
-Every frame of every model-driven test depends on the scrambling, so the
-model change, the descrambling decoder and the channel estimator's header
-replay must land together. With the decoder merged and the replay not yet
-changed, every earlier model-driven frame test passed. The fine offsets
-matched the bit-exact chain in every test with SCO off, and the frame-start
-counts of ``top_timestamp_*`` were those listed in the known issues.
+Every frame of every model-driven test depends on the scrambling, so these
+tests check the model's transmitter, the sequencer's descrambling decoder
+and the channel estimator's header replay together.
 
 Detection threshold per build
 -----------------------------
@@ -1771,6 +1758,7 @@ DCO build and 8, 66 and 62 of 200 in the ACO build (flat, +100 ppm,
 -100 ppm). ``top_time_target_aco`` received all 504 frames of its channel
 set (flat, LED corners at fs/8 and fs/4, flicker, +/-100 ppm) at the ACO
 reset value 0x1800.
+
 Timestamp and sampling-clock tests
 ----------------------------------
 
@@ -1868,9 +1856,7 @@ top_sco_sweep_*_step          ``ambient_flicker``, or with an ambient step of 0.
 ============================  ===================================================================
 
 Results of the last run of ``top_time_target`` and ``top_time_target_aco``,
-on the design with the joint fine-offset fit, the calibration table wired to
-the channel estimator and the header scrambling, with the model's SCO path
-bit for bit. Errors are in 1/64 sample. "Fit" is the error of the fit before
+with the model's SCO path bit for bit. Errors are in 1/64 sample. "Fit" is the error of the fit before
 its rounding, and "predicted" the RMS that the model gives for the same
 frames:
 
@@ -1962,10 +1948,7 @@ runs 250 frames, over which it fails on about 93% of streams. That run took
 which is still shorter than a ``top_random_*`` row. The tests of
 +/-100 ppm, whose expected share outside is some 20%, fail on every stream.
 
-A fine offset referred to B by the training rate alone, without the joint
-fit and without calibration, gave 322 of 504 in the DCO run (flat 83, fs/8 76,
-fs/4 81, flicker 82 and 0 at +/-100 ppm). On a machine shared with other
-runs, ``top_time_target`` and ``top_time_target_aco`` took 296 and 286
+On a machine shared with other runs, ``top_time_target`` and ``top_time_target_aco`` took 296 and 286
 seconds, the six ``top_timestamp_*`` tests of 100 frames 103 to 194 seconds
 and the two fraction sweeps 107 and 129 seconds, so on eight cores the
 timestamp tests take about as long as the longest of them, some five minutes.
@@ -2314,9 +2297,9 @@ hit by at least one test of the list. Each covergroup is sampled by a call
 of its ``sample()`` with the values as arguments, from a block clocked on
 the rising edge like the design. Verilator evaluates a covergroup's own
 clocking event after the nonblocking updates of that edge, so a covergroup
-sampled there saw a one-clock pulse or a register cleared in that clock
-with its new value, and missed the dropped candidate and the gain change
-between back-to-back frames although their tests reached them. The loop's phase noise at 30 dB is about
+sampled there would see a one-clock pulse or a register cleared in that
+clock with its new value, and would miss the dropped candidate and the gain
+change between back-to-back frames although their tests reach them. The loop's phase noise at 30 dB is about
 0.01 sample, or about 100 samples of drift at 93 ppm, so ``cg_slip`` places
 the crossing only to within tens of samples; ``top_slip_cp_first`` and
 ``top_slip_cp_last`` land at 85 to 120 and 23 to 39 samples.
@@ -2587,7 +2570,7 @@ Coverage of the requirements and the design review
 The table maps every target, invariant and corner case of the requirements
 and every row of the design-review document to the tests that check it. It
 names only checks that the tests make. "Partly" says which part of
-the stated check is still missing.
+the stated check is missing.
 
 ======================================  ============================================  ===========================================
 Item                                    Tests                                         What is checked
@@ -2622,7 +2605,7 @@ Target: EVM                             top_evm_clip, top_eq_evm_clip_s17,      
                                                                                       (ACO, one frame) at worst, reports within
                                                                                       0.39 dB.
                                                                                       Partly: the clip ratio is not wired to the
-                                                                                      estimator yet (known issues)
+                                                                                      estimator (known issues)
 Invariant: no sample lost or            resampler_frames, resampler_gaps,             every output sample against the reference,
 duplicated through the resampler        top_slip_cp_first, top_slip_cp_last,          with bound count assertions, and at the
                                         top_insert_cp_first, top_insert_cp_last,      top every change of a body's position
@@ -2719,7 +2702,7 @@ DR-14                                   chest_dco, chest_dco_seed2, chest_aco,  
                                                                                       training, EVM within 0.5 dB of the model
                                                                                       and every subcarrier within its bound.
                                                                                       Partly: the clip ratio is not wired to the
-                                                                                      estimator yet (known issues)
+                                                                                      estimator (known issues)
 DR-17                                   top_eq_leak_plus100ppm,                       equalized error per block of 64
                                         top_eq_leak_minus100ppm,                      subcarriers up to k = 400 at +/-100 ppm
                                         top_eq_leak_aco_plus100ppm,                   against the model's receiver on the same
