@@ -1856,9 +1856,9 @@ top_sco_sweep_*_step          ``ambient_flicker``, or with an ambient step of 0.
 ============================  ===================================================================
 
 Results of the last run of ``top_time_target`` and ``top_time_target_aco``,
-with the model's SCO path bit for bit. Errors are in 1/64 sample. "Fit" is the error of the fit before
-its rounding, and "predicted" the RMS that the model gives for the same
-frames:
+with the model's SCO path bit for bit. Errors are in 1/64 sample. "Fit" is
+the error of the fit before its rounding, and "predicted" the RMS that the
+model gives for the same frames:
 
 =================  =====  =========  ======  =====  =====  ========  ==========
 Channel            Build  Within     Mean    RMS    Worst  Fit RMS   Predicted
@@ -1948,10 +1948,11 @@ runs 250 frames, over which it fails on about 93% of streams. That run took
 which is still shorter than a ``top_random_*`` row. The tests of
 +/-100 ppm, whose expected share outside is some 20%, fail on every stream.
 
-On a machine shared with other runs, ``top_time_target`` and ``top_time_target_aco`` took 296 and 286
-seconds, the six ``top_timestamp_*`` tests of 100 frames 103 to 194 seconds
-and the two fraction sweeps 107 and 129 seconds, so on eight cores the
-timestamp tests take about as long as the longest of them, some five minutes.
+On a machine shared with other runs, ``top_time_target`` and
+``top_time_target_aco`` took 296 and 286 seconds, the six
+``top_timestamp_*`` tests of 100 frames 103 to 194 seconds and the two
+fraction sweeps 107 and 129 seconds, so on eight cores the timestamp tests
+take about as long as the longest of them, some five minutes.
 
 The four slip and insert cases count 12 slips or inserts exactly in the DCO
 build, and so do both ACO cases. The SCO sweeps with flicker and with the
@@ -2299,10 +2300,11 @@ the rising edge like the design. Verilator evaluates a covergroup's own
 clocking event after the nonblocking updates of that edge, so a covergroup
 sampled there would see a one-clock pulse or a register cleared in that
 clock with its new value, and would miss the dropped candidate and the gain
-change between back-to-back frames although their tests reach them. The loop's phase noise at 30 dB is about
-0.01 sample, or about 100 samples of drift at 93 ppm, so ``cg_slip`` places
-the crossing only to within tens of samples; ``top_slip_cp_first`` and
-``top_slip_cp_last`` land at 85 to 120 and 23 to 39 samples.
+change between back-to-back frames although their tests reach them. The
+loop's phase noise at 30 dB is about 0.01 sample, or about 100 samples of
+drift at 93 ppm, so ``cg_slip`` places the crossing only to within tens of
+samples; ``top_slip_cp_first`` and ``top_slip_cp_last`` land at 85 to 120
+and 23 to 39 samples.
 
 ========================  ==============================================  ====================================
 Covergroup (unit)         Bins, and when the covergroup samples           Tests meant to hit it
