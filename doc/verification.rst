@@ -901,6 +901,59 @@ that the values reach the equalizer before the symbol's first bin. The equalizer
 tracking inputs to zero, so the tracking term kt is checked only at the top
 level against the model.
 
+FFT and shared block unit tests
+-------------------------------
+
+The FFT and the shared arithmetic blocks are compared bit for bit with C
+models (``dv/unit/fft/model_fft.c`` and ``dv/unit/shared/model_shared.c``)
+and, where an exact value exists, with that value in double precision.
+The FFT tests also check the order, markers and tag of every bin, and the
+reciprocal and CORDIC tests the latency and tag of every result.
+
+=================  ============================================================
+Test               Stimulus and check
+=================  ============================================================
+fft_random         40 bodies of random type and scale with gaps in ``s_valid``,
+                   a flush in the middle of a body and one between the pilots
+                   and the data of a pass, and a reset in the middle of a pass.
+                   The bins leave in order (the 16 pilots, then k = 1 to 511),
+                   and the position, tag and half-select sidebands must hold
+                   zero from each reset edge
+fft_numpy          the bodies of ``dv/tests/cases/fft_numpy.txt``, against the
+                   model and against a double-precision DFT made with NumPy,
+                   within 5 LSB in every bin that does not saturate and 1 LSB
+                   RMS
+fft_tones          tones at k = 1, 17, 255, 256 and 511, once at an amplitude
+                   of 1900 against the testbench's own DFT and once clipped at
+                   full scale, then full-scale constant, alternating and
+                   random bodies, all back to back without gaps
+fft_cp_latency     six bodies with 64-clock gaps, as the CP leaves them. The
+                   first pilot must leave 1,135 clocks and bin 511 1,852
+                   clocks after the body's last sample, the latencies of the
+                   datapath specification
+shared_fifo,       ``pvl_sync_fifo`` of 4 x 8, 5 x 12 and 300 x 76 bits against
+shared_fifo_seed2  a scoreboard with balanced traffic, a slow reader, full rate
+                   on both sides (1,000 words in 1,000 clocks), flushes and a
+                   reset in mid-traffic. Each FIFO must run full, and
+                   ``pvl_fifo_checker`` is bound
+shared_recip       ``pvl_recip`` for every value below 2^16, every fifth
+                   mantissa at the top exponent, 200,000 random values with
+                   idle clocks, the corners and a reset with values in flight.
+                   Each result must lie within 0.75 LSB of the exact reciprocal
+shared_cordic      ``pvl_cordic`` for every vector with both components within
+                   300, the corners, 1,000,000 random vectors with idle clocks
+                   and a reset with vectors in flight. Angle and magnitude must
+                   lie within 0.95 and 0.75 LSB of the exact values
+shared_sincos      ``pvl_sincos`` for every angle in order and 65,536 random
+                   angles, within 0.7 LSB of the exact sine and cosine
+=================  ============================================================
+
+``fft_random_init`` runs ``fft_random`` from random register values (see
+Start-up state). ``afe_front_seed2``, ``equalizer_dco_seed3`` and
+``stats_report_seed3`` run the testbenches and cases of
+``afe_front_random``, ``equalizer_dco`` and ``stats_report_directed`` with
+another seed, as ``shared_fifo_seed2`` does for ``shared_fifo``.
+
 Model-driven top-level tests
 ----------------------------
 
@@ -1024,6 +1077,12 @@ top_commit_preamble        a commit that changes ``LLR_SCALE`` 100 samples into 
                            counted in ``CNT_REJECT`` with ``REJECT``, frame 1 has no
                            LLR beat and no report, and frame 2 is demapped bit for bit
                            with the new scale
+top_commit_window,         three 16-QAM frames of two symbols. A commit of a new
+top_commit_window_gain     ``LLR_SCALE`` is written at sample B of frame 1, or
+                           (``_gain``) one of ``AGC_CTRL`` with ``MANUAL_CODE`` 12
+                           at B + 800. ``COMMIT_PENDING`` must stay set up to the
+                           end sample E of frame 1, and every frame must equal the
+                           model, which takes the commit after frame 1
 top_commit_scale           tables and an identity LUT in bank 1, then two commits in
                            the gaps that change only ``LLR_SCALE``. Every frame keeps
                            the bank-1 loading and LUT and uses the scale of its own
@@ -1070,6 +1129,10 @@ top_eq_leak_band_*         two QPSK frames of 16 symbols at 45 dB and +100 or -1
                            Every block of 8 subcarriers up to k = 511 is printed
                            and checked as described under the equalizer
                            observation point below
+top_eq_invariant_sco_*     two QPSK frames of 16 symbols at 45 dB and +100 or
+                           -100 ppm. The mean error of every loaded subcarrier over
+                           a frame must stay within the error bound described under
+                           the equalizer observation point below
 top_eq_header_*            twelve QPSK frames of one symbol at 15 dB (30 dB for
                            ``_s30``) and +100 or -100 ppm with MMSE on, in both
                            builds. Every header must be decided, and the header's
@@ -1160,6 +1223,11 @@ top_adc_stall_aco          is held low for 20000 clocks from sample B + 3800 of 
                            received bit for bit, every EOS beat after the pause comes
                            exactly ``L_FIX`` after its last sample, and the timestamps
                            of the frames after the pause carry the lost clocks
+top_adc_stall_data,        as top_adc_stall with frames of six symbols and a pause
+top_adc_stall_data_aco     of 2000 clocks from sample B + 7788 of frame 1. That raw
+                           sample reaches the resampler inside the body of DATA 1,
+                           so the pause delays that symbol's groups past its
+                           release tag. Every frame must be received bit for bit
 top_hdr_clip,              four QPSK frames at 30 dB on ``clip_eq_largest``, the
 top_hdr_clip_aco           largest clipping of the EVM tests: drive RMS 0.25 around
                            the bias 0.5 in the DCO build (both rails at 2.0 sigma)
@@ -2086,13 +2154,22 @@ with ``ENABLE`` kept on a running link and ``COMMIT`` in the very next APB
 access, so the AFE can take the commit two clocks after the flush.
 ``COMMIT_PENDING`` must read set for the first 2048 clocks after the write,
 because the tagged sample must pass the 2048-sample buffer, and then clear
-within 2100 clocks with ``COMMIT_DONE`` set. In all four tests the
-sequencer's ``commit_drained`` must pulse at most once around the flush
-(``a_drained_pulse``), and in every test with the sequencer checker bound a
-pulse must end a drain that the register file waits for, or come within two
-clocks of a flush (``a_drained_owed``). Both follow the datapath
-specification (Gap and commit drain). ``seq_directed`` checks the full drain
-of an epoch change three clocks after a flush.
+within 2100 clocks with ``COMMIT_DONE`` set.
+``top_reset_lut_write`` and ``top_reset_lut_write_aco``
+(``+commit=lut_write``) write eight LUT window words right after a swap of
+``LUT_BANK`` committed while disabled, and again right after a soft reset
+that completes a pending swap taken by the AFE. Samples of the old epoch
+still read the window's bank for a while, so each write must wait for the
+bank and then land, and every word must read back. Before the second commit
+the test lets 2,200 clocks of samples pass, so that no sample two epochs
+old is still in the sample buffer (``weakness:epoch-alias`` in the known
+issues). In all six tests the sequencer's ``commit_drained`` must pulse at
+most once around the flush (``a_drained_pulse``), and in every test with
+the sequencer checker bound a pulse must end a drain that the register
+file waits for, or come within two clocks of a flush (``a_drained_owed``).
+Both follow the datapath specification (Gap and commit drain).
+``seq_directed`` checks the full drain of an epoch change three clocks after
+a flush.
 
 Random top-level regression
 ---------------------------
