@@ -253,10 +253,11 @@ M81, a killed row of the same module.
 
 A fifth draw took the two rows of the sequencer's commit drain lines that
 differ from commit eac6135 of the fourth (``draw_mutants.py --since eac6135
---count 4 --first 98``, M98 and M99). M99 is killed by the case of ``seq_directed``
-that takes a commit in the first clock after a reset while disabled, and M98,
-whose registered flush is read only beside a drain start that cannot come in
-the clock after reset, is proved equivalent by induction. The 92 rows stand
+--count 4 --first 98``, M98 and M99). M99 is killed by the case of
+``seq_directed`` that takes a commit in the first clock after a reset while
+disabled, and M98, whose registered flush is read only beside a drain start
+that cannot come in the clock after reset, is proved equivalent by
+induction. The 92 rows stand
 at 85 killed, 6 proved equivalent (M17, M41, M51, M54, M94, M98) and 1
 waived (M16).
 
@@ -500,9 +501,9 @@ A run of ``python3 formal/run_formal.py --filter '^(seq|drain)' --jobs 4``,
 with the header decoder cut in its own file, passed all six proofs in 46 s,
 ``drain_owed`` in 6 s and ``drain_pending`` in 5 s with ``abc pdr``, so both
 are unbounded and cover every frame phase, disable, soft reset and flush
-that the inputs can give. That run took no other proof. Two faults planted in a copy of
-``pvl_seq_gap`` outside the repository show that the drain proofs fail on a
-broken drain. With a drain started also for a commit taken while the
+that the inputs can give. That run took no other proof. Two faults planted
+in a copy of ``pvl_seq_gap`` outside the repository show that the drain
+proofs fail on a broken drain. With a drain started also for a commit taken while the
 receiver was disabled, ``drain_owed`` fails at step 7, and ``drain_pending``
 fails at step 8: the drain left open ends at a new sample in the clock in
 which the AFE takes the next commit, and ``COMMIT_PENDING`` clears with a
@@ -990,10 +991,10 @@ order, so without this a checker or an ``always`` block added to
 added to a scratch copy left the logs of ``top_regs``, ``top_clean_mod2``,
 ``top_llr_drop``, ``top_commit_scale``, ``top_eq_evm_clip_s25`` and two
 segments of ``top_random_s1`` unchanged apart from source line numbers.
-The generator is the
-testbench's own arithmetic, so Verilator, whose ``+verilator+seed`` is the
-same number, draws the same model seed and timebase: ``top_eq_evm_clip_s25``
-gives the same figures in both simulators. ``+stream_seed=N`` draws every
+The generator is the testbench's own arithmetic, so Verilator, whose
+``+verilator+seed`` is the same number, draws the same model seed and
+timebase: ``top_eq_evm_clip_s25`` gives the same figures in both
+simulators. ``+stream_seed=N`` draws every
 stream from another seed, without changing the random start of the design,
 and ``+model_seed=N`` sets the model's seed alone.
 
