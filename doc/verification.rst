@@ -189,54 +189,55 @@ tests first pass.
 The first 30 rows were drawn, 15 from control logic and 15 from the
 datapath, and rows M31 to M36 were written by hand for the header
 descrambling, the header deadline, the candidate-drop count, held LUT window
-reads and the calibration commit. After the RTL had changed, 20 more rows
-(M37 to M56, 10 from control logic) were drawn from the lines that differ
-from the commit of the first draw, with ``python3
-dv/mutants/draw_mutants.py --since 08993fc --count 20``. Two of them (M43,
-M52) do not build and left the table. Row M57 was written by hand for the
-forwarding of a waiting write in ``pvl_ram_banked``. Row M25 left the table
-when its line in the demapper went away, and M57 when that forwarding was
-removed, because ``fifo_ram_banked`` proves it unreachable under the
-wrapper's bank rule. A third draw took 20 rows (M58 to M77, 10 from control
-logic) from the lines changed since the second, with ``python3
+reads and the calibration commit. A second draw took 20 rows (M37 to M56,
+10 from control logic) from the lines that differ from commit 08993fc of the
+first draw, with ``python3 dv/mutants/draw_mutants.py --since 08993fc
+--count 20``. Two of them (M43, M52) do not build and left the table. Row
+M57 was written by hand for a forwarding of a waiting write in
+``pvl_ram_banked``. The wrapper has no such forwarding, because
+``fifo_ram_banked`` proves the case unreachable under the wrapper's bank
+rule, so M57 left the table, as did M25, whose line is not in the RTL.
+A third draw took 20 rows (M58 to M77, 10 from control logic) from the lines
+that differ from commit 9fa9f89 of the second, with ``python3
 dv/mutants/draw_mutants.py --since 9fa9f89 --count 20 --first 58``, and one of
-them (M58) does not build and left the table. The table holds 70 rows,
-35 of them from control logic. M70 left it with its line when the gain
-average of the pilot tracker moved to the pilots' centre. M58's fault landed on the assignment that
+them (M58) does not build and left the table. After the third draw the table
+held 70 rows, 35 of them from control logic. M70 is not among them, because
+its line is not in the RTL. M58's fault landed on the assignment that
 follows an ``if`` condition on the same line. The drawer faults only the
 condition or the expression past that assignment's target, and ``python3
 dv/mutants/draw_mutants.py --check`` tests its placement on such lines. M60
 faults the leak correction's mirror read, which is written with constant
 line positions, with an odd line position instead of the even one. M60 and
 M69 were run on that form of the line and both were killed. A fourth draw
-took 20 rows (M78 to M97, 10 from control logic) from the lines changed
-since the third, with ``python3 dv/mutants/draw_mutants.py --since b6af921
---count 20 --first 78``: the split pilot tracker, the gap hold and the leak
-correction's mirror read. The gap hold's rows run its own unit tests. The
-table now holds 90 rows, 45 of them from control logic.
+took 20 rows (M78 to M97, 10 from control logic) from the lines that differ
+from commit b6af921 of the third, with ``python3 dv/mutants/draw_mutants.py
+--since b6af921 --count 20 --first 78``: the pilot tracker's line fit and
+gain average, the gap hold and the leak correction's mirror read. The gap
+hold's rows run its own unit tests. After the fourth draw the table held
+90 rows, 45 of them from control logic.
 
-``make mutants`` on the whole table, before M57 left it, killed 48 rows. Four (M17, M41, M51,
+``make mutants`` on the rows up to M57 killed 48 rows. Four (M17, M41, M51,
 M54) are proved equivalent to the RTL by ``eqy`` in
 ``dv/mutants/prove_equivalent.py``, which runs again on every ``make
 mutants``, and one (M16) is waived with its reason in the table. The proof
 reads the modules below the changed one as black boxes on both sides and
 still compares their inputs. A real fault at the top of the detector (M24)
-fails it. The first run of the new rows left seven alive. Three of them were
-proved equivalent, and new checks kill the other four: the LS estimate of
-the channel estimator's second pass against its rounding rule (M55), a dark
-preamble whose fine sum is zero in the AFE front test (M45), and the reset
-value of the FFT and resampler sidebands (M50, M38).
+fails it. Seven rows of the second draw survived their first run. Three of
+them are proved equivalent, and these checks kill the other four: the LS
+estimate of the channel estimator's second pass against its rounding rule
+(M55), a dark preamble whose fine sum is zero in the AFE front test (M45),
+and the reset value of the FFT and resampler sidebands (M50, M38).
 
-The 19 rows of the third draw were run on their own. Twelve were killed at
-once, and the seven that survived, all faults in a reset value, are killed
-by new checks: the channel estimator's forward path and leak correction
+The 19 rows of the third draw were run on their own. Twelve were killed in
+that run. The seven that survived it, all faults in a reset value, are killed
+by these checks: the channel estimator's forward path and leak correction
 hold zero control state after a reset edge (M63, M64, M66, M68, M69), reset
 and ``flush`` clear the equalizer's squared rate slots (M75), and DATA
 updates of the pilot tracker that each follow a ``flush`` match the model
-started from the cleared state (M74). With the earlier run this gave 71
-rows: 66 killed, 4 proved equivalent and 1 waived. After M70 left, the five
-rows of the pilot tracker were run on their own and all were killed, so the
-70 rows stood at 65 killed, 4 proved equivalent and 1 waived.
+started from the cleared state (M74). With the run of the rows up to M57
+this gave 71 rows: 66 killed, 4 proved equivalent and 1 waived. Without
+M70, the five rows of the pilot tracker were run on their own and all were
+killed, so the 70 rows stood at 65 killed, 4 proved equivalent and 1 waived.
 
 The 20 rows of the fourth draw were run on their own (``python3
 dv/mutants/run_mutants.py --jobs 2 --table`` with a table of just those
@@ -250,12 +251,13 @@ signal but the mirror pick and its register has agreed for three clocks,
 and a SAT check from reset shows that they agree over those clocks. The same proof fails on
 M81, a killed row of the same module.
 
-A fifth draw took the two rows of the sequencer's commit drain lines
-changed after the fourth (``draw_mutants.py --since eac6135 --count 4
---first 98``, M98 and M99). M99 is killed by the case of ``seq_directed``
-that takes a commit in the first clock after a reset while disabled, and M98,
-whose registered flush is read only beside a drain start that cannot come in
-the clock after reset, is proved equivalent by induction. The 92 rows stand
+A fifth draw took the two rows of the sequencer's commit drain lines that
+differ from commit eac6135 of the fourth (``draw_mutants.py --since eac6135
+--count 4 --first 98``, M98 and M99). M99 is killed by the case of
+``seq_directed`` that takes a commit in the first clock after a reset while
+disabled, and M98, whose registered flush is read only beside a drain start
+that cannot come in the clock after reset, is proved equivalent by
+induction. The 92 rows stand
 at 85 killed, 6 proved equivalent (M17, M41, M51, M54, M94, M98) and 1
 waived (M16).
 
@@ -486,23 +488,22 @@ both statistics proofs in under 7 s each, ``llr_hold`` and
 ``llr_order_write``, ``seq_order`` and ``seq_bound`` in 22 s, 32 s, 37 s and
 39 s, ``apb_epoch`` in 89 s and ``llr_drop`` in 100 s.
 
-``python3 formal/run_formal.py --filter fifo_ram --jobs 2`` was run after the
-stream wrapper gained its restart and ``fifo_ram_banked`` was added. All
-four FIFO and RAM proofs passed, in 6 s together. With the stream wrapper's
+A run of ``python3 formal/run_formal.py --filter fifo_ram --jobs 2`` on the
+stream wrapper with its restart passed all four FIFO and RAM proofs,
+``fifo_ram_banked`` included, in 6 s together. With the stream wrapper's
 ports not ignored in a restart clock, ``fifo_ram_stream`` fails at
 step 2. The LLR proofs, whose unit connects ``flush`` to the restart of
-its buffer, were run again with ``--filter 'llr_(hold|drop|abort_count)'``
-and passed, ``llr_drop`` in 130 s. The other proofs were not run on these
-changes.
+its buffer, passed in a run with ``--filter 'llr_(hold|drop|abort_count)'``,
+``llr_drop`` in 130 s. These two runs took only the proofs that their
+filters name.
 
-``python3 formal/run_formal.py --filter '^(seq|drain)' --jobs 4`` was run
-after ``drain_owed`` and ``drain_pending`` were added and the header decoder
-cut moved to its own file. All six passed in 46 s, ``drain_owed`` in 6 s and
-``drain_pending`` in 5 s with ``abc pdr``, so both are unbounded and cover
-every frame phase, disable, soft reset and flush that the inputs can give.
-The other proofs were not run on this change. Two faults planted in a copy of
-``pvl_seq_gap`` outside the repository show that the drain proofs fail on a
-broken drain. With a drain started also for a commit taken while the
+A run of ``python3 formal/run_formal.py --filter '^(seq|drain)' --jobs 4``,
+with the header decoder cut in its own file, passed all six proofs in 46 s,
+``drain_owed`` in 6 s and ``drain_pending`` in 5 s with ``abc pdr``, so both
+are unbounded and cover every frame phase, disable, soft reset and flush
+that the inputs can give. That run took no other proof. Two faults planted
+in a copy of ``pvl_seq_gap`` outside the repository show that the drain
+proofs fail on a broken drain. With a drain started also for a commit taken while the
 receiver was disabled, ``drain_owed`` fails at step 7, and ``drain_pending``
 fails at step 8: the drain left open ends at a new sample in the clock in
 which the AFE takes the next commit, and ``COMMIT_PENDING`` clears with a
@@ -695,27 +696,18 @@ pending, busy or done. Two taps needed care. The DCO build ties
 declares it with that value. The low bits of ``clip_tag_reg``, which the
 testbench reads whole after reset, drive nothing, so a third synthesis keeps
 them by their net as well as with ``KEEP_REGISTERS=1``. The proofs of the
-two netlists took 768 s (DCO) and 620 s (ACO). The DCO proof on the RTL
-before the leak correction's mirror read became a choice among constant line
-positions (commit 037d010) was not decided within 1,800 s, with 33,301
-compare points open, among them the pilot gain and slope outputs.
+two netlists took 768 s (DCO) and 620 s (ACO).
 
-An earlier run of the table, on the RTL of commit 48f588b, found the
-unknown start-up state that the resets of the next section removed. On that
-RTL ``stats_report_directed`` reported about 2,100 report beats with unknown
-data, which came from the copy tables (``live_reg``) of the bank RAMs in
-``pvl_ram_1r1w``, and ``chest_dco`` failed with ``a_rate_known`` and with
-``pg_valid`` and ``sco_err_valid`` unknown, from the copy tables of the
-estimator's RAM wrappers. In the RTL an unknown table bit selects copy 0,
-but in the gates it makes the copy enables unknown. The same channel
-estimator netlist with every flip-flop started from random values
-(``@random-init=pvl_chest:5``, and again with seed 7) printed the same log
-as the RTL through the first three of the 47 frames. Those tables and the
-estimator's own start-up state now have a reset, and
+The copy tables (``live_reg``) of the two-copy RAM wrapper ``pvl_ram_1r1w``
+are reset, and so is the channel estimator's own start-up state. In the RTL
+an unknown table bit selects copy 0, but in the gates it makes the copy
+enables unknown, so the tables must be reset for a netlist run from unknown
+flip-flops to read known data.
 ``chest_dco_random_init5``, ``chest_dco_random_init7``,
-``chest_dco_random_init8`` and ``chest_aco_random_init9`` pass on the RTL.
-The testbench ignores the outputs while reset is asserted, because they
-still hold their start-up values then.
+``chest_dco_random_init8`` and ``chest_aco_random_init9`` start every
+register of the estimator from random values (``@random-init=pvl_chest:N``)
+and pass on the RTL. The testbench ignores the outputs while reset is
+asserted, because they hold their start-up values then.
 
 No ``valid`` output was unknown after the reset in any run. The reset leaves
 mostly datapath registers unknown (products, sums, pipelines and data
@@ -910,6 +902,59 @@ that the values reach the equalizer before the symbol's first bin. The equalizer
 tracking inputs to zero, so the tracking term kt is checked only at the top
 level against the model.
 
+FFT and shared block unit tests
+-------------------------------
+
+The FFT and the shared arithmetic blocks are compared bit for bit with C
+models (``dv/unit/fft/model_fft.c`` and ``dv/unit/shared/model_shared.c``)
+and, where an exact value exists, with that value in double precision.
+The FFT tests also check the order, markers and tag of every bin, and the
+reciprocal and CORDIC tests the latency and tag of every result.
+
+=================  ============================================================
+Test               Stimulus and check
+=================  ============================================================
+fft_random         40 bodies of random type and scale with gaps in ``s_valid``,
+                   a flush in the middle of a body and one between the pilots
+                   and the data of a pass, and a reset in the middle of a pass.
+                   The bins leave in order (the 16 pilots, then k = 1 to 511),
+                   and the position, tag and half-select sidebands must hold
+                   zero from each reset edge
+fft_numpy          the bodies of ``dv/tests/cases/fft_numpy.txt``, against the
+                   model and against a double-precision DFT made with NumPy,
+                   within 5 LSB in every bin that does not saturate and 1 LSB
+                   RMS
+fft_tones          tones at k = 1, 17, 255, 256 and 511, once at an amplitude
+                   of 1900 against the testbench's own DFT and once clipped at
+                   full scale, then full-scale constant, alternating and
+                   random bodies, all back to back without gaps
+fft_cp_latency     six bodies with 64-clock gaps, as the CP leaves them. The
+                   first pilot must leave 1,135 clocks and bin 511 1,852
+                   clocks after the body's last sample, the latencies of the
+                   datapath specification
+shared_fifo,       ``pvl_sync_fifo`` of 4 x 8, 5 x 12 and 300 x 76 bits against
+shared_fifo_seed2  a scoreboard with balanced traffic, a slow reader, full rate
+                   on both sides (1,000 words in 1,000 clocks), flushes and a
+                   reset in mid-traffic. Each FIFO must run full, and
+                   ``pvl_fifo_checker`` is bound
+shared_recip       ``pvl_recip`` for every value below 2^16, every fifth
+                   mantissa at the top exponent, 200,000 random values with
+                   idle clocks, the corners and a reset with values in flight.
+                   Each result must lie within 0.75 LSB of the exact reciprocal
+shared_cordic      ``pvl_cordic`` for every vector with both components within
+                   300, the corners, 1,000,000 random vectors with idle clocks
+                   and a reset with vectors in flight. Angle and magnitude must
+                   lie within 0.95 and 0.75 LSB of the exact values
+shared_sincos      ``pvl_sincos`` for every angle in order and 65,536 random
+                   angles, within 0.7 LSB of the exact sine and cosine
+=================  ============================================================
+
+``fft_random_init`` runs ``fft_random`` from random register values (see
+Start-up state). ``afe_front_seed2``, ``equalizer_dco_seed3`` and
+``stats_report_seed3`` run the testbenches and cases of
+``afe_front_random``, ``equalizer_dco`` and ``stats_report_directed`` with
+another seed, as ``shared_fifo_seed2`` does for ``shared_fifo``.
+
 Model-driven top-level tests
 ----------------------------
 
@@ -942,16 +987,16 @@ reseeds its main process from the same seed, so that ``$urandom`` in that
 process and in the processes it forks (the segments of ``top_random``)
 follows it too. The simulator seeds the other processes of a module in their
 order, so without this a checker or an ``always`` block added to
-``tb_top`` moved the stimulus of every test. With it, two such processes
+``tb_top`` would move the stimulus of every test. Two such processes
 added to a scratch copy left the logs of ``top_regs``, ``top_clean_mod2``,
 ``top_llr_drop``, ``top_commit_scale``, ``top_eq_evm_clip_s25`` and two
-segments of ``top_random_s1`` unchanged apart from source line numbers,
-where before they moved the model's seed of each test. The generator is the
-testbench's own arithmetic, so Verilator, whose ``+verilator+seed`` is the
-same number, draws the same model seed and timebase: ``top_eq_evm_clip_s25``
-gives the same figures in both simulators. ``+stream_seed=N`` draws every
+segments of ``top_random_s1`` unchanged apart from source line numbers.
+The generator is the testbench's own arithmetic, so Verilator, whose
+``+verilator+seed`` is the same number, draws the same model seed and
+timebase: ``top_eq_evm_clip_s25`` gives the same figures in both
+simulators. ``+stream_seed=N`` draws every
 stream from another seed, without changing the random start of the design,
-and ``+model_seed=N`` still sets the model's seed alone.
+and ``+model_seed=N`` sets the model's seed alone.
 
 The statistical top-level tests were run on four streams each, the listed
 seed and ``+stream_seed=1001`` to ``1003``. The invariant, leak-band and
@@ -1033,6 +1078,12 @@ top_commit_preamble        a commit that changes ``LLR_SCALE`` 100 samples into 
                            counted in ``CNT_REJECT`` with ``REJECT``, frame 1 has no
                            LLR beat and no report, and frame 2 is demapped bit for bit
                            with the new scale
+top_commit_window,         three 16-QAM frames of two symbols. A commit of a new
+top_commit_window_gain     ``LLR_SCALE`` is written at sample B of frame 1, or
+                           (``_gain``) one of ``AGC_CTRL`` with ``MANUAL_CODE`` 12
+                           at B + 800. ``COMMIT_PENDING`` must stay set up to the
+                           end sample E of frame 1, and every frame must equal the
+                           model, which takes the commit after frame 1
 top_commit_scale           tables and an identity LUT in bank 1, then two commits in
                            the gaps that change only ``LLR_SCALE``. Every frame keeps
                            the bank-1 loading and LUT and uses the scale of its own
@@ -1079,6 +1130,10 @@ top_eq_leak_band_*         two QPSK frames of 16 symbols at 45 dB and +100 or -1
                            Every block of 8 subcarriers up to k = 511 is printed
                            and checked as described under the equalizer
                            observation point below
+top_eq_invariant_sco_*     two QPSK frames of 16 symbols at 45 dB and +100 or
+                           -100 ppm. The mean error of every loaded subcarrier over
+                           a frame must stay within the error bound described under
+                           the equalizer observation point below
 top_eq_header_*            twelve QPSK frames of one symbol at 15 dB (30 dB for
                            ``_s30``) and +100 or -100 ppm with MMSE on, in both
                            builds. Every header must be decided, and the header's
@@ -1169,6 +1224,11 @@ top_adc_stall_aco          is held low for 20000 clocks from sample B + 3800 of 
                            received bit for bit, every EOS beat after the pause comes
                            exactly ``L_FIX`` after its last sample, and the timestamps
                            of the frames after the pause carry the lost clocks
+top_adc_stall_data,        as top_adc_stall with frames of six symbols and a pause
+top_adc_stall_data_aco     of 2000 clocks from sample B + 7788 of frame 1. That raw
+                           sample reaches the resampler inside the body of DATA 1,
+                           so the pause delays that symbol's groups past its
+                           release tag. Every frame must be received bit for bit
 top_hdr_clip,              four QPSK frames at 30 dB on ``clip_eq_largest``, the
 top_hdr_clip_aco           largest clipping of the EVM tests: drive RMS 0.25 around
                            the bias 0.5 in the DCO build (both rails at 2.0 sigma)
@@ -1581,9 +1641,7 @@ lies within 0.1 dB of that receiver (``dv/model/check_fixed.py``, with
 figures is the error of the pilot estimate, which the model's reference
 receiver (gain from all 16 pilots, no slope) does not have. With
 ``MMSE_EN`` set, that receiver's inverse SNR carries the tracking term
-``kt`` as the equalizer forms it. Before tracking, against that receiver
-the calibration ratio of the equalizer lay within 0.05 dB in every frame of
-the ``top_eq_evm_clip_*`` runs, and the EVM within 0.02 dB.
+``kt`` as the equalizer forms it.
 
 Pilot tracking tests
 --------------------
@@ -1671,40 +1729,41 @@ Each test prints per frame the blocks checked and the worst against its
 bound, the slope errors of DATA 0 to 3 and of every sixteenth symbol with
 the model's RMS beside them, and the gain error with its limits.
 
-In ``make test`` on the merged RTL, every LLR and report of these tests
-equals the model's bit-exact path, and so does every raw pilot value. The
-worst block lies 2.20, 1.54 and 2.08 dB below its bound in
+The figures of this paragraph were measured on RTL older than commit
+0827e55, whose gain average is not the one described here. In
+``make test`` on the RTL of commit a900e76, every LLR and report of these
+tests equalled the model's bit-exact path, and so did every raw pilot value.
+The worst block lay 2.20, 1.54 and 2.08 dB below its bound in
 ``top_track_bound_flat``, ``_plus100ppm`` and ``_minus100ppm``, and 2.21
 and 2.62 dB below it in the two ``top_track_qam1024_*`` runs. The ACO runs
-of ``top_track_bound_*`` fail and are listed: at +/-100 ppm the model
+of ``top_track_bound_*`` failed and are listed: at +/-100 ppm the model
 channel's aliasing of the zero clip lies outside every term of the bound,
-and at 0 ppm one symbol that clipped hard in the upper rail exceeds three
+and at 0 ppm one symbol that clipped hard in the upper rail exceeded three
 blocks by up to 0.29 dB. With KI = 0 the training left rate errors of -8.1
 and +10.2 ppm in ``top_track_rate_flat``, and over the six frames of the
 three rate runs the tracked slope's RMS error was 0.0078 to 0.0166 sample
 against 0.0219 to 0.0287 sample for the raw slope (the model gives 0.0227
 to 0.0274), with no symbol worse than both the raw slope and its limit.
-With the gain averaged at the pilots' centre, the gain error at k = 225
+
+The RTL of commit 0827e55 has the pilot tracker described here, which
+averages the gains at the pilots' centre. On it the gain error at k = 225
 measured -32.3, -43.7 and -57.6 dB at 15, 30 and 45 dB in
-``top_track_gain_*``, against the model's -33.3, -47.7 and -55.7 dB (with
-the earlier average -29.9, -43.5 and -55.6 dB against -30.3, -44.9 and
--53.7 dB).
+``top_track_gain_*``, against the model's -33.3, -47.7 and -55.7 dB.
 At 30 dB the measured error lies 0.43 dB inside the limit. The model's
 covariance leaves out the lag that a moving residual leaves in the average
 below the floor of the weights (``weakness:track-gain-lever``). In the same
 run the worst block of ``top_track_bound_flat``, ``_plus100ppm`` and
 ``_minus100ppm`` lay 0.69, 1.73 and 1.59 dB below its bound.
 
-With the trackers at their reset depth and the gain averaged at the
-pilots' centre, every frame of ``top_eq_evm_clip_*``, ``top_eq_dr14`` and
-``top_eq_dr14_aco`` lies within 0.40 dB of the reference receiver's EVM
-(0.60 dB before, in ``top_eq_evm_clip_s17``), and every report of
-``top_evm_clip`` within 0.18 dB (0.79 dB before). Their LLRs equal the
-model's bit-exact path. These figures come from ``python3 dv/run_tests.py``
-runs of these tests, not from a full ``make test``. Every ``tb_top``
-row of ``dv/tests.list`` was run on the merged RTL with the trackers at
-their reset depth, and passes or fails as listed with no LLR different from
-the model's bit-exact path.
+On the RTL of commit 0827e55 with the trackers at their reset depth, every
+frame of ``top_eq_evm_clip_*``, ``top_eq_dr14`` and ``top_eq_dr14_aco`` lies
+within 0.40 dB of the reference receiver's EVM, and every report of
+``top_evm_clip`` within 0.18 dB. Their LLRs equal the model's bit-exact
+path. These figures come from ``python3 dv/run_tests.py`` runs of these
+tests, not from a full ``make test``. Every ``tb_top`` row of
+``dv/tests.list`` was run on the RTL of commit a900e76 with the trackers at
+their reset depth, and passed or failed as the known issues of that commit
+list, with no LLR different from the model's bit-exact path.
 
 Header scrambling
 -----------------
@@ -1729,12 +1788,9 @@ ACO    scrambled header  9.7 dB   11.6 dB          11.9 dB
 ACO    QPSK data         10.0 dB  12.1 dB          12.5 dB
 =====  ================  =======  ===============  =======
 
-Every frame of every model-driven test depends on the scrambling, so the
-model change, the descrambling decoder and the channel estimator's header
-replay must land together. With the decoder merged and the replay not yet
-changed, every earlier model-driven frame test passed. The fine offsets
-matched the bit-exact chain in every test with SCO off, and the frame-start
-counts of ``top_timestamp_*`` were those listed in the known issues.
+Every frame of every model-driven test depends on the scrambling, so these
+tests check the model's transmitter, the sequencer's descrambling decoder
+and the channel estimator's header replay together.
 
 Detection threshold per build
 -----------------------------
@@ -1771,6 +1827,7 @@ DCO build and 8, 66 and 62 of 200 in the ACO build (flat, +100 ppm,
 -100 ppm). ``top_time_target_aco`` received all 504 frames of its channel
 set (flat, LED corners at fs/8 and fs/4, flicker, +/-100 ppm) at the ACO
 reset value 0x1800.
+
 Timestamp and sampling-clock tests
 ----------------------------------
 
@@ -1868,11 +1925,9 @@ top_sco_sweep_*_step          ``ambient_flicker``, or with an ambient step of 0.
 ============================  ===================================================================
 
 Results of the last run of ``top_time_target`` and ``top_time_target_aco``,
-on the design with the joint fine-offset fit, the calibration table wired to
-the channel estimator and the header scrambling, with the model's SCO path
-bit for bit. Errors are in 1/64 sample. "Fit" is the error of the fit before
-its rounding, and "predicted" the RMS that the model gives for the same
-frames:
+with the model's SCO path bit for bit. Errors are in 1/64 sample. "Fit" is
+the error of the fit before its rounding, and "predicted" the RMS that the
+model gives for the same frames:
 
 =================  =====  =========  ======  =====  =====  ========  ==========
 Channel            Build  Within     Mean    RMS    Worst  Fit RMS   Predicted
@@ -1962,13 +2017,11 @@ runs 250 frames, over which it fails on about 93% of streams. That run took
 which is still shorter than a ``top_random_*`` row. The tests of
 +/-100 ppm, whose expected share outside is some 20%, fail on every stream.
 
-A fine offset referred to B by the training rate alone, without the joint
-fit and without calibration, gave 322 of 504 in the DCO run (flat 83, fs/8 76,
-fs/4 81, flicker 82 and 0 at +/-100 ppm). On a machine shared with other
-runs, ``top_time_target`` and ``top_time_target_aco`` took 296 and 286
-seconds, the six ``top_timestamp_*`` tests of 100 frames 103 to 194 seconds
-and the two fraction sweeps 107 and 129 seconds, so on eight cores the
-timestamp tests take about as long as the longest of them, some five minutes.
+On a machine shared with other runs, ``top_time_target`` and
+``top_time_target_aco`` took 296 and 286 seconds, the six
+``top_timestamp_*`` tests of 100 frames 103 to 194 seconds and the two
+fraction sweeps 107 and 129 seconds, so on eight cores the timestamp tests
+take about as long as the longest of them, some five minutes.
 
 The four slip and insert cases count 12 slips or inserts exactly in the DCO
 build, and so do both ACO cases. The SCO sweeps with flicker and with the
@@ -2102,13 +2155,22 @@ with ``ENABLE`` kept on a running link and ``COMMIT`` in the very next APB
 access, so the AFE can take the commit two clocks after the flush.
 ``COMMIT_PENDING`` must read set for the first 2048 clocks after the write,
 because the tagged sample must pass the 2048-sample buffer, and then clear
-within 2100 clocks with ``COMMIT_DONE`` set. In all four tests the
-sequencer's ``commit_drained`` must pulse at most once around the flush
-(``a_drained_pulse``), and in every test with the sequencer checker bound a
-pulse must end a drain that the register file waits for, or come within two
-clocks of a flush (``a_drained_owed``). Both follow the datapath
-specification (Gap and commit drain). ``seq_directed`` checks the full drain
-of an epoch change three clocks after a flush.
+within 2100 clocks with ``COMMIT_DONE`` set.
+``top_reset_lut_write`` and ``top_reset_lut_write_aco``
+(``+commit=lut_write``) write eight LUT window words right after a swap of
+``LUT_BANK`` committed while disabled, and again right after a soft reset
+that completes a pending swap taken by the AFE. Samples of the old epoch
+still read the window's bank for a while, so each write must wait for the
+bank and then land, and every word must read back. Before the second commit
+the test lets 2,200 clocks of samples pass, so that no sample two epochs
+old is still in the sample buffer (``weakness:epoch-alias`` in the known
+issues). In all six tests the sequencer's ``commit_drained`` must pulse at
+most once around the flush (``a_drained_pulse``), and in every test with
+the sequencer checker bound a pulse must end a drain that the register
+file waits for, or come within two clocks of a flush (``a_drained_owed``).
+Both follow the datapath specification (Gap and commit drain).
+``seq_directed`` checks the full drain of an epoch change three clocks after
+a flush.
 
 Random top-level regression
 ---------------------------
@@ -2314,12 +2376,13 @@ hit by at least one test of the list. Each covergroup is sampled by a call
 of its ``sample()`` with the values as arguments, from a block clocked on
 the rising edge like the design. Verilator evaluates a covergroup's own
 clocking event after the nonblocking updates of that edge, so a covergroup
-sampled there saw a one-clock pulse or a register cleared in that clock
-with its new value, and missed the dropped candidate and the gain change
-between back-to-back frames although their tests reached them. The loop's phase noise at 30 dB is about
-0.01 sample, or about 100 samples of drift at 93 ppm, so ``cg_slip`` places
-the crossing only to within tens of samples; ``top_slip_cp_first`` and
-``top_slip_cp_last`` land at 85 to 120 and 23 to 39 samples.
+sampled there would see a one-clock pulse or a register cleared in that
+clock with its new value, and would miss the dropped candidate and the gain
+change between back-to-back frames although their tests reach them. The
+loop's phase noise at 30 dB is about 0.01 sample, or about 100 samples of
+drift at 93 ppm, so ``cg_slip`` places the crossing only to within tens of
+samples; ``top_slip_cp_first`` and ``top_slip_cp_last`` land at 85 to 120
+and 23 to 39 samples.
 
 ========================  ==============================================  ====================================
 Covergroup (unit)         Bins, and when the covergroup samples           Tests meant to hit it
@@ -2587,7 +2650,7 @@ Coverage of the requirements and the design review
 The table maps every target, invariant and corner case of the requirements
 and every row of the design-review document to the tests that check it. It
 names only checks that the tests make. "Partly" says which part of
-the stated check is still missing.
+the stated check is missing.
 
 ======================================  ============================================  ===========================================
 Item                                    Tests                                         What is checked
@@ -2622,7 +2685,7 @@ Target: EVM                             top_evm_clip, top_eq_evm_clip_s17,      
                                                                                       (ACO, one frame) at worst, reports within
                                                                                       0.39 dB.
                                                                                       Partly: the clip ratio is not wired to the
-                                                                                      estimator yet (known issues)
+                                                                                      estimator (known issues)
 Invariant: no sample lost or            resampler_frames, resampler_gaps,             every output sample against the reference,
 duplicated through the resampler        top_slip_cp_first, top_slip_cp_last,          with bound count assertions, and at the
                                         top_insert_cp_first, top_insert_cp_last,      top every change of a body's position
@@ -2719,7 +2782,7 @@ DR-14                                   chest_dco, chest_dco_seed2, chest_aco,  
                                                                                       training, EVM within 0.5 dB of the model
                                                                                       and every subcarrier within its bound.
                                                                                       Partly: the clip ratio is not wired to the
-                                                                                      estimator yet (known issues)
+                                                                                      estimator (known issues)
 DR-17                                   top_eq_leak_plus100ppm,                       equalized error per block of 64
                                         top_eq_leak_minus100ppm,                      subcarriers up to k = 400 at +/-100 ppm
                                         top_eq_leak_aco_plus100ppm,                   against the model's receiver on the same
