@@ -186,80 +186,25 @@ mutant is killed when that test fails. Only the units named in
 ``dv/mutants/enabled_units.list`` are run, because a unit joins when its own
 tests first pass.
 
-The first 30 rows were drawn, 15 from control logic and 15 from the
-datapath, and rows M31 to M36 were written by hand for the header
-descrambling, the header deadline, the candidate-drop count, held LUT window
-reads and the calibration commit. A second draw took 20 rows (M37 to M56,
-10 from control logic) from the lines that differ from commit 08993fc of the
-first draw, with ``python3 dv/mutants/draw_mutants.py --since 08993fc
---count 20``. Two of them (M43, M52) do not build and left the table. Row
-M57 was written by hand for a forwarding of a waiting write in
-``pvl_ram_banked``. The wrapper has no such forwarding, because
-``fifo_ram_banked`` proves the case unreachable under the wrapper's bank
-rule, so M57 left the table, as did M25, whose line is not in the RTL.
-A third draw took 20 rows (M58 to M77, 10 from control logic) from the lines
-that differ from commit 9fa9f89 of the second, with ``python3
-dv/mutants/draw_mutants.py --since 9fa9f89 --count 20 --first 58``, and one of
-them (M58) does not build and left the table. After the third draw the table
-held 70 rows, 35 of them from control logic. M70 is not among them, because
-its line is not in the RTL. M58's fault landed on the assignment that
-follows an ``if`` condition on the same line. The drawer faults only the
-condition or the expression past that assignment's target, and ``python3
-dv/mutants/draw_mutants.py --check`` tests its placement on such lines. M60
-faults the leak correction's mirror read, which is written with constant
-line positions, with an odd line position instead of the even one. M60 and
-M69 were run on that form of the line and both were killed. A fourth draw
-took 20 rows (M78 to M97, 10 from control logic) from the lines that differ
-from commit b6af921 of the third, with ``python3 dv/mutants/draw_mutants.py
---since b6af921 --count 20 --first 78``: the pilot tracker's line fit and
-gain average, the gap hold and the leak correction's mirror read. The gap
-hold's rows run its own unit tests. After the fourth draw the table held
-90 rows, 45 of them from control logic.
+The table holds 97 rows, 49 of them from control logic. The first draw
+took 30 rows from the whole RTL, and each later draw (M37 to M56, M58 to
+M77, M78 to M97, M98 and M99, M100 and M101, M102 to M104) took its rows
+from the RTL lines that had changed since the draw before. Every draw was
+committed before its first run. Rows M31 to M36 were written by hand for
+the header descrambling, the header deadline, the candidate-drop count,
+held LUT window reads and the calibration commit. ``dv/mutants/README.rst``
+gives each draw's command, the rows that left the table and why, and the
+runs of each draw's rows. A row that survives is killed by a new check of
+its unit's tests or proved equivalent by ``dv/mutants/prove_equivalent.py``,
+with eqy at the module of the changed line (the modules below it read as
+black boxes on both sides, their inputs still compared) or, for a fault
+that changes only a state never reached from reset, by an induction in
+Yosys with the signals it leaves unmatched and a check from reset. Every
+proof runs again in each ``make mutants``, and a real fault of the same
+module fails each one (M24 for eqy, M81 and M103 for the inductions).
 
-``make mutants`` on the rows up to M57 killed 48 rows. Four (M17, M41, M51,
-M54) are proved equivalent to the RTL by ``eqy`` in
-``dv/mutants/prove_equivalent.py``, which runs again on every ``make
-mutants``, and one (M16) is waived with its reason in the table. The proof
-reads the modules below the changed one as black boxes on both sides and
-still compares their inputs. A real fault at the top of the detector (M24)
-fails it. Seven rows of the second draw survived their first run. Three of
-them are proved equivalent, and these checks kill the other four: the LS
-estimate of the channel estimator's second pass against its rounding rule
-(M55), a dark preamble whose fine sum is zero in the AFE front test (M45),
-and the reset value of the FFT and resampler sidebands (M50, M38).
-
-The 19 rows of the third draw were run on their own. Twelve were killed in
-that run. The seven that survived it, all faults in a reset value, are killed
-by these checks: the channel estimator's forward path and leak correction
-hold zero control state after a reset edge (M63, M64, M66, M68, M69), reset
-and ``flush`` clear the equalizer's squared rate slots (M75), and DATA
-updates of the pilot tracker that each follow a ``flush`` match the model
-started from the cleared state (M74). With the run of the rows up to M57
-this gave 71 rows: 66 killed, 4 proved equivalent and 1 waived. Without
-M70, the five rows of the pilot tracker were run on their own and all were
-killed, so the 70 rows stood at 65 killed, 4 proved equivalent and 1 waived.
-
-The 20 rows of the fourth draw were run on their own (``python3
-dv/mutants/run_mutants.py --jobs 2 --table`` with a table of just those
-rows). Nineteen were killed. M94, which ends the leak correction's mirror
-read one line position early, survived. The position it drops is picked only
-once the mirror has stopped, and that pick never enters the line, so M94
-is proved equivalent. eqy cannot prove it, because the pick differs
-in that state, so ``prove_equivalent.py`` proves it by induction with
-Yosys. ``equiv_induct`` shows that the two sides never part once every
-signal but the mirror pick and its register has agreed for three clocks,
-and a SAT check from reset shows that they agree over those clocks. The same proof fails on
-M81, a killed row of the same module.
-
-A fifth draw took the two rows of the sequencer's commit drain lines that
-differ from commit eac6135 of the fourth (``draw_mutants.py --since eac6135
---count 4 --first 98``, M98 and M99). M99 is killed by the case of
-``seq_directed`` that takes a commit in the first clock after a reset while
-disabled, and M98, whose registered flush is read only beside a drain start
-that cannot come in the clock after reset, is proved equivalent by
-induction. The 92 rows stand
-at 85 killed, 6 proved equivalent (M17, M41, M51, M54, M94, M98) and 1
-waived (M16).
+The 97 rows stand at 89 killed, 7 proved equivalent (M17, M41, M51, M54,
+M94, M98 and M104) and 1 waived (M16, with its reason in the table).
 
 Formal proofs
 -------------
@@ -2681,11 +2626,11 @@ Target: EVM                             top_evm_clip, top_eq_evm_clip_s17,      
                                         top_eq_evm_clip_s20, top_eq_evm_clip_s25,     of the clipping-aware model at 30 dB with
                                         top_eq_evm_clip_aco_s40,                      clipping at both rails (DCO) or the upper
                                         top_eq_evm_clip_aco_s45                       rail (ACO), and each report within 0.5 dB
-                                                                                      of it. Measured 0.49 dB (DCO) and 0.54 dB
-                                                                                      (ACO, one frame) at worst, reports within
-                                                                                      0.39 dB.
-                                                                                      Partly: the clip ratio is not wired to the
-                                                                                      estimator (known issues)
+                                                                                      of it. Met on every frame: at worst 0.26
+                                                                                      dB (DCO) and 0.40 dB (ACO) at the
+                                                                                      equalizer output, and the reports of
+                                                                                      top_evm_clip from 0.06 dB above to 0.18
+                                                                                      dB below the model
 Invariant: no sample lost or            resampler_frames, resampler_gaps,             every output sample against the reference,
 duplicated through the resampler        top_slip_cp_first, top_slip_cp_last,          with bound count assertions, and at the
                                         top_insert_cp_first, top_insert_cp_last,      top every change of a body's position
@@ -2809,13 +2754,15 @@ R2-4                                    chest_dco, chest_aco, top_time_target,  
                                         top_time_target_aco,                          unit level, and at the top the model's
                                         top_timestamp_led_corner_fs8                  table programmed on LED corners at fs/8
                                                                                       and fs/4 and the stamp compared without
-                                                                                      the LED's delay (83 and 84 of 84 within
-                                                                                      1/64 sample in the DCO and ACO builds)
+                                                                                      the LED's delay (83 and 82 of 84 within
+                                                                                      1/64 sample at fs/8 and fs/4 in the DCO
+                                                                                      build, 81 and 83 in the ACO build)
 DR-15                                   chest_fine_random, chest_fine_seed2,          the fit carried to the first sample at
                                         top_time_target, top_time_target_aco          unit level, and at the top the stamps at
                                                                                       +100 and -100 ppm compared at the first
-                                                                                      sample (known issues: 67 and 69 of 84
-                                                                                      within 1/64 sample in the DCO build)
+                                                                                      sample (known issues: 60 and 67 of 84
+                                                                                      within 1/64 sample in the DCO build,
+                                                                                      56 and 56 in the ACO build)
 DR-16                                   chest_dco, chest_aco, chest_fine_random,      the 15 dB spread over 63-symbol frames
                                         chest_fine_seed2, top_time_target,            with SCO_EN at unit level, and at the top
                                         top_time_target_aco                           one-symbol frames on the fs/8 LED channel
