@@ -555,6 +555,194 @@ module tb_regs #(
       read_expect(16'h300 + 16'(4 * entry), {16'h0, cal_model[entry]}, 1'b0);
   endtask
 
+  // Window accesses around the clear of COMMIT_PENDING
+  //
+  // The refusal rules are judged by COMMIT_PENDING in the access's first access
+  // clock, the clock of its window strobe, and a RAM window's verdict holds to
+  // the completion a clock later. The interface specification reads or writes
+  // the window's word in that clock (Requests that meet) and lets a refused
+  // access change nothing, so the verdict cannot wait for the completion.
+  // COMMIT_PENDING is set through the clock of the commit_drained pulse or of
+  // the flush and clear from the clock after, as cfg_new switches in the clock
+  // after a take (datapath specification, Register file).
+  typedef enum {
+    WINDOW_LUT,
+    WINDOW_TABLE,
+    WINDOW_TIA,
+    WINDOW_CAL
+  } window_kind_t;
+
+  function automatic string window_name(input window_kind_t kind);
+    case (kind)
+      WINDOW_LUT: return "LUT";
+      WINDOW_TABLE: return "table";
+      WINDOW_TIA: return "TIA";
+      default: return "calibration";
+    endcase
+  endfunction
+
+  // Record the first access clock of each transfer and the clear of COMMIT_PENDING
+  longint first_access_cycle = -1;
+  longint clear_cycle = -1;
+  bit setup_clock = 1'b0;
+  always @(posedge clk) begin
+    if (psel && penable && setup_clock) first_access_cycle = cycle;
+    if (commit_drained || flush) clear_cycle = cycle;
+    setup_clock <= psel && !penable;
+  end
+
+  // RAM-window writes refused in the last pending clock and accepted in the first clear one
+  int edge_refused_writes = 0;
+  int edge_accepted_writes = 0;
+
+  function automatic logic [15:0] window_address(input window_kind_t kind);
+    case (kind)
+      WINDOW_LUT: return 16'h4000 + 16'(4 * $urandom_range(1023));
+      WINDOW_TABLE: return 16'h8000 + 16'(4 * $urandom_range(255));
+      WINDOW_TIA: return 16'h200 + 16'(4 * $urandom_range(63));
+      default: return 16'h300 + 16'(4 * $urandom_range(63));
+    endcase
+  endfunction
+
+  function automatic logic [31:0] window_data(input window_kind_t kind);
+    logic [31:0] data;
+    data = $urandom();
+    if (kind == WINDOW_TABLE) begin
+      for (int entry = 0; entry < 8; entry++) data[4*entry+:4] = 4'($urandom_range(10));
+    end
+    return data;
+  endfunction
+
+  function automatic bit entry_too_large(input logic [31:0] data);
+    for (int entry = 0; entry < 8; entry++) if (data[4*entry+:4] > 4'd10) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [31:0] shadow_word(input window_kind_t kind, input logic [15:0] address);
+    if (kind == WINDOW_TIA) return {16'h0, tia_model[address[7:2]]};
+    return {16'h0, cal_model[address[7:2]]};
+  endfunction
+
+  // Place one window access around the clear of a pending commit. The offset is
+  // the access's first access clock minus the last clock with COMMIT_PENDING set.
+  // A commit_drained pulse clears it at any offset, a soft reset at offset 1 only,
+  // because the CTRL write holds the bus until the flush clock.
+  task automatic clear_edge_access(input window_kind_t kind, input bit write, input int offset,
+                                   input logic [3:0] strobe, input bit by_flush,
+                                   input int busy_percent, input logic [31:0] data_in);
+    logic [15:0] address;
+    logic [31:0] stored;
+    logic [31:0] data;
+    logic [31:0] final_word;
+    logic [31:0] value;
+    bit ram_window;
+    bit error;
+    bit expect_error;
+    bit pending_at_access;
+    int waits;
+    int strobes_before;
+    int access_delay;
+    int pulse_delay;
+    longint seen_offset;
+    string name;
+
+    address = window_address(kind);
+    ram_window = kind == WINDOW_LUT || kind == WINDOW_TABLE;
+    data = data_in;
+    name = $sformatf("%s %s at %h, offset %0d%s", window_name(kind), write ? "write" : "read",
+                     address, offset, by_flush ? " after a soft reset" : "");
+
+    // Store a known word while no commit is pending
+    stored = window_data(kind);
+    while (stored == data || stored[15:0] == data[15:0]) stored = window_data(kind);
+    write_expect(address, stored, 4'hF, 1'b0);
+    if (kind == WINDOW_TIA) tia_model[address[7:2]] = stored[15:0];
+    if (kind == WINDOW_CAL) cal_model[address[7:2]] = stored[15:0];
+    if (!ram_window) stored = shadow_word(kind, address);
+
+    // Request a commit and let the AFE take it
+    write_expect(16'h008, 32'h5, 4'h1, 1'b0);
+    pulse(PULSE_TAKE);
+    model_take();
+    clocks(1);
+    check(commit_req === 1'b0, {name, ": commit_req high after the take"});
+
+    // Run the access against the drained pulse or the soft reset's flush
+    lut_busy_percent = busy_percent;
+    if (by_flush) begin
+      write_expect(16'h008, 32'h3, 4'h1, 1'b0);
+      strobes_before = window_strobes;
+      apb(write, address, data, strobe, value, error, waits);
+    end else begin
+      access_delay = offset >= 1 ? offset - 1 : 0;
+      pulse_delay = offset >= 1 ? 0 : 1 - offset;
+      strobes_before = window_strobes;
+      fork
+        begin
+          repeat (access_delay) @(posedge clk);
+          apb(write, address, data, strobe, value, error, waits);
+          apb_idle();
+        end
+        begin
+          repeat (pulse_delay) @(posedge clk);
+          commit_drained <= 1'b1;
+          @(posedge clk);
+          commit_drained <= 1'b0;
+        end
+      join
+    end
+    lut_busy_percent = 0;
+    clocks(1);
+
+    // Judge the access by COMMIT_PENDING in its first access clock
+    seen_offset = first_access_cycle - clear_cycle;
+    check(seen_offset == offset, $sformatf(
+          "%s: first access clock %0d clocks after the last pending clock", name, seen_offset));
+    pending_at_access = first_access_cycle <= clear_cycle;
+    expect_error = write && (pending_at_access || (ram_window && strobe != 4'hF)
+        || (kind == WINDOW_TABLE && entry_too_large(data)));
+    check(error == expect_error, $sformatf(
+          "%s: pslverr %0d, expected %0d", name, error, expect_error));
+    if (!ram_window) begin
+      check(waits == 0, $sformatf("%s: %0d wait states", name, waits));
+    end else if (busy_percent == 0 || expect_error) begin
+      check(waits == 1, $sformatf("%s: %0d wait states", name, waits));
+    end
+    if (ram_window) begin
+      check(window_strobes - strobes_before == (expect_error ? 0 : 1), $sformatf(
+            "%s: %0d window strobes", name, window_strobes - strobes_before));
+    end
+    if (!write) begin
+      check(value === stored, $sformatf("%s: read %h, expected %h", name, value, stored));
+    end
+    // Count the legal RAM-window writes next to the clear
+    if (write && ram_window && strobe == 4'hF) begin
+      if (kind == WINDOW_LUT || !entry_too_large(data)) begin
+        if (offset == 0) edge_refused_writes++;
+        if (offset == 1) edge_accepted_writes++;
+      end
+    end
+
+    // Read the word back
+    final_word = stored;
+    if (write && !expect_error) begin
+      if (ram_window) begin
+        final_word = data;
+      end else begin
+        final_word = {16'h0, 16'(lane_merge(stored, data, strobe))};
+        if (kind == WINDOW_TIA) tia_model[address[7:2]] = final_word[15:0];
+        else cal_model[address[7:2]] = final_word[15:0];
+      end
+    end
+    read_expect(address, final_word, 1'b0);
+
+    // Check the commit completed and nothing else moved
+    read_expect(16'h00C, {29'd0, 1'b0, expected_epoch, 1'b0}, 1'b0);
+    read_expect(16'h010, 32'h1 << IRQ_COMMIT_DONE, 1'b0);
+    write_expect(16'h010, 32'h1 << IRQ_COMMIT_DONE, 4'hF, 1'b0);
+    check_committed(name);
+  endtask
+
   // Read-only registers and their expected values
   task automatic check_read_only(input logic [31:0] counters[COUNTER_COUNT]);
     read_expect(16'h000, 32'h50564C01, 1'b0);
@@ -880,6 +1068,61 @@ module tb_regs #(
     check(lut_access_errors == 0, $sformatf(
           "%0d LUT window accesses completed out of step with the LUT", lut_access_errors));
     check(strobe_clock_error == 0, "window strobe outside its access clock");
+
+    $display("regs: window accesses around the clear of COMMIT_PENDING");
+    write_expect(16'h008, 32'h1, 4'h1, 1'b0);
+    write_expect(16'h010, 32'h1FF, 4'hF, 1'b0);
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int offset = -2; offset <= 2; offset++) begin
+        clear_edge_access(window_kind_t'(kind), 1'b1, offset, 4'hF, 1'b0, 0,
+                          window_data(window_kind_t'(kind)));
+        clear_edge_access(window_kind_t'(kind), 1'b0, offset, 4'hF, 1'b0, 0, 32'h0);
+      end
+      clear_edge_access(window_kind_t'(kind), 1'b1, 1, 4'hF, 1'b1, 0,
+                        window_data(window_kind_t'(kind)));
+      clear_edge_access(window_kind_t'(kind), 1'b0, 1, 4'hF, 1'b1, 0, 32'h0);
+    end
+    check(edge_refused_writes == 2 && edge_accepted_writes == 4, $sformatf(
+          "directed clear cases: %0d refused and %0d accepted RAM-window writes at the edge",
+          edge_refused_writes, edge_accepted_writes));
+
+    $display("regs: random window traffic around the clear of COMMIT_PENDING");
+    edge_refused_writes = 0;
+    edge_accepted_writes = 0;
+    for (int index = 0; index < 400; index++) begin
+      window_kind_t kind;
+      logic [31:0] data;
+      logic [3:0] strobe;
+      bit write;
+      int offset;
+      int busy;
+      kind = window_kind_t'($urandom_range(3));
+      write = $urandom_range(3) != 0;
+      data = window_data(kind);
+      strobe = $urandom_range(4) != 0 ? 4'hF : 4'($urandom_range(15));
+      if (kind == WINDOW_TABLE && $urandom_range(4) == 0) begin
+        data[4*$urandom_range(7)+:4] = 4'($urandom_range(15, 11));
+      end
+      busy = (kind == WINDOW_LUT && $urandom_range(1) != 0) ? 60 : 0;
+
+      // Most offsets lie next to the clear, some further out
+      offset = $urandom_range(1) != 0 ? int'($urandom_range(2)) - 1 : int'($urandom_range(6)) - 3;
+      if ($urandom_range(4) == 0) begin
+        clear_edge_access(kind, write, 1, strobe, 1'b1, busy, data);
+      end else begin
+        clear_edge_access(kind, write, offset, strobe, 1'b0, busy, data);
+      end
+    end
+    $display("regs: %0d RAM-window writes refused in the last pending clock, %0d accepted after it",
+             edge_refused_writes, edge_accepted_writes);
+    check(edge_refused_writes >= 5 && edge_accepted_writes >= 5, $sformatf(
+          "random clear cases: only %0d refused and %0d accepted RAM-window writes at the edge",
+          edge_refused_writes, edge_accepted_writes));
+    check(lut_access_errors == 0, $sformatf(
+          "%0d LUT window accesses completed out of step with the LUT", lut_access_errors));
+    check(strobe_clock_error == 0, "window strobe outside its access clock");
+    write_expect(16'h008, 32'h0, 4'h1, 1'b0);
+    clocks(2);
 
     $display("regs: counters and interrupts");
     counters = zero_counters;
