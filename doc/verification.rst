@@ -859,7 +859,16 @@ each build, the calibration window (reads, byte-strobe writes, ``PSLVERR``
 while a commit is pending, ``cal_new`` and ``cal_old`` after each commit),
 ``CNT_CAND_DROP`` with ``IRQ_STATUS.CAND_DROP``, and LUT window reads whose
 LUT is busy in 70% of the clocks: every read must complete in the clock
-after the LUT took it, never before, and return that word. ``lut_random``
+after the LUT took it, never before, and return that word. Reads and writes
+of all four windows start their access phase from two clocks before to two
+clocks after the ``commit_drained`` pulse that clears ``COMMIT_PENDING``, and
+right after a soft reset that clears it, then 400 more at random offsets with
+random strobes, table entries and LUT busy clocks. A write must get
+``PSLVERR`` exactly when ``COMMIT_PENDING`` is set in its first access clock,
+where the word is read or written (interface specification, Requests that
+meet), so a LUT or table write whose access phase starts in the pulse clock
+is refused although it completes after the clear, and a read-back must find
+a refused word unchanged and an accepted one written. ``lut_random``
 and ``lut_seed2`` issue a window read in every clock around twelve bank
 swaps and check ``lut_ready`` in every clock against the bank that the
 testbench's own pipeline model says the datapath reads.
