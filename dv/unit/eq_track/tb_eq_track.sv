@@ -110,7 +110,10 @@ module tb_eq_track;
         $error("tb_eq_track: output without an expected value");
         errors++;
       end else begin
-        want = expected.pop_front();
+        // Copy the front entry and then drop it, because Verilator splits an
+        // unpacked-array assignment by element and would pop once per element
+        want = expected[0];
+        expected.delete(0);
         checked++;
         if ($signed(m_gain_re) != want[0] || $signed(m_gain_im) != want[1] ||
             $signed(m_slope) != want[2] || m_gain_var != want[3] || m_slope_var != want[4]) begin
