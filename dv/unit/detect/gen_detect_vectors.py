@@ -38,6 +38,11 @@ DIP_START = 1100
 DIP_LEN = 330
 EARLY_FLUSH = 20
 HISTORY_LAG = 127
+AGE_SEED = 2029
+PAIR_SPACING = 1088
+INDEX_WRAP = 1 << 16
+# A table that never ages, to show that the age-out decides the case
+NO_AGE = 1 << 40
 
 
 def pn_bits(seed, count):
@@ -76,6 +81,11 @@ def frame_symbols(rng, data_symbols, aco, train2_gain=1.0):
         data = body_from({k: complex(rng.choice([-1, 1]), rng.choice([-1, 1])) for k in active}, aco)
         parts.append(with_cp(data, 64))
     return np.concatenate(parts)
+
+
+def lone_training(rng, aco):
+    # Keep the short preamble and the first training symbol of a frame
+    return frame_symbols(rng, 0, aco)[:2 * (NFFT + 64)]
 
 
 def read_signs(root, aco):
@@ -132,13 +142,18 @@ def fake_preamble(rng, aco):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--aco", action="store_true", help="ACO-OFDM frames and signs")
+    parser.add_argument("--age", action="store_true",
+                        help="the table age-out case (DCO): a lone training symbol, then a frame whose first "
+                             "training peak lies at the pair distance from it modulo 2^16")
     options = parser.parse_args()
     aco = options.aco
-    prefix = "detect_aco" if aco else "detect"
+    if aco and options.age:
+        parser.error("the age-out case runs in the DCO build only")
+    prefix = "detect_age" if options.age else ("detect_aco" if aco else "detect")
     default_cfg = dict(DEFAULT_CFG, xthresh=0x3000) if aco else dict(DEFAULT_CFG)
     root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
     out = os.path.join(root, "dv", "tests", "cases")
-    rng = np.random.default_rng(2027 if aco else 2026)
+    rng = np.random.default_rng(AGE_SEED if options.age else (2027 if aco else 2026))
     noise_sigma = SIGNAL_RMS / 10 ** (SNR_DB / 20)
 
     signal = []
@@ -173,6 +188,21 @@ def main():
 
     print("building the stream")
     guard(6000)
+    if options.age:
+        # Store the peak of a lone training symbol and let it age out, then
+        # place the next frame so that its first training peak lies at the
+        # pair distance from the aged-out entry modulo 2^16. The table must
+        # take that peak as a new entry and pair it with the frame's own
+        # second training peak.
+        lone = position
+        add(lone_training(rng, aco))
+        truth.append(("lone training symbol", lone + 1152, False))
+        print(f"lone training symbol: short preamble at sample {lone}, boundary {lone + 1152}")
+        guard(lone + INDEX_WRAP + PAIR_SPACING - position)
+        frame("first peak at the pair distance from the aged-out entry")
+        guard(3000)
+        return finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enable, controls, events,
+                      truth, None, None, aco, default_cfg, age_check=True)
     frame("clean")
     guard(4352)
     frame("second peak larger", train2_gain=1.4, channel=np.array([1.0, 0.0, 0.3]))
@@ -284,22 +314,10 @@ def main():
                   recross, quiet_span, aco, default_cfg)
 
 
-def finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enable, controls, events, truth,
-           recross, quiet_span, aco, default_cfg):
-    clean = np.concatenate(signal)
-
-    # Repeat a stretch at lag 512 after the first training peak, so that the
-    # trigger falls after that peak and then rises once more.
-    burst = recross + 1600
-    clean[burst:burst + 260] = clean[burst - 512:burst - 252]
-    noisy = clean + rng.normal(0.0, noise_sigma, len(clean)) * np.array(noise_scale)
-    samples = np.clip(np.round(noisy), -128, 127).astype(int)
-    total = len(samples)
-    print(f"{total} samples")
-
-    # Run the model over the stream
-    print("running the reference model")
-    detector = model_detect.Detector(read_signs(root, aco))
+def run_model(root, aco, samples, epoch, enable, controls, events, default_cfg, table_age):
+    """Run the model over the stream; return the expected events, the restart samples and the
+    peaks formed after each restart."""
+    detector = model_detect.Detector(read_signs(root, aco), table_age)
     cfg = dict(default_cfg)
     cfg_epoch = 0
     cfg_other = dict(default_cfg)
@@ -311,7 +329,7 @@ def finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enab
     control_at = dict(controls)
     restarted_peaks = []
     restart_at = [0]
-    for i in range(total):
+    for i in range(len(samples)):
         if i in event_at:
             for kind, value in event_at[i]:
                 if kind == "thresh":
@@ -333,10 +351,32 @@ def finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enab
         sample_cfg = cfg if epoch[i] == cfg_epoch else cfg_other
         for kind, _, boundary in detector.step(int(samples[i]), index, epoch[i], sample_cfg, bool(enable[i]), gain):
             expected.append((kind, i, boundary))
+    return expected, restart_at, restarted_peaks + [detector.peaks]
+
+
+def finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enable, controls, events, truth,
+           recross, quiet_span, aco, default_cfg, age_check=False):
+    clean = np.concatenate(signal)
+
+    # Repeat a stretch at lag 512 after the first training peak, so that the
+    # trigger falls after that peak and then rises once more.
+    if recross is not None:
+        burst = recross + 1600
+        clean[burst:burst + 260] = clean[burst - 512:burst - 252]
+    noisy = clean + rng.normal(0.0, noise_sigma, len(clean)) * np.array(noise_scale)
+    samples = np.clip(np.round(noisy), -128, 127).astype(int)
+    total = len(samples)
+    print(f"{total} samples")
+
+    # Run the model over the stream
+    print("running the reference model")
+    expected, restart_at, peaks = run_model(root, aco, samples, epoch, enable, controls, events, default_cfg,
+                                            model_detect.TABLE_AGE)
+    control_at = dict(controls)
 
     # Check that a peak forms before the timebase history is refilled after
     # the early flush
-    segments = dict(zip(restart_at, restarted_peaks + [detector.peaks]))
+    segments = dict(zip(restart_at, peaks))
     for at, kind in controls:
         if kind == "flush" and any(at == boundary + EARLY_FLUSH for _, boundary, _ in truth):
             early = [peak for peak in segments[at + 1] if peak < HISTORY_LAG]
@@ -350,9 +390,19 @@ def finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enab
         print(f"  {name}: {'accepted' if found else 'no candidate'}")
         if bool(found) != expect:
             sys.exit(f"model result for frame '{name}' is not the intended one")
-    alarms = [at for kind, at, _ in expected if kind == "false" and quiet_span[0] <= at < quiet_span[1]]
-    if alarms:
-        sys.exit(f"model raised a false alarm at samples {alarms} in the quiet guard")
+    if quiet_span is not None:
+        alarms = [at for kind, at, _ in expected if kind == "false" and quiet_span[0] <= at < quiet_span[1]]
+        if alarms:
+            sys.exit(f"model raised a false alarm at samples {alarms} in the quiet guard")
+
+    # Check that a table that never ages gives other outcomes, so the case
+    # depends on the age-out
+    if age_check:
+        kept, _, _ = run_model(root, aco, samples, epoch, enable, controls, events, default_cfg, NO_AGE)
+        for kind, at, boundary in kept:
+            print(f"  without the age-out: {kind} at sample {at}, boundary {boundary}")
+        if kept == expected:
+            sys.exit("a table that never ages gives the same outcomes, so the case does not check the age-out")
     for kind, at, boundary in expected:
         print(f"  expected {kind} at sample {at}, boundary {boundary}")
 

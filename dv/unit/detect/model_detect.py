@@ -24,7 +24,8 @@ def signed32(value):
 
 
 class Detector:
-    def __init__(self, signs):
+    def __init__(self, signs, table_age=TABLE_AGE):
+        self.table_age = table_age
         self.signs = np.array([1 if (signs >> t) & 1 else -1 for t in range(PATTERN_LEN)], dtype=np.int64)
         self.restart()
 
@@ -117,7 +118,7 @@ class Detector:
             self.age = 0
         elif self.table:
             self.age += 1
-            if self.age == TABLE_AGE:
+            if self.age == self.table_age:
                 self.table = []
                 self.age = 0
 
