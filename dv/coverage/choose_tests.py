@@ -9,8 +9,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "coverage"))
 from coverage_db import hit_sets, read_exclusions, read_points, test_cpu  # noqa: E402
-from run_coverage import (DEFAULT_BUILD_S, EXCLUDE_FILE, LIST_FILE, OUT, RUNS,  # noqa: E402
-                          configurations, verilate_command)
+from run_coverage import (DEFAULT_BUILD_S, EXCLUDE_FILE, EXTRA_FILE, LIST_FILE, OUT, RUNS,  # noqa: E402
+                          configurations, read_extra, verilate_command)
 from run_tests import read_list  # noqa: E402
 
 BUILD_CPU = re.compile(r"^verilated in \d+s, compiled in \d+s, (\d+) CPU seconds$", re.M)
@@ -69,12 +69,13 @@ def read_pass(tests, folders, exclusions):
     return runs
 
 
-def choose(tests, runs, config_of, build_seconds, target):
-    """Pick tests greedily by newly reached points per CPU second, counting a build's CPU
-    time with the first test that needs it, then drop every test that the rest cover."""
-    reached = set()
-    chosen = []
-    built = set()
+def choose(tests, runs, config_of, build_seconds, target, kept):
+    """Start from the kept tests, pick the others greedily by newly reached points per CPU
+    second, counting a build's CPU time with the first test that needs it, then drop every
+    picked test that the rest cover."""
+    chosen = list(kept)
+    reached = set().union(*(runs[n]["hits"] for n in kept)) & target
+    built = {config_of[n] for n in kept}
     while reached != target:
         def gain(name):
             cost = runs[name]["cpu"] + (0.0 if config_of[name] in built else build_seconds[config_of[name]])
@@ -83,7 +84,7 @@ def choose(tests, runs, config_of, build_seconds, target):
         chosen.append(best)
         built.add(config_of[best])
         reached |= runs[best]["hits"] & target
-    for name in sorted(chosen, key=lambda n: -runs[n]["cpu"]):
+    for name in sorted((n for n in chosen if n not in kept), key=lambda n: -runs[n]["cpu"]):
         others = [n for n in chosen if n != name]
         if set().union(*(runs[n]["hits"] for n in others)) >= target:
             chosen = others
@@ -110,6 +111,13 @@ def main():
     every = read_list(os.path.join(ROOT, "dv", "tests.list"))
     tests = [t for t in every if not (options.without and re.search(options.without, t["name"]))]
     left_out = [t["name"] for t in every if t not in tests]
+    # Keep the hand-kept tests, which the pass must hold
+    kept, failure = read_extra(EXTRA_FILE)
+    if failure:
+        sys.exit(f"choose: {failure}")
+    missing = sorted(set(kept) - {t["name"] for t in tests})
+    if missing:
+        sys.exit(f"choose: {os.path.relpath(EXTRA_FILE, ROOT)} names {', '.join(missing)}, which the pass does not hold")
     exclusions = read_exclusions(EXCLUDE_FILE)
     configs = configurations(tests)
     config_of = {t["name"]: c["label"] for c in configs for t in c["tests"]}
@@ -123,12 +131,13 @@ def main():
 
     # Choose and check the choice once more against the whole pass
     whole = set().union(*(run["hits"] for run in runs.values()))
-    eligible = [t for t in tests if not options.max_test_cpu or runs[t["name"]]["cpu"] <= options.max_test_cpu]
+    eligible = [t for t in tests if not options.max_test_cpu or runs[t["name"]]["cpu"] <= options.max_test_cpu
+                or t["name"] in kept]
     target = set().union(*(runs[t["name"]]["hits"] for t in eligible))
     long_only = sorted(whole - target)
     for key in long_only:
         print(f"choose: only tests over {options.max_test_cpu:.0f} CPU s reach {' '.join(str(p) for p in key if p)}")
-    chosen = choose(eligible, runs, config_of, build_seconds, target)
+    chosen = choose(eligible, runs, config_of, build_seconds, target, kept)
     reached = set().union(*(runs[n]["hits"] for n in chosen))
     if reached != target:
         sys.exit("choose: the chosen tests miss points of the pass")
@@ -143,6 +152,9 @@ def main():
               f"coverage pass of commit {options.commit} ({len(tests)} tests); do not edit by hand."]
     if left_out:
         header.append(f"The pass lacked {', '.join(left_out)}, which were left out of the choice.")
+    if kept:
+        header.append(f"The choice starts from the tests of {os.path.relpath(EXTRA_FILE, ROOT)} ({len(set(kept))}), "
+                      "which is kept by hand.")
     if long_only:
         header.append(f"Only tests over {options.max_test_cpu:.0f} CPU seconds, which were not chosen, reach:")
         for key in long_only:
@@ -157,7 +169,8 @@ def main():
     with open(options.output, "w") as handle:
         handle.write("".join(f"# {line}\n" for line in header))
         for name in order:
-            handle.write(f"{name:40s} # {runs[name]['cpu']:.0f} CPU s\n")
+            note = ", kept from ci_extra.list" if name in kept else ""
+            handle.write(f"{name:40s} # {runs[name]['cpu']:.0f} CPU s{note}\n")
     print(f"choose: {len(chosen)} of {len(tests)} tests, {test_seconds:.0f} of {total_seconds:.0f} test CPU "
           f"seconds, {len(labels)} of {len(configs)} builds, written to "
           f"{os.path.relpath(options.output, ROOT)}")

@@ -26,8 +26,10 @@ RUNS = os.path.join(ROOT, "build", "coverage-runs")
 COVER_FILE = os.path.join(ROOT, "dv", "coverage", "pvl_cover.sv")
 EXCLUDE_FILE = os.path.join(ROOT, "dv", "coverage", "exclusions.list")
 TIMES_FILE = os.path.join(ROOT, "dv", "coverage", "run_times.list")
-# Tests that make coverage runs, written by dv/coverage/choose_tests.py
+# Tests that make coverage runs, written by dv/coverage/choose_tests.py, and
+# those kept by hand beside them
 LIST_FILE = os.path.join(ROOT, "dv", "coverage", "ci_tests.list")
+EXTRA_FILE = os.path.join(ROOT, "dv", "coverage", "ci_extra.list")
 TARGET_PCT = 90.0
 # Probes of the top-level testbench and the plusarg that switches each off
 TOP_TESTBENCH = "dv/top/tb_top.sv"
@@ -70,18 +72,44 @@ def read_chosen(path):
         return [line.split()[0] for line in handle if line.split() and not line.startswith("#")]
 
 
+def read_extra(path):
+    """Test names of the hand-kept list, each line a name and a reason after a #; None and the
+    reason when a line has no reason."""
+    names = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text, _, reason = line.partition("#")
+            if not text.strip():
+                continue
+            if len(text.split()) != 1 or not reason.strip():
+                return None, f"{os.path.relpath(path, ROOT)}:{number} needs one test name and a reason after #"
+            names.append(text.split()[0])
+    return names, None
+
+
 def select_tests(tests, every):
     """The tests to run and a description of where they come from, or None and the reason."""
     if every:
         return tests, f"every test of dv/tests.list ({len(tests)})"
-    name = os.path.relpath(LIST_FILE, ROOT)
-    if not os.path.exists(LIST_FILE):
-        return None, f"{name} is missing"
-    chosen = set(read_chosen(LIST_FILE))
-    stale = sorted(chosen - {test["name"] for test in tests})
-    if stale:
-        return None, f"{name} names {', '.join(stale)}, which dv/tests.list does not hold"
-    return [test for test in tests if test["name"] in chosen], f"{name} ({len(chosen)} of the {len(tests)} tests)"
+    chosen = set()
+    names = []
+    for path in (LIST_FILE, EXTRA_FILE):
+        name = os.path.relpath(path, ROOT)
+        if not os.path.exists(path):
+            return None, f"{name} is missing"
+        if path == EXTRA_FILE:
+            listed, failure = read_extra(path)
+            if failure:
+                return None, failure
+        else:
+            listed = read_chosen(path)
+        stale = sorted(set(listed) - {test["name"] for test in tests})
+        if stale:
+            return None, f"{name} names {', '.join(stale)}, which dv/tests.list does not hold"
+        chosen |= set(listed)
+        names.append(f"{name} ({len(set(listed))})")
+    return ([test for test in tests if test["name"] in chosen],
+            f"{' and '.join(names)}, {len(chosen)} of the {len(tests)} tests")
 
 
 def read_times(path):
@@ -413,7 +441,8 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=0,
                         help="of those, processes at once for verilating and compiling (default: all)")
     parser.add_argument("--all", action="store_true",
-                        help="run every test of dv/tests.list instead of those of dv/coverage/ci_tests.list")
+                        help="run every test of dv/tests.list instead of those of dv/coverage/ci_tests.list "
+                             "and dv/coverage/ci_extra.list")
     parser.add_argument("--filter", default="", help="run only the tests whose name matches")
     parser.add_argument("--plusargs", default="", help="plusargs added to every test, such as +cover_debug")
     parser.add_argument("--report-only", action="store_true", help="merge and report the databases of the last run")
