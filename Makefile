@@ -52,7 +52,7 @@ mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
 
 # Line, branch and cover-point coverage of both builds in Verilator, from the tests of
-# dv/coverage/ci_tests.list or, for coverage-full, from every test
+# dv/coverage/ci_tests.list and dv/coverage/ci_extra.list or, for coverage-full, from every test
 coverage:
 	python3 dv/coverage/run_coverage.py --jobs $(JOBS)
 
