@@ -287,7 +287,8 @@ def write_make_wrapper(config, obj):
         handle.write(f"include {prefix}.mk\n")
         for name in large:
             target = name[:-4] + ".o"
-            handle.write(f"{target}: private OPT_FAST = {LARGE_FUNCTION_OPT}\n"
+            # Override OPT_FAST, because the make command's own setting wins over a plain target value
+            handle.write(f"{target}: private override OPT_FAST = {LARGE_FUNCTION_OPT}\n"
                          f"{target}: private VK_PCH_I_FAST = -include {prefix}__pch.h\n")
     return large
 
