@@ -919,7 +919,9 @@ prediction, the innovation and the rate. Two frames ramp the delay fast, so
 the kept average turns by a large angle at every update, and one frame is
 flushed after DATA 12. The checker ``pvl_eq_track_checker`` holds the latency, the
 HEADER and DATA 0 pass-through, the lead of the early slope and the rule
-that the values reach the equalizer before the symbol's first bin. The equalizer's own tests tie its
+that the values reach the equalizer before the symbol's first bin. Both
+tests pass in the simulator and in Verilator with the same checks, on their
+own draw of the stimulus in each (see Coverage). The equalizer's own tests tie its
 tracking inputs to zero, so the tracking term kt is checked only at the top
 level against the model.
 
@@ -2303,6 +2305,9 @@ False alarm just before a real preamble                        detect_frames, de
                                                                top_false_alarm
 Flush early in the training body, so that its first peak       detect_frames, top_reset,
 forms before 127 samples refill the timebase history           top_reset_aco
+Candidate table emptied when its entries age out, then a       detect_age
+training peak 1,088 samples modulo 2^16 after the aged-out
+entry
 Gain change between back-to-back frames                        top_gain_change
 ``rst_n`` under frame traffic with random ``tready`` and an    top_random_*, top_random_aco_*
 APB access across the release
@@ -2376,8 +2381,9 @@ Coverage
 --------
 
 ``make coverage`` runs in ``make ci``, after ``elab`` and before ``formal``.
-It runs the tests of ``dv/coverage/ci_tests.list`` in Verilator, with line,
-branch and covergroup coverage, and merges the results of both builds.
+It runs the tests of ``dv/coverage/ci_tests.list`` and
+``dv/coverage/ci_extra.list`` in Verilator, with line, branch and covergroup
+coverage, and merges the results of both builds.
 ``make coverage-full`` runs every test of ``dv/tests.list`` in the same way.
 Both are held to the same targets, and the report names the list it ran and
 how many tests that was. Each build and test is run the same way in both,
@@ -2395,21 +2401,45 @@ reaches, and then drops every chosen test that the others cover. With
 ``--max-test-cpu SECONDS`` it chooses no test longer than that, and the list's
 header names every point that only the longer tests reach.
 
+``dv/coverage/ci_extra.list`` is kept by hand. It names tests that
+``make coverage`` runs beside the generated list, one a line, each with the
+point it adds after a ``#``, and the run fails when a line has no reason or
+names a test that ``dv/tests.list`` does not hold. You add a test there when
+it reaches a point that the generated list leaves out, or when it was added
+after the pass that chose the list. When the list is generated again,
+``choose_tests.py`` starts its choice from these tests, keeps them whatever
+their CPU time and writes them into ``ci_tests.list`` with a note. A test
+named in both files runs once.
+
 The committed list was chosen with ``--max-test-cpu 600``. It leaves out the
 long statistical runs (``top_time_target*``, ``top_sco_sweep*``,
 ``top_timestamp*``, ``top_detect_rate*``, ``top_gap_hold*``,
 ``top_nsym_2000``, ``top_track_gain*`` and ``top_random*``) and every other
 test whose points the chosen ones also reach. Of all the points and bins of
 the whole pass, it misses one branch: the candidate table of
-``pvl_detect.v`` emptied when its entries age out (line 476), which only
-the four ``top_random_aco_*`` rows reach, at 1,300 to 1,600 CPU seconds each.
-Without the limit the list takes ``top_random_aco_s3`` for that branch, which
-would add about 20 minutes of wall clock to ``make ci`` on its own. Every
-test still runs in the simulator in ``make test``. What ``make coverage``
-does not show is that branch, a point that only a left-out test would reach
-after a change of the RTL or the tests, and a test added after the list was
-generated, which joins the list only when it is generated again. Generate it
-again after such a change, from a whole pass on the new commit::
+``pvl_detect.v`` emptied when its entries age out (line 476), which in that
+pass only the four ``top_random_aco_*`` rows reach, at 1,300 to 1,600 CPU
+seconds each. ``ci_extra.list`` adds ``detect_age`` for that branch, a
+detection unit test of about one CPU second. Its stream holds a short
+preamble and a single training symbol, whose peak is stored and ages out,
+and then a frame whose first training peak lies 1,088 samples modulo 2^16
+after the aged-out entry. The test expects what the model of the detection
+specification gives: a false alarm for the single symbol, and the frame
+accepted with its own boundary. A table that kept the entry would pair the
+frame's first peak with it and give the boundary of the single symbol, and
+``gen_detect_vectors.py --age`` checks that its model run without the
+age-out gives exactly that. A copy of ``pvl_detect.v`` whose age-out keeps
+the entries fails ``detect_age`` with that boundary and passes
+``detect_frames`` and ``detect_aco``. The age of 1,120 samples itself is
+not seen at the ports. A pair finds an entry that is at most about 1,090
+samples old, so no test tells that age from any other between about 1,090
+samples and the 2^16 wrap, and no assertion checks it.
+Every test still runs in the simulator in ``make test``. What
+``make coverage`` does not show is a point that only a left-out test would
+reach after a change of the RTL or the tests, and a test added after the
+list was generated, which joins the list only when it is generated again or
+is added to ``ci_extra.list``. Generate it again after such a change, from a
+whole pass on the new commit::
 
     python3 dv/coverage/run_coverage.py --jobs 8 --all
     python3 dv/coverage/choose_tests.py --max-test-cpu 600 --commit $(git rev-parse --short HEAD)
@@ -2467,6 +2497,12 @@ of the build waited. The run therefore compiles every clocked file that holds
 a function of more than 20,000 lines with ``-O0`` and without the
 precompiled header, which gcc refuses at another optimisation level. That
 file then compiles in 29 CPU seconds. No other testbench has such a file.
+The makefile that the run writes sets ``-O0`` for these files with
+``override``, because the ``OPT_FAST=-O1`` of the make command line wins
+over a plain target-specific value. Without it, gcc ``-O1`` had not
+finished the largest file of either ``tb_top`` build after 20 minutes, when
+that run was stopped. In the last run that file held 208,713 lines
+(15.9 MB), and each ``tb_top`` build had two more such files.
 The ``tb_top`` tests run 5 to 14% longer: in runs side by side,
 ``top_mod_sweep`` took 32.4 and 36.7 CPU seconds against 30.6 and 32.2,
 ``top_hdr_crc`` 13.3 against 12.3 and ``top_eq_snr_range`` 11.9 against
@@ -2479,10 +2515,18 @@ build, so the split sizes were left as they were. ``--hierarchical`` was not
 tried. A DCO ``tb_top`` build took 314 s of wall clock with four compile
 jobs at a load average of 21 to 26 on the 8 cores, where the ACO build
 before the change had taken 454 s at a load average of 17 to 26.
-The unit testbenches draw their stimulus from a generator of their own
-(``dv/unit/shared/tb_random.svh``), seeded with the test's seed, and assign
-each input at most once a clock. A unit test therefore sees the same
-stimulus in Verilator as in the simulator. The APB drivers of ``tb_regs``
+The unit testbenches assign each input at most once a clock. ``tb_recip``,
+``tb_sincos`` and ``tb_cordic`` draw their stimulus from a generator of
+their own (``dv/unit/shared/tb_random.svh``), seeded with the test's seed,
+so they see the same stimulus in Verilator as in the simulator. The other
+unit testbenches that draw random stimulus use ``$urandom``, whose sequence
+can differ between the two, so their Verilator runs can be another draw of
+the same kind of stimulus: ``eq_track_random`` and ``eq_track_seed2`` send
+2,305 and 2,155 updates in Verilator against 2,267 and 2,190 in the
+simulator, with the same checks. ``tb_eq_track`` copies the front entry of
+its queue of expected values and then deletes it, because Verilator splits
+the copy of a queue entry that is an unpacked array into one copy per
+element and so would pop the queue once for each of the five values. The APB drivers of ``tb_regs``
 and ``tb_reset`` also assign each bus signal at most once a clock: an access
 leaves the bus as it completed, and the next access, or the next clock the
 testbench waits for, returns it to idle in that same clock. The pulses that
@@ -2558,18 +2602,24 @@ other ``tb_top`` tests                    1 to 174 s, 2,985 s in all
 unit tests                                under 25 s each, 192 s in all
 ========================================  =======================================
 
-``make coverage`` ran once on this list with ``make coverage JOBS=8`` from an
-empty build folder, on the shared 8-core machine with a load average of 20
-to 36 from other work beside it. It built 19 testbench configurations and
-ran 35 tests in 1,258 s of wall clock and 42 CPU minutes (36 of them in
-builds, the two ``tb_top`` builds 368 CPU seconds each). Every test passed
-or failed as a listed known issue (``eq_track_seed2`` and
-``top_track_bound_aco_plus100ppm``). It gave 97.9% of the line points (1,715
-of 1,751) and 98.9% of the branch points (1,926 of 1,948) of ``rtl/`` and
-hit all 74 bins, one branch point fewer than the whole pass, as the list's
-header states. By its CPU time it needs about 6 to 8 minutes on 8 idle
-cores, which brings ``make ci`` from 21 to 28 minutes to about 30 to 35.
-That estimate was not measured on an idle machine.
+``make coverage JOBS=3`` last ran the 35 tests of the list and
+``detect_age`` on the shared 8-core machine, at a load average of 10 to 14
+from other work beside it. It built 19 testbench configurations and ran 36
+tests in 1,556 s of wall clock and 67 CPU minutes, 54 of them in builds (the
+two ``tb_top`` builds 486 and 497 CPU seconds, ``tb_chest`` 641). The build
+folder held the builds of an earlier stopped run and of single tests, so
+Verilator skipped the unchanged verilation of both ``tb_top`` builds,
+``tb_reset``, ``tb_detect`` and ``tb_eq_track``, and ``tb_detect`` and part
+of ``tb_chest_fine`` were not compiled again. A run from an empty folder
+therefore takes a few CPU minutes more (each ``tb_top`` verilation took
+about 60 s in the stopped run). Every test passed except ``top_track_bound_aco_plus100ppm``, which
+failed as a listed known issue. The run gave 97.9% of the line points
+(1,717 of 1,753) and 98.9% of the branch points (1,931 of 1,952) of
+``rtl/`` and hit all 74 bins. ``--report-only --compare '^detect_age$'``
+shows that ``detect_age`` alone reaches the age-out branch of
+``pvl_detect.v`` (line 476) among these tests. The RTL has more points than
+in the whole pass, which was not run again, so whether the list still
+reaches every point that a whole pass would reach is not known.
 Every exclusion sits in ``dv/coverage/exclusions.list`` with its reason on
 its line. The classes are:
 
