@@ -2492,33 +2492,27 @@ with ``-O0``. Lowering the clocked code to ``-O0`` was measured on the DCO
 part in 97 CPU seconds, but ``top_mod_sweep`` then ran in 79 instead of 25
 CPU seconds. The tests of that build would lose more than the build gains.
 
-One clocked file is the exception. An initial process with timing controls
-becomes one C++ coroutine, which ``--output-split-cfuncs`` cannot split. In
-``tb_top`` every test task is inlined into it, so it runs to about 105,000
-lines in a file of 7.9 MB, and gcc ``-O1`` spent 216 CPU seconds on that file
-alone, half of it in incremental SSA updates after inlining, while the rest
-of the build waited. The run therefore compiles every clocked file that holds
-a function of more than 20,000 lines with ``-O0`` and without the
-precompiled header, which gcc refuses at another optimisation level. That
-file then compiles in 29 CPU seconds. No other testbench has such a file.
-The makefile that the run writes sets ``-O0`` for these files with
-``override``, because the ``OPT_FAST=-O1`` of the make command line wins
-over a plain target-specific value. Without it, gcc ``-O1`` had not
-finished the largest file of either ``tb_top`` build after 20 minutes, when
-that run was stopped. In the last run that file held 208,713 lines
-(15.9 MB), and each ``tb_top`` build had two more such files.
-The ``tb_top`` tests run 5 to 14% longer: in runs side by side,
-``top_mod_sweep`` took 32.4 and 36.7 CPU seconds against 30.6 and 32.2,
-``top_hdr_crc`` 13.3 against 12.3 and ``top_eq_snr_range`` 11.9 against
-10.7. ``-O1 -fno-inline`` compiled the file in 72 to 84 CPU seconds and the
-tests ran no faster than with ``-O0``, ``-Og`` took 161 CPU seconds, and
-Verilator 5.052 refuses ``no_inline`` for tasks in a control file. The next
-largest files of the build (20 CPU seconds for the coverage set-up at
-``-O0``, under 3 s for each clocked file at ``-O1``) no longer hold up the
-build, so the split sizes were left as they were. ``--hierarchical`` was not
-tried. A DCO ``tb_top`` build took 314 s of wall clock with four compile
-jobs at a load average of 21 to 26 on the 8 cores, where the ACO build
-before the change had taken 454 s at a load average of 17 to 26.
+A few clocked files are the exception. An initial process with timing
+controls becomes one C++ coroutine, which ``--output-split-cfuncs`` cannot
+split. In ``tb_top`` every test task is inlined into it, so its file holds
+208,713 lines (15.9 MB) in the last run, and each ``tb_top`` build has two
+more such files. The run compiles every clocked file that holds a function
+of more than 20,000 lines with ``-O0`` and without the precompiled header,
+which gcc refuses at another optimisation level. The makefile that the run
+writes sets ``-O0`` for these files with ``override``, because the
+``OPT_FAST=-O1`` of the make command line wins over a plain target-specific
+value. At ``-O1`` gcc had not finished the largest of these files after 20
+minutes, and at half its present size it took 216 CPU seconds at ``-O1``
+against 29 at ``-O0``. The ``tb_top`` tests run 5 to 14% longer for it: in
+runs side by side, ``top_mod_sweep`` took 32.4 and 36.7 CPU seconds against
+30.6 and 32.2, ``top_hdr_crc`` 13.3 against 12.3 and ``top_eq_snr_range``
+11.9 against 10.7. ``-O1 -fno-inline`` compiled that file in 72 to 84 CPU
+seconds with tests no faster than at ``-O0``, ``-Og`` took 161 CPU
+seconds, and Verilator 5.052 refuses ``no_inline`` for tasks in a control
+file. The other large files of the build (20 CPU seconds for the coverage
+set-up at ``-O0``, under 3 s for each clocked file at ``-O1``) do not hold
+up the build, so the split sizes stay as they are. ``--hierarchical`` was
+not tried.
 The unit testbenches assign each input at most once a clock. ``tb_recip``,
 ``tb_sincos`` and ``tb_cordic`` draw their stimulus from a generator of
 their own (``dv/unit/shared/tb_random.svh``), seeded with the test's seed,
@@ -2590,8 +2584,8 @@ least an hour on 8 idle cores. These steps took most of it:
 ========================================  =======================================
 Step                                      CPU time
 ========================================  =======================================
-``tb_top`` build (seven configurations    432 to 442 s each
-before the probes were shared)
+``tb_top`` build (seven configurations,   432 to 442 s each
+one for each probe set)
 ``tb_chest`` build (two)                  317 and 326 s
 ``tb_reset`` build (two)                  212 and 225 s
 ``tb_equalizer`` build (two)              183 and 192 s
