@@ -143,21 +143,24 @@ cross-checks against NumPy and SciPy, then the unit and top-level tests in
 the simulator, directed and random on fixed seeds, every LLR and report
 beat against the reference model), `elab`
 (synthesis reads each build and refuses latches, combinational loops,
-undriven and multiply driven nets), `formal` (20 SymbiYosys proofs of the
-ordering, ownership, epoch and bound properties under `formal/`) and `mutants`
-(deliberate one-line faults applied to copies of the RTL, each run against
-its unit's tests, and a row that no test can kill proved equivalent with
-eqy or an induction in Yosys). A test or proof that fails and is named in
-`dv/known_issues.list` is reported as `KNOWN` and does not fail the run; an
-undecided proof is never counted as a pass.
+undriven and multiply driven nets), `coverage` (line, branch and cover-point
+coverage in Verilator of the tests of `dv/coverage/ci_tests.list` and
+`dv/coverage/ci_extra.list`, both builds merged, failing below 90% of the
+line or branch points of `rtl/` or on any cover point that no test hits),
+`formal` (22 SymbiYosys proofs of the ordering, ownership, epoch and bound
+properties under `formal/`) and `mutants` (deliberate one-line faults
+applied to copies of the RTL, each run against its unit's tests, and a row
+that no test can kill proved equivalent with eqy or an induction in Yosys).
+A test or proof that fails and is named in `dv/known_issues.list` is
+reported as `KNOWN` and does not fail the run; an undecided proof is never
+counted as a pass.
 
-`make coverage` builds every testbench in Verilator, runs every test of the
-list, merges both builds and fails below 90% line or branch coverage of
-`rtl/` or on any cover point that no test hits (verification plan,
-Coverage). It is not part of `make ci`, because a whole pass takes well over
-an hour on an 8-core machine, most of it in the top-level tests and their
-seven Verilator builds, where `make ci` takes 28 minutes (known issues,
-`weakness:coverage-run-time`).
+The coverage list of `make ci` was chosen by `dv/coverage/choose_tests.py`
+from a whole pass of every test, to reach what that pass reaches at a small
+part of its CPU time. `make coverage-full` runs every test in Verilator
+instead. It takes over an hour on an 8-core machine, most of it in the long
+statistical top-level tests, so it runs outside `make ci`
+(`weakness:coverage-run-time`).
 
 The tool commands sit in `tools/`. These run outside continuous
 integration:
@@ -172,7 +175,7 @@ integration:
 | `make equiv-pnr` | proves every routed netlist |
 | `make netlist-sim UNIT=name TEST=test` | runs a unit test on the unit's gate netlist |
 | `make top-netlist-sim TEST=name BUILD=n` | runs a top-level test on the synthesized `pvl_top` |
-| `make coverage` | line, branch and cover-point coverage in Verilator |
+| `make coverage-full` | line, branch and cover-point coverage in Verilator of every test |
 | `make project-preamble` | the model's projection of the frame-start share with the short preamble in the fit |
 
 ## Measured results
@@ -193,7 +196,7 @@ requirements' own figures.
 | Header peak-to-average ratio, median of 100 frames | close to that of data | 10.0 dB against 10.5 dB for QPSK data (DCO), 9.7 against 10.0 dB (ACO); 21.1 and 17.4 dB before scrambling | `make test` (`dv/model/check_tx.py`) |
 | Formal proofs | every proof decided and passing | 20 of 20 pass, the slowest in 100 s, 102 s for all on 8 jobs | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 97 rows, 49 of them in control logic: 89 killed, 7 proved equivalent, 1 waived | `make mutants` |
-| Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | not judged: no whole pass has completed; 97.4% of lines and 97.8% of branches over the 139 of 212 tests that a pass on the release RTL had run after 72 minutes, 71 of 74 cover-point bins hit (the three left were hit in an earlier pass by unit tests that this one had not reached) | `make coverage` |
+| Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | met: 97.9% of lines (1,717 of 1,753 points) and 98.9% of branches (1,931 of 1,952), 74 of 74 cover-point bins, from the 36 tests of the coverage list; a whole pass of every test on earlier RTL reached 97.9% and 98.9% | `make coverage` (`make coverage-full` for the whole pass) |
 | Synthesis, DCO build | 533.33 MHz | 450,285 cells, 87,151 um2, 74 macros, +15 ps by the layout estimate at the slow corner | `make synth` |
 | Synthesis, ACO build | 533.33 MHz | 447,175 cells, 86,982 um2, 74 macros, +9 ps by the layout estimate | `make synth` |
 
