@@ -33,11 +33,13 @@ module pvl_fft_checker (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
+  default disable iff (!rst_n);
 
-  // Disable iff reads current values, so an attempt that starts in the clock
-  // where flush is sampled high is not disabled. Properties that span clocks
-  // therefore exclude flush in their first clock.
+  // A flush acts in the clock after it is sampled, so the state seen in the
+  // flush clock is still the state before it and every single-clock check
+  // holds there too. A check of the next clock excludes a flush in its first
+  // clock, and one that reaches further is disabled by a flush, which ends
+  // the pass.
 
   // Input bodies are whole
   reg [10:0] seen_reg;
@@ -91,7 +93,7 @@ module pvl_fft_checker (
   else $error("pvl_fft: pilot bins not consecutive");
 
   a_pilot_gap :
-  assert property (m_valid && !flush && m_pilot && m_k == 9'd497 |=> (!m_valid) [* PILOT_GAP] ##1 (m_valid && !m_pilot && m_k == 9'd1))
+  assert property (disable iff (!rst_n || flush) m_valid && !flush && m_pilot && m_k == 9'd497 |=> (!m_valid) [* PILOT_GAP] ##1 (m_valid && !m_pilot && m_k == 9'd1))
   else $error("pvl_fft: data did not start 64 clocks after the last pilot");
 
   a_data_group :
@@ -102,7 +104,7 @@ module pvl_fft_checker (
   else $error("pvl_fft: four-in-five cadence broken inside a group");
 
   a_data_idle :
-  assert property (m_valid && !flush && !m_pilot && m_k[1:0] == 2'd0 |=> !m_valid ##1 (m_valid && !m_pilot && m_k == $past(
+  assert property (disable iff (!rst_n || flush) m_valid && !flush && !m_pilot && m_k[1:0] == 2'd0 |=> !m_valid ##1 (m_valid && !m_pilot && m_k == $past(
       m_k, 2
   ) + 9'd1))
   else $error("pvl_fft: four-in-five cadence broken between groups");
@@ -110,6 +112,12 @@ module pvl_fft_checker (
   a_last_bin :
   assert property (m_valid |-> m_last == (!m_pilot && m_k == 9'd511))
   else $error("pvl_fft: m_last not on k = 511");
+
+  // A flush ends the pass and forgets every symbol in the pipeline, so no bin
+  // leaves before a whole new body has come in
+  a_flush_ends_pass :
+  assert property (flush |=> !m_valid [* 1024])
+  else $error("pvl_fft: bin left within 1024 clocks of a flush");
 
   a_tag_steady :
   assert property (m_valid && !flush && !m_last |=> m_tag == $past(m_tag))
