@@ -27,12 +27,13 @@ module pvl_eq_track_checker (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
+  default disable iff (!rst_n);
 
   // One update at a time, each leaving after a fixed latency
-  // A pulse presented with flush is dropped, so that clock excludes it.
+  // A pulse presented with flush is dropped, so that clock excludes it. A
+  // flush also abandons the update in flight and frees the tracker.
   a_spacing :
-  assert property (pg_valid |=> !pg_valid [* LATENCY])
+  assert property (disable iff (!rst_n || flush) pg_valid |=> !pg_valid [* LATENCY])
   else $error("pvl_eq_track: pg_valid again within %0d clocks", LATENCY);
 
   a_latency :
@@ -43,18 +44,22 @@ module pvl_eq_track_checker (
   assert property (m_valid |-> $past(pg_valid && !flush, LATENCY))
   else $error("pvl_eq_track: output without pg_valid %0d clocks earlier", LATENCY);
 
+  a_flush_clears :
+  assert property (flush |=> !m_valid [* LATENCY])
+  else $error("pvl_eq_track: update from before a flush left after it");
+
   a_known :
   assert property (m_valid |-> !$isunknown({m_gain_re, m_gain_im, m_slope, m_gain_var, m_slope_var}))
   else $error("pvl_eq_track: unknown output");
 
   // The tracked values reach the equalizer ahead of the symbol's first bin
   a_ahead_of_bins :
-  assert property (pg_valid && !flush |-> !(s_valid && s_first) [* LATENCY + 1])
+  assert property (disable iff (!rst_n || flush) pg_valid && !flush |-> !(s_valid && s_first) [* LATENCY + 1])
   else $error("pvl_eq_track: first bin of a symbol within %0d clocks of pg_valid", LATENCY);
 
   // The early slope leaves the line fit and the turn time to finish
   a_slope_lead :
-  assert property (ps_valid |-> !pg_valid [* SLOPE_LEAD])
+  assert property (disable iff (!rst_n || flush) ps_valid |-> !pg_valid [* SLOPE_LEAD])
   else $error("pvl_eq_track: pg_valid within %0d clocks of ps_valid", SLOPE_LEAD);
 
   // Only HEADER and DATA symbols carry pilot values

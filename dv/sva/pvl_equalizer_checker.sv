@@ -33,11 +33,11 @@ module pvl_equalizer_checker #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
+  default disable iff (!rst_n);
 
   // Fixed latency with the sideband unchanged
-  // A bin presented with flush is dropped. Disable iff reads current values
-  // and misses a flush sampled in the first clock, so that clock excludes it.
+  // A bin presented with flush is dropped, and a flush inside the window
+  // drops the bin, so the windows exclude both.
   a_latency :
   assert property (s_valid && !flush ##1 (!flush) [* LATENCY] |-> m_valid)
   else $error("pvl_equalizer: bin did not leave after %0d clocks", LATENCY);
@@ -58,6 +58,11 @@ module pvl_equalizer_checker #(
   ))
   else $error("pvl_equalizer: sideband changed on the way");
 
+  // A flush clears the valid pipeline, so no bin from before it leaves
+  a_flush_clears :
+  assert property (flush |=> !m_valid [* LATENCY])
+  else $error("pvl_equalizer: bin from before a flush left after it");
+
   a_known :
   assert property (m_valid |-> !$isunknown({m_re, m_im, m_snr}))
   else $error("pvl_equalizer: unknown output");
@@ -74,7 +79,7 @@ module pvl_equalizer_checker #(
   else $error("pvl_equalizer: clip pulse for a symbol that is neither HEADER nor DATA");
 
   a_clip_header :
-  assert property (mv_valid && mv_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER ##1 !flush [* 2] |->
+  assert property (mv_valid && !flush && mv_tag[`PVL_STAG_TYPE] == `PVL_TYPE_HEADER ##1 !flush [* 2] |->
                    clip_valid && clip_ratio == 16'd16384 && clip_tag == $past(mv_tag, 2))
   else $error("pvl_equalizer: HEADER clip pulse missing or not unity");
 
