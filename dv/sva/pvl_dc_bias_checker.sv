@@ -22,7 +22,7 @@ module pvl_dc_bias_checker (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
+  default disable iff (!rst_n);
 
   // Bodies are whole
   reg [10:0] seen_reg;
@@ -44,9 +44,8 @@ module pvl_dc_bias_checker (
   else $error("pvl_dc_bias: s_last not on sample 1023");
 
   // Fixed latencies
-  // A flush inside the window drops the sample, so the windows exclude one.
-  // Disable iff reads current values and misses a flush sampled in the first
-  // clock, so that clock excludes it too.
+  // A flush in the first clock or inside the window drops the sample, so the
+  // windows exclude one.
   a_sample_latency :
   assert property (s_valid && !flush ##1 (!flush) [* SAMPLE_LATENCY] |-> m_valid)
   else $error("pvl_dc_bias: sample did not leave after %0d clocks", SAMPLE_LATENCY);
@@ -63,6 +62,11 @@ module pvl_dc_bias_checker (
   assert property (s_valid && !flush && s_last && s_tag[`PVL_STAG_TYPE] != `PVL_TYPE_FLUSH ##1 (!flush) [* STATS_LATENCY]
       |-> mv_valid)
   else $error("pvl_dc_bias: statistics did not follow the body after %0d clocks", STATS_LATENCY);
+
+  // A flush clears the pipeline and the sums, so nothing from before it leaves
+  a_flush_clears :
+  assert property (flush |=> !m_valid [* SAMPLE_LATENCY] and !mv_valid [* STATS_LATENCY])
+  else $error("pvl_dc_bias: sample or statistics from before a flush left after it");
 
   a_stats_known :
   assert property (mv_valid |-> !$isunknown({mv_mean, mv_var}))
