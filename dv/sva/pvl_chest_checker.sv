@@ -37,7 +37,7 @@ module pvl_chest_checker (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
+  default disable iff (!rst_n);
 
   // Pilot estimate ahead of the data
   reg pilot_ready_reg;
@@ -77,7 +77,7 @@ module pvl_chest_checker (
 
   // A bin presented with flush is never taken
   a_flush_ignores_bin :
-  assert property (disable iff (!rst_n) flush |-> !forward_bin && !pilot_bin)
+  assert property (flush |-> !forward_bin && !pilot_bin)
   else $error("pvl_chest: bin taken in the clock of a flush");
 
   a_no_extra :
@@ -116,7 +116,8 @@ module pvl_chest_checker (
   end
 
   a_header_predicted :
-  assert property (pilot_bin && in_header && first_pilot && !written_reg |-> ##6 pg_valid)
+  assert property (disable iff (!rst_n || flush)
+                   pilot_bin && in_header && first_pilot && !written_reg |-> ##6 pg_valid)
   else $error("pvl_chest: no predicted header estimate 6 clocks after its first pilot");
 
   a_header_measured :
@@ -200,7 +201,7 @@ module pvl_chest_pass_checker (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
+  default disable iff (!rst_n);
 
   // Bins leave the delay RAM in the order they were issued
   a_bin_order :
@@ -291,11 +292,12 @@ module pvl_chest_leak_checker (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
+  default disable iff (!rst_n);
 
-  // The mirror follows the last bin with sources 513 to 607
+  // The mirror follows the last bin with sources 513 to 607, unless a flush
+  // ends the pass
   a_mirror_length :
-  assert property (s_last |=> mirror_take [* 95] ##1 !mirror_take)
+  assert property (disable iff (!rst_n || flush) s_last |=> mirror_take [* 95] ##1 !mirror_take)
   else $error("pvl_chest_leak: mirrored sources do not follow the last bin for 95 clocks");
 
   // A mirrored source only ever replaces the zeros after a pass
