@@ -23,37 +23,42 @@ module pvl_detect_checker (
 
   // Decide before the first training CP reaches the resampler
   a_decision_deadline :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       cand_valid |-> (newest_index - cand_boundary) < 32'd1984);
 
   // Outcomes are single pulses, one at a time
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {cand_valid, ev_reject, ev_false_alarm}
   ));
 
   a_candidate_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (cand_valid || ev_reject) |=> !(cand_valid || ev_reject));
 
   // The window never exceeds its length
   a_window_length :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) window <= 12'd3264);
+  assert property (@(posedge clk) disable iff (!rst_n) window <= 12'd3264);
 
   a_busy_is_window :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) det_busy == ((window != 12'd0) || (checks != 4'd0)));
+  assert property (@(posedge clk) disable iff (!rst_n) det_busy == ((window != 12'd0) || (checks != 4'd0)));
 
   // Keep the gap shut from the decision to its outcome
   a_busy_to_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       $fell(det_busy) && !$past(flush) |-> cand_valid || ev_reject || ev_false_alarm);
 
+  // A flush clears the window and the checks in flight, so no outcome of a
+  // window from before it follows
+  a_flush_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !det_busy && !cand_valid && !ev_reject && !ev_false_alarm);
+
   a_false_alarm_closes :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) ev_false_alarm |-> !det_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) ev_false_alarm |-> !det_busy);
 
   // Bound the correlation by the mean window energy
   a_correlation_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) correlation_twice <= {1'b0, energy_sum});
+  assert property (@(posedge clk) disable iff (!rst_n) correlation_twice <= {1'b0, energy_sum});
 
   // Open a window only at a sample whose peak takes its timebase from a
   // history word written after reset or the flush. A best position lies at
@@ -72,7 +77,7 @@ module pvl_detect_checker (
   end
 
   a_window_after_history :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       sample_valid && sample_open |-> accepted == HISTORY_SAMPLES);
 
 endmodule
