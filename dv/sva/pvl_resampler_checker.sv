@@ -67,12 +67,12 @@ module pvl_resampler_checker (
 
   // Every body takes exactly 1024 raw samples
   a_body_length :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       end_sample |-> body_samples == 1023);
 
   // A CP is 64, 65 or 63 samples, and the header extension holds a FLUSH body
   a_cp_length :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       begin_body && in_gap && kind != TYPE_TRAIN1 |->
       (gap_samples == 64 && !pending_slip && !pending_insert) ||
       (gap_samples == 65 && pending_slip && !pending_insert) ||
@@ -94,11 +94,11 @@ module pvl_resampler_checker (
   // resampled is missed at the first sample of its watch, and the sequencer
   // ends it at its header deadline. A miss after that sample is a fault.
   a_no_missed_frame :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) frame_missed |-> !watch_looked);
+  assert property (@(posedge clk) disable iff (!rst_n) frame_missed |-> !watch_looked);
 
   // At most two frames in flight
   a_queue_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       frame_start |-> !(queue_full && frame_active));
 
   // Output bodies are complete and ordered
@@ -122,22 +122,22 @@ module pvl_resampler_checker (
   end
 
   a_first_opens :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) m_valid && m_first |-> !out_open);
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && m_first |-> !out_open);
 
   a_output_in_body :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) m_valid && !m_first |-> out_open);
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_first |-> out_open);
 
   a_output_count :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       m_valid && m_last |-> out_samples == 1023);
 
   // TRAIN2 leaves the FFT before the header body arrives
   a_train2_flushed :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       m_valid && m_first && out_type == TYPE_TRAIN2 |-> m_type == TYPE_FLUSH);
 
   a_header_after_flush :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       m_valid && m_first && m_type == TYPE_HEADER |-> out_type == TYPE_FLUSH);
 
   // Raw samples from the first body sample of a symbol to that of the next
@@ -163,12 +163,12 @@ module pvl_resampler_checker (
   end
 
   a_span_matches_events :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       m_valid && m_first && span_known |->
       span == 1088 + (ev_slip ? 1 : 0) - (ev_insert ? 1 : 0));
 
   a_events_with_first :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (ev_slip || ev_insert) |-> m_valid && m_first && !(ev_slip && ev_insert));
 
 endmodule

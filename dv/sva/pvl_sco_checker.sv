@@ -20,17 +20,17 @@ module pvl_sco_checker (
 
   // New values only at a fixed distance from the start of an update
   a_output_after_pass :
-  assert property (@(posedge clk) disable iff (!rst_n || flush || frame_start) sco_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) sco_valid |-> $past(
       pass_start, LATENCY
   ));
 
   // A symbol boundary never meets an update in progress
   a_boundary_alone :
-  assert property (@(posedge clk) disable iff (!rst_n || flush || frame_start) boundary |-> !busy);
+  assert property (@(posedge clk) disable iff (!rst_n) boundary |-> !busy);
 
   // A late initial rate is applied before DATA 1 begins
   a_late_init_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n || flush || frame_start)
+  assert property (@(posedge clk) disable iff (!rst_n)
       late_request |-> late_window);
 
 `ifndef PVL_SCO_UNIT
@@ -41,7 +41,7 @@ module pvl_sco_checker (
   // begins at least 1154 raw samples after it. The unit testbench also drives
   // m = 1, which the unit allows.
   a_late_init_in_header :
-  assert property (@(posedge clk) disable iff (!rst_n || flush || frame_start)
+  assert property (@(posedge clk) disable iff (!rst_n)
       late_request |-> data_count == 2'd0 && !data_start)
   else $error("late initial rate during DATA %0d", data_count);
 `endif
