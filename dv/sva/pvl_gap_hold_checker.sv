@@ -59,7 +59,7 @@ module pvl_gap_hold_checker (
   // Name the ending frame's boundary at frame_end
   // Its span is 4288 + 1088 N samples with N from 0 (failed header) to 2000,
   // which a newer frame's boundary would not give.
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       frame_end |-> span >= 24'd4288 && span <= 24'd4288 + 24'd1088 * 24'd2000
       && (span - 24'd4288) % 24'd1088 == 24'd0)
   else $error("frame_boundary does not name the ending frame (span %0d)", span);

@@ -5,7 +5,6 @@
 module pvl_release_checker (
     input logic                    clk,
     input logic                    rst_n,
-    input logic                    flush,
     input logic                    adc_valid,
     input logic [`PVL_CYCLE_W-1:0] cycle_count,
     input logic                    group_accept,
@@ -28,7 +27,7 @@ module pvl_release_checker (
   assign slack = release_tag - cycle_count;
 
   a_release_slack :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       group_accept && s_last && steady_clocks == Steady |-> slack >= 16'd7 && slack < 16'h8000);
 
   // Symbols that a pause of the ADC port made late are visible in coverage
@@ -40,7 +39,6 @@ endmodule
 bind pvl_top pvl_release_checker u_release_checker (
     .clk         (clk),
     .rst_n       (rst_n),
-    .flush       (u_outputs.u_llr_out.flush),
     .adc_valid   (s_adc_valid),
     .cycle_count (u_outputs.u_llr_out.cycle_count),
     .group_accept(u_outputs.u_llr_out.group_accept),

@@ -66,7 +66,6 @@ bind pvl_stats_report pvl_stats_report_checker u_stats_report_checker (
 module pvl_stats_bank_checker (
     input logic       clk,
     input logic       rst_n,
-    input logic       flush,
     input logic       s_acc_valid,
     input logic       s_acc_bank,
     input logic       s_snr_valid,
@@ -90,10 +89,10 @@ module pvl_stats_bank_checker (
 
   // A bank read for a report is neither scrubbed nor collecting a new frame
   a_read_not_scrubbed :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
                    s_rd_valid |-> !scrub_request[s_rd_bank]);
   a_read_not_collecting :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
                    s_rd_valid |-> !(s_acc_valid && s_acc_bank == s_rd_bank) &&
                                   !(s_snr_valid && s_snr_bank == s_rd_bank));
 
@@ -102,7 +101,6 @@ endmodule
 bind pvl_stats_bank pvl_stats_bank_checker u_stats_bank_checker (
     .clk          (clk),
     .rst_n        (rst_n),
-    .flush        (flush),
     .s_acc_valid  (s_acc_valid),
     .s_acc_bank   (s_acc_bank),
     .s_snr_valid  (s_snr_valid),
