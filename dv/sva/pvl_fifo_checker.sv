@@ -73,11 +73,12 @@ module pvl_fifo_checker #(
   else $error("FIFO m_data changed while stalled");
 
   a_output_progress :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
                    rst_n && level != 0 && !m_valid && !flush |=> ##[0:1] m_valid || flush || !rst_n)
   else $error("FIFO holds words without presenting one");
 
-  // Words leave in the order they came, none lost or doubled
+  // Words leave in the order they came, none lost or doubled. A word taken
+  // in the flush clock is a transfer like any other, so the order holds there.
   logic [WIDTH-1:0] expected[$];
   logic [WIDTH-1:0] expected_head;
 
@@ -93,7 +94,7 @@ module pvl_fifo_checker #(
   end
 
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
                    pop |-> expected.size() != 0 && m_data === expected_head)
   else $error("FIFO word out of order");
 
