@@ -33,6 +33,30 @@ module pvl_sample_buffer_checker (
       s_valid && fill == 12'd2048 && !flush ##1 !flush ##1 !flush |-> m_valid)
   else $error("sample buffer dropped a sample");
 
+  // Count the samples written since reset or the last flush, the sample of
+  // the flush clock being the first
+  logic [11:0] written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written <= 12'd0;
+    end else if (flush) begin
+      written <= s_valid ? 12'd1 : 12'd0;
+    end else if (s_valid && written != 12'd2048) begin
+      written <= written + 12'd1;
+    end
+  end
+
+  // An output always reads a sample written after the last flush, and the
+  // inputs of the flush clock and of the clock before it give none
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_valid |-> $past(s_valid && !flush && written == 12'd2048, LATENCY) && !$past(flush))
+  else $error("sample buffer output of a sample from before a flush");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_valid && !flush && written == 12'd2048 ##1 !flush |=> m_valid)
+  else $error("sample buffer gave no output after refilling");
+
 endmodule
 
 bind pvl_sample_buffer pvl_sample_buffer_checker u_sample_buffer_checker (
