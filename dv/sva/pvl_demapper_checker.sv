@@ -45,6 +45,10 @@ module pvl_demapper_checker (
   assert property (m_valid && m_first |-> !in_symbol_reg);
   a_group_inside :
   assert property (m_valid && !m_first |-> in_symbol_reg);
+  // A flush discards every bin in the pipeline, so no output of a bin from
+  // before it follows (every output comes 20 clocks after its bin)
+  a_flush_discards :
+  assert property (flush |=> (!m_valid && !hdr_llr_valid) [* 19]);
   a_count_range :
   assert property (m_valid |-> m_count <= `PVL_MAX_BITS);
   a_empty_only_last :
