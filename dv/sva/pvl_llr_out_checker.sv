@@ -107,9 +107,10 @@ module pvl_llr_out_checker #(
   // The last group of a symbol leaves time for its release while the ADC port takes a
   // sample in every clock (see pvl_release_checker in pvl_top_checker.sv)
 
-  // Buffer level counts every beat written and read, so none is lost or doubled
+  // Buffer level counts every beat written and read, so none is lost or
+  // doubled. The flush clock still shows the level before the flush.
   a_level_count :
-  assert property (!flush && $past(
+  assert property ($past(
       rst_n && !flush
   ) |-> level == $past(
       level
@@ -165,6 +166,20 @@ module pvl_llr_out_checker #(
   assert property (m_llr_tvalid && m_llr_tuser[`PVL_TUSER_HEADER] |-> !out_frame);
   a_dropped_frame_aborts :
   assert property (m_llr_tvalid && m_llr_tlast && out_dropped |-> m_llr_tuser[`PVL_TUSER_ABORT]);
+
+  // A flush discards every beat but the presented one, and owes one abort
+  // beat when a frame is open or the stream is inside a frame after the
+  // presented beat, none otherwise
+  logic inside_after;
+
+  assign inside_after = m_llr_tvalid ? (out_frame || m_llr_tuser[`PVL_TUSER_HEADER]) && !m_llr_tlast : out_frame;
+
+  a_flush_discards :
+  assert property (flush |=> level == 0 && !read_flight && !head_valid);
+  a_flush_abort_owed :
+  assert property (flush && (frame_open || inside_after) |=> abort_count == 1);
+  a_flush_one_abort :
+  assert property (flush |=> abort_count <= 1);
 
   // LLRs go into the buffer's data beats in the order they came, none lost
   // or doubled, up to a flush, drop or new header that empties the ring
