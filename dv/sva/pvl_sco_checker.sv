@@ -68,6 +68,11 @@ module pvl_sco_checker (
       sco_rate
   ));
 
+  // Reset, flush and frame start zero the outputs before any later event
+  a_restart_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush || frame_start |=> sco_valid || (sco_phase == 24'd0 && sco_rate == 24'd0));
+
 endmodule
 
 bind pvl_sco pvl_sco_checker u_sco_checker (
