@@ -124,6 +124,12 @@ module pvl_chest_checker (
   assert property (pilot_bin && in_header && first_pilot && written_reg |-> ##1 (!pg_valid) [* 20])
   else $error("pvl_chest: header estimate predicted although the channel was written");
 
+  // A flush returns the estimator to idle and abandons any pass, so no
+  // estimate, rate or fit of a pass from before it follows
+  a_flush_abandons :
+  assert property (flush |=> (!pg_valid && !sco_init_valid && !fine_valid) [* 64])
+  else $error("pvl_chest: estimate of a pass from before a flush left after it");
+
   // Known values on every output
   a_known :
   assert property (m_valid |-> !$isunknown({m_h_re, m_h_im, m_noise}))
