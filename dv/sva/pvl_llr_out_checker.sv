@@ -174,6 +174,27 @@ module pvl_llr_out_checker #(
 
   assign inside_after = m_llr_tvalid ? (out_frame || m_llr_tuser[`PVL_TUSER_HEADER]) && !m_llr_tlast : out_frame;
 
+  // Seen at the port, the stream inside a frame after the beat presented at a
+  // flush takes the abort beat next
+  logic abort_owed_reg;
+  logic held_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_owed_reg <= 1'b0;
+      held_reg       <= 1'b0;
+    end else if (flush) begin
+      abort_owed_reg <= inside_after;
+      held_reg       <= m_llr_tvalid && !m_llr_tready;
+    end else if (take) begin
+      if (held_reg) held_reg <= 1'b0;
+      else abort_owed_reg <= 1'b0;
+    end
+  end
+
+  a_flush_abort_next :
+  assert property (take && !flush && abort_owed_reg && !held_reg |-> m_llr_tuser[`PVL_TUSER_ABORT] && m_llr_tlast);
+
   a_flush_discards :
   assert property (flush |=> level == 0 && !read_flight && !head_valid);
   a_flush_abort_owed :
