@@ -2,6 +2,7 @@
 module pvl_stats_report_checker (
     input logic        clk,
     input logic        rst_n,
+    input logic        flush,
     input logic [63:0] m_rpt_tdata,
     input logic        m_rpt_tuser,
     input logic        m_rpt_tlast,
@@ -32,6 +33,35 @@ module pvl_stats_report_checker (
       m_rpt_tlast
   ));
 
+  // A report open after the beat presented at a flush ends with an abort
+  // beat, the next one taken after the presented beat
+  logic take;
+  logic inside_reg;
+  logic abort_owed_reg;
+  logic held_reg;
+
+  assign take = m_rpt_tvalid && m_rpt_tready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inside_reg     <= 1'b0;
+      abort_owed_reg <= 1'b0;
+      held_reg       <= 1'b0;
+    end else begin
+      if (take) inside_reg <= !m_rpt_tlast;
+      if (flush) begin
+        abort_owed_reg <= m_rpt_tvalid ? !m_rpt_tlast : inside_reg;
+        held_reg       <= m_rpt_tvalid && !m_rpt_tready;
+      end else if (take) begin
+        if (held_reg) held_reg <= 1'b0;
+        else abort_owed_reg <= 1'b0;
+      end
+    end
+  end
+
+  a_flush_abort :
+  assert property (take && !flush && abort_owed_reg && !held_reg |-> m_rpt_tuser && m_rpt_tlast);
+
   // Abort beat format
   a_abort_beat :
   assert property (m_rpt_tvalid && m_rpt_tuser |-> m_rpt_tlast && m_rpt_tdata == 64'd0);
@@ -52,6 +82,7 @@ endmodule
 bind pvl_stats_report pvl_stats_report_checker u_stats_report_checker (
     .clk         (clk),
     .rst_n       (rst_n),
+    .flush       (flush),
     .m_rpt_tdata (m_rpt_tdata),
     .m_rpt_tuser (m_rpt_tuser[0]),
     .m_rpt_tlast (m_rpt_tlast),
