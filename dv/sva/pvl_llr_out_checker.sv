@@ -169,7 +169,7 @@ module pvl_llr_out_checker #(
 
   // A flush discards every beat but the presented one, and owes one abort
   // beat when a frame is open or the stream is inside a frame after the
-  // presented beat, none otherwise
+  // presented beat, never more than one
   logic inside_after;
 
   assign inside_after = m_llr_tvalid ? (out_frame || m_llr_tuser[`PVL_TUSER_HEADER]) && !m_llr_tlast : out_frame;
