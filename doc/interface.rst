@@ -329,7 +329,8 @@ which only a long stall with symbols of very few LLRs can cause. A soft reset or
 the middle of a frame that has sent its header beat ends it the same way.
 A frame dropped before its header beat was written sends its abort beat
 alone, and so does a frame whose header beat is still waiting when the next
-header arrives.
+header arrives. At a soft reset or disable the abort beats that still wait
+collapse into one, so at most one abort beat follows the flush.
 
 Abort beats leave in the order of the frames they end, ahead of any later
 header or data beat, and up to 255 can wait while the stream is held. A

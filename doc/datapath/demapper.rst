@@ -258,9 +258,12 @@ Flush
 
 On ``flush`` the presented beat stays until it is taken and every other beat
 is discarded, including beats in the ring, the read-ahead queue and a header
-beat not yet written. One abort beat follows when a frame is open (its header
-beat has been or is about to be written and neither its ``tlast`` beat nor
-an abort beat has been written), or when the stream is inside a frame after
-the presented beat. The unit is then idle. ``llr_idle`` is high when the
+beat not yet written. The owed abort beats collapse into at most one. One
+abort beat follows when a frame is open (its header beat has been or is
+about to be written and neither its ``tlast`` beat nor an abort beat has
+been written), when any abort beat is still owed, or when the stream is
+inside a frame after the presented beat. An owed abort beat may belong only
+to frames that sent no header beat, and its beat then leaves alone, as it
+would have without the flush. The unit is then idle. ``llr_idle`` is high when the
 buffer, the ring and the output register are empty, no abort or header beat
 is owed and no frame is open.
