@@ -130,6 +130,24 @@ the first clock after it. ``top_reset`` and ``top_reset_aco`` list every
 unit checker among their sources, so the unit invariants are also checked
 with the whole datapath running.
 
+A flush acts in the clock after the one in which it is sampled, so the
+checkers judge the flush clock like any other, and a property is disabled by
+a flush only where the flush cuts the window that it checks (the FFT's pilot
+gap and data idle, the channel estimator's header prediction and mirror run,
+the pilot tracker's spacing and lead, the SCO loop's held outputs and the
+FIFO's held word). Further properties check what a flush must do: the FFT
+ends its pass and lets no bin out before a new body (``a_flush_ends_pass``),
+the DC bias, detection, equalizer and pilot tracker clear their pipelines and
+outcomes (``a_flush_clears``), the demapper and the LLR buffer discard every
+beat (``a_flush_discards``), the channel estimator abandons its passes
+(``a_flush_abandons``), the SCO loop zeroes its outputs
+(``a_restart_zero``), the sample buffer gives no output of a sample from
+before the flush and resumes once refilled, and the LLR output owes at most
+one abort beat and sends it next (``a_flush_abort_owed``,
+``a_flush_one_abort``, ``a_flush_abort_next``), as the report stream does
+for an open report (``a_flush_abort``). A whole run of ``dv/tests.list``
+with these checkers passed every test but the listed known issues.
+
 The clock of an LLR drop is asserted in every test that lists ``dv/sva.f``.
 ``a_drop_clock`` and ``a_drop_source`` in ``pvl_llr_out_checker`` place
 ``ev_llr_drop`` in the clock after the one in which the beat that found no
@@ -278,7 +296,8 @@ Proof                  Module, size           Property and assumptions
 =====================  =====================  ===========================================================
 ``fifo_ram_fifo``      ``pvl_sync_fifo``,     words leave in order, none lost or doubled (two marks), and
                        4 x 2 bits             a presented word is held unchanged until taken. Free push,
-                                              pop and flush; marks that a flush discards are not followed
+                                              pop and flush; marks that a flush discards are not followed,
+                                              and a word taken in the flush clock is judged
 ``fifo_ram_stream``    ``pvl_ram_stream``,    a read returns the word last written at its address since the
                        8 x 2 bits             last reset or restart (the old word on a write in the same
                                               clock) and holds it until the next read, and the macro port

@@ -48,7 +48,8 @@ module pvl_fifo_formal (
   end
 
   wire push = s_valid && s_ready && rst_n && !flush;
-  wire pop = m_valid && m_ready && rst_n && !flush;
+  // A word taken in the flush clock is a transfer, so it is judged too
+  wire pop = m_valid && m_ready && rst_n;
 
   // Track the two marked words
   reg a_in_reg = 1'b0;
