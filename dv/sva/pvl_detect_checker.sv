@@ -43,10 +43,12 @@ module pvl_detect_checker (
   a_busy_is_window :
   assert property (@(posedge clk) disable iff (!rst_n || flush) det_busy == ((window != 12'd0) || (checks != 4'd0)));
 
-  // Keep the gap shut from the decision to its outcome
+  // Keep the gap shut from the decision to its outcome. The reset clears an open
+  // window too, and the disable ends in the clock of the release, so a fall
+  // sampled in that clock is the reset's own.
   a_busy_to_outcome :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      $fell(det_busy) && !$past(flush) |-> cand_valid || ev_reject || ev_false_alarm);
+      $fell(det_busy) && $past(rst_n) && !$past(flush) |-> cand_valid || ev_reject || ev_false_alarm);
 
   a_false_alarm_closes :
   assert property (@(posedge clk) disable iff (!rst_n || flush) ev_false_alarm |-> !det_busy);
