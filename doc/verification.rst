@@ -1291,8 +1291,10 @@ top_frame_extremes_sco     minimum guard, on ``flat`` and (``_sco``) on
                            ``sco_plus100ppm`` with ``SCO_EN`` set. Bursts that repeat
                            at lag 512 end 0 and 64 samples before two preambles,
                            where the frame joins the burst's validation window, and
-                           1840 to 1868 samples before eight more, which straddle the
-                           end of that window. ``CNT_FALSE`` must equal the bit-exact
+                           1812 to 1924 samples (16 apart) before eight more, which
+                           straddle the end of that window (a burst's random content
+                           moves it over about 1780 to 1940 samples).
+                           ``CNT_FALSE`` must equal the bit-exact
                            detection, which must count a false alarm for some but not
                            all of the eight, and every frame must equal the model
 top_adc_gaps,              ``s_adc_valid`` low at chosen samples: the first CP sample

@@ -24,8 +24,8 @@
   // Extremes: bursts before the preambles, the last eight spread across the window's end
   localparam int ExtremeDecoyLength = 1400;
   localparam int ExtremeSpreadFirst = 6;
-  localparam int ExtremeSpreadGap = 1840;
-  localparam int ExtremeSpreadStep = 4;
+  localparam int ExtremeSpreadGap = 1812;
+  localparam int ExtremeSpreadStep = 16;
 
   // Sample gaps: clocks without a sample at chosen edges of a frame, random ones in the next
   localparam int GapBackoff = 8;
@@ -165,9 +165,10 @@
       "top_frame_extremes": begin
         // One-symbol frames of every modulation code and loading table around a frame of
         // 2000 symbols, all at the minimum guard. Bursts that repeat at lag 512 end 0 and 64
-        // samples before the preambles of frames 0 and 2, and 1840 to 1868 samples before
+        // samples before the preambles of frames 0 and 2, and 1812 to 1924 samples before
         // those of frames 6 to 13, where the burst's window runs out close to the preamble's
-        // trigger.
+        // trigger. A burst's random content moves that point over about 1780 to 1940
+        // samples, so the gaps are 16 samples apart.
         num_frames = 14;
         uses_tables = 1;
         check_false_alarms = 1'b1;
