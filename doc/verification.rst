@@ -2249,6 +2249,13 @@ other five runs. The runs took 288 to 841 seconds each, four at a time on
 the shared machine (``python3 dv/run_tests.py
 --filter '^top_random' --jobs 4``).
 
+``top_random_aco_s1_s2115`` runs ``top_random_aco_s1`` on the streams of
+``+stream_seed=2115``. In its segment 11 a peak that is formed in the last
+samples of a burst's window reaches the peak table after the window has run
+out, so the design counts a false alarm that the bit-exact detection does
+not, and then opens the window again without a trigger. The test is a
+listed known issue.
+
 Cover points
 ------------
 
