@@ -976,6 +976,14 @@ pass on some streams and fail on others. Their expected figures lie at the
 limit or spread from frame to frame, as the timestamp and equalizer results
 below explain, so more frames would not settle them.
 
+The seeded random tests were also run on streams of their own:
+``top_gaps_random`` and ``top_gaps_random_aco`` on ``+stream_seed=2001`` to
+``2006``, the six ``top_stress_*`` rows and the three
+``top_frame_extremes*`` rows on ``2001`` to ``2003``, and each of the eight
+``top_random`` rows on nine streams, a different seed for every run (2101 to
+2179). Every run passes except ``top_random_aco_s1`` on stream 2115, which
+stands as ``top_random_aco_s1_s2115`` (see "Random top-level regression").
+
 With ``SCO_EN`` set, the model places every DATA body as the resampler
 does (the slip or insert before it, the bulk fraction and the Farrow
 interpolator) and runs the SCO loop on its own pilot errors. The loop takes
