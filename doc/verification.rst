@@ -983,6 +983,14 @@ pass on some streams and fail on others. Their expected figures lie at the
 limit or spread from frame to frame, as the timestamp and equalizer results
 below explain, so more frames would not settle them.
 
+The seeded random tests were also run on streams of their own:
+``top_gaps_random`` and ``top_gaps_random_aco`` on ``+stream_seed=2001`` to
+``2006``, the six ``top_stress_*`` rows and the three
+``top_frame_extremes*`` rows on ``2001`` to ``2003``, and each of the eight
+``top_random`` rows on nine streams, a different seed for every run (2101 to
+2179). Every run passes except ``top_random_aco_s1`` on stream 2115, which
+stands as ``top_random_aco_s1_s2115`` (see "Random top-level regression").
+
 With ``SCO_EN`` set, the model places every DATA body as the resampler
 does (the slip or insert before it, the bulk fraction and the Farrow
 interpolator) and runs the SCO loop on its own pilot errors. The loop takes
@@ -1313,8 +1321,10 @@ top_frame_extremes_sco     minimum guard, on ``flat`` and (``_sco``) on
                            ``sco_plus100ppm`` with ``SCO_EN`` set. Bursts that repeat
                            at lag 512 end 0 and 64 samples before two preambles,
                            where the frame joins the burst's validation window, and
-                           1840 to 1868 samples before eight more, which straddle the
-                           end of that window. ``CNT_FALSE`` must equal the bit-exact
+                           1812 to 1924 samples (16 apart) before eight more, which
+                           straddle the end of that window (a burst's random content
+                           moves it over about 1780 to 1940 samples).
+                           ``CNT_FALSE`` must equal the bit-exact
                            detection, which must count a false alarm for some but not
                            all of the eight, and every frame must equal the model
 top_adc_gaps,              ``s_adc_valid`` low at chosen samples: the first CP sample
@@ -2270,6 +2280,13 @@ checker of the hold was bound in ``top_random_aco_s3``,
 other five runs. The runs took 288 to 841 seconds each, four at a time on
 the shared machine (``python3 dv/run_tests.py
 --filter '^top_random' --jobs 4``).
+
+``top_random_aco_s1_s2115`` runs ``top_random_aco_s1`` on the streams of
+``+stream_seed=2115``. In its segment 11 a peak that is formed in the last
+samples of a burst's window reaches the peak table after the window has run
+out, so the design counts a false alarm that the bit-exact detection does
+not, and then opens the window again without a trigger. The test is a
+listed known issue.
 
 Cover points
 ------------
