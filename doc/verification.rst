@@ -988,8 +988,8 @@ The seeded random tests were also run on streams of their own:
 ``2006``, the six ``top_stress_*`` rows and the three
 ``top_frame_extremes*`` rows on ``2001`` to ``2003``, and each of the eight
 ``top_random`` rows on nine streams, a different seed for every run (2101 to
-2179). Every run passes except ``top_random_aco_s1`` on stream 2115, which
-stands as ``top_random_aco_s1_s2115`` (see "Random top-level regression").
+2179). Every run passes. Stream 2115 of ``top_random_aco_s1`` stands as
+``top_random_aco_s1_s2115`` (see "Random top-level regression").
 
 With ``SCO_EN`` set, the model places every DATA body as the resampler
 does (the slip or insert before it, the bulk fraction and the Farrow
@@ -2282,11 +2282,10 @@ the shared machine (``python3 dv/run_tests.py
 --filter '^top_random' --jobs 4``).
 
 ``top_random_aco_s1_s2115`` runs ``top_random_aco_s1`` on the streams of
-``+stream_seed=2115``. In its segment 11 a peak that is formed in the last
-samples of a burst's window reaches the peak table after the window has run
-out, so the design counts a false alarm that the bit-exact detection does
-not, and then opens the window again without a trigger. The test is a
-listed known issue.
+``+stream_seed=2115``. In its segment 11 a peak is formed in a burst's
+window a few samples before that window runs out. The window must take the
+peak's extension from the sample that forms it, so no false alarm is counted
+and the window stays open until the peak is stored. The test passes.
 
 Cover points
 ------------

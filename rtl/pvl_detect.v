@@ -40,7 +40,7 @@ module pvl_detect #(
   localparam integer POSITION_W = 3;
   localparam integer AGE_W = 11;
   localparam [WINDOW_W-1:0] WINDOW_LEN = 12'd3264;
-  localparam [WINDOW_W-1:0] WINDOW_HOLD = 12'd1120;
+  localparam [WINDOW_W-1:0] WINDOW_HOLD = 12'd1128;
   localparam [AGE_W-1:0] TABLE_AGE = 11'd1120;
   localparam [2:0] PEAK_SPACING = 3'd5;
   localparam [15:0] PAIR_LOW = 16'd1086;
@@ -255,14 +255,14 @@ module pvl_detect #(
   reg false_alarm_reg;
   reg accept_reg;
   reg decide_reg;
-  reg store_reg;
+  wire extend;
   wire trigger_next = trigger_reg ? !auto_off : auto_on;
   wire rising = auto_valid && trigger_next && !trigger_reg && rx_enable;
   wire [WINDOW_W-1:0] window_step = (window_reg != {WINDOW_W{1'b0}}) ? window_reg - 12'd1 : window_reg;
   wire [WINDOW_W-1:0] window_count = !auto_valid ? window_reg : (rising ? WINDOW_LEN : window_step);
-  wire [WINDOW_W-1:0] window_held = (store_reg && window_count < WINDOW_HOLD) ? WINDOW_HOLD : window_count;
+  wire [WINDOW_W-1:0] window_held = (extend && window_count < WINDOW_HOLD) ? WINDOW_HOLD : window_count;
   wire [WINDOW_W-1:0] window_next = decide_reg ? {WINDOW_W{1'b0}} : window_held;
-  wire sample_open = rising || (window_reg > 12'd1) || (store_reg && auto_valid);
+  wire sample_open = rising || (window_reg > 12'd1);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -317,6 +317,12 @@ module pvl_detect #(
   // Form a peak at the middle sample
   reg [2:0] spacing_reg;
   wire form = w_new_reg && w_mark_reg[2] && (spacing_reg >= PEAK_SPACING);
+  wire [2:0] spacing_next = !w_new_reg ? spacing_reg : (form ? 3'd1 : ((spacing_reg != 3'd7) ? spacing_reg + 3'd1 : spacing_reg));
+
+  // Extend the window in the clock of the sample that forms a peak in it. The
+  // peak is stored eight clocks later, and a window that ran out in between
+  // would raise a false alarm and lose the pair.
+  assign extend = auto_valid && w_mark_reg[1] && w_open_reg[1] && (spacing_next >= PEAK_SPACING);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -464,10 +470,8 @@ module pvl_detect #(
       entry_pointer_reg <= {ENTRY_W{1'b0}};
       age_reg           <= {AGE_W{1'b0}};
       accept_reg        <= 1'b0;
-      store_reg         <= 1'b0;
     end else begin
       accept_reg <= peak_valid_reg[6] && match_any;
-      store_reg  <= store;
       if (store) begin
         entry_valid_reg[entry_pointer_reg] <= 1'b1;
         entry_pointer_reg                  <= entry_pointer_reg + 3'd1;

@@ -93,10 +93,13 @@ modulo 2^16). The oldest such entry is taken and the pair is accepted with
 boundary B = index(b1) - 127. The second peak needs no window of its own.
 
 A validation window lasts 3264 samples from its trigger. A new trigger
-restarts it at 3264 and keeps the table. A stored peak extends the window to
-at least 1120 samples, counted from the eighth sample after the one at which
-the peak was formed, so a pair whose first peak lies in a window is always
-decided while the window is still open. When the window runs out without an
+restarts it at 3264 and keeps the table. A peak in a window, formed at mark
+m, extends the window at sample m + 2, where its neighbours are known, to at
+least 1128 samples counted from that sample, which is 1120 samples after the
+peak enters the table eight samples later. The extension takes effect at
+m + 2, so the window cannot run out while the peak waits for the table, and
+a pair whose first peak lies in a window is always decided while the window
+is still open. When the window runs out without an
 accepted pair, ``ev_false_alarm`` pulses once. A decision, accepted or
 rejected, empties the table at once, discards the peaks formed in the next
 eight samples and closes the window nine samples after the one at which the

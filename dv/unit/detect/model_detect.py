@@ -2,7 +2,9 @@
 import numpy as np
 
 WINDOW_LEN = 3264
-WINDOW_HOLD = 1120
+# A peak formed in a window extends it, from the sample that forms the peak,
+# to at least the store delay plus 1120 samples
+WINDOW_HOLD = 1128
 TABLE_AGE = 1120
 ENTRIES = 8
 PAIR_LOW = 1086
@@ -41,7 +43,6 @@ class Detector:
         self.table = []
         self.age = 0
         self.pending_stores = []
-        self.pending_holds = []
         self.close_at = None
         self.kill_until = -1
         self.epoch_last = None
@@ -90,24 +91,27 @@ class Detector:
         scaled = energy >> 5
         mark = corr > 0 and scaled != 0 and corr * corr >= (cfg["xthresh"] * scaled) >> 4
 
+        # A peak formed at the middle of the five samples ending here, known
+        # before this sample's window step
+        formed = len(self.recent) >= 4 and self.recent[-2][0] and self.spacing >= 5
+        extend = formed and self.recent[-2][3]
+
         # Validation window
         closing = self.close_at is not None and n >= self.close_at
-        hold_now = bool(self.pending_holds) and self.pending_holds[0] == n
-        if hold_now:
-            self.pending_holds.pop(0)
         if closing:
             self.window = 0
             self.close_at = None
+            is_open = rising
         else:
             if rising:
                 self.window = WINDOW_LEN
             elif self.window > 0:
                 self.window -= 1
-                if self.window == 0 and not hold_now:
+                if self.window == 0 and not extend:
                     events.append(("false", n, 0))
-            if hold_now and self.window < WINDOW_HOLD:
+            is_open = rising or self.window > 0
+            if extend and self.window < WINDOW_HOLD:
                 self.window = WINDOW_HOLD
-        is_open = rising or self.window > 0
 
         # Table entries land a few samples after their peak
         if self.pending_stores and self.pending_stores[0][0] == n:
@@ -126,7 +130,6 @@ class Detector:
         self.recent.append((mark, abs(corr), index, is_open))
         if len(self.recent) > 5:
             self.recent.pop(0)
-        formed = len(self.recent) == 5 and self.recent[2][0] and self.spacing >= 5
         self.spacing = 1 if formed else min(7, self.spacing + 1)
         if formed and n > self.kill_until:
             best = max(range(5), key=lambda i: (self.recent[i][1], -i))
@@ -141,7 +144,6 @@ class Detector:
             else:
                 if self.recent[2][3]:
                     self.pending_stores.append((n + STORE_DELAY - 1, best_index))
-                    self.pending_holds.append(n + STORE_DELAY)
         return events
 
     def decide(self, first, n, cfg, gain_settled):
@@ -151,7 +153,6 @@ class Detector:
         early = early or signed32(start - gain_settled) < 0
         self.table = []
         self.pending_stores = []
-        self.pending_holds = []
         self.close_at = n + DECIDE_CLOSE
         self.kill_until = n + DECIDE_CLOSE - 1
         return ("reject" if early else "cand", n, boundary)
