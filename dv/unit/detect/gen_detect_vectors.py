@@ -43,6 +43,12 @@ PAIR_SPACING = 1088
 INDEX_WRAP = 1 << 16
 # A table that never ages, to show that the age-out decides the case
 NO_AGE = 1 << 40
+EDGE_SEED = 2030
+# Samples from the peak's forming sample (m + 2) to the one at which its
+# window runs out, and -1 for a window that ran out at m + 1
+EDGE_DISTANCES = (0, 3, 7, -1)
+EDGE_FIRST_GAP = 2500
+EDGE_TAIL = 4352
 
 
 def pn_bits(seed, count):
@@ -145,13 +151,20 @@ def main():
     parser.add_argument("--age", action="store_true",
                         help="the table age-out case (DCO): a lone training symbol, then a frame whose first "
                              "training peak lies at the pair distance from it modulo 2^16")
+    parser.add_argument("--edge", action="store_true",
+                        help="the window edge case (DCO): a short preamble opens a window and a lone training "
+                             "symbol forms its peak in the last samples of that window")
     options = parser.parse_args()
     aco = options.aco
-    if aco and options.age:
-        parser.error("the age-out case runs in the DCO build only")
+    if aco and (options.age or options.edge):
+        parser.error("the age-out and window edge cases run in the DCO build only")
+    if options.age and options.edge:
+        parser.error("choose one of --age and --edge")
+    root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+    if options.edge:
+        return window_edge(root)
     prefix = "detect_age" if options.age else ("detect_aco" if aco else "detect")
     default_cfg = dict(DEFAULT_CFG, xthresh=0x3000) if aco else dict(DEFAULT_CFG)
-    root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
     out = os.path.join(root, "dv", "tests", "cases")
     rng = np.random.default_rng(AGE_SEED if options.age else (2027 if aco else 2026))
     noise_sigma = SIGNAL_RMS / 10 ** (SNR_DB / 20)
@@ -314,6 +327,105 @@ def main():
                   recross, quiet_span, aco, default_cfg)
 
 
+def edge_parts(index):
+    # Draw the preamble, the training symbol and their noise apart from the
+    # gap, so that only the gap moves when the search changes its length
+    parts = np.random.default_rng(EDGE_SEED + index)
+    frame = frame_symbols(parts, 0, False)
+    sigma = SIGNAL_RMS / 10 ** (SNR_DB / 20)
+    preamble = frame[:NFFT + 64] + parts.normal(0.0, sigma, NFFT + 64)
+    training = frame[NFFT + 64:2 * (NFFT + 64)] + parts.normal(0.0, sigma, NFFT + 64)
+    gap_noise = parts.normal(0.0, sigma, 2 * EDGE_FIRST_GAP)
+    return preamble, training, gap_noise
+
+
+def edge_segment(parts, gap):
+    preamble, training, gap_noise = parts
+    clean = np.concatenate([preamble, gap_noise[:gap], training, np.zeros(EDGE_TAIL)])
+    return np.clip(np.round(clean), -128, 127).astype(int)
+
+
+def edge_run(root, samples, start, extend_at_store):
+    """Run the model over a segment that follows silence; return its events and the samples
+    that form its peaks."""
+    detector = model_detect.Detector(read_signs(root, False), extend_at_store=extend_at_store)
+    events = []
+    for i, sample in enumerate(samples):
+        index = (INDEX_BASE + start + i) & 0xFFFFFFFF
+        for kind, _, boundary in detector.step(int(sample), index, 0, DEFAULT_CFG, True, INDEX_BASE):
+            events.append((kind, i, boundary))
+    return events, detector.forms
+
+
+def window_edge(root):
+    """Write the window edge case: each short preamble opens a window, and a lone training
+    symbol forms its peak close to that window's end."""
+    prefix = "detect_window_edge"
+    out = os.path.join(root, "dv", "tests", "cases")
+    print("searching the training symbol placements")
+    silence = 6000
+    stream = [np.zeros(silence, dtype=int)]
+    position = silence
+    for case, distance in enumerate(EDGE_DISTANCES):
+        parts = edge_parts(case)
+
+        # Find the window's end without a peak, and the forming sample
+        alone = edge_segment((parts[0], np.zeros_like(parts[1]), parts[2]), EDGE_FIRST_GAP)
+        alone_events, _ = edge_run(root, alone, position, False)
+        ends = [at for kind, at, _ in alone_events if kind == "false"]
+        if len(ends) != 1:
+            sys.exit(f"case {case}: the preamble alone gives {alone_events}, not one false alarm")
+        end = ends[0]
+        first = edge_segment(parts, EDGE_FIRST_GAP)
+        _, forms = edge_run(root, first, position, False)
+        if len(forms) != 1:
+            sys.exit(f"case {case}: the training symbol forms peaks at {forms}, not one")
+        gap = EDGE_FIRST_GAP + end - distance - forms[0]
+        print(f"case {case}: window runs out at {end}, peak formed at {forms[0]} with gap {EDGE_FIRST_GAP}, "
+              f"trying gaps around {gap}")
+
+        # Search the gap with the model, near the estimate
+        chosen = None
+        for candidate in (gap, gap - 1, gap + 1, gap - 2, gap + 2):
+            samples = edge_segment(parts, candidate)
+            spec, forms = edge_run(root, samples, position, False)
+            store_only, _ = edge_run(root, samples, position, True)
+            alarms = [at for kind, at, _ in spec if kind == "false"]
+            held = [at for kind, at, _ in store_only if kind == "false"]
+            seen = end - forms[0] if len(forms) == 1 else None
+            print(f"  gap {candidate}: formed at {forms}, distance {seen}, false alarms {alarms}, "
+                  f"extending at the store {held}")
+            if seen != distance:
+                continue
+            if distance >= 0 and alarms == [forms[0] + model_detect.WINDOW_HOLD] and len(held) == 2:
+                chosen = samples
+                break
+            if distance < 0 and alarms == [end, forms[0] + model_detect.WINDOW_HOLD] and held == alarms:
+                chosen = samples
+                break
+        if chosen is None:
+            sys.exit(f"case {case}: no gap places the peak {distance} samples before the window's end")
+        stream.append(chosen)
+        position += len(chosen)
+    samples = np.concatenate(stream)
+    total = len(samples)
+    print(f"{total} samples")
+
+    # Check the whole stream under both rules
+    print("running the reference model")
+    expected, _ = edge_run(root, samples, 0, False)
+    store_only, _ = edge_run(root, samples, 0, True)
+    for kind, at, boundary in store_only:
+        print(f"  extending at the store: {kind} at sample {at}, boundary {boundary}")
+    if store_only == expected:
+        sys.exit("a window extended at the store gives the same outcomes, so the case does not check the extension")
+    if any(kind != "false" for kind, _, _ in expected):
+        sys.exit("the lone training symbols must give false alarms only")
+    for kind, at, boundary in expected:
+        print(f"  expected {kind} at sample {at}, boundary {boundary}")
+    write_vectors(out, prefix, samples, [0] * total, [1] * total, [], [], expected, DEFAULT_CFG)
+
+
 def run_model(root, aco, samples, epoch, enable, controls, events, default_cfg, table_age):
     """Run the model over the stream; return the expected events, the restart samples and the
     peaks formed after each restart."""
@@ -372,7 +484,6 @@ def finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enab
     print("running the reference model")
     expected, restart_at, peaks = run_model(root, aco, samples, epoch, enable, controls, events, default_cfg,
                                             model_detect.TABLE_AGE)
-    control_at = dict(controls)
 
     # Check that a peak forms before the timebase history is refilled after
     # the early flush
@@ -405,7 +516,12 @@ def finish(root, out, prefix, rng, noise_sigma, signal, noise_scale, epoch, enab
             sys.exit("a table that never ages gives the same outcomes, so the case does not check the age-out")
     for kind, at, boundary in expected:
         print(f"  expected {kind} at sample {at}, boundary {boundary}")
+    write_vectors(out, prefix, samples, epoch, enable, controls, events, expected, default_cfg)
 
+
+def write_vectors(out, prefix, samples, epoch, enable, controls, events, expected, default_cfg):
+    total = len(samples)
+    control_at = dict(controls)
     header = "# Generated by dv/unit/detect/gen_detect_vectors.py, do not edit.\n"
     with open(os.path.join(out, f"{prefix}_stream.txt"), "w") as handle:
         handle.write(header + "# per sample, hex: [7:0] sample, [8] epoch, [9] rx_enable, [10] flush, [11] reset\n")

@@ -5,6 +5,8 @@ WINDOW_LEN = 3264
 # A peak formed in a window extends it, from the sample that forms the peak,
 # to at least the store delay plus 1120 samples
 WINDOW_HOLD = 1128
+# Hold of the variant that extends the window only after the store
+STORE_HOLD = 1120
 TABLE_AGE = 1120
 ENTRIES = 8
 PAIR_LOW = 1086
@@ -26,8 +28,11 @@ def signed32(value):
 
 
 class Detector:
-    def __init__(self, signs, table_age=TABLE_AGE):
+    def __init__(self, signs, table_age=TABLE_AGE, extend_at_store=False):
         self.table_age = table_age
+        # The variant holds the window one sample after the store instead of
+        # at m + 2, to show which cases tell the two rules apart
+        self.extend_at_store = extend_at_store
         self.signs = np.array([1 if (signs >> t) & 1 else -1 for t in range(PATTERN_LEN)], dtype=np.int64)
         self.restart()
 
@@ -43,12 +48,14 @@ class Detector:
         self.table = []
         self.age = 0
         self.pending_stores = []
+        self.pending_holds = []
         self.close_at = None
         self.kill_until = -1
         self.epoch_last = None
         self.epoch_index = None
         self.count = 0
         self.peaks = []
+        self.forms = []
 
     def step(self, sample, index, epoch, cfg, rx_enable, gain_settled):
         """Process one sample and return the events decided at it."""
@@ -95,6 +102,12 @@ class Detector:
         # before this sample's window step
         formed = len(self.recent) >= 4 and self.recent[-2][0] and self.spacing >= 5
         extend = formed and self.recent[-2][3]
+        hold = WINDOW_HOLD
+        if self.extend_at_store:
+            extend = bool(self.pending_holds) and self.pending_holds[0] == n
+            if extend:
+                self.pending_holds.pop(0)
+            hold = STORE_HOLD
 
         # Validation window
         closing = self.close_at is not None and n >= self.close_at
@@ -110,8 +123,10 @@ class Detector:
                 if self.window == 0 and not extend:
                     events.append(("false", n, 0))
             is_open = rising or self.window > 0
-            if extend and self.window < WINDOW_HOLD:
-                self.window = WINDOW_HOLD
+            if extend and self.window < hold:
+                self.window = hold
+            if self.extend_at_store:
+                is_open = rising or self.window > 0
 
         # Table entries land a few samples after their peak
         if self.pending_stores and self.pending_stores[0][0] == n:
@@ -134,8 +149,10 @@ class Detector:
         if formed and n > self.kill_until:
             best = max(range(5), key=lambda i: (self.recent[i][1], -i))
             best_index = self.recent[best][2]
-            # Note each peak's best position, counted from the restart
+            # Note each peak's best position and the sample that forms it,
+            # counted from the restart
             self.peaks.append(n - 4 + best)
+            self.forms.append(n)
             for entry in self.table:
                 distance = (best_index - entry) & 0xFFFF
                 if PAIR_LOW <= distance <= PAIR_HIGH:
@@ -144,6 +161,8 @@ class Detector:
             else:
                 if self.recent[2][3]:
                     self.pending_stores.append((n + STORE_DELAY - 1, best_index))
+                    if self.extend_at_store:
+                        self.pending_holds.append(n + STORE_DELAY)
         return events
 
     def decide(self, first, n, cfg, gain_settled):
@@ -153,6 +172,7 @@ class Detector:
         early = early or signed32(start - gain_settled) < 0
         self.table = []
         self.pending_stores = []
+        self.pending_holds = []
         self.close_at = n + DECIDE_CLOSE
         self.kill_until = n + DECIDE_CLOSE - 1
         return ("reject" if early else "cand", n, boundary)
