@@ -2346,6 +2346,8 @@ forms before 127 samples refill the timebase history           top_reset_aco
 Candidate table emptied when its entries age out, then a       detect_age
 training peak 1,088 samples modulo 2^16 after the aged-out
 entry
+Peak decided at m + 2 (mark at m) 0, 3 and 7 samples before    detect_window_edge
+its window runs out, and one sample after it ran out
 Gain change between back-to-back frames                        top_gain_change
 ``rst_n`` under frame traffic with random ``tready`` and an    top_random_*, top_random_aco_*
 APB access across the release
@@ -2473,6 +2475,29 @@ the entries fails ``detect_age`` with that boundary and passes
 not seen at the ports. A pair finds an entry that is at most about 1,090
 samples old, so no test tells that age from any other between about 1,090
 samples and the 2^16 wrap, and no assertion checks it.
+
+``ci_extra.list`` also adds ``detect_window_edge``, a detection unit test of
+about one CPU second, for a window extended by a peak formed in its last
+samples, a case rather than a line or branch point. Its stream holds four short
+preambles, each followed by a single training symbol whose peak is decided
+(at m + 2 for a mark at m) 0, 3 and 7 samples before the preamble's window
+runs out, and in the fourth one sample after the window ran out.
+``gen_detect_vectors.py --edge`` places each symbol by running the model of
+the detection specification over candidate gaps. The test expects what that
+model gives: for each of the first three symbols one false alarm, 1,128
+samples after the sample that decides the peak, and for the fourth a false
+alarm when the window runs out and another 1,128 samples after the peak is
+decided, because the extension opens the window again. A variant of the
+model that instead holds the window at 1,120 samples in the sample after
+the store counts an extra false alarm at the end of each of the first three
+windows, and the generator checks that the two runs differ. A copy of
+``pvl_detect.v`` with that rule (no extension at m + 2, the hold of 1,120
+samples taken one clock after the store, and that sample counted as open)
+fails ``detect_window_edge`` with 8 errors, the first a false alarm seen
+after sample clock 10,069 where the model expects the next one at sample
+11,192. The copy passes ``detect_frames``, ``detect_aco``, ``detect_age``
+and ``detect_random_init``, so none of them tells the two rules apart.
+
 Every test still runs in the simulator in ``make test``. What
 ``make coverage`` does not show is a point that only a left-out test would
 reach after a change of the RTL or the tests, and a test added after the
