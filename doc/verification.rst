@@ -618,8 +618,8 @@ pvl_demapper       1      demapper_aco           2fe60a7  passed      proved    
 pvl_resampler      \-     resampler_frames       2fe60a7  passed      proved       108; 50
 pvl_resampler      \-     resampler_gaps         2fe60a7  passed      proved       96; 44
 pvl_fft            \-     fft_random             2fe60a7  passed      proved       73; 141
-pvl_detect         0      detect_frames          7a25a30  passed      proved       43; 18
-pvl_detect         1      detect_aco             7a25a30  passed      proved       19; 19
+pvl_detect         0      detect_frames          31c7f8a  passed      proved       83; 20
+pvl_detect         1      detect_aco             31c7f8a  passed      proved       32; 20
 pvl_equalizer      0      equalizer_dco          724c4fe  passed      proved       244; 672
 pvl_equalizer      1      equalizer_aco          724c4fe  passed      proved       117; 187
 pvl_seq            0      seq_directed           11ffb15  passed      proved       4; 19
@@ -719,9 +719,9 @@ through the frame comparison against the model. Their checkers run on the
 unit netlists above. The
 epoch assertion of ``pvl_apb_checker`` judges only known configuration
 values, because the configuration holds unknown data until the first
-commit loads it. On the release RTL (commit 33e994e) both runs pass with
+commit loads it. On the release RTL (commit 31c7f8a) both runs pass with
 the same frame results as the RTL run and no control output unknown after
-the reset, in 127 s (DCO) and 154 s (ACO) of simulation. The full netlist
+the reset, in 132 s (DCO) and 124 s (ACO) of simulation. The full netlist
 has not been proved equal to the RTL, no routed netlist has been simulated,
 and no simulation with timing has been run.
 

@@ -197,10 +197,10 @@ requirements' own figures.
 | Formal proofs | every proof decided and passing | 20 of 20 pass, the slowest in 100 s, 102 s for all on 8 jobs | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 97 rows, 49 of them in control logic: 89 killed, 7 proved equivalent, 1 waived | `make mutants` |
 | Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | met: 97.9% of lines (1,717 of 1,753 points) and 98.9% of branches (1,931 of 1,952), 74 of 74 cover-point bins, from the 36 tests of the coverage list; a whole pass of every test on earlier RTL reached 97.9% and 98.9% | `make coverage` (`make coverage-full` for the whole pass) |
-| Synthesis, DCO build | 533.33 MHz | 450,285 cells, 87,151 um2, 74 macros, +15 ps by the layout estimate at the slow corner | `make synth` |
-| Synthesis, ACO build | 533.33 MHz | 447,175 cells, 86,982 um2, 74 macros, +9 ps by the layout estimate | `make synth` |
+| Synthesis, DCO build | 533.33 MHz | 449,812 cells, 87,130 um2, 74 macros, +29 ps by the layout estimate at the slow corner | `make synth` |
+| Synthesis, ACO build | 533.33 MHz | 447,321 cells, 87,014 um2, 74 macros, +1 ps by the layout estimate | `make synth` |
 
-The synthesis figures were measured on the RTL of commit 33e994e, which is
+The synthesis figures were measured on the RTL of commit 31c7f8a, which is
 the release's RTL.
 
 ## Unit layouts
@@ -266,8 +266,8 @@ needed a change of the RTL or of the clock.
 | Register file | DCO | 9f3bf84 | 4,306 | +436.6 / +761.1 ps | +35.5 / +18.9 ps | +35.5 / +18.9 ps | proved | met |
 | Register file | ACO | 9f3bf84 | 4,369 | +402.4 / +746.3 ps | +30.4 / +17.2 ps | +30.4 / +17.9 ps | proved | met |
 | LLR output | DCO | 7a25a30 | 4,672 | +397.9 / +940.0 ps | +34.7 / +19.0 ps | +34.7 / +19.7 ps | proved | met |
-| Detection | DCO | 7a25a30 | 4,734 | +409.5 / +962.0 ps | +40.6 / +17.3 ps | +40.6 / +20.9 ps | proved | met |
-| Detection | ACO | 7a25a30 | 4,708 | +400.3 / +967.7 ps | +22.0 / +15.4 ps | +22.0 / +15.4 ps | proved | met |
+| Detection | DCO | 31c7f8a | 4,723 | +409.5 / +985.9 ps | +36.2 / +17.4 ps | +36.2 / +19.4 ps | proved | met |
+| Detection | ACO | 31c7f8a | 4,734 | +415.0 / +957.8 ps | +46.4 / +16.2 ps | +46.4 / +21.6 ps | proved | met |
 | Demapper | DCO | c039a5b | 5,241 | +277.7 / +1072.3 ps | +35.9 / +17.7 ps | +35.9 / +21.4 ps | proved | met |
 | Demapper | ACO | c039a5b | 5,254 | +327.4 / +1098.3 ps | +41.5 / +17.2 ps | +41.5 / +19.8 ps | proved | met |
 | Statistics and report | DCO | c039a5b | 5,664 | +361.4 / +912.1 ps | +37.7 / +18.8 ps | +37.7 / +19.7 ps | proved | met |
@@ -279,9 +279,9 @@ needed a change of the RTL or of the clock.
 | Channel estimation | ACO | 07c9375 | 32,232 | +153.6 / +822.9 ps | +38.3 / +15.0 ps | +38.3 / +19.8 ps | proved through synthesis (799 s) | met |
 
 The per-unit worst slack of the whole-design synthesis (`make synth`,
-`build/synth/acoN/units.rpt`, RTL of 33e994e) is taken before any buffering,
-with ideal clocks and wire loads by fan-out alone. It is negative in nine
-units in at least one build, by up to 189 ps in the channel estimator
+`build/synth/acoN/units.rpt`, RTL of 31c7f8a) is taken before any buffering,
+with ideal clocks and wire loads by fan-out alone. It is negative in ten
+units in at least one build, by up to 193 ps in the equalizer
 (`weakness:unit-timing` in `dv/known_issues.list` gives every figure). Every
 one of these units meets the clock in its own layout above.
 
@@ -300,8 +300,8 @@ of the top and of the register file bind to this netlist.
 
 | Test | Target | Measured | Measured by |
 |---|---|---|---|
-| `top_clean_mod2`, DCO netlist (RTL of 33e994e) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (127 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
-| `top_clean_mod2_aco`, ACO netlist (RTL of 33e994e) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (154 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
+| `top_clean_mod2`, DCO netlist (RTL of 31c7f8a) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (132 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
+| `top_clean_mod2_aco`, ACO netlist (RTL of 31c7f8a) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (124 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
 
 `make netlist-sim UNIT=name TEST=test` runs a unit test on the unit's gate
 netlist. Where a unit holds RAM wrappers or other modules that carry bound
@@ -334,7 +334,7 @@ each. The list holds no known data corruption and no hang. In short:
   their bounds, because the model's channel aliases the zero clip onto the
   odd subcarriers, and one hard-clipped ACO symbol exceeds the tracking
   bound by 0.29 dB.
-- Per-unit synthesis before buffering shows negative slack in nine units
+- Per-unit synthesis before buffering shows negative slack in ten units
   in at least one build, although every unit meets the clock in its own
   layout and the layout estimate of the whole design meets it. The full
   design has not been laid out, and the netlist of `pvl_top` has not been
