@@ -49,6 +49,12 @@ EDGE_SEED = 2030
 EDGE_DISTANCES = (0, 3, 7, -1)
 EDGE_FIRST_GAP = 2500
 EDGE_TAIL = 4352
+SPACING_SEED = 2031
+# Echo gain of each training symbol, and samples from its first peak's
+# forming sample to the end of the window that its preamble alone opens
+SPACING_CASES = ((0.8, 200), (1.0, 600), (0.8, 1000))
+# Spacing at which the variant of M105 first extends the window
+SPACING_VARIANT = model_detect.PEAK_SPACING + 1
 
 
 def pn_bits(seed, count):
@@ -154,15 +160,21 @@ def main():
     parser.add_argument("--edge", action="store_true",
                         help="the window edge case (DCO): a short preamble opens a window and a lone training "
                              "symbol forms its peak in the last samples of that window")
+    parser.add_argument("--spacing", action="store_true",
+                        help="the peak spacing case (DCO): a short preamble opens a window and a lone training "
+                             "symbol with an echo five samples late forms two peaks five samples apart in the "
+                             "last samples of that window")
     options = parser.parse_args()
     aco = options.aco
-    if aco and (options.age or options.edge):
-        parser.error("the age-out and window edge cases run in the DCO build only")
-    if options.age and options.edge:
-        parser.error("choose one of --age and --edge")
+    if aco and (options.age or options.edge or options.spacing):
+        parser.error("the age-out, window edge and peak spacing cases run in the DCO build only")
+    if options.age + options.edge + options.spacing > 1:
+        parser.error("choose one of --age, --edge and --spacing")
     root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
     if options.edge:
         return window_edge(root)
+    if options.spacing:
+        return peak_spacing(root)
     prefix = "detect_age" if options.age else ("detect_aco" if aco else "detect")
     default_cfg = dict(DEFAULT_CFG, xthresh=0x3000) if aco else dict(DEFAULT_CFG)
     out = os.path.join(root, "dv", "tests", "cases")
@@ -345,10 +357,11 @@ def edge_segment(parts, gap):
     return np.clip(np.round(clean), -128, 127).astype(int)
 
 
-def edge_run(root, samples, start, extend_at_store):
+def edge_run(root, samples, start, extend_at_store, extend_spacing=model_detect.PEAK_SPACING):
     """Run the model over a segment that follows silence; return its events and the samples
     that form its peaks."""
-    detector = model_detect.Detector(read_signs(root, False), extend_at_store=extend_at_store)
+    detector = model_detect.Detector(read_signs(root, False), extend_at_store=extend_at_store,
+                                     extend_spacing=extend_spacing)
     events = []
     for i, sample in enumerate(samples):
         index = (INDEX_BASE + start + i) & 0xFFFFFFFF
@@ -419,6 +432,92 @@ def window_edge(root):
         print(f"  extending at the store: {kind} at sample {at}, boundary {boundary}")
     if store_only == expected:
         sys.exit("a window extended at the store gives the same outcomes, so the case does not check the extension")
+    if any(kind != "false" for kind, _, _ in expected):
+        sys.exit("the lone training symbols must give false alarms only")
+    for kind, at, boundary in expected:
+        print(f"  expected {kind} at sample {at}, boundary {boundary}")
+    write_vectors(out, prefix, samples, [0] * total, [1] * total, [], [], expected, DEFAULT_CFG)
+
+
+def spacing_parts(index, echo):
+    # Draw the parts as for the window edge case, and delay a copy of the
+    # training symbol by the peak spacing, so that its marks start a second
+    # peak exactly five samples after the first
+    parts = np.random.default_rng(SPACING_SEED + index)
+    frame = frame_symbols(parts, 0, False)
+    sigma = SIGNAL_RMS / 10 ** (SNR_DB / 20)
+    channel = np.zeros(model_detect.PEAK_SPACING + 1)
+    channel[0] = 1.0
+    channel[model_detect.PEAK_SPACING] = echo
+    preamble = frame[:NFFT + 64] + parts.normal(0.0, sigma, NFFT + 64)
+    training = np.convolve(frame[NFFT + 64:2 * (NFFT + 64)], channel)[:NFFT + 64]
+    training = training + parts.normal(0.0, sigma, NFFT + 64)
+    gap_noise = parts.normal(0.0, sigma, 2 * EDGE_FIRST_GAP)
+    return preamble, training, gap_noise
+
+
+def peak_spacing(root):
+    """Write the peak spacing case: each short preamble opens a window, and a lone training
+    symbol with an echo forms two peaks five samples apart before that window's end."""
+    prefix = "detect_spacing"
+    out = os.path.join(root, "dv", "tests", "cases")
+    spacing = model_detect.PEAK_SPACING
+    hold = model_detect.WINDOW_HOLD
+    print("searching the training symbol placements")
+    silence = 6000
+    stream = [np.zeros(silence, dtype=int)]
+    position = silence
+    for case, (echo, distance) in enumerate(SPACING_CASES):
+        parts = spacing_parts(case, echo)
+
+        # Find the window's end without a peak, and the forming samples
+        alone = edge_segment((parts[0], np.zeros_like(parts[1]), parts[2]), EDGE_FIRST_GAP)
+        alone_events, _ = edge_run(root, alone, position, False)
+        ends = [at for kind, at, _ in alone_events if kind == "false"]
+        if len(ends) != 1:
+            sys.exit(f"case {case}: the preamble alone gives {alone_events}, not one false alarm")
+        end = ends[0]
+        first = edge_segment(parts, EDGE_FIRST_GAP)
+        _, forms = edge_run(root, first, position, False)
+        if len(forms) != 2:
+            sys.exit(f"case {case}: the training symbol forms peaks at {forms}, not two")
+        gap = EDGE_FIRST_GAP + end - distance - forms[0]
+        print(f"case {case}: echo {echo}, window runs out at {end}, peaks formed at {forms} with gap "
+              f"{EDGE_FIRST_GAP}, trying gaps around {gap}")
+
+        # Search the gap with the model, near the estimate
+        chosen = None
+        for candidate in (gap, gap - 1, gap + 1, gap - 2, gap + 2):
+            samples = edge_segment(parts, candidate)
+            spec, forms = edge_run(root, samples, position, False)
+            variant, variant_forms = edge_run(root, samples, position, False, SPACING_VARIANT)
+            alarms = [at for kind, at, _ in spec if kind == "false"]
+            held = [at for kind, at, _ in variant if kind == "false"]
+            seen = end - forms[0] if forms else None
+            print(f"  gap {candidate}: formed at {forms}, distance {seen}, false alarms {alarms}, "
+                  f"extending at spacing {SPACING_VARIANT} and up {held}")
+            if seen != distance or len(forms) != 2 or forms[1] - forms[0] != spacing or variant_forms != forms:
+                continue
+            if alarms == [forms[1] + hold] and held == [forms[0] + hold] and len(spec) == len(variant) == 1:
+                chosen = samples
+                break
+        if chosen is None:
+            sys.exit(f"case {case}: no gap ends the window on a peak formed {spacing} samples after the first")
+        stream.append(chosen)
+        position += len(chosen)
+    samples = np.concatenate(stream)
+    total = len(samples)
+    print(f"{total} samples")
+
+    # Check the whole stream under both rules
+    print("running the reference model")
+    expected, _ = edge_run(root, samples, 0, False)
+    variant, _ = edge_run(root, samples, 0, False, SPACING_VARIANT)
+    for kind, at, boundary in variant:
+        print(f"  extending at spacing {SPACING_VARIANT} and up: {kind} at sample {at}, boundary {boundary}")
+    if variant == expected:
+        sys.exit(f"a window extended only at spacing {SPACING_VARIANT} and up gives the same outcomes, so the "
+                 "case does not check the extension at the least spacing")
     if any(kind != "false" for kind, _, _ in expected):
         sys.exit("the lone training symbols must give false alarms only")
     for kind, at, boundary in expected:

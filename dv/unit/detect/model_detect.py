@@ -12,6 +12,8 @@ ENTRIES = 8
 PAIR_LOW = 1086
 PAIR_HIGH = 1090
 PATTERN_LEN = 128
+# Fewest samples from one peak's forming sample to the next
+PEAK_SPACING = 5
 # Samples between a decision and the close of its window, and between a
 # mark and the store of its peak, in a gap-free stream.
 DECIDE_CLOSE = 9
@@ -28,8 +30,12 @@ def signed32(value):
 
 
 class Detector:
-    def __init__(self, signs, table_age=TABLE_AGE, extend_at_store=False):
+    def __init__(self, signs, table_age=TABLE_AGE, extend_at_store=False, extend_spacing=PEAK_SPACING):
         self.table_age = table_age
+        # A variant that extends the window only for a peak formed at least
+        # this many samples after the previous one, to show which cases tell
+        # it from the specification's rule
+        self.extend_spacing = extend_spacing
         # The variant holds the window one sample after the store instead of
         # at m + 2, to show which cases tell the two rules apart
         self.extend_at_store = extend_at_store
@@ -100,8 +106,8 @@ class Detector:
 
         # A peak formed at the middle of the five samples ending here, known
         # before this sample's window step
-        formed = len(self.recent) >= 4 and self.recent[-2][0] and self.spacing >= 5
-        extend = formed and self.recent[-2][3]
+        formed = len(self.recent) >= 4 and self.recent[-2][0] and self.spacing >= PEAK_SPACING
+        extend = formed and self.recent[-2][3] and self.spacing >= self.extend_spacing
         hold = WINDOW_HOLD
         if self.extend_at_store:
             extend = bool(self.pending_holds) and self.pending_holds[0] == n
