@@ -2348,6 +2348,8 @@ training peak 1,088 samples modulo 2^16 after the aged-out
 entry
 Peak decided at m + 2 (mark at m) 0, 3 and 7 samples before    detect_window_edge
 its window runs out, and one sample after it ran out
+Window whose last extension comes from a peak formed five      detect_spacing
+samples after the previous one
 Gain change between back-to-back frames                        top_gain_change
 ``rst_n`` under frame traffic with random ``tready`` and an    top_random_*, top_random_aco_*
 APB access across the release
@@ -2497,6 +2499,24 @@ fails ``detect_window_edge`` with 8 errors, the first a false alarm seen
 after sample clock 10,069 where the model expects the next one at sample
 11,192. The copy passes ``detect_frames``, ``detect_aco``, ``detect_age``
 and ``detect_random_init``, so none of them tells the two rules apart.
+
+``ci_extra.list`` also adds ``detect_spacing``, a detection unit test of about
+one CPU second, for a window whose last extension comes from a peak formed
+exactly five samples after the previous one, the least spacing at which a
+peak can form. Its stream holds three short preambles, each followed by a
+single training symbol with an echo five samples late (gain 0.8 or 1.0), so
+that the marks of the symbol and of its echo form two peaks five samples
+apart. ``gen_detect_vectors.py --spacing`` places each symbol by running the
+model over candidate gaps, so that the first peak forms 200, 600 and 1,000
+samples before the end of the window that the preamble alone opens. The test
+expects what the model gives: one false alarm for each symbol, 1,128 samples
+after the sample that forms the second peak. A variant of the model that
+extends the window only for a peak formed six or more samples after the
+previous one gives each false alarm five samples earlier, and the generator
+checks that the two runs differ. Mutant M105 applies that rule to a copy of
+``pvl_detect.v``. The copy fails ``detect_spacing`` with 3 errors, each false
+alarm seen five sample clocks before the model's, and passes the other
+detection unit tests.
 
 Every test still runs in the simulator in ``make test``. What
 ``make coverage`` does not show is a point that only a left-out test would
