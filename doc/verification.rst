@@ -204,9 +204,9 @@ mutant is killed when that test fails. Only the units named in
 ``dv/mutants/enabled_units.list`` are run, because a unit joins when its own
 tests first pass.
 
-The table holds 97 rows, 49 of them from control logic. The first draw
+The table holds 97 rows, 50 of them from control logic. The first draw
 took 30 rows from the whole RTL, and each later draw (M37 to M56, M58 to
-M77, M78 to M97, M98 and M99, M100 and M101, M102 to M104) took its rows
+M77, M78 to M97, M98 and M99, M100 and M101, M102 to M104, M105) took its rows
 from the RTL lines that had changed since the draw before. Every draw was
 committed before its first run. Rows M31 to M36 were written by hand for
 the header descrambling, the header deadline, the candidate-drop count,
