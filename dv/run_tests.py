@@ -88,9 +88,12 @@ def main():
     parser.add_argument("--root", default=ROOT, help="repository copy to test, for mutants")
     parser.add_argument("--build-check", action="store_true", help="elaborate each test before running it")
     options = parser.parse_args()
+    default_list = parser.get_default("list")
     ROOT = os.path.abspath(options.root)
     BUILD_CHECK = options.build_check
-    if options.list.startswith(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))):
+
+    # Take the copy's own list when a copy is tested without a list of its own
+    if options.list == default_list:
         options.list = os.path.join(ROOT, "dv", "tests.list")
 
     tests = [t for t in read_list(options.list) if re.search(options.filter, t["name"])]
