@@ -444,13 +444,13 @@ output and the report unit give these signals rightly, which only the
 top-level tests check.
 
 The last run of the proofs, ``python3 formal/run_formal.py --jobs 8``
-within ``make ci`` (``.ci/run`` in a clean clone of the release commit,
-fb7fb94), passed all 20 in 102 s: the FIFO and RAM proofs, ``afe_epoch``,
-``apb_dco``, ``apb_aco``, ``resampler_prove``, ``seq_own``, ``seq_gap`` and
-both statistics proofs in under 7 s each, ``llr_hold`` and
-``llr_abort_count`` in 15 s and 14 s, ``llr_order_read``,
-``llr_order_write``, ``seq_order`` and ``seq_bound`` in 22 s, 32 s, 37 s and
-39 s, ``apb_epoch`` in 89 s and ``llr_drop`` in 100 s.
+within ``make ci`` (``.ci/run`` in a clean clone of commit d0cad5c), passed
+all 22 in 184 s: the FIFO and RAM proofs, ``afe_epoch``, ``apb_dco``,
+``apb_aco``, ``resampler_prove``, ``seq_own``, ``seq_gap``, ``drain_owed``,
+``drain_pending`` and both statistics proofs in under 6 s each,
+``llr_abort_count`` and ``llr_hold`` in 12 s and 14 s, ``llr_order_read``,
+``llr_order_write``, ``seq_bound`` and ``seq_order`` in 19 s, 33 s, 37 s
+and 45 s, ``apb_epoch`` in 113 s and ``llr_drop`` in 181 s.
 
 A run of ``python3 formal/run_formal.py --filter fifo_ram --jobs 2`` on the
 stream wrapper with its restart passed all four FIFO and RAM proofs,
@@ -2680,19 +2680,15 @@ other ``tb_top`` tests                    1 to 174 s, 2,985 s in all
 unit tests                                under 25 s each, 192 s in all
 ========================================  =======================================
 
-``make coverage JOBS=3`` last ran the 35 tests of the list and
-``detect_age`` on the shared 8-core machine, at a load average of 10 to 14
-from other work beside it. It built 19 testbench configurations and ran 36
-tests in 1,556 s of wall clock and 67 CPU minutes, 54 of them in builds (the
-two ``tb_top`` builds 486 and 497 CPU seconds, ``tb_chest`` 641). The build
-folder held the builds of an earlier stopped run and of single tests, so
-Verilator skipped the unchanged verilation of both ``tb_top`` builds,
-``tb_reset``, ``tb_detect`` and ``tb_eq_track``, and ``tb_detect`` and part
-of ``tb_chest_fine`` were not compiled again. A run from an empty folder
-therefore takes a few CPU minutes more (each ``tb_top`` verilation took
-about 60 s in the stopped run). Every test passed except ``top_track_bound_aco_plus100ppm``, which
-failed as a listed known issue. The run gave 97.9% of the line points
-(1,717 of 1,753) and 98.9% of the branch points (1,931 of 1,952) of
+``make coverage`` ran within ``make ci`` (``.ci/run`` in a clean clone of
+commit d0cad5c, with 8 jobs on the 8-core machine, from an empty build
+folder). It ran the 35 tests of the list and the three of
+``dv/coverage/ci_extra.list`` (``detect_age``, ``detect_window_edge`` and
+``detect_spacing``) in 19 testbench configurations, in 854 s of wall clock
+and 70 CPU minutes. Every test passed except
+``top_track_bound_aco_plus100ppm``, which failed as a listed known issue.
+The run gave 97.9% of the line points (1,717 of 1,753) and 98.9% of the
+branch points (1,937 of 1,958) of
 ``rtl/`` and hit all 74 bins. ``--report-only --compare '^detect_age$'``
 shows that ``detect_age`` alone reaches the age-out branch of
 ``pvl_detect.v`` (line 476) among these tests. The RTL has more points than
