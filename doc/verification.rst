@@ -593,7 +593,10 @@ TEST=TEST JOBS=2``, with ``UNIT_PARAM=ACO_BUILD=0`` or ``1`` where the build
 column names one, and the ``make equiv`` line that the simulation printed.
 Each row names the RTL commit it ran on. The unit's RTL files in that commit
 are the same as in the release, except for ``rtl/pvl_defs.vh``, which has
-since gained register macros that the unit does not read. The rows of commit
+since gained register macros that the unit does not read. The release's
+``rtl/pvl_detect.v`` loads the peak spacing register from the wire that
+computes its next value, and ``make equiv UNIT=pvl_detect ROUTED=1`` proves
+the detection layouts of commit 31c7f8a equal to it in both builds. The rows of commit
 2fe60a7 were partly run on commit 48b0a3e, whose files of those units are
 the same. The register file rows simulate the netlist of ``make synth-unit``
 itself and take the proof of ``make equiv`` without ``ROUTED``, which proves
@@ -719,7 +722,7 @@ through the frame comparison against the model. Their checkers run on the
 unit netlists above. The
 epoch assertion of ``pvl_apb_checker`` judges only known configuration
 values, because the configuration holds unknown data until the first
-commit loads it. On the release RTL (commit 31c7f8a) both runs pass with
+commit loads it. On the RTL of commit 31c7f8a both runs pass with
 the same frame results as the RTL run and no control output unknown after
 the reset, in 132 s (DCO) and 124 s (ACO) of simulation. The full netlist
 has not been proved equal to the RTL, no routed netlist has been simulated,

@@ -317,7 +317,8 @@ module pvl_detect #(
   // Form a peak at the middle sample
   reg [2:0] spacing_reg;
   wire form = w_new_reg && w_mark_reg[2] && (spacing_reg >= PEAK_SPACING);
-  wire [2:0] spacing_next = !w_new_reg ? spacing_reg : (form ? 3'd1 : ((spacing_reg != 3'd7) ? spacing_reg + 3'd1 : spacing_reg));
+  wire [2:0] spacing_step = (spacing_reg != 3'd7) ? spacing_reg + 3'd1 : spacing_reg;
+  wire [2:0] spacing_next = !w_new_reg ? spacing_reg : (form ? 3'd1 : spacing_step);
 
   // Extend the window in the clock of the sample that forms a peak in it. The
   // peak is stored eight clocks later, and a window that ran out in between
@@ -327,12 +328,8 @@ module pvl_detect #(
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       spacing_reg <= 3'd7;
-    end else if (w_new_reg) begin
-      if (form) begin
-        spacing_reg <= 3'd1;
-      end else if (spacing_reg != 3'd7) begin
-        spacing_reg <= spacing_reg + 3'd1;
-      end
+    end else begin
+      spacing_reg <= spacing_next;
     end
   end
 

@@ -206,8 +206,11 @@ requirements' own figures.
 | Synthesis, DCO build | 533.33 MHz | 449,812 cells, 87,130 um2, 74 macros, +29 ps by the layout estimate at the slow corner | `make synth` |
 | Synthesis, ACO build | 533.33 MHz | 447,321 cells, 87,014 um2, 74 macros, +1 ps by the layout estimate | `make synth` |
 
-The synthesis figures were measured on the RTL of commit 31c7f8a, which is
-the release's RTL.
+The synthesis figures were measured on the RTL of commit 31c7f8a. The
+release's RTL differs from it only in `rtl/pvl_detect.v`, which loads the
+peak spacing register from the wire that computes its next value instead of
+repeating that rule, and `make equiv UNIT=pvl_detect ROUTED=1` proves the
+detection layouts of 31c7f8a equal to the release's RTL in both builds.
 
 ## Unit layouts
 
@@ -242,7 +245,9 @@ unparsed report section fails the check.
 The table gives the results with the commit of the RTL each was measured on.
 Every unit's RTL files in these commits are the same as in the release,
 except for `rtl/pvl_defs.vh`, whose release version also holds the macros
-of the `VERSION` register, which only the register file reads. The
+of the `VERSION` register, which only the register file reads, and
+`rtl/pvl_detect.v`, whose release form the detection layouts are proved
+equal to (see Measured results). The
 routed netlist column is the result of `make equiv UNIT=name ROUTED=1`: the
 routed netlist is proved equal to the RTL with free registers, and equal to
 the synthesis netlist that it was laid out from, register by register. The
