@@ -370,19 +370,16 @@ def edge_run(root, samples, start, extend_at_store, extend_spacing=model_detect.
     return events, detector.forms
 
 
-def window_edge(root):
-    """Write the window edge case: each short preamble opens a window, and a lone training
-    symbol forms its peak close to that window's end."""
-    prefix = "detect_window_edge"
+def place_segments(root, prefix, segments, peaks, variant, variant_name, accept):
+    """Place each segment's training symbol against the window its preamble opens, check the
+    stream under the specification's rule and the variant rule, and write the vectors."""
     out = os.path.join(root, "dv", "tests", "cases")
     print("searching the training symbol placements")
     silence = 6000
     stream = [np.zeros(silence, dtype=int)]
     position = silence
-    for case, distance in enumerate(EDGE_DISTANCES):
-        parts = edge_parts(case)
-
-        # Find the window's end without a peak, and the forming sample
+    for case, (parts, distance) in enumerate(segments):
+        # Find the window's end without a peak, and the forming samples
         alone = edge_segment((parts[0], np.zeros_like(parts[1]), parts[2]), EDGE_FIRST_GAP)
         alone_events, _ = edge_run(root, alone, position, False)
         ends = [at for kind, at, _ in alone_events if kind == "false"]
@@ -391,10 +388,10 @@ def window_edge(root):
         end = ends[0]
         first = edge_segment(parts, EDGE_FIRST_GAP)
         _, forms = edge_run(root, first, position, False)
-        if len(forms) != 1:
-            sys.exit(f"case {case}: the training symbol forms peaks at {forms}, not one")
+        if len(forms) != peaks:
+            sys.exit(f"case {case}: the training symbol forms peaks at {forms}, not {peaks}")
         gap = EDGE_FIRST_GAP + end - distance - forms[0]
-        print(f"case {case}: window runs out at {end}, peak formed at {forms[0]} with gap {EDGE_FIRST_GAP}, "
+        print(f"case {case}: window runs out at {end}, peaks formed at {forms} with gap {EDGE_FIRST_GAP}, "
               f"trying gaps around {gap}")
 
         # Search the gap with the model, near the estimate
@@ -402,22 +399,17 @@ def window_edge(root):
         for candidate in (gap, gap - 1, gap + 1, gap - 2, gap + 2):
             samples = edge_segment(parts, candidate)
             spec, forms = edge_run(root, samples, position, False)
-            store_only, _ = edge_run(root, samples, position, True)
+            other, other_forms = edge_run(root, samples, position, **variant)
             alarms = [at for kind, at, _ in spec if kind == "false"]
-            held = [at for kind, at, _ in store_only if kind == "false"]
-            seen = end - forms[0] if len(forms) == 1 else None
+            held = [at for kind, at, _ in other if kind == "false"]
+            seen = end - forms[0] if forms else None
             print(f"  gap {candidate}: formed at {forms}, distance {seen}, false alarms {alarms}, "
-                  f"extending at the store {held}")
-            if seen != distance:
-                continue
-            if distance >= 0 and alarms == [forms[0] + model_detect.WINDOW_HOLD] and len(held) == 2:
-                chosen = samples
-                break
-            if distance < 0 and alarms == [end, forms[0] + model_detect.WINDOW_HOLD] and held == alarms:
+                  f"{variant_name} {held}")
+            if seen == distance and accept(end, distance, forms, other_forms, spec, other, alarms, held):
                 chosen = samples
                 break
         if chosen is None:
-            sys.exit(f"case {case}: no gap places the peak {distance} samples before the window's end")
+            sys.exit(f"case {case}: no gap places the first peak {distance} samples before the window's end")
         stream.append(chosen)
         position += len(chosen)
     samples = np.concatenate(stream)
@@ -427,16 +419,35 @@ def window_edge(root):
     # Check the whole stream under both rules
     print("running the reference model")
     expected, _ = edge_run(root, samples, 0, False)
-    store_only, _ = edge_run(root, samples, 0, True)
-    for kind, at, boundary in store_only:
-        print(f"  extending at the store: {kind} at sample {at}, boundary {boundary}")
-    if store_only == expected:
-        sys.exit("a window extended at the store gives the same outcomes, so the case does not check the extension")
+    other, _ = edge_run(root, samples, 0, **variant)
+    for kind, at, boundary in other:
+        print(f"  {variant_name}: {kind} at sample {at}, boundary {boundary}")
+    if other == expected:
+        sys.exit(f"{variant_name} gives the same outcomes, so the case does not tell the two rules apart")
     if any(kind != "false" for kind, _, _ in expected):
         sys.exit("the lone training symbols must give false alarms only")
     for kind, at, boundary in expected:
         print(f"  expected {kind} at sample {at}, boundary {boundary}")
     write_vectors(out, prefix, samples, [0] * total, [1] * total, [], [], expected, DEFAULT_CFG)
+
+
+def window_edge(root):
+    """Write the window edge case: each short preamble opens a window, and a lone training
+    symbol forms its peak close to that window's end."""
+    hold = model_detect.WINDOW_HOLD
+
+    # Keep one peak, and with the store-only rule one more false alarm, or
+    # for a window that ran out before the peak the same two under both rules
+    def accept(end, distance, forms, other_forms, spec, other, alarms, held):
+        if len(forms) != 1:
+            return False
+        if distance >= 0:
+            return alarms == [forms[0] + hold] and len(held) == 2
+        return alarms == [end, forms[0] + hold] and held == alarms
+
+    segments = [(edge_parts(case), distance) for case, distance in enumerate(EDGE_DISTANCES)]
+    place_segments(root, "detect_window_edge", segments, 1, dict(extend_at_store=True),
+                   "extending at the store", accept)
 
 
 def spacing_parts(index, echo):
@@ -459,70 +470,18 @@ def spacing_parts(index, echo):
 def peak_spacing(root):
     """Write the peak spacing case: each short preamble opens a window, and a lone training
     symbol with an echo forms two peaks five samples apart before that window's end."""
-    prefix = "detect_spacing"
-    out = os.path.join(root, "dv", "tests", "cases")
     spacing = model_detect.PEAK_SPACING
     hold = model_detect.WINDOW_HOLD
-    print("searching the training symbol placements")
-    silence = 6000
-    stream = [np.zeros(silence, dtype=int)]
-    position = silence
-    for case, (echo, distance) in enumerate(SPACING_CASES):
-        parts = spacing_parts(case, echo)
 
-        # Find the window's end without a peak, and the forming samples
-        alone = edge_segment((parts[0], np.zeros_like(parts[1]), parts[2]), EDGE_FIRST_GAP)
-        alone_events, _ = edge_run(root, alone, position, False)
-        ends = [at for kind, at, _ in alone_events if kind == "false"]
-        if len(ends) != 1:
-            sys.exit(f"case {case}: the preamble alone gives {alone_events}, not one false alarm")
-        end = ends[0]
-        first = edge_segment(parts, EDGE_FIRST_GAP)
-        _, forms = edge_run(root, first, position, False)
-        if len(forms) != 2:
-            sys.exit(f"case {case}: the training symbol forms peaks at {forms}, not two")
-        gap = EDGE_FIRST_GAP + end - distance - forms[0]
-        print(f"case {case}: echo {echo}, window runs out at {end}, peaks formed at {forms} with gap "
-              f"{EDGE_FIRST_GAP}, trying gaps around {gap}")
+    # Keep two peaks five samples apart, whose window ends on the second under
+    # the specification's rule and on the first under the variant
+    def accept(end, distance, forms, other_forms, spec, other, alarms, held):
+        return (len(forms) == 2 and forms[1] - forms[0] == spacing and other_forms == forms
+                and alarms == [forms[1] + hold] and held == [forms[0] + hold] and len(spec) == len(other) == 1)
 
-        # Search the gap with the model, near the estimate
-        chosen = None
-        for candidate in (gap, gap - 1, gap + 1, gap - 2, gap + 2):
-            samples = edge_segment(parts, candidate)
-            spec, forms = edge_run(root, samples, position, False)
-            variant, variant_forms = edge_run(root, samples, position, False, SPACING_VARIANT)
-            alarms = [at for kind, at, _ in spec if kind == "false"]
-            held = [at for kind, at, _ in variant if kind == "false"]
-            seen = end - forms[0] if forms else None
-            print(f"  gap {candidate}: formed at {forms}, distance {seen}, false alarms {alarms}, "
-                  f"extending at spacing {SPACING_VARIANT} and up {held}")
-            if seen != distance or len(forms) != 2 or forms[1] - forms[0] != spacing or variant_forms != forms:
-                continue
-            if alarms == [forms[1] + hold] and held == [forms[0] + hold] and len(spec) == len(variant) == 1:
-                chosen = samples
-                break
-        if chosen is None:
-            sys.exit(f"case {case}: no gap ends the window on a peak formed {spacing} samples after the first")
-        stream.append(chosen)
-        position += len(chosen)
-    samples = np.concatenate(stream)
-    total = len(samples)
-    print(f"{total} samples")
-
-    # Check the whole stream under both rules
-    print("running the reference model")
-    expected, _ = edge_run(root, samples, 0, False)
-    variant, _ = edge_run(root, samples, 0, False, SPACING_VARIANT)
-    for kind, at, boundary in variant:
-        print(f"  extending at spacing {SPACING_VARIANT} and up: {kind} at sample {at}, boundary {boundary}")
-    if variant == expected:
-        sys.exit(f"a window extended only at spacing {SPACING_VARIANT} and up gives the same outcomes, so the "
-                 "case does not check the extension at the least spacing")
-    if any(kind != "false" for kind, _, _ in expected):
-        sys.exit("the lone training symbols must give false alarms only")
-    for kind, at, boundary in expected:
-        print(f"  expected {kind} at sample {at}, boundary {boundary}")
-    write_vectors(out, prefix, samples, [0] * total, [1] * total, [], [], expected, DEFAULT_CFG)
+    segments = [(spacing_parts(case, echo), distance) for case, (echo, distance) in enumerate(SPACING_CASES)]
+    place_segments(root, "detect_spacing", segments, 2, dict(extend_at_store=False, extend_spacing=SPACING_VARIANT),
+                   f"extending at spacing {SPACING_VARIANT} and up", accept)
 
 
 def run_model(root, aco, samples, epoch, enable, controls, events, default_cfg, table_age):
