@@ -1249,6 +1249,8 @@ module tb_top;
   `include "tests_frame_edges.svh"
   `include "tests_stress.svh"
   `include "tests_gaps_random.svh"
+  `include "tests_agc.svh"
+  `include "tests_evm_report.svh"
 
   // Scenario set-up
   task automatic setup_scenario();
@@ -1449,7 +1451,8 @@ module tb_top;
       default:
         if (!frame_test_setup() && !time_scenario() && !eq_setup() && !record_test_setup() &&
             !calibration_test_setup() && !random_test_setup() &&
-            !edge_test_setup() && !stress_test_setup() && !gaps_random_setup())
+            !edge_test_setup() && !stress_test_setup() && !gaps_random_setup() &&
+            !agc_setup() && !evm_report_setup())
           $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("snr=%f", snr_db));
@@ -1938,6 +1941,12 @@ module tb_top;
     end else if (gaps_random_owns()) begin
       repeat (3) @(posedge clk);
       run_gaps_random();
+    end else if (agc_owns()) begin
+      repeat (3) @(posedge clk);
+      run_agc_test();
+    end else if (evm_report_owns()) begin
+      repeat (3) @(posedge clk);
+      run_evm_report_test();
     end else begin
       repeat (3) @(posedge clk);
       adc_running <= 1'b1;
