@@ -63,6 +63,12 @@ coverage-full:
 formal:
 	python3 formal/run_formal.py --jobs $(JOBS)
 
+# Budget the unit ports that have logic on both sides, from the block netlists of make synth;
+# not run by continuous integration
+.PHONY: port-splits
+port-splits:
+	python3 scripts/gen_port_splits.py $(foreach build,$(BUILDS),$(SYNTH_DIR)/aco$(build)/$(TOP).v)
+
 # Project the frame-start share of the model's fit with the short preamble as a fourth symbol; not
 # run by continuous integration
 .PHONY: project-preamble
