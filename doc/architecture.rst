@@ -301,9 +301,12 @@ slow corner a 16 x 16 multiply takes about 1.5 ns and a 32-bit add about
   clock, the clock is counted in the unit's latency and in the ``L_FIX``
   budget, which stays at 4096 clocks.
 * Unit layouts take ``syn/pvl_unit.sdc``, which times every port against
-  the clock pin of one flip-flop of the unit, standing for the register of
-  the neighbouring unit on the same clock. Inputs and outputs carry both a
-  minimum and a maximum delay, and no path is false.
+  the clock pin of one flip-flop of the unit. A port stands for a register
+  of the neighbouring unit on the same clock, except where the connection
+  has logic on both sides, and there the two units share the period by the
+  budgets of ``syn/pvl_port_splits.sdc``. Inputs and outputs carry both a
+  minimum and a maximum delay, a driving cell and a load, and no path is
+  false.
 
 Builds
 ------

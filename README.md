@@ -175,6 +175,7 @@ integration:
 |---|---|
 | `make synth` | synthesizes both builds and reports the slack per unit |
 | `make synth-unit UNIT=name` | synthesizes one unit alone |
+| `make port-splits` | budgets the unit ports that have logic on both sides, from the netlists of `make synth` |
 | `make pnr-export`, then `make pnr` in `build/tree_COMMIT` | lays out every unit in both builds |
 | `make pnr-unit UNIT=name` | lays out one unit (`UNIT_PARAM=ACO_BUILD=1` for the ACO build) |
 | `make equiv UNIT=name [ROUTED=1]` | proves a unit's synthesis or routed netlist equal to its RTL |
@@ -228,16 +229,67 @@ Lay out one unit with `make pnr-unit UNIT=name` (add
 `UNIT_PARAM=ACO_BUILD=1` for the ACO build). The steps and the reports are
 described in `tools/README.rst`.
 
-The constraints stand for a register of the neighbouring unit on the same
-clock at every port. Port delays are timed from the clock pin of one
-flip-flop of the unit, so the neighbour's clock arrives with the latency of
-the unit's own clock tree. Inputs change from 30 ps (the clock-to-output time
-of the fastest flip-flop at the fast corner) to 375 ps after that edge.
-Outputs must arrive 375 ps before the next edge and may change from 10 ps
-after it (the flip-flop's hold time at the fast corner). Setup uncertainty is
-50 ps and hold uncertainty 20 ps, because period jitter does not enter a hold
-check. No path is false. Setup and hold are checked at the slow (WC) and the
-fast (BC) corner on the routed layout with extracted parasitics. A layout
+The block's constraints (`syn/pvl_top.sdc`) and those of a unit layout
+(`syn/pvl_unit.sdc`) take their port values from `syn/pvl_ports.sdc`. A unit
+port faces a register of the neighbouring unit on the same clock, except on
+the connections that have logic on both sides (below). Inputs change from
+30 ps (the clock-to-output time of the fastest flip-flop at the fast corner)
+to 375 ps after the edge. Outputs must arrive 375 ps before the next edge and
+may change from 10 ps after it (the flip-flop's hold time at the fast
+corner). Setup uncertainty is 50 ps and hold uncertainty 20 ps, because
+period jitter does not enter a hold check. Every input is driven by a
+`BUFx2_ASAP7_75t_R`, and every output drives 81 fF, which is a flip-flop's
+D pin behind a wire across the block: 87,000 um2 of cells at 40%
+utilization fill a core 466 um on a side, and the platform's signal wires
+hold 0.173 fF/um. No path is false.
+
+A unit layout times its ports from the clock pin of one flip-flop of the
+unit, so the neighbour's clock arrives with the latency of the unit's own
+clock tree. The block's constraints time the same values from the ideal
+clock edge, because synthesis, the equivalence check and the netlist
+simulation have no clock tree, and there the two are the same. If you lay
+out the block whole, time its ports from the clock at its registers, as
+the unit constraints do.
+
+Where a unit output comes from logic and the unit input that reads it goes
+into logic, the two layouts share the period instead of each assuming a
+register on the other side. `make port-splits` finds these connections in
+the block netlists of `make synth` of both builds (buffers and inverters
+count as wire) and writes `syn/pvl_port_splits.sdc`, which gives the
+driving unit an output delay and the receiving unit an input delay that
+leave 155 ps between them for the wire across the block, cut into four by
+repeaters. The boundary divides the longest path through the connection in
+proportion to the logic depth of each unit on it, with the unit's other
+ports register-facing, so every part keeps a share of the spare time. A
+unit synthesized alone takes the same budgets. Run `make synth` and
+`make port-splits` again when the logic next to a unit port changes.
+
+| Driving unit | Output | Receiving unit | Input | Output delay (ps) | Input delay (ps) |
+|---|---|---|---|---|---|
+| `pvl_regs` | `tbl_wr`, `tbl_rd` | `pvl_demapper` | `tbl_wr`, `tbl_rd` | 635 | 1395 |
+| `pvl_regs` | `lut_wr` | `pvl_led_lut` | `lut_wr` | 570 | 1460 |
+| `pvl_regs` | `lut_rd` | `pvl_led_lut` | `lut_rd` | 600 | 1430 |
+| `pvl_regs` | `commit_req` | `pvl_afe_front` | `commit_req` | 1445 | 585 |
+| `pvl_demapper` | `tbl_rdata` | `pvl_regs` | `tbl_rdata` | 1175 | 855 |
+| `pvl_led_lut` | `lut_rdata` | `pvl_regs` | `lut_rdata` | 1130 | 900 |
+| `pvl_led_lut` | `lut_ready` | `pvl_regs` | `lut_ready` | 615 | 1415 |
+| `pvl_afe_front` | `commit_take` | `pvl_regs` | `commit_take` | 760 | 1270 |
+| `pvl_gap_hold` | `gap_open` | `pvl_afe_front` | `gap_open` | 1195 | 835 |
+| `pvl_seq` | `ev_hdr_err` | `pvl_regs` | `ev_hdr_err` | 425 | 1605 |
+| `pvl_seq` | `ev_frame_ok` | `pvl_regs` | `ev_frame_ok` | 935 | 1095 |
+| `pvl_detect` | `det_busy` | `pvl_seq` | `det_busy` | 935 | 1095 |
+| `pvl_llr_out` | `llr_idle` | `pvl_seq` | `llr_idle` | 1010 | 1020 |
+| `pvl_stats_report` | `rpt_idle` | `pvl_seq` | `rpt_idle` | 1275 | 755 |
+| `pvl_chest` | `sco_err`, `pg_slope` | `pvl_sco`, `pvl_eq_track` | `sco_err`, `pg_slope` | 935 | 1095 |
+| `pvl_chest` | `sco_err_valid`, `pg_valid` | `pvl_sco`, `pvl_eq_track` | `sco_err_valid`, `pg_valid` | 1170 | 860 |
+| `pvl_chest` | `pg_gain_re`, `pg_gain_im` | `pvl_eq_track` | `pg_gain_re`, `pg_gain_im` | 935 | 1095 |
+
+The channel estimator's `sco_err` and `pg_slope` carry the same value, as
+do `sco_err_valid` and `pg_valid`, so synthesis drives both readers from
+either port, and both ports take the budget.
+
+Setup and hold are checked at the slow (WC) and the fast (BC) corner on the
+routed layout with extracted parasitics. A layout
 passes when the router reports no DRC violation, `check_wiring` finds no open
 or unrouted net, and no slack is negative at either corner. A missing or
 unparsed report section fails the check.
