@@ -204,14 +204,10 @@ requirements' own figures.
 | Formal proofs | every proof decided and passing | 22 of 22 pass, the slowest in 181 s, 184 s for all on 8 jobs | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 97 rows, 50 of them in control logic: 89 killed, 7 proved equivalent, 1 waived | `make mutants` |
 | Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | met: 97.9% of lines (1,717 of 1,753 points) and 98.9% of branches (1,937 of 1,958), 74 of 74 cover-point bins, from the 38 tests of the coverage lists; a whole pass of every test on earlier RTL reached 97.9% and 98.9% | `make coverage` (`make coverage-full` for the whole pass) |
-| Synthesis, DCO build | 533.33 MHz | 449,812 cells, 87,130 um2, 74 macros, +29 ps by the layout estimate at the slow corner | `make synth` |
-| Synthesis, ACO build | 533.33 MHz | 447,321 cells, 87,014 um2, 74 macros, +1 ps by the layout estimate | `make synth` |
+| Synthesis, DCO build | 533.33 MHz | 450,019 cells, 87,139 um2, 74 macros, +39 ps by the layout estimate at the slow corner | `make synth` |
+| Synthesis, ACO build | 533.33 MHz | 446,735 cells, 86,939 um2, 74 macros, +29 ps by the layout estimate | `make synth` |
 
-The synthesis figures were measured on the RTL of commit 31c7f8a. The
-release's RTL differs from it only in `rtl/pvl_detect.v`, which loads the
-peak spacing register from the wire that computes its next value instead of
-repeating that rule, and `make equiv UNIT=pvl_detect ROUTED=1` proves the
-detection layouts of 31c7f8a equal to the release's RTL in both builds.
+The synthesis figures were measured on commit c94aca0.
 
 ## Unit layouts
 
@@ -294,59 +290,58 @@ passes when the router reports no DRC violation, `check_wiring` finds no open
 or unrouted net, and no slack is negative at either corner. A missing or
 unparsed report section fails the check.
 
-The table gives the results with the commit of the RTL each was measured on.
-Every unit's RTL files in these commits are the same as in the release,
-except for `rtl/pvl_defs.vh`, whose release version also holds the macros
-of the `VERSION` register, which only the register file reads, and
-`rtl/pvl_detect.v`, whose release form the detection layouts are proved
-equal to (see Measured results). The
-routed netlist column is the result of `make equiv UNIT=name ROUTED=1`: the
-routed netlist is proved equal to the RTL with free registers, and equal to
-the synthesis netlist that it was laid out from, register by register. The
-channel estimator's direct proof does not decide within its budget (the RAM
-macro pins and four registers that the checker cannot pair stay open), so
-`make equiv UNIT=pvl_chest ROUTED=1 VIA_SYNTHESIS=1` proves it in two
-steps: the synthesis netlist it was laid out from against the RTL, and the
-routed netlist against that netlist register by register. The pairing of
-the RTL's registers with those of synthesis stays open, because synthesis
-merges and removes registers. Cell area includes the macros. Every unit
-meets hold at the common margin with no setting of its own, and no path
-needed a change of the RTL or of the clock.
+The table gives the results with the commit that each layout was made
+from. The routed netlist column is the result of `make equiv UNIT=name
+ROUTED=1`: the routed netlist is proved equal to the RTL with free
+registers, and equal to the synthesis netlist that it was laid out from,
+register by register. The channel estimator's direct proof does not decide
+within its budget (the RAM macro pins and four registers that the checker
+cannot pair stay open), so `make equiv UNIT=pvl_chest ROUTED=1
+VIA_SYNTHESIS=1` proves it in two steps: the synthesis netlist it was laid
+out from against the RTL, and the routed netlist against that netlist
+register by register. The pairing of the RTL's registers with those of
+synthesis stays open, because synthesis merges and removes registers. Cell
+area includes the macros. Port delays are the same at both corners, so the
+worst setup path of a unit with split ports often ends or starts at such a
+port at the fast corner. Every unit meets hold at the common margin with no
+setting of its own, and no path needed a change of the RTL or of the clock.
 
 | Unit | Build | RTL commit | Cell area (um2) | Setup slack WC / BC | Hold slack WC / BC | Input hold slack WC / BC | Routed netlist | Result |
 |---|---|---|---|---|---|---|---|---|
-| SCO loop | DCO | c039a5b | 422 | +416.3 / +1038.9 ps | +38.4 / +18.6 ps | +38.4 / +20.2 ps | proved | met |
-| DC bias | DCO | c039a5b | 550 | +563.9 / +1155.8 ps | +37.0 / +17.6 ps | +37.0 / +19.4 ps | proved | met |
-| Gap hold | DCO | 07c9375 | 89 | +410.3 / +946.3 ps | +34.4 / +20.1 ps | +34.4 / +20.6 ps | proved | met |
-| Sequencer | DCO | 11ffb15 | 1,654 | +565.5 / +885.6 ps | +33.9 / +18.8 ps | +33.9 / +20.3 ps | proved | met |
-| Sequencer | ACO | 11ffb15 | 1,609 | +560.0 / +927.5 ps | +40.9 / +19.0 ps | +40.9 / +20.8 ps | proved | met |
-| Sample buffer | DCO | 11ffb15 | 1,719 | +597.6 / +1047.1 ps | +33.8 / +18.0 ps | +33.8 / +18.0 ps | proved | met |
-| Resampler | DCO | 11ffb15 | 1,914 | +415.7 / +996.5 ps | +38.9 / +14.5 ps | +38.9 / +19.4 ps | proved | met |
-| AFE front | DCO | c039a5b | 3,372 | +124.2 / +790.9 ps | +39.5 / +16.1 ps | +39.5 / +20.5 ps | proved | met |
-| AFE front | ACO | c039a5b | 3,360 | +114.6 / +783.8 ps | +29.9 / +18.0 ps | +29.9 / +18.7 ps | proved | met |
-| LED LUT | DCO | 7a25a30 | 3,510 | +349.5 / +911.7 ps | +20.2 / +15.8 ps | +20.2 / +15.8 ps | proved | met |
-| Pilot tracking | DCO | 11ffb15 | 3,946 | +182.9 / +844.9 ps | +30.2 / +16.8 ps | +30.2 / +18.5 ps | proved | met |
-| Register file | DCO | 9f3bf84 | 4,306 | +436.6 / +761.1 ps | +35.5 / +18.9 ps | +35.5 / +18.9 ps | proved | met |
-| Register file | ACO | 9f3bf84 | 4,369 | +402.4 / +746.3 ps | +30.4 / +17.2 ps | +30.4 / +17.9 ps | proved | met |
-| LLR output | DCO | 7a25a30 | 4,672 | +397.9 / +940.0 ps | +34.7 / +19.0 ps | +34.7 / +19.7 ps | proved | met |
-| Detection | DCO | 31c7f8a | 4,723 | +409.5 / +985.9 ps | +36.2 / +17.4 ps | +36.2 / +19.4 ps | proved | met |
-| Detection | ACO | 31c7f8a | 4,734 | +415.0 / +957.8 ps | +46.4 / +16.2 ps | +46.4 / +21.6 ps | proved | met |
-| Demapper | DCO | c039a5b | 5,241 | +277.7 / +1072.3 ps | +35.9 / +17.7 ps | +35.9 / +21.4 ps | proved | met |
-| Demapper | ACO | c039a5b | 5,254 | +327.4 / +1098.3 ps | +41.5 / +17.2 ps | +41.5 / +19.8 ps | proved | met |
-| Statistics and report | DCO | c039a5b | 5,664 | +361.4 / +912.1 ps | +37.7 / +18.8 ps | +37.7 / +19.7 ps | proved | met |
-| Statistics and report | ACO | c039a5b | 5,671 | +356.3 / +889.9 ps | +41.4 / +17.5 ps | +41.4 / +19.9 ps | proved | met |
-| Equalizer | DCO | c039a5b | 10,362 | +186.8 / +870.8 ps | +19.5 / +14.8 ps | +19.5 / +17.0 ps | proved | met |
-| Equalizer | ACO | c039a5b | 10,272 | +211.7 / +883.2 ps | +42.8 / +16.1 ps | +42.8 / +23.7 ps | proved | met |
-| FFT | DCO | 11ffb15 | 11,088 | +324.2 / +997.5 ps | +34.0 / +13.9 ps | +34.0 / +21.4 ps | proved | met |
-| Channel estimation | DCO | 07c9375 | 32,243 | +170.2 / +829.3 ps | +39.9 / +15.8 ps | +39.9 / +19.4 ps | proved through synthesis (754 s) | met |
-| Channel estimation | ACO | 07c9375 | 32,232 | +153.6 / +822.9 ps | +38.3 / +15.0 ps | +38.3 / +19.8 ps | proved through synthesis (799 s) | met |
+| Gap hold | DCO | c94aca0 | 89 | +112.8 / +184.2 ps | +35.2 / +19.7 ps | +35.2 / +19.7 ps | proved | met |
+| SCO loop | DCO | c94aca0 | 429 | +422.9 / +680.4 ps | +36.2 / +19.5 ps | +36.2 / +21.8 ps | proved | met |
+| DC bias | DCO | c94aca0 | 563 | +566.0 / +1163.8 ps | +37.7 / +19.9 ps | +37.7 / +20.2 ps | proved | met |
+| Sequencer | DCO | c94aca0 | 1,674 | +532.2 / +670.0 ps | +39.6 / +19.2 ps | +39.6 / +20.0 ps | proved | met |
+| Sequencer | ACO | c94aca0 | 1,636 | +489.9 / +649.5 ps | +37.8 / +18.3 ps | +37.8 / +18.3 ps | proved | met |
+| Sample buffer | DCO | c94aca0 | 1,715 | +593.3 / +1046.5 ps | +32.8 / +19.2 ps | +32.8 / +19.2 ps | proved | met |
+| Resampler | DCO | c94aca0 | 1,913 | +404.5 / +983.0 ps | +33.3 / +18.6 ps | +33.3 / +18.8 ps | proved | met |
+| AFE front | DCO | c94aca0 | 3,397 | +67.4 / +144.3 ps | +28.6 / +16.2 ps | +28.6 / +16.2 ps | proved | met |
+| AFE front | ACO | c94aca0 | 3,384 | +86.9 / +154.9 ps | +41.2 / +18.2 ps | +41.2 / +20.3 ps | proved | met |
+| LED LUT | DCO | c94aca0 | 3,536 | +72.0 / +196.4 ps | +37.4 / +17.5 ps | +37.4 / +19.2 ps | proved | met |
+| Pilot tracking | DCO | c94aca0 | 3,947 | +157.5 / +663.5 ps | +39.2 / +16.9 ps | +39.2 / +19.0 ps | proved | met |
+| LLR output | DCO | c94aca0 | 4,681 | +375.7 / +600.8 ps | +39.2 / +19.3 ps | +39.2 / +20.1 ps | proved | met |
+| Detection | DCO | c94aca0 | 4,731 | +434.5 / +673.5 ps | +40.8 / +17.3 ps | +40.8 / +22.2 ps | proved | met |
+| Detection | ACO | c94aca0 | 4,725 | +417.1 / +664.0 ps | +29.3 / +15.7 ps | +29.3 / +19.8 ps | proved | met |
+| Register file | DCO | c94aca0 | 4,929 | +101.1 / +160.9 ps | +43.0 / +18.5 ps | +43.0 / +20.1 ps | proved | met |
+| Register file | ACO | c94aca0 | 4,836 | +87.8 / +154.7 ps | +41.6 / +19.9 ps | +41.6 / +20.4 ps | proved | met |
+| Demapper | DCO | c94aca0 | 5,290 | +78.1 / +236.6 ps | +40.6 / +18.8 ps | +40.6 / +21.5 ps | proved | met |
+| Demapper | ACO | c94aca0 | 5,276 | +105.5 / +246.9 ps | +49.1 / +16.9 ps | +49.1 / +16.9 ps | proved | met |
+| Statistics and report | DCO | c94aca0 | 5,686 | +215.5 / +412.8 ps | +34.0 / +18.7 ps | +34.0 / +18.7 ps | proved | met |
+| Statistics and report | ACO | c94aca0 | 5,670 | +270.6 / +415.5 ps | +33.7 / +18.0 ps | +33.7 / +20.0 ps | proved | met |
+| Equalizer | DCO | c94aca0 | 10,354 | +226.8 / +885.1 ps | +35.3 / +14.2 ps | +35.3 / +19.0 ps | proved | met |
+| Equalizer | ACO | c94aca0 | 10,249 | +207.5 / +908.5 ps | +31.2 / +15.8 ps | +31.2 / +18.6 ps | proved | met |
+| FFT | DCO | c94aca0 | 11,038 | +340.4 / +969.3 ps | +38.6 / +9.3 ps | +38.6 / +22.0 ps | proved | met |
+| Channel estimation | DCO | c94aca0 | 32,100 | +205.1 / +473.7 ps | +35.8 / +12.8 ps | +40.3 / +22.0 ps | proved through synthesis (994 s) | met |
+| Channel estimation | ACO | c94aca0 | 32,137 | +172.6 / +513.9 ps | +43.2 / +14.9 ps | +43.2 / +20.4 ps | not run | met |
 
 The per-unit worst slack of the whole-design synthesis (`make synth`,
-`build/synth/acoN/units.rpt`, RTL of 31c7f8a) is taken before any buffering,
-with ideal clocks and wire loads by fan-out alone. It is negative in ten
-units in at least one build, by up to 193 ps in the equalizer
-(`weakness:unit-timing` in `dv/known_issues.list` gives every figure). Every
-one of these units meets the clock in its own layout above.
+`build/synth/acoN/units.rpt`, commit c94aca0) is taken before any
+buffering, with ideal clocks and wire loads by fan-out alone, and the 81 fF
+of a block output sits on the cell that drives it. It is negative in eight
+units in at least one build, by up to 294 ps in the register file of the
+ACO build, whose `s_apb_pready` also feeds its own logic
+(`weakness:unit-timing` in `dv/known_issues.list` gives every figure).
+Every one of these units meets the clock in its own layout above.
 
 The full design has not been placed and routed, and no netlist of the full
 design has been proved equal to the RTL.
@@ -363,8 +358,8 @@ of the top and of the register file bind to this netlist.
 
 | Test | Target | Measured | Measured by |
 |---|---|---|---|
-| `top_clean_mod2`, DCO netlist (RTL of 31c7f8a) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (132 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
-| `top_clean_mod2_aco`, ACO netlist (RTL of 31c7f8a) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (124 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
+| `top_clean_mod2`, DCO netlist (commit c94aca0) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (116 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
+| `top_clean_mod2_aco`, ACO netlist (commit c94aca0) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (135 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
 
 `make netlist-sim UNIT=name TEST=test` runs a unit test on the unit's gate
 netlist. Where a unit holds RAM wrappers or other modules that carry bound
