@@ -24,11 +24,12 @@ the use of the lower rail of ``CLIP_LEVELS`` and the ambient estimate, which
 the ACO build gives in AFE units (datapath specification, Guard background
 and fine gain).
 
-While ``rst_n`` is low and in the first clock after it rises, every output is
-idle (``m_llr_tvalid``, ``m_rpt_tvalid``, ``m_gain_apply`` and ``irq`` low,
-``s_apb_pready`` low) and no transfer is accepted: an ADC sample presented in
-those clocks is ignored, and an APB access is held with ``pready`` low. From
-the second clock after release every port operates normally. The block has a
+While ``rst_n`` is low and in the clock whose rising edge first samples it
+high, every output is idle (``m_llr_tvalid``, ``m_rpt_tvalid``,
+``m_gain_apply`` and ``irq`` low, ``s_apb_pready`` low) and no transfer is
+accepted: an ADC sample presented in those clocks is ignored, and an APB
+access is held with ``pready`` low. From the next clock on, every port
+operates normally. The block has a
 single clock domain, so no reset of one domain alone exists.
 
 The soft reset (``CTRL.SOFT_RESET``) and clearing ``CTRL.ENABLE`` flush the

@@ -108,7 +108,7 @@ register.
 * ``level`` is the number of words written and not yet read. It changes in
   the clock after a write or a read.
 * ``s_ready`` is ``level < DEPTH``. It is low while ``rst_n`` is low and in
-  the first clock after it rises.
+  the clock whose rising edge first samples it high.
 * A word written into an empty FIFO is on ``m_data`` with ``m_valid`` three
   clocks after the clock in which it was accepted. With ``m_ready`` held
   high, one word leaves every clock.
