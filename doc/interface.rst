@@ -478,7 +478,8 @@ by the report stream.
 Registers
 ---------
 
-All registers are 32 bits wide at word addresses. Register accesses complete
+All registers are 32 bits wide at word addresses. Bits that no field names
+read as zero and ignore writes. Register accesses complete
 with zero wait states. RAM window accesses complete with one wait state,
 except a LUT window access that meets the datapath (Requests that meet).
 ``PSLVERR`` is returned for an unmapped address, a write to a read-only
