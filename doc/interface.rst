@@ -489,7 +489,8 @@ while ``COMMIT_PENDING`` is set, a RAM-window write with a partial strobe, a
 loading-table write with an entry above 10, and any address that is not a
 multiple of 4. An access that gets ``PSLVERR`` changes nothing, and a read
 that gets it returns zero. A refused RAM-window access still takes its wait
-state. An access is judged in its first access clock (the clock with
+state. An unmapped or unaligned address, also one inside a window's range,
+completes with no wait state. An access is judged in its first access clock (the clock with
 ``PENABLE`` high), and a RAM-window access keeps that verdict until it
 completes. ``COMMIT_PENDING`` counts as set up to and including the clock of
 the commit's completion and as clear from the next clock. ``BACKGROUND``, ``AMBIENT``, ``FINE_OFFSET`` and ``SCO_RATE`` hold
