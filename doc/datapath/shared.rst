@@ -114,7 +114,8 @@ register.
   high, one word leaves every clock.
 * ``m_valid`` is never withdrawn while ``m_ready`` is low, and ``m_data``
   holds while ``m_valid & !m_ready``.
-* ``flush`` and ``rst_n`` empty the FIFO in the clock they are sampled.
+* ``flush`` and ``rst_n`` empty the FIFO in the clock they are sampled, and a
+  word written in that clock is dropped.
 
 Reciprocal
 ~~~~~~~~~~
