@@ -573,7 +573,9 @@ Offset   Register      Reset       Fields
 0x110    AGC_LIMITS    0x00103F00  [5:0] MIN_CODE, [13:8] MAX_CODE, [31:16] SAT_LIMIT
 0x114    DET_THRESH    0x40008000  [15:0] trigger level, [31:16] release level, both
                                    unsigned Q0.16 on the trigger ratio of the
-                                   datapath specification (Autocorrelation trigger)
+                                   datapath specification (Autocorrelation trigger).
+                                   The release level must not exceed the trigger
+                                   level.
 0x118    XCORR_THRESH  see below   [15:0] peak level, unsigned Q0.16; reset value
                                    0x00004000 in the DCO build and 0x00001800 in
                                    the ACO build
