@@ -651,7 +651,8 @@ because the datapath is empty. The taken sample and every later sample carry the
 new epoch (``STATUS.EPOCH`` toggles). ``COMMIT_PENDING`` clears when the
 tagged sample has left the sample buffer and every frame that began before
 the commit has ended at both output streams, so a commit on an idle link
-clears within 2100 clocks of being taken. Detection rejects and counts a
+clears 2,048 accepted samples after it was taken, about 2,100 clocks with a
+sample in every clock. Detection rejects and counts a
 candidate whose short preamble began before the tagged sample.
 
 Requests that meet
