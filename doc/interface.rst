@@ -687,7 +687,8 @@ Counter increment and read             the read returns the value before the inc
 =====================================  ===============================================
 
 A LUT window access that meets the datapath gets one wait state for every
-clock in which the datapath reads the addressed bank. The word is read or
+clock in which the datapath reads the addressed bank. The datapath reads a
+bank only for samples whose configuration has ``LUT_EN`` set. The word is read or
 written in the first clock in which the datapath does not read that bank,
 and the access completes in the clock after it. After a commit that swaps
 banks, with a sample accepted in every clock, the access therefore waits
