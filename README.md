@@ -206,6 +206,11 @@ requirements' own figures.
 | Synthesis, DCO build | 533.33 MHz | 449,812 cells, 87,130 um2, 74 macros, +29 ps by the layout estimate at the slow corner | `make synth` |
 | Synthesis, ACO build | 533.33 MHz | 447,321 cells, 87,014 um2, 74 macros, +1 ps by the layout estimate | `make synth` |
 
+In both builds, SNR is the variance of the noise-free received light
+(ambient light excluded) over the data bodies of all frames in the stimulus
+stream, divided by the variance of the Gaussian noise that the reference
+model adds at the mean received level.
+
 The synthesis figures were measured on the RTL of commit 31c7f8a. The
 release's RTL differs from it only in `rtl/pvl_detect.v`, which loads the
 peak spacing register from the wire that computes its next value instead of
