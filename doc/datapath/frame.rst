@@ -127,6 +127,8 @@ ends at once on
   record exists.
 * ``flush`` in clock t, which ends every open record.
 
+A flush also ends a record in its end hold, with ABORTED added.
+
 Ended records give one ``fr_valid`` a clock, in the order in which the
 records were opened: an ended record reports only once every older record
 has reported. With no older record open, a frame finished in clock t
@@ -353,5 +355,6 @@ presented a beat that is not its last, the abort beat (``tdata`` zero,
 is taken, or in clock t + 1 when no beat is presented. A presented last beat
 is held and taken as usual, with no abort beat. A report that has presented
 no beat ends silently. A report captured in clock t - 1 survives the flush
-and is sent with zero subcarrier fields, and so is every report of a frame
-that the flush ended.
+and keeps its status, although its frame's LLR stream can still end with an
+abort beat. It is sent with zero subcarrier fields, and so is every report of
+a frame that the flush ended.
