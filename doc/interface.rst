@@ -24,11 +24,12 @@ the use of the lower rail of ``CLIP_LEVELS`` and the ambient estimate, which
 the ACO build gives in AFE units (datapath specification, Guard background
 and fine gain).
 
-While ``rst_n`` is low and in the first clock after it rises, every output is
-idle (``m_llr_tvalid``, ``m_rpt_tvalid``, ``m_gain_apply`` and ``irq`` low,
-``s_apb_pready`` low) and no transfer is accepted: an ADC sample presented in
-those clocks is ignored, and an APB access is held with ``pready`` low. From
-the second clock after release every port operates normally. The block has a
+While ``rst_n`` is low and in the clock whose rising edge first samples it
+high, every output is idle (``m_llr_tvalid``, ``m_rpt_tvalid``,
+``m_gain_apply`` and ``irq`` low, ``s_apb_pready`` low) and no transfer is
+accepted: an ADC sample presented in those clocks is ignored, and an APB
+access is held with ``pready`` low. From the next clock on, every port
+operates normally. The block has a
 single clock domain, so no reset of one domain alone exists.
 
 The soft reset (``CTRL.SOFT_RESET``) and clearing ``CTRL.ENABLE`` flush the
@@ -477,7 +478,8 @@ by the report stream.
 Registers
 ---------
 
-All registers are 32 bits wide at word addresses. Register accesses complete
+All registers are 32 bits wide at word addresses. Bits that no field names
+read as zero and ignore writes. Register accesses complete
 with zero wait states. RAM window accesses complete with one wait state,
 except a LUT window access that meets the datapath (Requests that meet).
 ``PSLVERR`` is returned for an unmapped address, a write to a read-only
@@ -487,7 +489,8 @@ while ``COMMIT_PENDING`` is set, a RAM-window write with a partial strobe, a
 loading-table write with an entry above 10, and any address that is not a
 multiple of 4. An access that gets ``PSLVERR`` changes nothing, and a read
 that gets it returns zero. A refused RAM-window access still takes its wait
-state. An access is judged in its first access clock (the clock with
+state. An unmapped or unaligned address, also one inside a window's range,
+completes with no wait state. An access is judged in its first access clock (the clock with
 ``PENABLE`` high), and a RAM-window access keeps that verdict until it
 completes. ``COMMIT_PENDING`` counts as set up to and including the clock of
 the commit's completion and as clear from the next clock. ``BACKGROUND``, ``AMBIENT``, ``FINE_OFFSET`` and ``SCO_RATE`` hold
@@ -570,7 +573,9 @@ Offset   Register      Reset       Fields
 0x110    AGC_LIMITS    0x00103F00  [5:0] MIN_CODE, [13:8] MAX_CODE, [31:16] SAT_LIMIT
 0x114    DET_THRESH    0x40008000  [15:0] trigger level, [31:16] release level, both
                                    unsigned Q0.16 on the trigger ratio of the
-                                   datapath specification (Autocorrelation trigger)
+                                   datapath specification (Autocorrelation trigger).
+                                   The release level must not exceed the trigger
+                                   level.
 0x118    XCORR_THRESH  see below   [15:0] peak level, unsigned Q0.16; reset value
                                    0x00004000 in the DCO build and 0x00001800 in
                                    the ACO build
@@ -646,7 +651,8 @@ because the datapath is empty. The taken sample and every later sample carry the
 new epoch (``STATUS.EPOCH`` toggles). ``COMMIT_PENDING`` clears when the
 tagged sample has left the sample buffer and every frame that began before
 the commit has ended at both output streams, so a commit on an idle link
-clears within 2100 clocks of being taken. Detection rejects and counts a
+clears 2,048 accepted samples after it was taken, about 2,100 clocks with a
+sample in every clock. Detection rejects and counts a
 candidate whose short preamble began before the tagged sample.
 
 Requests that meet
@@ -681,7 +687,8 @@ Counter increment and read             the read returns the value before the inc
 =====================================  ===============================================
 
 A LUT window access that meets the datapath gets one wait state for every
-clock in which the datapath reads the addressed bank. The word is read or
+clock in which the datapath reads the addressed bank. The datapath reads a
+bank only for samples whose configuration has ``LUT_EN`` set. The word is read or
 written in the first clock in which the datapath does not read that bank,
 and the access completes in the clock after it. After a commit that swaps
 banks, with a sample accepted in every clock, the access therefore waits

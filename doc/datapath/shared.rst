@@ -108,13 +108,14 @@ register.
 * ``level`` is the number of words written and not yet read. It changes in
   the clock after a write or a read.
 * ``s_ready`` is ``level < DEPTH``. It is low while ``rst_n`` is low and in
-  the first clock after it rises.
+  the clock whose rising edge first samples it high.
 * A word written into an empty FIFO is on ``m_data`` with ``m_valid`` three
   clocks after the clock in which it was accepted. With ``m_ready`` held
   high, one word leaves every clock.
 * ``m_valid`` is never withdrawn while ``m_ready`` is low, and ``m_data``
   holds while ``m_valid & !m_ready``.
-* ``flush`` and ``rst_n`` empty the FIFO in the clock they are sampled.
+* ``flush`` and ``rst_n`` empty the FIFO in the clock they are sampled, and a
+  word written in that clock is dropped.
 
 Reciprocal
 ~~~~~~~~~~
