@@ -239,6 +239,8 @@ static struct {
     int backoff;
     int gain_delay;
     int settle;
+    double tia_step_db;
+    int ac_coupled;
     int adc_offset;
     int fine_ref;
     int lut_bias;
@@ -798,6 +800,17 @@ void pvl_model_set_gain_delay(int samples)
     model.gain_delay = samples;
 }
 
+/*
+ * Give the TIA a step in dB per code (0 keeps 16 steps an octave), and
+ * couple the front end by AC, which puts the idle level at mid-scale
+ */
+void pvl_model_set_tia(double step_db, int ac_coupled)
+{
+    ensure_init();
+    model.tia_step_db = step_db;
+    model.ac_coupled = ac_coupled ? 1 : 0;
+}
+
 void pvl_model_set_frames(int count)
 {
     ensure_init();
@@ -1354,6 +1367,8 @@ int pvl_model_build(void)
 /* TIA gain */
 static double tia_gain(int code)
 {
+    if (model.tia_step_db > 0.0)
+        return pow(10.0, (code - UNITY_GAIN_CODE) * model.tia_step_db / 20.0);
     return pow(2.0, (code - UNITY_GAIN_CODE) / GAIN_STEPS_PER_OCTAVE);
 }
 
@@ -1419,6 +1434,9 @@ int pvl_model_next_adc(void)
                         model.noise_shot * (level > 0 ? level : 0));
     double value = level + sigma * rng_gauss(model.rng);
     double adc = floor(model.channel.adc_scale * tia_gain(code) * value + 0.5);
+    if (model.ac_coupled)
+        adc = floor(model.channel.adc_scale * tia_gain(code) * (value - model.idle_level) +
+                    (ADC_MAX + 1) / 2 + 0.5);
     if (adc < 0)
         adc = 0;
     if (adc > ADC_MAX)

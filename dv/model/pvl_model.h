@@ -18,6 +18,7 @@ void pvl_model_set_seed(int seed);
 void pvl_model_set_lead_in(int samples);
 void pvl_model_set_backoff(int samples);
 void pvl_model_set_gain_delay(int samples);
+void pvl_model_set_tia(double step_db, int ac_coupled);
 void pvl_model_set_frames(int count);
 void pvl_model_set_frame(int frame, int mod, int table, int nsym, int guard);
 void pvl_model_set_frame_gain(int frame, int code);
