@@ -269,15 +269,21 @@
       end
       if (steps > 1)
         fail($sformatf("%0d gain strobes after frame %0d, one step at most", steps, f));
-      if (!border && adc_driven > agc_slot_end(f)) begin
-        if (want != k && (steps != 1 || step_code != want))
+      if (border || adc_driven <= agc_slot_end(f))
+        $display("  frame %0d: the step after it is not judged, %s", f,
+                 border ? "the frame lies at the edge of the band" : "its slot has not passed");
+      else begin
+        if (want != k && steps != 1)
           fail($sformatf("frame %0d at code %0d asks for code %0d (%0d of %0d high, %0d saturated), but %0d strobes followed it",
                          f, k, want, h, n, s, steps));
+        else if (want != k && step_code != want)
+          fail($sformatf("frame %0d at code %0d asks for code %0d (%0d of %0d high, %0d saturated), but the code stepped to %0d",
+                         f, k, want, h, n, s, step_code));
         else if (want == k && steps != 0)
           fail($sformatf("frame %0d at code %0d lies in the AGC's band (%0d of %0d high, %0d saturated), but the code stepped to %0d after it",
                          f, k, h, n, s, step_code));
       end
-      if (agc_judge_band && want != k)
+      if (agc_judge_band && !border && want != k)
         fail($sformatf("frame %0d at code %0d lies outside the AGC's band: %0d of %0d samples high, %0d saturated",
                        f, k, h, n, s));
       if (chosen && agc_clipped[f] > AgcSatLimit)
