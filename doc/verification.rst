@@ -1471,6 +1471,22 @@ top_gaps_random_aco        and loading table, 1 to 40 symbols with one frame of 
                            and one that takes a tag held far ahead by a long
                            pause as not yet due, the DCO row failed on both and
                            the ACO row on the first only
+top_agc_guard,             four QPSK frames of three symbols at 28 dB with guards of
+top_agc_guard_aco          exactly 4,352 samples (6,000 before the first), near
+                           ``AGC_TARGET`` (``|4c|`` about 2,100 RMS at code 16 in the
+                           DCO build and 2,000 in the ACO build) over quiet guards,
+                           from code 16 with ``GAIN_DELAY`` 16, ``SETTLE`` 32 and the
+                           model's TIA of 16 steps an octave. Checked as described
+                           under AGC gap tests below
+top_agc_settle,            as top_agc_guard with frames of eight symbols at 30 dB,
+top_agc_settle_aco         ``GAIN_DELAY`` and ``SETTLE`` 200 and frames weak enough
+                           (``|4c|`` about 640 RMS at code 16 in the DCO build and
+                           540 in the ACO build) that the frame rule asks for one
+                           code up after every frame
+top_agc_idle,              90,000 guard samples from code 0, then three QPSK frames of
+top_agc_idle_aco           two symbols with guards of 6,000 at 40 dB, with
+                           ``MAX_CODE`` 40 and a TIA of 1 dB per code. The frames lie
+                           in the AGC's band at code 0 (``|4c|`` 1,200 RMS)
 =========================  ===========================================================
 
 The LUT scenarios program bank 1 with the inverse of the channel's power-current
@@ -1503,6 +1519,47 @@ leaves that error out. It linearizes the LED with the exact inverse curve and
 the guard ambient whatever ``LUT_EN`` is, so the LUT scenarios judge hard
 decisions only on the frames that pass the LUT, and the frames without it are
 checked by their bit-exact LLRs.
+
+AGC gap tests
+-------------
+
+The AGC gap tests run the AGC on frames at the minimum guard and on long
+idle guards. The model's front end is AC-coupled in the DCO build, so the
+guard lies at mid-scale (c = 0) whatever the gain code and ``ADC_OFFSET``
+stays 0. In the ACO build the guard is dark, near code 0, and ``ADC_OFFSET``
+removes mid-scale. ``pvl_model_set_tia`` gives the model a TIA step in dB
+per code and the AC coupling, and the TIA gain table holds the model's
+inverse gain of every code. The testbench commits the configuration while
+the receiver is disabled and before the first sample, then commits
+``MANUAL_CODE`` at the start code and waits for its strobe, and then sets
+``AGC_EN`` and enables the receiver, all within the first 1,000 samples.
+The model follows every strobe from its switch sample.
+
+The testbench applies the frame rule (datapath specification, AFE, AGC) to
+every frame from the ADC codes that it sends, at the code in force at B,
+over the samples from B + 1216, where detection takes the training pair, to
+E - 1. E is ``frame_end_index``, B + 4352 + 1088 N - 64. A frame whose
+saturated count lies between 8 and 32, or whose high count lies within 10%
+of n / 2 or n / 16, is at the edge of the band, and the step after it is not
+judged. The stimuli keep every frame away from the edges. The tests check
+the following:
+
+* every frame is received: its report with the header as sent, every LLR
+  and report field equal to the model's bit-exact path, and ``CNT_REJECT``
+  0,
+* no strobe's switch sample or settling samples (the switch sample and the
+  ``SETTLE`` - 1 after it) fall in the short preamble or training of any
+  frame, B - 1152 to B + 2111,
+* every strobe after ``AGC_EN`` is set comes after the end of a frame and
+  meets t + ``GAIN_DELAY`` + ``SETTLE`` <= E + 4352 - w for that frame, with
+  t the index of the sample accepted in the strobe clock and
+  w = ((E - B) mod 2^24 >> 13) + 16,
+* exactly one strobe follows a frame for which the rule asks for a step,
+  to the code that the rule gives, and none follows a frame in the band,
+* in top_agc_guard and top_agc_idle every frame lies in the band, so the
+  code holds through guards of any length,
+* a frame received at a code that an AGC strobe chose clips no more than
+  ``SAT_LIMIT`` (16) samples from B - 1152 to E - 1.
 
 Equalizer observation point
 ---------------------------
@@ -2353,7 +2410,11 @@ Peak decided at m + 2 (mark at m) 0, 3 and 7 samples before    detect_window_edg
 its window runs out, and one sample after it ran out
 Window whose last extension comes from a peak formed five      detect_spacing
 samples after the previous one
-Gain change between back-to-back frames                        top_gain_change
+Gain change between back-to-back frames                        top_gain_change,
+                                                               top_agc_guard,
+                                                               top_agc_guard_aco,
+                                                               top_agc_settle,
+                                                               top_agc_settle_aco
 ``rst_n`` under frame traffic with random ``tready`` and an    top_random_*, top_random_aco_*
 APB access across the release
 Commits with bank swaps at random points of data and guards    top_random_*, top_random_aco_*
@@ -2792,8 +2853,10 @@ Corner: false alarm before a preamble   detect_frames, detect_aco, top_false_ala
                                                                                       and at the top bursts that repeat at lag
                                                                                       512 ending 300 and 3000 samples before
                                                                                       the preamble, with CNT_FALSE checked
-Corner: gain change between             top_gain_change                               one-symbol frames at the minimum guard
-back-to-back frames                                                                   with alternating gain codes
+Corner: gain change between             top_gain_change, top_agc_guard,               one-symbol frames at the minimum guard
+back-to-back frames                     top_agc_guard_aco, top_agc_settle,            with alternating gain codes, and AGC
+                                        top_agc_settle_aco                            steps after frames at the minimum guard
+                                                                                      that settle before the next preamble
 Corner: ambient step mid-frame          afe_front_random, top_ambient_step,           frames with flicker and an ambient step,
                                         top_lut_ambient_step,                         and a step inside a frame at the top with
                                         top_lut_ambient_step_aco                      the LUT in bypass and, in both builds,
