@@ -705,6 +705,15 @@ gap as defined for the commit. A candidate whose short preamble or training
 symbols overlap a gain change or its settling is rejected and counted in
 ``CNT_REJECT``.
 
+With ``AGC_EN`` set, the AGC measures the level of each received frame and
+steps the code by at most one after it. Guards and idle periods are not
+measured, so the code holds between frames for as long as the link is idle.
+The step is issued only when ``GAIN_DELAY`` and ``SETTLE`` fit between the
+strobe and the earliest start of the next frame after a minimum guard
+(datapath specification, AFE, Slot of a frame), and is dropped otherwise. A
+frame that follows another after a guard of at least 4,352 samples is
+therefore never rejected because of an AGC step.
+
 Latency
 -------
 

@@ -88,7 +88,6 @@ module pvl_afe_front #(
   reg  [               4:1] mask_reg;
   reg  [               4:1] rail_reg;
   reg  [               4:3] high_reg;
-  reg  [               4:1] gap_reg;
   reg  [         ADC_W-1:0] code_reg;
   reg  [        GAIN_W-1:0] gain_code_reg;
   reg  [      CENTER_W-1:0] center_reg;
@@ -107,7 +106,6 @@ module pvl_afe_front #(
   reg                       out_mask_reg;
   reg                       out_rail_reg;
   reg                       out_high_reg;
-  reg                       out_gap_reg;
 
   // Only the AFE fields of the configuration are used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -185,8 +183,13 @@ module pvl_afe_front #(
       .rx_enable         (rx_enable),
       .cfg_new           (cfg_new),
       .gap_open          (gap_open),
+      .commit_take       (commit_take),
       .accept            (accept),
       .sample_index      (sample_index),
+      .frame_start       (frame_start),
+      .frame_end         (frame_end),
+      .frame_end_index   (frame_end_index),
+      .frame_boundary    (frame_boundary),
       .sample_code       (sample_code),
       .sample_mask       (sample_mask),
       .measure_valid     (measure_valid),
@@ -214,7 +217,6 @@ module pvl_afe_front #(
     index_reg[1]  <= sample_index;
     mask_reg[1]   <= sample_mask;
     rail_reg[1]   <= (s_adc_data == RAIL_LOW) || (s_adc_data == RAIL_HIGH);
-    gap_reg[1]    <= gap_open;
   end
 
   // Stage 2 centres the code and selects the table entry
@@ -236,7 +238,6 @@ module pvl_afe_front #(
     index_reg[4]  <= index_reg[3];
     mask_reg[4:2] <= mask_reg[3:1];
     rail_reg[4:2] <= rail_reg[3:1];
-    gap_reg[4:2]  <= gap_reg[3:1];
     high_reg[4]   <= high_reg[3];
   end
 
@@ -283,7 +284,6 @@ module pvl_afe_front #(
     out_mask_reg <= mask_reg[4];
     out_rail_reg <= rail_reg[4];
     out_high_reg <= high_reg[4];
-    out_gap_reg  <= gap_reg[4];
   end
 
   // Count saturated samples since reset
@@ -374,8 +374,6 @@ module pvl_afe_front #(
       .s_mask         (out_mask_reg),
       .s_rail         (out_rail_reg),
       .s_high         (out_high_reg),
-      .s_gap          (out_gap_reg),
-      .gain_apply     (m_gain_apply),
       .frame_start    (frame_start),
       .frame_boundary (frame_boundary),
       .frame_end      (frame_end),

@@ -11,8 +11,16 @@ module pvl_afe_gain (
     input  wire [  `PVL_CFG_W-1:0] cfg_new,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                    gap_open,
+    input  wire                    commit_take,
     input  wire                    accept,
     input  wire [`PVL_INDEX_W-1:0] sample_index,
+    input  wire                    frame_start,
+    input  wire                    frame_end,
+    input  wire [`PVL_INDEX_W-1:0] frame_end_index,
+    // A frame spans less than 2^24 samples, so only the low bits are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`PVL_INDEX_W-1:0] frame_boundary,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [ `PVL_GAIN_W-1:0] sample_code,
     output wire                    sample_mask,
     input  wire                    measure_valid,
@@ -31,6 +39,16 @@ module pvl_afe_gain (
   localparam COUNT_W = 24;
   localparam SAT_W = 16;
   localparam SIXTEENTH_W = COUNT_W - 4;
+  localparam SPAN_W = 24;
+  localparam DRIFT_SHIFT = 13;
+  localparam DRIFT_W = SPAN_W - DRIFT_SHIFT;
+  localparam SLOT_W = 13;
+  localparam ROOM_W = 11;
+  localparam ROOM_CUT = 10;
+  localparam SLACK_W = ROOM_W + 1;
+  localparam [SLOT_W-1:0] SLOT_LENGTH = `PVL_GUARD_MIN - 16;
+  localparam [ROOM_W-1:0] ROOM_MAX = (1 << ROOM_CUT) - 1;
+  localparam [ROOM_W-1:0] ROOM_PASSED = {ROOM_W{1'b1}};
 
   // Switch state
   reg                    switch_pending_reg;
@@ -65,6 +83,31 @@ module pvl_afe_gain (
   wire                   low_sixteenth;
   wire [SIXTEENTH_W-1:0] count_sixteenth;
   wire                   issue;
+  wire                   agc_wanted;
+  wire                   agc_blocked;
+
+  // Slot of the last frame
+  reg  [    INDEX_W-1:0] slot_end_reg;
+  reg  [    DRIFT_W-1:0] slot_drift_reg;
+  reg  [       HALF_W:0] slot_low_reg;
+  reg  [     HALF_W-1:0] slot_end_high_reg;
+  reg  [    INDEX_W-1:0] slot_limit_reg;
+  // Only the drift bits of the span are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     SPAN_W-1:0] span;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Room left in the slot
+  reg  [       HALF_W:0] room_low_reg;
+  reg  [     HALF_W-1:0] room_limit_high_reg;
+  reg  [     HALF_W-1:0] room_index_high_reg;
+  reg                    room_accept_reg;
+  reg  [     ROOM_W-1:0] room_reg;
+  reg  [            1:0] room_accepts_reg;
+  wire [     HALF_W-1:0] room_high;
+  wire [     ROOM_W-1:0] room_clamped;
+  wire [    SLACK_W-1:0] slack;
+  wire                   slot_ok;
 
   assign agc_enable = cfg_new[`PVL_CFG_AGC_EN];
   assign min_code = cfg_new[`PVL_CFG_AGC_MIN_CODE];
@@ -138,8 +181,8 @@ module pvl_afe_gain (
       decide_valid_reg  <= 1'b0;
       verdict_valid_reg <= 1'b0;
     end else begin
-      decide_valid_reg  <= measure_valid && !flush;
-      verdict_valid_reg <= decide_valid_reg && !flush;
+      decide_valid_reg  <= measure_valid && !flush && !frame_start;
+      verdict_valid_reg <= decide_valid_reg && !flush && !frame_start;
     end
   end
 
@@ -175,21 +218,86 @@ module pvl_afe_gain (
       verdict_up_reg ? ((m_gain_code < max_code) ? m_gain_code + 1'b1 : max_code) :
       m_gain_code;
 
+  // Take the end and span of each frame
+  assign span = frame_end_index[SPAN_W-1:0] - frame_boundary[SPAN_W-1:0];
+
+  always @(posedge clk) begin
+    if (frame_end) begin
+      slot_end_reg   <= frame_end_index;
+      slot_drift_reg <= span[SPAN_W-1:DRIFT_SHIFT];
+    end
+  end
+
+  // Shorten the minimum guard by the gap hold's drift margin, in two halves
+  always @(posedge clk) begin
+    slot_low_reg <= {1'b0, slot_end_reg[HALF_W-1:0]} +
+        {{(HALF_W + 1 - SLOT_W) {1'b0}}, SLOT_LENGTH - {{(SLOT_W - DRIFT_W) {1'b0}}, slot_drift_reg}};
+    slot_end_high_reg <= slot_end_reg[INDEX_W-1:HALF_W];
+    slot_limit_reg <= {
+      slot_end_high_reg + {{(HALF_W - 1) {1'b0}}, slot_low_reg[HALF_W]}, slot_low_reg[HALF_W-1:0]
+    };
+  end
+
+  // Subtract the sample index from the slot end, in two halves
+  always @(posedge clk) begin
+    room_low_reg        <= {1'b0, slot_limit_reg[HALF_W-1:0]} - {1'b0, sample_index[HALF_W-1:0]};
+    room_limit_high_reg <= slot_limit_reg[INDEX_W-1:HALF_W];
+    room_index_high_reg <= sample_index[INDEX_W-1:HALF_W];
+  end
+
+  assign room_high = room_limit_high_reg - room_index_high_reg -
+      {{(HALF_W - 1) {1'b0}}, room_low_reg[HALF_W]};
+
+  // Clamp the room to the range that a switch can use
+  // The room lags the index by two clocks, so the accepts of those clocks
+  // are kept beside it.
+  assign room_clamped = room_high[HALF_W-1] ? ROOM_PASSED :
+      (|{room_high, room_low_reg[HALF_W-1:ROOM_CUT]}) ? ROOM_MAX :
+      {1'b0, room_low_reg[ROOM_CUT-1:0]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      room_accept_reg  <= 1'b0;
+      room_accepts_reg <= 2'd0;
+    end else begin
+      room_accept_reg  <= accept;
+      room_accepts_reg <= {1'b0, room_accept_reg} + {1'b0, accept};
+    end
+  end
+
+  always @(posedge clk) begin
+    room_reg <= room_clamped;
+  end
+
+  // Fit the switch and settling before the slot end
+  assign slack = {room_reg[ROOM_W-1], room_reg} - {{(SLACK_W - 2) {1'b0}}, room_accepts_reg} -
+      {{(SLACK_W - DELAY_W) {1'b0}}, cfg_new[`PVL_CFG_GAIN_DELAY]} -
+      {{(SLACK_W - DELAY_W) {1'b0}}, cfg_new[`PVL_CFG_SETTLE]};
+  assign slot_ok = !slack[SLACK_W-1] && ((slack != {SLACK_W{1'b0}}) || !accept);
+
+  // Keep or drop the wanted AGC code
+  // A wanted code that no longer fits its slot is dropped, so a late step can
+  // never reach the next frame's preamble.
+  assign agc_wanted = agc_want_reg != m_gain_code;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       agc_want_reg <= {GAIN_W{1'b0}};
-    end else if (!agc_enable) begin
+    end else if (!agc_enable || flush || frame_start || (agc_wanted && !slot_ok)) begin
       agc_want_reg <= m_gain_code;
-    end else if (verdict_valid_reg && !switch_pending_reg && !m_gain_apply &&
-                 (agc_want_reg == m_gain_code) && rx_enable) begin
+    end else if (verdict_valid_reg && !switch_pending_reg && !m_gain_apply && !agc_wanted && rx_enable) begin
       agc_want_reg <= (stepped_code < min_code) ? min_code :
           (stepped_code > max_code) ? max_code : stepped_code;
     end
   end
 
   // Issue a change in a gap
+  // An AGC step waits out a clock that can change cfg_new, so the slot test
+  // sees the GAIN_DELAY and SETTLE of the strobe clock.
   assign want_code = agc_enable ? agc_want_reg : cfg_new[`PVL_CFG_MANUAL_CODE];
-  assign issue = gap_open && !switch_pending_reg && !m_gain_apply && (want_code != m_gain_code);
+  assign agc_blocked = agc_enable && (!slot_ok || !rx_enable || flush || frame_start || commit_take);
+  assign issue = gap_open && !switch_pending_reg && !m_gain_apply && (want_code != m_gain_code) &&
+      !agc_blocked;
 
   always @(posedge clk) begin
     if (!rst_n) begin

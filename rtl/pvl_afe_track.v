@@ -17,8 +17,6 @@ module pvl_afe_track #(
     input  wire                     s_mask,
     input  wire                     s_rail,
     input  wire                     s_high,
-    input  wire                     s_gap,
-    input  wire                     gain_apply,
     input  wire                     frame_start,
     input  wire [ `PVL_INDEX_W-1:0] frame_boundary,
     input  wire                     frame_end,
@@ -47,7 +45,6 @@ module pvl_afe_track #(
   localparam SYMBOL_W = 11;
   localparam COUNT_W = 24;
   localparam SAT_W = 16;
-  localparam IDLE_W = 12;
   localparam RUN_W = 22;
   localparam RUN_SHIFT = 4;
   localparam RUN_POS_W = 6;
@@ -77,7 +74,6 @@ module pvl_afe_track #(
   reg                   t_mask_reg;
   reg                   t_rail_reg;
   reg                   t_high_reg;
-  reg                   t_gap_reg;
   reg                   t_frame_reg;
   reg  [     POS_W-1:0] t_pos_reg;
 
@@ -111,14 +107,6 @@ module pvl_afe_track #(
   reg  [   COUNT_W-1:0] match_high;
   reg  [     SAT_W-1:0] match_sat;
   wire                  close_now;
-
-  // Idle window
-  reg  [    IDLE_W-1:0] idle_count_reg;
-  reg  [    IDLE_W-1:0] idle_high_reg;
-  reg  [     SAT_W-1:0] idle_sat_reg;
-  wire                  idle_restart;
-  wire                  idle_sample;
-  wire                  idle_done;
 
   // Symbol tracking
   reg                   started_reg;
@@ -188,7 +176,6 @@ module pvl_afe_track #(
     t_mask_reg   <= s_mask;
     t_rail_reg   <= s_rail;
     t_high_reg   <= s_high;
-    t_gap_reg    <= s_gap;
     t_pos_reg    <= s_index[POS_W-1:0] - boundary_reg[POS_W-1:0];
   end
 
@@ -338,29 +325,12 @@ module pvl_afe_track #(
     end
   end
 
-  // Idle window of 4096 samples
-  assign idle_restart = flush || window_open_reg || gain_apply || (t_valid_reg && !t_gap_reg);
-  assign idle_sample = t_valid_reg && !t_mask_reg && !idle_restart;
-  assign idle_done = idle_sample && (&idle_count_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n || idle_restart || idle_done) begin
-      idle_count_reg <= {IDLE_W{1'b0}};
-      idle_high_reg  <= {IDLE_W{1'b0}};
-      idle_sat_reg   <= {SAT_W{1'b0}};
-    end else if (idle_sample) begin
-      idle_count_reg <= idle_count_reg + 1'b1;
-      idle_high_reg  <= idle_high_reg + {{(IDLE_W - 1) {1'b0}}, t_high_reg};
-      idle_sat_reg   <= idle_sat_reg + {{(SAT_W - 1) {1'b0}}, t_rail_reg};
-    end
-  end
-
   // Report a finished measurement
   always @(posedge clk) begin
     if (!rst_n) begin
       measure_valid <= 1'b0;
     end else begin
-      measure_valid <= (close_now || idle_done) && !flush;
+      measure_valid <= close_now && !flush && !frame_start;
     end
   end
 
@@ -369,14 +339,6 @@ module pvl_afe_track #(
       measure_count <= (end_check_reg && (|slot_match)) ? match_count : frame_count_reg;
       measure_high  <= (end_check_reg && (|slot_match)) ? match_high : frame_high_reg;
       measure_sat   <= (end_check_reg && (|slot_match)) ? match_sat : frame_sat_reg;
-    end else begin
-      measure_count <= {
-        {(COUNT_W - IDLE_W - 1) {1'b0}},
-        idle_count_reg + 1'b1 == {IDLE_W{1'b0}},
-        idle_count_reg + 1'b1
-      };
-      measure_high  <= {{(COUNT_W - IDLE_W) {1'b0}}, idle_high_reg} + {{(COUNT_W - 1) {1'b0}}, t_high_reg};
-      measure_sat <= idle_sat_reg + {{(SAT_W - 1) {1'b0}}, t_rail_reg};
     end
   end
 

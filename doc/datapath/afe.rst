@@ -82,30 +82,72 @@ is accepted. It is 0 after reset.
 
 With ``AGC_EN`` 0 in ``cfg_new``, the wanted code is ``MANUAL_CODE`` and a
 strobe is issued as soon as it differs from ``m_gain_code`` and the gap rule
-allows. With ``AGC_EN`` 1, the wanted code comes from the AGC below. A
-higher code means more TIA gain.
+allows. With ``AGC_EN`` 1, the wanted code comes from the AGC below, and its
+strobe must also meet the slot rule of the AGC. A higher code means more TIA
+gain.
 
 AGC
 ~~~
 
-The AGC measures the ADC-referred level on the samples as they leave the AFE.
-For every unmasked sample of a measurement it counts the sample (n), counts
-it as high when ``|4c| > AGC_TARGET`` with ``AGC_TARGET`` from the sample's
-configuration (h), and counts it as saturated when a is 0 or 4095 (s).
+The AGC measures the ADC-referred level of each frame in its frame window
+(below) and changes the gain at most once per frame, in the guard after it.
+Guards and idle periods are never measured, because they carry no
+modulation and their level tells nothing about the frames' level. The code
+is therefore held from one frame to the next.
 
-A measurement is either the frame window or the idle window below. When one
-completes, with code k in ``m_gain_code`` and MIN, MAX and SAT_LIMIT from
+For every unmasked sample of the frame window the AFE counts the sample (n),
+counts it as high when ``|4c| > AGC_TARGET`` with ``AGC_TARGET`` from the
+sample's configuration (h), and counts it as saturated when a is 0 or 4095
+(s). The measurement completes in clock m, the clock after the window
+closes. With code k in ``m_gain_code`` and MIN, MAX and SAT_LIMIT from
 ``cfg_new``::
 
     down = (s > SAT_LIMIT) or (2h > n)
     up   = not down and (16h < n)
     want = down ? k - 1 : up ? k + 1 : k,  then clamped to MIN..MAX
 
-The wanted code is updated three clocks after the measurement completes, and
-only when ``AGC_EN`` and ``rx_enable`` are high, no switch is waiting, no
-strobe is in that clock and the previous wanted code has been issued.
-Otherwise the measurement is ignored. While ``AGC_EN`` is 0 the wanted AGC
-code follows ``m_gain_code``.
+The wanted code takes this value in clock m + 3, and only when, in clock
+m + 2, ``AGC_EN`` and ``rx_enable`` are high, no switch is waiting, no strobe
+is issued and the wanted code equals ``m_gain_code`` (the previous one was
+issued or dropped). A ``flush`` or ``frame_start`` in any clock from m - 1
+to m + 2 discards the measurement. A measurement that is discarded or finds
+these conditions unmet is ignored. While ``AGC_EN`` is 0 the wanted AGC code
+follows ``m_gain_code``.
+
+Slot of a frame
+~~~~~~~~~~~~~~~
+
+A wanted AGC code is issued only inside the slot of the frame that was
+measured, so that the switch and its settling end before the next frame's
+short preamble can start after a guard of ``PVL_GUARD_MIN`` (4352) samples.
+With E = ``frame_end_index`` and B = ``frame_boundary`` of the last
+``frame_end`` before the measurement completes::
+
+    span = (E - B) mod 2^24
+    w    = (span >> 13) + 16
+    L    = E + 4352 - w                      (modulo 2^32)
+
+w is the drift margin that the gap hold adds to the frame's end (Frame
+sequencer, Gap and commit drain), so the slot also holds when the next frame
+comes early by the sampling-clock drift.
+
+In every clock c in which the wanted AGC code differs from ``m_gain_code``,
+let t be the index of the next sample accepted after clock c, which is the
+first sample counted for D when the strobe comes in clock c + 1. With D and
+S from ``cfg_new`` in clock c, the code fits its slot when t + D + S <= L
+(signed 32-bit difference).
+
+* When it fits, the strobe comes in clock c + 1 if the gap rule allows it
+  and, in clock c, ``rx_enable`` is high and ``flush``, ``frame_start`` and
+  ``commit_take`` are low. ``cfg_new`` cannot change after such a clock, so
+  the strobe uses the D and S that were tested.
+* When it does not fit, the wanted code is dropped: from clock c + 1 on it
+  equals ``m_gain_code``, and the measurement counts as ignored.
+* A ``flush`` or ``frame_start`` in clock c also drops it.
+
+A frame with a good header is measured within about 2,900 samples after E,
+which leaves room for the largest D + S. After a header timeout
+(E = B + 4288, decided at B + 9216) the step is always dropped.
 
 Frame window
 ~~~~~~~~~~~~
@@ -126,17 +168,6 @@ frame positions (index - B). The window closes as follows, with the
 ``flush`` and a new ``frame_start`` discard an open window. When the window
 closes, n, h and s of the window (n and h saturate at 2^24 - 1, s at 65535)
 go to the AGC and s is written to ``sat_frame``.
-
-Idle window
-~~~~~~~~~~~
-
-While no frame window is open, the AFE counts the unmasked samples in an
-idle window, each in the clock after it leaves the AFE. The 4096th sample
-completes the window, and the AGC receives its n, h and s. The idle window
-restarts from zero in a clock where ``flush`` or ``m_gain_apply`` is high or a
-frame window is open (from the clock after ``frame_start`` until the window
-closes), and in a clock where the sample counted had ``gap_open`` low in its
-acceptance clock. That sample is not counted.
 
 Saturation total
 ~~~~~~~~~~~~~~~~

@@ -142,7 +142,16 @@ module tb_afe_front;
   logic previous_pending;
   logic expect_apply;
   logic [5:0] expect_code;
-  logic check_manual;
+  logic check_strobe;
+
+  // AGC reference
+  logic [5:0] want_model;
+  logic [31:0] slot_limit;
+  logic slot_known;
+  int agc_strobes = 0;
+  int agc_drops = 0;
+  int decisions_checked = 0;
+  logic kill_at[int];
   expect_t afe_queue[$];
   expect_t det_queue[$];
 
@@ -160,7 +169,6 @@ module tb_afe_front;
     logic        mask;
     logic        rail;
     logic        high;
-    logic        gap;
   } count_t;
 
   typedef struct {
@@ -172,6 +180,7 @@ module tb_afe_front;
 
   count_t count_rec[int];
   measure_t measure_queue[$];
+  measure_t verdict_queue[$];
   int measures_checked = 0;
   logic window_active = 1'b0;
   int window_from;
@@ -180,7 +189,6 @@ module tb_afe_front;
   logic window_end_known;
   int window_n, window_h, window_s;
   int snap_n[int], snap_h[int], snap_s[int];
-  int idle_n = 0, idle_h = 0, idle_s = 0;
 
   // Frame reference
   entry_t entry_queue[$];
@@ -227,6 +235,7 @@ module tb_afe_front;
   int bump_first = -1;
   int gap_pulse_index = -1;
   int force_rail_last = -1;
+  logic gap_after_frame = 1'b1;
 
   // Conversion of one code
   function automatic logic [15:0] convert(input logic [11:0] a, input logic e,
@@ -471,7 +480,11 @@ module tb_afe_front;
     sat_frame_pending = 1'b0;
     previous_apply = 1'b0;
     previous_pending = 1'b0;
-    check_manual = 1'b0;
+    check_strobe = 1'b0;
+    want_model = 6'd0;
+    slot_known = 1'b0;
+    verdict_queue.delete();
+    kill_at.delete();
     x_at.delete();
     mask_at.delete();
     gen_at.delete();
@@ -548,7 +561,7 @@ module tb_afe_front;
         end
         switches++;
       end
-      if (check_manual && (m_gain_apply !== expect_apply || (expect_apply && m_gain_code !== expect_code))) begin
+      if (check_strobe && (m_gain_apply !== expect_apply || (expect_apply && m_gain_code !== expect_code))) begin
         $error("cycle %0d: strobe %b code %0d, expected strobe %b code %0d", cycle, m_gain_apply,
                m_gain_code, expect_apply, expect_code);
         errors++;
@@ -579,11 +592,68 @@ module tb_afe_front;
         if (settle_remaining != 0) settle_remaining--;
       end
 
-      // Manual strobe expected in the next clock
-      check_manual = !cfg_new[`PVL_CFG_AGC_EN];
-      expect_apply = gap_open && !pending_before && !m_gain_apply &&
-          (cfg_new[`PVL_CFG_MANUAL_CODE] != m_gain_code);
-      expect_code = cfg_new[`PVL_CFG_MANUAL_CODE];
+      // AGC slot of the last frame end
+      if (frame_end) begin
+        slot_limit = frame_end_index + 32'd4352 -
+            (((frame_end_index - frame_boundary) & 32'h00FF_FFFF) >> 13) - 32'd16;
+        slot_known = 1'b1;
+      end
+
+      // Wanted AGC code, kept or dropped, and its strobe
+      if (dut.u_gain.agc_want_reg !== want_model) begin
+        $error("cycle %0d: AGC wanted code %0d, expected %0d", cycle, dut.u_gain.agc_want_reg,
+               want_model);
+        errors++;
+        want_model = dut.u_gain.agc_want_reg;
+      end
+      if (flush || frame_start) kill_at[cycle] = 1'b1;
+      begin
+        logic agc, wanted, slot_ok, verdict;
+        logic [31:0] slack;
+        measure_t v;
+        agc = cfg_new[`PVL_CFG_AGC_EN];
+        wanted = want_model != m_gain_code;
+        slack = slot_limit - (model_index + 32'(accept)) - 32'(cfg_new[`PVL_CFG_GAIN_DELAY]) -
+            32'(cfg_new[`PVL_CFG_SETTLE]);
+        slot_ok = slot_known && !slack[31];
+        verdict = 1'b0;
+        if (verdict_queue.size() != 0 && verdict_queue[0].due == cycle) begin
+          v = verdict_queue.pop_front();
+          verdict = !kill_at.exists(cycle - 2) && !kill_at.exists(cycle - 1) && !kill_at.exists(cycle);
+        end
+        if (agc) begin
+          expect_apply = gap_open && !pending_before && !m_gain_apply && wanted && slot_ok &&
+              rx_enable && !flush && !frame_start && !take;
+          expect_code = want_model;
+          if (expect_apply) agc_strobes++;
+        end else begin
+          expect_apply = gap_open && !pending_before && !m_gain_apply &&
+              (cfg_new[`PVL_CFG_MANUAL_CODE] != m_gain_code);
+          expect_code = cfg_new[`PVL_CFG_MANUAL_CODE];
+        end
+        check_strobe = 1'b1;
+        if (!agc || flush || frame_start || (wanted && !slot_ok)) begin
+          if (agc && wanted && !flush && !frame_start) begin
+            agc_drops++;
+            $display("tb_afe_front: cycle %0d, AGC code %0d dropped, slot end %0d, next index %0d",
+                     cycle, want_model, slot_limit, model_index + 32'(accept));
+          end
+          want_model = m_gain_code;
+        end else if (verdict && !pending_before && !m_gain_apply && !wanted && rx_enable) begin
+          logic down, up;
+          int k, low, high;
+          down = (v.s > cfg_new[`PVL_CFG_SAT_LIMIT]) || (2 * v.h > v.n);
+          up = !down && (16 * v.h < v.n);
+          k = m_gain_code;
+          low = cfg_new[`PVL_CFG_AGC_MIN_CODE];
+          high = cfg_new[`PVL_CFG_AGC_MAX_CODE];
+          k = down ? k - 1 : up ? k + 1 : k;
+          if (k < low) k = low;
+          if (k > high) k = high;
+          want_model = 6'(k);
+          decisions_checked++;
+        end
+      end
       previous_apply = m_gain_apply;
       previous_gap = gap_open;
       previous_pending = pending_before;
@@ -626,8 +696,7 @@ module tb_afe_front;
               model_index,
               mask,
               rail,
-              level > longint'(epoch_cfg[cfg_epoch^take][`PVL_CFG_AGC_TARGET]),
-              gap_open
+              level > longint'(epoch_cfg[cfg_epoch^take][`PVL_CFG_AGC_TARGET])
           };
         end
         if (rail && !mask) model_sat_total++;
@@ -656,14 +725,10 @@ module tb_afe_front;
   always @(posedge clk) begin
     logic have;
     logic open;
-    logic restart;
     count_t r;
     measure_t m;
     if (!rst_n) begin
       window_active = 1'b0;
-      idle_n = 0;
-      idle_h = 0;
-      idle_s = 0;
       measure_queue.delete();
       count_rec.delete();
     end else begin
@@ -685,7 +750,7 @@ module tb_afe_front;
           m.n = window_n;
           m.h = window_h;
           m.s = window_s;
-          if (!flush) measure_queue.push_back(m);
+          if (!flush && !frame_start) measure_queue.push_back(m);
         end
         if (!r.mask) begin
           window_n++;
@@ -699,34 +764,12 @@ module tb_afe_front;
         m.n = snap_n[window_end];
         m.h = snap_h[window_end];
         m.s = snap_s[window_end];
-        if (!flush) measure_queue.push_back(m);
+        if (!flush && !frame_start) measure_queue.push_back(m);
       end
       if (frame_end && window_active && !window_end_known) begin
         window_end_known = 1'b1;
         window_end = frame_end_index;
         if (snap_n.exists(frame_end_index)) window_close = -2;
-      end
-
-      // Idle window
-      restart = flush || open || m_gain_apply || (have && !r.gap);
-      if (restart) begin
-        idle_n = 0;
-        idle_h = 0;
-        idle_s = 0;
-      end else if (have && !r.mask) begin
-        idle_n++;
-        idle_h += r.high;
-        idle_s += r.rail;
-        if (idle_n == 4096) begin
-          m.due = cycle + 1;
-          m.n   = idle_n;
-          m.h   = idle_h;
-          m.s   = idle_s;
-          measure_queue.push_back(m);
-          idle_n = 0;
-          idle_h = 0;
-          idle_s = 0;
-        end
       end
 
       // Window start and flush
@@ -763,47 +806,6 @@ module tb_afe_front;
         $error("cycle %0d: AGC measurement missing", cycle);
         errors++;
         void'(measure_queue.pop_front());
-      end
-    end
-  end
-
-  // AGC step from each measurement
-  measure_t verdict_queue[$];
-  int want_check_cycle = -1;
-  logic [5:0] want_expect;
-  int decisions_checked = 0;
-
-  always @(posedge clk) begin
-    measure_t v;
-    logic down, up;
-    int k, low, high;
-    if (!rst_n) begin
-      verdict_queue.delete();
-      want_check_cycle = -1;
-    end else begin
-      if (cycle == want_check_cycle) begin
-        if (dut.u_gain.agc_want_reg !== want_expect) begin
-          $error("cycle %0d: AGC wanted code %0d, expected %0d", cycle, dut.u_gain.agc_want_reg,
-                 want_expect);
-          errors++;
-        end
-        decisions_checked++;
-      end
-      if (verdict_queue.size() != 0 && verdict_queue[0].due == cycle) begin
-        v = verdict_queue.pop_front();
-        if (cfg_new[`PVL_CFG_AGC_EN] && rx_enable && !dut.u_gain.switch_pending_reg && !m_gain_apply &&
-            dut.u_gain.agc_want_reg == m_gain_code && !flush) begin
-          down = (v.s > cfg_new[`PVL_CFG_SAT_LIMIT]) || (2 * v.h > v.n);
-          up = !down && (16 * v.h < v.n);
-          k = m_gain_code;
-          low = cfg_new[`PVL_CFG_AGC_MIN_CODE];
-          high = cfg_new[`PVL_CFG_AGC_MAX_CODE];
-          k = down ? k - 1 : up ? k + 1 : k;
-          if (k < low) k = low;
-          if (k > high) k = high;
-          want_expect = 6'(k);
-          want_check_cycle = cycle + 1;
-        end
       end
     end
   end
@@ -1009,7 +1011,7 @@ module tb_afe_front;
     run_to_index(e + 1200);
     frame_on   = 1'b0;
     modulation = 0;
-    gap_open   = 1'b1;
+    gap_open   = gap_after_frame;
   endtask
 
   // Fine sum of the preamble group at boundary b, from the generator with
@@ -1390,33 +1392,83 @@ module tb_afe_front;
     run_to_index(mod_end + 2000);
     modulation = 0;
 
-    $display("tb_afe_front: AGC on a loud idle link");
+    $display("tb_afe_front: AGC holds the code over long guards");
+    cfg[`PVL_CFG_MANUAL_CODE] = 6'd20;
+    commit(cfg, tia);
+    run_clocks(200);
     cfg[`PVL_CFG_AGC_EN] = 1'b1;
-    cfg[`PVL_CFG_AGC_MIN_CODE] = 6'd2;
+    cfg[`PVL_CFG_AGC_MIN_CODE] = 6'd0;
     cfg[`PVL_CFG_AGC_MAX_CODE] = 6'd40;
     cfg[`PVL_CFG_AGC_TARGET] = 16'd800;
+    cfg[`PVL_CFG_GAIN_DELAY] = 8'd16;
+    cfg[`PVL_CFG_SETTLE] = 8'd32;
     commit(cfg, tia);
-    noise_amplitude = 1500;
     ambient_step_index = -1;
     flicker_amplitude = 0;
     begin
+      int strobes_before;
+      int drops_before;
       logic [5:0] code_before;
+      // Quiet and loud guards give no measurement
+      strobes_before = switches;
       code_before = m_gain_code;
-      run_clocks(30000);
-      if (!(m_gain_code < code_before || m_gain_code == 6'd2)) begin
-        $error("AGC did not lower the code on a loud link (%0d to %0d)", code_before, m_gain_code);
-        errors++;
-      end
-      $display("tb_afe_front: AGC code %0d after a loud link", m_gain_code);
       noise_amplitude = 20;
-      ambient_level = 50;
-      code_before = m_gain_code;
-      run_clocks(30000);
-      if (!(m_gain_code > code_before || m_gain_code == 6'd40)) begin
-        $error("AGC did not raise the code on a quiet link (%0d to %0d)", code_before, m_gain_code);
+      run_clocks(20000);
+      noise_amplitude = 1500;
+      run_clocks(20000);
+      noise_amplitude = 3;
+      if (switches != strobes_before || m_gain_code != code_before) begin
+        $error("AGC changed the code over guards (%0d to %0d, %0d strobes)", code_before,
+               m_gain_code, switches - strobes_before);
         errors++;
       end
-      $display("tb_afe_front: AGC code %0d after a quiet link", m_gain_code);
+
+      $display("tb_afe_front: AGC step issued inside the slot of each frame");
+      strobes_before = agc_strobes;
+      run_frame(model_index + 6000, 3, 300, -1);
+      run_clocks(200);
+      run_frame(model_index + 4352, 2, 300, 2900);
+      run_clocks(200);
+      run_frame(model_index + 4352, 5, 300, 150);
+      run_clocks(200);
+      $display("tb_afe_front: AGC code %0d after three loud frames, %0d strobes", m_gain_code,
+               agc_strobes - strobes_before);
+      if (agc_strobes - strobes_before != 3 || m_gain_code != code_before - 3) begin
+        $error("AGC gave %0d strobes and code %0d after three loud frames, expected 3 and %0d",
+               agc_strobes - strobes_before, m_gain_code, code_before - 3);
+        errors++;
+      end
+
+      $display("tb_afe_front: AGC step dropped when its slot has passed");
+      cfg[`PVL_CFG_GAIN_DELAY] = 8'd255;
+      cfg[`PVL_CFG_SETTLE] = 8'd255;
+      commit(cfg, tia);
+      strobes_before = agc_strobes;
+      drops_before = agc_drops;
+      code_before = m_gain_code;
+      // A late frame_end leaves less than the switch and settling
+      run_frame(model_index + 6000, 1, 300, 3900);
+      run_clocks(200);
+      // The gap stays shut until the slot has passed
+      gap_after_frame = 1'b0;
+      run_frame(model_index + 6000, 2, 300, 150);
+      run_to_index(frame_e + 4352);
+      gap_after_frame = 1'b1;
+      gap_open = 1'b1;
+      run_clocks(2000);
+      if (agc_strobes != strobes_before || agc_drops - drops_before != 2 || m_gain_code != code_before) begin
+        $error("late AGC steps gave %0d strobes, %0d drops and code %0d, expected 0, 2 and %0d",
+               agc_strobes - strobes_before, agc_drops - drops_before, m_gain_code, code_before);
+        errors++;
+      end
+      // The same frame with its end in time still steps
+      run_frame(model_index + 6000, 1, 300, 150);
+      run_clocks(2000);
+      if (agc_strobes - strobes_before != 1 || m_gain_code != code_before - 1) begin
+        $error("AGC step after a timely end gave %0d strobes and code %0d, expected 1 and %0d",
+               agc_strobes - strobes_before, m_gain_code, code_before - 1);
+        errors++;
+      end
     end
 
     s_adc_valid   = 1'b0;
@@ -1430,9 +1482,10 @@ module tb_afe_front;
         "tb_afe_front: %0d afe and %0d detection samples, %0d entries, %0d measurements, %0d strobes, %0d commits, fine gain error %f, %0d errors",
         checked_afe, checked_det, entries_checked, measures_checked, switches, commits,
         fine_error_max, errors);
-    $display("tb_afe_front: %0d AGC decisions checked", decisions_checked);
+    $display("tb_afe_front: %0d AGC decisions checked, %0d AGC strobes, %0d AGC codes dropped",
+             decisions_checked, agc_strobes, agc_drops);
     if (errors == 0 && checked_afe > 100000 && entries_checked > 10 && switches > 10 &&
-        measures_checked > 20)
+        measures_checked > 20 && agc_strobes >= 4 && agc_drops >= 2)
       $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;

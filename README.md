@@ -59,8 +59,9 @@ Every feature below is in the RTL of both builds and is checked by the tests
 named in `doc/verification.rst`.
 
 - ADC offset removal, saturation counts, TIA gain compensation switched exactly
-  `GAIN_DELAY` samples after the gain strobe, AGC with gain changes only in
-  gaps, guard background and per-symbol background tracking, fine gain.
+  `GAIN_DELAY` samples after the gain strobe, AGC that measures each frame
+  and steps the gain in the guard after it, clear of the next frame's
+  preamble, guard background and per-symbol background tracking, fine gain.
 - Two-bank piecewise-linear LED post-distortion LUT loaded over APB, with
   bypass as the reset default, and window reads and writes that wait while
   the datapath reads the addressed bank.
