@@ -157,6 +157,12 @@ specification (Dropped frames). ``pvl_regs_checker`` asserts that
 ``irq`` is the OR of the enabled status bits of the clock before. The unit
 tests of the register file do not list this checker.
 
+``pvl_afe_front_checker`` recomputes the slot end of the last ``frame_end``
+(datapath specification, AFE, Slot of a frame) and asserts that every strobe
+issued with ``AGC_EN`` set ends its switch and settling before it. It also
+asserts that the AGC receives a measurement only from an open frame window
+whose ``frame_end`` has come, and at most once per ``frame_start``.
+
 The RAM wrappers are checked in ``shared_ram``, which drives every wrapper
 shape the units use against a behavioural model that returns the old word
 on a read of the word written in the same clock. It drives
@@ -2311,6 +2317,9 @@ Flush with a report beat presented and in mid-report           top_reset, stats_
 Commit while disabled, on an idle link and inside a frame      top_reset, top_reset_aco
 Commit at random clocks of the sample stream                   afe_front_random
 Fine gain clamped at 4 or more and at the rounding carry       afe_front_gain_clamp
+AGC step issued in the slot of frames ended early and late,    afe_front_random
+dropped after a late ``frame_end`` and while the gap stays
+shut past the slot, and no step over quiet and loud guards
 Fit rate of a failed header at both 22-bit limits              chest_fine_rate_clamp
 ``PSLVERR`` for each refusal rule                              top_reset, top_regs, regs_directed
 LLR buffer overflow during a 1024-QAM symbol                   llr_out_directed, top_llr_drop
@@ -2406,6 +2415,8 @@ Covergroup (unit)         Bins, and when the covergroup samples           Tests 
 ``cg_gain``               a gain change between two frames less than      top_gain_change
 (AFE front)               16,384 samples apart, at the second frame's
                           start
+``cg_agc``                an AGC step issued inside its frame's slot and  afe_front_random,
+(AFE front)               one dropped because the slot has passed         afe_front_random_init
 ``cg_ambient``            a data symbol's background (``lutp``) that      top_ambient_step,
 (AFE front)               differs by 256 or more from the frame's first   top_lut_ambient_step_*,
                           (training and header) background, at every      afe_front_random

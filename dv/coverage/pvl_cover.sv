@@ -184,6 +184,8 @@ module pvl_afe_front_cover (
     input logic        rx_enable,
     input logic        s_adc_valid,
     input logic        m_gain_apply,
+    input logic        agc_enable,
+    input logic        agc_drop,
     input logic        commit_req,
     input logic        gap_open,
     input logic        frame_start,
@@ -201,6 +203,7 @@ module pvl_afe_front_cover (
   logic gain_between_reg;
   int since_end;
   logic commit_req_reg;
+  logic agc_enable_reg;
   logic [15:0] background_reg;
   logic background_seen_reg;
   int phase;
@@ -212,8 +215,10 @@ module pvl_afe_front_cover (
       gain_between_reg <= 1'b0;
       since_end        <= BackToBack;
       commit_req_reg   <= 1'b0;
+      agc_enable_reg   <= 1'b0;
     end else begin
       commit_req_reg <= commit_req;
+      agc_enable_reg <= agc_enable;
       if (frame_start) begin
         in_frame_reg     <= 1'b1;
         gain_between_reg <= 1'b0;
@@ -265,12 +270,22 @@ module pvl_afe_front_cover (
     }
   endgroup
 
+  covergroup cg_agc with function sample (logic dropped);
+    cp_step: coverpoint dropped {
+      bins step_in_slot = {0};
+      bins step_dropped = {1};
+    }
+  endgroup
+
   cg_gain gain_cover = new;
+  cg_agc agc_cover = new;
   cg_ambient ambient_cover = new;
   cg_commit commit_cover = new;
 
   always @(posedge clk) begin
     if (rst_n && frame_start) gain_cover.sample(gain_between_reg && since_end < BackToBack);
+    if (rst_n && agc_drop) agc_cover.sample(1'b1);
+    else if (rst_n && m_gain_apply && agc_enable_reg) agc_cover.sample(1'b0);
     if (rst_n && lutp_valid && background_seen_reg) ambient_cover.sample(step >= StepLimit);
     if (rst_n && commit_req && !commit_req_reg) commit_cover.sample(phase);
   end
@@ -278,6 +293,8 @@ module pvl_afe_front_cover (
   always @(posedge clk) begin
     if (rst_n && $test$plusargs("cover_debug")) begin
       if (frame_start) $display("cover: frame start, gain between %0d, %0d samples after the last end", gain_between_reg, since_end);
+      if (agc_drop) $display("cover: AGC step dropped");
+      else if (m_gain_apply && agc_enable_reg) $display("cover: AGC step in its slot");
       if (lutp_valid && background_seen_reg) $display("cover: background step %0d in frame", step);
       if (commit_req && !commit_req_reg) $display("cover: commit in phase %0d", phase);
     end
@@ -411,6 +428,8 @@ bind pvl_afe_front pvl_afe_front_cover u_afe_front_cover (
     .rx_enable   (rx_enable),
     .s_adc_valid (s_adc_valid),
     .m_gain_apply(m_gain_apply),
+    .agc_enable  (cfg_new[`PVL_CFG_AGC_EN]),
+    .agc_drop    (cfg_new[`PVL_CFG_AGC_EN] && u_gain.agc_wanted && !u_gain.slot_ok && !flush && !frame_start),
     .commit_req  (commit_req),
     .gap_open    (gap_open),
     .frame_start (frame_start),
