@@ -1479,20 +1479,20 @@ top_gaps_random_aco        and loading table, 1 to 40 symbols with one frame of 
                            the ACO row on the first only
 top_agc_guard,             four QPSK frames of three symbols at 28 dB with guards of
 top_agc_guard_aco          exactly 4,352 samples (6,000 before the first), near
-                           ``AGC_TARGET`` (``|4c|`` about 2,100 RMS at code 16 in the
-                           DCO build and 2,000 in the ACO build) over quiet guards,
+                           ``AGC_TARGET`` (``|4c|`` about 2,090 RMS at code 16 in the
+                           DCO build and 1,940 in the ACO build) over quiet guards,
                            from code 16 with ``GAIN_DELAY`` 16, ``SETTLE`` 32 and the
                            model's TIA of 16 steps an octave. Checked as described
                            under AGC gap tests below
 top_agc_settle,            as top_agc_guard with frames of eight symbols at 30 dB,
 top_agc_settle_aco         ``GAIN_DELAY`` and ``SETTLE`` 200 and frames weak enough
-                           (``|4c|`` about 640 RMS at code 16 in the DCO build and
+                           (``|4c|`` about 630 RMS at code 16 in the DCO build and
                            540 in the ACO build) that the frame rule asks for one
                            code up after every frame
 top_agc_idle,              90,000 guard samples from code 0, then three QPSK frames of
 top_agc_idle_aco           two symbols with guards of 6,000 at 40 dB, with
                            ``MAX_CODE`` 40 and a TIA of 1 dB per code. The frames lie
-                           in the AGC's band at code 0 (``|4c|`` 1,200 RMS)
+                           in the AGC's band at code 0 (``|4c|`` about 1,170 RMS)
 =========================  ===========================================================
 
 The LUT scenarios program bank 1 with the inverse of the channel's power-current
@@ -1545,7 +1545,7 @@ The testbench applies the frame rule (datapath specification, AFE, AGC) to
 every frame from the ADC codes that it sends, at the code in force at B,
 over the samples from B + 1216, where detection takes the training pair, to
 E - 1. E is ``frame_end_index``, B + 4352 + 1088 N - 64. A frame whose
-saturated count lies between 8 and 32, or whose high count lies within 10%
+saturated count lies from 9 to 32, or whose high count lies within 10%
 of n / 2 or n / 16, is at the edge of the band, and the step after it is not
 judged. The stimuli keep every frame away from the edges. The tests check
 the following:
@@ -1566,6 +1566,21 @@ the following:
   code holds through guards of any length,
 * a frame received at a code that an AGC strobe chose clips no more than
   ``SAT_LIMIT`` (16) samples from B - 1152 to E - 1.
+
+Every row passes on the current RTL with these results:
+
+=====================  ========  ===========================  ==============
+Test                   Received  AGC strobes                  Frame codes
+=====================  ========  ===========================  ==============
+top_agc_guard,         4 of 4    none                         16, 16, 16, 16
+top_agc_guard_aco
+top_agc_settle,        4 of 4    one after every frame at     16, 17, 18, 19
+top_agc_settle_aco               E + 11, settled at E + 411
+                                 against a slot end of
+                                 E + 4335
+top_agc_idle,          3 of 3    none                         0, 0, 0
+top_agc_idle_aco
+=====================  ========  ===========================  ==============
 
 Equalizer observation point
 ---------------------------
