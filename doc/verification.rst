@@ -69,7 +69,10 @@ ambient light with flicker and steps, shot and thermal noise, and SCO).
 ``tb_top`` imports its functions over DPI-C. A scenario sets the build,
 channel, SNR, SCO and the frames (``pvl_model_set_frame``), builds the sample
 stream with ``pvl_model_build`` and then takes one ADC sample per clock from
-``pvl_model_next_adc``. The testbench reports every gain strobe back with
+``pvl_model_next_adc``. The TIA has unity gain at code 8 and 16 codes an
+octave, or the step in dB per code that ``pvl_model_set_tia`` sets, which can
+also couple the front end by AC so that the idle level lies at mid-scale.
+The testbench reports every gain strobe back with
 ``pvl_model_gain_apply`` and every shadow write with
 ``pvl_model_set_register``, and reads the expected LLR beats, report fields,
 frame starts and latencies back from the model. A frame can carry a header
