@@ -1877,9 +1877,9 @@ top_time_target,              the frame-start target in one run per build: 84 QP
 top_time_target_aco           minimum guard and 15 dB on each of six channels (``flat``,
                               ``led_corner_fs8``, ``led_corner_fs4``, ``ambient_flicker`` with
                               100 and 120 Hz flicker, ``sco_plus100ppm``, ``sco_minus100ppm``),
-                              504 frames in all. ``SCO_EN`` is set on the two channels with
-                              a clock offset and clear on the others, as in every ``tb_top``
-                              test. The design is reset and the model rebuilt with the next
+                              504 frames in all. ``SCO_EN`` is set on every channel, as a
+                              receiver that cannot know the lamp's clock offset must run.
+                              The design is reset and the model rebuilt with the next
                               seed between channels. Frame lengths cycle through 1, 3,
                               1, 8, 1 and 20 data symbols, so half the frames of every channel
                               have one data symbol. The test prints the share of stamps within
@@ -1888,9 +1888,10 @@ top_time_target_aco           minimum guard and 15 dB on each of six channels (`
                               1/64 sample or a frame of a channel has no report
 top_timestamp_*               100 one-symbol frames (250 on the fs/8 LED channel) on one
                               channel each at 15 dB, with the calibration programmed, judged
-                              at 99% of their own frames.
+                              at 99% of their own frames. ``SCO_EN`` is clear on the channels
+                              without a clock offset, except that
                               ``top_timestamp_flat_loop`` runs the flat channel with
-                              ``SCO_EN`` set, as software that always enables the loop would
+                              ``SCO_EN`` set
 top_timestamp_fraction_*      the TRAIN1 body swept across one receiver sample in 32 steps
                               at +100 or -100 ppm and 30 dB, once with one and once with eight
                               data symbols (64 QPSK frames). B is the accepted first peak and
@@ -1913,46 +1914,56 @@ top_sco_sweep_*_step          ``ambient_flicker``, or with an ambient step of 0.
 ============================  ===================================================================
 
 Results of the last run of ``top_time_target`` and ``top_time_target_aco``,
-with the model's SCO path bit for bit. Errors are in 1/64 sample. "Fit" is
-the error of the fit before its rounding, and "predicted" the RMS that the
-model gives for the same frames:
+with ``SCO_EN`` set on every channel and the model's SCO path bit for bit.
+Errors are in 1/64 sample. "One-symbol" counts the stamps of the 42
+one-symbol frames within 1/64 sample, "fit" is the error of the fit before
+its rounding, and "predicted" the RMS that the model gives for the same
+frames:
 
-=================  =====  =========  ======  =====  =====  ========  ==========
-Channel            Build  Within     Mean    RMS    Worst  Fit RMS   Predicted
-=================  =====  =========  ======  =====  =====  ========  ==========
-flat               DCO    84 of 84   -0.02   0.40   0.80   0.28      0.29
-LED corner fs/8    DCO    83 of 84   -0.04   0.41   1.21   0.34      0.35
-LED corner fs/4    DCO    82 of 84   +0.04   0.47   1.09   0.31      0.30
-flicker            DCO    82 of 84   -0.01   0.40   1.11   0.29      0.29
-+100 ppm           DCO    60 of 84   -0.04   0.81   1.75   0.75      0.75
--100 ppm           DCO    67 of 84   -0.06   0.80   2.01   0.72      0.74
-all                DCO    458/504
-flat               ACO    84 of 84   +0.01   0.42   0.97   0.34      0.34
-LED corner fs/8    ACO    81 of 84   -0.03   0.44   1.21   0.37      0.41
-LED corner fs/4    ACO    83 of 84   +0.03   0.44   1.09   0.35      0.35
-flicker            ACO    84 of 84   +0.02   0.43   0.98   0.34      0.34
-+100 ppm           ACO    56 of 84   +0.12   1.06   2.73   1.05      0.91
--100 ppm           ACO    56 of 84   -0.06   0.95   3.17   0.95      0.92
-all                ACO    444/504
-=================  =====  =========  ======  =====  =====  ========  ==========
+=================  =====  =========  ==========  ======  =====  =====  ========  ==========
+Channel            Build  Within     One-symbol  Mean    RMS    Worst  Fit RMS   Predicted
+=================  =====  =========  ==========  ======  =====  =====  ========  ==========
+flat               DCO    69 of 84   32          +0.07   0.78   2.54   0.73      0.75
+LED corner fs/8    DCO    56 of 84   28          -0.10   1.00   2.24   0.91      0.91
+LED corner fs/4    DCO    64 of 84   28          +0.02   0.86   2.44   0.80      0.78
+flicker            DCO    60 of 84   29          +0.12   0.84   2.48   0.80      0.75
++100 ppm           DCO    60 of 84   34          -0.04   0.81   1.75   0.75      0.75
+-100 ppm           DCO    67 of 84   32          -0.06   0.80   2.01   0.72      0.74
+all                DCO    376/504    183/252
+flat               ACO    58 of 84   29          -0.03   1.01   2.64   0.98      0.90
+LED corner fs/8    ACO    56 of 84   29          -0.01   1.07   3.05   1.08      1.08
+LED corner fs/4    ACO    58 of 84   30          -0.11   0.89   2.24   0.85      0.92
+flicker            ACO    57 of 84   28          +0.05   0.88   2.03   0.85      0.91
++100 ppm           ACO    56 of 84   26          +0.12   1.06   2.73   1.05      0.91
+-100 ppm           ACO    56 of 84   26          -0.06   0.95   3.17   0.95      0.92
+all                ACO    341/504    168/252
+=================  =====  =========  ==========  ======  =====  =====  ========  ==========
 
-Both builds miss the 99% target (90.9% and 88.1%). On the channels with ``SCO_EN`` clear the
-fit's own error agrees with its predicted RMS (0.44 times the variance of one
-training symbol) within 0.04/64 sample, its mean is within 0.08/64 sample,
-and no outlier stands out. The rounding of the offset to 1/64 sample adds 0.29/64 sample RMS, as
-much as the fit, and with the two together about 0.9% of stamps lie outside
-1/64 sample where the fit alone would leave 0.05%. So the flat channel sits
-at the 99% limit by the resolution of the fine offset, not by an excess of
-the fit. At +/-100 ppm the fit of a frame of up to 20 data symbols takes most
-of its rate from its own three symbols, and its predicted RMS of 0.75/64
-sample (about three times the variance of one training symbol) leaves some
-20% of stamps outside 1/64 sample, as measured.
+Both builds miss the 99% target (74.6% and 67.7%). With the loop on, a
+frame of up to 20 data symbols takes most of its fit rate from its own
+three symbols on every channel (weakness:fine-short-frames), so the
+predicted RMS is about three times the variance of one training symbol
+(0.74 to 0.91/64 sample in the DCO build, 0.90 to 1.08/64 in the ACO
+build). The fit's own error agrees with it within 10% on every channel
+except +100 ppm in the ACO build (1.05 against 0.91/64, 15%), and its mean
+lies within 0.15/64 sample. The rounding of the offset to 1/64 sample adds
+0.29/64 sample RMS. For a Gaussian fit error, the predicted RMS and the
+rounding put 21% to 30% of stamps per channel outside 1/64 sample in the
+DCO build and 29% to 37% in the ACO build, so 77% and 69% of the run are
+expected within, against 74.6% and 67.7% measured.
 
-Every LLR of both runs equals the model bit for bit, the frames at
-+/-100 ppm included, and so do the fine offsets and the loop rates. Frames
-5, 13, 21, 69 and 81 of the fs/8 LED channel exceed the hard-decision limit
-of the double-precision receiver (worst 2.4e-3 against 8.2e-4). Their LLRs
-equal the fixed-point model's, so the design follows its specification
+The single-channel tests below show the channels without a clock offset
+with ``SCO_EN`` clear. There the fit's own error agrees with its predicted
+RMS (0.44 times the variance of one training symbol), and the rounding, as
+large as the fit, leaves about 0.9% of stamps outside 1/64 sample where the
+fit alone would leave 0.05%. The target is not judged with the loop off,
+because a receiver cannot know that a lamp has no clock offset.
+
+Every LLR of both runs equals the model bit for bit, and so do the fine
+offsets, the fit rates and the loop rates. Frames 0, 53 and 69 of the fs/8
+LED channel in the DCO build exceed the hard-decision limit of the
+double-precision receiver (worst 3.5e-4 against 1.3e-4 in frame 53). Their
+LLRs equal the fixed-point model's, so the design follows its specification
 there. The double-precision receiver applies a common pilot gain and no
 pilot slope, and at 15 dB the per-symbol slope from six pilot pairs turns
 the weak subcarriers above k = 256 of that channel. In a probe of the model
@@ -2006,7 +2017,7 @@ which is still shorter than a ``top_random_*`` row. The tests of
 +/-100 ppm, whose expected share outside is some 20%, fail on every stream.
 
 On a machine shared with other runs, ``top_time_target`` and
-``top_time_target_aco`` took 296 and 286 seconds, the six
+``top_time_target_aco`` took 349 and 333 seconds, the six
 ``top_timestamp_*`` tests of 100 frames 103 to 194 seconds and the two
 fraction sweeps 107 and 129 seconds, so on eight cores the timestamp tests
 take about as long as the longest of them, some five minutes.
@@ -2886,9 +2897,10 @@ R2-4                                    chest_dco, chest_aco, top_time_target,  
                                         top_time_target_aco,                          unit level, and at the top the model's
                                         top_timestamp_led_corner_fs8                  table programmed on LED corners at fs/8
                                                                                       and fs/4 and the stamp compared without
-                                                                                      the LED's delay (83 and 82 of 84 within
+                                                                                      the LED's delay (56 and 64 of 84 within
                                                                                       1/64 sample at fs/8 and fs/4 in the DCO
-                                                                                      build, 81 and 83 in the ACO build)
+                                                                                      build, 56 and 58 in the ACO build, with
+                                                                                      SCO_EN set)
 DR-15                                   chest_fine_random, chest_fine_seed2,          the fit carried to the first sample at
                                         top_time_target, top_time_target_aco          unit level, and at the top the stamps at
                                                                                       +100 and -100 ppm compared at the first

@@ -78,6 +78,8 @@
         num_frames = target_frames;
         snr_db = TargetSnrDb;
         calibrate = 1'b1;
+        // Set SCO_EN on every channel, because a receiver cannot know that a lamp has no offset
+        loop_always = 1'b1;
         channel_name = target_channels[target_segment];
         pvl_model_set_seed(model_seed + target_segment);
         pvl_model_set_frame_jitter(1);
