@@ -137,9 +137,9 @@ says "no test yet" is not covered.
      - These products take three stages in ``pvl_mult``, which splits both operands, registers four partial products of about 10 x 8 bits and adds them in two registered sums of at most 20 bits. The split stage's extra clock is counted in the FFT latency (49 clocks from x[1021] of the next body to the first pilot, 1,852 clocks to bin 511) and in the ``L_FIX`` budget. The rotations fetch their twiddle a clock ahead and keep their latency. The extra stage changes no value.
      - add-chain audit of the elaborated RTL (``scripts/add_chain_audit.py``), per-unit layout runs (``make pnr-unit UNIT=pvl_fft``), ``fft_cp_latency``, ``fft_numpy``, ``top_lfix``
    * - DR-19
-     - A one-symbol frame takes its rate from TRAIN1, TRAIN2 and the header, whose weighted centre lies 2,547.5 - BACKOFF samples after the frame's first sample (2,539.5 at the reset BACKOFF of 8), so the stamp there has 3.1 times the delay variance of one training symbol, and about 20% of stamps at +/-100 ppm miss 1/64 sample.
+     - A one-symbol frame takes its rate from TRAIN1, TRAIN2 and the header, whose weighted centre lies 2,547.5 - BACKOFF samples after the frame's first sample (2,539.5 at the reset BACKOFF of 8), so the stamp there has 3.1 times the delay variance of one training symbol, and with ``SCO_EN`` set about 20% of stamps miss 1/64 sample on every channel.
      - High
-     - The stamp stays at the first sample. On the channels without a clock offset the fit matches its predicted RMS, and the rest of the excess is the rounding of the stamp to 1/64 sample (0.29/64 sample RMS). The short preamble body as a fourth symbol of the fit and a training sequence with more energy are not built.
+     - The stamp stays at the first sample. The fit lies within 15% of its predicted RMS on every channel. With ``SCO_EN`` clear, on the channels without a clock offset, the rest of the excess is the rounding of the stamp to 1/64 sample (0.29/64 sample RMS). The short preamble body as a fourth symbol of the fit and a training sequence with more energy are not built.
      - ``top_time_target``, ``top_time_target_aco`` and the ``top_timestamp_*`` tests, which print the mean, RMS and worst error per channel beside the RMS that the fit's variance predicts (the target is missed and listed)
    * - DR-20
      - A leakage kernel that takes no neighbour above k = 511 leaves a residual that rises from -44 dB at k = 400 to -29 dB at k = 511 at 100 ppm, and the effective SNR then overstates the upper band (subcarriers k = 434 to 452 up to 2.9 dB past the bound of the model's SNR at +/-100 ppm).
