@@ -638,35 +638,40 @@ Projection
 
 ``make project-preamble`` runs the model's bit-exact chain over the
 channel set of the frame-start target at 15 dB, with the frame lengths, the
-frame jitter, the link calibration and the SCO loop setting of
-``top_time_target``, on six streams of 84 frames per channel and build
-(504 frames each), once with the three-symbol fit and once with the
-preamble fit. Every stamp is compared with the true first sample:
+frame jitter and the link calibration of ``top_time_target`` and with
+``SCO_EN`` set on every channel, as that test runs. It builds six streams of
+84 frames per channel and build (504 frames each) from its own seeds, and
+runs each stream once with the three-symbol fit, which the RTL builds, and
+once with the preamble fit. Every stamp is compared with the true first
+sample:
 
 =================  ============  ============  ============  ============
 Channel            DCO, three    DCO, four     ACO, three    ACO, four
 =================  ============  ============  ============  ============
-flat               494 (0.29)    501 (0.24)    489 (0.34)    496 (0.30)
-led_corner_fs8     494 (0.33)    501 (0.27)    489 (0.38)    493 (0.34)
-led_corner_fs4     497 (0.31)    501 (0.25)    489 (0.34)    500 (0.28)
-ambient_flicker    499 (0.30)    501 (0.24)    489 (0.34)    502 (0.28)
+flat               389 (0.79)    469 (0.44)    359 (0.90)    454 (0.54)
+led_corner_fs8     376 (0.87)    461 (0.50)    320 (1.04)    435 (0.64)
+led_corner_fs4     386 (0.77)    476 (0.44)    329 (0.97)    450 (0.53)
+ambient_flicker    381 (0.74)    475 (0.43)    356 (0.90)    445 (0.55)
 sco_plus100ppm     396 (0.76)    472 (0.44)    331 (1.00)    435 (0.56)
 sco_minus100ppm    394 (0.76)    467 (0.48)    335 (0.98)    447 (0.55)
-all, of 3024       2774 (91.7%)  2943 (97.3%)  2622 (86.7%)  2873 (95.0%)
+all, of 3024       2322 (76.8%)  2820 (93.3%)  2030 (67.1%)  2666 (88.2%)
 =================  ============  ============  ============  ============
 
 Each entry gives the stamps within 1/64 sample of the 504 and, in
 parentheses, the RMS error of the fit before its rounding, in 1/64 sample.
-The three-symbol shares are close to those that ``top_time_target`` measures
-in the receiver (90.9% and 88.1%), and every fit's RMS lies within 10% of the
-model's predicted RMS. At plus or minus 100 ppm the short preamble brings the
-predicted variance at the first sample from 2.95 to 1.02 times one training
-symbol's in the DCO build and from 3.20 to 1.06 times in the ACO build, as
-the fit's weights predict. That is still 0.44/64 sample RMS in the DCO build
-and 0.53/64 in the ACO build, and the rounding to
-1/64 sample adds 0.29/64 (weakness:timestamp-rounding), so the projection
-misses the target of 99% in both builds. Before the rounding, 2994 (99.0%)
-of the DCO fits and 2947 (97.5%) of the ACO fits lie within 1/64 sample.
+Both fits see the same frames, so the two columns of a build compare the
+fits alone. The three-symbol shares are close to those that
+``top_time_target`` measures in the receiver on the test's own streams
+(74.6% and 67.7%), and every fit's RMS lies within 10% of the model's
+predicted RMS. With the loop on, the short preamble brings the predicted
+variance at the first sample from 2.93 to 3.02 times one training symbol's
+down to 1.02 to 1.03 times in the DCO build, and from 3.10 to 3.20 times
+down to 1.05 to 1.06 times in the ACO build, on every channel, as the fit's
+weights predict. That is still 0.44 to 0.54/64 sample RMS in the DCO build
+and 0.52 to 0.63/64 in the ACO build, and the rounding to 1/64 sample adds
+0.29/64 (weakness:timestamp-rounding), so the projection misses the target
+of 99% in both builds. Before the rounding, 2932 (97.0%) of the DCO fits
+and 2795 (92.4%) of the ACO fits lie within 1/64 sample.
 
 Latency
 ~~~~~~~

@@ -130,8 +130,8 @@ def run_stream(model, aco, channel, seed, frames, preamble_fit):
     model.pvl_model_set_register(REG_AGC_CTRL, gain << 8)
     model.pvl_model_set_register(REG_ADC_OFFSET, 0x800)
     model.pvl_model_set_register(REG_LUT_BIAS, 0 if aco else 0x8000)
-    sco = model.pvl_model_sco_ppm() != 0.0
-    model.pvl_model_set_register(REG_EQ_CTRL, 2 if sco else 0)
+    # Set SCO_EN on every channel, as top_time_target does
+    model.pvl_model_set_register(REG_EQ_CTRL, 2)
     model.pvl_model_set_register(REG_CHEST_CTRL, 0x102)
     model.pvl_model_set_register(REG_CTRL, 5)
     model.pvl_model_gain_apply(gain, 0)
