@@ -2753,11 +2753,11 @@ Target: fixed latency                   top_clean_mod2, top_mod_sweep, top_table
 Target: frame-start timestamp           top_time_target, top_time_target_aco,         stamp of the first sample within 1/64
                                         top_timestamp_*                               sample of the true start in 99% of 504
                                                                                       frames at 15 dB over six channels with
-                                                                                      the link calibration programmed, in both
-                                                                                      builds (both listed as known issues),
-                                                                                      with the fit's error against its
-                                                                                      predicted RMS, and the TRAIN1 body swept
-                                                                                      across one sample at +/-100 ppm
+                                                                                      SCO_EN set and the link calibration
+                                                                                      programmed, in both builds (both listed as
+                                                                                      known issues), with the fit's error
+                                                                                      against its predicted RMS, and the TRAIN1
+                                                                                      body swept across one sample at +/-100 ppm
 Target: SCO tracking                    sco_loop, top_sco_sweep_plus100ppm,           loop outputs against the reference loop,
                                         top_sco_sweep_minus100ppm,                    and at the top the RMS residual timing
                                                                                       error over a 2,000-symbol frame at
