@@ -59,7 +59,7 @@ coverage:
 coverage-full:
 	python3 dv/coverage/run_coverage.py --jobs $(JOBS) --all
 
-# Run the SymbiYosys proofs under formal/; an undecided, timed-out or failed proof fails unless the known-issues list names it
+# Run the SymbiYosys proofs under formal/; a proof that does not pass fails, unless it fails only on assertions that its known-issues line matches
 formal:
 	python3 formal/run_formal.py --jobs $(JOBS)
 

@@ -9,6 +9,10 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+sys.path.insert(0, os.path.join(ROOT, "tools"))
+from known_issues import ListError, describe, judge, read_known, testbench_errors  # noqa: E402
+from sim_log import read_log  # noqa: E402
 TIMEOUT_S = 900
 BUILD_CHECK = False
 
@@ -25,18 +29,6 @@ def read_list(path):
                 sys.exit(f"{path}:{number}: needs name, top, seed and sources")
             tests.append({"name": words[0], "top": words[1], "seed": words[2], "sources": words[3:]})
     return tests
-
-
-def read_known(path):
-    known = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
-    return known
 
 
 def resolve(word):
@@ -63,7 +55,7 @@ def run(test):
         else:
             args.append(resolve(word))
     if BUILD_CHECK and not build_check(test, workdir):
-        return test["name"], False, 0.0, "BUILD FAILED\n"
+        return test["name"], False, 0.0, 1, "BUILD FAILED\n"
     command = [os.path.join(ROOT, "tools", "sim.sh"), test["top"], test["seed"]] + args
     start = time.time()
     try:
@@ -76,7 +68,26 @@ def run(test):
         handle.write(output)
     # A test passes only on exit 0 and its own closing TEST PASSED line.
     passed = code == 0 and re.search(r"^TEST PASSED", output, re.M) is not None
-    return test["name"], passed, time.time() - start, output
+    return test["name"], passed, time.time() - start, code, output
+
+
+def listed_failure(code, output):
+    """Give the error lines of a failing run and every reason why it did not end on its own.
+
+    An error line is a $error or failed assertion of the run, other than the testbench's
+    closing TEST FAILED line. A $fatal (the watchdog among them), a failure of the simulator
+    itself, a build failure, a time-out, an exit code other than the simulator's 1 for an
+    error, and a missing closing line each keep the run from being its listed failure."""
+    reports, failures = read_log(output)
+    errors, abnormal = testbench_errors([(severity, message) for severity, message, _ in reports])
+    abnormal += [f"the simulator failed: {line}" for line in failures]
+    if output.startswith("BUILD FAILED"):
+        abnormal.append("the build failed")
+    elif code == 124:
+        abnormal.append("wall-clock time-out")
+    elif code != 1:
+        abnormal.append(f"exit code {code}")
+    return errors, abnormal
 
 
 def main():
@@ -97,7 +108,12 @@ def main():
         options.list = os.path.join(ROOT, "dv", "tests.list")
 
     tests = [t for t in read_list(options.list) if re.search(options.filter, t["name"])]
-    known = read_known(os.path.join(ROOT, "dv", "known_issues.list"))
+    try:
+        known = read_known(os.path.join(ROOT, "dv", "known_issues.list"))
+    except (ListError, OSError) as error:
+        print(f"known-issues list: {error}")
+        print("0 passed, 1 failed")
+        return 1
     if not tests:
         print("no test matches")
         print("0 passed, 1 failed")
@@ -105,21 +121,35 @@ def main():
 
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for name, ok, seconds, output in pool.map(run, tests):
+        for name, ok, seconds, code, output in pool.map(run, tests):
             if ok:
                 passed += 1
                 note = " (listed as a known issue, now passing)" if name in known else ""
                 print(f"PASS {name} {seconds:.0f}s{note}", flush=True)
-            elif name in known:
-                known_failed += 1
-                print(f"KNOWN {name} {seconds:.0f}s: {known[name]}", flush=True)
-            else:
+                continue
+            # A listed test is KNOWN only when every error line is its listed failure
+            if name in known:
+                errors, abnormal = listed_failure(code, output)
+                verdict, used, unmatched = judge(known[name], errors, abnormal)
+                notes = describe(verdict, used, unmatched, abnormal, errors)
+                if verdict:
+                    known_failed += 1
+                    print(f"KNOWN {name} {seconds:.0f}s, {notes[0]}: {known[name]['reason']}", flush=True)
+                    continue
                 failed += 1
-                print(f"FAIL {name} {seconds:.0f}s, log in build/test/{name}/log", flush=True)
+                print(f"FAIL {name} {seconds:.0f}s, listed but not as its listed failure, log in build/test/{name}/log",
+                      flush=True)
                 if output.startswith("BUILD FAILED"):
                     print("BUILD FAILED")
-                for line in output.splitlines()[-15:]:
+                for line in notes:
                     print(f"    {line}")
+                continue
+            failed += 1
+            print(f"FAIL {name} {seconds:.0f}s, log in build/test/{name}/log", flush=True)
+            if output.startswith("BUILD FAILED"):
+                print("BUILD FAILED")
+            for line in output.splitlines()[-15:]:
+                print(f"    {line}")
     print(f"{known_failed} known-issue tests failed as listed")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1

@@ -12,6 +12,8 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+from known_issues import ListError, describe, judge, read_known  # noqa: E402
 FORMAL = ROOT / "formal"
 BUILD = ROOT / "build" / "formal"
 SOLVER_TOOLS = {
@@ -36,15 +38,20 @@ def proof_tasks(sby_file):
     return tasks or [None]
 
 
-def read_known(path):
-    """Map each proof listed as formal:NAME in the known-issues list to its reason."""
-    known = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            if line.startswith("formal:"):
-                name, _, reason = line[len("formal:"):].partition(" ")
-                known[name] = reason.strip()
-    return known
+def failed_assertions(log):
+    """List the assertions that the counterexamples of a failing proof break, once each.
+    An induction trace is left out, because its start state need not be reachable."""
+    names = []
+    induction = False
+    for line in log.read_text(errors="replace").splitlines():
+        trace = re.search(r"summary: counterexample trace( \[(\w+)\])?:", line)
+        if trace:
+            induction = trace.group(2) == "induction"
+            continue
+        found = re.search(r"summary:\s+failed assertion (.*)$", line)
+        if found and not induction and found.group(1) not in names:
+            names.append(found.group(1))
+    return names
 
 
 def needed_tools(sby_files):
@@ -104,7 +111,12 @@ def main():
         return 1
     print("formal: %d proofs on %d jobs" % (len(proofs), args.jobs), flush=True)
 
-    known = read_known(ROOT / "dv" / "known_issues.list")
+    try:
+        known = read_known(ROOT / "dv" / "known_issues.list")
+    except (ListError, OSError) as error:
+        print("formal: known-issues list: %s" % error)
+        print("0 passed, 1 failed")
+        return 1
     failures = 0
     known_failures = 0
     start = time.monotonic()
@@ -113,15 +125,26 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             name, status, elapsed, log = future.result()
             note = "" if status == "PASS" else "  (%s, log %s)" % (status, log.relative_to(ROOT))
-            # A listed proof that fails is reported as KNOWN, as the test runner does, and never as a pass
+            # A listed proof is KNOWN only when it failed on listed assertions alone; an
+            # error, time-out or undecided proof never is
+            entry = known.get("formal:" + name)
             if status == "PASS":
                 verdict = "PASS"
-                if name in known:
+                if entry:
                     note = "  (listed as a known issue, now passing)"
-            elif name in known:
-                verdict = "KNOWN"
-                known_failures += 1
-                note += "  " + known[name]
+            elif entry:
+                abnormal = [] if status == "FAIL" else ["status %s" % status]
+                errors = failed_assertions(log) if status == "FAIL" else []
+                listed, used, unmatched = judge(entry, errors, abnormal)
+                lines = describe(listed, used, unmatched, abnormal, errors)
+                if listed:
+                    verdict = "KNOWN"
+                    known_failures += 1
+                    note += "  %s: %s" % (lines[0], entry["reason"])
+                else:
+                    verdict = "FAIL"
+                    failures += 1
+                    note += "".join("\n    " + line for line in lines)
             else:
                 verdict = "FAIL"
                 failures += 1

@@ -16,7 +16,8 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "coverage"))
 from coverage_db import (code_figures, cover_figures, hit_sets, merge, read_exclusions,  # noqa: E402
                          read_points)
-from run_tests import read_known, read_list  # noqa: E402
+from known_issues import ListError, describe, judge, read_known, testbench_errors  # noqa: E402
+from run_tests import read_list  # noqa: E402
 from scheduling import Scheduler, Tokens  # noqa: E402
 
 OUT = os.path.join(ROOT, "build", "coverage")
@@ -391,7 +392,41 @@ def run(config, test, tokens):
     passed = (code == 0 and re.search(r"^TEST PASSED", output, re.M) is not None
               and re.search(r"^%Error|^\[\d+\] %Error", output, re.M) is None)
     has_data = os.path.exists(os.path.join(folder, "coverage.dat"))
-    return test["name"], passed, has_data, time.time() - start, cpu, output
+    return test["name"], passed, has_data, time.time() - start, cpu, code, output
+
+
+def listed_failure(code, output, has_data):
+    """Give the error lines of a failing Verilator run and every reason why it did not end on
+    its own. Each %Error report of an assertion or $error is an error line, and a bare
+    assertion's scope, which names it, is added to its text; a %Fatal, any other %Error or
+    %Fatal line, a missing $finish, a time-out, a nonzero exit or a missing database each keep
+    the run from being its listed failure."""
+    reports = []
+    abnormal = []
+    for line in output.splitlines():
+        report = re.match(r"^(?:\[\d+\] )?%(Error|Fatal)(?:-\w+)?: (.*)$", line)
+        if not report:
+            continue
+        assertion = re.match(r"\S+:\d+: Assertion failed in (\S+): (.*)$", report.group(2))
+        if report.group(1) == "Fatal":
+            reports.append(("fatal", report.group(2)))
+        elif assertion is None:
+            abnormal.append(f"Verilator failed: {line}")
+        elif assertion.group(2) == "'assert' failed.":
+            reports.append(("error", f"{assertion.group(2)} ({assertion.group(1)})"))
+        else:
+            reports.append(("error", assertion.group(2)))
+    errors, closing = testbench_errors(reports)
+    abnormal += closing
+    if code == 124:
+        abnormal.append("wall-clock time-out")
+    elif code != 0:
+        abnormal.append(f"exit code {code}")
+    if re.search(r"^- Verilator: \$finish", output, re.M) is None:
+        abnormal.append("no $finish")
+    if not has_data:
+        abnormal.append("no coverage written")
+    return errors, abnormal
 
 
 def resumable(config, test, reuse_after):
@@ -413,7 +448,7 @@ def resumable(config, test, reuse_after):
             or re.search(r"%Error|%Fatal|time-out", output) is not None):
         return None
     match = re.search(r"^- Verilator: cpu ([0-9.]+) s", output, re.M)
-    return test["name"], True, True, 0.0, float(match.group(1)) if match else 0.0, output
+    return test["name"], True, True, 0.0, float(match.group(1)) if match else 0.0, 0, output
 
 
 def compare_left_out(databases, pattern, exclusions, full_points):
@@ -477,8 +512,13 @@ def main():
     tests = [t for t in selected if re.search(options.filter, t["name"])]
     # A test that fails only in Verilator is listed as coverage:NAME, apart from the
     # simulator's known issues
-    known = read_known(os.path.join(ROOT, "dv", "known_issues.list"))
-    known.update({name.split(":", 1)[1]: reason for name, reason in known.items() if name.startswith("coverage:")})
+    try:
+        known = read_known(os.path.join(ROOT, "dv", "known_issues.list"))
+    except (ListError, OSError) as error:
+        print(f"coverage: known-issues list: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    known.update({name.split(":", 1)[1]: entry for name, entry in known.items() if name.startswith("coverage:")})
     exclusions = read_exclusions(EXCLUDE_FILE)
     configs = configurations(tests)
     os.makedirs(OUT, exist_ok=True)
@@ -546,7 +586,7 @@ def main():
                         scheduler.submit(test_time(test), run, config, dict(test, plusargs=test["plusargs"] + extra),
                                          tokens)
                 continue
-            name, passed, has_data, seconds, cpu, output = result
+            name, passed, has_data, seconds, cpu, code, output = result
             if seconds == 0.0:
                 print(f"RESUMED {name} from build/coverage-runs/{name}", flush=True)
             test_seconds[name] = seconds
@@ -556,9 +596,22 @@ def main():
             if passed and has_data:
                 passed_count += 1
                 print(f"PASS {name} {seconds:.0f}s, {cpu:.0f} CPU s", flush=True)
-            elif name in known and has_data:
-                known_count += 1
-                print(f"KNOWN {name} {seconds:.0f}s, {cpu:.0f} CPU s: {known[name]}", flush=True)
+            elif name in known:
+                # A listed test is KNOWN only when every error line is its listed failure
+                errors, abnormal = listed_failure(code, output, has_data)
+                listed, used, unmatched = judge(known[name], errors, abnormal)
+                notes = describe(listed, used, unmatched, abnormal, errors)
+                if listed:
+                    known_count += 1
+                    print(f"KNOWN {name} {seconds:.0f}s, {cpu:.0f} CPU s, {notes[0]}: {known[name]['reason']}",
+                          flush=True)
+                else:
+                    failures += 1
+                    failed_count += 1
+                    print(f"FAIL {name} {seconds:.0f}s, {cpu:.0f} CPU s, listed but not as its listed failure, "
+                          f"log in build/coverage-runs/{name}/log", flush=True)
+                    for line in notes:
+                        print(f"    {line}")
             else:
                 failures += 1
                 failed_count += 1
