@@ -55,9 +55,28 @@ Tests that run from a random initial state carry
 which shows any control state that is not reset.
 
 A test that fails stays in the list. It is named in
-``dv/known_issues.list`` (the test name, a space and the reason), and the
-runner then reports it as ``KNOWN`` rather than as a failure. A listed test
-that passes again is reported as passing, and its line should be removed.
+``dv/known_issues.list`` with one or more patterns of its listed failure and
+the reason, for example::
+
+    top_timestamp_flat match="^\[\d+\] 2 of 100 frame starts outside 1/64 sample$" frame-start target missed: ...
+
+Each pattern is a Python regular expression, searched for in the message of
+an error line. An error line is a ``$error`` (every ``fail()`` of a
+testbench) or a failed assertion, other than the testbench's closing
+``TEST FAILED`` line. The runner reports a failing listed test as ``KNOWN``,
+with the patterns that matched, only when the run ended on its own with
+exactly one closing line and every error line matches one of the test's
+patterns. Any other run of a listed test fails, and the runner prints the
+reasons and the lines that matched no pattern. This includes a run with no
+error line and one that ends in a ``$fatal`` (the watchdog among them), a
+time-out, a build failure or a fault of the simulator or the C model. Write
+the patterns for the statistical verdict and its figures alone, so that a
+bit-exact, latency or completion check that fails in a listed test fails the
+run. A failing line without a ``match=`` field is an error of the list, and
+the runner then fails at once. A listed test that passes again is reported
+as passing, and its line should be removed. ``make coverage`` judges a
+listed test in the same way on Verilator's log, and a test that fails only
+in Verilator is listed as ``coverage:NAME``.
 
 Reference model
 ---------------
@@ -237,8 +256,12 @@ immediate assertions. The sequencer and drain harnesses share the header
 decoder cut in ``formal/hdr_cut.sv``. A proof fails the target when it ends with a
 counterexample, an error, an undecided result or its time limit (900 s, and
 300 s for ``llr_order_write``, ``llr_order_read`` and ``seq_order``). A
-failing proof that the known-issues list names (``formal:NAME``) is printed as KNOWN with its reason and, as in ``make
-test``, does not fail the target; it is never counted as a pass. The target
+failing proof that the known-issues list names (``formal:NAME``, with
+patterns as for a test) is printed as KNOWN with its reason and does not
+fail the target only when it ended with a counterexample and every assertion
+that its counterexamples break (the ``failed assertion`` lines of the log,
+the induction trace left out) matches one of its patterns. It is never
+counted as a pass. The target
 fails at once when ``sby``,
 ``yosys``, ``yosys-abc``, ``yosys-smtbmc`` or ``yices-smt2`` is missing. The work folder and log of
 each proof are ``build/formal/NAME`` and ``build/formal/NAME.log``.

@@ -152,8 +152,11 @@ properties under `formal/`) and `mutants` (deliberate one-line faults
 applied to copies of the RTL, each run against its unit's tests, and a row
 that no test can kill proved equivalent with eqy or an induction in Yosys).
 A test or proof that fails and is named in `dv/known_issues.list` is
-reported as `KNOWN` and does not fail the run; an undecided proof is never
-counted as a pass.
+reported as `KNOWN` and does not fail the run only when it ended on its own
+and every error line of its log (every failed assertion of a proof) matches
+a pattern of its list line, which holds the listed failure's message and
+figure. Any other error, a `$fatal`, a time-out or a crash fails it, and an
+undecided proof is never counted as a pass.
 
 The coverage list of `make ci` was chosen by `dv/coverage/choose_tests.py`
 from a whole pass of every test, to reach what that pass reaches at a small
@@ -343,8 +346,8 @@ each. The list holds no known data corruption and no hang. In short:
   to 0.53 dB.
 - The ACO runs at 30 dB and +/-100 ppm (header and tracking bounds) exceed
   their bounds, because the model's channel aliases the zero clip onto the
-  odd subcarriers, and one hard-clipped ACO symbol exceeds the tracking
-  bound by 0.29 dB.
+  odd subcarriers. On the flat channel three ACO symbols exceed the
+  tracking bound by up to 5.5 dB, which has not been analysed.
 - Per-unit synthesis before buffering shows negative slack in ten units
   in at least one build, although every unit meets the clock in its own
   layout and the layout estimate of the whole design meets it. The full
@@ -359,6 +362,3 @@ each. The list holds no known data corruption and no hang. In short:
   AFE takes a commit less than 2,048 samples after one taken while the
   receiver was disabled. The samples concerned belong to no accepted frame.
   A soft reset can leave one report uncounted in `CNT_RPT_DROP`.
-
-The test runner and the proof runner report listed failures as `KNOWN` and do
-not fail on them.
