@@ -42,11 +42,13 @@ module pvl_afe_gain (
   localparam SPAN_W = 24;
   localparam DRIFT_SHIFT = 13;
   localparam DRIFT_W = SPAN_W - DRIFT_SHIFT;
-  localparam SLOT_W = 13;
+  localparam SLOT_W = 14;
   localparam ROOM_W = 11;
   localparam ROOM_CUT = 10;
   localparam SLACK_W = ROOM_W + 1;
+  localparam [DRIFT_SHIFT-1:0] FRAME_MIN = `PVL_OFS_DATA0_BODY - `PVL_CP_LEN + `PVL_SYM_LEN;
   localparam [SLOT_W-1:0] SLOT_LENGTH = `PVL_GUARD_MIN - 16;
+  localparam [SLOT_W-1:0] SHORT_SLOT_LENGTH = {1'b0, FRAME_MIN} + SLOT_LENGTH;
   localparam [ROOM_W-1:0] ROOM_MAX = (1 << ROOM_CUT) - 1;
   localparam [ROOM_W-1:0] ROOM_PASSED = {ROOM_W{1'b1}};
 
@@ -89,13 +91,13 @@ module pvl_afe_gain (
   // Slot of the last frame
   reg  [    INDEX_W-1:0] slot_end_reg;
   reg  [    DRIFT_W-1:0] slot_drift_reg;
+  reg  [DRIFT_SHIFT-1:0] slot_span_low_reg;
   reg  [       HALF_W:0] slot_low_reg;
   reg  [     HALF_W-1:0] slot_end_high_reg;
   reg  [    INDEX_W-1:0] slot_limit_reg;
-  // Only the drift bits of the span are used
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [     SPAN_W-1:0] span;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                   slot_short;
+  wire [     SLOT_W-1:0] slot_length;
 
   // Room left in the slot
   reg  [       HALF_W:0] room_low_reg;
@@ -223,15 +225,23 @@ module pvl_afe_gain (
 
   always @(posedge clk) begin
     if (frame_end) begin
-      slot_end_reg   <= frame_end_index;
-      slot_drift_reg <= span[SPAN_W-1:DRIFT_SHIFT];
+      slot_end_reg      <= frame_end_index;
+      slot_drift_reg    <= span[SPAN_W-1:DRIFT_SHIFT];
+      slot_span_low_reg <= span[DRIFT_SHIFT-1:0];
     end
   end
 
+  // Extend a frame that ended before its first data symbol (a failed or
+  // timed-out header) to the end of the shortest legal frame, because the next
+  // short preamble cannot start before that end and a minimum guard.
+  assign slot_short = (slot_drift_reg == {DRIFT_W{1'b0}}) && (slot_span_low_reg < FRAME_MIN);
+
   // Shorten the minimum guard by the gap hold's drift margin, in two halves
+  assign slot_length = slot_short ? SHORT_SLOT_LENGTH - {1'b0, slot_span_low_reg} :
+      SLOT_LENGTH - {{(SLOT_W - DRIFT_W) {1'b0}}, slot_drift_reg};
+
   always @(posedge clk) begin
-    slot_low_reg <= {1'b0, slot_end_reg[HALF_W-1:0]} +
-        {{(HALF_W + 1 - SLOT_W) {1'b0}}, SLOT_LENGTH - {{(SLOT_W - DRIFT_W) {1'b0}}, slot_drift_reg}};
+    slot_low_reg <= {1'b0, slot_end_reg[HALF_W-1:0]} + {{(HALF_W + 1 - SLOT_W) {1'b0}}, slot_length};
     slot_end_high_reg <= slot_end_reg[INDEX_W-1:HALF_W];
     slot_limit_reg <= {
       slot_end_high_reg + {{(HALF_W - 1) {1'b0}}, slot_low_reg[HALF_W]}, slot_low_reg[HALF_W-1:0]

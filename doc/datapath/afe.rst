@@ -123,13 +123,18 @@ short preamble can start after a guard of ``PVL_GUARD_MIN`` (4352) samples.
 With E = ``frame_end_index`` and B = ``frame_boundary`` of the last
 ``frame_end`` before the measurement completes::
 
-    span = (E - B) mod 2^24
+    E'   = E                 when (E - B) mod 2^24 >= 5376
+    E'   = B + 5376          otherwise           (modulo 2^32)
+    span = (E' - B) mod 2^24
     w    = (span >> 13) + 16
-    L    = E + 4352 - w                      (modulo 2^32)
+    L    = E' + 4352 - w                     (modulo 2^32)
 
-w is the drift margin that the gap hold adds to the frame's end (Frame
-sequencer, Gap and commit drain), so the slot also holds when the next frame
-comes early by the sampling-clock drift.
+B + 5376 is the end of the shortest legal frame, which has one data symbol.
+A frame ends earlier only when its header fails or times out (E = B + 4288),
+and the transmitter's next short preamble still cannot start before
+B + 5376 + 4352. w is the drift margin that the gap hold adds to the frame's
+end (Frame sequencer, Gap and commit drain), so the slot also holds when the
+next frame comes early by the sampling-clock drift.
 
 In every clock c in which the wanted AGC code differs from ``m_gain_code``,
 let t be the index of the next sample accepted after clock c, which is the
@@ -146,8 +151,12 @@ S from ``cfg_new`` in clock c, the code fits its slot when t + D + S <= L
 * A ``flush`` or ``frame_start`` in clock c also drops it.
 
 A frame with a good header is measured within about 2,900 samples after E,
-which leaves room for the largest D + S. After a header timeout
-(E = B + 4288, decided at B + 9216) the step is always dropped.
+which leaves room for the largest D + S. With a sample accepted in every
+clock, the ``frame_end`` of a failed header comes in the clock that accepts
+sample B + 8221 (DCO) or B + 8155 (ACO), and that of a header timeout with
+sample B + 9226. For the first slot test t is six samples later, so L - t
+is 1485 (DCO) or 1551 (ACO) after a failed header and 480 after a timeout,
+and a step whose D + S is larger is dropped.
 
 Frame window
 ~~~~~~~~~~~~

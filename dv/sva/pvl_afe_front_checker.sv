@@ -27,11 +27,14 @@ module pvl_afe_front_checker (
 );
 
   localparam LATENCY = `PVL_LAT_AFE;
+  localparam FRAME_MIN = `PVL_OFS_DATA0_BODY - `PVL_CP_LEN + `PVL_SYM_LEN;
 
   logic [`PVL_INDEX_W-1:0] last_index;
   logic                    last_index_valid;
   logic [`PVL_INDEX_W-1:0] last_entry;
   logic                    last_entry_valid;
+  logic [            23:0] frame_span;
+  logic [`PVL_INDEX_W-1:0] frame_end_legal;
   logic [`PVL_INDEX_W-1:0] slot_end;
   logic                    slot_known;
   logic [`PVL_INDEX_W-1:0] slot_slack;
@@ -57,6 +60,10 @@ module pvl_afe_front_checker (
     end
   end
 
+  // Take the end of the shortest legal frame when the frame ended earlier
+  assign frame_span = frame_end_index[23:0] - frame_boundary[23:0];
+  assign frame_end_legal = (frame_span >= FRAME_MIN) ? frame_end_index : frame_boundary + FRAME_MIN;
+
   // Slot end and frame window of the last frame
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -65,8 +72,8 @@ module pvl_afe_front_checker (
       window_end_seen <= 1'b0;
     end else begin
       if (frame_end) begin
-        slot_end <= frame_end_index + `PVL_GUARD_MIN - 16 -
-            ((frame_end_index - frame_boundary) & 32'h00FF_FFFF) / 8192;
+        slot_end <= frame_end_legal + `PVL_GUARD_MIN - 16 -
+            ((frame_end_legal - frame_boundary) & 32'h00FF_FFFF) / 8192;
         slot_known <= 1'b1;
       end
       if (flush || measure_valid) begin

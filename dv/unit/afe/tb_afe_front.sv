@@ -150,6 +150,8 @@ module tb_afe_front;
   logic slot_known;
   int agc_strobes = 0;
   int agc_drops = 0;
+  logic agc_room_due = 1'b0;
+  int agc_first_room = 0;
   int decisions_checked = 0;
   logic kill_at[int];
   expect_t afe_queue[$];
@@ -189,6 +191,7 @@ module tb_afe_front;
   logic window_end_known;
   int window_n, window_h, window_s;
   int snap_n[int], snap_h[int], snap_s[int];
+  int close_n, close_h, close_s;
 
   // Frame reference
   entry_t entry_queue[$];
@@ -592,10 +595,13 @@ module tb_afe_front;
         if (settle_remaining != 0) settle_remaining--;
       end
 
-      // AGC slot of the last frame end
+      // AGC slot of the last frame end, from at least the shortest legal frame
       if (frame_end) begin
-        slot_limit = frame_end_index + 32'd4352 -
-            (((frame_end_index - frame_boundary) & 32'h00FF_FFFF) >> 13) - 32'd16;
+        logic [31:0] slot_e;
+        slot_e = frame_end_index;
+        if (((frame_end_index - frame_boundary) & 32'h00FF_FFFF) < 32'd5376)
+          slot_e = frame_boundary + 32'd5376;
+        slot_limit = slot_e + 32'd4352 - (((slot_e - frame_boundary) & 32'h00FF_FFFF) >> 13) - 32'd16;
         slot_known = 1'b1;
       end
 
@@ -616,6 +622,8 @@ module tb_afe_front;
         slack = slot_limit - (model_index + 32'(accept)) - 32'(cfg_new[`PVL_CFG_GAIN_DELAY]) -
             32'(cfg_new[`PVL_CFG_SETTLE]);
         slot_ok = slot_known && !slack[31];
+        if (agc_room_due && wanted) agc_first_room = int'(slot_limit - (model_index + 32'(accept)));
+        agc_room_due = 1'b0;
         verdict = 1'b0;
         if (verdict_queue.size() != 0 && verdict_queue[0].due == cycle) begin
           v = verdict_queue.pop_front();
@@ -651,6 +659,7 @@ module tb_afe_front;
           if (k < low) k = low;
           if (k > high) k = high;
           want_model = 6'(k);
+          agc_room_due = 1'b1;
           decisions_checked++;
         end
       end
@@ -761,15 +770,33 @@ module tb_afe_front;
       if (window_active && window_end_known && window_close == -2) begin
         window_close = cycle;
         m.due = cycle + 1;
-        m.n = snap_n[window_end];
-        m.h = snap_h[window_end];
-        m.s = snap_s[window_end];
+        m.n = close_n;
+        m.h = close_h;
+        m.s = close_s;
         if (!flush && !frame_start) measure_queue.push_back(m);
       end
+
+      // Close at an end that has left the AFE: at the counts recorded there when
+      // it is the CP start of one of the last four data symbols, and at the
+      // samples that left before this clock otherwise
       if (frame_end && window_active && !window_end_known) begin
+        int end_pos;
         window_end_known = 1'b1;
         window_end = frame_end_index;
-        if (snap_n.exists(frame_end_index)) window_close = -2;
+        end_pos = int'(frame_end_index - frame_b);
+        if (snap_n.exists(frame_end_index)) begin
+          window_close = -2;
+          if (end_pos >= 4288 && (end_pos - 4288) % 1088 == 0 &&
+              !snap_n.exists(frame_end_index + 4 * 1088)) begin
+            close_n = snap_n[frame_end_index];
+            close_h = snap_h[frame_end_index];
+            close_s = snap_s[frame_end_index];
+          end else begin
+            close_n = window_n;
+            close_h = window_h;
+            close_s = window_s;
+          end
+        end
       end
 
       // Window start and flush
@@ -1141,6 +1168,28 @@ module tb_afe_front;
     $finish;
   endtask
 
+  // A loud frame that ends at B + 4288 with frame_end on sample B + end_at,
+  // and the one AGC step down that must follow it inside its slot
+  task automatic agc_header_step(input logic [31:0] b, input int end_at, input string name);
+    int strobes_before;
+    int drops_before;
+    logic [5:0] code_before;
+    strobes_before = agc_strobes;
+    drops_before = agc_drops;
+    code_before = m_gain_code;
+    run_frame(b, 0, 300, end_at - 4288);
+    run_clocks(2000);
+    $display("tb_afe_front: %s, slot end B + %0d, room of %0d samples at the first slot test, %0d strobes",
+             name, slot_limit - b, agc_first_room, agc_strobes - strobes_before);
+    if (agc_strobes - strobes_before != 1 || agc_drops != drops_before ||
+        m_gain_code != code_before - 1) begin
+      $error("AGC step after a %s gave %0d strobes, %0d drops and code %0d, expected 1, 0 and %0d",
+             name, agc_strobes - strobes_before, agc_drops - drops_before, m_gain_code,
+             code_before - 1);
+      errors++;
+    end
+  endtask
+
   initial begin
     logic [CFG_W-1:0] cfg;
     logic [TIA_BUS_W-1:0] tia;
@@ -1469,6 +1518,22 @@ module tb_afe_front;
                agc_strobes - strobes_before, m_gain_code, code_before - 1);
         errors++;
       end
+
+      // A failed header ends the frame at B + 4288. Its frame_end comes three
+      // clocks after the DCO decision at B + 8218.
+      $display("tb_afe_front: AGC step after a failed header at GAIN_DELAY 200 and SETTLE 200");
+      cfg[`PVL_CFG_GAIN_DELAY] = 8'd200;
+      cfg[`PVL_CFG_SETTLE] = 8'd200;
+      commit(cfg, tia);
+      agc_header_step(model_index + 6000, 8221, "failed header");
+
+      // A header timeout is found when sample B + 9216 leaves the AFE, and its
+      // frame_end comes five clocks after that.
+      $display("tb_afe_front: AGC step after a header timeout at the reset GAIN_TIMING");
+      cfg[`PVL_CFG_GAIN_DELAY] = 8'd16;
+      cfg[`PVL_CFG_SETTLE] = 8'd32;
+      commit(cfg, tia);
+      agc_header_step(model_index + 6000, `PVL_LAT_AFE + 9216 + 5, "header timeout");
     end
 
     s_adc_valid   = 1'b0;
