@@ -710,7 +710,9 @@ saturation counts, the AGC and the background measurement ignore ``SETTLE``
 samples, starting with that first sample. A code change is issued only in a
 gap as defined for the commit. A candidate whose short preamble or training
 symbols overlap a gain change or its settling is rejected and counted in
-``CNT_REJECT``.
+``CNT_REJECT``. With ``AGC_EN`` clear, a new ``MANUAL_CODE`` is issued in the
+first clock that the gap rule allows, however close the next frame is, so a
+change committed just before a short preamble can cost that frame.
 
 With ``AGC_EN`` set, the AGC measures the level of each received frame and
 steps the code by at most one after it. Guards and idle periods are not
@@ -720,6 +722,12 @@ strobe and the earliest start of the next frame after a minimum guard
 (datapath specification, AFE, Slot of a frame), and is dropped otherwise. A
 frame that follows another after a guard of at least 4,352 samples is
 therefore never rejected because of an AGC step.
+
+The AGC steps only after frames that detection has accepted, so it cannot
+bring up a link whose frames are not detected at the current code. When the
+received level is not known, you must first set a starting code with
+``MANUAL_CODE`` and ``AGC_EN`` clear, and set ``AGC_EN`` once frames are
+received at that code.
 
 Latency
 -------
