@@ -6,8 +6,10 @@ only the requirements and the plan (DR-01 to DR-14). A second reading of the
 plan added cases R2-1 to R2-5. DR-15 to DR-18 come from the review of the
 additions for the feature-complete build, DR-19 to DR-23 from the review of
 the changes for the release and DR-24 to DR-26 from the review of the pilot
-tracking, and R3-1 is a fault that the top-level tests found in the built
-design. Each row gives the failing case, its severity, the fix or the
+tracking. R3-1 is a fault that the top-level tests found in the built
+design, and R3-2 and R3-3 are faults of the AGC's gain schedule found later
+in the built design. DR-27 to DR-31 come from the review of the schedule
+that replaced it, made from the requirements and the plan alone. Each row gives the failing case, its severity, the fix or the
 reason for none, and the test or run that covers it. A failing case
 describes the design without its fix. A row whose test column
 says "no test yet" is not covered.
@@ -181,3 +183,38 @@ says "no test yet" is not covered.
      - Low
      - The first TRAIN1 bin is calibrated with the epoch of its own tag, and every later bin of the frame with the frame's epoch register.
      - ``top_cal_commit``, ``top_cal_commit_aco`` (frame 0 follows the commit of table A), ``top_time_target``, ``top_time_target_aco`` (frame 0 of each channel bit for bit against the model)
+   * - R3-2
+     - Four frames of three QPSK symbols with guards of exactly 4,352 samples and quiet guards, AGC at the reset timing: the idle window of 4,096 samples starts when the gap opens after frame 1's header (E + 666) and completes about 400 samples into frame 2's short preamble, because the gap stays open until detection triggers. Its step settles inside the preamble and detection rejects frame 2, and frame 4 is lost the same way (2 of 4 frames received).
+     - High
+     - The AGC measures frame windows only, and a step is issued only inside the slot of the frame measured: the switch and its settling must end before E + 4352 - w, the earliest start of the next frame after a minimum guard, with w the drift margin of the gap hold (datapath specification, AFE, Slot of a frame). A step that no longer fits is dropped.
+     - ``top_agc_guard``, ``top_agc_guard_aco``, ``top_agc_settle``, ``top_agc_settle_aco`` (every frame received, no strobe's switch or settling in any short preamble or training, every step inside its slot); ``afe_front_random``, ``afe_front_seed2`` (every strobe and drop to the clock against the unit reference)
+   * - R3-3
+     - A link idle for 90,000 samples at code 0 with a dark (ACO) or mid-scale (DCO) guard: every idle window reads the unmodulated guard as a weak signal and steps up, to code 21, and after that each guard longer than 4,096 samples steps up once and each frame steps down once, so the frames clip (9,200 samples in the DCO build) and carry hard-decision errors at 40 dB.
+     - High
+     - The idle window is removed, so guards and idle periods are never measured and the code holds between frames.
+     - ``top_agc_idle``, ``top_agc_idle_aco`` (no step over the idle period, every frame inside the AGC's band and received)
+   * - DR-27
+     - Start-up at code 0, or a drop in level on a working link, with frames too weak to be detected at the current code: with guards no longer measured, no frame window closes and the AGC never steps, so the link stays down.
+     - High
+     - None in the RTL, because a frame-less acquisition sweep would be a new feature. The interface specification (Gain control) states that the AGC steps only after accepted frames and that software sets a starting code with ``MANUAL_CODE`` when the level is not known (``weakness:agc-acquisition``).
+     - no test yet
+   * - DR-28
+     - A frame whose header fails at ``GAIN_DELAY`` = ``SETTLE`` = 200: its end is taken as B + 4288, so its slot leaves about 400 samples of room after the decision and every step is dropped. Headers fail most when the gain is furthest off, so the AGC freezes.
+     - Medium
+     - Every legal frame has at least one data symbol, so the slot of a frame whose end lies before B + 5376 takes its end as B + 5376.
+     - ``afe_front_random`` (a failed header at D = S = 200 whose step is issued, and a header timeout at the reset timing)
+   * - DR-29
+     - A dropped step is never issued, so a rule that takes a new measurement only once "the previous wanted code has been issued" would freeze the AGC after the first drop.
+     - Medium
+     - The specification states that a drop returns the wanted code to ``m_gain_code``, as an issue does, so the next measurement is taken.
+     - ``afe_front_random`` (measurements after a dropped step against the unit reference)
+   * - DR-30
+     - A noise false alarm holds the gap shut until about E + 3757 after a 2000-symbol frame at the minimum guard: the step is still inside the slot, but its settling falls in the next frame's guard blocks, so that frame keeps the previous guard background, which under flicker can be half a flicker period old.
+     - Low
+     - None. The exposure needs a false alarm in the last 600 samples of the guard and a step due, and is listed (``weakness:agc-late-step``).
+     - no test yet
+   * - DR-31
+     - A ``MANUAL_CODE`` change committed in the last ``GAIN_DELAY`` + ``SETTLE`` samples of a guard settles in the next short preamble, and detection rejects that frame.
+     - Low
+     - None, because the rejection is specified and counted in ``CNT_REJECT``. The interface specification (Gain control) states that a manual change can cost the frame that follows it.
+     - no test yet (``top_commit_preamble`` rejects and counts a candidate for a commit of ``LLR_SCALE`` in its short preamble, not for a gain change)

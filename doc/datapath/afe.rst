@@ -134,7 +134,8 @@ A frame ends earlier only when its header fails or times out (E = B + 4288),
 and the transmitter's next short preamble still cannot start before
 B + 5376 + 4352. w is the drift margin that the gap hold adds to the frame's
 end (Frame sequencer, Gap and commit drain), so the slot also holds when the
-next frame comes early by the sampling-clock drift.
+next frame comes early by the sampling-clock drift. It is subtracted whatever
+``SCO_EN`` is, because the lamp's clock offset is there with the loop off too.
 
 In every clock c in which the wanted AGC code differs from ``m_gain_code``,
 let t be the index of the next sample accepted after clock c, which is the
