@@ -205,7 +205,7 @@ Training stash    2 x 512 x 32         ``pvl_ram_banked``  4 x fakeram7_256x32 (
 Leakage delay     128 x 77             ``pvl_ram_stream``  7 x fakeram7_64x25 (88 %)         averaged bins held for the leakage kernel
 Loading tables    2 x 256 x 32         ``pvl_ram_1p``      2 x fakeram7_256x32 (100 %)       datapath reads one bank, APB the other
 LLR buffer        640 x 76             ``pvl_ram_stream``  9 x fakeram7_128x64 (66 %)        one symbol of 1024-QAM with header and abort
-Statistics sums   2 x 512 x 25         ``pvl_ram_1r1w``    8 x fakeram7_256x32, both copies  read-modify-write per clock
+Statistics sums   2 x 512 x 30         ``pvl_ram_1r1w``    8 x fakeram7_256x32, both copies  read-modify-write per clock
 Statistics SNR    2 x 512 x 16         ``pvl_ram_1p``      4 x fakeram_512x8 (100 %)         written in the collecting bank, read in
                                                                                              the reported one
 ================  ===================  ==================  ================================  ==========================================

@@ -933,6 +933,35 @@ Start-up state). ``afe_front_seed2``, ``equalizer_dco_seed3`` and
 ``afe_front_random``, ``equalizer_dco`` and ``stats_report_directed`` with
 another seed, as ``shared_fifo_seed2`` does for ``shared_fifo``.
 
+Error energy and report unit tests
+----------------------------------
+
+The demapper and report testbenches compare ``err_energy`` and every report
+beat bit for bit with ``model_demapper.c`` and ``model_stats_report.c``. Two
+cases check the EVM against exact values as well:
+
+=======================  ======================================================
+Test                     Stimulus and check
+=======================  ======================================================
+demapper_dco,            for each MOD from 1 to 10, a DATA symbol whose bins lie
+demapper_aco             within 3 LSB of a constellation point, so every error
+                         energy lies far below 2^-12. Each ``err_energy`` must
+                         lie within ``4 x 0.9 x 2^-16 |e| + 2 (0.9 x
+                         2^-16)^2`` of the exact squared distance ``|e|^2`` to
+                         the ideal point (datapath specification, Demapper,
+                         Error energy), in 2^-32 units
+stats_report_directed,   every touched EVM field of every report must lie
+stats_report_aco,        within 0.59 quarter dB of ``-40 log10`` of the exact
+stats_report_seed3       mean of its energies (clamped to 0 to 255), and the
+                         mean EVM within 0.6 quarter dB, from the rounding and
+                         the bounds of the datapath specification (Statistics
+                         and report, Subcarrier fields). The random energies
+                         are zero or fill a random octave from 2^0 to 2^37, so
+                         the means cover the whole field range and beyond. A
+                         directed frame adds 2^37 to two subcarriers in each of
+                         2047 symbols, the largest sums and total
+=======================  ======================================================
+
 Model-driven top-level tests
 ----------------------------
 

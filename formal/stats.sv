@@ -18,6 +18,22 @@ module pvl_stats_log #(
 
 endmodule
 
+// Interpolated logarithm cut out the same way
+module pvl_stats_log_fine (
+    input  wire        clk,
+    input  wire [28:0] s_value,
+    output wire [19:0] m_base,
+    output wire [ 8:0] m_step
+);
+
+  wire [19:0] free_base;
+  wire [ 8:0] free_step;
+
+  assign m_base = free_base;
+  assign m_step = free_step;
+
+endmodule
+
 // Bank RAMs cut out: read data is free, and a scrub ends at any time while it is requested
 module pvl_stats_bank (
     input  wire                clk,
@@ -26,7 +42,7 @@ module pvl_stats_bank (
     input  wire                s_acc_valid,
     input  wire                s_acc_bank,
     input  wire [`PVL_K_W-1:0] s_acc_k,
-    input  wire [        15:0] s_acc_energy,
+    input  wire [        37:0] s_acc_energy,
     input  wire                s_snr_valid,
     input  wire                s_snr_bank,
     input  wire [`PVL_K_W-1:0] s_snr_k,
@@ -35,14 +51,14 @@ module pvl_stats_bank (
     input  wire                s_rd_bank,
     input  wire [`PVL_K_W-1:0] s_rd_k,
     output wire                m_rd_touched,
-    output wire [        23:0] m_rd_sum,
+    output wire [        28:0] m_rd_sum,
     output wire [        15:0] m_rd_snr,
     input  wire [         1:0] scrub_request,
     output wire [         1:0] scrub_done
 );
 
   wire        free_touched;
-  wire [23:0] free_sum;
+  wire [28:0] free_sum;
   wire [15:0] free_snr;
   wire [ 1:0] free_done;
 
@@ -64,7 +80,7 @@ module pvl_stats_formal #(
     input wire [  `PVL_HDR_BITS-1:0] hdr_bits,
     input wire                       err_valid,
     input wire [       `PVL_K_W-1:0] err_k,
-    input wire [               15:0] err_energy,
+    input wire [               37:0] err_energy,
     input wire [    `PVL_STAG_W-1:0] err_tag,
     input wire                       eq_valid,
     input wire [       `PVL_K_W-1:0] eq_k,

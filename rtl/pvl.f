@@ -72,6 +72,9 @@ pvl_seq_gap.v
 pvl_gap_hold.v
 pvl_seq.v
 pvl_stats_log.v
+pvl_stats_log_fine.v
+pvl_stats_fadd.v
+pvl_stats_evm_qdb.v
 pvl_stats_qdb.v
 pvl_stats_mean.v
 pvl_stats_scan.v

@@ -41,7 +41,7 @@ module pvl_demapper #(
     output wire                                hdr_llr_last,
     output wire                                err_valid,
     output wire [                `PVL_K_W-1:0] err_k,
-    output wire [                        15:0] err_energy,
+    output wire [                        37:0] err_energy,
     output wire [             `PVL_STAG_W-1:0] err_tag
 );
 
@@ -429,7 +429,7 @@ module pvl_demapper #(
   wire [ 3:0] fraction;
   wire [ 5:0] exponent;
   wire [15:0] mantissa;
-  wire [16:0] point_scale;
+  wire [20:0] point_scale;
 
   pvl_demapper_constants u_constants (
       .clk        (clk),
@@ -524,10 +524,10 @@ module pvl_demapper #(
   // ---------------------------------------------------------------------------
   // Error energy
 
-  reg [16:0] point_d[6:10];
+  reg [20:0] point_d[6:10];
   reg [15:0] re_d[6:10];
   reg [15:0] im_d[6:10];
-  wire [15:0] energy;
+  wire [37:0] energy;
 
   integer p;
   always @(posedge clk) begin
@@ -604,7 +604,7 @@ module pvl_demapper #(
   reg                   out_hdr_last_reg;
   reg                   out_err_valid_reg;
   reg [        K_W-1:0] out_err_k_reg;
-  reg [           15:0] out_err_energy_reg;
+  reg [           37:0] out_err_energy_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -7,7 +7,7 @@ module pvl_demapper_constants (
     output wire [ 3:0] fraction,
     output wire [ 5:0] exponent,
     output wire [15:0] mantissa,
-    output wire [16:0] point_scale
+    output wire [20:0] point_scale
 );
 
   // Look up the constants of the bit count
@@ -15,7 +15,7 @@ module pvl_demapper_constants (
   reg [ 3:0] const_fraction_next;
   reg [ 5:0] const_exponent_next;
   reg [15:0] const_mantissa_next;
-  reg [16:0] const_point_next;
+  reg [20:0] const_point_next;
 
   always @(*) begin
     case (bits)
@@ -24,77 +24,77 @@ module pvl_demapper_constants (
         const_fraction_next = 4'd12;
         const_exponent_next = 6'd27;
         const_mantissa_next = 16'd32768;
-        const_point_next = 17'd65536;
+        const_point_next = 21'd1048576;
       end
       4'd2: begin
         const_scale_next = 16'd23170;
         const_fraction_next = 4'd11;
         const_exponent_next = 6'd27;
         const_mantissa_next = 16'd32768;
-        const_point_next = 17'd46341;
+        const_point_next = 21'd741455;
       end
       4'd3: begin
         const_scale_next = 16'd20066;
         const_fraction_next = 4'd10;
         const_exponent_next = 6'd28;
         const_mantissa_next = 16'd43691;
-        const_point_next = 17'd26755;
+        const_point_next = 21'd428079;
       end
       4'd4: begin
         const_scale_next = 16'd25905;
         const_fraction_next = 4'd10;
         const_exponent_next = 6'd29;
         const_mantissa_next = 16'd52429;
-        const_point_next = 17'd20724;
+        const_point_next = 21'd331589;
       end
       4'd5: begin
         const_scale_next = 16'd20886;
         const_fraction_next = 4'd9;
         const_exponent_next = 6'd29;
         const_mantissa_next = 16'd40330;
-        const_point_next = 17'd12853;
+        const_point_next = 21'd205643;
       end
       4'd6: begin
         const_scale_next = 16'd26545;
         const_fraction_next = 4'd9;
         const_exponent_next = 6'd30;
         const_mantissa_next = 16'd49932;
-        const_point_next = 17'd10112;
+        const_point_next = 21'd161799;
       end
       4'd7: begin
         const_scale_next = 16'd21085;
         const_fraction_next = 4'd8;
         const_exponent_next = 6'd30;
         const_mantissa_next = 16'd39569;
-        const_point_next = 17'd6365;
+        const_point_next = 21'd101847;
       end
       4'd8: begin
         const_scale_next = 16'd26703;
         const_fraction_next = 4'd8;
         const_exponent_next = 6'd31;
         const_mantissa_next = 16'd49345;
-        const_point_next = 17'd5026;
+        const_point_next = 21'd80422;
       end
       4'd9: begin
         const_scale_next = 16'd21135;
         const_fraction_next = 4'd7;
         const_exponent_next = 6'd31;
         const_mantissa_next = 16'd39383;
-        const_point_next = 17'd3175;
+        const_point_next = 21'd50804;
       end
       4'd10: begin
         const_scale_next = 16'd26742;
         const_fraction_next = 4'd7;
         const_exponent_next = 6'd32;
         const_mantissa_next = 16'd49200;
-        const_point_next = 17'd2510;
+        const_point_next = 21'd40152;
       end
       default: begin
         const_scale_next = 16'd0;
         const_fraction_next = 4'd7;
         const_exponent_next = 6'd32;
         const_mantissa_next = 16'd0;
-        const_point_next = 17'd0;
+        const_point_next = 21'd0;
       end
     endcase
   end
@@ -106,7 +106,7 @@ module pvl_demapper_constants (
   reg [ 3:0] fraction_reg;
   reg [ 5:0] exponent_reg;
   reg [15:0] mantissa_reg;
-  reg [16:0] point_reg;
+  reg [20:0] point_reg;
 
   // Give each axis multiplier its own scale
   // The attribute keeps synthesis from joining the copies, or the bits that

@@ -91,7 +91,7 @@ module pvl_outputs #(
   wire                           dm_first;
   wire                           err_valid;
   wire [`PVL_K_W-1:0]            err_k;
-  wire [15:0]                    err_energy;
+  wire [37:0]                    err_energy;
   wire [`PVL_STAG_W-1:0]         err_tag;
 
   // Soft demapper

@@ -8,7 +8,7 @@ module pvl_stats_bank (
     input  wire                s_acc_valid,
     input  wire                s_acc_bank,
     input  wire [`PVL_K_W-1:0] s_acc_k,
-    input  wire [        15:0] s_acc_energy,
+    input  wire [        37:0] s_acc_energy,
     input  wire                s_snr_valid,
     input  wire                s_snr_bank,
     input  wire [`PVL_K_W-1:0] s_snr_k,
@@ -17,7 +17,7 @@ module pvl_stats_bank (
     input  wire                s_rd_bank,
     input  wire [`PVL_K_W-1:0] s_rd_k,
     output wire                m_rd_touched,
-    output wire [        23:0] m_rd_sum,
+    output wire [        28:0] m_rd_sum,
     output wire [        15:0] m_rd_snr,
     input  wire [         1:0] scrub_request,
     output wire [         1:0] scrub_done
@@ -26,47 +26,51 @@ module pvl_stats_bank (
   localparam integer NUM_BANKS = 2;
   localparam integer DEPTH = 512;
   localparam integer K_W = `PVL_K_W;
-  localparam integer SUM_W = 24;
+  localparam integer SUM_W = 29;
+  localparam integer ENERGY_W = 38;
+  localparam integer MANT_W = 23;
+  localparam integer POS_W = 6;
+  localparam [POS_W-1:0] MANT_TOP = 6'd22;
   localparam integer WORD_W = SUM_W + 1;
   localparam integer SNR_W = 16;
   localparam integer TOUCHED = SUM_W;
   localparam [K_W-1:0] LAST_ADDRESS = 9'd511;
 
   // Accumulation pipeline: read, register, add, write
-  reg               a1_valid_reg;
-  reg               a1_bank_reg;
-  reg  [   K_W-1:0] a1_k_reg;
-  reg  [      15:0] a1_energy_reg;
-  reg               a2_valid_reg;
-  reg               a2_bank_reg;
-  reg  [   K_W-1:0] a2_k_reg;
-  reg  [      15:0] a2_energy_reg;
-  reg  [ SUM_W-1:0] a2_word_reg;
-  reg               a3_valid_reg;
-  reg               a3_bank_reg;
-  reg  [   K_W-1:0] a3_k_reg;
-  reg  [WORD_W-1:0] a3_word_reg;
-  reg               w1_valid_reg;
-  reg               w1_bank_reg;
-  reg  [   K_W-1:0] w1_k_reg;
-  reg  [ SUM_W-1:0] w1_word_reg;
-  reg               w2_valid_reg;
-  reg               w2_bank_reg;
-  reg  [   K_W-1:0] w2_k_reg;
-  reg  [ SUM_W-1:0] w2_word_reg;
+  reg                 a1_valid_reg;
+  reg                 a1_bank_reg;
+  reg  [     K_W-1:0] a1_k_reg;
+  reg  [ENERGY_W-1:0] a1_energy_reg;
+  reg                 a2_valid_reg;
+  reg                 a2_bank_reg;
+  reg  [     K_W-1:0] a2_k_reg;
+  reg  [   SUM_W-1:0] a2_energy_reg;
+  reg  [   SUM_W-1:0] a2_word_reg;
+  reg                 a3_valid_reg;
+  reg                 a3_bank_reg;
+  reg  [     K_W-1:0] a3_k_reg;
+  reg  [  WORD_W-1:0] a3_word_reg;
+  reg                 w1_valid_reg;
+  reg                 w1_bank_reg;
+  reg  [     K_W-1:0] w1_k_reg;
+  reg  [   SUM_W-1:0] w1_word_reg;
+  reg                 w2_valid_reg;
+  reg                 w2_bank_reg;
+  reg  [     K_W-1:0] w2_k_reg;
+  reg  [   SUM_W-1:0] w2_word_reg;
 
   // Report read pipeline
-  reg               r1_valid_reg;
-  reg               r1_bank_reg;
-  reg  [WORD_W-1:0] r2_word_reg;
-  reg  [ SNR_W-1:0] r2_snr_reg;
+  reg                 r1_valid_reg;
+  reg                 r1_bank_reg;
+  reg  [  WORD_W-1:0] r2_word_reg;
+  reg  [   SNR_W-1:0] r2_snr_reg;
 
-  wire [WORD_W-1:0] word_rd_data       [0:NUM_BANKS-1];
-  wire [ SNR_W-1:0] snr_rd_data        [0:NUM_BANKS-1];
-  reg  [   K_W-1:0] scrub_address_reg  [0:NUM_BANKS-1];
-  reg  [       1:0] scrub_finished_reg;
-  reg  [       1:0] scrub_done_reg;
-  wire [       1:0] scrub_write;
+  wire [  WORD_W-1:0] word_rd_data       [0:NUM_BANKS-1];
+  wire [   SNR_W-1:0] snr_rd_data        [0:NUM_BANKS-1];
+  reg  [     K_W-1:0] scrub_address_reg  [0:NUM_BANKS-1];
+  reg  [         1:0] scrub_finished_reg;
+  reg  [         1:0] scrub_done_reg;
+  wire [         1:0] scrub_write;
 
   genvar b;
   generate
@@ -145,9 +149,42 @@ module pvl_stats_bank (
     end
   end
 
-  // Add with saturation
-  wire [  SUM_W:0] a2_sum = {1'b0, a2_old_word} + {{(SUM_W - 15) {1'b0}}, a2_energy_reg};
-  wire [SUM_W-1:0] a2_sum_saturated = a2_sum[SUM_W] ? {SUM_W{1'b1}} : a2_sum[SUM_W-1:0];
+  // Turn the energy into a float
+  function [POS_W-1:0] leading_one;
+    input [ENERGY_W-1:0] value;
+    integer i;
+    begin
+      leading_one = {POS_W{1'b0}};
+      for (i = 0; i < ENERGY_W; i = i + 1) begin
+        if (value[i]) leading_one = i[POS_W-1:0];
+      end
+    end
+  endfunction
+
+  function [SUM_W-1:0] float_of;
+    input [ENERGY_W-1:0] value;
+    reg [POS_W-1:0] position;
+    reg [POS_W-1:0] shift;
+    // Only the mantissa bits of the shifted energy are kept.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [ENERGY_W-1:0] shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      position = leading_one(value);
+      shift = (position > MANT_TOP) ? position - MANT_TOP : {POS_W{1'b0}};
+      shifted = value >> shift;
+      float_of = {shift[SUM_W-MANT_W-1:0], shifted[MANT_W-1:0]};
+    end
+  endfunction
+
+  // Add the float energy
+  wire [SUM_W-1:0] a2_sum;
+
+  pvl_stats_fadd u_add (
+      .s_a  (a2_old_word),
+      .s_b  (a2_energy_reg),
+      .m_sum(a2_sum)
+  );
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -198,9 +235,9 @@ module pvl_stats_bank (
 
   always @(posedge clk) begin
     a1_energy_reg <= s_acc_energy;
-    a2_energy_reg <= a1_energy_reg;
+    a2_energy_reg <= float_of(a1_energy_reg);
     a2_word_reg   <= word_rd_data[a1_bank_reg][SUM_W-1:0];
-    a3_word_reg   <= {1'b1, a2_sum_saturated};
+    a3_word_reg   <= {1'b1, a2_sum};
     w1_word_reg   <= a3_word_reg[SUM_W-1:0];
     w2_word_reg   <= w1_word_reg;
     if (r1_valid_reg) begin

@@ -15,7 +15,7 @@ module pvl_stats_report #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                        err_valid,
     input  wire [        `PVL_K_W-1:0] err_k,
-    input  wire [                15:0] err_energy,
+    input  wire [                37:0] err_energy,
     // Only the type and symbol fields of the tags are needed.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `PVL_STAG_W-1:0] err_tag,
@@ -64,9 +64,12 @@ module pvl_stats_report #(
   localparam [BEAT_INDEX_W-1:0] MEAN_BEAT = 8'd5;
   localparam integer ZERO_TAP = 2;
 
-  // Quarter-dB offsets in Q.8 log2 units: Q4.12 error energy and SNR float
-  localparam signed [15:0] EVM_OFFSET = 16'sd3072;
+  // Quarter-dB offset of the SNR float in Q.8 log2 units
   localparam signed [15:0] SNR_OFFSET = -16'sd2048;
+  // 32 octaves of the error energy unit and the rounding half of the Q.8
+  // step, in Q.14 log2 units
+  localparam [20:0] EVM_REFERENCE_OFFSET = 21'd524320;
+  localparam integer FLOAT_W = 29;
 
   // Bank states
   localparam [1:0] BANK_SCRUB = 2'd0;
@@ -289,7 +292,7 @@ module pvl_stats_report #(
 
   wire [1:0] scrub_done;
   wire read_touched;
-  wire [23:0] read_sum;
+  wire [FLOAT_W-1:0] read_sum;
   wire [15:0] read_snr;
   wire [7:0] snr_qdb;
   wire [7:0] evm_qdb;
@@ -330,16 +333,30 @@ module pvl_stats_report #(
       .m_qdb (snr_qdb)
   );
 
-  pvl_stats_qdb #(
-      .NUM_W (SYMBOL_W),
-      .DEN_W (24),
-      .OFFSET(EVM_OFFSET)
-  ) u_evm_qdb (
-      .clk   (clk),
-      .s_num (send_desc_reg[D_SYMBOLS+:SYMBOL_W]),
-      .s_den (read_sum),
-      .s_zero(lane_zero),
-      .m_qdb (evm_qdb)
+  // Hold the reference of the report's symbol count
+  // The count stays put for the whole report and the first lane is read
+  // after the mean scan, so the three clocks of this path have settled.
+  wire [19:0] symbols_base;
+  wire [ 8:0] symbols_step;
+  reg  [20:0] evm_reference_reg;
+
+  pvl_stats_log_fine u_symbols_log (
+      .clk    (clk),
+      .s_value({{(FLOAT_W - SYMBOL_W) {1'b0}}, send_desc_reg[D_SYMBOLS+:SYMBOL_W]}),
+      .m_base (symbols_base),
+      .m_step (symbols_step)
+  );
+
+  always @(posedge clk) begin
+    evm_reference_reg <= {1'b0, symbols_base} + {12'd0, symbols_step} + EVM_REFERENCE_OFFSET;
+  end
+
+  pvl_stats_evm_qdb u_evm_qdb (
+      .clk        (clk),
+      .s_reference(evm_reference_reg),
+      .s_sum      (read_sum),
+      .s_zero     (lane_zero),
+      .m_qdb      (evm_qdb)
   );
 
   always @(posedge clk) begin

@@ -12,7 +12,7 @@ module pvl_stats_scan #(
     output wire                     m_rd_valid,
     output wire [     `PVL_K_W-1:0] m_rd_k,
     input  wire                     s_rd_touched,
-    input  wire [             23:0] s_rd_sum,
+    input  wire [             28:0] s_rd_sum,
     input  wire [             15:0] s_rd_snr,
     input  wire [`PVL_SYMNUM_W-1:0] symbols,
     output wire                     mean_valid,
@@ -22,7 +22,8 @@ module pvl_stats_scan #(
 
   localparam integer SCAN_W = 10;
   localparam [SCAN_W-1:0] SCAN_END = 10'd512;
-  localparam [3:0] SCAN_TAIL = 4'd9;
+  localparam [3:0] SCAN_TAIL = 4'd12;
+  localparam integer FLOAT_W = 29;
   localparam integer SNR_FIXED_W = 30;
   localparam integer SNR_HIGH_W = 23;
   localparam [4:0] SNR_POINT = 5'd13;
@@ -32,9 +33,7 @@ module pvl_stats_scan #(
   reg [3:0] scan_tail_reg;
   reg [2:1] scan_valid_reg;
   reg [2:1] scan_skip_reg;
-  reg [15:0] error_low_reg;
-  reg [16:0] error_high_reg;
-  reg error_carry_reg;
+  reg [FLOAT_W-1:0] error_total_reg;
   reg [15:0] snr_low_reg;
   reg [SNR_HIGH_W-1:0] snr_high_reg;
   reg snr_carry_reg;
@@ -45,12 +44,20 @@ module pvl_stats_scan #(
   // The mean fields settle one clock before the beat takes them, which
   // leaves room for this stage.
   reg scan_take_reg;
-  reg [23:0] scan_sum_reg;
+  reg [FLOAT_W-1:0] scan_sum_reg;
   reg [SNR_FIXED_W-1:0] snr_fixed_reg;
   wire scan_take = scan_take_reg;
-  wire [16:0] error_low_sum = {1'b0, error_low_reg} + {1'b0, scan_sum_reg[15:0]};
   wire [SNR_FIXED_W-1:0] snr_fixed = snr_fixed_reg;
   wire [16:0] snr_low_sum = {1'b0, snr_low_reg} + {1'b0, snr_fixed[15:0]};
+
+  // Add the error float
+  wire [FLOAT_W-1:0] error_total_next;
+
+  pvl_stats_fadd u_error_add (
+      .s_a  (error_total_reg),
+      .s_b  (scan_sum_reg),
+      .m_sum(error_total_next)
+  );
 
   // Turn the SNR float into 2^-6 units
   function [SNR_FIXED_W-1:0] snr_fixed_of;
@@ -68,7 +75,7 @@ module pvl_stats_scan #(
   pvl_stats_mean u_mean (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s_error_total({error_high_reg, error_low_reg}),
+      .s_error_total(error_total_reg),
       .s_snr_total  ({snr_high_reg, snr_low_reg}),
       .s_count      (scan_count_reg),
       .s_symbols    (symbols),
@@ -117,9 +124,7 @@ module pvl_stats_scan #(
     if (start) begin
       scan_k_reg      <= {SCAN_W{1'b0}};
       scan_tail_reg   <= 4'd0;
-      error_low_reg   <= 16'd0;
-      error_high_reg  <= 17'd0;
-      error_carry_reg <= 1'b0;
+      error_total_reg <= {FLOAT_W{1'b0}};
       snr_low_reg     <= 16'd0;
       snr_high_reg    <= {SNR_HIGH_W{1'b0}};
       snr_carry_reg   <= 1'b0;
@@ -130,15 +135,13 @@ module pvl_stats_scan #(
         scan_tail_reg <= scan_tail_reg + 1'b1;
       end
 
-      // Add in two halves, the carry one clock later
-      error_carry_reg <= scan_take && error_low_sum[16];
+      // Add the SNR in two halves, the carry one clock later
       snr_carry_reg <= scan_take && snr_low_sum[16];
-      error_high_reg  <= error_high_reg + {9'd0, scan_take ? scan_sum_reg[23:16] : 8'd0} + {16'd0, error_carry_reg};
       snr_high_reg <= snr_high_reg + {{(SNR_HIGH_W - SNR_FIXED_W + 16) {1'b0}}, scan_take ? snr_fixed[SNR_FIXED_W-1:16] : 14'd0} +
           {{(SNR_HIGH_W - 1) {1'b0}}, snr_carry_reg};
       if (scan_take) begin
-        error_low_reg <= error_low_sum[15:0];
-        snr_low_reg   <= snr_low_sum[15:0];
+        error_total_reg <= error_total_next;
+        snr_low_reg     <= snr_low_sum[15:0];
       end
     end
   end

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the constant tables of the reciprocal and sine units as Verilog includes."""
+"""Write the constant tables of the reciprocal, sine and statistics logarithm units as Verilog includes."""
 import math
 import os
 import shutil
@@ -12,6 +12,8 @@ RECIP_SCALE = 1 << 12
 SINE_ENTRIES = 513
 SINE_SCALE = 1 << 16
 SLOPE_SCALE = (1 << 24) * (math.pi / 1024.0 / 32.0)
+LOG_ENTRIES = 64
+LOG_SCALE = 1 << 14
 
 
 def round_half_up(value):
@@ -28,6 +30,14 @@ def sine_entry(index):
 
 def slope_entry(index):
     return round_half_up(SLOPE_SCALE * math.sin(index * math.pi / 1024.0))
+
+
+def log_base_entry(index):
+    return round_half_up(LOG_SCALE * math.log2(1.0 + index / LOG_ENTRIES))
+
+
+def log_step_entry(index):
+    return log_base_entry(index + 1) - log_base_entry(index)
 
 
 def write_function(lines, name, index_width, value_width, values):
@@ -67,6 +77,14 @@ def main():
     body.append("")
     write_function(body, "slope_entry", 10, 11, slopes)
     write_file("pvl_sincos_table.vh", body)
+
+    bases = [log_base_entry(i) for i in range(LOG_ENTRIES)]
+    steps = [log_step_entry(i) for i in range(LOG_ENTRIES)]
+    body = []
+    write_function(body, "log_base_entry", 6, 14, bases)
+    body.append("")
+    write_function(body, "log_step_entry", 6, 9, steps)
+    write_file("pvl_stats_log_table.vh", body)
 
 
 if __name__ == "__main__":

@@ -45,24 +45,24 @@ An axis carries m bits with M = 2^m levels (mI = ceil(b/2) on I, mQ =
 floor(b/2) on Q). The constants depend on b only. F is the number of
 fraction bits of the scaled coordinate y, chosen so that y fits in 16 bits.
 
-====  ===  ==  =====  ==  =====  =====
+====  ===  ==  =====  ==  =====  =======
 b     E    F   C      GE  GM     PA
-====  ===  ==  =====  ==  =====  =====
-1     1    12  32768  27  32768  65536
-2     2    11  23170  27  32768  46341
-3     6    10  20066  28  43691  26755
-4     10   10  25905  29  52429  20724
-5     26   9   20886  29  40330  12853
-6     42   9   26545  30  49932  10112
-7     106  8   21085  30  39569  6365
-8     170  8   26703  31  49345  5026
-9     426  7   21135  31  39383  3175
-10    682  7   26742  32  49200  2510
-====  ===  ==  =====  ==  =====  =====
+====  ===  ==  =====  ==  =====  =======
+1     1    12  32768  27  32768  1048576
+2     2    11  23170  27  32768  741455
+3     6    10  20066  28  43691  428079
+4     10   10  25905  29  52429  331589
+5     26   9   20886  29  40330  205643
+6     42   9   26545  30  49932  161799
+7     106  8   21085  30  39569  101847
+8     170  8   26703  31  49345  80422
+9     426  7   21135  31  39383  50804
+10    682  7   26742  32  49200  40152
+====  ===  ==  =====  ==  =====  =======
 
 E is the constellation energy of the interface specification. The others
 are ``F = floor(log2(4096 / sqrt(E)))``, ``C = round(sqrt(E) 2^(F+3))``,
-``PA = round(2^16 / sqrt(E))``, and GE is the integer for which
+``PA = round(2^20 / sqrt(E))``, and GE is the integer for which
 ``GM = round(2^(GE-F) / E)`` lies in [2^15, 2^16).
 
 Slicing
@@ -135,15 +135,33 @@ Error energy
 ~~~~~~~~~~~~
 
 For each data subcarrier of a DATA symbol that gives a group, ``err_energy``
-is the distance to the decided point. An axis with no bits has p = 0.
+is the squared distance to the decided point, exact in 2^-32 units of the
+constellation energy. An axis with no bits has p = 0.
 
 ==================  ==========================================================
 Step                Value
 ==================  ==========================================================
-decided point       ``p = rnd(c PA, 4)`` (Q4.12)
-error               ``e = x - p``, ``a = min(|e|, 16384)``
-energy              ``err_energy = usat16((aI^2 + aQ^2) >> 12)``
+decided point       ``p = rnd(c PA, 4)`` (Q4.16, 22 bits signed)
+error               ``e = 16 x - p`` (Q4.16), ``a = min(|e|, 262144)``
+energy              ``err_energy = aI^2 + aQ^2`` (38 bits unsigned, at most
+                    2^37)
 ==================  ==========================================================
+
+The decided point lies within 0.89 x 2^-16 of the ideal point
+``c / sqrt(E)`` on each axis (b = 9, c = 31 is the worst case, and b = 1 is
+exact). Each error therefore differs from the error against the ideal point
+by at most that much, which is the only approximation in ``err_energy``.
+When the errors of a subcarrier average to zero, the offset adds at most
+``2 (0.89 x 2^-16)^2`` to its mean energy, below 0.02 quarter dB at the
+bottom of the EVM field's range (-63.75 dB). When they all lie on the side
+of the offset, the mean energy can move by up to ``2.5 x 2^-16`` times the
+rms error, which is about 1 quarter dB at -63.75 dB and 0.07 quarter dB at
+-40 dB.
+
+The magnitude is split at bit 10 into a high part h (9 bits) and a low part
+l (10 bits), so ``a^2 = h^2 2^20 + 2 h l 2^10 + l^2``. The three products of
+both axes are summed part by part, and the parts are then joined below and
+above bit 20 in two further stages.
 
 Outputs and timing
 ~~~~~~~~~~~~~~~~~~

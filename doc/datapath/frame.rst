@@ -249,13 +249,32 @@ A bank has an error word and an SNR word for each k from 0 to 511. While the
 bank collects, every ``err_valid`` with a DATA tag updates the error word of
 ``err_k`` and every ``eq_valid`` with a DATA tag overwrites the SNR word of
 ``eq_k`` with ``eq_snr``, so the SNR of the last data symbol remains. The
-error word holds a touched flag and an unsigned 24-bit sum::
+error word holds a touched flag and the sum of the error energies as a
+statistics float::
 
     touched[k] = 1
-    sum[k]     = usat24(sum[k] + err_energy)
+    sum[k]     = sum[k] (+) F(err_energy)
 
-Saturation never changes a reported EVM, because a mean above 2^24 / 2000
-is above 0 dB. Two updates of one k in consecutive clocks are both counted.
+A statistics float has 29 bits: an exponent s (bits 28:23) and a mantissa m
+(bits 22:0), with the value ``m 2^s`` in the 2^-32 units of ``err_energy``.
+The steps are:
+
+==================  ==========================================================
+Step                Value
+==================  ==========================================================
+float of v          ``s = max(bitlen(v) - 23, 0)``, ``m = v >> s``
+sum A (+) B         with ``sA >= sB`` (else A and B swap), ``t = mA + (mB >>
+                    (sA - sB))``, then ``(sA + 1, t >> 1)`` when ``t >=
+                    2^23``, else ``(sA, t)``
+==================  ==========================================================
+
+A float with s > 0 has m >= 2^22, and a value below 2^23 is exact. Each
+(+) drops less than 2^-21 of its result and each float of an energy less
+than 2^-22 of the energy, so a sum of n energies lies below the exact sum by
+less than ``(n 2^-21 + 2^-22)`` of it. A frame has at most 2047 data symbols
+of at most 2^37 each, so a sum stays below 2^48 (s <= 26) and the total of
+the mean below 2^57 (s <= 35), and neither saturates. Two updates of one k in
+consecutive clocks are both counted.
 The frame's symbol count is one more than the highest symbol number of an
 accepted ``err_valid``. A bank is in one of four states:
 
@@ -281,23 +300,42 @@ the last beat of its report is taken or when its report is discarded. A
 Subcarrier fields
 ~~~~~~~~~~~~~~~~~
 
-Logarithms are taken in Q.8 log2 units. For a value x > 0 with its leading
-one at bit p, m is the six bits below the leading one (zero-filled when
-p < 6) and::
+The SNR fields take logarithms in Q.8 log2 units. For a value x > 0 with
+its leading one at bit p, m is the six bits below the leading one
+(zero-filled when p < 6) and::
 
     T[m] = round(256 * log2(1 + m / 64))     m = 0 to 63
     L(x) = 256 p + T[m]
 
-A difference D in these units becomes quarter dB as
+The EVM fields take a finer logarithm in Q.14 log2 units. For a statistics
+float x > 0 whose value has its leading one at bit p, i is the six bits
+below the leading one and j the six bits below those (zero-filled), and::
+
+    G[i] = round(16384 * log2(1 + i / 64))     i = 0 to 64
+    LF(x) = 16384 p + G[i] + floor((G[i+1] - G[i]) j / 64)
+
+An integer count is taken as a float with s = 0. LF(x) lies within -7.7 and
++0.5 of ``16384 log2(x)`` (-2.1 and +0.5 for a count below 2048).
+
+A difference D in Q.8 units becomes quarter dB as
 ``q = clamp((3083 D + 32768) >>> 16, 0, 255)``. For subcarrier k of a report
 with a bank, and n the symbol count:
 
-=====  ========================================  ==================================
-Field  Value                                     Special cases
-=====  ========================================  ==================================
-SNR    q with D = 256 (EXP - 8) + T[FRAC >> 5]   0 when EXP is 0
-EVM    q with D = L(n) - L(sum[k]) + 3072        255 when sum[k] is 0
-=====  ========================================  ==================================
+=====  ==================================================  ====================
+Field  Value                                               Special cases
+=====  ==================================================  ====================
+SNR    q with D = 256 (EXP - 8) + T[FRAC >> 5]             0 when EXP is 0
+EVM    q with D = (LF(n) - LF(sum[k]) + 524320) >>> 6      255 when sum[k] is 0
+=====  ==================================================  ====================
+
+The constant 524320 is 32 octaves (the 2^-32 energy unit) and the half step
+that rounds D to Q.8. Against the exact value ``-40 log10(sum / (n 2^32))``
+of the summed energies, clamped to 0 to 255, an EVM field lies within its
+rounding (0.5) plus 0.09 quarter dB. Of the 0.09, up to 0.017 comes from the
+float sums, 0.006 from the logarithms, 0.024 from rounding D to Q.8 and
+0.037 (at field 255) from 3083 standing for ``40 log10(2) 2^8``, and the
+field can read 0.03 low at most. The field therefore reads 255 only for an
+EVM at or below -63.6 dB.
 
 The SNR word is the float of the equalizer (EXP and FRAC), and its field
 is ``256 log2(snr)`` rounded down to the table, the value that
@@ -312,13 +350,15 @@ does not force to zero (touched, and odd k in the ACO build). Each SNR word
 is first turned into a fixed-point value in 2^-6 units,
 ``x = (2048 + FRAC) << (EXP - 13)`` for EXP >= 13 and
 ``(2048 + FRAC) >> (13 - EXP)`` below (0 when EXP is 0), at most 2^30.
-With E the sum of their error words and S the sum of these x (39 bits),
-both signed 16-bit::
+With E the (+) sum of their error words in ascending k and S the sum of
+these x (39 bits), both signed 16-bit::
 
-    mean EVM = (3083 (L(E) - L(n) - L(c) - 3072) + 32768) >>> 16
+    mean EVM = (3083 ((LF(E) - LF(n) - LF(c) - 524256) >>> 6) + 32768) >>> 16
     mean SNR = (3083 (L(S) - L(c) - 1536) + 32768) >>> 16
 
 The mean EVM is 4 times the EVM in dB, so it is negative on a good link.
+It lies within its rounding plus 0.1 quarter dB of the exact value from the
+summed energies.
 Both are zero when c is 0 or the report holds no bank, and a mean whose
 total (E or S) is zero is -32768.
 

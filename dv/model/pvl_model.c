@@ -3189,11 +3189,11 @@ static const struct {
     int64_t pa;
 } demap_constants[11] = {
     {0, 0, 0, 0, 0},
-    {12, 32768, 27, 32768, 65536}, {11, 23170, 27, 32768, 46341},
-    {10, 20066, 28, 43691, 26755}, {10, 25905, 29, 52429, 20724},
-    {9, 20886, 29, 40330, 12853},  {9, 26545, 30, 49932, 10112},
-    {8, 21085, 30, 39569, 6365},   {8, 26703, 31, 49345, 5026},
-    {7, 21135, 31, 39383, 3175},   {7, 26742, 32, 49200, 2510},
+    {12, 32768, 27, 32768, 1048576}, {11, 23170, 27, 32768, 741455},
+    {10, 20066, 28, 43691, 428079},  {10, 25905, 29, 52429, 331589},
+    {9, 20886, 29, 40330, 205643},   {9, 26545, 30, 49932, 161799},
+    {8, 21085, 30, 39569, 101847},   {8, 26703, 31, 49345, 80422},
+    {7, 21135, 31, 39383, 50804},    {7, 26742, 32, 49200, 40152},
 };
 
 static int demap_axis(int b, int m, int64_t x, int64_t weight, int h, int8_t *llr, int64_t *level)
@@ -3240,16 +3240,16 @@ static int demap_group(int b, int64_t x_re, int64_t x_im, int64_t snr, int8_t *l
     if (mq)
         demap_axis(b, mq, x_im, weight, h, llr + mi, &level_q);
 
-    /* Error energy against the decided point */
+    /* Error energy against the decided point, in 2^-32 units */
     int64_t point_i = rnd_shift(level_i * demap_constants[b].pa, 4);
     int64_t point_q = mq ? rnd_shift(level_q * demap_constants[b].pa, 4) : 0;
-    int64_t ei = llabs(x_re - point_i);
-    int64_t eq = llabs(x_im - point_q);
-    if (ei > 16384)
-        ei = 16384;
-    if (eq > 16384)
-        eq = 16384;
-    *energy = usat((ei * ei + eq * eq) >> 12, 16);
+    int64_t ei = llabs(16 * x_re - point_i);
+    int64_t eq = llabs(16 * x_im - point_q);
+    if (ei > 262144)
+        ei = 262144;
+    if (eq > 262144)
+        eq = 262144;
+    *energy = ei * ei + eq * eq;
     return b;
 }
 
@@ -3550,6 +3550,47 @@ static void chain_equalize(int k, ival_t y, ival_t h, int64_t noise, pilot_t pg,
 
 static int chain_ready(frame_t *f);
 
+/* Statistics float: exponent in bits 28:23, mantissa in bits 22:0 */
+static uint32_t stat_float(uint64_t value)
+{
+    int shift = bit_length(value) > 23 ? bit_length(value) - 23 : 0;
+    return ((uint32_t)shift << 23) | (uint32_t)(value >> shift);
+}
+
+static uint32_t stat_add(uint32_t a, uint32_t b)
+{
+    uint32_t ea = a >> 23, eb = b >> 23;
+    uint32_t ma = a & 0x7FFFFF, mb = b & 0x7FFFFF;
+    uint32_t big_e = ea >= eb ? ea : eb;
+    uint32_t big_m = ea >= eb ? ma : mb;
+    uint32_t small_m = ea >= eb ? mb : ma;
+    uint32_t shift = ea >= eb ? ea - eb : eb - ea;
+    uint32_t total = big_m + (shift >= 23 ? 0 : small_m >> shift);
+    if (total >> 23)
+        return ((big_e + 1) << 23) | (total >> 1);
+    return (big_e << 23) | total;
+}
+
+/* Interpolated log2 of a statistics float in Q.14 */
+static int64_t log_fine_base(int i)
+{
+    return (int64_t)floor(16384.0 * log2(1.0 + i / 64.0) + 0.5);
+}
+
+static int64_t log_q14(uint32_t value)
+{
+    uint32_t m = value & 0x7FFFFF;
+    int top = bit_length(m) - 1;
+    if (top < 0)
+        top = 0;
+    int64_t p = (value >> 23) + top;
+    uint32_t normal = (m << (22 - top)) & 0x3FFFFF;
+    int i = (int)(normal >> 16);
+    int j = (int)((normal >> 10) & 63);
+    int64_t step = log_fine_base(i + 1) - log_fine_base(i);
+    return 16384 * p + log_fine_base(i) + ((step * j) >> 6);
+}
+
 /* Report statistics fields in quarter dB */
 static int64_t log_q8(uint64_t x)
 {
@@ -3565,31 +3606,30 @@ static int64_t quarter_db(int64_t d)
     return q < 0 ? 0 : q > 255 ? 255 : q;
 }
 
-static void report_fields(frame_t *f, int nsym, const int64_t *error_sum, const int64_t *snr,
+static void report_fields(frame_t *f, int nsym, const uint32_t *error_sum, const int64_t *snr,
                           const int *touched)
 {
     int64_t count = 0;
-    uint64_t total_error = 0;
+    uint32_t total_error = 0;
     uint64_t total_snr = 0;
     memset(f->chain_report, 0, sizeof(f->chain_report));
     for (int k = 0; k < NHALF; k++) {
         if (!touched[k] || (model.aco && !(k & 1)))
             continue;
         int64_t snr_field = eq_snr_field(snr[k]);
-        int64_t evm_field = error_sum[k]
-                                ? quarter_db(log_q8((uint64_t)nsym) - log_q8((uint64_t)error_sum[k]) + 3072)
-                                : 255;
+        int64_t evm_reference = log_q14(stat_float((uint64_t)nsym)) + 32 * 16384 + 32;
+        int64_t evm_field = error_sum[k] ? quarter_db((evm_reference - log_q14(error_sum[k])) >> 6) : 255;
         f->chain_report[6 + k / 4] |= (uint64_t)(snr_field | (evm_field << 8)) << (16 * (k % 4));
         count++;
-        total_error += (uint64_t)error_sum[k];
+        total_error = stat_add(total_error, error_sum[k]);
         total_snr += (uint64_t)eq_snr_fixed(snr[k]);
     }
     int64_t mean_evm = 0;
     int64_t mean_snr = 0;
     if (count) {
-        mean_evm = total_error ? (3083 * (log_q8(total_error) - log_q8((uint64_t)nsym) -
-                                          log_q8((uint64_t)count) - 3072) + 32768) >> 16
-                               : -32768;
+        int64_t evm_diff = (log_q14(total_error) - log_q14(stat_float((uint64_t)nsym)) -
+                            log_q14(stat_float((uint64_t)count)) - 32 * 16384 + 32) >> 6;
+        mean_evm = total_error ? (3083 * evm_diff + 32768) >> 16 : -32768;
         mean_snr = total_snr ? (3083 * (log_q8(total_snr) - log_q8((uint64_t)count) - 1536) +
                                 32768) >> 16
                              : -32768;
@@ -4109,7 +4149,7 @@ static int chain_run(frame_t *f)
     f->chain_pilot_count = nsym;
     track_state_t tracker;
     track_fixed_reset(&tracker, h, noise, eq_track_depth());
-    int64_t error_sum[NHALF];
+    uint32_t error_sum[NHALF];
     int64_t last_snr[NHALF];
     int touched[NHALF];
     memset(error_sum, 0, sizeof(error_sum));
@@ -4151,7 +4191,7 @@ static int chain_run(frame_t *f)
                 continue;
             demap_group(b, eq.re, eq.im, snr, out, &energy);
             touched[k] = 1;
-            error_sum[k] = usat(error_sum[k] + energy, 24);
+            error_sum[k] = stat_add(error_sum[k], stat_float((uint64_t)energy));
             out += b;
         }
     }

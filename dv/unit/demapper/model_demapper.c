@@ -9,16 +9,16 @@ extern "C" {
 /* Per-b constants: E, F, C, GE, GM, PA */
 static const int64_t constants[11][6] = {
     {0, 0, 0, 0, 0, 0},
-    {1, 12, 32768, 27, 32768, 65536},
-    {2, 11, 23170, 27, 32768, 46341},
-    {6, 10, 20066, 28, 43691, 26755},
-    {10, 10, 25905, 29, 52429, 20724},
-    {26, 9, 20886, 29, 40330, 12853},
-    {42, 9, 26545, 30, 49932, 10112},
-    {106, 8, 21085, 30, 39569, 6365},
-    {170, 8, 26703, 31, 49345, 5026},
-    {426, 7, 21135, 31, 39383, 3175},
-    {682, 7, 26742, 32, 49200, 2510},
+    {1, 12, 32768, 27, 32768, 1048576},
+    {2, 11, 23170, 27, 32768, 741455},
+    {6, 10, 20066, 28, 43691, 428079},
+    {10, 10, 25905, 29, 52429, 331589},
+    {26, 9, 20886, 29, 40330, 205643},
+    {42, 9, 26545, 30, 49932, 161799},
+    {106, 8, 21085, 30, 39569, 101847},
+    {170, 8, 26703, 31, 49345, 80422},
+    {426, 7, 21135, 31, 39383, 50804},
+    {682, 7, 26742, 32, 49200, 40152},
 };
 
 static int64_t rnd(int64_t value, int shift)
@@ -179,8 +179,8 @@ int dm_model_llr(int b, int axis, int l, int x, int snr, int scale)
     return (int)clamp(llr, -127, 127);
 }
 
-/* Error energy against the decided point */
-int dm_model_error(int b, int re, int im)
+/* Error energy against the decided point, in 2^-32 units */
+long long dm_model_error(int b, int re, int im)
 {
     int64_t total = 0;
     for (int axis = 0; axis < 2; axis++) {
@@ -193,11 +193,11 @@ int dm_model_error(int b, int re, int im)
             int64_t level = 2 * i - ((int64_t)1 << m) + 1;
             point = rnd(level * constants[b][5], 4);
         }
-        int64_t error = (int64_t)x - point;
-        int64_t magnitude = clamp(error < 0 ? -error : error, 0, 16384);
+        int64_t error = 16 * (int64_t)x - point;
+        int64_t magnitude = clamp(error < 0 ? -error : error, 0, 262144);
         total += magnitude * magnitude;
     }
-    return (int)clamp(total >> 12, 0, 65535);
+    return (long long)total;
 }
 
 #ifdef __cplusplus

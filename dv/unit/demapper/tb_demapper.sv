@@ -16,7 +16,7 @@ module tb_demapper;
   );
   import "DPI-C" function int dm_model_search_mismatches();
   import "DPI-C" function int dm_model_weight_mismatches();
-  import "DPI-C" function int dm_model_error(
+  import "DPI-C" function longint dm_model_error(
     input int b,
     input int re,
     input int im
@@ -74,7 +74,7 @@ module tb_demapper;
   logic                  hdr_llr_last;
   logic                  err_valid;
   logic [           8:0] err_k;
-  logic [          15:0] err_energy;
+  logic [          37:0] err_energy;
   logic [     TAG_W-1:0] err_tag;
 
   pvl_demapper #(
@@ -152,7 +152,9 @@ module tb_demapper;
   typedef struct {
     int cycle;
     int k;
-    int energy;
+    longint energy;
+    bit exact_valid;
+    real exact;
     logic [TAG_W-1:0] tag;
   } error_t;
 
@@ -220,6 +222,26 @@ module tb_demapper;
     end
   endfunction
 
+  // Draw a coordinate a few LSBs from a point, and give the point
+  // Energies in 2^-32 units, the decided point within 0.9 x 2^-16 of the ideal one
+  localparam real POINT_BOUND = 0.9;
+  bit near_points;
+  int exact_checked;
+
+  function automatic int near_coordinate(input int b, input int axis, output real ideal);
+    int  m;
+    int  levels;
+    real energy;
+    m = (axis == 0) ? (b + 1) / 2 : b / 2;
+    ideal = 0.0;
+    if (m > 0) begin
+      energy = ((4.0 ** ((b + 1) / 2) - 1.0) + (4.0 ** (b / 2) - 1.0)) / 3.0;
+      levels = 1 << m;
+      ideal  = (2.0 * $urandom_range(0, levels - 1) - levels + 1) / $sqrt(energy) * 4096.0;
+    end
+    return int'(ideal) + $urandom_range(0, 6) - 3;
+  endfunction
+
   // Convert a Q10.6 SNR to the SNR float (exact below 2^12)
   function automatic int float_of_q106(int value);
     int position;
@@ -241,7 +263,8 @@ module tb_demapper;
   // Expected outputs of one bin
   task automatic expect_bin(input int k, input int re, input int im, input int snr,
                             input logic [TAG_W-1:0] tag, input bit first, input bit last,
-                            inout bit first_pending, inout int header_count);
+                            inout bit first_pending, inout int header_count,
+                            input bit exact_valid = 1'b0, input real exact = 0.0);
     int kind;
     int symbol;
     int scale;
@@ -295,6 +318,8 @@ module tb_demapper;
         e.cycle = due;
         e.k = k;
         e.energy = dm_model_error(b, re, im);
+        e.exact_valid = exact_valid && b == mod_value;
+        e.exact = exact;
         e.tag = tag;
         expected_errors.push_back(e);
       end
@@ -309,6 +334,7 @@ module tb_demapper;
     int header_count;
     int k;
     int b_hint;
+    real exact;
     tag = '0;
     tag[`PVL_STAG_EPOCH] = epoch;
     tag[`PVL_STAG_FRAME] = 2'($urandom_range(0, 3));
@@ -328,8 +354,16 @@ module tb_demapper;
         @(posedge clk);
         s_valid <= 1'b0;
       end
-      re  = draw_coordinate(b_hint, 0);
-      im  = draw_coordinate(b_hint, 1);
+      if (near_points) begin
+        real ideal_re;
+        real ideal_im;
+        re = near_coordinate(b_hint, 0, ideal_re);
+        im = near_coordinate(b_hint, 1, ideal_im);
+        exact = (16.0 * (re - ideal_re)) ** 2 + (16.0 * (im - ideal_im)) ** 2;
+      end else begin
+        re = draw_coordinate(b_hint, 0);
+        im = draw_coordinate(b_hint, 1);
+      end
       snr = draw_snr();
       @(posedge clk);
       s_valid <= 1'b1;
@@ -341,7 +375,7 @@ module tb_demapper;
       s_last  <= (k == 511);
       s_tag   <= tag;
       expect_bin(k, int'($signed(16'(re))), int'($signed(16'(im))), snr, tag, k == 1, k == 511,
-                 first_pending, header_count);
+                 first_pending, header_count, near_points, exact);
     end
     @(posedge clk);
     s_valid <= 1'b0;
@@ -543,6 +577,18 @@ module tb_demapper;
                  ));
           end
           errs_checked++;
+          if (e.exact_valid) begin
+            real limit;
+            real miss;
+            // Each axis error moves by at most the point bound
+            limit = 2.0 * POINT_BOUND * 2.0 * $sqrt(e.exact) + 2.0 * POINT_BOUND ** 2;
+            miss  = real'(err_energy) - e.exact;
+            if (miss < 0.0) miss = -miss;
+            if (miss > limit) begin
+              fail($sformatf("error energy %0d, exact %.2f", err_energy, e.exact));
+            end
+            exact_checked++;
+          end
         end
       end
     end
@@ -605,6 +651,17 @@ module tb_demapper;
       drive_symbol(`PVL_TYPE_DATA, 2, epoch, 0, 0);
       drain();
     end
+
+    // Errors of a few LSBs against the exact distance to the ideal point
+    for (int b = 1; b <= 10; b++) begin
+      $display("MOD %0d: error energies near the points", b);
+      send_header(b, 0, 1, 1'b1);
+      near_points = 1'b1;
+      drive_symbol(`PVL_TYPE_DATA, 0, epoch, 1, 0);
+      near_points = 1'b0;
+      drain();
+    end
+    $display("error energies checked against the exact distance: %0d", exact_checked);
 
     // Extreme LLR scales
     $display("LLR scale extremes");

@@ -14,9 +14,14 @@ module tb_stats_report;
     input int touched
   );
   import "DPI-C" function int model_mean_evm(
-    input longint unsigned total,
+    input int total,
     input int symbols,
     input int count
+  );
+  import "DPI-C" function int model_float_of(input longint unsigned energy);
+  import "DPI-C" function int model_float_add(
+    input int a,
+    input int b
   );
   import "DPI-C" function longint unsigned model_snr_fixed(input int snr);
   import "DPI-C" function int model_mean_snr(
@@ -51,7 +56,7 @@ module tb_stats_report;
   logic [           63:0] hdr_bits;
   logic                   err_valid;
   logic [            8:0] err_k;
-  logic [           15:0] err_energy;
+  logic [           37:0] err_energy;
   logic [`PVL_STAG_W-1:0] err_tag;
   logic                   eq_valid;
   logic [            8:0] eq_k;
@@ -218,6 +223,7 @@ module tb_stats_report;
     bit          stats;
     int          symbols;
     int          error_sum[512];
+    longint      exact_sum[512];
     bit          touched[512];
     int          snr[512];
   } frame_t;
@@ -225,6 +231,66 @@ module tb_stats_report;
   int frame_count;
   int slip_count;
   int insert_count;
+
+  // Error energies are in 2^-32 units of the constellation energy, at most 2^37.
+  localparam logic [37:0] ENERGY_MAX = 38'h20_0000_0000;
+  localparam real ENERGY_UNIT = 4294967296.0;
+  // A field may miss the exact -4 x EVM by its rounding and the stated bound.
+  localparam real FIELD_BOUND = 0.5 + 0.09;
+  localparam real MEAN_BOUND = 0.5 + 0.1;
+  int  fields_checked;
+  real worst_field_miss;
+  real worst_mean_miss;
+
+  // Draw an energy: zero, or any octave of the range
+  function automatic logic [37:0] draw_energy();
+    int octave;
+    logic [37:0] energy;
+    if ($urandom % 16 == 0) return 38'd0;
+    octave = $urandom % 38;
+    energy = (38'd1 << octave) | (({6'd0, $urandom} << 6 | 38'($urandom % 64)) & ((38'd1 << octave) - 1));
+    return (energy > ENERGY_MAX) ? ENERGY_MAX : energy;
+  endfunction
+
+  task automatic add_energy(inout frame_t f, input int k, input logic [37:0] energy);
+    f.error_sum[k] = model_float_add(f.error_sum[k], model_float_of(energy));
+    f.exact_sum[k] += longint'(energy);
+  endtask
+
+  // Compare a field with the exact EVM of its mean error energy
+  function automatic real exact_qdb(input real mean_energy);
+    return -40.0 * $log10(mean_energy / ENERGY_UNIT);
+  endfunction
+
+  function automatic void check_field_accuracy(input int k, input logic [7:0] field,
+                                               input real mean_energy);
+    real exact;
+    real miss;
+    exact = (mean_energy > 0.0) ? exact_qdb(mean_energy) : 1.0e9;
+    if (exact < 0.0) exact = 0.0;
+    if (exact > 255.0) exact = 255.0;
+    miss = real'(field) - exact;
+    if (miss < 0.0) miss = -miss;
+    fields_checked++;
+    if (miss > worst_field_miss) worst_field_miss = miss;
+    if (miss > FIELD_BOUND) begin
+      $error("cycle %0d: EVM field of k %0d is %0d, exact %.3f quarter dB", cyc, k, field, exact);
+      errors++;
+    end
+  endfunction
+
+  function automatic void check_mean_accuracy(input logic [15:0] mean, input real mean_energy);
+    real exact;
+    real miss;
+    exact = -exact_qdb(mean_energy);
+    miss  = real'($signed(mean)) - exact;
+    if (miss < 0.0) miss = -miss;
+    if (miss > worst_mean_miss) worst_mean_miss = miss;
+    if (miss > MEAN_BOUND) begin
+      $error("cycle %0d: mean EVM is %0d, exact %.3f quarter dB", cyc, $signed(mean), exact);
+      errors++;
+    end
+  endfunction
 
   function automatic report_t build_report(input frame_t f);
     report_t r;
@@ -236,18 +302,23 @@ module tb_stats_report;
     r.beats[4] = {16'(f.inserts), 16'(f.slips), f.sat, f.ambient};
     r.beats[5] = {32'd0, {8{f.sco[23]}}, f.sco};
     if (f.stats) begin
-      longint unsigned error_total = 0;
+      int error_total = 0;
+      real exact_total = 0.0;
       longint unsigned snr_total = 0;
       int count = 0;
       for (int k = 0; k < 512; k++) begin
         if (f.touched[k] && (ACO_BUILD == 0 || k % 2 == 1)) begin
-          error_total += f.error_sum[k];
+          error_total = model_float_add(error_total, f.error_sum[k]);
+          exact_total += real'(f.exact_sum[k]);
           snr_total += model_snr_fixed(f.snr[k]);
           count++;
         end
       end
       r.beats[5][47:32] = 16'(model_mean_evm(error_total, f.symbols, count));
       r.beats[5][63:48] = 16'(model_mean_snr(snr_total, count));
+      if (count > 0 && exact_total > 0.0) begin
+        check_mean_accuracy(r.beats[5][47:32], exact_total / (real'(f.symbols) * real'(count)));
+      end
     end
     for (int j = 0; j < 128; j++) begin
       r.beats[6+j] = 64'd0;
@@ -256,6 +327,9 @@ module tb_stats_report;
         bit touched = f.stats && f.touched[k] && (ACO_BUILD == 0 || k % 2 == 1);
         r.beats[6+j][16*i+:8]   = 8'(model_snr_qdb(f.snr[k], touched));
         r.beats[6+j][16*i+8+:8] = 8'(model_evm_qdb(f.symbols, f.error_sum[k], touched));
+        if (touched) begin
+          check_field_accuracy(k, r.beats[6+j][16*i+8+:8], real'(f.exact_sum[k]) / real'(f.symbols));
+        end
       end
     end
     return r;
@@ -281,6 +355,7 @@ module tb_stats_report;
     f.symbols = 0;
     for (int k = 0; k < 512; k++) begin
       f.error_sum[k] = 0;
+      f.exact_sum[k] = 0;
       f.touched[k] = 1'b0;
       f.snr[k] = 0;
     end
@@ -313,7 +388,7 @@ module tb_stats_report;
                              input int stride);
     for (int k = 1; k < 512; k += stride) begin
       bit loaded = is_data(k) && (k % 7 != 3);
-      logic [15:0] energy = ($urandom % 8 == 0) ? 16'($urandom) : 16'($urandom % 400);
+      logic [37:0] energy = draw_energy();
       logic [15:0] snr = ($urandom % 2 == 0) ? 16'($urandom % 65536) :
           {5'(6 + $urandom % 25), 11'($urandom % 2048)};
       @(negedge clk);
@@ -335,7 +410,7 @@ module tb_stats_report;
         f.snr[k] = snr;
         if (loaded) begin
           f.touched[k] = 1'b1;
-          f.error_sum[k] = (f.error_sum[k] + energy > 24'hFFFFFF) ? 24'hFFFFFF : f.error_sum[k] + energy;
+          add_energy(f, k, energy);
           if (symbol + 1 > f.symbols) f.symbols = symbol + 1;
         end
       end
@@ -497,7 +572,7 @@ module tb_stats_report;
       static int pattern[$] = '{5, 5, 5, 5, 6, 5, 7, 5, 8, 8, 9, 5, 10, 11, 12, 5, 5, 13, 5};
       for (int rep = 0; rep < 3; rep++) begin
         foreach (pattern[p]) begin
-          automatic logic [15:0] energy = 16'(1 + $urandom % 100);
+          automatic logic [37:0] energy = draw_energy();
           automatic int k = pattern[p];
           @(negedge clk);
           err_valid = 1'b1;
@@ -507,7 +582,7 @@ module tb_stats_report;
           err_tag[`PVL_STAG_TYPE] = `PVL_TYPE_DATA;
           err_tag[`PVL_STAG_SYMBOL] = 11'(rep);
           f1.touched[k] = 1'b1;
-          f1.error_sum[k] = (f1.error_sum[k] + energy > 24'hFFFFFF) ? 24'hFFFFFF : f1.error_sum[k] + energy;
+          add_energy(f1, k, energy);
           f1.symbols = rep + 1;
           if (rep == 2 && p % 3 == 0) begin
             @(negedge clk);
@@ -522,38 +597,16 @@ module tb_stats_report;
     frame_valid(f1, 1'b1);
     wait_idle("hazard");
 
-    $display("[%0d] saturation of the error sum", cyc);
+    $display("[%0d] largest error sums", cyc);
     new_frame(f1);
     header_done(1'b1, 1'b0);
     f1.stats = 1'b1;
-    // A wrapped sum would be small and show a high EVM
-    for (int n = 0; n < 257; n++) begin
-      automatic logic [15:0] energy = (n == 256) ? 16'd356 : 16'hFFFF;
-      @(negedge clk);
-      err_valid = 1'b1;
-      err_k = 9'd33;
-      err_energy = energy;
-      err_tag = '0;
-      err_tag[`PVL_STAG_TYPE] = `PVL_TYPE_DATA;
-      err_tag[`PVL_STAG_SYMBOL] = 11'(n);
-      f1.touched[33] = 1'b1;
-      f1.error_sum[33] = (f1.error_sum[33] + energy > 24'hFFFFFF) ? 24'hFFFFFF : f1.error_sum[33] + energy;
-      f1.symbols = n + 1;
-    end
-    @(negedge clk);
-    err_valid = 1'b0;
-    step(5);
-    frame_valid(f1, 1'b1);
-    wait_idle("saturation");
-
-    $display("[%0d] EVM at the top of the range", cyc);
-    new_frame(f1);
-    header_done(1'b1, 1'b0);
-    f1.stats = 1'b1;
-    for (int n = 0; n < 700; n++) begin
+    // Fill two words and the total to their largest exponents over the
+    // largest frame (symbol numbers up to 2046)
+    for (int n = 0; n < 2047; n++) begin
       for (int lane = 0; lane < 2; lane++) begin
-        automatic int k = lane ? 11 : 9;
-        automatic logic [15:0] energy = (lane == 1 && n == 350) ? 16'd1 : 16'd0;
+        automatic int k = lane ? 35 : 33;
+        automatic logic [37:0] energy = (n == 2046 && lane == 1) ? 38'd356 : ENERGY_MAX;
         @(negedge clk);
         err_valid = 1'b1;
         err_k = 9'(k);
@@ -562,7 +615,33 @@ module tb_stats_report;
         err_tag[`PVL_STAG_TYPE] = `PVL_TYPE_DATA;
         err_tag[`PVL_STAG_SYMBOL] = 11'(n);
         f1.touched[k] = 1'b1;
-        f1.error_sum[k] += energy;
+        add_energy(f1, k, energy);
+        f1.symbols = n + 1;
+      end
+    end
+    @(negedge clk);
+    err_valid = 1'b0;
+    step(5);
+    frame_valid(f1, 1'b1);
+    wait_idle("largest sums");
+
+    $display("[%0d] EVM at the top of the range", cyc);
+    new_frame(f1);
+    header_done(1'b1, 1'b0);
+    f1.stats = 1'b1;
+    for (int n = 0; n < 700; n++) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        automatic int k = lane ? 11 : 9;
+        automatic logic [37:0] energy = (lane == 1 && n == 350) ? 38'd1 : 38'd0;
+        @(negedge clk);
+        err_valid = 1'b1;
+        err_k = 9'(k);
+        err_energy = energy;
+        err_tag = '0;
+        err_tag[`PVL_STAG_TYPE] = `PVL_TYPE_DATA;
+        err_tag[`PVL_STAG_SYMBOL] = 11'(n);
+        f1.touched[k] = 1'b1;
+        add_energy(f1, k, energy);
         f1.symbols = n + 1;
       end
     end
@@ -734,6 +813,8 @@ module tb_stats_report;
 
     step(20);
     $display("[%0d] %0d reports received", cyc, reports_seen);
+    $display("[%0d] %0d EVM fields within %.3f of exact, worst %.3f, worst mean %.3f", cyc,
+             fields_checked, FIELD_BOUND, worst_field_miss, worst_mean_miss);
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d mismatches", errors);
     $finish;
