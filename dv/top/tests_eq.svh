@@ -254,6 +254,7 @@
       end
     end
     if (kind != int'(`PVL_TYPE_DATA) || eq_frame < 0 || eq_frame >= EqFrames) return;
+    evm_report_note_bin(eq_frame, symbol, k, re, im);
     eq_compare_exact(eq_frame, symbol, k, re, im, snr);
     bits = pvl_model_tx_point(eq_frame, symbol, k, x_re, x_im);
     if (bits <= 0) return;
