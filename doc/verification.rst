@@ -1136,6 +1136,15 @@ top_eq_snr_range           two 64-QAM frames of four symbols on a flat 45 dB lin
                            adds to every subcarrier the model's expected error of
                            the tracked pilot values, averaged over the frame's
                            symbols, which eq_snr carries as the tracking term
+top_evm_report_s30,        one QPSK frame of 20 symbols on the flat channel with
+top_evm_report_s36,        ``SCO_EN`` and ``MMSE_EN`` clear, at 30, 36, 40 or 42 dB in
+top_evm_report_s40,        the DCO build and at 30 or 40 dB in the ACO build. Every
+top_evm_report_s42,        EVM field and the mean EVM of the report are checked
+top_evm_report_s30_aco,    against the equalized points as described under the
+top_evm_report_s40_aco     equalizer observation point below. The ACO rows use drive
+                           sigma 0.20, because the upper-rail clipping of the
+                           channel's default drive holds the ACO EVM near -34.5 dB
+                           at 40 dB
 top_eq_sco_table_*         one frame of one symbol and two of 30 at +100 or -100 ppm
                            and 45 dB, loading table 0 filled from the model's
                            effective SNR with a 9.8 dB gap, so 1024-QAM only where
@@ -1599,6 +1608,17 @@ The checks are:
   here, because the header of every frame is nearly the same and its
   leakage one draw for the run, which the spread of the frames does not
   show.
+* Report EVM. For ``top_evm_report_*`` the testbench slices every DATA bin
+  of data symbols 0 to N - 1 as the demapper does and takes its error to the
+  decided point (demapper section, Error energy) in double precision. The
+  EVM of a subcarrier is its mean error over the N symbols in dB, the
+  constellation's energy being 1 in equalized units. Each EVM field, read as
+  -field / 4 dB, must lie within 0.125 dB (its quarter-dB rounding) of that
+  EVM clamped to 0 to -63.75 dB, and may read 255 only where the EVM lies at
+  or below -63.75 dB. The mean EVM of beat 5 must lie within 0.5 dB of the
+  mean error over every data subcarrier and symbol. The test prints the
+  number of fields checked, the worst field error, the mean offset of the
+  fields and both means.
 * Bit-exact path. Every DATA bin is compared with the point and the
   ``eq_snr`` word of the model's bit-exact path
   (``pvl_model_fixed_eq``), where the model has the frame. The test prints
