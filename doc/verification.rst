@@ -1007,13 +1007,17 @@ and ``+model_seed=N`` sets the model's seed alone.
 
 The statistical top-level tests were run on four streams each, the listed
 seed and ``+stream_seed=1001`` to ``1003``. The invariant, leak-band and
-header runs at 15 dB, the DCO header runs at 30 dB, the fraction sweeps and
-``top_eq_dr14_aco`` pass on all four, and the ACO header runs at 30 dB and
-``top_timestamp_led_corner_fs8`` fail on all four. ``top_timestamp_flat``,
-``top_timestamp_ambient_flicker``, ``top_eq_evm_clip_*`` and ``top_eq_dr14``
-pass on some streams and fail on others. Their expected figures lie at the
-limit or spread from frame to frame, as the timestamp and equalizer results
-below explain, so more frames would not settle them.
+header runs at 15 dB, the DCO header runs at 30 dB and the fraction sweeps
+pass on all four, and the ACO header runs at 30 dB and
+``top_timestamp_led_corner_fs8`` fail on all four. Of the EVM runs,
+``top_evm_clip``, ``top_eq_evm_clip_*``, ``top_eq_dr14``,
+``top_eq_dr14_aco``, ``top_eq_snr_range`` and ``top_track_gain_s30`` pass
+on all four, except ``top_eq_evm_clip_s20`` on stream 1002.
+``top_timestamp_flat``, ``top_timestamp_ambient_flicker`` and
+``top_eq_evm_clip_s20`` pass on some streams and fail on others. Their
+expected figures lie at the limit or spread from frame to frame, as the
+timestamp and equalizer results below explain, so more frames would not
+settle them.
 
 The seeded random tests were also run on streams of their own:
 ``top_gaps_random`` and ``top_gaps_random_aco`` on ``+stream_seed=2001`` to
@@ -2810,8 +2814,8 @@ Target: EVM                             top_evm_clip, top_eq_evm_clip_s17,      
                                                                                       of it. Met on every frame: at worst 0.26
                                                                                       dB (DCO) and 0.40 dB (ACO) at the
                                                                                       equalizer output, and the reports of
-                                                                                      top_evm_clip from 0.06 dB above to 0.18
-                                                                                      dB below the model
+                                                                                      top_evm_clip from 0.07 to 0.31 dB above
+                                                                                      the model
 Invariant: no sample lost or            resampler_frames, resampler_gaps,             every output sample against the reference,
 duplicated through the resampler        top_slip_cp_first, top_slip_cp_last,          with bound count assertions, and at the
                                         top_insert_cp_first, top_insert_cp_last,      top every change of a body's position

@@ -195,7 +195,7 @@ requirements' own figures.
 | Residual timing error at +/-100 ppm over 2,000 symbols | under 1/32 sample RMS | 0.0090 and 0.0093 sample RMS, 0.0088 to 0.0095 with flicker or an ambient step | `make test` (`top_sco_sweep_*`) |
 | Frame-start timestamp at 15 dB, 504 frames over six channels, half of them one-symbol frames | within 1/64 sample in 99% of 500 frames | missed: 458 of 504 (90.9%) in the DCO build and 444 of 504 (88.1%) in the ACO build; 96 to 100% on the flat, LED and flicker channels, 67 to 80% at +/-100 ppm | `make test` (`top_time_target`, `top_time_target_aco`) |
 | Frame-start share with the short preamble as a fourth symbol of the fit, in the model only | the same | projected 97.3% (DCO) and 95.0% (ACO) of 3,024 stamps, against 91.7% and 86.7% for the built fit on the same streams | `make project-preamble` |
-| Equalized EVM against the clipping-aware double-precision model at 30 dB | within 0.5 dB with clipping at both rails | met on every frame at the equalizer output (worst 0.20 dB at drive sigma 0.17 and 0.20, 0.11 dB at 0.25, 0.10 and 0.40 dB in the ACO runs at 0.40 and 0.45, 0.24 and 0.26 dB where the data clip harder than the training) and in every report of `top_evm_clip` (0.06 dB above to 0.18 dB below the model) | `make test` (`top_eq_evm_clip_*`, `top_eq_dr14`, `top_eq_dr14_aco`, `top_evm_clip`) |
+| Equalized EVM against the clipping-aware double-precision model at 30 dB | within 0.5 dB with clipping at both rails | met on every frame at the equalizer output (worst 0.20 dB at drive sigma 0.17 and 0.20, 0.11 dB at 0.25, 0.10 and 0.40 dB in the ACO runs at 0.40 and 0.45, 0.24 and 0.26 dB where the data clip harder than the training) and in every report of `top_evm_clip` (0.07 to 0.31 dB above the model) | `make test` (`top_eq_evm_clip_*`, `top_eq_dr14`, `top_eq_dr14_aco`, `top_evm_clip`) |
 | LLRs, equalized points and report beats against the reference model's fixed-point path | bit-exact | every LLR and report beat of the frame tests and every equalized point and `eq_snr` word of the equalizer tests, with the sampling-clock offset on and off, zero-forcing and MMSE, pilot tracking on and off, modulation codes 1 to 10 and loading tables; in the random regression every LLR and compared report field of all 871 frames (496 with SCO off, 375 with SCO on, 109 ended by an LLR drop); the statistics beats of a dropped frame are not compared | `make test` (`top_clean_mod2`, `top_mod_sweep`, `top_sco_sweep_*`, `top_eq_*`, `top_track_*`, `top_random_*`) |
 | Bit errors of 1024-QAM at +100 ppm and 45 dB | within the model's limit (3.1e-2, with the Farrow error) | 6.0e-3 to 6.5e-3 | `make test` (`top_sco_qam1024`) |
 | Missed frames at 15 dB with the reset `XCORR_THRESH` | none stated; for the reset value | 0 of 200 in both builds on the flat channel and at +/-100 ppm | `make test` (`top_detect_rate_*`) |
@@ -339,8 +339,8 @@ each. The list holds no known data corruption and no hang. In short:
   symbols with more energy are not built.
 - The EVM target is met on every frame of the seeded tests, but an
   8-symbol frame at 30 dB has little margin against its own spread: on
-  three other stimulus streams per test, 3 of 30 runs miss a check by up
-  to 0.53 dB.
+  three other stimulus streams per test, 1 of 30 runs misses a check by
+  0.37 dB.
 - The ACO runs at 30 dB and +/-100 ppm (header and tracking bounds) exceed
   their bounds, because the model's channel aliases the zero clip onto the
   odd subcarriers, and one hard-clipped ACO symbol exceeds the tracking
