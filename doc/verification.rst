@@ -1642,12 +1642,15 @@ The checks are:
   decided point (demapper section, Error energy) in double precision. The
   EVM of a subcarrier is its mean error over the N symbols in dB, the
   constellation's energy being 1 in equalized units. Each EVM field, read as
-  -field / 4 dB, must lie within 0.125 dB (its quarter-dB rounding) of that
-  EVM clamped to 0 to -63.75 dB, and may read 255 only where the EVM lies at
-  or below -63.75 dB. The mean EVM of beat 5 must lie within 0.5 dB of the
-  mean error over every data subcarrier and symbol. The test prints the
-  number of fields checked, the worst field error, the mean offset of the
-  fields and both means.
+  -field / 4 dB, must lie within 0.1475 dB of that EVM clamped to 0 to
+  -63.75 dB, which is the field's quarter-dB rounding plus the 0.09 quarter
+  dB that the statistics section allows its sums and logarithm. A field may
+  read 255 only where the EVM lies within that tolerance of -63.75 dB or
+  below it. The mean EVM of beat 5 must lie within 0.5 dB of the mean error
+  over every data subcarrier and symbol. The test prints the number of
+  fields checked, the worst field error, the mean offset of the fields and
+  both means. At the listed SNRs no subcarrier's EVM comes near -63.75 dB,
+  so these rows do not exercise the rule for 255.
 * Bit-exact path. Every DATA bin is compared with the point and the
   ``eq_snr`` word of the model's bit-exact path
   (``pvl_model_fixed_eq``), where the model has the frame. The test prints

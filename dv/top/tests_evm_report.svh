@@ -3,11 +3,12 @@
   localparam int EvmDataSymbols = 20;
   localparam int EvmFieldMax = 255;
   localparam real EvmMeanLimitDb = 0.5;
-  localparam real EvmPointUnit = 4096.0;
+  localparam real EvmPointUnit = 65536.0;
+  localparam real EvmErrorLimit = 4.0;
 
-  // Error that the field's logarithm may add beyond its quarter-dB rounding, in dB
-  // (datapath specification, Statistics and report, Subcarrier fields)
-  localparam real EvmLogBoundDb = 0.0;
+  // Error that the field's sums and logarithm may add beyond its quarter-dB rounding, 0.09
+  // quarter dB (datapath specification, Statistics and report, Subcarrier fields)
+  localparam real EvmLogBoundDb = 0.0225;
 
   bit evm_report_on = 1'b0;
   int evm_report_symbols = 0;
@@ -51,13 +52,14 @@
                                              output int pa);
     int f_table[11] = '{0, 12, 11, 10, 10, 9, 9, 8, 8, 7, 7};
     int c_table[11] = '{0, 32768, 23170, 20066, 25905, 20886, 26545, 21085, 26703, 21135, 26742};
-    int pa_table[11] = '{0, 65536, 46341, 26755, 20724, 12853, 10112, 6365, 5026, 3175, 2510};
+    int pa_table[11] = '{0, 1048576, 741455, 428079, 331589, 205643, 161799, 101847, 80422, 50804,
+                         40152};
     f = f_table[b];
     c = c_table[b];
     pa = pa_table[b];
   endfunction
 
-  // Decide one axis as the demapper slices it, and return the decided point in Q4.12
+  // Decide one axis as the demapper slices it, and return the decided point in Q4.16
   function automatic int evm_decide_axis(input int x, input int bits, input int m);
     int f;
     int c;
@@ -88,12 +90,12 @@
     if (symbol >= evm_report_symbols || !evm_data_subcarrier(k)) return;
     point_re = evm_decide_axis(re, evm_report_mod, (evm_report_mod + 1) / 2);
     point_im = evm_decide_axis(im, evm_report_mod, evm_report_mod / 2);
-    error_re = (real'(re) - real'(point_re)) / EvmPointUnit;
-    error_im = (real'(im) - real'(point_im)) / EvmPointUnit;
+    error_re = (16.0 * re - point_re) / EvmPointUnit;
+    error_im = (16.0 * im - point_im) / EvmPointUnit;
     if (error_re < 0.0) error_re = -error_re;
     if (error_im < 0.0) error_im = -error_im;
-    if (error_re > 4.0) error_re = 4.0;
-    if (error_im > 4.0) error_im = 4.0;
+    if (error_re > EvmErrorLimit) error_re = EvmErrorLimit;
+    if (error_im > EvmErrorLimit) error_im = EvmErrorLimit;
     evm_k_error[k] += error_re * error_re + error_im * error_im;
     evm_k_points[k]++;
   endfunction
@@ -165,7 +167,7 @@
     if (evm_points_outside > 0)
       fail($sformatf("%0d equalized coordinates lie outside the 16-bit slicer range", evm_points_outside));
 
-    // Quarter-dB rounding of the field, and the bound of its logarithm
+    // Allow the field's quarter-dB rounding and the bound of its sums and logarithm
     tolerance = 0.125 + EvmLogBoundDb;
     for (int k = 1; k < 512; k++) begin
       if (!evm_data_subcarrier(k)) continue;
