@@ -179,7 +179,9 @@ that no port of the banked wrapper takes one bank in two clocks in a row and
 no waiting write is lost. The channel
 estimator's tests bind these checkers too. ``pvl_fft_checker`` asserts that
 the reorder bank being read is never written, and the statistics bank
-checker that no SNR memory is read and written in the same clock.
+checker that no SNR memory is read and written in the same clock and that
+every error sum written back is a normalized float with an exponent of at
+most 26. The demapper checker holds every ``err_energy`` at or below 2^37.
 
 The multiplier is checked in ``shared_mult``, which holds one instance of
 ``pvl_mult`` for every shape the design uses and for each form forced on

@@ -15,7 +15,9 @@ module pvl_demapper_checker (
     input logic                                m_first,
     input logic                                m_last,
     input logic                                hdr_llr_valid,
-    input logic [              `PVL_LLR_W-1:0] hdr_llr
+    input logic [              `PVL_LLR_W-1:0] hdr_llr,
+    input logic                                err_valid,
+    input logic [                        37:0] err_energy
 );
 
   default clocking cb @(posedge clk);
@@ -68,6 +70,10 @@ module pvl_demapper_checker (
   a_header_range :
   assert property (hdr_llr_valid |-> hdr_llr != 8'h80);
 
+  // Two clamped squares of at most 2^36
+  a_energy_range :
+  assert property (err_valid |-> err_energy <= 38'h20_0000_0000);
+
 endmodule
 
 bind pvl_demapper pvl_demapper_checker u_demapper_checker (
@@ -84,5 +90,7 @@ bind pvl_demapper pvl_demapper_checker u_demapper_checker (
     .m_first      (m_first),
     .m_last       (m_last),
     .hdr_llr_valid(hdr_llr_valid),
-    .hdr_llr      (hdr_llr)
+    .hdr_llr      (hdr_llr),
+    .err_valid    (err_valid),
+    .err_energy   (err_energy)
 );

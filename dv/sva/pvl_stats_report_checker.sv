@@ -104,7 +104,10 @@ module pvl_stats_bank_checker (
     input logic       s_rd_valid,
     input logic       s_rd_bank,
     input logic [1:0] scrub_request,
-    input logic [1:0] scrub_write
+    input logic [1:0] scrub_write,
+    input logic       sum_valid,
+    input logic [5:0] sum_exponent,
+    input logic       sum_top
 );
 
   // The one-port SNR RAM of a bank is never written and read in one clock
@@ -127,6 +130,15 @@ module pvl_stats_bank_checker (
                    s_rd_valid |-> !(s_acc_valid && s_acc_bank == s_rd_bank) &&
                                   !(s_snr_valid && s_snr_bank == s_rd_bank));
 
+  // Every written sum is a normalized float below 2^49 (2048 energies of at
+  // most 2^37)
+  a_sum_normal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sum_valid |-> sum_exponent == 6'd0 || sum_top);
+  a_sum_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sum_valid |-> sum_exponent <= 6'd26);
+
 endmodule
 
 bind pvl_stats_bank pvl_stats_bank_checker u_stats_bank_checker (
@@ -139,5 +151,8 @@ bind pvl_stats_bank pvl_stats_bank_checker u_stats_bank_checker (
     .s_rd_valid   (s_rd_valid),
     .s_rd_bank    (s_rd_bank),
     .scrub_request(scrub_request),
-    .scrub_write  (scrub_write)
+    .scrub_write  (scrub_write),
+    .sum_valid    (a3_valid_reg),
+    .sum_exponent (a3_word_reg[28:23]),
+    .sum_top      (a3_word_reg[22])
 );
