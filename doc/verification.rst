@@ -181,7 +181,7 @@ estimator's tests bind these checkers too. ``pvl_fft_checker`` asserts that
 the reorder bank being read is never written, and the statistics bank
 checker that no SNR memory is read and written in the same clock and that
 every error sum written back is a normalized float with an exponent of at
-most 26. The demapper checker holds every ``err_energy`` at or below 2^37.
+most 25. The demapper checker holds every ``err_energy`` at or below 2^37.
 
 The multiplier is checked in ``shared_mult``, which holds one instance of
 ``pvl_mult`` for every shape the design uses and for each form forced on

@@ -272,8 +272,8 @@ A float with s > 0 has m >= 2^22, and a value below 2^23 is exact. Each
 (+) drops less than 2^-21 of its result and each float of an energy less
 than 2^-22 of the energy, so a sum of n energies lies below the exact sum by
 less than ``(n 2^-21 + 2^-22)`` of it. A frame has at most 2047 data symbols
-of at most 2^37 each, so a sum stays below 2^48 (s <= 26) and the total of
-the mean below 2^57 (s <= 35), and neither saturates. Two updates of one k in
+of at most 2^37 each, so a sum stays below 2^48 (s <= 25) and the total of
+the mean below 2^57 (s <= 34), and neither saturates. Two updates of one k in
 consecutive clocks are both counted.
 The frame's symbol count is one more than the highest symbol number of an
 accepted ``err_valid``. A bank is in one of four states:

@@ -130,14 +130,14 @@ module pvl_stats_bank_checker (
                    s_rd_valid |-> !(s_acc_valid && s_acc_bank == s_rd_bank) &&
                                   !(s_snr_valid && s_snr_bank == s_rd_bank));
 
-  // Every written sum is a normalized float below 2^49 (2048 energies of at
+  // Every written sum is a normalized float below 2^48 (2047 energies of at
   // most 2^37)
   a_sum_normal :
   assert property (@(posedge clk) disable iff (!rst_n)
                    sum_valid |-> sum_exponent == 6'd0 || sum_top);
   a_sum_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sum_valid |-> sum_exponent <= 6'd26);
+                   sum_valid |-> sum_exponent <= 6'd25);
 
 endmodule
 
