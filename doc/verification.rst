@@ -207,7 +207,9 @@ that no port of the banked wrapper takes one bank in two clocks in a row and
 no waiting write is lost. The channel
 estimator's tests bind these checkers too. ``pvl_fft_checker`` asserts that
 the reorder bank being read is never written, and the statistics bank
-checker that no SNR memory is read and written in the same clock.
+checker that no SNR memory is read and written in the same clock and that
+every error sum written back is a normalized float with an exponent of at
+most 25. The demapper checker holds every ``err_energy`` at or below 2^37.
 
 The multiplier is checked in ``shared_mult``, which holds one instance of
 ``pvl_mult`` for every shape the design uses and for each form forced on
@@ -965,6 +967,35 @@ Start-up state). ``afe_front_seed2``, ``equalizer_dco_seed3`` and
 ``afe_front_random``, ``equalizer_dco`` and ``stats_report_directed`` with
 another seed, as ``shared_fifo_seed2`` does for ``shared_fifo``.
 
+Error energy and report unit tests
+----------------------------------
+
+The demapper and report testbenches compare ``err_energy`` and every report
+beat bit for bit with ``model_demapper.c`` and ``model_stats_report.c``. Two
+cases check the EVM against exact values as well:
+
+=======================  ======================================================
+Test                     Stimulus and check
+=======================  ======================================================
+demapper_dco,            for each MOD from 1 to 10, a DATA symbol whose bins lie
+demapper_aco             within 3 LSB of a constellation point, so every error
+                         energy lies far below 2^-12. Each ``err_energy`` must
+                         lie within ``4 x 0.9 x 2^-16 |e| + 2 (0.9 x
+                         2^-16)^2`` of the exact squared distance ``|e|^2`` to
+                         the ideal point (datapath specification, Demapper,
+                         Error energy), in 2^-32 units
+stats_report_directed,   every touched EVM field of every report must lie
+stats_report_aco,        within 0.59 quarter dB of ``-40 log10`` of the exact
+stats_report_seed3       mean of its energies (clamped to 0 to 255), and the
+                         mean EVM within 0.6 quarter dB, from the rounding and
+                         the bounds of the datapath specification (Statistics
+                         and report, Subcarrier fields). The random energies
+                         are zero or fill a random octave from 2^0 to 2^37, so
+                         the means cover the whole field range and beyond. A
+                         directed frame adds 2^37 to two subcarriers in each of
+                         2047 symbols, the largest sums and total
+=======================  ======================================================
+
 Model-driven top-level tests
 ----------------------------
 
@@ -1010,13 +1041,17 @@ and ``+model_seed=N`` sets the model's seed alone.
 
 The statistical top-level tests were run on four streams each, the listed
 seed and ``+stream_seed=1001`` to ``1003``. The invariant, leak-band and
-header runs at 15 dB, the DCO header runs at 30 dB, the fraction sweeps and
-``top_eq_dr14_aco`` pass on all four, and the ACO header runs at 30 dB and
-``top_timestamp_led_corner_fs8`` fail on all four. ``top_timestamp_flat``,
-``top_timestamp_ambient_flicker``, ``top_eq_evm_clip_*`` and ``top_eq_dr14``
-pass on some streams and fail on others. Their expected figures lie at the
-limit or spread from frame to frame, as the timestamp and equalizer results
-below explain, so more frames would not settle them.
+header runs at 15 dB, the DCO header runs at 30 dB and the fraction sweeps
+pass on all four, and the ACO header runs at 30 dB and
+``top_timestamp_led_corner_fs8`` fail on all four. Of the EVM runs,
+``top_evm_clip``, ``top_eq_evm_clip_*``, ``top_eq_dr14``,
+``top_eq_dr14_aco``, ``top_eq_snr_range`` and ``top_track_gain_s30`` pass
+on all four, except ``top_eq_evm_clip_s20`` on stream 1002.
+``top_timestamp_flat``, ``top_timestamp_ambient_flicker`` and
+``top_eq_evm_clip_s20`` pass on some streams and fail on others. Their
+expected figures lie at the limit or spread from frame to frame, as the
+timestamp and equalizer results below explain, so more frames would not
+settle them.
 
 The seeded random tests were also run on streams of their own:
 ``top_gaps_random`` and ``top_gaps_random_aco`` on ``+stream_seed=2001`` to
@@ -1168,6 +1203,15 @@ top_eq_snr_range           two 64-QAM frames of four symbols on a flat 45 dB lin
                            adds to every subcarrier the model's expected error of
                            the tracked pilot values, averaged over the frame's
                            symbols, which eq_snr carries as the tracking term
+top_evm_report_s30,        one QPSK frame of 20 symbols on the flat channel with
+top_evm_report_s36,        ``SCO_EN`` and ``MMSE_EN`` clear, at 30, 36, 40 or 42 dB in
+top_evm_report_s40,        the DCO build and at 30 or 40 dB in the ACO build. Every
+top_evm_report_s42,        EVM field and the mean EVM of the report are checked
+top_evm_report_s30_aco,    against the equalized points as described under the
+top_evm_report_s40_aco     equalizer observation point below. The ACO rows use drive
+                           sigma 0.20, because the upper-rail clipping of the
+                           channel's default drive holds the ACO EVM near -34.5 dB
+                           at 40 dB
 top_eq_sco_table_*         one frame of one symbol and two of 30 at +100 or -100 ppm
                            and 45 dB, loading table 0 filled from the model's
                            effective SNR with a 9.8 dB gap, so 1024-QAM only where
@@ -1703,6 +1747,20 @@ The checks are:
   here, because the header of every frame is nearly the same and its
   leakage one draw for the run, which the spread of the frames does not
   show.
+* Report EVM. For ``top_evm_report_*`` the testbench slices every DATA bin
+  of data symbols 0 to N - 1 as the demapper does and takes its error to the
+  decided point (demapper section, Error energy) in double precision. The
+  EVM of a subcarrier is its mean error over the N symbols in dB, the
+  constellation's energy being 1 in equalized units. Each EVM field, read as
+  -field / 4 dB, must lie within 0.1475 dB of that EVM clamped to 0 to
+  -63.75 dB, which is the field's quarter-dB rounding plus the 0.09 quarter
+  dB that the statistics section allows its sums and logarithm. A field may
+  read 255 only where the EVM lies within that tolerance of -63.75 dB or
+  below it. The mean EVM of beat 5 must lie within 0.5 dB of the mean error
+  over every data subcarrier and symbol. The test prints the number of
+  fields checked, the worst field error, the mean offset of the fields and
+  both means. At the listed SNRs no subcarrier's EVM comes near -63.75 dB,
+  so these rows do not exercise the rule for 255.
 * Bit-exact path. Every DATA bin is compared with the point and the
   ``eq_snr`` word of the model's bit-exact path
   (``pvl_model_fixed_eq``), where the model has the frame. The test prints
@@ -2887,8 +2945,8 @@ Target: EVM                             top_evm_clip, top_eq_evm_clip_s17,      
                                                                                       of it. Met on every frame: at worst 0.26
                                                                                       dB (DCO) and 0.40 dB (ACO) at the
                                                                                       equalizer output, and the reports of
-                                                                                      top_evm_clip from 0.06 dB above to 0.18
-                                                                                      dB below the model
+                                                                                      top_evm_clip from 0.07 to 0.31 dB above
+                                                                                      the model
 Invariant: no sample lost or            resampler_frames, resampler_gaps,             every output sample against the reference,
 duplicated through the resampler        top_slip_cp_first, top_slip_cp_last,          with bound count assertions, and at the
                                         top_insert_cp_first, top_insert_cp_last,      top every change of a body's position
