@@ -55,9 +55,28 @@ Tests that run from a random initial state carry
 which shows any control state that is not reset.
 
 A test that fails stays in the list. It is named in
-``dv/known_issues.list`` (the test name, a space and the reason), and the
-runner then reports it as ``KNOWN`` rather than as a failure. A listed test
-that passes again is reported as passing, and its line should be removed.
+``dv/known_issues.list`` with one or more patterns of its listed failure and
+the reason, for example::
+
+    top_timestamp_flat match="^\[\d+\] 2 of 100 frame starts outside 1/64 sample$" frame-start target missed: ...
+
+Each pattern is a Python regular expression, searched for in the message of
+an error line. An error line is a ``$error`` (every ``fail()`` of a
+testbench) or a failed assertion, other than the testbench's closing
+``TEST FAILED`` line. The runner reports a failing listed test as ``KNOWN``,
+with the patterns that matched, only when the run ended on its own with
+exactly one closing line and every error line matches one of the test's
+patterns. Any other run of a listed test fails, and the runner prints the
+reasons and the lines that matched no pattern. This includes a run with no
+error line and one that ends in a ``$fatal`` (the watchdog among them), a
+time-out, a build failure or a fault of the simulator or the C model. Write
+the patterns for the statistical verdict and its figures alone, so that a
+bit-exact, latency or completion check that fails in a listed test fails the
+run. A failing line without a ``match=`` field is an error of the list, and
+the runner then fails at once. A listed test that passes again is reported
+as passing, and its line should be removed. ``make coverage`` judges a
+listed test in the same way on Verilator's log, and a test that fails only
+in Verilator is listed as ``coverage:NAME``.
 
 Reference model
 ---------------
@@ -69,7 +88,10 @@ ambient light with flicker and steps, shot and thermal noise, and SCO).
 ``tb_top`` imports its functions over DPI-C. A scenario sets the build,
 channel, SNR, SCO and the frames (``pvl_model_set_frame``), builds the sample
 stream with ``pvl_model_build`` and then takes one ADC sample per clock from
-``pvl_model_next_adc``. The testbench reports every gain strobe back with
+``pvl_model_next_adc``. The TIA has unity gain at code 8 and 16 codes an
+octave, or the step in dB per code that ``pvl_model_set_tia`` sets, which can
+also couple the front end by AC so that the idle level lies at mid-scale.
+The testbench reports every gain strobe back with
 ``pvl_model_gain_apply`` and every shadow write with
 ``pvl_model_set_register``, and reads the expected LLR beats, report fields,
 frame starts and latencies back from the model. A frame can carry a header
@@ -157,6 +179,12 @@ specification (Dropped frames). ``pvl_regs_checker`` asserts that
 ``irq`` is the OR of the enabled status bits of the clock before. The unit
 tests of the register file do not list this checker.
 
+``pvl_afe_front_checker`` recomputes the slot end of the last ``frame_end``
+(datapath specification, AFE, Slot of a frame) and asserts that every strobe
+issued with ``AGC_EN`` set ends its switch and settling before it. It also
+asserts that the AGC receives a measurement only from an open frame window
+whose ``frame_end`` has come, and at most once per ``frame_start``.
+
 The RAM wrappers are checked in ``shared_ram``, which drives every wrapper
 shape the units use against a behavioural model that returns the old word
 on a read of the word written in the same clock. It drives
@@ -179,7 +207,9 @@ that no port of the banked wrapper takes one bank in two clocks in a row and
 no waiting write is lost. The channel
 estimator's tests bind these checkers too. ``pvl_fft_checker`` asserts that
 the reorder bank being read is never written, and the statistics bank
-checker that no SNR memory is read and written in the same clock.
+checker that no SNR memory is read and written in the same clock and that
+every error sum written back is a normalized float with an exponent of at
+most 25. The demapper checker holds every ``err_energy`` at or below 2^37.
 
 The multiplier is checked in ``shared_mult``, which holds one instance of
 ``pvl_mult`` for every shape the design uses and for each form forced on
@@ -237,8 +267,12 @@ immediate assertions. The sequencer and drain harnesses share the header
 decoder cut in ``formal/hdr_cut.sv``. A proof fails the target when it ends with a
 counterexample, an error, an undecided result or its time limit (900 s, and
 300 s for ``llr_order_write``, ``llr_order_read`` and ``seq_order``). A
-failing proof that the known-issues list names (``formal:NAME``) is printed as KNOWN with its reason and, as in ``make
-test``, does not fail the target; it is never counted as a pass. The target
+failing proof that the known-issues list names (``formal:NAME``, with
+patterns as for a test) is printed as KNOWN with its reason and does not
+fail the target only when it ended with a counterexample and every assertion
+that its counterexamples break (the ``failed assertion`` lines of the log,
+the induction trace left out) matches one of its patterns. It is never
+counted as a pass. The target
 fails at once when ``sby``,
 ``yosys``, ``yosys-abc``, ``yosys-smtbmc`` or ``yices-smt2`` is missing. The work folder and log of
 each proof are ``build/formal/NAME`` and ``build/formal/NAME.log``.
@@ -933,6 +967,35 @@ Start-up state). ``afe_front_seed2``, ``equalizer_dco_seed3`` and
 ``afe_front_random``, ``equalizer_dco`` and ``stats_report_directed`` with
 another seed, as ``shared_fifo_seed2`` does for ``shared_fifo``.
 
+Error energy and report unit tests
+----------------------------------
+
+The demapper and report testbenches compare ``err_energy`` and every report
+beat bit for bit with ``model_demapper.c`` and ``model_stats_report.c``. Two
+cases check the EVM against exact values as well:
+
+=======================  ======================================================
+Test                     Stimulus and check
+=======================  ======================================================
+demapper_dco,            for each MOD from 1 to 10, a DATA symbol whose bins lie
+demapper_aco             within 3 LSB of a constellation point, so every error
+                         energy lies far below 2^-12. Each ``err_energy`` must
+                         lie within ``4 x 0.9 x 2^-16 |e| + 2 (0.9 x
+                         2^-16)^2`` of the exact squared distance ``|e|^2`` to
+                         the ideal point (datapath specification, Demapper,
+                         Error energy), in 2^-32 units
+stats_report_directed,   every touched EVM field of every report must lie
+stats_report_aco,        within 0.59 quarter dB of ``-40 log10`` of the exact
+stats_report_seed3       mean of its energies (clamped to 0 to 255), and the
+                         mean EVM within 0.6 quarter dB, from the rounding and
+                         the bounds of the datapath specification (Statistics
+                         and report, Subcarrier fields). The random energies
+                         are zero or fill a random octave from 2^0 to 2^37, so
+                         the means cover the whole field range and beyond. A
+                         directed frame adds 2^37 to two subcarriers in each of
+                         2047 symbols, the largest sums and total
+=======================  ======================================================
+
 Model-driven top-level tests
 ----------------------------
 
@@ -978,13 +1041,17 @@ and ``+model_seed=N`` sets the model's seed alone.
 
 The statistical top-level tests were run on four streams each, the listed
 seed and ``+stream_seed=1001`` to ``1003``. The invariant, leak-band and
-header runs at 15 dB, the DCO header runs at 30 dB, the fraction sweeps and
-``top_eq_dr14_aco`` pass on all four, and the ACO header runs at 30 dB and
-``top_timestamp_led_corner_fs8`` fail on all four. ``top_timestamp_flat``,
-``top_timestamp_ambient_flicker``, ``top_eq_evm_clip_*`` and ``top_eq_dr14``
-pass on some streams and fail on others. Their expected figures lie at the
-limit or spread from frame to frame, as the timestamp and equalizer results
-below explain, so more frames would not settle them.
+header runs at 15 dB, the DCO header runs at 30 dB and the fraction sweeps
+pass on all four, and the ACO header runs at 30 dB and
+``top_timestamp_led_corner_fs8`` fail on all four. Of the EVM runs,
+``top_evm_clip``, ``top_eq_evm_clip_*``, ``top_eq_dr14``,
+``top_eq_dr14_aco``, ``top_eq_snr_range`` and ``top_track_gain_s30`` pass
+on all four, except ``top_eq_evm_clip_s20`` on stream 1002.
+``top_timestamp_flat``, ``top_timestamp_ambient_flicker`` and
+``top_eq_evm_clip_s20`` pass on some streams and fail on others. Their
+expected figures lie at the limit or spread from frame to frame, as the
+timestamp and equalizer results below explain, so more frames would not
+settle them.
 
 The seeded random tests were also run on streams of their own:
 ``top_gaps_random`` and ``top_gaps_random_aco`` on ``+stream_seed=2001`` to
@@ -1136,6 +1203,15 @@ top_eq_snr_range           two 64-QAM frames of four symbols on a flat 45 dB lin
                            adds to every subcarrier the model's expected error of
                            the tracked pilot values, averaged over the frame's
                            symbols, which eq_snr carries as the tracking term
+top_evm_report_s30,        one QPSK frame of 20 symbols on the flat channel with
+top_evm_report_s36,        ``SCO_EN`` and ``MMSE_EN`` clear, at 30, 36, 40 or 42 dB in
+top_evm_report_s40,        the DCO build and at 30 or 40 dB in the ACO build. Every
+top_evm_report_s42,        EVM field and the mean EVM of the report are checked
+top_evm_report_s30_aco,    against the equalized points as described under the
+top_evm_report_s40_aco     equalizer observation point below. The ACO rows use drive
+                           sigma 0.20, because the upper-rail clipping of the
+                           channel's default drive holds the ACO EVM near -34.5 dB
+                           at 40 dB
 top_eq_sco_table_*         one frame of one symbol and two of 30 at +100 or -100 ppm
                            and 45 dB, loading table 0 filled from the model's
                            effective SNR with a 9.8 dB gap, so 1024-QAM only where
@@ -1471,6 +1547,22 @@ top_gaps_random_aco        and loading table, 1 to 40 symbols with one frame of 
                            and one that takes a tag held far ahead by a long
                            pause as not yet due, the DCO row failed on both and
                            the ACO row on the first only
+top_agc_guard,             four QPSK frames of three symbols at 28 dB with guards of
+top_agc_guard_aco          exactly 4,352 samples (6,000 before the first), near
+                           ``AGC_TARGET`` (``|4c|`` about 2,090 RMS at code 16 in the
+                           DCO build and 1,940 in the ACO build) over quiet guards,
+                           from code 16 with ``GAIN_DELAY`` 16, ``SETTLE`` 32 and the
+                           model's TIA of 16 steps an octave. Checked as described
+                           under AGC gap tests below
+top_agc_settle,            as top_agc_guard with frames of eight symbols at 30 dB,
+top_agc_settle_aco         ``GAIN_DELAY`` and ``SETTLE`` 200 and frames weak enough
+                           (``|4c|`` about 630 RMS at code 16 in the DCO build and
+                           540 in the ACO build) that the frame rule asks for one
+                           code up after every frame
+top_agc_idle,              90,000 guard samples from code 0, then three QPSK frames of
+top_agc_idle_aco           two symbols with guards of 6,000 at 40 dB, with
+                           ``MAX_CODE`` 40 and a TIA of 1 dB per code. The frames lie
+                           in the AGC's band at code 0 (``|4c|`` about 1,170 RMS)
 =========================  ===========================================================
 
 The LUT scenarios program bank 1 with the inverse of the channel's power-current
@@ -1503,6 +1595,62 @@ leaves that error out. It linearizes the LED with the exact inverse curve and
 the guard ambient whatever ``LUT_EN`` is, so the LUT scenarios judge hard
 decisions only on the frames that pass the LUT, and the frames without it are
 checked by their bit-exact LLRs.
+
+AGC gap tests
+-------------
+
+The AGC gap tests run the AGC on frames at the minimum guard and on long
+idle guards. The model's front end is AC-coupled in the DCO build, so the
+guard lies at mid-scale (c = 0) whatever the gain code and ``ADC_OFFSET``
+stays 0. In the ACO build the guard is dark, near code 0, and ``ADC_OFFSET``
+removes mid-scale. ``pvl_model_set_tia`` gives the model a TIA step in dB
+per code and the AC coupling, and the TIA gain table holds the model's
+inverse gain of every code. The testbench commits the configuration while
+the receiver is disabled and before the first sample, then commits
+``MANUAL_CODE`` at the start code and waits for its strobe, and then sets
+``AGC_EN`` and enables the receiver, all within the first 1,000 samples.
+The model follows every strobe from its switch sample.
+
+The testbench applies the frame rule (datapath specification, AFE, AGC) to
+every frame from the ADC codes that it sends, at the code in force at B,
+over the samples from B + 1216, where detection takes the training pair, to
+E - 1. E is ``frame_end_index``, B + 4352 + 1088 N - 64. A frame whose
+saturated count lies from 9 to 32, or whose high count lies within 10%
+of n / 2 or n / 16, is at the edge of the band, and the step after it is not
+judged. The stimuli keep every frame away from the edges. The tests check
+the following:
+
+* every frame is received: its report with the header as sent, every LLR
+  and report field equal to the model's bit-exact path, and ``CNT_REJECT``
+  0,
+* no strobe's switch sample or settling samples (the switch sample and the
+  ``SETTLE`` - 1 after it) fall in the short preamble or training of any
+  frame, B - 1152 to B + 2111,
+* every strobe after ``AGC_EN`` is set comes after the end of a frame and
+  meets t + ``GAIN_DELAY`` + ``SETTLE`` <= E + 4352 - w for that frame, with
+  t the index of the sample accepted in the strobe clock and
+  w = ((E - B) mod 2^24 >> 13) + 16,
+* exactly one strobe follows a frame for which the rule asks for a step,
+  to the code that the rule gives, and none follows a frame in the band,
+* in top_agc_guard and top_agc_idle every frame lies in the band, so the
+  code holds through guards of any length,
+* a frame received at a code that an AGC strobe chose clips no more than
+  ``SAT_LIMIT`` (16) samples from B - 1152 to E - 1.
+
+Every row passes on the current RTL with these results:
+
+=====================  ========  ===========================  ==============
+Test                   Received  AGC strobes                  Frame codes
+=====================  ========  ===========================  ==============
+top_agc_guard,         4 of 4    none                         16, 16, 16, 16
+top_agc_guard_aco
+top_agc_settle,        4 of 4    one after every frame at     16, 17, 18, 19
+top_agc_settle_aco               E + 11, settled at E + 411
+                                 against a slot end of
+                                 E + 4335
+top_agc_idle,          3 of 3    none                         0, 0, 0
+top_agc_idle_aco
+=====================  ========  ===========================  ==============
 
 Equalizer observation point
 ---------------------------
@@ -1599,6 +1747,20 @@ The checks are:
   here, because the header of every frame is nearly the same and its
   leakage one draw for the run, which the spread of the frames does not
   show.
+* Report EVM. For ``top_evm_report_*`` the testbench slices every DATA bin
+  of data symbols 0 to N - 1 as the demapper does and takes its error to the
+  decided point (demapper section, Error energy) in double precision. The
+  EVM of a subcarrier is its mean error over the N symbols in dB, the
+  constellation's energy being 1 in equalized units. Each EVM field, read as
+  -field / 4 dB, must lie within 0.1475 dB of that EVM clamped to 0 to
+  -63.75 dB, which is the field's quarter-dB rounding plus the 0.09 quarter
+  dB that the statistics section allows its sums and logarithm. A field may
+  read 255 only where the EVM lies within that tolerance of -63.75 dB or
+  below it. The mean EVM of beat 5 must lie within 0.5 dB of the mean error
+  over every data subcarrier and symbol. The test prints the number of
+  fields checked, the worst field error, the mean offset of the fields and
+  both means. At the listed SNRs no subcarrier's EVM comes near -63.75 dB,
+  so these rows do not exercise the rule for 255.
 * Bit-exact path. Every DATA bin is compared with the point and the
   ``eq_snr`` word of the model's bit-exact path
   (``pvl_model_fixed_eq``), where the model has the frame. The test prints
@@ -1877,9 +2039,9 @@ top_time_target,              the frame-start target in one run per build: 84 QP
 top_time_target_aco           minimum guard and 15 dB on each of six channels (``flat``,
                               ``led_corner_fs8``, ``led_corner_fs4``, ``ambient_flicker`` with
                               100 and 120 Hz flicker, ``sco_plus100ppm``, ``sco_minus100ppm``),
-                              504 frames in all. ``SCO_EN`` is set on the two channels with
-                              a clock offset and clear on the others, as in every ``tb_top``
-                              test. The design is reset and the model rebuilt with the next
+                              504 frames in all. ``SCO_EN`` is set on every channel, as a
+                              receiver that cannot know the lamp's clock offset must run.
+                              The design is reset and the model rebuilt with the next
                               seed between channels. Frame lengths cycle through 1, 3,
                               1, 8, 1 and 20 data symbols, so half the frames of every channel
                               have one data symbol. The test prints the share of stamps within
@@ -1888,9 +2050,10 @@ top_time_target_aco           minimum guard and 15 dB on each of six channels (`
                               1/64 sample or a frame of a channel has no report
 top_timestamp_*               100 one-symbol frames (250 on the fs/8 LED channel) on one
                               channel each at 15 dB, with the calibration programmed, judged
-                              at 99% of their own frames.
+                              at 99% of their own frames. ``SCO_EN`` is clear on the channels
+                              without a clock offset, except that
                               ``top_timestamp_flat_loop`` runs the flat channel with
-                              ``SCO_EN`` set, as software that always enables the loop would
+                              ``SCO_EN`` set
 top_timestamp_fraction_*      the TRAIN1 body swept across one receiver sample in 32 steps
                               at +100 or -100 ppm and 30 dB, once with one and once with eight
                               data symbols (64 QPSK frames). B is the accepted first peak and
@@ -1913,46 +2076,56 @@ top_sco_sweep_*_step          ``ambient_flicker``, or with an ambient step of 0.
 ============================  ===================================================================
 
 Results of the last run of ``top_time_target`` and ``top_time_target_aco``,
-with the model's SCO path bit for bit. Errors are in 1/64 sample. "Fit" is
-the error of the fit before its rounding, and "predicted" the RMS that the
-model gives for the same frames:
+with ``SCO_EN`` set on every channel and the model's SCO path bit for bit.
+Errors are in 1/64 sample. "One-symbol" counts the stamps of the 42
+one-symbol frames within 1/64 sample, "fit" is the error of the fit before
+its rounding, and "predicted" the RMS that the model gives for the same
+frames:
 
-=================  =====  =========  ======  =====  =====  ========  ==========
-Channel            Build  Within     Mean    RMS    Worst  Fit RMS   Predicted
-=================  =====  =========  ======  =====  =====  ========  ==========
-flat               DCO    84 of 84   -0.02   0.40   0.80   0.28      0.29
-LED corner fs/8    DCO    83 of 84   -0.04   0.41   1.21   0.34      0.35
-LED corner fs/4    DCO    82 of 84   +0.04   0.47   1.09   0.31      0.30
-flicker            DCO    82 of 84   -0.01   0.40   1.11   0.29      0.29
-+100 ppm           DCO    60 of 84   -0.04   0.81   1.75   0.75      0.75
--100 ppm           DCO    67 of 84   -0.06   0.80   2.01   0.72      0.74
-all                DCO    458/504
-flat               ACO    84 of 84   +0.01   0.42   0.97   0.34      0.34
-LED corner fs/8    ACO    81 of 84   -0.03   0.44   1.21   0.37      0.41
-LED corner fs/4    ACO    83 of 84   +0.03   0.44   1.09   0.35      0.35
-flicker            ACO    84 of 84   +0.02   0.43   0.98   0.34      0.34
-+100 ppm           ACO    56 of 84   +0.12   1.06   2.73   1.05      0.91
--100 ppm           ACO    56 of 84   -0.06   0.95   3.17   0.95      0.92
-all                ACO    444/504
-=================  =====  =========  ======  =====  =====  ========  ==========
+=================  =====  =========  ==========  ======  =====  =====  ========  ==========
+Channel            Build  Within     One-symbol  Mean    RMS    Worst  Fit RMS   Predicted
+=================  =====  =========  ==========  ======  =====  =====  ========  ==========
+flat               DCO    69 of 84   32          +0.07   0.78   2.54   0.73      0.75
+LED corner fs/8    DCO    56 of 84   28          -0.10   1.00   2.24   0.91      0.91
+LED corner fs/4    DCO    64 of 84   28          +0.02   0.86   2.44   0.80      0.78
+flicker            DCO    60 of 84   29          +0.12   0.84   2.48   0.80      0.75
++100 ppm           DCO    60 of 84   34          -0.04   0.81   1.75   0.75      0.75
+-100 ppm           DCO    67 of 84   32          -0.06   0.80   2.01   0.72      0.74
+all                DCO    376/504    183/252
+flat               ACO    58 of 84   29          -0.03   1.01   2.64   0.98      0.90
+LED corner fs/8    ACO    56 of 84   29          -0.01   1.07   3.05   1.08      1.08
+LED corner fs/4    ACO    58 of 84   30          -0.11   0.89   2.24   0.85      0.92
+flicker            ACO    57 of 84   28          +0.05   0.88   2.03   0.85      0.91
++100 ppm           ACO    56 of 84   26          +0.12   1.06   2.73   1.05      0.91
+-100 ppm           ACO    56 of 84   26          -0.06   0.95   3.17   0.95      0.92
+all                ACO    341/504    168/252
+=================  =====  =========  ==========  ======  =====  =====  ========  ==========
 
-Both builds miss the 99% target (90.9% and 88.1%). On the channels with ``SCO_EN`` clear the
-fit's own error agrees with its predicted RMS (0.44 times the variance of one
-training symbol) within 0.04/64 sample, its mean is within 0.08/64 sample,
-and no outlier stands out. The rounding of the offset to 1/64 sample adds 0.29/64 sample RMS, as
-much as the fit, and with the two together about 0.9% of stamps lie outside
-1/64 sample where the fit alone would leave 0.05%. So the flat channel sits
-at the 99% limit by the resolution of the fine offset, not by an excess of
-the fit. At +/-100 ppm the fit of a frame of up to 20 data symbols takes most
-of its rate from its own three symbols, and its predicted RMS of 0.75/64
-sample (about three times the variance of one training symbol) leaves some
-20% of stamps outside 1/64 sample, as measured.
+Both builds miss the 99% target (74.6% and 67.7%). With the loop on, a
+frame of up to 20 data symbols takes most of its fit rate from its own
+three symbols on every channel (weakness:fine-short-frames), so the
+predicted RMS is about three times the variance of one training symbol
+(0.74 to 0.91/64 sample in the DCO build, 0.90 to 1.08/64 in the ACO
+build). The fit's own error agrees with it within 10% on every channel
+except +100 ppm in the ACO build (1.05 against 0.91/64, 15%), and its mean
+lies within 0.15/64 sample. The rounding of the offset to 1/64 sample adds
+0.29/64 sample RMS. For a Gaussian fit error, the predicted RMS and the
+rounding put 21% to 30% of stamps per channel outside 1/64 sample in the
+DCO build and 29% to 37% in the ACO build, so 77% and 69% of the run are
+expected within, against 74.6% and 67.7% measured.
 
-Every LLR of both runs equals the model bit for bit, the frames at
-+/-100 ppm included, and so do the fine offsets and the loop rates. Frames
-5, 13, 21, 69 and 81 of the fs/8 LED channel exceed the hard-decision limit
-of the double-precision receiver (worst 2.4e-3 against 8.2e-4). Their LLRs
-equal the fixed-point model's, so the design follows its specification
+The single-channel tests below show the channels without a clock offset
+with ``SCO_EN`` clear. There the fit's own error agrees with its predicted
+RMS (0.44 times the variance of one training symbol), and the rounding, as
+large as the fit, leaves about 0.9% of stamps outside 1/64 sample where the
+fit alone would leave 0.05%. The target is not judged with the loop off,
+because a receiver cannot know that a lamp has no clock offset.
+
+Every LLR of both runs equals the model bit for bit, and so do the fine
+offsets, the fit rates and the loop rates. Frames 0, 53 and 69 of the fs/8
+LED channel in the DCO build exceed the hard-decision limit of the
+double-precision receiver (worst 3.5e-4 against 1.3e-4 in frame 53). Their
+LLRs equal the fixed-point model's, so the design follows its specification
 there. The double-precision receiver applies a common pilot gain and no
 pilot slope, and at 15 dB the per-symbol slope from six pilot pairs turns
 the weak subcarriers above k = 256 of that channel. In a probe of the model
@@ -2006,7 +2179,7 @@ which is still shorter than a ``top_random_*`` row. The tests of
 +/-100 ppm, whose expected share outside is some 20%, fail on every stream.
 
 On a machine shared with other runs, ``top_time_target`` and
-``top_time_target_aco`` took 296 and 286 seconds, the six
+``top_time_target_aco`` took 349 and 333 seconds, the six
 ``top_timestamp_*`` tests of 100 frames 103 to 194 seconds and the two
 fraction sweeps 107 and 129 seconds, so on eight cores the timestamp tests
 take about as long as the longest of them, some five minutes.
@@ -2311,6 +2484,11 @@ Flush with a report beat presented and in mid-report           top_reset, stats_
 Commit while disabled, on an idle link and inside a frame      top_reset, top_reset_aco
 Commit at random clocks of the sample stream                   afe_front_random
 Fine gain clamped at 4 or more and at the rounding carry       afe_front_gain_clamp
+AGC step issued in the slot of frames ended early and late,    afe_front_random
+after a failed header at ``GAIN_DELAY`` and ``SETTLE`` 200 and
+after a header timeout, dropped after a late ``frame_end`` and
+while the gap stays shut past the slot, and no step over quiet
+and loud guards
 Fit rate of a failed header at both 22-bit limits              chest_fine_rate_clamp
 ``PSLVERR`` for each refusal rule                              top_reset, top_regs, regs_directed
 LLR buffer overflow during a 1024-QAM symbol                   llr_out_directed, top_llr_drop
@@ -2353,7 +2531,11 @@ Peak decided at m + 2 (mark at m) 0, 3 and 7 samples before    detect_window_edg
 its window runs out, and one sample after it ran out
 Window whose last extension comes from a peak formed five      detect_spacing
 samples after the previous one
-Gain change between back-to-back frames                        top_gain_change
+Gain change between back-to-back frames                        top_gain_change,
+                                                               top_agc_guard,
+                                                               top_agc_guard_aco,
+                                                               top_agc_settle,
+                                                               top_agc_settle_aco
 ``rst_n`` under frame traffic with random ``tready`` and an    top_random_*, top_random_aco_*
 APB access across the release
 Commits with bank swaps at random points of data and guards    top_random_*, top_random_aco_*
@@ -2406,6 +2588,8 @@ Covergroup (unit)         Bins, and when the covergroup samples           Tests 
 ``cg_gain``               a gain change between two frames less than      top_gain_change
 (AFE front)               16,384 samples apart, at the second frame's
                           start
+``cg_agc``                an AGC step issued inside its frame's slot and  afe_front_random,
+(AFE front)               one dropped because the slot has passed         afe_front_random_init
 ``cg_ambient``            a data symbol's background (``lutp``) that      top_ambient_step,
 (AFE front)               differs by 256 or more from the frame's first   top_lut_ambient_step_*,
                           (training and header) background, at every      afe_front_random
@@ -2742,11 +2926,11 @@ Target: fixed latency                   top_clean_mod2, top_mod_sweep, top_table
 Target: frame-start timestamp           top_time_target, top_time_target_aco,         stamp of the first sample within 1/64
                                         top_timestamp_*                               sample of the true start in 99% of 504
                                                                                       frames at 15 dB over six channels with
-                                                                                      the link calibration programmed, in both
-                                                                                      builds (both listed as known issues),
-                                                                                      with the fit's error against its
-                                                                                      predicted RMS, and the TRAIN1 body swept
-                                                                                      across one sample at +/-100 ppm
+                                                                                      SCO_EN set and the link calibration
+                                                                                      programmed, in both builds (both listed as
+                                                                                      known issues), with the fit's error
+                                                                                      against its predicted RMS, and the TRAIN1
+                                                                                      body swept across one sample at +/-100 ppm
 Target: SCO tracking                    sco_loop, top_sco_sweep_plus100ppm,           loop outputs against the reference loop,
                                         top_sco_sweep_minus100ppm,                    and at the top the RMS residual timing
                                                                                       error over a 2,000-symbol frame at
@@ -2761,8 +2945,8 @@ Target: EVM                             top_evm_clip, top_eq_evm_clip_s17,      
                                                                                       of it. Met on every frame: at worst 0.26
                                                                                       dB (DCO) and 0.40 dB (ACO) at the
                                                                                       equalizer output, and the reports of
-                                                                                      top_evm_clip from 0.06 dB above to 0.18
-                                                                                      dB below the model
+                                                                                      top_evm_clip from 0.07 to 0.31 dB above
+                                                                                      the model
 Invariant: no sample lost or            resampler_frames, resampler_gaps,             every output sample against the reference,
 duplicated through the resampler        top_slip_cp_first, top_slip_cp_last,          with bound count assertions, and at the
                                         top_insert_cp_first, top_insert_cp_last,      top every change of a body's position
@@ -2792,8 +2976,10 @@ Corner: false alarm before a preamble   detect_frames, detect_aco, top_false_ala
                                                                                       and at the top bursts that repeat at lag
                                                                                       512 ending 300 and 3000 samples before
                                                                                       the preamble, with CNT_FALSE checked
-Corner: gain change between             top_gain_change                               one-symbol frames at the minimum guard
-back-to-back frames                                                                   with alternating gain codes
+Corner: gain change between             top_gain_change, top_agc_guard,               one-symbol frames at the minimum guard
+back-to-back frames                     top_agc_guard_aco, top_agc_settle,            with alternating gain codes, and AGC
+                                        top_agc_settle_aco                            steps after frames at the minimum guard
+                                                                                      that settle before the next preamble
 Corner: ambient step mid-frame          afe_front_random, top_ambient_step,           frames with flicker and an ambient step,
                                         top_lut_ambient_step,                         and a step inside a frame at the top with
                                         top_lut_ambient_step_aco                      the LUT in bypass and, in both builds,
@@ -2886,9 +3072,10 @@ R2-4                                    chest_dco, chest_aco, top_time_target,  
                                         top_time_target_aco,                          unit level, and at the top the model's
                                         top_timestamp_led_corner_fs8                  table programmed on LED corners at fs/8
                                                                                       and fs/4 and the stamp compared without
-                                                                                      the LED's delay (83 and 82 of 84 within
+                                                                                      the LED's delay (56 and 64 of 84 within
                                                                                       1/64 sample at fs/8 and fs/4 in the DCO
-                                                                                      build, 81 and 83 in the ACO build)
+                                                                                      build, 56 and 58 in the ACO build, with
+                                                                                      SCO_EN set)
 DR-15                                   chest_fine_random, chest_fine_seed2,          the fit carried to the first sample at
                                         top_time_target, top_time_target_aco          unit level, and at the top the stamps at
                                                                                       +100 and -100 ppm compared at the first
