@@ -6,9 +6,9 @@
 
 set port_splits {
   pvl_afe_front {
-    commit_req {input_max 585}
-    commit_take {output_max 760}
-    gap_open {input_max 835}
+    commit_req {input_max 560}
+    commit_take {output_max 820}
+    gap_open {input_max 800}
   }
   pvl_chest {
     pg_gain_im {output_max 935}
@@ -19,12 +19,12 @@ set port_splits {
     sco_err_valid {output_max 1170}
   }
   pvl_demapper {
-    tbl_rd {input_max 1395}
-    tbl_rdata {output_max 1175}
-    tbl_wr {input_max 1395}
+    tbl_rd {input_max 1455}
+    tbl_rdata {output_max 1200}
+    tbl_wr {input_max 1425}
   }
   pvl_detect {
-    det_busy {output_max 935}
+    det_busy {output_max 770}
   }
   pvl_eq_track {
     pg_gain_im {input_max 1095}
@@ -33,42 +33,42 @@ set port_splits {
     pg_valid {input_max 860}
   }
   pvl_gap_hold {
-    gap_open {output_max 1195}
+    gap_open {output_max 1230}
   }
   pvl_led_lut {
-    lut_rd {input_max 1430}
+    lut_rd {input_max 1505}
     lut_rdata {output_max 1130}
     lut_ready {output_max 615}
-    lut_wr {input_max 1460}
+    lut_wr {input_max 1505}
   }
   pvl_llr_out {
-    llr_idle {output_max 1010}
+    llr_idle {output_max 1070}
   }
   pvl_regs {
-    commit_req {output_max 1445}
-    commit_take {input_max 1270}
+    commit_req {output_max 1470}
+    commit_take {input_max 1210}
     ev_frame_ok {input_max 1095}
-    ev_hdr_err {input_max 1605}
-    lut_rd {output_max 600}
+    ev_hdr_err {input_max 1560}
+    lut_rd {output_max 525}
     lut_rdata {input_max 900}
     lut_ready {input_max 1415}
-    lut_wr {output_max 570}
-    tbl_rd {output_max 635}
-    tbl_rdata {input_max 855}
-    tbl_wr {output_max 635}
+    lut_wr {output_max 525}
+    tbl_rd {output_max 575}
+    tbl_rdata {input_max 830}
+    tbl_wr {output_max 605}
   }
   pvl_sco {
     sco_err {input_max 1095}
     sco_err_valid {input_max 860}
   }
   pvl_seq {
-    det_busy {input_max 1095}
+    det_busy {input_max 1260}
     ev_frame_ok {output_max 935}
-    ev_hdr_err {output_max 425}
-    llr_idle {input_max 1020}
-    rpt_idle {input_max 755}
+    ev_hdr_err {output_max 470}
+    llr_idle {input_max 960}
+    rpt_idle {input_max 730}
   }
   pvl_stats_report {
-    rpt_idle {output_max 1275}
+    rpt_idle {output_max 1300}
   }
 }
