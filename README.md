@@ -208,15 +208,16 @@ requirements' own figures.
 | Formal proofs | every proof decided and passing | 22 of 22 pass, the slowest in 181 s, 184 s for all on 8 jobs | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 97 rows, 50 of them in control logic: 89 killed, 7 proved equivalent, 1 waived | `make mutants` |
 | Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | met: 97.9% of lines (1,717 of 1,753 points) and 98.9% of branches (1,937 of 1,958), 74 of 74 cover-point bins, from the 38 tests of the coverage lists; a whole pass of every test on earlier RTL reached 97.9% and 98.9% | `make coverage` (`make coverage-full` for the whole pass) |
-| Synthesis, DCO build | 533.33 MHz | 450,019 cells, 87,139 um2, 74 macros, +39 ps by the layout estimate at the slow corner | `make synth` |
-| Synthesis, ACO build | 533.33 MHz | 446,735 cells, 86,939 um2, 74 macros, +29 ps by the layout estimate | `make synth` |
+| Synthesis, DCO build | 533.33 MHz | 454,754 cells, 87,745 um2, 74 macros, +70 ps by the layout estimate at the slow corner | `make synth` |
+| Synthesis, ACO build | 533.33 MHz | 451,177 cells, 87,516 um2, 74 macros, +23 ps by the layout estimate | `make synth` |
 
 In both builds, SNR is the variance of the noise-free received light
 (ambient light excluded) over the data bodies of all frames in the stimulus
 stream, divided by the variance of the Gaussian noise that the reference
 model adds at the mean received level.
 
-The synthesis figures were measured on commit c94aca0.
+The synthesis figures were measured on the RTL and constraints of commit
+181d14b.
 
 ## Unit layouts
 
@@ -271,27 +272,32 @@ unit synthesized alone takes the same budgets. Run `make synth` and
 
 | Driving unit | Output | Receiving unit | Input | Output delay (ps) | Input delay (ps) |
 |---|---|---|---|---|---|
-| `pvl_regs` | `tbl_wr`, `tbl_rd` | `pvl_demapper` | `tbl_wr`, `tbl_rd` | 635 | 1395 |
-| `pvl_regs` | `lut_wr` | `pvl_led_lut` | `lut_wr` | 570 | 1460 |
-| `pvl_regs` | `lut_rd` | `pvl_led_lut` | `lut_rd` | 600 | 1430 |
-| `pvl_regs` | `commit_req` | `pvl_afe_front` | `commit_req` | 1445 | 585 |
-| `pvl_demapper` | `tbl_rdata` | `pvl_regs` | `tbl_rdata` | 1175 | 855 |
+| `pvl_regs` | `tbl_wr` | `pvl_demapper` | `tbl_wr` | 605 | 1425 |
+| `pvl_regs` | `tbl_rd` | `pvl_demapper` | `tbl_rd` | 575 | 1455 |
+| `pvl_regs` | `lut_wr`, `lut_rd` | `pvl_led_lut` | `lut_wr`, `lut_rd` | 525 | 1505 |
+| `pvl_regs` | `commit_req` | `pvl_afe_front` | `commit_req` | 1470 | 560 |
+| `pvl_demapper` | `tbl_rdata` | `pvl_regs` | `tbl_rdata` | 1200 | 830 |
 | `pvl_led_lut` | `lut_rdata` | `pvl_regs` | `lut_rdata` | 1130 | 900 |
 | `pvl_led_lut` | `lut_ready` | `pvl_regs` | `lut_ready` | 615 | 1415 |
-| `pvl_afe_front` | `commit_take` | `pvl_regs` | `commit_take` | 760 | 1270 |
-| `pvl_gap_hold` | `gap_open` | `pvl_afe_front` | `gap_open` | 1195 | 835 |
-| `pvl_seq` | `ev_hdr_err` | `pvl_regs` | `ev_hdr_err` | 425 | 1605 |
+| `pvl_afe_front` | `commit_take` | `pvl_regs` | `commit_take` | 820 | 1210 |
+| `pvl_gap_hold` | `gap_open` | `pvl_afe_front` | `gap_open` | 1230 | 800 |
+| `pvl_seq` | `ev_hdr_err` | `pvl_regs` | `ev_hdr_err` | 470 | 1560 |
 | `pvl_seq` | `ev_frame_ok` | `pvl_regs` | `ev_frame_ok` | 935 | 1095 |
-| `pvl_detect` | `det_busy` | `pvl_seq` | `det_busy` | 935 | 1095 |
-| `pvl_llr_out` | `llr_idle` | `pvl_seq` | `llr_idle` | 1010 | 1020 |
-| `pvl_stats_report` | `rpt_idle` | `pvl_seq` | `rpt_idle` | 1275 | 755 |
+| `pvl_detect` | `det_busy` | `pvl_seq` | `det_busy` | 770 | 1260 |
+| `pvl_llr_out` | `llr_idle` | `pvl_seq` | `llr_idle` | 1070 | 960 |
+| `pvl_stats_report` | `rpt_idle` | `pvl_seq` | `rpt_idle` | 1300 | 730 |
 | `pvl_chest` | `sco_err`, `pg_slope` | `pvl_sco`, `pvl_eq_track` | `sco_err`, `pg_slope` | 935 | 1095 |
 | `pvl_chest` | `sco_err_valid`, `pg_valid` | `pvl_sco`, `pvl_eq_track` | `sco_err_valid`, `pg_valid` | 1170 | 860 |
 | `pvl_chest` | `pg_gain_re`, `pg_gain_im` | `pvl_eq_track` | `pg_gain_re`, `pg_gain_im` | 935 | 1095 |
 
 The channel estimator's `sco_err` and `pg_slope` carry the same value, as
 do `sco_err_valid` and `pg_valid`, so synthesis drives both readers from
-either port, and both ports take the budget.
+either port, and both ports take the budget. The depth comes from a netlist
+in which synthesis slowed logic that had spare time to save area, so the
+estimate can overstate a path. It puts the table window strobes (`tbl_wr`,
+`tbl_rd`) through the demapper at 1962 and 1917 ps, over the period, and
+`make port-splits` notes them. Both sides meet their budgets in the unit
+layouts below.
 
 Setup and hold are checked at the slow (WC) and the fast (BC) corner on the
 routed layout with extracted parasitics. A layout
@@ -300,10 +306,11 @@ or unrouted net, and no slack is negative at either corner. A missing or
 unparsed report section fails the check.
 
 The table gives the results with the commit that each layout was made
-from. The routed netlist column is the result of `make equiv UNIT=name
-ROUTED=1`: the routed netlist is proved equal to the RTL with free
-registers, and equal to the synthesis netlist that it was laid out from,
-register by register. The channel estimator's direct proof does not decide
+from. The units laid out from c94aca0 have the same RTL files and port
+budgets in 181d14b. The routed netlist column is the result of
+`make equiv UNIT=name ROUTED=1`: the routed netlist is proved equal to the
+RTL with free registers, and equal to the synthesis netlist that it was
+laid out from, register by register. The channel estimator's direct proof does not decide
 within its budget (the RAM macro pins and four registers that the checker
 cannot pair stay open), so `make equiv UNIT=pvl_chest ROUTED=1
 VIA_SYNTHESIS=1` proves it in two steps: the synthesis netlist it was laid
@@ -317,40 +324,39 @@ setting of its own, and no path needed a change of the RTL or of the clock.
 
 | Unit | Build | RTL commit | Cell area (um2) | Setup slack WC / BC | Hold slack WC / BC | Input hold slack WC / BC | Routed netlist | Result |
 |---|---|---|---|---|---|---|---|---|
-| Gap hold | DCO | c94aca0 | 89 | +112.8 / +184.2 ps | +35.2 / +19.7 ps | +35.2 / +19.7 ps | proved | met |
+| Gap hold | DCO | 181d14b | 90 | +92.0 / +154.8 ps | +36.9 / +19.7 ps | +36.9 / +20.4 ps | proved | met |
 | SCO loop | DCO | c94aca0 | 429 | +422.9 / +680.4 ps | +36.2 / +19.5 ps | +36.2 / +21.8 ps | proved | met |
 | DC bias | DCO | c94aca0 | 563 | +566.0 / +1163.8 ps | +37.7 / +19.9 ps | +37.7 / +20.2 ps | proved | met |
-| Sequencer | DCO | c94aca0 | 1,674 | +532.2 / +670.0 ps | +39.6 / +19.2 ps | +39.6 / +20.0 ps | proved | met |
-| Sequencer | ACO | c94aca0 | 1,636 | +489.9 / +649.5 ps | +37.8 / +18.3 ps | +37.8 / +18.3 ps | proved | met |
+| Sequencer | DCO | 181d14b | 1,666 | +411.0 / +492.4 ps | +31.9 / +17.9 ps | +31.9 / +19.5 ps | proved | met |
+| Sequencer | ACO | 181d14b | 1,633 | +444.5 / +506.4 ps | +39.8 / +18.6 ps | +39.8 / +20.1 ps | proved | met |
 | Sample buffer | DCO | c94aca0 | 1,715 | +593.3 / +1046.5 ps | +32.8 / +19.2 ps | +32.8 / +19.2 ps | proved | met |
 | Resampler | DCO | c94aca0 | 1,913 | +404.5 / +983.0 ps | +33.3 / +18.6 ps | +33.3 / +18.8 ps | proved | met |
-| AFE front | DCO | c94aca0 | 3,397 | +67.4 / +144.3 ps | +28.6 / +16.2 ps | +28.6 / +16.2 ps | proved | met |
-| AFE front | ACO | c94aca0 | 3,384 | +86.9 / +154.9 ps | +41.2 / +18.2 ps | +41.2 / +20.3 ps | proved | met |
-| LED LUT | DCO | c94aca0 | 3,536 | +72.0 / +196.4 ps | +37.4 / +17.5 ps | +37.4 / +19.2 ps | proved | met |
+| AFE front | DCO | 181d14b | 3,475 | +59.4 / +129.4 ps | +43.4 / +18.1 ps | +43.4 / +21.6 ps | proved | met |
+| AFE front | ACO | 181d14b | 3,453 | +63.1 / +130.4 ps | +38.0 / +19.4 ps | +38.0 / +21.2 ps | proved | met |
+| LED LUT | DCO | 181d14b | 3,534 | +29.0 / +160.6 ps | +37.0 / +8.5 ps | +37.0 / +8.5 ps | proved | met |
 | Pilot tracking | DCO | c94aca0 | 3,947 | +157.5 / +663.5 ps | +39.2 / +16.9 ps | +39.2 / +19.0 ps | proved | met |
-| LLR output | DCO | c94aca0 | 4,681 | +375.7 / +600.8 ps | +39.2 / +19.3 ps | +39.2 / +20.1 ps | proved | met |
-| Detection | DCO | c94aca0 | 4,731 | +434.5 / +673.5 ps | +40.8 / +17.3 ps | +40.8 / +22.2 ps | proved | met |
-| Detection | ACO | c94aca0 | 4,725 | +417.1 / +664.0 ps | +29.3 / +15.7 ps | +29.3 / +19.8 ps | proved | met |
-| Register file | DCO | c94aca0 | 4,929 | +101.1 / +160.9 ps | +43.0 / +18.5 ps | +43.0 / +20.1 ps | proved | met |
-| Register file | ACO | c94aca0 | 4,836 | +87.8 / +154.7 ps | +41.6 / +19.9 ps | +41.6 / +20.4 ps | proved | met |
-| Demapper | DCO | c94aca0 | 5,290 | +78.1 / +236.6 ps | +40.6 / +18.8 ps | +40.6 / +21.5 ps | proved | met |
-| Demapper | ACO | c94aca0 | 5,276 | +105.5 / +246.9 ps | +49.1 / +16.9 ps | +49.1 / +16.9 ps | proved | met |
-| Statistics and report | DCO | c94aca0 | 5,686 | +215.5 / +412.8 ps | +34.0 / +18.7 ps | +34.0 / +18.7 ps | proved | met |
-| Statistics and report | ACO | c94aca0 | 5,670 | +270.6 / +415.5 ps | +33.7 / +18.0 ps | +33.7 / +20.0 ps | proved | met |
+| LLR output | DCO | 181d14b | 4,684 | +351.6 / +560.6 ps | +36.8 / +18.6 ps | +36.8 / +18.6 ps | proved | met |
+| Detection | DCO | 181d14b | 4,720 | +357.7 / +798.1 ps | +24.3 / +16.1 ps | +24.3 / +16.1 ps | proved | met |
+| Detection | ACO | 181d14b | 4,715 | +371.2 / +814.9 ps | +35.8 / +17.9 ps | +35.8 / +19.9 ps | proved | met |
+| Register file | DCO | 181d14b | 4,808 | +106.3 / +188.5 ps | +41.2 / +19.7 ps | +41.2 / +20.9 ps | proved | met |
+| Register file | ACO | 181d14b | 4,813 | +83.2 / +190.8 ps | +43.2 / +18.0 ps | +43.2 / +21.5 ps | proved | met |
+| Demapper | DCO | 181d14b | 5,426 | +36.7 / +180.7 ps | +39.7 / +16.8 ps | +39.7 / +20.5 ps | proved | met |
+| Demapper | ACO | 181d14b | 5,430 | +64.2 / +199.2 ps | +35.8 / +15.2 ps | +35.8 / +16.7 ps | proved | met |
+| Statistics and report | DCO | 181d14b | 5,991 | +232.3 / +384.1 ps | +37.7 / +18.1 ps | +37.7 / +19.7 ps | proved | met |
+| Statistics and report | ACO | 181d14b | 5,976 | +188.7 / +383.9 ps | +30.6 / +17.5 ps | +30.6 / +18.1 ps | proved | met |
 | Equalizer | DCO | c94aca0 | 10,354 | +226.8 / +885.1 ps | +35.3 / +14.2 ps | +35.3 / +19.0 ps | proved | met |
 | Equalizer | ACO | c94aca0 | 10,249 | +207.5 / +908.5 ps | +31.2 / +15.8 ps | +31.2 / +18.6 ps | proved | met |
 | FFT | DCO | c94aca0 | 11,038 | +340.4 / +969.3 ps | +38.6 / +9.3 ps | +38.6 / +22.0 ps | proved | met |
 | Channel estimation | DCO | c94aca0 | 32,100 | +205.1 / +473.7 ps | +35.8 / +12.8 ps | +40.3 / +22.0 ps | proved through synthesis (994 s) | met |
-| Channel estimation | ACO | c94aca0 | 32,137 | +172.6 / +513.9 ps | +43.2 / +14.9 ps | +43.2 / +20.4 ps | not run | met |
+| Channel estimation | ACO | c94aca0 | 32,137 | +172.6 / +513.9 ps | +43.2 / +14.9 ps | +43.2 / +20.4 ps | proved through synthesis (1130 s) | met |
 
 The per-unit worst slack of the whole-design synthesis (`make synth`,
-`build/synth/acoN/units.rpt`, commit c94aca0) is taken before any
+`build/synth/acoN/units.rpt`, commit 181d14b) is taken before any
 buffering, with ideal clocks and wire loads by fan-out alone, and the 81 fF
-of a block output sits on the cell that drives it. It is negative in eight
-units in at least one build, by up to 294 ps in the register file of the
-ACO build, whose `s_apb_pready` also feeds its own logic
-(`weakness:unit-timing` in `dv/known_issues.list` gives every figure).
-Every one of these units meets the clock in its own layout above.
+of a block output sits on the cell that drives it. It is negative in eleven
+units in at least one build, by up to 314 ps in the statistics unit of the
+ACO build (`weakness:unit-timing` in `dv/known_issues.list` gives every
+figure). Every one of these units meets the clock in its own layout above.
 
 The full design has not been placed and routed, and no netlist of the full
 design has been proved equal to the RTL.
@@ -367,8 +373,8 @@ of the top and of the register file bind to this netlist.
 
 | Test | Target | Measured | Measured by |
 |---|---|---|---|
-| `top_clean_mod2`, DCO netlist (commit c94aca0) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (116 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
-| `top_clean_mod2_aco`, ACO netlist (commit c94aca0) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (135 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
+| `top_clean_mod2`, DCO netlist (commit 181d14b) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (122 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
+| `top_clean_mod2_aco`, ACO netlist (commit 181d14b) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (127 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
 
 `make netlist-sim UNIT=name TEST=test` runs a unit test on the unit's gate
 netlist. Where a unit holds RAM wrappers or other modules that carry bound
