@@ -359,6 +359,14 @@ each. The list holds no known data corruption and no hang. In short:
   layout and the layout estimate of the whole design meets it. The full
   design has not been laid out, and the netlist of `pvl_top` has not been
   proved equal to the RTL.
+- The AGC steps only after frames that detection accepts, so a link whose
+  frames cannot be detected at the current code never steps. Software sets
+  a starting code with `MANUAL_CODE` when the level is not known. A step
+  that a false alarm delays can settle in the next frame's guard blocks.
+- A report EVM field of a subcarrier whose errors all lean one way can lie
+  up to about one quarter dB from the exact EVM at the bottom of the
+  field's range, from the small offset of the decided point. No test drives
+  such a bias.
 - `L_FIX` holds only while the ADC port takes a sample in every clock. A
   pause inside a frame delays the symbols behind it, which then leave as
   soon as they can, but a pause whose length lies a little below a
