@@ -234,11 +234,13 @@ mutant is killed when that test fails. Only the units named in
 ``dv/mutants/enabled_units.list`` are run, because a unit joins when its own
 tests first pass.
 
-The table holds 97 rows, 50 of them from control logic. The first draw
+The table holds 107 rows, 55 of them from control logic. The first draw
 took 30 rows from the whole RTL, and each later draw (M37 to M56, M58 to
-M77, M78 to M97, M98 and M99, M100 and M101, M102 to M104, M105) took its rows
-from the RTL lines that had changed since the draw before. Every draw was
-committed before its first run. Rows M31 to M36 were written by hand for
+M77, M78 to M97, M98 and M99, M100 and M101, M102 to M104, M105, M106 to
+M109, M110 to M115) took its rows from the RTL lines that had changed since
+the draw before. Every draw but that of M106 to M109 was committed before
+its first run. Those four rows ran once on their own before they were
+committed. Rows M31 to M36 were written by hand for
 the header descrambling, the header deadline, the candidate-drop count,
 held LUT window reads and the calibration commit. ``dv/mutants/README.rst``
 gives each draw's command, the rows that left the table and why, and the
@@ -251,7 +253,7 @@ Yosys with the signals it leaves unmatched and a check from reset. Every
 proof runs again in each ``make mutants``, and a real fault of the same
 module fails each one (M24 for eqy, M81 and M103 for the inductions).
 
-The 97 rows stand at 89 killed, 7 proved equivalent (M17, M41, M51, M54,
+The 107 rows stand at 99 killed, 7 proved equivalent (M17, M41, M51, M54,
 M94, M98 and M104) and 1 waived (M16, with its reason in the table).
 
 Formal proofs
