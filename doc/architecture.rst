@@ -143,6 +143,9 @@ its second pass and the SCO loop time for its initial rate before the first
 data symbol. The header is decoded long before the first data symbol reaches
 the demapper. The minimum guard of 4,352 samples lets the AGC change gain
 between back-to-back frames once the header has given the first frame's end.
+The AGC measures each accepted frame, never a guard, and issues its step only
+while the switch and its settling still end before the next frame can start
+(datapath specification, AFE, Slot of a frame).
 
 Every data symbol's last LLR beat is presented exactly ``L_FIX`` (4096)
 clocks after the ADC accepted the last raw sample that the symbol used. The
