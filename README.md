@@ -407,11 +407,12 @@ each. The list holds no known data corruption and no hang. In short:
   their bounds, because the model's channel aliases the zero clip onto the
   odd subcarriers. On the flat channel three ACO symbols exceed the
   tracking bound by up to 5.5 dB, which has not been analysed.
-- Per-unit synthesis before buffering shows negative slack in ten units
+- Per-unit synthesis before buffering shows negative slack in eleven units
   in at least one build, although every unit meets the clock in its own
   layout and the layout estimate of the whole design meets it. The full
-  design has not been laid out, and the netlist of `pvl_top` has not been
-  proved equal to the RTL.
+  design has not been laid out, so the connections with logic on both
+  sides meet the clock only as far as their budgets hold, and the netlist
+  of `pvl_top` has not been proved equal to the RTL.
 - The AGC steps only after frames that detection accepts, so a link whose
   frames cannot be detected at the current code never steps. Software sets
   a starting code with `MANUAL_CODE` when the level is not known. A step
