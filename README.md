@@ -300,9 +300,9 @@ estimate can overstate a path. It puts the table window strobes (`tbl_wr`,
 layouts below.
 
 Setup and hold are checked at the slow (WC) and the fast (BC) corner on the
-routed layout with extracted parasitics. A layout
-passes when the router reports no DRC violation, `check_wiring` finds no open
-or unrouted net, and no slack is negative at either corner. A missing or
+routed layout with extracted parasitics. A layout passes when the router
+reports no DRC violation, `check_wiring` finds no open or unrouted net, and
+no slack is negative at either corner. A missing or
 unparsed report section fails the check.
 
 The table gives the results with the commit that each layout was made
@@ -310,10 +310,10 @@ from. The units laid out from c94aca0 have the same RTL files and port
 budgets in 181d14b. The routed netlist column is the result of
 `make equiv UNIT=name ROUTED=1`: the routed netlist is proved equal to the
 RTL with free registers, and equal to the synthesis netlist that it was
-laid out from, register by register. The channel estimator's direct proof does not decide
-within its budget (the RAM macro pins and four registers that the checker
-cannot pair stay open), so `make equiv UNIT=pvl_chest ROUTED=1
-VIA_SYNTHESIS=1` proves it in two steps: the synthesis netlist it was laid
+laid out from, register by register. The channel estimator's direct
+proof does not decide within its budget (the RAM macro pins and four
+registers that the checker cannot pair stay open), so `make equiv
+UNIT=pvl_chest ROUTED=1 VIA_SYNTHESIS=1` proves it in two steps: the synthesis netlist it was laid
 out from against the RTL, and the routed netlist against that netlist
 register by register. The pairing of the RTL's registers with those of
 synthesis stays open, because synthesis merges and removes registers. Cell
