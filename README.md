@@ -179,6 +179,7 @@ integration:
 |---|---|
 | `make synth` | synthesizes both builds and reports the slack per unit |
 | `make synth-unit UNIT=name` | synthesizes one unit alone |
+| `make port-splits` | budgets the unit ports that have logic on both sides, from the netlists of `make synth` |
 | `make pnr-export`, then `make pnr` in `build/tree_COMMIT` | lays out every unit in both builds |
 | `make pnr-unit UNIT=name` | lays out one unit (`UNIT_PARAM=ACO_BUILD=1` for the ACO build) |
 | `make equiv UNIT=name [ROUTED=1]` | proves a unit's synthesis or routed netlist equal to its RTL |
@@ -207,19 +208,16 @@ requirements' own figures.
 | Formal proofs | every proof decided and passing | 22 of 22 pass, the slowest in 181 s, 184 s for all on 8 jobs | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 97 rows, 50 of them in control logic: 89 killed, 7 proved equivalent, 1 waived | `make mutants` |
 | Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | met: 97.9% of lines (1,717 of 1,753 points) and 98.9% of branches (1,937 of 1,958), 74 of 74 cover-point bins, from the 38 tests of the coverage lists; a whole pass of every test on earlier RTL reached 97.9% and 98.9% | `make coverage` (`make coverage-full` for the whole pass) |
-| Synthesis, DCO build | 533.33 MHz | 449,812 cells, 87,130 um2, 74 macros, +29 ps by the layout estimate at the slow corner | `make synth` |
-| Synthesis, ACO build | 533.33 MHz | 447,321 cells, 87,014 um2, 74 macros, +1 ps by the layout estimate | `make synth` |
+| Synthesis, DCO build | 533.33 MHz | 454,754 cells, 87,745 um2, 74 macros, +70 ps by the layout estimate at the slow corner | `make synth` |
+| Synthesis, ACO build | 533.33 MHz | 451,177 cells, 87,516 um2, 74 macros, +23 ps by the layout estimate | `make synth` |
 
 In both builds, SNR is the variance of the noise-free received light
 (ambient light excluded) over the data bodies of all frames in the stimulus
 stream, divided by the variance of the Gaussian noise that the reference
 model adds at the mean received level.
 
-The synthesis figures were measured on the RTL of commit 31c7f8a. The
-release's RTL differs from it only in `rtl/pvl_detect.v`, which loads the
-peak spacing register from the wire that computes its next value instead of
-repeating that rule, and `make equiv UNIT=pvl_detect ROUTED=1` proves the
-detection layouts of 31c7f8a equal to the release's RTL in both builds.
+The synthesis figures were measured on the RTL and constraints of commit
+181d14b.
 
 ## Unit layouts
 
@@ -237,73 +235,128 @@ Lay out one unit with `make pnr-unit UNIT=name` (add
 `UNIT_PARAM=ACO_BUILD=1` for the ACO build). The steps and the reports are
 described in `tools/README.rst`.
 
-The constraints stand for a register of the neighbouring unit on the same
-clock at every port. Port delays are timed from the clock pin of one
-flip-flop of the unit, so the neighbour's clock arrives with the latency of
-the unit's own clock tree. Inputs change from 30 ps (the clock-to-output time
-of the fastest flip-flop at the fast corner) to 375 ps after that edge.
-Outputs must arrive 375 ps before the next edge and may change from 10 ps
-after it (the flip-flop's hold time at the fast corner). Setup uncertainty is
-50 ps and hold uncertainty 20 ps, because period jitter does not enter a hold
-check. No path is false. Setup and hold are checked at the slow (WC) and the
-fast (BC) corner on the routed layout with extracted parasitics. A layout
-passes when the router reports no DRC violation, `check_wiring` finds no open
-or unrouted net, and no slack is negative at either corner. A missing or
+The block's constraints (`syn/pvl_top.sdc`) and those of a unit layout
+(`syn/pvl_unit.sdc`) take their port values from `syn/pvl_ports.sdc`. A unit
+port faces a register of the neighbouring unit on the same clock, except on
+the connections that have logic on both sides (below). Inputs change from
+30 ps (the clock-to-output time of the fastest flip-flop at the fast corner)
+to 375 ps after the edge. Outputs must arrive 375 ps before the next edge and
+may change from 10 ps after it (the flip-flop's hold time at the fast
+corner). Setup uncertainty is 50 ps and hold uncertainty 20 ps, because
+period jitter does not enter a hold check. Every input is driven by a
+`BUFx2_ASAP7_75t_R`, and every output drives 81 fF, which is a flip-flop's
+D pin behind a wire across the block: 87,000 um2 of cells at 40%
+utilization fill a core 466 um on a side, and the platform's signal wires
+hold 0.173 fF/um. No path is false.
+
+A unit layout times its ports from the clock pin of one flip-flop of the
+unit, so the neighbour's clock arrives with the latency of the unit's own
+clock tree. The block's constraints time the same values from the ideal
+clock edge, because synthesis, the equivalence check and the netlist
+simulation have no clock tree, and there the two are the same. If you lay
+out the block whole, time its ports from the clock at its registers, as
+the unit constraints do.
+
+Where a unit output comes from logic and the unit input that reads it goes
+into logic, the two layouts share the period instead of each assuming a
+register on the other side. `make port-splits` finds these connections in
+the block netlists of `make synth` of both builds (buffers and inverters
+count as wire) and writes `syn/pvl_port_splits.sdc`, which gives the
+driving unit an output delay and the receiving unit an input delay that
+leave 155 ps between them for the wire across the block, cut into four by
+repeaters. The boundary divides the longest path through the connection in
+proportion to the logic depth of each unit on it, with the unit's other
+ports register-facing, so every part keeps a share of the spare time. A
+unit synthesized alone takes the same budgets. Run `make synth` and
+`make port-splits` again when the logic next to a unit port changes.
+
+| Driving unit | Output | Receiving unit | Input | Output delay (ps) | Input delay (ps) |
+|---|---|---|---|---|---|
+| `pvl_regs` | `tbl_wr` | `pvl_demapper` | `tbl_wr` | 605 | 1425 |
+| `pvl_regs` | `tbl_rd` | `pvl_demapper` | `tbl_rd` | 575 | 1455 |
+| `pvl_regs` | `lut_wr`, `lut_rd` | `pvl_led_lut` | `lut_wr`, `lut_rd` | 525 | 1505 |
+| `pvl_regs` | `commit_req` | `pvl_afe_front` | `commit_req` | 1470 | 560 |
+| `pvl_demapper` | `tbl_rdata` | `pvl_regs` | `tbl_rdata` | 1200 | 830 |
+| `pvl_led_lut` | `lut_rdata` | `pvl_regs` | `lut_rdata` | 1130 | 900 |
+| `pvl_led_lut` | `lut_ready` | `pvl_regs` | `lut_ready` | 615 | 1415 |
+| `pvl_afe_front` | `commit_take` | `pvl_regs` | `commit_take` | 820 | 1210 |
+| `pvl_gap_hold` | `gap_open` | `pvl_afe_front` | `gap_open` | 1230 | 800 |
+| `pvl_seq` | `ev_hdr_err` | `pvl_regs` | `ev_hdr_err` | 470 | 1560 |
+| `pvl_seq` | `ev_frame_ok` | `pvl_regs` | `ev_frame_ok` | 935 | 1095 |
+| `pvl_detect` | `det_busy` | `pvl_seq` | `det_busy` | 770 | 1260 |
+| `pvl_llr_out` | `llr_idle` | `pvl_seq` | `llr_idle` | 1070 | 960 |
+| `pvl_stats_report` | `rpt_idle` | `pvl_seq` | `rpt_idle` | 1300 | 730 |
+| `pvl_chest` | `sco_err`, `pg_slope` | `pvl_sco`, `pvl_eq_track` | `sco_err`, `pg_slope` | 935 | 1095 |
+| `pvl_chest` | `sco_err_valid`, `pg_valid` | `pvl_sco`, `pvl_eq_track` | `sco_err_valid`, `pg_valid` | 1170 | 860 |
+| `pvl_chest` | `pg_gain_re`, `pg_gain_im` | `pvl_eq_track` | `pg_gain_re`, `pg_gain_im` | 935 | 1095 |
+
+The channel estimator's `sco_err` and `pg_slope` carry the same value, as
+do `sco_err_valid` and `pg_valid`, so synthesis drives both readers from
+either port, and both ports take the budget. The depth comes from a netlist
+in which synthesis slowed logic that had spare time to save area, so the
+estimate can overstate a path. It puts the table window strobes (`tbl_wr`,
+`tbl_rd`) through the demapper at 1962 and 1917 ps, over the period, and
+`make port-splits` notes them. Both sides meet their budgets in the unit
+layouts below.
+
+Setup and hold are checked at the slow (WC) and the fast (BC) corner on the
+routed layout with extracted parasitics. A layout passes when the router
+reports no DRC violation, `check_wiring` finds no open or unrouted net, and
+no slack is negative at either corner. A missing or
 unparsed report section fails the check.
 
-The table gives the results with the commit of the RTL each was measured on.
-Every unit's RTL files in these commits are the same as in the release,
-except for `rtl/pvl_defs.vh`, whose release version also holds the macros
-of the `VERSION` register, which only the register file reads, and
-`rtl/pvl_detect.v`, whose release form the detection layouts are proved
-equal to (see Measured results). The
-routed netlist column is the result of `make equiv UNIT=name ROUTED=1`: the
-routed netlist is proved equal to the RTL with free registers, and equal to
-the synthesis netlist that it was laid out from, register by register. The
-channel estimator's direct proof does not decide within its budget (the RAM
-macro pins and four registers that the checker cannot pair stay open), so
-`make equiv UNIT=pvl_chest ROUTED=1 VIA_SYNTHESIS=1` proves it in two
-steps: the synthesis netlist it was laid out from against the RTL, and the
-routed netlist against that netlist register by register. The pairing of
-the RTL's registers with those of synthesis stays open, because synthesis
-merges and removes registers. Cell area includes the macros. Every unit
-meets hold at the common margin with no setting of its own, and no path
-needed a change of the RTL or of the clock.
+The table gives the results with the commit that each layout was made
+from. The units laid out from c94aca0 have the same RTL files and port
+budgets in 181d14b. The routed netlist column is the result of
+`make equiv UNIT=name ROUTED=1`: the routed netlist is proved equal to the
+RTL with free registers, and equal to the synthesis netlist that it was
+laid out from, register by register. The channel estimator's direct
+proof does not decide within its budget (the RAM macro pins and four
+registers that the checker cannot pair stay open), so `make equiv
+UNIT=pvl_chest ROUTED=1 VIA_SYNTHESIS=1` proves it in two steps: the synthesis netlist it was laid
+out from against the RTL, and the routed netlist against that netlist
+register by register. The pairing of the RTL's registers with those of
+synthesis stays open, because synthesis merges and removes registers. Cell
+area includes the macros. Port delays are the same at both corners, so the
+worst setup path of a unit with split ports often ends or starts at such a
+port at the fast corner. Every unit meets hold at the common margin with no
+setting of its own, and no path needed a change of the RTL or of the clock.
 
 | Unit | Build | RTL commit | Cell area (um2) | Setup slack WC / BC | Hold slack WC / BC | Input hold slack WC / BC | Routed netlist | Result |
 |---|---|---|---|---|---|---|---|---|
-| SCO loop | DCO | c039a5b | 422 | +416.3 / +1038.9 ps | +38.4 / +18.6 ps | +38.4 / +20.2 ps | proved | met |
-| DC bias | DCO | c039a5b | 550 | +563.9 / +1155.8 ps | +37.0 / +17.6 ps | +37.0 / +19.4 ps | proved | met |
-| Gap hold | DCO | 07c9375 | 89 | +410.3 / +946.3 ps | +34.4 / +20.1 ps | +34.4 / +20.6 ps | proved | met |
-| Sequencer | DCO | 11ffb15 | 1,654 | +565.5 / +885.6 ps | +33.9 / +18.8 ps | +33.9 / +20.3 ps | proved | met |
-| Sequencer | ACO | 11ffb15 | 1,609 | +560.0 / +927.5 ps | +40.9 / +19.0 ps | +40.9 / +20.8 ps | proved | met |
-| Sample buffer | DCO | 11ffb15 | 1,719 | +597.6 / +1047.1 ps | +33.8 / +18.0 ps | +33.8 / +18.0 ps | proved | met |
-| Resampler | DCO | 11ffb15 | 1,914 | +415.7 / +996.5 ps | +38.9 / +14.5 ps | +38.9 / +19.4 ps | proved | met |
-| AFE front | DCO | c039a5b | 3,372 | +124.2 / +790.9 ps | +39.5 / +16.1 ps | +39.5 / +20.5 ps | proved | met |
-| AFE front | ACO | c039a5b | 3,360 | +114.6 / +783.8 ps | +29.9 / +18.0 ps | +29.9 / +18.7 ps | proved | met |
-| LED LUT | DCO | 7a25a30 | 3,510 | +349.5 / +911.7 ps | +20.2 / +15.8 ps | +20.2 / +15.8 ps | proved | met |
-| Pilot tracking | DCO | 11ffb15 | 3,946 | +182.9 / +844.9 ps | +30.2 / +16.8 ps | +30.2 / +18.5 ps | proved | met |
-| Register file | DCO | 9f3bf84 | 4,306 | +436.6 / +761.1 ps | +35.5 / +18.9 ps | +35.5 / +18.9 ps | proved | met |
-| Register file | ACO | 9f3bf84 | 4,369 | +402.4 / +746.3 ps | +30.4 / +17.2 ps | +30.4 / +17.9 ps | proved | met |
-| LLR output | DCO | 7a25a30 | 4,672 | +397.9 / +940.0 ps | +34.7 / +19.0 ps | +34.7 / +19.7 ps | proved | met |
-| Detection | DCO | 31c7f8a | 4,723 | +409.5 / +985.9 ps | +36.2 / +17.4 ps | +36.2 / +19.4 ps | proved | met |
-| Detection | ACO | 31c7f8a | 4,734 | +415.0 / +957.8 ps | +46.4 / +16.2 ps | +46.4 / +21.6 ps | proved | met |
-| Demapper | DCO | c039a5b | 5,241 | +277.7 / +1072.3 ps | +35.9 / +17.7 ps | +35.9 / +21.4 ps | proved | met |
-| Demapper | ACO | c039a5b | 5,254 | +327.4 / +1098.3 ps | +41.5 / +17.2 ps | +41.5 / +19.8 ps | proved | met |
-| Statistics and report | DCO | c039a5b | 5,664 | +361.4 / +912.1 ps | +37.7 / +18.8 ps | +37.7 / +19.7 ps | proved | met |
-| Statistics and report | ACO | c039a5b | 5,671 | +356.3 / +889.9 ps | +41.4 / +17.5 ps | +41.4 / +19.9 ps | proved | met |
-| Equalizer | DCO | c039a5b | 10,362 | +186.8 / +870.8 ps | +19.5 / +14.8 ps | +19.5 / +17.0 ps | proved | met |
-| Equalizer | ACO | c039a5b | 10,272 | +211.7 / +883.2 ps | +42.8 / +16.1 ps | +42.8 / +23.7 ps | proved | met |
-| FFT | DCO | 11ffb15 | 11,088 | +324.2 / +997.5 ps | +34.0 / +13.9 ps | +34.0 / +21.4 ps | proved | met |
-| Channel estimation | DCO | 07c9375 | 32,243 | +170.2 / +829.3 ps | +39.9 / +15.8 ps | +39.9 / +19.4 ps | proved through synthesis (754 s) | met |
-| Channel estimation | ACO | 07c9375 | 32,232 | +153.6 / +822.9 ps | +38.3 / +15.0 ps | +38.3 / +19.8 ps | proved through synthesis (799 s) | met |
+| Gap hold | DCO | 181d14b | 90 | +92.0 / +154.8 ps | +36.9 / +19.7 ps | +36.9 / +20.4 ps | proved | met |
+| SCO loop | DCO | c94aca0 | 429 | +422.9 / +680.4 ps | +36.2 / +19.5 ps | +36.2 / +21.8 ps | proved | met |
+| DC bias | DCO | c94aca0 | 563 | +566.0 / +1163.8 ps | +37.7 / +19.9 ps | +37.7 / +20.2 ps | proved | met |
+| Sequencer | DCO | 181d14b | 1,666 | +411.0 / +492.4 ps | +31.9 / +17.9 ps | +31.9 / +19.5 ps | proved | met |
+| Sequencer | ACO | 181d14b | 1,633 | +444.5 / +506.4 ps | +39.8 / +18.6 ps | +39.8 / +20.1 ps | proved | met |
+| Sample buffer | DCO | c94aca0 | 1,715 | +593.3 / +1046.5 ps | +32.8 / +19.2 ps | +32.8 / +19.2 ps | proved | met |
+| Resampler | DCO | c94aca0 | 1,913 | +404.5 / +983.0 ps | +33.3 / +18.6 ps | +33.3 / +18.8 ps | proved | met |
+| AFE front | DCO | 181d14b | 3,475 | +59.4 / +129.4 ps | +43.4 / +18.1 ps | +43.4 / +21.6 ps | proved | met |
+| AFE front | ACO | 181d14b | 3,453 | +63.1 / +130.4 ps | +38.0 / +19.4 ps | +38.0 / +21.2 ps | proved | met |
+| LED LUT | DCO | 181d14b | 3,534 | +29.0 / +160.6 ps | +37.0 / +8.5 ps | +37.0 / +8.5 ps | proved | met |
+| Pilot tracking | DCO | c94aca0 | 3,947 | +157.5 / +663.5 ps | +39.2 / +16.9 ps | +39.2 / +19.0 ps | proved | met |
+| LLR output | DCO | 181d14b | 4,684 | +351.6 / +560.6 ps | +36.8 / +18.6 ps | +36.8 / +18.6 ps | proved | met |
+| Detection | DCO | 181d14b | 4,720 | +357.7 / +798.1 ps | +24.3 / +16.1 ps | +24.3 / +16.1 ps | proved | met |
+| Detection | ACO | 181d14b | 4,715 | +371.2 / +814.9 ps | +35.8 / +17.9 ps | +35.8 / +19.9 ps | proved | met |
+| Register file | DCO | 181d14b | 4,808 | +106.3 / +188.5 ps | +41.2 / +19.7 ps | +41.2 / +20.9 ps | proved | met |
+| Register file | ACO | 181d14b | 4,813 | +83.2 / +190.8 ps | +43.2 / +18.0 ps | +43.2 / +21.5 ps | proved | met |
+| Demapper | DCO | 181d14b | 5,426 | +36.7 / +180.7 ps | +39.7 / +16.8 ps | +39.7 / +20.5 ps | proved | met |
+| Demapper | ACO | 181d14b | 5,430 | +64.2 / +199.2 ps | +35.8 / +15.2 ps | +35.8 / +16.7 ps | proved | met |
+| Statistics and report | DCO | 181d14b | 5,991 | +232.3 / +384.1 ps | +37.7 / +18.1 ps | +37.7 / +19.7 ps | proved | met |
+| Statistics and report | ACO | 181d14b | 5,976 | +188.7 / +383.9 ps | +30.6 / +17.5 ps | +30.6 / +18.1 ps | proved | met |
+| Equalizer | DCO | c94aca0 | 10,354 | +226.8 / +885.1 ps | +35.3 / +14.2 ps | +35.3 / +19.0 ps | proved | met |
+| Equalizer | ACO | c94aca0 | 10,249 | +207.5 / +908.5 ps | +31.2 / +15.8 ps | +31.2 / +18.6 ps | proved | met |
+| FFT | DCO | c94aca0 | 11,038 | +340.4 / +969.3 ps | +38.6 / +9.3 ps | +38.6 / +22.0 ps | proved | met |
+| Channel estimation | DCO | c94aca0 | 32,100 | +205.1 / +473.7 ps | +35.8 / +12.8 ps | +40.3 / +22.0 ps | proved through synthesis (994 s) | met |
+| Channel estimation | ACO | c94aca0 | 32,137 | +172.6 / +513.9 ps | +43.2 / +14.9 ps | +43.2 / +20.4 ps | proved through synthesis (1130 s) | met |
 
 The per-unit worst slack of the whole-design synthesis (`make synth`,
-`build/synth/acoN/units.rpt`, RTL of 31c7f8a) is taken before any buffering,
-with ideal clocks and wire loads by fan-out alone. It is negative in ten
-units in at least one build, by up to 193 ps in the equalizer
-(`weakness:unit-timing` in `dv/known_issues.list` gives every figure). Every
-one of these units meets the clock in its own layout above.
+`build/synth/acoN/units.rpt`, commit 181d14b) is taken before any
+buffering, with ideal clocks and wire loads by fan-out alone, and the 81 fF
+of a block output sits on the cell that drives it. It is negative in eleven
+units in at least one build, by up to 314 ps in the statistics unit of the
+ACO build (`weakness:unit-timing` in `dv/known_issues.list` gives every
+figure). Every one of these units meets the clock in its own layout above.
 
 The full design has not been placed and routed, and no netlist of the full
 design has been proved equal to the RTL.
@@ -320,8 +373,8 @@ of the top and of the register file bind to this netlist.
 
 | Test | Target | Measured | Measured by |
 |---|---|---|---|
-| `top_clean_mod2`, DCO netlist (RTL of 31c7f8a) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (132 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
-| `top_clean_mod2_aco`, ACO netlist (RTL of 31c7f8a) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (124 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
+| `top_clean_mod2`, DCO netlist (commit 181d14b) | passes, every control output known after the reset | `TEST PASSED`, 496 of 497 LLR beats checked bit for bit as on the RTL, `L_FIX` 4096, no control output unknown after the reset (122 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2 BUILD=0` |
+| `top_clean_mod2_aco`, ACO netlist (commit 181d14b) | the same | `TEST PASSED`, 240 of 241 LLR beats checked bit for bit, `L_FIX` 4096, no control output unknown after the reset (127 s) | `make synth`, `make top-netlist-sim TEST=top_clean_mod2_aco BUILD=1` |
 
 `make netlist-sim UNIT=name TEST=test` runs a unit test on the unit's gate
 netlist. Where a unit holds RAM wrappers or other modules that carry bound
@@ -354,11 +407,12 @@ each. The list holds no known data corruption and no hang. In short:
   their bounds, because the model's channel aliases the zero clip onto the
   odd subcarriers. On the flat channel three ACO symbols exceed the
   tracking bound by up to 5.5 dB, which has not been analysed.
-- Per-unit synthesis before buffering shows negative slack in ten units
+- Per-unit synthesis before buffering shows negative slack in eleven units
   in at least one build, although every unit meets the clock in its own
   layout and the layout estimate of the whole design meets it. The full
-  design has not been laid out, and the netlist of `pvl_top` has not been
-  proved equal to the RTL.
+  design has not been laid out, so the connections with logic on both
+  sides meet the clock only as far as their budgets hold, and the netlist
+  of `pvl_top` has not been proved equal to the RTL.
 - The AGC steps only after frames that detection accepts, so a link whose
   frames cannot be detected at the current code never steps. Software sets
   a starting code with `MANUAL_CODE` when the level is not known. A step
