@@ -627,10 +627,17 @@ free, so the netlist agrees whatever value an x of the RTL would take.
 The table gives the results measured with ``make netlist-sim UNIT=UNIT
 TEST=TEST JOBS=2``, with ``UNIT_PARAM=ACO_BUILD=0`` or ``1`` where the build
 column names one, and the ``make equiv`` line that the simulation printed.
-Each row names the RTL commit it ran on. The unit's RTL files in that commit
-are the same as in the release, except for ``rtl/pvl_defs.vh``, which has
-since gained register macros that the unit does not read. The release's
-``rtl/pvl_detect.v`` loads the peak spacing register from the wire that
+Each row names the RTL commit it ran on. The rows of commit 0bb32fb ran on
+the release's RTL. The unit files of the sequencer, LED table, LLR output,
+register file and channel estimator rows are the same in their commits as
+in the release, and so are those of detection except for
+``rtl/pvl_detect.v``. In the rows of commits 2fe60a7 and 724c4fe only
+``rtl/pvl_defs.vh`` differs. The release adds the VERSION register macros,
+which these units do not read, and against 2fe60a7 it also widens the
+configuration bus from 272 to 276 bits for the track depth field. The
+configuration ports of the SCO loop, DC bias and resampler are therefore
+four bits wider in the release, and these units do not read the new bits.
+The release's ``rtl/pvl_detect.v`` loads the peak spacing register from the wire that
 computes its next value, and ``make equiv UNIT=pvl_detect ROUTED=1`` proves
 the detection layouts of commit 31c7f8a equal to it in both builds. The rows of commit
 2fe60a7 were partly run on commit 48b0a3e, whose files of those units are
@@ -652,8 +659,8 @@ pvl_sco            \-     sco_loop               2fe60a7  passed      proved    
 pvl_dc_bias        \-     dc_bias_random         2fe60a7  passed      layout       2
 pvl_dc_bias        \-     dc_bias_gapfree        2fe60a7  passed      layout       1
 pvl_dc_bias        \-     dc_bias_random_init    2fe60a7  passed      layout       172
-pvl_demapper       0      demapper_dco           2fe60a7  passed      proved       81; 77
-pvl_demapper       1      demapper_aco           2fe60a7  passed      proved       71; 128
+pvl_demapper       0      demapper_dco           0bb32fb  passed      proved       42; 45
+pvl_demapper       1      demapper_aco           0bb32fb  passed      proved       43; 42
 pvl_resampler      \-     resampler_frames       2fe60a7  passed      proved       108; 50
 pvl_resampler      \-     resampler_gaps         2fe60a7  passed      proved       96; 44
 pvl_fft            \-     fft_random             2fe60a7  passed      proved       73; 141
@@ -664,9 +671,9 @@ pvl_equalizer      1      equalizer_aco          724c4fe  passed      proved    
 pvl_seq            0      seq_directed           11ffb15  passed      proved       4; 19
 pvl_seq            1      seq_aco                11ffb15  passed      proved       3; 27
 pvl_led_lut        \-     lut_random             7a25a30  passed      proved       2; 4
-pvl_stats_report   0      stats_report_directed  2fe60a7  passed      proved       26; 40
-pvl_stats_report   1      stats_report_aco       2fe60a7  passed      proved       23; 34
-pvl_afe_front      0      afe_front_random       2fe60a7  passed      proved       88; 52
+pvl_stats_report   0      stats_report_directed  0bb32fb  passed      proved       13; 22
+pvl_stats_report   1      stats_report_aco       0bb32fb  passed      proved       13; 24
+pvl_afe_front      0      afe_front_random       0bb32fb  passed      proved       80; 28
 pvl_sample_buffer  \-     sample_buffer_random   2fe60a7  passed      proved       5; 9
 pvl_llr_out        \-     llr_out_directed       7a25a30  passed      proved       2; 9
 pvl_llr_out        \-     llr_out_seed2          7a25a30  passed      proved       2; 9

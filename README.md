@@ -382,10 +382,12 @@ checkers, a second synthesis keeps them as modules of their own, so those
 checkers run on the netlist, and it is proved equal to the RTL. 26 unit tests of 15 units
 pass this way, `chest_dco`, `chest_aco`, `llr_out_directed` and
 `regs_directed` among them. Each ran on the RTL commit that the
-verification plan gives for its row (`doc/verification.rst`, "Gate-level
-simulation and equivalence"), and the unit files of those commits are the
-release's except for register macros of `rtl/pvl_defs.vh` that the unit
-does not read.
+verification plan gives for its row (Gate-level simulation and
+equivalence). The demapper, statistics and AFE front rows ran on the
+release's RTL. The unit files of the other rows' commits are the release's,
+except for the form of detection's peak spacing register and, in
+`rtl/pvl_defs.vh`, the VERSION register macros and four configuration bus
+bits, which those units do not read.
 
 ## Known issues
 
