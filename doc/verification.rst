@@ -637,9 +637,9 @@ which these units do not read, and against 2fe60a7 it also widens the
 configuration bus from 272 to 276 bits for the track depth field. The
 configuration ports of the SCO loop, DC bias and resampler are therefore
 four bits wider in the release, and these units do not read the new bits.
-The release's ``rtl/pvl_detect.v`` loads the peak spacing register from the wire that
-computes its next value, and ``make equiv UNIT=pvl_detect ROUTED=1`` proves
-the detection layouts of commit 31c7f8a equal to it in both builds. The rows of commit
+The detection rows ran on commit 31c7f8a, whose ``rtl/pvl_detect.v`` differs
+from the release's only in loading the peak spacing register from the wire
+that computes its next value. The rows of commit
 2fe60a7 were partly run on commit 48b0a3e, whose files of those units are
 the same. The register file rows simulate the netlist of ``make synth-unit``
 itself and take the proof of ``make equiv`` without ``ROUTED``, which proves
@@ -765,9 +765,9 @@ through the frame comparison against the model. Their checkers run on the
 unit netlists above. The
 epoch assertion of ``pvl_apb_checker`` judges only known configuration
 values, because the configuration holds unknown data until the first
-commit loads it. On the RTL of commit 31c7f8a both runs pass with
-the same frame results as the RTL run and no control output unknown after
-the reset, in 132 s (DCO) and 124 s (ACO) of simulation. The full netlist
+commit loads it. On the RTL of commit 181d14b, which is the release's, both
+runs pass with the same frame results as the RTL run and no control output
+unknown after the reset, in 122 s (DCO) and 127 s (ACO) of simulation. The full netlist
 has not been proved equal to the RTL, no routed netlist has been simulated,
 and no simulation with timing has been run.
 
