@@ -480,13 +480,13 @@ output and the report unit give these signals rightly, which only the
 top-level tests check.
 
 The last run of the proofs, ``python3 formal/run_formal.py --jobs 8``
-within ``make ci`` (``.ci/run`` in a clean clone of commit d0cad5c), passed
-all 22 in 184 s: the FIFO and RAM proofs, ``afe_epoch``, ``apb_dco``,
+within ``make ci`` (``.ci/run`` in a clean clone of commit a5270a1), passed
+all 22 in 121 s: the FIFO and RAM proofs, ``afe_epoch``, ``apb_dco``,
 ``apb_aco``, ``resampler_prove``, ``seq_own``, ``seq_gap``, ``drain_owed``,
-``drain_pending`` and both statistics proofs in under 6 s each,
-``llr_abort_count`` and ``llr_hold`` in 12 s and 14 s, ``llr_order_read``,
-``llr_order_write``, ``seq_bound`` and ``seq_order`` in 19 s, 33 s, 37 s
-and 45 s, ``apb_epoch`` in 113 s and ``llr_drop`` in 181 s.
+``drain_pending`` and both statistics proofs in under 7 s each,
+``llr_abort_count`` and ``llr_hold`` in 14 s and 16 s, ``llr_order_read``,
+``llr_order_write``, ``seq_bound`` and ``seq_order`` in 25 s, 43 s, 51 s
+and 58 s, ``llr_drop`` in 82 s and ``apb_epoch`` in 121 s.
 
 A run of ``python3 formal/run_formal.py --filter fifo_ram --jobs 2`` on the
 stream wrapper with its restart passed all four FIFO and RAM proofs,
@@ -2877,15 +2877,16 @@ unit tests                                under 25 s each, 192 s in all
 ========================================  =======================================
 
 ``make coverage`` ran within ``make ci`` (``.ci/run`` in a clean clone of
-commit d0cad5c, with 8 jobs on the 8-core machine, from an empty build
+commit a5270a1, with 8 jobs on the 8-core machine, from an empty build
 folder). It ran the 35 tests of the list and the three of
 ``dv/coverage/ci_extra.list`` (``detect_age``, ``detect_window_edge`` and
-``detect_spacing``) in 19 testbench configurations, in 854 s of wall clock
-and 70 CPU minutes. Every test passed except
+``detect_spacing``) in 19 testbench configurations, in 884 s of wall clock
+and 73 CPU minutes. Every test passed except
 ``top_track_bound_aco_plus100ppm``, which failed as a listed known issue.
-The run gave 97.9% of the line points (1,717 of 1,753) and 98.9% of the
-branch points (1,937 of 1,958) of
-``rtl/`` and hit all 74 bins. ``--report-only --compare '^detect_age$'``
+The run gave 97.9% of the line points (1,743 of 1,781) and 98.9% of the
+branch points (1,955 of 1,976) of
+``rtl/`` and hit all 76 bins. The AGC gap tests and the report EVM tests
+came after the list and are not in it. ``--report-only --compare '^detect_age$'``
 shows that ``detect_age`` alone reaches the age-out branch of
 ``pvl_detect.v`` (line 476) among these tests. The RTL has more points than
 in the whole pass, which was not run again, so whether the list still

@@ -166,11 +166,14 @@ instead. It takes over an hour on an 8-core machine, most of it in the long
 statistical top-level tests, so it runs outside `make ci`
 (`weakness:coverage-run-time`).
 
-`.ci/run` in a clean clone with an empty `HOME` (commit d0cad5c) passed
-`make ci` in 51 minutes on an 8-core machine, longer than the half hour
-aimed at: about 24 minutes for lint, the model checks and the 245 tests,
-14 for coverage, 3 for the proofs and 9 for the 97 mutant rows. The
-top-level tests in the simulator take most of it.
+`.ci/run` in a clean clone with an empty `HOME` (commit a5270a1) passed
+`make ci` in 63 minutes on an 8-core machine, longer than the half hour
+aimed at, while unit layouts and netlist runs shared the machine for its
+first half hour: 345 model checks, 257 tests (245 passed, 12 failed as
+listed), 15 minutes for coverage, 2 for the proofs and the 107 mutant rows
+in the rest. The top-level tests in the simulator take most of it. The
+commits after that run change the documents, the constraints under `syn/`,
+their generator and a make target that `make ci` does not run.
 
 The tool commands sit in `tools/`. These run outside continuous
 integration:
@@ -205,9 +208,9 @@ requirements' own figures.
 | Bit errors of 1024-QAM at +100 ppm and 45 dB | within the model's limit (3.1e-2, with the Farrow error) | 6.0e-3 to 6.5e-3 | `make test` (`top_sco_qam1024`) |
 | Missed frames at 15 dB with the reset `XCORR_THRESH` | none stated; for the reset value | 0 of 200 in both builds on the flat channel and at +/-100 ppm | `make test` (`top_detect_rate_*`) |
 | Header peak-to-average ratio, median of 100 frames | close to that of data | 10.0 dB against 10.5 dB for QPSK data (DCO), 9.7 against 10.0 dB (ACO); 21.1 and 17.4 dB before scrambling | `make test` (`dv/model/check_tx.py`) |
-| Formal proofs | every proof decided and passing | 22 of 22 pass, the slowest in 181 s, 184 s for all on 8 jobs | `make formal` |
-| Mutants | every row killed or proved, at most two waived | 97 rows, 50 of them in control logic: 89 killed, 7 proved equivalent, 1 waived | `make mutants` |
-| Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | met: 97.9% of lines (1,717 of 1,753 points) and 98.9% of branches (1,937 of 1,958), 74 of 74 cover-point bins, from the 38 tests of the coverage lists; a whole pass of every test on earlier RTL reached 97.9% and 98.9% | `make coverage` (`make coverage-full` for the whole pass) |
+| Formal proofs | every proof decided and passing | 22 of 22 pass, the slowest in 121 s, 121 s for all on 8 jobs | `make formal` |
+| Mutants | every row killed or proved, at most two waived | 107 rows, 55 of them in control logic: 99 killed, 7 proved equivalent, 1 waived | `make mutants` |
+| Line and branch coverage of `rtl/`, both builds | 90% each, every cover point hit | met: 97.9% of lines (1,743 of 1,781 points) and 98.9% of branches (1,955 of 1,976), 76 of 76 cover-point bins, from the 38 tests of the coverage lists; a whole pass of every test on earlier RTL reached 97.9% and 98.9% | `make coverage` (`make coverage-full` for the whole pass) |
 | Synthesis, DCO build | 533.33 MHz | 454,754 cells, 87,745 um2, 74 macros, +70 ps by the layout estimate at the slow corner | `make synth` |
 | Synthesis, ACO build | 533.33 MHz | 451,177 cells, 87,516 um2, 74 macros, +23 ps by the layout estimate | `make synth` |
 
