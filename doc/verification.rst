@@ -1898,7 +1898,10 @@ and 2.62 dB below it in the two ``top_track_qam1024_*`` runs. The ACO runs
 of ``top_track_bound_*`` failed and are listed: at +/-100 ppm the model
 channel's aliasing of the zero clip lies outside every term of the bound,
 and at 0 ppm one symbol that clipped hard in the upper rail exceeded three
-blocks by up to 0.29 dB. With KI = 0 the training left rate errors of -8.1
+blocks by up to 0.29 dB. A clip of one or two samples puts the same error on
+every subcarrier of its symbol, while the bound takes the clipping term as
+independent draws per subcarrier, so such a symbol can exceed the bound in
+every block. With KI = 0 the training left rate errors of -8.1
 and +10.2 ppm in ``top_track_rate_flat``, and over the six frames of the
 three rate runs the tracked slope's RMS error was 0.0078 to 0.0166 sample
 against 0.0219 to 0.0287 sample for the raw slope (the model gives 0.0227

@@ -411,7 +411,10 @@ each. The list holds no known data corruption and no hang. In short:
 - The ACO runs at 30 dB and +/-100 ppm (header and tracking bounds) exceed
   their bounds, because the model's channel aliases the zero clip onto the
   odd subcarriers. On the flat channel three ACO symbols exceed the
-  tracking bound by up to 5.5 dB, which has not been analysed.
+  tracking bound by up to 5.5 dB, because their drive peaks above the
+  upper rail in one or two samples. Such a clip puts the same error on
+  every subcarrier of the symbol, and the bound takes the clipping term
+  as independent draws per subcarrier.
 - Per-unit synthesis before buffering shows negative slack in eleven units
   in at least one build, although every unit meets the clock in its own
   layout and the layout estimate of the whole design meets it. The full
