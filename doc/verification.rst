@@ -3108,8 +3108,8 @@ DR-24                                   top_track_bound_flat,                   
                                         top_track_rate_aco_flat                       with KI = 0 the tracked slope's error never
                                                                                       worse than the raw one beyond the model's
                                                                                       limit. Partly: the ACO bound runs are
-                                                                                      listed (aliasing at +/-100 ppm, one
-                                                                                      symbol clipped hard at 0 ppm)
+                                                                                      listed (aliasing at +/-100 ppm, three
+                                                                                      symbols clipped at 0 ppm)
 DR-25                                   top_track_qam1024_plus100ppm,                 1024-QAM frames of one to four symbols at
                                         top_track_qam1024_minus100ppm                 45 dB and +/-100 ppm with MMSE_EN set,
                                                                                       every block of DATA 0 to DATA 3 within its
