@@ -171,9 +171,10 @@ statistical top-level tests, so it runs outside `make ci`
 aimed at, while unit layouts and netlist runs shared the machine for its
 first half hour: 345 model checks, 257 tests (245 passed, 12 failed as
 listed), 15 minutes for coverage, 2 for the proofs and the 107 mutant rows
-in the rest. The top-level tests in the simulator take most of it. The
-commits after that run change the documents, the constraints under `syn/`,
-their generator and a make target that `make ci` does not run.
+in the rest. The top-level tests in the simulator take most of it. A second
+run, on commit 79975c5 after the constraints, their generator and the
+documents had landed, passed in 60 minutes with the same results. The
+commits after it change documents and the reason of one known-issue line.
 
 The tool commands sit in `tools/`. These run outside continuous
 integration:
