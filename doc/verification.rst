@@ -2497,10 +2497,10 @@ Commit while disabled, on an idle link and inside a frame      top_reset, top_re
 Commit at random clocks of the sample stream                   afe_front_random
 Fine gain clamped at 4 or more and at the rounding carry       afe_front_gain_clamp
 AGC step issued in the slot of frames ended early and late,    afe_front_random
-after a failed header at ``GAIN_DELAY`` and ``SETTLE`` 200 and
-after a header timeout, dropped after a late ``frame_end`` and
-while the gap stays shut past the slot, and no step over quiet
-and loud guards
+after a failed header at ``GAIN_DELAY`` and ``SETTLE`` 200
+and after a header timeout, dropped after a late
+``frame_end`` and while the gap stays shut past the slot,
+and no step over quiet and loud guards
 Fit rate of a failed header at both 22-bit limits              chest_fine_rate_clamp
 ``PSLVERR`` for each refusal rule                              top_reset, top_regs, regs_directed
 LLR buffer overflow during a 1024-QAM symbol                   llr_out_directed, top_llr_drop
