@@ -88,7 +88,7 @@ channel         ``Heff = sat16(rnd(H Wx, 22))`` per component, from the
                 full complex product
 scale           ``q = 15 - bitlen(ones(Heffr) | ones(Heffi))``, ``Hn = Heff << q``
                 (16 bits)
-power           ``Pn = min((Hnr^2 + Hni^2) >> 7, 2^24 - 1)`` (at least 2^21)
+power           ``Pn = min(rnd(Hnr^2 + Hni^2, 7), 2^24 - 1)`` (at least 2^21)
 reciprocal      ``pvl_recip`` of Pn gives r and sh
 inverse         ``Ir = sat17(rnd(Hnr r, 15))``, ``Ii = sat17(rnd(-Hni r, 15))``
 output          ``eq = sat16(rnd(Y I, sh - 5 - q))`` per component (Q4.12),

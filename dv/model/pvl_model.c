@@ -3551,7 +3551,7 @@ static void chain_equalize(int k, ival_t y, ival_t h, int64_t noise, pilot_t pg,
         return;
     int q = 15 - bit_length(ones(heff.re) | ones(heff.im));
     ival_t hn = {heff.re * ((int64_t)1 << q), heff.im * ((int64_t)1 << q)};
-    int64_t pn = (hn.re * hn.re + hn.im * hn.im) >> 7;
+    int64_t pn = rnd_shift(hn.re * hn.re + hn.im * hn.im, 7);
     if (pn > (1 << 24) - 1)
         pn = (1 << 24) - 1;
     int sh;
