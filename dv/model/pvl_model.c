@@ -4396,6 +4396,27 @@ int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int 
     return (int)snr;
 }
 
+/* Bit-exact equalizer with the bulk fraction of the bin's tag, zero forcing */
+int pvl_model_fixed_equalize_bulk(int k, int y_re, int y_im, int h_re, int h_im, int noise,
+                                  int gain_re, int gain_im, int slope, int bulk, int *eq_re,
+                                  int *eq_im)
+{
+    ival_t y = {y_re, y_im};
+    ival_t h = {h_re, h_im};
+    pilot_t pg;
+    pg.gain.re = gain_re;
+    pg.gain.im = gain_im;
+    pg.slope = slope;
+    pg.tau = slope;
+    pg.bulk = bulk;
+    ival_t eq;
+    int64_t snr;
+    chain_equalize(k, y, h, noise, pg, 16384, 0, &eq, &snr);
+    *eq_re = (int)eq.re;
+    *eq_im = (int)eq.im;
+    return (int)snr;
+}
+
 /* Equalizer verification */
 
 /*

@@ -29,6 +29,20 @@ module tb_equalizer;
   import "DPI-C" function real eq_clip_worst_alpha();
   import "DPI-C" function real eq_clip_worst_clip();
   import "DPI-C" function real eq_clip_worst_ratio();
+  import "DPI-C" function int pvl_model_fixed_equalize_bulk(
+    input int k,
+    input int y_re,
+    input int y_im,
+    input int h_re,
+    input int h_im,
+    input int noise,
+    input int gain_re,
+    input int gain_im,
+    input int slope,
+    input int bulk,
+    output int eq_re,
+    output int eq_im
+  );
 
 `ifdef PVL_ACO
   localparam ACO_BUILD = 1;
@@ -135,9 +149,17 @@ module tb_equalizer;
     real                    eq_im;
     real                    snr;
     real                    heff;
+    real                    heff_re;
+    real                    heff_im;
     bit                     zero;
     bit                     saturated;
     logic [15:0]            inputs[7];
+    bit                     exact;
+    logic [15:0]            model_re;
+    logic [15:0]            model_im;
+    logic [15:0]            model_snr;
+    logic [15:0]            slope;
+    logic [15:0]            bulk;
   } expect_t;
 
   expect_t expected        [$];
@@ -158,6 +180,21 @@ module tb_equalizer;
   int      test_rates[3] = '{107374, -128849, 21475};
   longint  worst_clip_delay = 0;
   bit      cleared = 1'b0;
+  int      strong_compared = 0;
+  int      strong_differ = 0;
+  int      strong_saturated = 0;
+  int      strong_scale[5] = '{0, 0, 0, 0, 0};
+
+  // Directed bins of the next strong-channel symbol, in k order
+  typedef struct {
+    int          k;
+    logic [15:0] yr;
+    logic [15:0] yi;
+    logic [15:0] hr;
+    logic [15:0] hi;
+  } directed_t;
+
+  directed_t directed[$];
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -275,6 +312,8 @@ module tb_equalizer;
     y_re = to_signed16(yr);
     y_im = to_signed16(yi);
     e.heff = $sqrt(power);
+    e.heff_re = c_re;
+    e.heff_im = c_im;
     e.saturated = (c_re > 32767.0 || c_re < -32768.0 || c_im > 32767.0 || c_im < -32768.0);
     e.inputs = '{yr, yi, hr, hi, noise, gr, gi};
     e.zero = (ACO_BUILD != 0 && k % 2 == 0) || e.heff < 0.5;
@@ -362,6 +401,21 @@ module tb_equalizer;
             end
             if (bound_snr > 0.0 && ((snr_value(m_snr) - want_snr) / bound_snr > worst_snr))
               worst_snr = (snr_value(m_snr) - want_snr) / bound_snr;
+          end
+        end
+        if (e.exact) begin
+          strong_compared++;
+          if (e.model_re == 16'h7FFF || e.model_re == 16'h8000 || e.model_im == 16'h7FFF ||
+              e.model_im == 16'h8000)
+            strong_saturated++;
+          if (m_re !== e.model_re || m_im !== e.model_im || m_snr !== e.model_snr) begin
+            $error("k=%0d eq %0d %0d snr %h, model %0d %0d snr %h, inputs y %0d %0d h %0d %0d n %0d g %0d %0d slope %0d bulk %0d",
+                   e.k, $signed(m_re), $signed(m_im), m_snr, $signed(e.model_re), $signed(e.model_im),
+                   e.model_snr, $signed(e.inputs[0]), $signed(e.inputs[1]), $signed(e.inputs[2]),
+                   $signed(e.inputs[3]), e.inputs[4], $signed(e.inputs[5]), $signed(e.inputs[6]),
+                   $signed(e.slope), $signed(e.bulk));
+            strong_differ++;
+            errors++;
           end
         end
         checked++;
@@ -495,6 +549,94 @@ module tb_equalizer;
     return value[15:0];
   endfunction
 
+  // Queue a directed bin for the next strong-channel symbol
+  task automatic add_directed(input int k, input logic [15:0] hr, input logic [15:0] hi,
+                              input logic [15:0] yr, input logic [15:0] yi);
+    directed_t bin;
+    bin.k  = k;
+    bin.hr = hr;
+    bin.hi = hi;
+    bin.yr = yr;
+    bin.yi = yi;
+    directed.push_back(bin);
+  endtask
+
+  // Scale q of the rounded channel, 4 for any q above 3
+  function automatic int channel_scale(input real re, input real im);
+    longint value[2];
+    longint bits;
+    int     q;
+    value[0] = longint'($floor(re + 0.5));
+    value[1] = longint'($floor(im + 0.5));
+    bits = 0;
+    foreach (value[i]) begin
+      if (value[i] > 32767) value[i] = 32767;
+      if (value[i] < -32768) value[i] = -32768;
+      bits |= (value[i] < 0) ? -value[i] - 1 : value[i];
+    end
+    q = 15 - $clog2(bits + 1);
+    return (q > 4) ? 4 : q;
+  endfunction
+
+  // One bin of a strong channel
+  // A queued directed bin for k is taken as it is. Otherwise the larger axis of
+  // the target Heff has a bit length of 12 to 15 (q = 3 to 0) with a random
+  // sign, and H is the target divided by the symbol's rotated gain.
+  function automatic void strong_bin(input int k, input logic [15:0] gr, input logic [15:0] gi,
+                                     input logic [15:0] slope, input logic [15:0] bulk,
+                                     output logic [15:0] yr, output logic [15:0] yi,
+                                     output logic [15:0] hr, output logic [15:0] hi,
+                                     output logic [15:0] noise);
+    directed_t bin;
+    int width, top, leading, other, limit, shift;
+    real phi, g_re, g_im, w_re, w_im, power, target_re, target_im, h_re, h_im;
+
+    // Draw a noise spread over every octave
+    noise = 16'(random.range(65535));
+    shift = random.range(16);
+    noise = noise >> shift;
+    if (directed.size() != 0 && directed[0].k == k) begin
+      bin = directed.pop_front();
+      yr  = bin.yr;
+      yi  = bin.yi;
+      hr  = bin.hr;
+      hi  = bin.hi;
+      return;
+    end
+
+    // Draw the target channel
+    width = 15 - random.range(3);
+    top   = random.range(1 << (width - 1), (1 << width) - 1);
+    leading = random.range(1) ? top : -top - 1;
+    other = int'(random.range((1 << (width + 1)) - 1)) - (1 << width);
+    if (random.range(1)) begin
+      target_re = leading;
+      target_im = other;
+    end else begin
+      target_re = other;
+      target_im = leading;
+    end
+
+    // Divide by the rotated gain, saturated as the reference does
+    g_re = to_signed16(gr) / 16384.0;
+    g_im = to_signed16(gi) / 16384.0;
+    phi = -2.0 * PI * k * (to_signed16(slope) + to_signed16(bulk)) / 16384.0 / 1024.0;
+    w_re = g_re * $cos(phi) - g_im * $sin(phi);
+    w_im = g_re * $sin(phi) + g_im * $cos(phi);
+    w_re = (w_re > 32767.0 / 16384.0) ? 32767.0 / 16384.0 : (w_re < -2.0) ? -2.0 : w_re;
+    w_im = (w_im > 32767.0 / 16384.0) ? 32767.0 / 16384.0 : (w_im < -2.0) ? -2.0 : w_im;
+    power = w_re * w_re + w_im * w_im;
+    h_re = $floor((target_re * w_re + target_im * w_im) / power + 0.5);
+    h_im = $floor((target_im * w_re - target_re * w_im) / power + 0.5);
+    hr = 16'((h_re > 32767.0) ? 32767 : (h_re < -32768.0) ? -32768 : $rtoi(h_re));
+    hi = 16'((h_im > 32767.0) ? 32767 : (h_im < -32768.0) ? -32768 : $rtoi(h_im));
+
+    // Draw Y at full scale, which often saturates the point, or near the channel
+    limit = random.range(1) ? 32767 : ((2 * top < 32767) ? 2 * top : 32767);
+    yr = random16(limit);
+    yi = random16(limit);
+  endfunction
+
   // One symbol of bins at four in five clocks
   typedef enum int {
     MODE_RANDOM,
@@ -502,7 +644,8 @@ module tb_equalizer;
     MODE_CONSTELLATION,
     MODE_SPECIAL,
     MODE_SWEEP,
-    MODE_CHANNEL
+    MODE_CHANNEL,
+    MODE_STRONG
   } mode_t;
 
   task automatic send_symbol(input mode_t mode, input logic [15:0] gr, input logic [15:0] gi,
@@ -573,6 +716,7 @@ module tb_equalizer;
           yi    = random16(scale);
           noise = 16'(scale / 100 + 1);
         end
+        MODE_STRONG: strong_bin(k, gr, gi, slope, bulk, yr, yi, hr, hi, noise);
         default: begin
           hr    = random16(32767);
           hi    = random16(32767);
@@ -610,6 +754,19 @@ module tb_equalizer;
       // symbol sees a zero gain.
       if (cleared) e = reference(k, yr, yi, hr, hi, noise, 16'd0, 16'd0, 16'd0, bulk);
       else e = reference(k, yr, yi, hr, hi, noise, gr, gi, slope, bulk, ratio, kq);
+      if (mode == MODE_STRONG && !cleared && !e.zero) begin
+        int model_re, model_im;
+        e.exact = 1'b1;
+        e.slope = slope;
+        e.bulk  = bulk;
+        e.model_snr = 16'(pvl_model_fixed_equalize_bulk(
+            k, int'($signed(yr)), int'($signed(yi)), int'($signed(hr)), int'($signed(hi)), int'(noise),
+            int'($signed(gr)), int'($signed(gi)), int'($signed(slope)), int'($signed(bulk)), model_re,
+            model_im));
+        e.model_re = 16'(model_re);
+        e.model_im = 16'(model_im);
+        strong_scale[channel_scale(e.heff_re, e.heff_im)]++;
+      end
       e.due   = cycle + LATENCY;
       e.k     = k;
       e.first = (k == 1);
@@ -818,6 +975,69 @@ module tb_equalizer;
     $display("checked %0d clip pulses, worst delay %0d clocks, worst against bound: alpha %f, kc %f, rho %f",
              clips_checked, worst_clip_delay, eq_clip_worst_alpha(), eq_clip_worst_clip(),
              eq_clip_worst_ratio());
+
+    $display("strong channels with Heff from 2048 on an axis, bit for bit against the model");
+
+    // Flush first, so that the clip slots hold rho = 1 and kq = 0 again
+    @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    repeat (4) @(negedge clk);
+
+    // Queue the power cap, the q edges and both signs, with unity gain so that Heff is H
+    add_directed(1, 16'h8000, 16'h8000, 16'h8000, 16'h8000);
+    add_directed(3, 16'h8000, 16'h7FFF, 16'sd20000, -16'sd15000);
+    add_directed(5, 16'h7FFF, 16'h7FFF, 16'h7FFF, 16'h7FFF);
+    add_directed(7, 16'h7FFF, 16'h8000, -16'sd1, 16'sd1);
+    add_directed(9, -16'sd16384, -16'sd16384, 16'sd30000, 16'sd3000);
+    add_directed(11, -16'sd4096, -16'sd4096, 16'h8000, 16'h7FFF);
+    add_directed(13, -16'sd4096, 16'sd4095, 16'sd4096, -16'sd4096);
+    add_directed(15, 16'sd2048, 16'sd0, 16'h7FFF, 16'h8000);
+    add_directed(17, 16'sd0, -16'sd2049, -16'sd2049, 16'sd2049);
+    add_directed(19, -16'sd2048, 16'sd2047, 16'sd1000, -16'sd1000);
+    add_directed(21, 16'sd16384, 16'sd1, -16'sd30000, 16'sd25000);
+    add_directed(23, -16'sd8193, 16'sd8191, 16'sd12000, 16'sd7000);
+    add_directed(25, 16'sd4095, -16'sd4097, -16'sd7000, -16'sd7000);
+    add_directed(27, 16'sd3000, -16'sd2500, 16'sd5000, 16'sd9000);
+    send_pilot(16'd16384, 16'd0, 16'd0);
+    send_symbol(MODE_STRONG, 16'd16384, 16'd0, 16'd0, 16'd0, 40);
+
+    // Queue a bin whose point a floored channel power moves by one LSB
+    add_directed(379, 16'sd5943, 16'sd1468, -16'sd5261, 16'sd3126);
+    send_pilot(16'd16380, 16'd22, 16'd7);
+    send_symbol(MODE_STRONG, 16'd16380, 16'd22, 16'd7, 16'd0, 41);
+
+    // Draw gains of at least one half, slopes and bulk fractions
+    for (int symbol = 42; symbol < 46; symbol++) begin
+      do begin
+        gr = random16(30000);
+        gi = random16(30000);
+      end while (to_signed16(gr) ** 2 + to_signed16(gi) ** 2 < 8192.0 ** 2);
+      slope = random16(3000);
+      bulk  = random16(16000);
+      send_pilot(gr, gi, slope);
+      send_symbol(MODE_STRONG, gr, gi, slope, bulk, symbol);
+    end
+    if (directed.size() != 0) begin
+      $error("%0d directed strong-channel bins were never sent", directed.size());
+      errors++;
+    end
+    repeat (100) @(negedge clk);
+    $display("strong channels: %0d bins compared with the model, %0d differ, %0d points saturated",
+             strong_compared, strong_differ, strong_saturated);
+    $display("strong channels by q of the double-precision Heff: q=0 %0d, q=1 %0d, q=2 %0d, q=3 %0d, above 3 %0d",
+             strong_scale[0], strong_scale[1], strong_scale[2], strong_scale[3], strong_scale[4]);
+    if (strong_compared == 0) begin
+      $error("no strong-channel bin compared with the model");
+      errors++;
+    end
+    for (int q = 0; q < 4; q++) begin
+      if (strong_scale[q] == 0) begin
+        $error("no strong-channel bin with q=%0d", q);
+        errors++;
+      end
+    end
 
     repeat (100) @(negedge clk);
     if (expected.size() != 0) begin
