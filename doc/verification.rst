@@ -19,7 +19,8 @@ Testbench                   Reference and scope
 ==========================  ===============================================================
 ``dv/unit/*/tb_*.sv``       one unit at its internal ports, against the datapath
                             specification (an in-testbench reference, a small C model
-                            such as ``model_seq.c``, or vectors made with NumPy)
+                            such as ``model_seq.c``, the reference model's bit-exact
+                            path or vectors made with NumPy)
 ``dv/top/tb_top.sv``        ``pvl_top`` driven by the C reference model over DPI-C,
                             every LLR beat and report checked against the model
 ``dv/top/tb_reset.sv``      ``pvl_top`` without a model: resets, soft reset, disable,
@@ -893,6 +894,37 @@ half of those a commit there changes ``SCO_EN`` in the clock of
 see at least 60,000 clocks in which a hold shuts an open gap and 250
 releases at the widened end. In ``make test`` each run checks about 550,000
 clocks, about 90,000 of them held, with about 330 releases.
+
+Equalizer unit tests
+--------------------
+
+``equalizer_dco``, ``equalizer_aco``, ``equalizer_dco_seed3`` and
+``equalizer_random_init`` judge every bin against a double-precision
+reference within the bounds of the equalizer section (Accuracy), and the
+clip unit against ``model_eq_clip.c``. Those bounds cannot tell one
+rounding of the per-bin arithmetic from another, so the last phase of the
+testbench compares bins bit for bit with the reference model's bit-exact
+equalizer (``pvl_model_fixed_equalize_bulk`` over DPI-C).
+
+After a flush, which sets rho back to 1 and kq to 0, the phase sends six
+DATA symbols with ``MMSE_EN`` clear whose effective channel reaches 2048 on
+at least one axis, so q lies from 0 to 3 (equalizer section, Per-bin
+arithmetic). The first symbol has unity gain, so Heff equals H, and holds
+directed bins at the 2^24 - 1 power cap, just below it and on both edges of
+q = 3. The second holds k = 379 with Y = (-5261, 3126), H = (5943, 1468),
+pilot gain (16380, 22) and slope 7, a point that a floored channel power
+moves by one LSB. The other four draw a pilot gain of magnitude at least
+one half, a slope and a bulk fraction. Each bin draws the sign and scale of
+Heff, a Y at full scale or near the channel, so some points saturate, and a
+noise from any octave. The point and ``eq_snr`` of every active bin must
+equal the model's. The phase prints the bins compared, those that differ,
+the saturated points and the bins by q, and it fails when it compares no
+bin or no bin of some q from 0 to 3. A run compares 3,066 bins in the DCO
+build (about 100 of them saturated) and 1,536 in the ACO build.
+
+A model that floors the channel power (``(Hnr^2 + Hni^2) >> 7``) instead of
+rounding it fails all four rows. Bin 379 differs by one LSB in every row, and
+each seed finds up to four more bins whose point or ``eq_snr`` differs.
 
 Pilot tracking unit tests
 -------------------------
