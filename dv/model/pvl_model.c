@@ -4377,25 +4377,6 @@ void pvl_model_fixed_sincos(int angle, int *sine, int *cosine)
     *cosine = (int)c;
 }
 
-int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int noise,
-                             int gain_re, int gain_im, int slope, int *eq_re, int *eq_im)
-{
-    ival_t y = {y_re, y_im};
-    ival_t h = {h_re, h_im};
-    pilot_t pg;
-    pg.gain.re = gain_re;
-    pg.gain.im = gain_im;
-    pg.slope = slope;
-    pg.tau = slope;
-    pg.bulk = 0;
-    ival_t eq;
-    int64_t snr;
-    chain_equalize(k, y, h, noise, pg, 16384, 0, &eq, &snr);
-    *eq_re = (int)eq.re;
-    *eq_im = (int)eq.im;
-    return (int)snr;
-}
-
 /* Bit-exact equalizer with the bulk fraction of the bin's tag, zero forcing */
 int pvl_model_fixed_equalize_bulk(int k, int y_re, int y_im, int h_re, int h_im, int noise,
                                   int gain_re, int gain_im, int slope, int bulk, int *eq_re,
@@ -4415,6 +4396,13 @@ int pvl_model_fixed_equalize_bulk(int k, int y_re, int y_im, int h_re, int h_im,
     *eq_re = (int)eq.re;
     *eq_im = (int)eq.im;
     return (int)snr;
+}
+
+int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int noise,
+                             int gain_re, int gain_im, int slope, int *eq_re, int *eq_im)
+{
+    return pvl_model_fixed_equalize_bulk(k, y_re, y_im, h_re, h_im, noise, gain_re, gain_im,
+                                         slope, 0, eq_re, eq_im);
 }
 
 /* Equalizer verification */
