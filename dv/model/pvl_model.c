@@ -3531,8 +3531,11 @@ static pilot_t chain_pilots(const ival_t *y, const ival_t *h, int sp, int symbol
     return out;
 }
 
+/* Words kept per equalized bin: point, eq_snr and Heff */
+#define EQ_KEPT 5
+
 static void chain_equalize(int k, ival_t y, ival_t h, int64_t noise, pilot_t pg, int64_t rho,
-                           int64_t kq, ival_t *eq, int64_t *snr)
+                           int64_t kq, ival_t *eq, int64_t *snr, ival_t *heff_out)
 {
     eq->re = 0;
     eq->im = 0;
@@ -3547,6 +3550,9 @@ static void chain_equalize(int k, ival_t y, ival_t h, int64_t noise, pilot_t pg,
     ival_t wx = {sat((w.re * rho) >> 6, 24), sat((w.im * rho) >> 6, 24)};
     ival_t prod = cmul(h, wx);
     ival_t heff = {sat(rnd_shift(prod.re, 22), 16), sat(rnd_shift(prod.im, 22), 16)};
+    if (heff_out)
+        *heff_out = heff;
+
     if (heff.re == 0 && heff.im == 0)
         return;
     int q = 15 - bit_length(ones(heff.re) | ones(heff.im));
@@ -4083,7 +4089,7 @@ static int chain_run(frame_t *f)
             int64_t snr, energy;
             int8_t llr[10];
             int64_t ki = model.sco_en ? sco_interp_term(k, header_rate, 1) : 0;
-            chain_equalize(k, yh[k], h[k], noise[k], pg, 16384, ki, &eq, &snr);
+            chain_equalize(k, yh[k], h[k], noise[k], pg, 16384, ki, &eq, &snr, NULL);
             demap_group(1, eq.re, eq.im, snr, llr, &energy);
             sums[j % 64] += scramble[j] ? llr[0] : -llr[0];
         }
@@ -4161,7 +4167,7 @@ static int chain_run(frame_t *f)
     free(f->chain_llrs);
     f->chain_llrs = calloc((size_t)nsym * per_symbol + 1, 1);
     free(f->chain_eq);
-    f->chain_eq = calloc((size_t)nsym * NHALF * 3 + 1, sizeof(int32_t));
+    f->chain_eq = calloc((size_t)nsym * NHALF * EQ_KEPT + 1, sizeof(int32_t));
     free(f->chain_pilots);
     f->chain_pilots = calloc((size_t)nsym * 7 + 1, sizeof(int32_t));
     f->chain_pilot_count = nsym;
@@ -4194,14 +4200,17 @@ static int chain_run(frame_t *f)
             int64_t snr, energy;
             int64_t ki = model.sco_en ? sco_interp_term(k, symbol_rate[n + 2 < nsym ? n + 2 : nsym - 1], 0) : 0;
             int64_t kt = track_snr_term(k, kg, ko);
-            chain_equalize(k, y[k], h[k], noise[k], pgd, rho, kq + ki + kt, &eq, &snr);
+            ival_t heff;
+            chain_equalize(k, y[k], h[k], noise[k], pgd, rho, kq + ki + kt, &eq, &snr, &heff);
             if (model.aco && !(k & 1))
                 snr = 0;
             last_snr[k] = snr;
-            int32_t *kept = f->chain_eq + ((size_t)n * NHALF + k) * 3;
+            int32_t *kept = f->chain_eq + ((size_t)n * NHALF + k) * EQ_KEPT;
             kept[0] = (int32_t)eq.re;
             kept[1] = (int32_t)eq.im;
             kept[2] = (int32_t)snr;
+            kept[3] = (int32_t)heff.re;
+            kept[4] = (int32_t)heff.im;
             if (!is_data(k))
                 continue;
             int b = mod ? mod : model.tables[table][k];
@@ -4322,10 +4331,23 @@ int pvl_model_fixed_eq(int frame, int symbol, int k, int *re, int *im, int *snr)
     if (!f || !chain_ready(f) || !f->chain_eq || symbol < 0 || symbol >= f->nsym || k < 1 ||
         k >= NHALF)
         return -1;
-    const int32_t *kept = f->chain_eq + ((size_t)symbol * NHALF + k) * 3;
+    const int32_t *kept = f->chain_eq + ((size_t)symbol * NHALF + k) * EQ_KEPT;
     *re = kept[0];
     *im = kept[1];
     *snr = kept[2];
+    return 0;
+}
+
+/* Heff of a data bin in the bit-exact path, the channel that the equalizer divides by */
+int pvl_model_fixed_heff(int frame, int symbol, int k, int *re, int *im)
+{
+    frame_t *f = frame_of(frame);
+    if (!f || !chain_ready(f) || !f->chain_eq || symbol < 0 || symbol >= f->nsym || k < 1 ||
+        k >= NHALF)
+        return -1;
+    const int32_t *kept = f->chain_eq + ((size_t)symbol * NHALF + k) * EQ_KEPT;
+    *re = kept[3];
+    *im = kept[4];
     return 0;
 }
 
@@ -4390,7 +4412,7 @@ int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int 
     pg.bulk = 0;
     ival_t eq;
     int64_t snr;
-    chain_equalize(k, y, h, noise, pg, 16384, 0, &eq, &snr);
+    chain_equalize(k, y, h, noise, pg, 16384, 0, &eq, &snr, NULL);
     *eq_re = (int)eq.re;
     *eq_im = (int)eq.im;
     return (int)snr;

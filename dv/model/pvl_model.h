@@ -126,6 +126,7 @@ int64_t pvl_model_lut_clamped(int frame);
 int pvl_model_lut_on(int frame);
 int pvl_model_fixed_report_beat(int frame, int beat, int64_t *data);
 int pvl_model_fixed_eq(int frame, int symbol, int k, int *re, int *im, int *snr);
+int pvl_model_fixed_heff(int frame, int symbol, int k, int *re, int *im);
 int pvl_model_fixed_equalize(int k, int y_re, int y_im, int h_re, int h_im, int noise,
                              int gain_re, int gain_im, int slope, int *eq_re, int *eq_im);
 void pvl_model_fft_fixed(const int *x, int *out_re, int *out_im);
