@@ -218,6 +218,7 @@ module tb_top;
   int cand_drops = 0;
   bit require_exact = 1'b0;
   int aco_lut_bias = 0;
+  int adc_offset = 32'h0000_0800;
   bit ignore_streams = 1'b0;
 
   // Random streams of the test, made before the first draw
@@ -1701,7 +1702,7 @@ module tb_top;
       apb_write(16'(`PVL_WIN_TIA_BASE + 4 * g), 32'(pvl_model_inverse_gain_q14(g)));
     write_config(`PVL_REG_GAIN_TIMING, {16'h0, 8'd32, 8'(gain_delay)});
     write_config(`PVL_REG_AGC_CTRL, {18'h0, 6'(pvl_model_frame_gain(0)), 8'h0});
-    write_config(`PVL_REG_ADC_OFFSET, 32'h0000_0800);
+    write_config(`PVL_REG_ADC_OFFSET, 32'(adc_offset));
     write_config(`PVL_REG_LUT_BIAS, AcoBuild ? 32'(aco_lut_bias) : 32'h0000_8000);
     if (llr_scale != 32'h100) write_config(`PVL_REG_LLR_SCALE, 32'(llr_scale));
 

@@ -28,6 +28,8 @@
                                                  output real re, output real im);
   import "DPI-C" function int pvl_model_fixed_eq(input int frame, input int symbol, input int k,
                                                  output int re, output int im, output int snr);
+  import "DPI-C" function int pvl_model_fixed_heff(input int frame, input int symbol, input int k,
+                                                   output int re, output int im);
 
   localparam int EqFrames = 16;
   localparam int EqBands = 8;
@@ -43,6 +45,26 @@
   int eq_exact_checked = 0;
   int eq_exact_point_differ = 0;
   int eq_exact_snr_differ = 0;
+
+  // Compared data bins whose Heff is strong enough that the equalizer's scale step gives q <= 3
+  int eq_strong_checked = 0;
+  int eq_strong_point_differ = 0;
+  int eq_strong_largest = 0;
+  bit eq_strong_needed = 1'b0;
+
+  // Bins that reach the probe before the model has run their frame, kept until it has
+  typedef struct {
+    int frame;
+    int symbol;
+    int k;
+    int re;
+    int im;
+    int snr;
+  } eq_bin_t;
+
+  bit eq_exact_defer = 1'b0;
+  int eq_exact_taken = 0;
+  eq_bin_t eq_deferred[$];
 
   // Error per frame, per subcarrier, per symbol and per band
   real eq_frame_err[EqFrames];
@@ -255,7 +277,7 @@
     end
     if (kind != int'(`PVL_TYPE_DATA) || eq_frame < 0 || eq_frame >= EqFrames) return;
     evm_report_note_bin(eq_frame, symbol, k, re, im);
-    eq_compare_exact(eq_frame, symbol, k, re, im, snr);
+    eq_take_exact(eq_frame, symbol, k, re, im, snr);
     bits = pvl_model_tx_point(eq_frame, symbol, k, x_re, x_im);
     if (bits <= 0) return;
     e_re = real'(re) / EqUnit - x_re;
@@ -284,16 +306,51 @@
     eq_band_pow[eq_frame][band] += pow;
   endfunction
 
+  // Compare a data bin now, or keep it until the stream has passed the end of its frame
+  function automatic void eq_take_exact(input int frame, input int symbol, input int k,
+                                        input int re, input int im, input int snr);
+    eq_exact_taken++;
+    if (eq_exact_defer && adc_driven <= pvl_model_frame_end(frame) + 16)
+      eq_deferred.push_back('{frame, symbol, k, re, im, snr});
+    else
+      eq_compare_exact(frame, symbol, k, re, im, snr);
+  endfunction
+
+  // Compare the kept bins of every frame that the model has run
+  function automatic void eq_compare_deferred(input bit all);
+    while (eq_deferred.size() > 0 &&
+           (all || adc_driven > pvl_model_frame_end(eq_deferred[0].frame) + 16)) begin
+      eq_bin_t bin = eq_deferred.pop_front();
+      eq_compare_exact(bin.frame, bin.symbol, bin.k, bin.re, bin.im, bin.snr);
+    end
+  endfunction
+
+  always @(posedge clk) if (eq_deferred.size() > 0) eq_compare_deferred(1'b0);
+
   // Compare one data bin's point and eq_snr with the bit-exact path, where it has the frame
   function automatic void eq_compare_exact(input int frame, input int symbol, input int k,
                                            input int re, input int im, input int snr);
     int model_re;
     int model_im;
     int model_snr;
+    int heff_re;
+    int heff_im;
+    bit strong_bin = 1'b0;
     if (pvl_model_fixed_eq(frame, symbol, k, model_re, model_im, model_snr) != 0) return;
     eq_exact_checked++;
+
+    // Count the bins whose Heff leaves the scale step q <= 3
+    if (pvl_model_fixed_heff(frame, symbol, k, heff_re, heff_im) == 0) begin
+      if (heff_re > eq_strong_largest || -heff_re > eq_strong_largest)
+        eq_strong_largest = heff_re < 0 ? -heff_re : heff_re;
+      if (heff_im > eq_strong_largest || -heff_im > eq_strong_largest)
+        eq_strong_largest = heff_im < 0 ? -heff_im : heff_im;
+      strong_bin = eq_scale_shift(heff_re, heff_im) <= 3;
+      if (strong_bin) eq_strong_checked++;
+    end
     if (16'(re) != 16'(model_re) || 16'(im) != 16'(model_im)) begin
       eq_exact_point_differ++;
+      if (strong_bin) eq_strong_point_differ++;
       if (eq_exact_point_differ <= 4)
         $display("  frame %0d symbol %0d k %0d: equalized point (%0d, %0d), bit-exact path (%0d, %0d)",
                  frame, symbol, k, $signed(16'(re)), $signed(16'(im)), $signed(16'(model_re)),
@@ -305,6 +362,16 @@
         $display("  frame %0d symbol %0d k %0d: eq_snr 0x%04h, bit-exact path 0x%04h", frame, symbol, k,
                  16'(snr), 16'(model_snr));
     end
+  endfunction
+
+  // Magnitude bits of a two's complement value, as ones() of the datapath specification
+  function automatic int eq_ones(input int value);
+    return value < 0 ? -1 - value : value;
+  endfunction
+
+  // Scale step q of the equalizer's per-bin arithmetic
+  function automatic int eq_scale_shift(input int heff_re, input int heff_im);
+    return 15 - $clog2((eq_ones(heff_re) | eq_ones(heff_im)) + 1);
   endfunction
 
   function automatic real eq_db(input real err, input real pow);
@@ -747,17 +814,26 @@
     string path;
     track_summary();
     if (!eq_probe_seen) begin
-      if (eq_checks || eq_invariant || eq_leak || eq_leak_band || eq_header || eq_snr_range)
+      if (eq_checks || eq_invariant || eq_leak || eq_leak_band || eq_header || eq_snr_range ||
+          eq_strong_needed)
         fail("the equalizer probe saw no bin, so its checks did not run");
       return;
     end
     if ($value$plusargs("eq_dump=%s", path)) eq_dump(path);
+    eq_compare_deferred(1'b1);
     $display("  equalizer probe: %0d bins, %0d frames", eq_bins, eq_frame + 1);
-    $display("  data bins against the bit-exact path: %0d compared, %0d points and %0d eq_snr words differ",
-             eq_exact_checked, eq_exact_point_differ, eq_exact_snr_differ);
+    $display("  data bins against the bit-exact path: %0d compared of %0d seen, %0d points and %0d eq_snr words differ",
+             eq_exact_checked, eq_exact_taken, eq_exact_point_differ, eq_exact_snr_differ);
+    if (eq_exact_defer && eq_exact_checked < eq_exact_taken)
+      fail($sformatf("the bit-exact path gave no value for %0d of %0d data bins",
+                     eq_exact_taken - eq_exact_checked, eq_exact_taken));
     if (eq_exact_point_differ > 0 || eq_exact_snr_differ > 0)
       fail($sformatf("%0d equalized points and %0d eq_snr words differ from the bit-exact path",
                      eq_exact_point_differ, eq_exact_snr_differ));
+    $display("  data bins with |Heff| of 2048 or more on an axis (q <= 3): %0d compared, %0d points differ, largest component %0d",
+             eq_strong_checked, eq_strong_point_differ, eq_strong_largest);
+    if (eq_strong_needed && eq_strong_checked == 0)
+      fail("no compared data bin had |Heff| of 2048 or more, so the rounding of the channel power was not reached");
     if (eq_verbose)
       for (int f = 0; f <= eq_frame && f < EqFrames && f < num_frames; f++) eq_print_frame(f);
     if (eq_checks && eq_evm_checked > 0)

@@ -10,7 +10,12 @@
   // quarter dB (datapath specification, Statistics and report, Subcarrier fields)
   localparam real EvmLogBoundDb = 0.0225;
 
+  // Step of the TIA that puts entry 0 of its table at 0xC147, above 0xC000
+  localparam real FullScaleTiaDb = 1.2;
+  localparam int FullScaleEntryFloor = 32'hC000;
+
   bit evm_report_on = 1'b0;
+  bit evm_full_scale = 1'b0;
   int evm_report_symbols = 0;
   int evm_report_mod = 0;
 
@@ -25,13 +30,29 @@
   int evm_beat_index = 0;
   int evm_reports_taken = 0;
 
-  // Set up one QPSK frame of 20 data symbols on the flat channel
+  // Set up one frame of 20 data symbols, QPSK on the flat channel or 16-QAM at full scale
   function automatic bit evm_report_setup();
     case (test_name)
       "top_evm_report": begin
         num_frames = 1;
         snr_db = 40.0;
         pvl_model_set_frame(0, 2, 0, EvmDataSymbols, 8704);
+      end
+      "top_eq_full_scale": begin
+        // Hold gain code 0 on a channel whose peaks pass the ADC rails, AC-coupled in DCO
+        num_frames = 1;
+        snr_db = 40.0;
+        channel_name = AcoBuild ? "full_scale_aco" : "full_scale_dco";
+        evm_full_scale = 1'b1;
+        eq_strong_needed = 1'b1;
+        eq_exact_defer = 1'b1;
+        if (!AcoBuild) adc_offset = 0;
+        pvl_model_set_tia(FullScaleTiaDb, !AcoBuild);
+        pvl_model_set_frame_gain(0, 0);
+        pvl_model_set_frame(0, 4, 0, EvmDataSymbols, 8704);
+        if (pvl_model_inverse_gain_q14(0) <= FullScaleEntryFloor)
+          $fatal(1, "%s: TIA entry 0 is 0x%04h, not above 0x%04h", test_name,
+                 pvl_model_inverse_gain_q14(0), FullScaleEntryFloor);
       end
       default: return 1'b0;
     endcase
@@ -131,6 +152,16 @@
     wait_outputs();
     check_counters();
     evm_report_check();
+    if (evm_full_scale) full_scale_check();
+  endtask
+
+  // Show that the frame reached the ADC rails at the gain code whose entry is above 0xC000
+  task automatic full_scale_check();
+    int saturated = pvl_model_saturated_frame(0);
+    $display("  full scale: gain code %0d, TIA entry 0x%04h, %0d samples of frame 0 at the ADC rails",
+             pvl_model_frame_gain(0), pvl_model_inverse_gain_q14(pvl_model_frame_gain(0)), saturated);
+    if (saturated <= 0)
+      fail("no sample of frame 0 reached the ADC rails, so the frame was not received at full scale");
   endtask
 
   // Field of subcarrier k in the report
