@@ -1221,6 +1221,18 @@ top_evm_report_s40_aco     equalizer observation point below. The ACO rows use d
                            sigma 0.20, because the upper-rail clipping of the
                            channel's default drive holds the ACO EVM near -34.5 dB
                            at 40 dB
+top_eq_full_scale,         one 16-QAM frame of 20 symbols at 40 dB, received at gain
+top_eq_full_scale_aco      code 0 with a TIA step of 1.2 dB a code, so that TIA
+                           entry 0 is 0xC147, on a channel whose peaks pass the ADC
+                           rails (``full_scale_dco``, AC-coupled with ``ADC_OFFSET``
+                           0, and ``full_scale_aco``). Most bins then have ``|Heff|``
+                           of 2048 or more on an axis, where the equalizer's scale
+                           step gives q <= 3 and the rounding of the channel power
+                           shows. Every DATA bin is compared with the bit-exact
+                           path, and the test fails when one is left out, when no
+                           compared bin has q <= 3 or when no sample of the frame
+                           reached an ADC rail. The EVM fields are checked as for
+                           top_evm_report_*
 top_eq_sco_table_*         one frame of one symbol and two of 30 at +100 or -100 ppm
                            and 45 dB, loading table 0 filled from the model's
                            effective SNR with a 9.8 dB gap, so 1024-QAM only where
@@ -1772,8 +1784,13 @@ The checks are:
   so these rows do not exercise the rule for 255.
 * Bit-exact path. Every DATA bin is compared with the point and the
   ``eq_snr`` word of the model's bit-exact path
-  (``pvl_model_fixed_eq``), where the model has the frame. The test prints
-  how many were compared, and any difference fails it.
+  (``pvl_model_fixed_eq``), where the model has the frame. The model runs a
+  frame only once the stream has passed its end, so a bin that reaches the
+  probe earlier, in a long frame most of them, is not compared. The
+  top_eq_full_scale rows keep such bins and compare them once the model has
+  run the frame. The test prints how many bins were compared, and how many
+  of them had q <= 3 from the model's Heff (``pvl_model_fixed_heff``), and
+  any difference fails it.
 * SNR calibration. Over a frame, the mean measured error divided by the
   mean of ``1 / eq_snr`` over every symbol must lie within 0.5 dB of the
   same ratio in the model's receiver on the same frame: its own error on the
