@@ -430,6 +430,11 @@ each. The list holds no known data corruption and no hang. In short:
   up to about one quarter dB from the exact EVM at the bottom of the
   field's range, from the small offset of the decided point. No test drives
   such a bias.
+- Most top-level tests that watch the equalizer compare its points with
+  the model's bit-exact path only over the last symbols of each frame,
+  because the model runs a frame once the stream has passed its end. Only
+  the `top_eq_full_scale` rows compare every bin. With every bin kept in
+  all 58 such rows, no point differed.
 - `L_FIX` holds only while the ADC port takes a sample in every clock. A
   pause inside a frame delays the symbols behind it, which then leave as
   soon as they can, but a pause whose length lies a little below a
