@@ -923,8 +923,7 @@ bin or no bin of some q from 0 to 3. A run compares 3,066 bins in the DCO
 build (about 100 of them saturated) and 1,536 in the ACO build.
 
 A model that floors the channel power (``(Hnr^2 + Hni^2) >> 7``) instead of
-rounding it fails all four rows. Bin 379 differs by one LSB in every row, and
-each seed finds up to four more bins whose point or ``eq_snr`` differs.
+rounding it fails all four rows, at bin 379 and at other bins of each seed.
 
 Pilot tracking unit tests
 -------------------------
