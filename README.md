@@ -166,15 +166,12 @@ instead. It takes over an hour on an 8-core machine, most of it in the long
 statistical top-level tests, so it runs outside `make ci`
 (`weakness:coverage-run-time`).
 
-`.ci/run` in a clean clone with an empty `HOME` (commit a5270a1) passed
-`make ci` in 63 minutes on an 8-core machine, longer than the half hour
-aimed at, while unit layouts and netlist runs shared the machine for its
-first half hour: 345 model checks, 257 tests (245 passed, 12 failed as
-listed), 15 minutes for coverage, 2 for the proofs and the 107 mutant rows
-in the rest. The top-level tests in the simulator take most of it. A second
-run, on commit 79975c5 after the constraints, their generator and the
-documents had landed, passed in 60 minutes with the same results. The
-commits after it change documents and the reason of one known-issue line.
+`.ci/run` in a clean clone with an empty `HOME` (commit 530dba8) passed
+`make ci` in 48 minutes on an 8-core machine, longer than the half hour
+aimed at: 345 model checks, 259 tests (247 passed, 12 failed as listed),
+16 minutes for coverage, 2 for the proofs and the 107 mutant rows in the
+rest. The top-level tests in the simulator take most of it. The commits
+after it change documents only.
 
 The tool commands sit in `tools/`. These run outside continuous
 integration:
