@@ -4324,14 +4324,22 @@ int pvl_model_fixed_llr(int frame, int symbol, int index)
     return f->chain_llrs[(size_t)symbol * f->chain_per_symbol + index];
 }
 
-/* Equalizer output and eq_snr word of a data bin in the bit-exact path */
-int pvl_model_fixed_eq(int frame, int symbol, int k, int *re, int *im, int *snr)
+/* Kept words of one equalized bin of the bit-exact path, or NULL before the frame has run */
+static const int32_t *chain_kept(int frame, int symbol, int k)
 {
     frame_t *f = frame_of(frame);
     if (!f || !chain_ready(f) || !f->chain_eq || symbol < 0 || symbol >= f->nsym || k < 1 ||
         k >= NHALF)
+        return NULL;
+    return f->chain_eq + ((size_t)symbol * NHALF + k) * EQ_KEPT;
+}
+
+/* Equalizer output and eq_snr word of a data bin in the bit-exact path */
+int pvl_model_fixed_eq(int frame, int symbol, int k, int *re, int *im, int *snr)
+{
+    const int32_t *kept = chain_kept(frame, symbol, k);
+    if (!kept)
         return -1;
-    const int32_t *kept = f->chain_eq + ((size_t)symbol * NHALF + k) * EQ_KEPT;
     *re = kept[0];
     *im = kept[1];
     *snr = kept[2];
@@ -4341,11 +4349,9 @@ int pvl_model_fixed_eq(int frame, int symbol, int k, int *re, int *im, int *snr)
 /* Heff of a data bin in the bit-exact path, the channel that the equalizer divides by */
 int pvl_model_fixed_heff(int frame, int symbol, int k, int *re, int *im)
 {
-    frame_t *f = frame_of(frame);
-    if (!f || !chain_ready(f) || !f->chain_eq || symbol < 0 || symbol >= f->nsym || k < 1 ||
-        k >= NHALF)
+    const int32_t *kept = chain_kept(frame, symbol, k);
+    if (!kept)
         return -1;
-    const int32_t *kept = f->chain_eq + ((size_t)symbol * NHALF + k) * EQ_KEPT;
     *re = kept[3];
     *im = kept[4];
     return 0;
