@@ -171,8 +171,9 @@ statistical top-level tests, so it runs outside `make ci`
 aimed at: 345 model checks, 259 tests (247 passed, 12 failed as listed),
 16 minutes for coverage, 2 for the proofs and the 107 mutant rows in the
 rest. The top-level tests in the simulator take most of it. The commits
-after it change documents and add one weakness line to the known-issues
-list.
+after it change documents, add one weakness line to the known-issues list
+and give two model exports one shared lookup, after which the model checks
+and six equalizer tests were run.
 
 The tool commands sit in `tools/`. These run outside continuous
 integration:
